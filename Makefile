@@ -1,0 +1,57 @@
+# aurochs-dcoh build and test targets
+
+BUILDS    ?= large small
+BUILD_DIR ?= build
+JOBS      ?= 4
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
+UNIT_TESTS   := common port data tag mshr evict
+
+.PHONY: all ci lint test elab model unit top measure clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TESTS))
+
+all: ci
+
+ci: lint test elab
+
+# Lint each shipped build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint: verilator $*"
+	$(VERILATOR) --lint-only -Wall --assert -Irtl/include $(LINT_WAIVERS) -f rtl/au_$*.f --top-module au_dcoh
+	@echo "lint: slang $*"
+	$(SLANG) --std 1800-2017 -Wextra -f rtl/au_$*.f --top au_dcoh
+
+# Elaborate each shipped build in Yosys and check for latches, loops and bad drivers
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab: yosys $*"
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/au_$*.f --top au_dcoh; tcl syn/elab_check.tcl"
+
+# Self-checking unit and top-level tests
+test: unit top
+
+unit: $(addprefix unit-,$(UNIT_TESTS))
+
+unit-%:
+	bash dv/unit/$*/run.sh
+
+top:
+	bash dv/run_top.sh --build large --list ci
+	bash dv/run_top.sh --build small --list ci
+
+measure:
+	bash dv/run_top.sh --build large --list measure
+
+# Protocol and pipeline models, outside CI
+model:
+	bash dv/murphi/run_models.sh
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,163 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and read only the requirements and the plan. They worked concrete cases
+through it and reported only faults they could show. A second reading of the
+plan against the requirements added cases 12 to 16. The table keeps each
+failing case, its severity, the fix now in the design, and the test or run
+that covers it. A covering test named here is one that exists; a case whose
+test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With one free replay slot, three port misses issue back to back. The
+       first takes the slot, the second finds none and, since the pipeline
+       cannot stall, is lost, so its ID never gets R. A snoop with no bank
+       slot is lost the same way.
+     - critical
+     - Only accelerator operations use the replay queue, and a port operation
+       is admitted only while the free replay slots outnumber the port
+       operations in S0 to S3. Snoops, host accesses and walk steps retry from
+       their own tracker entries.
+     - Pipeline model; tag pipeline unit test; top-level replay test.
+   * - 2
+     - A flip to device bias completes while the host's write-back of a line
+       is still credit-starved on M2S. The accelerator then fills the line
+       stale from DRAM and writes it, and the late host write overwrites the
+       newer bytes.
+     - critical
+     - Host guarantee 7: the GO for a D2H request to a device-memory line
+       follows the S2M responses to the host's earlier M2S requests to it.
+     - Protocol model (device-memory configuration). The top-level test waits
+       for the bias table and device-memory home.
+   * - 3
+     - W1 misses with RdOwn and W2, W3 merge. After GO and data, a SnpInv runs
+       ahead of the merged writes and forwards the line without them, and W2
+       and W3 are then applied to a line the device no longer owns.
+     - critical
+     - A snoop that finds a miss holding its GO waits until the miss has
+       applied every merged operation its state allows and written its tag.
+       The miss takes no merges meanwhile.
+     - Protocol and pipeline models. The top-level test waits for the snoop
+       engine.
+   * - 4
+     - A read miss gets GO-S, a write has merged, a SnpInv waits for the miss,
+       the miss sends RdOwn, and the host cannot answer the RdOwn before the
+       snoop response, so both wait forever.
+     - critical
+     - An in-place upgrade finishes its reads, writes S to the tag array and
+       only then sends the upgrade as a new request. A snoop is answered from
+       S while the upgrade waits for its GO.
+     - Protocol model deadlock check. The top-level test waits for the snoop
+       engine.
+   * - 5
+     - GO-Err on an in-place upgrade answers reads that were already answered
+       after GO-S a second time, into reorder slots now held by later reads.
+     - major
+     - GO-Err fails only the operations not yet answered, and the line keeps
+       the state granted earlier.
+     - MSHR unit test; top-level GO-Err test.
+   * - 6
+     - A core reset alone leaves half-finished AXI bursts at the neighbours,
+       which corrupt the first operations after reset.
+     - major
+     - The core reset domain includes the AXI and CXL peers, which are reset
+       with the core. The interface specification says so.
+     - Top-level reset test in mid-traffic with an access in the first cycle
+       after. The APB reset test waits for the register block.
+   * - 7
+     - An ItoMWr entry gives its data to a snoop before its GO, so an
+       unordered write reaches another agent and is later overwritten by it
+       although ordered last.
+     - major
+     - An ItoMWr entry answers every snoop with RspIHitI and keeps its data
+       for the WritePull.
+     - Protocol model. The top-level test waits for the snoop engine.
+   * - 8
+     - A snoop waits behind one miss's merged read-modify-writes in a bank
+       queue, and 17 bank cycles push a conflict-free snoop to 30 cycles.
+     - critical
+     - A snoop read has a slot per bank served ahead of the queue, waiting
+       only for queued writes to the same line.
+     - Snoop latency measurement, which waits for the snoop engine.
+   * - 9
+     - S0 and S2 are too deep for 2.22 ns: pick plus a CAM over about 250
+       entries is about 3.1 ns, and SECDED then compare about 2.45 ns.
+     - critical
+     - S0 only picks, the conflict CAMs run in S1 beside the tag read, and S2
+       compares raw tags while the syndromes are computed. A nonzero syndrome
+       re-runs the operation after S4 writes the corrected set.
+     - Tag pipeline unit test with injected tag errors. Synthesis and timing
+       of the full design are not run yet.
+   * - 10
+     - Read-hit latency adds up to 13 cycles once the CAM stage and a pass
+       through the reorder RAM are counted.
+     - major
+     - The port takes one cycle, and the corrected data of the oldest
+       outstanding read of an ID goes straight to the R register.
+     - Read-hit latency measurement.
+   * - 11
+     - Fills lose bank arbitration to victim reads, capping random read
+       misses at 0.889 lines per cycle.
+     - major
+     - Clean victims read no data, and each bank queue takes a pipeline
+       request and a fill request in the same cycle.
+     - Large-build read-miss throughput measurement.
+   * - 12
+     - Line L is host-bias device memory. The accelerator writes 8 bytes of
+       L, which sends RdOwn, merges the bytes and returns B before the
+       DirtyEvict is pulled. The CPU then reads L through M2S and the block
+       serves the old line from memory.
+     - critical
+     - Host guarantee 8: after granting ownership of a device-memory line to
+       the block, the host sends no M2S request to it until the block's
+       eviction of it has completed.
+     - Protocol model (device-memory configuration). The top-level test waits
+       for the device-memory home.
+   * - 13
+     - During a flip to device bias, the recall GO of line L is overtaken by
+       a caching M2S read of L, which the still host-bias granule serves.
+       The flip then completes and the host keeps a stale copy in a
+       device-bias granule.
+     - critical
+     - A caching M2S read to a granule whose flip to device bias is running
+       cancels the flip. The granule stays in host bias and the read is
+       served.
+     - Protocol model (device-memory configuration). The top-level test waits
+       for the bias table.
+   * - 14
+     - Host reads that wait for a flip to device bias take every M2S tracker.
+       The host's write-back of the last recalled line then finds no tracker,
+       its GO is held by guarantee 7, and the flip never ends.
+     - critical
+     - The cancel rule of case 13: a host read never waits for a flip to
+       device bias.
+     - Protocol model (device-memory configuration). The top-level test waits
+       for the bias table.
+   * - 15
+     - A partial write hit reads a word with a double-bit error, merges one
+       byte and stores it with fresh check bits. The word then checks as good
+       and later reads and evictions send corrupt bytes without poison.
+     - major
+     - A read-modify-write that finds an uncorrectable word it does not fully
+       cover stores the merged word with a check code that still decodes as
+       uncorrectable, and logs the error.
+     - Data array unit test.
+   * - 16
+     - A line in S sends RdOwn for a partial write. A SnpInv is answered from
+       S, another agent writes the line, and the host answers the RdOwn with
+       GO-Err. Restoring S would leave the old data readable with OKAY.
+     - major
+     - The invalidating snoop writes I to the tag array, and a failed upgrade
+       writes no state, so the line stays invalid.
+     - Protocol model. MSHR unit test for the no-write rule. The top-level
+       test waits for the snoop engine.

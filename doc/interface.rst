@@ -1,0 +1,592 @@
+Interface specification
+=======================
+
+aurochs-dcoh is the device coherency engine and device cache of a CXL Type-2
+accelerator. It sits between the accelerator's AXI4 masters, the card's two
+DRAM controllers and the credited protocol channels of the CXL controller. The
+cache is a write-back, set-associative cache of 64-byte lines that holds host
+memory and device-attached memory coherently, with one MESI state per line.
+
+This document specifies what is seen at the block's ports. It is written so
+that a testbench and a reference model can be built from it alone. Where two
+requests can meet on one line or one resource, it states the outcome, or
+states that the order is free.
+
+Builds and parameters
+---------------------
+
+Every size is a field of the configuration parameter ``Cfg`` of ``au_dcoh``
+(type ``au_pkg::au_cfg_t``). Two builds are shipped. The file list
+``rtl/au_large.f`` gives the large build, and ``rtl/au_small.f`` defines
+``AU_BUILD_SMALL`` and gives the small build.
+
+=========================== ============ ============
+Field                       Large        Small
+=========================== ============ ============
+Capacity                    2 MiB        256 KiB
+``NumWays``                 16           8
+``NumSets``                 2048         512
+``NumPorts``                4            1
+``PortDataWidth``           512          256
+``NumMshrs``                192          64
+``MshrMerges``              8            8
+``NumEvicts``               32           8
+``NumBanks``                8            4
+``RobSlots`` (per port)     192          64
+``WbufSlots`` (per port)    64           32
+``ReplaySlots``             16           16
+``D2hReqLanes``             2            1
+``H2dRspLanes``             2            1
+``MemDataWidth``            512          256
+=========================== ============ ============
+
+The regression also runs a grid of small capacities: 4 to 16 ways, 8 to 192
+MSHRs, one to four ports, and 256- or 512-bit port data. ``NumWays``,
+``NumSets`` and ``NumBanks`` must be powers of two, and ``NumSets`` must be a
+multiple of ``NumBanks``.
+
+Fixed values: lines are 64 bytes, the physical address is 52 bits, AXI
+addresses are 64 bits, AXI IDs are 8 bits, and memory master IDs are 8 bits.
+
+Clocks and resets
+-----------------
+
+============== ============ =============================================
+Signal         Direction    Description
+============== ============ =============================================
+``clk_i``      input        Core clock. Every port except APB is timed by it.
+``rst_ni``     input        Core reset, active low, asynchronous assertion.
+``pclk_i``     input        APB clock.
+``presetn_i``  input        APB reset, active low, asynchronous assertion.
+============== ============ =============================================
+
+The target clock is 450 MHz on ASAP7. The CXL controller does its own clock
+crossing, so the protocol channels are in the core domain.
+
+Core reset
+~~~~~~~~~~
+
+A core reset clears every line, MSHR, eviction entry, reorder slot and credit.
+Dirty data in the cache is lost, so software must flush the cache before it
+resets the core alone. The accelerator masters, the memory controllers' AXI
+slaves and the CXL controller are in the core reset domain: they must be reset
+together with the core, because a burst or a credit that was half done cannot
+be resumed. The testbench resets its peer models with the core.
+
+After ``rst_ni`` is released, a sequencer writes every tag set invalid and
+every bias granule to host bias. This takes ``NumSets`` cycles plus a few
+(2,052 cycles or fewer on the large build). Until it finishes:
+
+* no AXI slave raises AWREADY, WREADY or ARREADY,
+* no credit is returned on any channel the block receives,
+* APB accesses wait with PREADY low (once the register block is built).
+
+The first access after the sequencer ends is accepted normally. No port
+accepts a transfer while the logic behind it is in reset.
+
+APB reset
+~~~~~~~~~
+
+An APB reset alone aborts only the APB front end. The register values held
+in the core are kept. An access that was crossing into the core completes
+there, and its answer is dropped.
+
+Accelerator ports
+-----------------
+
+There are ``NumPorts`` AXI4 slave ports. Every signal is an array indexed by
+port, for example ``s_axi_araddr_i[p]``. AXI4 signals that are not listed
+(AxQOS, AxREGION, AxUSER, WUSER, RUSER, BUSER) are not present.
+
+===================== ===== ============================ ==============================
+Signal                Dir   Width                        Notes
+===================== ===== ============================ ==============================
+``s_axi_awvalid_i``   in    1                            
+``s_axi_awready_o``   out   1                            
+``s_axi_awid_i``      in    8                            
+``s_axi_awaddr_i``    in    64                           
+``s_axi_awlen_i``     in    8                            
+``s_axi_awsize_i``    in    3                            
+``s_axi_awburst_i``   in    2                            FIXED, INCR, WRAP
+``s_axi_awlock_i``    in    1                            Exclusive, see below
+``s_axi_awcache_i``   in    4                            Policy, see below
+``s_axi_awprot_i``    in    3                            Ignored
+``s_axi_wvalid_i``    in    1
+``s_axi_wready_o``    out   1
+``s_axi_wdata_i``     in    ``PortDataWidth``
+``s_axi_wstrb_i``     in    ``PortDataWidth/8``
+``s_axi_wlast_i``     in    1
+``s_axi_bvalid_o``    out   1
+``s_axi_bready_i``    in    1
+``s_axi_bid_o``       out   8
+``s_axi_bresp_o``     out   2
+``s_axi_ar*``         in    as AW                        Same set as AW
+``s_axi_arready_o``   out   1
+``s_axi_rvalid_o``    out   1
+``s_axi_rready_i``    in    1
+``s_axi_rid_o``       out   8
+``s_axi_rdata_o``     out   ``PortDataWidth``
+``s_axi_rresp_o``     out   2
+``s_axi_rlast_o``     out   1
+===================== ===== ============================ ==============================
+
+Transfers
+~~~~~~~~~
+
+The ports accept every legal AXI4 burst: FIXED, INCR and WRAP, lengths 1 to
+256 (WRAP 2, 4, 8 or 16), every size up to the data width, and unaligned start
+addresses. A burst must not cross a 4 KiB boundary, and the reserved burst
+type must not be used. A master that breaks these AXI rules gets undefined
+results, and the simulation assertions flag it.
+
+The block splits each burst into one operation per 64-byte line it touches.
+A FIXED burst touches one line. Its write beats merge into the line in beat
+order, so a byte written by two beats holds the later beat's value, and its
+read beats all return the same copy of the line.
+
+Allocation policy
+~~~~~~~~~~~~~~~~~
+
+AxCACHE selects the policy of each burst.
+
+====================================== ====================== ============================================
+AxCACHE                                Policy                 Behaviour
+====================================== ====================== ============================================
+bit 1 set, bit 2 or bit 3 set          write-back allocate    Allocates on read and write misses.
+bit 1 set, bits 3 and 2 clear          streaming              Served from the cache on a hit, no allocation on a miss.
+bit 1 clear                            device-memory-direct   Never served from the cache. A cached copy is
+                                                              written back and invalidated first, and the access
+                                                              is then performed at memory. B is sent only when
+                                                              memory has answered.
+====================================== ====================== ============================================
+
+The policy changes where data lives and which messages are sent, never the
+data a read returns.
+
+Addresses
+~~~~~~~~~
+
+An address with any bit set at or above bit 52 gets DECERR. A read gets
+DECERR with zero data on every beat. A write has all its W beats taken and
+gets a DECERR B. Such a burst sends no message and keeps its place in the
+per-ID order.
+
+Addresses inside the device-memory window (base and size registers, empty at
+reset) are device memory. Every other address is host memory. While the
+window is empty, every access is to host memory.
+
+Exclusive accesses
+~~~~~~~~~~~~~~~~~~
+
+The block does not support exclusive accesses. A burst with AxLOCK set is
+performed as a normal access and answered OKAY, which tells the master that
+the exclusive access failed.
+
+Responses and ordering
+~~~~~~~~~~~~~~~~~~~~~~
+
+=========================================================== ==========
+Condition                                                   Response
+=========================================================== ==========
+Normal completion                                           OKAY
+Address at or above 2\ :sup:`52`                            DECERR
+Uncorrectable data error in the line read                   SLVERR on the beats of that line
+Read of a line that is marked poisoned                      SLVERR on the beats of that line
+Host answered the line's request with GO-Err                SLVERR
+Poisoned fill data                                          SLVERR on the beats of that line
+=========================================================== ==========
+
+A write burst gets one B after every line of the burst has completed. BRESP
+is the worst response of its lines (DECERR, then SLVERR, then OKAY).
+
+R bursts of one ID are returned in AR order, and B responses of one ID in AW
+order. Bursts of different IDs complete in any order, and their R beats may
+interleave. A read and a write on the same port, or on different ports, that
+are both outstanding at the same time are unordered with each other.
+
+Once a write's B has been sent, every read whose AR is accepted afterwards, on
+any port, returns that write's data or the data of a later write to the same
+bytes. Writes to one line take effect in one order that every port observes,
+and a read returns for each byte the value of one write in that order that
+was not yet overwritten when the read took effect. Two writes to the same
+bytes that are outstanding at the same time may take effect in either order.
+
+Protocol channels
+-----------------
+
+The block ends at the credited protocol channels of the CXL controller. The
+link layer, flit packing, CRC, replay and the PHY are outside it. The channels
+carry the CXL.cache and CXL.mem message classes with field encodings of this
+block's own, defined in ``au_cxl_pkg``. The message set is a subset of the CXL
+message set, and there is no bit compatibility with the standard's flits.
+
+Channel signals
+~~~~~~~~~~~~~~~
+
+=========================== ===== ========= ====================== =======================================
+Channel                     Dir   Lanes     Message type           Signals
+=========================== ===== ========= ====================== =======================================
+D2H request                 out   ``D2hReqLanes`` ``d2h_req_t``    ``d2h_req_valid_o``, ``d2h_req_o``, ``d2h_req_credit_i``
+D2H response                out   1         ``d2h_rsp_t``          ``d2h_rsp_valid_o``, ``d2h_rsp_o``, ``d2h_rsp_credit_i``
+D2H data                    out   1         ``d2h_data_t``         ``d2h_data_valid_o``, ``d2h_data_o``, ``d2h_data_credit_i``
+H2D request                 in    1         ``h2d_req_t``          ``h2d_req_valid_i``, ``h2d_req_i``, ``h2d_req_credit_o``
+H2D response                in    ``H2dRspLanes`` ``h2d_rsp_t``    ``h2d_rsp_valid_i``, ``h2d_rsp_i``, ``h2d_rsp_credit_o``
+H2D data                    in    1         ``h2d_data_t``         ``h2d_data_valid_i``, ``h2d_data_i``, ``h2d_data_credit_o``
+M2S request                 in    1         ``m2s_req_t``          ``m2s_req_valid_i``, ``m2s_req_i``, ``m2s_req_credit_o``
+M2S request with data       in    1         ``m2s_rwd_t``          ``m2s_rwd_valid_i``, ``m2s_rwd_i``, ``m2s_rwd_credit_o``
+S2M no-data response        out   1         ``s2m_ndr_t``          ``s2m_ndr_valid_o``, ``s2m_ndr_o``, ``s2m_ndr_credit_i``
+S2M data response           out   1         ``s2m_drs_t``          ``s2m_drs_valid_o``, ``s2m_drs_o``, ``s2m_drs_credit_i``
+=========================== ===== ========= ====================== =======================================
+
+Credits
+~~~~~~~
+
+Each lane carries at most one message per cycle. A message is transferred in
+every cycle its valid is high; there is no ready. Credits count messages, and
+each channel has one credit pool shared by its lanes.
+
+* A sender may assert valid on a lane only while it holds a credit for that
+  channel, and it uses one credit per message.
+* A receiver returns a credit by pulsing its credit signal for one cycle. A
+  multi-lane channel has one credit wire per lane, and each wire returns at
+  most one credit per cycle.
+* After reset every sender holds zero credits. Each receiver returns its
+  initial credits (its buffer depth) once it is ready, and afterwards returns
+  one credit for every message it has taken out of its buffer.
+* On a two-lane channel, lane 1 is used only in a cycle in which lane 0 is
+  used, and the lane 0 message is the older of the two.
+
+The block, as a receiver, returns these initial credits after its reset
+sequencer has finished:
+
+===================== ==================== ======= =======
+Channel               Parameter            Large   Small
+===================== ==================== ======= =======
+H2D request           ``H2dReqCredits``    8       8
+H2D response          ``H2dRspCredits``    16      16
+H2D data              ``H2dDataCredits``   16      16
+M2S request           ``M2sReqCredits``    16      16
+M2S request with data ``M2sRwdCredits``    8       8
+===================== ==================== ======= =======
+
+The block, as a sender, can hold at most ``TxMaxCredits`` (64) credits per
+channel. The controller must not grant more.
+
+Channels are independent. A starved channel stops only the flows that need
+it. Snoop responses, snoop data and eviction data never wait behind requests.
+
+Tags
+~~~~
+
+The block gives every D2H request a CQID that is unique among its requests
+that are not finished. A request is finished when its GO-type response and,
+for a request that expects data, its H2D data have both arrived. The top two bits of the
+CQID name its class, for the benefit of waveform readers only; the host must
+treat CQIDs as opaque.
+
+The host gives every snoop and every GO-WritePull a UQID. The block returns
+the snoop's UQID on its D2H response and on its snoop data, and the
+GO-WritePull's UQID on the D2H data it pulls.
+
+M2S requests carry a tag that the block returns unchanged on the S2M
+response.
+
+Messages
+~~~~~~~~
+
+D2H requests (``d2h_req_t``: opcode, CQID, line address):
+
+===================== =========================================== ======================================
+Opcode                Used for                                    Expected response
+===================== =========================================== ======================================
+RdCurr                Non-allocating read miss                    GO-I, and H2D data
+RdShared              Allocating read miss                        GO-S or GO-E, and H2D data
+RdOwn                 Partial write miss, upgrade of a partial    GO-E or GO-M, and H2D data
+                      write, non-allocating partial write
+RdOwnNoData           Full-line write miss or upgrade, and the    GO-E, no data
+                      recall of a flip to device bias
+ItoMWr                Non-allocating full-line write              GO-WritePull
+CleanEvict            Eviction of an E line when selected         GO-WritePull or GO-WritePullDrop
+CleanEvictNoData      Eviction of an S or E line (default)        GO-I
+DirtyEvict            Eviction of an M line                       GO-WritePull or GO-WritePullDrop
+===================== =========================================== ======================================
+
+A GO-Err may answer any request instead, and the host then sends no H2D
+data for that request. Because of this, the block may use read data as soon
+as it arrives, before the GO. The H2D response (``h2d_rsp_t``)
+carries the opcode (GO, GO-WritePull, GO-WritePullDrop, GO-Err), the granted
+state (I, S, E, M; meaningful with GO), the request's CQID and, for
+GO-WritePull, a UQID. H2D data (``h2d_data_t``) carries the CQID, a poison
+bit and the whole line.
+
+Snoops (``h2d_req_t``: SnpData, SnpInv or SnpCur, UQID, line address) and
+their responses (``d2h_rsp_t``):
+
+============== ===================== ===================== ======================= ================
+Snoop          Device in M           Device in E           Device in S             Device in I
+============== ===================== ===================== ======================= ================
+SnpData        RspSFwdM and data,    RspSHitSE, keeps S    RspSHitSE, keeps S      RspIHitI
+               keeps S
+SnpInv         RspIFwdM and data,    RspIHitSE, goes to I  RspIHitSE, goes to I    RspIHitI
+               goes to I
+SnpCur         RspVFwdV and data,    RspVHitV, keeps E     RspVHitV, keeps S       RspIHitI
+               keeps M
+============== ===================== ===================== ======================= ================
+
+D2H data (``d2h_data_t``) carries the UQID, a bogus bit, a poison bit and the
+whole line. Bogus data must be ignored by the host.
+
+Host guarantees
+~~~~~~~~~~~~~~~
+
+The block relies on these properties of the host and the controller. The
+testbench host model obeys them.
+
+1. A GO for a line is delivered no later than any snoop the host sends after
+   it to that line.
+2. At most one snoop per line is outstanding to the device.
+3. Every D2H request gets exactly one GO-type response. Read data may arrive
+   before or after its GO, but only after every earlier transaction on the
+   line has finished at the host.
+4. D2H requests to one line are processed in the order the block sent them,
+   lane 0 before lane 1 within a cycle.
+5. The host never snoops device-memory lines on H2D. It reaches them only
+   through M2S.
+6. The host's answer to a D2H request to host memory never waits for an S2M
+   response.
+7. The host sends the GO for a D2H request to a device-memory line only after
+   the S2M responses to all its earlier M2S requests to that line have
+   arrived, and it has at most one M2S write to a line unanswered.
+8. After granting ownership of a device-memory line to a D2H request of the
+   block, the host sends no M2S request to that line until the block's
+   eviction of it has completed. The block evicts such a line right after
+   its write has merged, so the wait is short. Without this rule the host
+   could read the old line from memory while the block holds a newer,
+   modified copy that it has not yet written back.
+
+Message flows
+-------------
+
+Host-memory lines
+~~~~~~~~~~~~~~~~~
+
+============================================ ============================================================
+Accelerator operation                        Messages
+============================================ ============================================================
+Read hit (S, E or M)                         None
+Read miss, write-back allocate               RdShared. The line is installed in the granted state.
+Read miss, streaming or direct               RdCurr. Nothing is installed.
+Full-line write hit in E or M                None. The line becomes M.
+Partial write hit in E or M                  None. The line becomes M.
+Write hit in S                               RdOwn, or RdOwnNoData for a full-line write.
+                                             The line becomes M after the GO.
+Write miss, write-back allocate              RdOwn, or RdOwnNoData for a full-line write.
+Full-line write miss, streaming or direct    ItoMWr, then the line's data on GO-WritePull.
+Partial write miss, streaming or direct      RdOwn, merge, then DirtyEvict at once.
+Any access with the direct policy that hits  The line is evicted first (DirtyEvict for M,
+                                             CleanEvictNoData otherwise), then the access is
+                                             performed as a miss.
+Eviction of a victim in S or E               CleanEvictNoData (CleanEvict for E when selected)
+Eviction of a victim in M                    DirtyEvict
+============================================ ============================================================
+
+A CleanEvictNoData is complete for the block when it is sent. Its GO-I is
+still expected and counted. A DirtyEvict or CleanEvict keeps the line's data
+until its GO. GO-WritePull makes the block send the line on D2H data with the
+GO-WritePull's UQID. GO-WritePullDrop ends the eviction without data.
+
+A write miss or upgrade that receives GO-E installs the line in M, because
+the write then modifies it.
+
+Merged operations
+~~~~~~~~~~~~~~~~~
+
+While a line has a miss in flight, later accelerator operations to the line
+wait for it. Up to ``MshrMerges`` of them are merged into the miss and
+performed in their arrival order once its data and GO have arrived. A read
+miss that has merged a write first performs every merged read, installs the
+line in S if it was granted S, and then sends RdOwn (or RdOwnNoData) to
+upgrade it.
+
+Snoops
+~~~~~~
+
+Every snoop gets exactly one D2H response. A snoop that meets work in flight
+on its line is answered as follows.
+
+============================================== ============================================================
+What the snoop meets                           Outcome
+============================================== ============================================================
+A miss waiting for its GO                      Answered from the state before the request: I for a miss,
+                                               S for an upgrade of an S line. An invalidating snoop on an
+                                               upgrade sets the line to I.
+A miss that has received its GO                Waits until the miss has installed its line and performed
+                                               every merged operation its granted state allows, then is
+                                               answered from the new state. No operation merges meanwhile.
+A DirtyEvict awaiting its GO                   SnpData or SnpInv: RspIFwdM with the entry's data. The line
+                                               counts as invalid from then on, and a later GO-WritePull is
+                                               answered with bogus data. SnpCur: RspVFwdV with the data,
+                                               and the entry is unchanged.
+A CleanEvict awaiting its GO                   SnpData or SnpInv: RspIHitSE. The line counts as invalid
+                                               from then on, and a later GO-WritePull is answered with
+                                               bogus data. SnpCur: RspVHitV, and the entry is unchanged.
+An ItoMWr awaiting its GO                      RspIHitI. The entry keeps its data for the GO-WritePull.
+A CleanEvictNoData already sent                RspIHitI.
+============================================== ============================================================
+
+A snoop that meets no conflict is answered within 24 cycles, even when every
+accelerator port runs at full load.
+
+Errors from the host
+~~~~~~~~~~~~~~~~~~~~
+
+A GO-Err fails only the accelerator operations of that miss that have not
+yet been answered. Each gets SLVERR once. A failed miss leaves the line
+invalid. A failed upgrade leaves the line in S, unless an invalidating snoop
+was answered while it waited, in which case the line is invalid.
+
+A GO-Err that answers an eviction ends it without data. For ItoMWr the
+write gets SLVERR. For DirtyEvict the modified data is lost, and the event is
+logged as an error. For CleanEvict and CleanEvictNoData nothing is lost.
+
+Poisoned H2D data installs the line poisoned. A read of it returns SLVERR,
+and snoop or eviction data of the line carries poison.
+
+A message the block does not expect (a GO or data for a tag that has no
+request waiting for it, or a malformed opcode) is dropped, its credit is
+returned, and it is logged as a protocol error.
+
+Device memory
+-------------
+
+Addresses inside the device-memory window are device memory, decoded into a
+device physical address with two-way channel interleave at a programmable
+granularity. The bias table holds one bit per granule (64 KiB to 2 MiB,
+programmable) of the window. Every granule is in host bias after reset.
+
+============================================ ======================================= =================
+Line kind                                    Where a miss goes                       May be cached
+============================================ ======================================= =================
+Host memory                                  D2H request to the host                 Yes, per GO state
+Device memory, device bias                   Cache-path memory master                Yes
+Device memory, host bias                     D2H request to the host, never          No
+                                             allocated
+============================================ ======================================= =================
+
+An accelerator access to a host-bias line uses RdCurr, ItoMWr, or RdOwn with
+an immediate DirtyEvict. An access to a device-bias line is served from the
+cache and filled or written back through the cache-path master.
+
+M2S requests and S2M responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every M2S request gets exactly one S2M response with the request's tag: a
+MemRd gets an S2M DRS with the line (poisoned when memory or the cache has
+an uncorrectable error in it), and a MemWr or MemWrPtl gets an S2M NDR Cmp.
+
+=========================================== ==============================================================
+Host access                                 Outcome
+=========================================== ==============================================================
+Any access to a host-bias granule           Performed at memory through the host-path master.
+MemRd with SnpCur to a device-bias line     Looked up in the cache. A dirty copy supplies the data. The
+                                            granule keeps device bias.
+MemRd with SnpData or SnpInv to a           The granule flips to host bias (the block writes back and
+device-bias line                            invalidates its copies of the granule), then the read is
+                                            performed at memory.
+MemWr or MemWrPtl to a device-bias line     Looked up in the cache. A cached copy is invalidated, and
+                                            dirty bytes the write does not cover are merged with the
+                                            host's bytes before the whole line is written to memory.
+=========================================== ==============================================================
+
+A device write-back stays ordered before a later host read of the same line,
+even across the two memory masters.
+
+Bias flips
+~~~~~~~~~~
+
+A flip to host bias is started by software or by a host access. It blocks the
+granule for accelerator operations, waits until no miss, eviction or
+pipeline operation holds a line of the granule, writes back the granule's
+dirty lines through the cache-path master, invalidates the granule's lines,
+and sets host bias. It sends no host message, so a host access to a
+device-bias granule always completes.
+
+A flip to device bias is started by software only. It blocks the granule for
+accelerator operations, waits for the block's own host-bias operations on the
+granule to finish, sends RdOwnNoData for every line of the granule so that
+the host drops its copies (dirty ones are written back by M2S, which the
+granule still accepts), and sets device bias after the last GO.
+
+A caching M2S read (SnpData or SnpInv) to a granule whose flip to device bias
+is running cancels the flip. No further recall is sent, the GOs of recalls
+already sent are still awaited, the granule stays in host bias, the cancel is
+reported to software, and the read is performed at once. A host read
+therefore never waits for a flip to device bias, and no host copy can survive
+a completed flip. Software retries a cancelled flip.
+
+Accelerator operations to a blocked granule wait until the flip ends.
+
+Memory masters
+--------------
+
+The cache-path master (``m_cache_*``) carries device-bias fills, write-backs
+and direct accesses. The host-path master (``m_host_*``) carries M2S traffic.
+Both are AXI4 masters with ``MemDataWidth`` data, 64-bit addresses and 8-bit
+IDs. AWUSER and WUSER carry a poison bit on writes, and RUSER carries one on
+read data. The channel of a device address is its top address bit on both
+masters. A write stays outstanding until its B arrives, and a later read or
+write to the same line on either master waits for it. An SLVERR or DECERR on
+a fill installs the line poisoned, on a host read returns poisoned S2M data,
+and on a write is logged.
+
+Errors
+------
+
+=============================================== =====================================================
+Event                                           Action
+=============================================== =====================================================
+Correctable tag or data error                   Corrected data is used, counted and logged.
+Uncorrectable data error on a read hit          SLVERR. A clean line is invalidated so that the
+                                                next access refetches it, and a dirty line is
+                                                marked poisoned. Logged.
+Uncorrectable data error in a partial write     The merged word keeps an uncorrectable check code,
+                                                so later reads and evictions still see the error.
+                                                Logged.
+Uncorrectable data error in a dirty victim      The eviction data goes to the host, or to device
+                                                memory, marked poisoned. Logged.
+Uncorrectable tag error                         The way is treated as invalid and logged as fatal
+                                                with its set and way. Its data is lost.
+Poisoned fill                                   The line is installed poisoned.
+GO-Err                                          See Errors from the host.
+Unexpected or malformed message                 Dropped, its credit returned, logged.
+Memory master SLVERR or DECERR                  See Memory masters.
+=============================================== =====================================================
+
+The error log keeps the first error's class, address and syndrome, a counter
+per class and an overflow flag, and drives ``irq_o``.
+
+Configuration port
+------------------
+
+The configuration port is an APB4 slave in the ``pclk_i`` domain with a
+12-bit address and 32-bit data.
+
+============== ===== ======
+Signal         Dir   Width
+============== ===== ======
+``psel_i``     in    1
+``penable_i``  in    1
+``pwrite_i``   in    1
+``paddr_i``    in    12
+``pwdata_i``   in    32
+``pstrb_i``    in    4
+``pprot_i``    in    3
+``pready_o``   out   1
+``prdata_o``   out   32
+``pslverr_o``  out   1
+``irq_o``      out   1
+============== ===== ======
+
+The register map is given with the register block. Its reset values leave
+the device-memory window empty, select CleanEvictNoData for every clean
+victim, and mask the interrupt.

@@ -1,0 +1,3 @@
+-f rtl/au_common.f
+-f rtl/au_units.f
+rtl/top/au_dcoh.sv

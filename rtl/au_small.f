@@ -1,0 +1,4 @@
++define+AU_BUILD_SMALL
+-f rtl/au_common.f
+-f rtl/au_units.f
+rtl/top/au_dcoh.sv

@@ -1,0 +1,691 @@
+// Device coherency engine top level
+
+module au_dcoh
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+#(
+    parameter au_cfg_t Cfg = AuCfgDefault,
+    localparam int unsigned Ports = Cfg.NumPorts,
+    localparam int unsigned PortData = Cfg.PortDataWidth,
+    localparam int unsigned PortStrb = Cfg.PortDataWidth / 8,
+    localparam int unsigned ReqLanes = Cfg.D2hReqLanes,
+    localparam int unsigned RspLanes = Cfg.H2dRspLanes,
+    localparam int unsigned MemData = Cfg.MemDataWidth,
+    localparam int unsigned MemStrb = Cfg.MemDataWidth / 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Accelerator ports: write address
+    input  logic [Ports-1:0]                   s_axi_awvalid_i,
+    output logic [Ports-1:0]                   s_axi_awready_o,
+    input  logic [Ports-1:0][  AxiIdWidth-1:0] s_axi_awid_i,
+    input  logic [Ports-1:0][AxiAddrWidth-1:0] s_axi_awaddr_i,
+    input  logic [Ports-1:0][             7:0] s_axi_awlen_i,
+    input  logic [Ports-1:0][             2:0] s_axi_awsize_i,
+    input  logic [Ports-1:0][             1:0] s_axi_awburst_i,
+    input  logic [Ports-1:0]                   s_axi_awlock_i,
+    input  logic [Ports-1:0][             3:0] s_axi_awcache_i,
+    input  logic [Ports-1:0][             2:0] s_axi_awprot_i,
+
+    // Accelerator ports: write data
+    input  logic [Ports-1:0]               s_axi_wvalid_i,
+    output logic [Ports-1:0]               s_axi_wready_o,
+    input  logic [Ports-1:0][PortData-1:0] s_axi_wdata_i,
+    input  logic [Ports-1:0][PortStrb-1:0] s_axi_wstrb_i,
+    input  logic [Ports-1:0]               s_axi_wlast_i,
+
+    // Accelerator ports: write response
+    output logic [Ports-1:0]                 s_axi_bvalid_o,
+    input  logic [Ports-1:0]                 s_axi_bready_i,
+    output logic [Ports-1:0][AxiIdWidth-1:0] s_axi_bid_o,
+    output logic [Ports-1:0][           1:0] s_axi_bresp_o,
+
+    // Accelerator ports: read address
+    input  logic [Ports-1:0]                   s_axi_arvalid_i,
+    output logic [Ports-1:0]                   s_axi_arready_o,
+    input  logic [Ports-1:0][  AxiIdWidth-1:0] s_axi_arid_i,
+    input  logic [Ports-1:0][AxiAddrWidth-1:0] s_axi_araddr_i,
+    input  logic [Ports-1:0][             7:0] s_axi_arlen_i,
+    input  logic [Ports-1:0][             2:0] s_axi_arsize_i,
+    input  logic [Ports-1:0][             1:0] s_axi_arburst_i,
+    input  logic [Ports-1:0]                   s_axi_arlock_i,
+    input  logic [Ports-1:0][             3:0] s_axi_arcache_i,
+    input  logic [Ports-1:0][             2:0] s_axi_arprot_i,
+
+    // Accelerator ports: read data
+    output logic [Ports-1:0]                 s_axi_rvalid_o,
+    input  logic [Ports-1:0]                 s_axi_rready_i,
+    output logic [Ports-1:0][AxiIdWidth-1:0] s_axi_rid_o,
+    output logic [Ports-1:0][  PortData-1:0] s_axi_rdata_o,
+    output logic [Ports-1:0][           1:0] s_axi_rresp_o,
+    output logic [Ports-1:0]                 s_axi_rlast_o,
+
+    // D2H request
+    output logic     [ReqLanes-1:0] d2h_req_valid_o,
+    output d2h_req_t [ReqLanes-1:0] d2h_req_o,
+    input  logic     [ReqLanes-1:0] d2h_req_credit_i,
+
+    // D2H response
+    output logic     d2h_rsp_valid_o,
+    output d2h_rsp_t d2h_rsp_o,
+    input  logic     d2h_rsp_credit_i,
+
+    // D2H data
+    output logic      d2h_data_valid_o,
+    output d2h_data_t d2h_data_o,
+    input  logic      d2h_data_credit_i,
+
+    // H2D request
+    input  logic     h2d_req_valid_i,
+    input  h2d_req_t h2d_req_i,
+    output logic     h2d_req_credit_o,
+
+    // H2D response
+    input  logic     [RspLanes-1:0] h2d_rsp_valid_i,
+    input  h2d_rsp_t [RspLanes-1:0] h2d_rsp_i,
+    output logic     [RspLanes-1:0] h2d_rsp_credit_o,
+
+    // H2D data
+    input  logic      h2d_data_valid_i,
+    input  h2d_data_t h2d_data_i,
+    output logic      h2d_data_credit_o,
+
+    // M2S request
+    input  logic     m2s_req_valid_i,
+    input  m2s_req_t m2s_req_i,
+    output logic     m2s_req_credit_o,
+
+    // M2S request with data
+    input  logic     m2s_rwd_valid_i,
+    input  m2s_rwd_t m2s_rwd_i,
+    output logic     m2s_rwd_credit_o,
+
+    // S2M no-data response
+    output logic     s2m_ndr_valid_o,
+    output s2m_ndr_t s2m_ndr_o,
+    input  logic     s2m_ndr_credit_i,
+
+    // S2M data response
+    output logic     s2m_drs_valid_o,
+    output s2m_drs_t s2m_drs_o,
+    input  logic     s2m_drs_credit_i,
+
+    // Cache-path memory master
+    output logic                    m_cache_awvalid_o,
+    input  logic                    m_cache_awready_i,
+    output logic [  MemIdWidth-1:0] m_cache_awid_o,
+    output logic [AxiAddrWidth-1:0] m_cache_awaddr_o,
+    output logic [             7:0] m_cache_awlen_o,
+    output logic [             2:0] m_cache_awsize_o,
+    output logic [             1:0] m_cache_awburst_o,
+    output logic                    m_cache_awuser_o,
+    output logic                    m_cache_wvalid_o,
+    input  logic                    m_cache_wready_i,
+    output logic [     MemData-1:0] m_cache_wdata_o,
+    output logic [     MemStrb-1:0] m_cache_wstrb_o,
+    output logic                    m_cache_wlast_o,
+    output logic                    m_cache_wuser_o,
+    input  logic                    m_cache_bvalid_i,
+    output logic                    m_cache_bready_o,
+    input  logic [  MemIdWidth-1:0] m_cache_bid_i,
+    input  logic [             1:0] m_cache_bresp_i,
+    output logic                    m_cache_arvalid_o,
+    input  logic                    m_cache_arready_i,
+    output logic [  MemIdWidth-1:0] m_cache_arid_o,
+    output logic [AxiAddrWidth-1:0] m_cache_araddr_o,
+    output logic [             7:0] m_cache_arlen_o,
+    output logic [             2:0] m_cache_arsize_o,
+    output logic [             1:0] m_cache_arburst_o,
+    input  logic                    m_cache_rvalid_i,
+    output logic                    m_cache_rready_o,
+    input  logic [  MemIdWidth-1:0] m_cache_rid_i,
+    input  logic [     MemData-1:0] m_cache_rdata_i,
+    input  logic [             1:0] m_cache_rresp_i,
+    input  logic                    m_cache_rlast_i,
+    input  logic                    m_cache_ruser_i,
+
+    // Host-path memory master
+    output logic                    m_host_awvalid_o,
+    input  logic                    m_host_awready_i,
+    output logic [  MemIdWidth-1:0] m_host_awid_o,
+    output logic [AxiAddrWidth-1:0] m_host_awaddr_o,
+    output logic [             7:0] m_host_awlen_o,
+    output logic [             2:0] m_host_awsize_o,
+    output logic [             1:0] m_host_awburst_o,
+    output logic                    m_host_awuser_o,
+    output logic                    m_host_wvalid_o,
+    input  logic                    m_host_wready_i,
+    output logic [     MemData-1:0] m_host_wdata_o,
+    output logic [     MemStrb-1:0] m_host_wstrb_o,
+    output logic                    m_host_wlast_o,
+    output logic                    m_host_wuser_o,
+    input  logic                    m_host_bvalid_i,
+    output logic                    m_host_bready_o,
+    input  logic [  MemIdWidth-1:0] m_host_bid_i,
+    input  logic [             1:0] m_host_bresp_i,
+    output logic                    m_host_arvalid_o,
+    input  logic                    m_host_arready_i,
+    output logic [  MemIdWidth-1:0] m_host_arid_o,
+    output logic [AxiAddrWidth-1:0] m_host_araddr_o,
+    output logic [             7:0] m_host_arlen_o,
+    output logic [             2:0] m_host_arsize_o,
+    output logic [             1:0] m_host_arburst_o,
+    input  logic                    m_host_rvalid_i,
+    output logic                    m_host_rready_o,
+    input  logic [  MemIdWidth-1:0] m_host_rid_i,
+    input  logic [     MemData-1:0] m_host_rdata_i,
+    input  logic [             1:0] m_host_rresp_i,
+    input  logic                    m_host_rlast_i,
+    input  logic                    m_host_ruser_i,
+
+    // Configuration port
+    input  logic        pclk_i,
+    input  logic        presetn_i,
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic        pready_o,
+    output logic [31:0] prdata_o,
+    output logic        pslverr_o,
+
+    output logic irq_o
+);
+
+  localparam int unsigned DoneSources = 3;
+
+  // Reset sequencing
+  logic init_done;
+
+  // Port to arbiter
+  logic     [Ports-1:0] port_op_valid;
+  logic     [Ports-1:0] port_op_ready;
+  line_op_t [Ports-1:0] port_op;
+
+  // Write buffer reads
+  logic                     pipe_wbuf_read;
+  port_id_t                 pipe_wbuf_port;
+  slot_t                    pipe_wbuf_slot;
+  line_data_t [Ports-1:0]   pipe_wbuf_data;
+  line_mask_t [Ports-1:0]   pipe_wbuf_mask;
+  logic                     mshr_wbuf_read;
+  port_id_t                 mshr_wbuf_port;
+  slot_t                    mshr_wbuf_slot;
+  logic       [Ports-1:0]   mshr_wbuf_ready;
+  line_data_t [Ports-1:0]   mshr_wbuf_data;
+  line_mask_t [Ports-1:0]   mshr_wbuf_mask;
+
+  // Completions
+  logic                          read_return_valid;
+  read_return_t                  read_return;
+  logic         [DoneSources-1:0] write_done_valid;
+  write_done_t  [DoneSources-1:0] write_done;
+
+  // Arbiter and pipeline
+  logic         issue_valid;
+  pipe_op_t     issue_op;
+  logic         [3:0] stage_valid;
+  line_addr_t   [3:0] stage_addr;
+  logic         [2:0] stage_accel;
+  logic         fill_pending;
+  line_addr_t   fill_pending_addr;
+  logic         result_valid;
+  pipe_result_t result;
+  line_addr_t   replay_lookup_addr;
+  logic         replay_lookup_hit;
+  logic         scrub_valid;
+  logic         scrub_ready;
+  scrub_t       scrub;
+
+  // MSHR file
+  line_addr_t   mshr_lookup_addr;
+  mshr_lookup_t mshr_lookup;
+  logic         mshr_alloc_valid;
+  logic         mshr_alloc_ready;
+  mshr_alloc_t  mshr_alloc;
+  logic         mshr_merge_valid;
+  mshr_id_t     mshr_merge_id;
+  mshr_op_t     mshr_merge;
+  logic         mshr_merge_accept;
+  logic         tag_write_valid;
+  logic         tag_write_ready;
+  tag_write_t   tag_write;
+  logic         mshr_release_valid;
+  line_addr_t   mshr_release_addr;
+  logic         mshr_req_valid;
+  logic         mshr_req_ready;
+  d2h_req_t     mshr_req;
+  logic         [RspLanes-1:0] mshr_go_valid;
+  mshr_go_t     [RspLanes-1:0] mshr_go;
+  logic         mshr_data_valid;
+  logic         mshr_data_ready;
+  mshr_data_t   mshr_data;
+  logic         [Cfg.NumMshrs-1:0] mshr_expect_go;
+  logic         [Cfg.NumMshrs-1:0] mshr_expect_data;
+
+  // Eviction buffer
+  line_addr_t    evict_lookup_addr;
+  evict_lookup_t evict_lookup;
+  logic          evict_alloc_valid;
+  logic          evict_alloc_ready;
+  evict_id_t     evict_alloc_id;
+  evict_alloc_t  evict_alloc;
+  logic          evict_merge_valid;
+  evict_merge_t  evict_merge;
+  logic          evict_release_valid;
+  line_addr_t    evict_release_addr;
+  logic          evict_req_valid;
+  logic          evict_req_ready;
+  d2h_req_t      evict_req;
+  logic          [RspLanes-1:0] evict_go_valid;
+  evict_go_t     [RspLanes-1:0] evict_go;
+  logic          evict_data_valid;
+  logic          evict_data_ready;
+  d2h_data_t     evict_data;
+  logic          [Cfg.NumEvicts-1:0] evict_expect_go;
+
+  // Data array
+  logic                    array_req_valid;
+  array_req_t              array_req;
+  logic [Cfg.NumBanks-1:0] array_bank_ready;
+  logic                    fill_valid;
+  logic                    fill_ready;
+  fill_req_t               fill;
+  logic                    victim_valid;
+  victim_data_t            victim;
+
+  // Error events
+  logic       tag_err_valid;
+  err_event_t tag_err;
+  logic       array_err_valid;
+  err_event_t array_err;
+  logic       mshr_err_valid;
+  err_event_t mshr_err;
+  logic       evict_err_valid;
+  err_event_t evict_err;
+  logic       host_err_valid;
+  err_event_t host_err;
+
+  // Accelerator ports
+  for (genvar p = 0; p < Ports; p++) begin : g_port
+    logic                           port_read_return_valid;
+    logic        [DoneSources-1:0]  port_write_done_valid;
+
+    assign port_read_return_valid = read_return_valid && (read_return.port == port_id_t'(p));
+
+    for (genvar s = 0; s < DoneSources; s++) begin : g_done
+      assign port_write_done_valid[s] = write_done_valid[s] && (write_done[s].port == port_id_t'(p));
+    end
+
+    au_axi_port #(
+        .Cfg      (Cfg),
+        .PortIndex(p)
+    ) u_port (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .init_done_i        (init_done),
+        .s_axi_awvalid_i    (s_axi_awvalid_i[p]),
+        .s_axi_awready_o    (s_axi_awready_o[p]),
+        .s_axi_awid_i       (s_axi_awid_i[p]),
+        .s_axi_awaddr_i     (s_axi_awaddr_i[p]),
+        .s_axi_awlen_i      (s_axi_awlen_i[p]),
+        .s_axi_awsize_i     (s_axi_awsize_i[p]),
+        .s_axi_awburst_i    (s_axi_awburst_i[p]),
+        .s_axi_awlock_i     (s_axi_awlock_i[p]),
+        .s_axi_awcache_i    (s_axi_awcache_i[p]),
+        .s_axi_awprot_i     (s_axi_awprot_i[p]),
+        .s_axi_wvalid_i     (s_axi_wvalid_i[p]),
+        .s_axi_wready_o     (s_axi_wready_o[p]),
+        .s_axi_wdata_i      (s_axi_wdata_i[p]),
+        .s_axi_wstrb_i      (s_axi_wstrb_i[p]),
+        .s_axi_wlast_i      (s_axi_wlast_i[p]),
+        .s_axi_bvalid_o     (s_axi_bvalid_o[p]),
+        .s_axi_bready_i     (s_axi_bready_i[p]),
+        .s_axi_bid_o        (s_axi_bid_o[p]),
+        .s_axi_bresp_o      (s_axi_bresp_o[p]),
+        .s_axi_arvalid_i    (s_axi_arvalid_i[p]),
+        .s_axi_arready_o    (s_axi_arready_o[p]),
+        .s_axi_arid_i       (s_axi_arid_i[p]),
+        .s_axi_araddr_i     (s_axi_araddr_i[p]),
+        .s_axi_arlen_i      (s_axi_arlen_i[p]),
+        .s_axi_arsize_i     (s_axi_arsize_i[p]),
+        .s_axi_arburst_i    (s_axi_arburst_i[p]),
+        .s_axi_arlock_i     (s_axi_arlock_i[p]),
+        .s_axi_arcache_i    (s_axi_arcache_i[p]),
+        .s_axi_arprot_i     (s_axi_arprot_i[p]),
+        .s_axi_rvalid_o     (s_axi_rvalid_o[p]),
+        .s_axi_rready_i     (s_axi_rready_i[p]),
+        .s_axi_rid_o        (s_axi_rid_o[p]),
+        .s_axi_rdata_o      (s_axi_rdata_o[p]),
+        .s_axi_rresp_o      (s_axi_rresp_o[p]),
+        .s_axi_rlast_o      (s_axi_rlast_o[p]),
+        .op_valid_o         (port_op_valid[p]),
+        .op_ready_i         (port_op_ready[p]),
+        .op_o               (port_op[p]),
+        .pipe_wbuf_read_i   (pipe_wbuf_read && (pipe_wbuf_port == port_id_t'(p))),
+        .pipe_wbuf_slot_i   (pipe_wbuf_slot),
+        .pipe_wbuf_data_o   (pipe_wbuf_data[p]),
+        .pipe_wbuf_mask_o   (pipe_wbuf_mask[p]),
+        .mshr_wbuf_read_i   (mshr_wbuf_read && (mshr_wbuf_port == port_id_t'(p))),
+        .mshr_wbuf_ready_o  (mshr_wbuf_ready[p]),
+        .mshr_wbuf_slot_i   (mshr_wbuf_slot),
+        .mshr_wbuf_data_o   (mshr_wbuf_data[p]),
+        .mshr_wbuf_mask_o   (mshr_wbuf_mask[p]),
+        .read_return_valid_i(port_read_return_valid),
+        .read_return_i      (read_return),
+        .write_done_valid_i (port_write_done_valid),
+        .write_done_i       (write_done)
+    );
+  end
+
+  // Request arbiter
+  au_req_arb #(
+      .Cfg(Cfg)
+  ) u_arb (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .init_done_i          (init_done),
+      .port_op_valid_i      (port_op_valid),
+      .port_op_ready_o      (port_op_ready),
+      .port_op_i            (port_op),
+      .snoop_op_valid_i     (1'b0),
+      .snoop_op_ready_o     (),
+      .snoop_op_i           ('0),
+      .host_op_valid_i      (1'b0),
+      .host_op_ready_o      (),
+      .host_op_i            ('0),
+      .walk_op_valid_i      (1'b0),
+      .walk_op_ready_o      (),
+      .walk_op_i            ('0),
+      .scrub_valid_i        (scrub_valid),
+      .scrub_ready_o        (scrub_ready),
+      .scrub_i              (scrub),
+      .stage_valid_i        (stage_valid),
+      .stage_addr_i         (stage_addr),
+      .stage_accel_i        (stage_accel),
+      .fill_pending_i       (fill_pending),
+      .fill_pending_addr_i  (fill_pending_addr),
+      .issue_valid_o        (issue_valid),
+      .issue_o              (issue_op),
+      .result_valid_i       (result_valid),
+      .result_i             (result),
+      .replay_lookup_addr_i (replay_lookup_addr),
+      .replay_lookup_hit_o  (replay_lookup_hit),
+      .mshr_release_valid_i (mshr_release_valid),
+      .mshr_release_addr_i  (mshr_release_addr),
+      .evict_release_valid_i(evict_release_valid),
+      .evict_release_addr_i (evict_release_addr)
+  );
+
+  // Tag pipeline
+  au_tag_pipe #(
+      .Cfg(Cfg)
+  ) u_tag_pipe (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_done_o         (init_done),
+      .issue_valid_i       (issue_valid),
+      .issue_i             (issue_op),
+      .stage_valid_o       (stage_valid),
+      .stage_addr_o        (stage_addr),
+      .stage_accel_o       (stage_accel),
+      .fill_pending_o      (fill_pending),
+      .fill_pending_addr_o (fill_pending_addr),
+      .mshr_lookup_addr_o  (mshr_lookup_addr),
+      .mshr_lookup_i       (mshr_lookup),
+      .evict_lookup_addr_o (evict_lookup_addr),
+      .evict_lookup_i      (evict_lookup),
+      .replay_lookup_addr_o(replay_lookup_addr),
+      .replay_lookup_hit_i (replay_lookup_hit),
+      .wbuf_read_valid_o   (pipe_wbuf_read),
+      .wbuf_read_port_o    (pipe_wbuf_port),
+      .wbuf_read_slot_o    (pipe_wbuf_slot),
+      .wbuf_data_i         (pipe_wbuf_data),
+      .wbuf_mask_i         (pipe_wbuf_mask),
+      .result_valid_o      (result_valid),
+      .result_o            (result),
+      .mshr_alloc_valid_o  (mshr_alloc_valid),
+      .mshr_alloc_ready_i  (mshr_alloc_ready),
+      .mshr_alloc_o        (mshr_alloc),
+      .mshr_merge_valid_o  (mshr_merge_valid),
+      .mshr_merge_id_o     (mshr_merge_id),
+      .mshr_merge_o        (mshr_merge),
+      .mshr_merge_accept_i (mshr_merge_accept),
+      .evict_alloc_valid_o (evict_alloc_valid),
+      .evict_alloc_ready_i (evict_alloc_ready),
+      .evict_alloc_id_i    (evict_alloc_id),
+      .evict_alloc_o       (evict_alloc),
+      .array_req_valid_o   (array_req_valid),
+      .array_req_o         (array_req),
+      .array_bank_ready_i  (array_bank_ready),
+      .write_done_valid_o  (write_done_valid[0]),
+      .write_done_o        (write_done[0]),
+      .tag_write_valid_i   (tag_write_valid),
+      .tag_write_ready_o   (tag_write_ready),
+      .tag_write_i         (tag_write),
+      .err_valid_o         (tag_err_valid),
+      .err_o               (tag_err)
+  );
+
+  // Data array
+  au_data_array #(
+      .Cfg(Cfg)
+  ) u_data_array (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        (array_req_valid),
+      .req_i              (array_req),
+      .bank_ready_o       (array_bank_ready),
+      .fill_valid_i       (fill_valid),
+      .fill_ready_o       (fill_ready),
+      .fill_i             (fill),
+      .read_return_valid_o(read_return_valid),
+      .read_return_o      (read_return),
+      .victim_valid_o     (victim_valid),
+      .victim_o           (victim),
+      .scrub_valid_o      (scrub_valid),
+      .scrub_ready_i      (scrub_ready),
+      .scrub_o            (scrub),
+      .err_valid_o        (array_err_valid),
+      .err_o              (array_err)
+  );
+
+  // MSHR file
+  au_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_addr_i     (mshr_lookup_addr),
+      .lookup_o          (mshr_lookup),
+      .alloc_valid_i     (mshr_alloc_valid),
+      .alloc_ready_o     (mshr_alloc_ready),
+      .alloc_i           (mshr_alloc),
+      .merge_valid_i     (mshr_merge_valid),
+      .merge_id_i        (mshr_merge_id),
+      .merge_i           (mshr_merge),
+      .merge_accept_o    (mshr_merge_accept),
+      .req_valid_o       (mshr_req_valid),
+      .req_ready_i       (mshr_req_ready),
+      .req_o             (mshr_req),
+      .go_valid_i        (mshr_go_valid),
+      .go_i              (mshr_go),
+      .data_valid_i      (mshr_data_valid),
+      .data_ready_o      (mshr_data_ready),
+      .data_i            (mshr_data),
+      .expect_go_o       (mshr_expect_go),
+      .expect_data_o     (mshr_expect_data),
+      .fill_valid_o      (fill_valid),
+      .fill_ready_i      (fill_ready),
+      .fill_o            (fill),
+      .wbuf_read_valid_o (mshr_wbuf_read),
+      .wbuf_read_port_o  (mshr_wbuf_port),
+      .wbuf_read_slot_o  (mshr_wbuf_slot),
+      .wbuf_read_ready_i (mshr_wbuf_ready),
+      .wbuf_data_i       (mshr_wbuf_data),
+      .wbuf_mask_i       (mshr_wbuf_mask),
+      .tag_write_valid_o (tag_write_valid),
+      .tag_write_ready_i (tag_write_ready),
+      .tag_write_o       (tag_write),
+      .evict_merge_valid_o(evict_merge_valid),
+      .evict_merge_o     (evict_merge),
+      .write_done_valid_o(write_done_valid[1]),
+      .write_done_o      (write_done[1]),
+      .release_valid_o   (mshr_release_valid),
+      .release_addr_o    (mshr_release_addr),
+      .err_valid_o       (mshr_err_valid),
+      .err_o             (mshr_err)
+  );
+
+  // Eviction buffer
+  au_evict #(
+      .Cfg(Cfg)
+  ) u_evict (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_clean_evict_i (1'b0),
+      .lookup_addr_i     (evict_lookup_addr),
+      .lookup_o          (evict_lookup),
+      .alloc_valid_i     (evict_alloc_valid),
+      .alloc_ready_o     (evict_alloc_ready),
+      .alloc_id_o        (evict_alloc_id),
+      .alloc_i           (evict_alloc),
+      .victim_valid_i    (victim_valid),
+      .victim_i          (victim),
+      .merge_valid_i     (evict_merge_valid),
+      .merge_i           (evict_merge),
+      .req_valid_o       (evict_req_valid),
+      .req_ready_i       (evict_req_ready),
+      .req_o             (evict_req),
+      .go_valid_i        (evict_go_valid),
+      .go_i              (evict_go),
+      .expect_go_o       (evict_expect_go),
+      .data_valid_o      (evict_data_valid),
+      .data_ready_i      (evict_data_ready),
+      .data_o            (evict_data),
+      .write_done_valid_o(write_done_valid[2]),
+      .write_done_o      (write_done[2]),
+      .release_valid_o   (evict_release_valid),
+      .release_addr_o    (evict_release_addr),
+      .err_valid_o       (evict_err_valid),
+      .err_o             (evict_err)
+  );
+
+  // Host request agent
+  au_host_agent #(
+      .Cfg(Cfg)
+  ) u_host_agent (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done),
+      .d2h_req_valid_o   (d2h_req_valid_o),
+      .d2h_req_o         (d2h_req_o),
+      .d2h_req_credit_i  (d2h_req_credit_i),
+      .d2h_rsp_valid_o   (d2h_rsp_valid_o),
+      .d2h_rsp_o         (d2h_rsp_o),
+      .d2h_rsp_credit_i  (d2h_rsp_credit_i),
+      .d2h_data_valid_o  (d2h_data_valid_o),
+      .d2h_data_o        (d2h_data_o),
+      .d2h_data_credit_i (d2h_data_credit_i),
+      .h2d_req_valid_i   (h2d_req_valid_i),
+      .h2d_req_i         (h2d_req_i),
+      .h2d_req_credit_o  (h2d_req_credit_o),
+      .h2d_rsp_valid_i   (h2d_rsp_valid_i),
+      .h2d_rsp_i         (h2d_rsp_i),
+      .h2d_rsp_credit_o  (h2d_rsp_credit_o),
+      .h2d_data_valid_i  (h2d_data_valid_i),
+      .h2d_data_i        (h2d_data_i),
+      .h2d_data_credit_o (h2d_data_credit_o),
+      .mshr_req_valid_i  (mshr_req_valid),
+      .mshr_req_ready_o  (mshr_req_ready),
+      .mshr_req_i        (mshr_req),
+      .evict_req_valid_i (evict_req_valid),
+      .evict_req_ready_o (evict_req_ready),
+      .evict_req_i       (evict_req),
+      .mshr_go_valid_o   (mshr_go_valid),
+      .mshr_go_o         (mshr_go),
+      .mshr_data_valid_o (mshr_data_valid),
+      .mshr_data_ready_i (mshr_data_ready),
+      .mshr_data_o       (mshr_data),
+      .mshr_expect_go_i  (mshr_expect_go),
+      .mshr_expect_data_i(mshr_expect_data),
+      .evict_go_valid_o  (evict_go_valid),
+      .evict_go_o        (evict_go),
+      .evict_expect_go_i (evict_expect_go),
+      .evict_data_valid_i(evict_data_valid),
+      .evict_data_ready_o(evict_data_ready),
+      .evict_data_i      (evict_data),
+      .snoop_req_valid_o (),
+      .snoop_req_ready_i (1'b0),
+      .snoop_req_o       (),
+      .snoop_rsp_valid_i (1'b0),
+      .snoop_rsp_ready_o (),
+      .snoop_rsp_i       ('0),
+      .snoop_data_valid_i(1'b0),
+      .snoop_data_ready_o(),
+      .snoop_data_i      ('0),
+      .err_valid_o       (host_err_valid),
+      .err_o             (host_err)
+  );
+
+  // Units not yet built: device-memory home, bias table, memory ports, maintenance, registers
+  assign m2s_req_credit_o = 1'b0;
+  assign m2s_rwd_credit_o = 1'b0;
+  assign s2m_ndr_valid_o = 1'b0;
+  assign s2m_ndr_o = '0;
+  assign s2m_drs_valid_o = 1'b0;
+  assign s2m_drs_o = '0;
+
+  assign m_cache_awvalid_o = 1'b0;
+  assign m_cache_awid_o = '0;
+  assign m_cache_awaddr_o = '0;
+  assign m_cache_awlen_o = '0;
+  assign m_cache_awsize_o = '0;
+  assign m_cache_awburst_o = '0;
+  assign m_cache_awuser_o = 1'b0;
+  assign m_cache_wvalid_o = 1'b0;
+  assign m_cache_wdata_o = '0;
+  assign m_cache_wstrb_o = '0;
+  assign m_cache_wlast_o = 1'b0;
+  assign m_cache_wuser_o = 1'b0;
+  assign m_cache_bready_o = 1'b0;
+  assign m_cache_arvalid_o = 1'b0;
+  assign m_cache_arid_o = '0;
+  assign m_cache_araddr_o = '0;
+  assign m_cache_arlen_o = '0;
+  assign m_cache_arsize_o = '0;
+  assign m_cache_arburst_o = '0;
+  assign m_cache_rready_o = 1'b0;
+
+  assign m_host_awvalid_o = 1'b0;
+  assign m_host_awid_o = '0;
+  assign m_host_awaddr_o = '0;
+  assign m_host_awlen_o = '0;
+  assign m_host_awsize_o = '0;
+  assign m_host_awburst_o = '0;
+  assign m_host_awuser_o = 1'b0;
+  assign m_host_wvalid_o = 1'b0;
+  assign m_host_wdata_o = '0;
+  assign m_host_wstrb_o = '0;
+  assign m_host_wlast_o = 1'b0;
+  assign m_host_wuser_o = 1'b0;
+  assign m_host_bready_o = 1'b0;
+  assign m_host_arvalid_o = 1'b0;
+  assign m_host_arid_o = '0;
+  assign m_host_araddr_o = '0;
+  assign m_host_arlen_o = '0;
+  assign m_host_arsize_o = '0;
+  assign m_host_arburst_o = '0;
+  assign m_host_rready_o = 1'b0;
+
+  // Registers are not built, so every APB access answers with an error
+  assign pready_o = 1'b1;
+  assign prdata_o = '0;
+  assign pslverr_o = 1'b1;
+  assign irq_o = 1'b0;
+
+endmodule
