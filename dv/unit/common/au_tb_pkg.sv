@@ -1,0 +1,33 @@
+// Unit test bookkeeping
+
+package au_tb_pkg;
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  // Count one comparison and print the first failures
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("FAIL %0t: %s", $time, what);
+      end
+    end
+  endfunction
+
+  function automatic void progress(string what);
+    $display("[%0t] %s", $time, what);
+  endfunction
+
+  // Print the closing line and stop
+  function automatic void finish();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "unit test failed");
+    end
+    $finish;
+  endfunction
+
+endpackage

@@ -1,0 +1,45 @@
+// Single-port RAM
+
+`include "au_assert.svh"
+
+module au_ram_1rw #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 64,
+    localparam int unsigned AddressWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                    clk_i,
+    input  logic                    req_i,
+    input  logic                    write_i,
+    input  logic [AddressWidth-1:0] addr_i,
+    input  logic [       Width-1:0] wdata_i,
+    input  logic [       Width-1:0] wmask_i,
+    output logic [       Width-1:0] rdata_o
+);
+
+  logic [Width-1:0] memory_q[Depth];
+  logic [Width-1:0] rdata_q;
+
+  // Merge the enabled bits into the stored word. A whole-word write keeps
+  // Yosys at one write port, where a per-bit loop makes one port per bit.
+  always_ff @(posedge clk_i) begin
+    if (req_i && write_i) begin
+      memory_q[addr_i] <= (memory_q[addr_i] & ~wmask_i) | (wdata_i & wmask_i);
+    end
+  end
+
+  // Read and hold until the next read
+  always_ff @(posedge clk_i) begin
+    if (req_i && !write_i) begin
+      rdata_q <= memory_q[addr_i];
+    end
+  end
+
+  assign rdata_o = rdata_q;
+
+  // Assertions
+  `AU_ASSERT_INIT(size_nonzero, (Depth >= 1) && (Width >= 1))
+  `AU_ASSERT_CLK(access_known, req_i |-> !$isunknown({write_i, addr_i}), clk_i, 1'b1)
+  `AU_ASSERT_CLK(address_in_range, req_i |-> ({1'b0, addr_i} < (AddressWidth + 1)'(Depth)), clk_i,
+                 1'b1)
+
+endmodule
