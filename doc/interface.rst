@@ -45,6 +45,10 @@ MSHRs, one to four ports, and 256- or 512-bit port data. ``NumWays``,
 ``NumSets`` and ``NumBanks`` must be powers of two, and ``NumSets`` must be a
 multiple of ``NumBanks``.
 
+The set of a line is given by the low ``log2(NumSets)`` bits of its line
+address (address bits 6 and up), so lines ``NumSets`` lines apart share a
+set. The data bank is given by the low ``log2(NumBanks)`` bits of the set.
+
 Fixed values: lines are 64 bytes, the physical address is 52 bits, AXI
 addresses are 64 bits, AXI IDs are 8 bits, and memory master IDs are 8 bits.
 
@@ -441,7 +445,8 @@ Errors from the host
 ~~~~~~~~~~~~~~~~~~~~
 
 A GO-Err fails only the accelerator operations of that miss that have not
-yet been answered. Each gets SLVERR once. A failed miss leaves the line
+yet been answered. Each gets SLVERR once. For an upgrade, this includes the
+reads that arrived after the failed write, because they wait for it. A failed miss leaves the line
 invalid. A failed upgrade leaves the line in S, unless an invalidating snoop
 was answered while it waited, in which case the line is invalid.
 
@@ -450,7 +455,9 @@ write gets SLVERR. For DirtyEvict the modified data is lost, and the event is
 logged as an error. For CleanEvict and CleanEvictNoData nothing is lost.
 
 Poisoned H2D data installs the line poisoned. A read of it returns SLVERR,
-and snoop or eviction data of the line carries poison.
+and snoop or eviction data of the line carries poison. A write to a poisoned
+line is answered OKAY. A write that covers the whole line clears the poison,
+and a partial write leaves the line poisoned.
 
 A message the block does not expect (a GO or data for a tag that has no
 request waiting for it, or a malformed opcode) is dropped, its credit is

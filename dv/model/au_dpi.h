@@ -1,0 +1,333 @@
+/* DPI functions of the testbench models */
+
+#ifndef AU_DPI_H
+#define AU_DPI_H
+
+#include <stdint.h>
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Conventions
+ *
+ * A line address is a byte address shifted right by six. A line is passed
+ * to SystemVerilog as bit [511:0] (svBitVecVal[16]) and to C as uint64_t[8].
+ * Word i of a line holds bytes 8i to 8i+7, little endian, which are bits
+ * [64i+63:64i] of the packed vector.
+ *
+ * Every host memory line that nobody has written holds, in word i, the value
+ * au_mem_init_word(line_addr, i). Both the host model and the reference
+ * model use this function, so neither needs to store untouched lines.
+ */
+
+#define AU_LINE_WORDS 8
+#define AU_LINE_VEC_WORDS 16
+
+static inline uint64_t au_splitmix64(uint64_t x) {
+  uint64_t z = x + 0x9E3779B97F4A7C15ull;
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static inline uint64_t au_mem_init_word(uint64_t line_addr, unsigned word) {
+  return au_splitmix64((line_addr << 3) | (uint64_t)(word & 7u));
+}
+
+/* Convert between uint64_t[8] and svBitVecVal[16] */
+static inline void au_words_to_vec(const uint64_t *words, svBitVecVal *vec) {
+  for (unsigned i = 0; i < AU_LINE_WORDS; i++) {
+    vec[2 * i] = (svBitVecVal)(words[i] & 0xFFFFFFFFull);
+    vec[2 * i + 1] = (svBitVecVal)(words[i] >> 32);
+  }
+}
+
+static inline void au_vec_to_words(const svBitVecVal *vec, uint64_t *words) {
+  for (unsigned i = 0; i < AU_LINE_WORDS; i++) {
+    words[i] = (uint64_t)vec[2 * i] | ((uint64_t)vec[2 * i + 1] << 32);
+  }
+}
+
+/* Message encodings, equal to au_cxl_pkg and au_pkg */
+enum au_d2h_req_opcode {
+  AU_D2H_RD_CURR = 1,
+  AU_D2H_RD_SHARED = 2,
+  AU_D2H_RD_OWN = 3,
+  AU_D2H_RD_OWN_NO_DATA = 4,
+  AU_D2H_ITOM_WR = 5,
+  AU_D2H_CLEAN_EVICT = 6,
+  AU_D2H_CLEAN_EVICT_NO_DATA = 7,
+  AU_D2H_DIRTY_EVICT = 8
+};
+
+enum au_d2h_rsp_opcode {
+  AU_RSP_I_HIT_I = 0,
+  AU_RSP_V_HIT_V = 1,
+  AU_RSP_I_HIT_SE = 2,
+  AU_RSP_S_HIT_SE = 3,
+  AU_RSP_S_FWD_M = 4,
+  AU_RSP_I_FWD_M = 5,
+  AU_RSP_V_FWD_V = 6
+};
+
+enum au_h2d_req_opcode { AU_SNP_DATA = 0, AU_SNP_INV = 1, AU_SNP_CUR = 2 };
+
+enum au_h2d_rsp_opcode {
+  AU_H2D_GO = 0,
+  AU_H2D_GO_WRITE_PULL = 1,
+  AU_H2D_GO_WRITE_PULL_DROP = 2,
+  AU_H2D_GO_ERR = 3
+};
+
+enum au_mesi { AU_STATE_I = 0, AU_STATE_S = 1, AU_STATE_E = 2, AU_STATE_M = 3 };
+
+/* ------------------------------------------------------------------------
+ * Host home agent: setup
+ * ------------------------------------------------------------------------ */
+
+/*
+ * Clear every transaction, the directory, the second agent and the host
+ * memory image, seed the generator and set the mean round trip in cycles
+ * (0 keeps the current value, default 180). Knobs keep their values.
+ * au_tb_cxl calls it at time zero with +seed and +rtt.
+ */
+void au_host_init(unsigned int seed, unsigned int rtt_mean);
+
+/*
+ * Set a knob by name. Returns 0, or -1 for an unknown name (also reported
+ * as an error). au_tb_cxl passes every plusarg of the same name.
+ *   rtt             mean round trip from request to GO and data (180)
+ *   jitter          latency spread, uniform in +-jitter around the mean (24)
+ *   go_order        0 random, 1 GO before data, 2 data before GO (0)
+ *   grant_s_pct     percent of free RdShared answered GO-S, not GO-E (0)
+ *   go_m_pct        percent of RdOwn answered GO-M, not GO-E (50)
+ *   peer            1 enables random traffic of the second agent (0)
+ *   peer_rate       second-agent transactions per 1000 cycles (20)
+ *   peer_write_pct  percent of them that write (50)
+ *   peer_cur_pct    percent of reads that use SnpCur, not SnpData (25)
+ *   snoop_delay     maximum extra cycles before a snoop is sent (8)
+ *   verbose         1 prints every message (0)
+ */
+int au_host_knob(const char *name, long long value);
+
+/*
+ * Core reset. Drops every transaction in flight and every injection and
+ * marks the device as holding no line. The host memory image, the second
+ * agent's lines and the knobs are kept. au_tb_cxl calls it while rst_ni is
+ * low; a second call is harmless.
+ */
+void au_host_reset(void);
+
+/* Lines the second agent picks from (also plusargs peer_base, peer_lines) */
+void au_host_peer_range(unsigned long long base_line, unsigned long long lines);
+
+/* Device-memory window; the host never snoops lines inside it */
+void au_host_dm_window(unsigned long long base_line, unsigned long long lines);
+
+/* ------------------------------------------------------------------------
+ * Host home agent: status and memory image
+ * ------------------------------------------------------------------------ */
+
+/* Current host memory image of one line (SystemVerilog: output bit [511:0]) */
+void au_host_read_line(unsigned long long line_addr, svBitVecVal *data);
+
+/* Overwrite a line of the host image, before traffic to it starts */
+void au_host_write_line(unsigned long long line_addr, const svBitVecVal *data);
+
+/*
+ * 1 when the host image holds the line poisoned. A line written back with
+ * poison (eviction, write-pull or snoop data) stays poisoned, and every later
+ * fill of it carries poison, until a clean whole-line write replaces it.
+ */
+int au_host_line_poisoned(unsigned long long line_addr);
+
+/*
+ * Transactions not finished: D2H requests without their GO-type answer or
+ * without their data in either direction, and snoops without their
+ * response or data. Zero once the block is idle.
+ */
+int au_host_outstanding(void);
+
+/* Protocol violations seen so far; each is printed when it happens */
+int au_host_errors(void);
+
+/*
+ * Event counter by name: d2h_req, rd_curr, rd_shared, rd_own,
+ * rd_own_no_data, itom_wr, clean_evict, clean_evict_no_data, dirty_evict,
+ * go, go_err, go_pull, go_pull_drop, h2d_data, snoop, snoop_rsp,
+ * snoop_data, pull_data, bogus_data, poison_data, peer_read, peer_write,
+ * cycles, latency_sum (request to last of GO and data, summed over reads).
+ * Returns 0 for an unknown name.
+ */
+unsigned long long au_host_count(const char *name);
+
+/*
+ * End-of-test check: every transaction finished and the directory agrees
+ * with itself. Returns the total error count, including earlier ones.
+ */
+int au_host_final_check(void);
+
+/* Record a violation found in SystemVerilog (printed and counted) */
+void au_host_error(const char *message);
+
+/* ------------------------------------------------------------------------
+ * Host home agent: directed injection
+ * ------------------------------------------------------------------------ */
+
+/* The next D2H request to the line is answered GO-Err, with no data */
+void au_host_inject_go_err(unsigned long long line_addr);
+
+/* The next H2D data of the line carries poison */
+void au_host_inject_poison(unsigned long long line_addr);
+
+/*
+ * The next DirtyEvict or CleanEvict of the line is answered
+ * GO-WritePullDrop. Its data is then lost, and the host image keeps the
+ * older value.
+ */
+void au_host_inject_pull_drop(unsigned long long line_addr);
+
+/*
+ * The next D2H request to the line is ordered at the home after a
+ * transaction of the second agent that snoops the device with snoop_opcode
+ * (AU_SNP_*). The device therefore sees the snoop while its request waits
+ * for its GO (for example SnpInv against RdOwn, or against a DirtyEvict
+ * awaiting its WritePull). With SnpInv the second agent then writes the
+ * line, which shows in the peer log.
+ */
+void au_host_inject_snoop(unsigned long long line_addr, int snoop_opcode);
+
+/* The next D2H request to the line has its GO and data held extra cycles */
+void au_host_inject_delay(unsigned long long line_addr, unsigned int cycles);
+
+/* ------------------------------------------------------------------------
+ * Second caching agent
+ * ------------------------------------------------------------------------ */
+
+/* Queue a read of the line with SnpData or SnpCur toward the device */
+void au_host_peer_read(unsigned long long line_addr, int snoop_opcode);
+
+/* Queue a write of random data to the whole line (SnpInv toward the device) */
+void au_host_peer_write(unsigned long long line_addr);
+
+/*
+ * Take the oldest entry of the peer write log. Returns 0 when empty,
+ * otherwise 1 with the line, its new value and the cycle at which the host
+ * image took it. A peer write takes effect after the device has answered
+ * the invalidating snoop (or held no copy), and before the home processes
+ * the next request to the line, so a device fill ordered after it returns
+ * the new value.
+ */
+int au_host_peer_log_pop(unsigned long long *line_addr, svBitVecVal *data,
+                         unsigned long long *cycle);
+
+/* ------------------------------------------------------------------------
+ * Channel model interface, called only by au_tb_cxl
+ * ------------------------------------------------------------------------ */
+
+/* Messages the block sent, in channel order (lane 0 before lane 1) */
+void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_addr);
+void au_host_d2h_rsp(int opcode, int uqid);
+void au_host_d2h_data(int uqid, int bogus, int poison, const svBitVecVal *data);
+
+/* Advance the host by one cycle, after the messages of the cycle */
+void au_host_tick(void);
+
+/*
+ * Take the next message for the block on a channel that can send this
+ * cycle. Returns 1 when a message was taken, which counts as delivered.
+ * Call order within a cycle: response lanes, then data, then snoops.
+ */
+int au_host_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid);
+int au_host_h2d_data_pop(int *cqid, int *poison, svBitVecVal *data);
+int au_host_h2d_req_pop(int *opcode, int *uqid, unsigned long long *line_addr);
+
+/* ------------------------------------------------------------------------
+ * C-side access for the reference model (same state as the DPI functions)
+ * ------------------------------------------------------------------------ */
+
+void au_host_line_words(uint64_t line_addr, uint64_t *words);
+
+/* ========================================================================
+ * Accelerator side: reference model and scoreboard
+ * ======================================================================== */
+
+/*
+ * The reference model keeps, for every line a test touches, the values each
+ * byte may legally hold: the last value known for certain and the writes
+ * that a read may still observe under the ordering rules of the interface
+ * specification (section Responses and ordering). Cycles are core clock
+ * cycles counted by the testbench. Every function that finds an error
+ * prints it and counts it in au_ref_errors().
+ */
+
+/* Start a test: drop every line and burst; data_bytes is the port width */
+void au_ref_init(long long seed, int data_bytes, int verbose);
+
+/* Accepted AR; returns the ticket that its R beats quote */
+int au_ref_read_begin(int port, int id, long long addr, int len, int size, int burst, int cache,
+                      long long cycle);
+
+/* One R beat (data as bit [511:0], lane i in bits [8i+7:8i]); returns errors found */
+int au_ref_read_beat(int ticket, int beat, const svBitVecVal *data, int resp, int last,
+                     long long cycle);
+
+/* Accepted AW; returns the ticket that its W beats and B quote */
+int au_ref_write_begin(int port, int id, long long addr, int len, int size, int burst, int cache,
+                       long long cycle);
+
+/* One W beat with its strobes, in beat order */
+void au_ref_write_beat(int ticket, int beat, const svBitVecVal *data, long long strobe);
+
+/* B of a write; returns errors found */
+int au_ref_write_done(int ticket, int resp, long long cycle);
+
+/*
+ * Error expectations of one line: allowed != 0 lets any access to the line
+ * get SLVERR from now on; required > 0 makes that many later reads of the
+ * line fail unless they answer SLVERR.
+ */
+void au_ref_expect_error(long long line_addr, int allowed, int required);
+
+/* SLVERR responses seen on a line */
+int au_ref_error_count(long long line_addr);
+
+/* Core reset: bursts in flight are dropped and written lines become unknown */
+void au_ref_core_reset(long long cycle);
+
+/* Whole-line write of the second agent, taken from its log at this cycle */
+void au_ref_peer_write(long long line_addr, const svBitVecVal *data, long long cycle);
+
+/* Make a line's value unknown until it is read again (a dropped write-back) */
+void au_ref_forget_line(long long line_addr);
+
+/* Bursts accepted and not yet answered */
+int au_ref_outstanding(void);
+
+/* Errors found so far, including those reported with au_ref_fail */
+int au_ref_errors(void);
+void au_ref_fail(const char *what);
+
+/* Lines touched so far, in first-touch order, and whether a write touched each */
+int au_ref_line_count(void);
+long long au_ref_line_addr(int index);
+int au_ref_line_written(int index);
+
+/* Compare one line of a quiescent memory image with the model; returns errors */
+int au_ref_check_image(long long line_addr, const svBitVecVal *data);
+
+/* Initial contents of a line (au_mem_init_word), for testbench memories */
+void au_ref_init_line(long long line_addr, svBitVecVal *data);
+
+/* Print the totals of a test */
+void au_ref_summary(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

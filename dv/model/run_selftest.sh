@@ -1,0 +1,15 @@
+#!/bin/sh
+# Build and run the host model self-test
+set -e
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+build="$root/build/tb_host/selftest"
+mkdir -p "$build"
+vltstd="$(verilator --getenv VERILATOR_ROOT)/include/vltstd"
+
+echo "compiling host model self-test"
+cc -std=c11 -O2 -Wall -Wextra -Werror -I"$vltstd" -I"$here" \
+  "$here/au_host.c" "$here/test_host.c" -o "$build/test_host"
+
+echo "running host model self-test"
+"$build/test_host"

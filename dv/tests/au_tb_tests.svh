@@ -1,0 +1,652 @@
+// Top-level test sequences, included in the harness
+
+  string test_name;
+  longint unsigned seed;
+  longint unsigned watchdog_cycles;
+  longint unsigned max_cycles;
+  int verbose;
+  int expected_errors;
+  bit test_done;
+  bit feeding;
+  au_tb_rng test_rng;
+  au_tb_axi_gen gen;
+
+  // Report progress with the cycle
+  function automatic void note(string what);
+    $display("[%0d] %s: %s", cycle_count, test_name, what);
+  endfunction
+
+  function automatic void check(bit condition, string what);
+    if (!condition) au_ref_fail({test_name, ": ", what});
+  endfunction
+
+  task automatic clocks(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic bit masters_idle();
+    for (int p = 0; p < Ports; p++) begin
+      if (!masters[p].idle()) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit quiet();
+    return masters_idle() && au_ref_outstanding() == 0 && host_busy() == 0;
+  endfunction
+
+  // Wait until every burst and host transaction has finished for a while
+  task automatic wait_quiet(string what);
+    int calm = 0;
+    note({"waiting for ", what});
+    while (calm < 32) begin
+      @(posedge clk);
+      calm = quiet() ? calm + 1 : 0;
+    end
+    note({what, " done"});
+  endtask
+
+  function automatic void set_backpressure(int unsigned valid_pct, int unsigned ready_pct);
+    for (int p = 0; p < Ports; p++) begin
+      masters[p].valid_pct = valid_pct;
+      masters[p].ready_pct = ready_pct;
+    end
+  endfunction
+
+  // Whole-line bursts
+  function automatic void read_line(int port, int id, longint unsigned line_addr,
+                                    bit [3:0] cache = CacheWriteBack);
+    masters[port].push(gen.lines_burst(1'b0, 8'(id), line_addr, 1, cache));
+  endfunction
+
+  function automatic void write_line(int port, int id, longint unsigned line_addr,
+                                     bit [3:0] cache = CacheWriteBack, bit full = 1'b1);
+    au_tb_axi_txn txn = gen.lines_burst(1'b1, 8'(id), line_addr, 1, cache);
+    if (!full) begin
+      // Clear a random nonzero set of lanes in the first beat
+      bit [63:0] keep = test_rng.next64() | 64'h1;
+      txn.strb[0] &= keep;
+      txn.strb[0][DataBytes-1] = 1'b0;
+    end
+    masters[port].push(txn);
+  endfunction
+
+  // Random mixed traffic on a set of ports
+  task automatic random_traffic(int port_mask, int count, int unsigned write_pct);
+    for (int i = 0; i < count; i++) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (port_mask[p]) masters[p].push(gen.make(test_rng.percent(write_pct)));
+      end
+    end
+  endtask
+
+  function automatic longint unsigned count_of(string name);
+    return host_count(name);
+  endfunction
+
+  // Expect a counter of the host model to move by an exact amount
+  function automatic void expect_delta(string name, longint unsigned prior, longint unsigned delta);
+`ifndef AU_TB_SELFTEST
+    longint unsigned now = host_count(name);
+    if (now - prior != delta) begin
+      au_ref_fail($sformatf("%s: host counter %s moved by %0d, expected %0d", test_name, name,
+                            now - prior, delta));
+    end
+`endif
+  endfunction
+
+  function automatic void expect_at_least(string name, longint unsigned prior,
+                                          longint unsigned delta);
+`ifndef AU_TB_SELFTEST
+    longint unsigned now = host_count(name);
+    if (now - prior < delta) begin
+      au_ref_fail($sformatf("%s: host counter %s moved by %0d, expected at least %0d", test_name,
+                            name, now - prior, delta));
+    end
+`endif
+  endfunction
+
+  // Hold the core in reset with every peer model, then release it
+  task automatic core_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    au_ref_core_reset(longint'(cycle_count));
+    clocks(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Read back every written line with the direct policy, which writes it back
+  task automatic drain();
+    int issued = 0;
+    int lines = au_ref_line_count();
+    set_backpressure(100, 100);
+    for (int i = 0; i < lines; i++) begin
+      if (au_ref_line_written(i)) begin
+        read_line(issued % Ports, issued % 16, longint'(au_ref_line_addr(i)), CacheDirect);
+        issued++;
+      end
+    end
+    note($sformatf("draining %0d written lines", issued));
+    wait_quiet("drain");
+  endtask
+
+  // Compare the memory image with the model for every touched line
+  function automatic void check_image();
+    int lines = au_ref_line_count();
+    int errors = 0;
+    for (int i = 0; i < lines; i++) begin
+      longint unsigned line_addr = longint'(au_ref_line_addr(i));
+      errors += au_ref_check_image(longint'(line_addr), image_line(line_addr));
+    end
+    note($sformatf("memory image checked on %0d lines, %0d errors", lines, errors));
+  endfunction
+
+  function automatic void check_counts();
+    for (int p = 0; p < Ports; p++) begin
+      check(reads_done[p] == reads_accepted[p], $sformatf(
+            "port %0d: %0d reads accepted, %0d answered", p, reads_accepted[p], reads_done[p]));
+      check(writes_done[p] == writes_accepted[p], $sformatf(
+            "port %0d: %0d writes accepted, %0d answered", p, writes_accepted[p], writes_done[p]));
+    end
+  endfunction
+
+  task automatic finish_test();
+    int ref_errors;
+    int host_errors;
+    wait_quiet("traffic");
+    check_counts();
+    drain();
+    check_counts();
+    check_image();
+    host_errors = host_final();
+    au_ref_summary();
+    ref_errors = au_ref_errors() - expected_errors;
+    test_done = 1'b1;
+    if (ref_errors == 0 && host_errors == 0) begin
+      $display("TEST %s PASSED (seed %0d, %0d cycles)", test_name, seed, cycle_count);
+      $finish;
+    end else begin
+      $display("TEST %s FAILED (seed %0d): %0d scoreboard errors, %0d host errors", test_name,
+               seed, ref_errors, host_errors);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  // Hang and run-time limits
+  always @(posedge clk) begin
+    if (!test_done && rst_n && (au_ref_outstanding() != 0 || !masters_idle()) &&
+        cycle_count - last_progress > watchdog_cycles) begin
+      $display("TEST %s FAILED (seed %0d): no response for %0d cycles, %0d bursts outstanding",
+               test_name, seed, watchdog_cycles, au_ref_outstanding());
+      au_ref_summary();
+      $fatal(1, "watchdog");
+    end
+    if (!test_done && cycle_count > max_cycles) begin
+      $display("TEST %s FAILED (seed %0d): cycle limit %0d reached", test_name, seed, max_cycles);
+      $fatal(1, "cycle limit");
+    end
+    if (!rst_n) last_progress = cycle_count;
+  end
+
+  // Directed hits and misses on one port
+  task automatic test_directed_read_write();
+    longint unsigned base = 'h4_0000;
+    longint unsigned prior;
+    longint unsigned requests;
+
+    note("read miss, then read hit");
+    prior = count_of("rd_shared");
+    read_line(0, 1, base);
+    wait_quiet("read miss");
+    expect_delta("rd_shared", prior, 1);
+    requests = count_of("d2h_req");
+    read_line(0, 1, base);
+    wait_quiet("read hit");
+    expect_delta("d2h_req", requests, 0);
+
+    note("partial write hit, then read");
+    requests = count_of("d2h_req");
+    write_line(0, 2, base, CacheWriteBack, 1'b0);
+    wait_quiet("write hit");
+    read_line(0, 3, base);
+    wait_quiet("read after write");
+    expect_delta("d2h_req", requests, 0);
+
+    note("full-line write miss");
+    prior = count_of("rd_own_no_data");
+    write_line(0, 4, base + 1);
+    wait_quiet("full write miss");
+    expect_delta("rd_own_no_data", prior, 1);
+    read_line(0, 4, base + 1);
+
+    note("partial write miss");
+    prior = count_of("rd_own");
+    write_line(0, 5, base + 2, CacheWriteBack, 1'b0);
+    wait_quiet("partial write miss");
+    expect_delta("rd_own", prior, 1);
+    read_line(0, 5, base + 2);
+
+`ifndef AU_TB_SELFTEST
+    note("read and write above the physical address range");
+    requests = count_of("d2h_req");
+    read_line(0, 6, longint'(1) << 46);
+    write_line(0, 6, (longint'(1) << 46) + 1);
+    read_line(0, 6, base);
+    wait_quiet("DECERR bursts");
+    expect_delta("d2h_req", requests, 0);
+`endif
+
+    note("narrow and wrapping bursts over the same lines");
+    gen.base_line = base;
+    gen.lines = 3;
+    gen.max_len = 4;
+    gen.streaming_pct = 0;
+    gen.direct_pct = 0;
+    gen.narrow_pct = 60;
+    gen.wrap_pct = 30;
+    random_traffic(1, 40, 30);
+  endtask
+
+  // Random traffic on one port or all ports
+  task automatic test_random(int port_mask, int count, int unsigned lines);
+    gen.base_line = 'h10_0000;
+    gen.lines = lines;
+    gen.id_count = 16;
+    gen.max_len = 16;
+    set_backpressure(70, 70);
+    note($sformatf("%0d bursts per port over %0d lines", count, lines));
+    random_traffic(port_mask, count, 50);
+  endtask
+
+  // Secondaries merging into one miss
+  task automatic test_merge();
+    longint unsigned line_addr = 'h20_0000;
+    longint unsigned prior = count_of("d2h_req");
+    host_knob("rtt", 400);
+    note("one read miss and eight reads behind it");
+    for (int i = 0; i <= 8; i++) read_line(0, i, line_addr);
+    wait_quiet("merged reads");
+    expect_delta("d2h_req", prior, 1);
+
+    note("read miss with writes and reads merged");
+    prior = count_of("d2h_req");
+    read_line(0, 0, line_addr + 1);
+    for (int i = 1; i <= 8; i++) begin
+      if (i % 2 == 1) write_line(0, i, line_addr + 1, CacheWriteBack, 1'b0);
+      else read_line(0, i, line_addr + 1);
+    end
+    wait_quiet("merged writes");
+    expect_delta("d2h_req", prior, 1);
+
+    note("more operations than one miss can merge");
+    for (int i = 0; i < 24; i++) begin
+      if (i % 3 == 2) write_line(i % Ports, i, line_addr + 2, CacheWriteBack, 1'b0);
+      else read_line(i % Ports, i, line_addr + 2);
+    end
+  endtask
+
+  // Write hit on an S line and in-place upgrade of a read miss
+  task automatic test_upgrade();
+    longint unsigned line_addr = 'h30_0000;
+    longint unsigned prior;
+    host_knob("grant_s_pct", 100);
+
+    note("read miss granted S, then partial write");
+    read_line(0, 1, line_addr);
+    wait_quiet("read granted S");
+    prior = count_of("rd_own");
+    write_line(0, 2, line_addr, CacheWriteBack, 1'b0);
+    wait_quiet("upgrade");
+    expect_delta("rd_own", prior, 1);
+    read_line(0, 3, line_addr);
+
+    note("read miss granted S, then full write");
+    read_line(0, 1, line_addr + 1);
+    wait_quiet("read granted S");
+    prior = count_of("rd_own_no_data");
+    write_line(0, 2, line_addr + 1);
+    wait_quiet("full-line upgrade");
+    expect_delta("rd_own_no_data", prior, 1);
+    read_line(0, 3, line_addr + 1);
+
+    note("read miss with a merged write upgrades in place");
+    host_knob("rtt", 300);
+    prior = count_of("d2h_req");
+    read_line(0, 1, line_addr + 2);
+    write_line(0, 2, line_addr + 2, CacheWriteBack, 1'b0);
+    read_line(0, 3, line_addr + 2);
+    wait_quiet("in-place upgrade");
+    expect_delta("d2h_req", prior, 2);
+  endtask
+
+  // Clean and dirty victims, and a dropped write-pull
+  task automatic test_evictions();
+    longint unsigned base = 'h40_0000;
+    longint unsigned clean = count_of("clean_evict_no_data");
+    longint unsigned dirty = count_of("dirty_evict");
+    longint unsigned drop = count_of("go_pull_drop");
+    int extra = 4;
+
+    // Lines one set apart are assumed to share a set (low line-address bits index the set)
+    note("clean victims from reads of one set");
+    for (int k = 0; k < NumWays + extra; k++) read_line(0, k % 16, base + longint'(k) * NumSets);
+    wait_quiet("clean victims");
+    expect_at_least("clean_evict_no_data", clean, extra);
+
+    note("dirty victims from writes of one set");
+    for (int k = 0; k < NumWays + extra; k++) begin
+      write_line(0, k % 16, base + 1 + longint'(k) * NumSets, CacheWriteBack, 1'b0);
+    end
+    wait_quiet("dirty victims");
+    expect_at_least("dirty_evict", dirty, extra);
+
+    note("dirty victim answered with GO-WritePullDrop");
+    write_line(0, 1, base + 2);
+    wait_quiet("dirty line");
+`ifndef AU_TB_SELFTEST
+    au_host_inject_pull_drop(base + 2);
+`endif
+    au_ref_forget_line(longint'(base + 2));
+    for (int k = 1; k <= NumWays; k++) read_line(0, k % 16, base + 2 + longint'(k) * NumSets);
+    wait_quiet("dropped victim");
+    expect_at_least("go_pull_drop", drop, 1);
+    read_line(0, 3, base + 2);
+  endtask
+
+  // Streaming and device-memory-direct accesses
+  task automatic test_stream_direct();
+    longint unsigned base = 'h50_0000;
+    longint unsigned prior;
+    longint unsigned evicts;
+
+    note("streaming read miss, twice");
+    prior = count_of("rd_curr");
+    read_line(0, 1, base, CacheStreaming);
+    wait_quiet("streaming read");
+    read_line(0, 1, base, CacheStreaming);
+    wait_quiet("streaming read again");
+    expect_delta("rd_curr", prior, 2);
+
+    note("streaming full-line write miss");
+    prior = count_of("itom_wr");
+    write_line(0, 2, base + 1, CacheStreaming);
+    wait_quiet("ItoMWr");
+    expect_delta("itom_wr", prior, 1);
+
+    note("streaming partial write miss");
+    prior = count_of("rd_own");
+    evicts = count_of("dirty_evict");
+    write_line(0, 3, base + 2, CacheStreaming, 1'b0);
+    wait_quiet("RdOwn and DirtyEvict");
+    expect_delta("rd_own", prior, 1);
+    expect_delta("dirty_evict", evicts, 1);
+
+    note("direct read of a dirty cached line");
+    write_line(0, 4, base + 3, CacheWriteBack, 1'b0);
+    wait_quiet("dirty line");
+    prior = count_of("rd_curr");
+    evicts = count_of("dirty_evict");
+    read_line(0, 4, base + 3, CacheDirect);
+    wait_quiet("direct read");
+    expect_delta("dirty_evict", evicts, 1);
+    expect_delta("rd_curr", prior, 1);
+
+    note("direct full and partial writes");
+    write_line(0, 5, base + 4, CacheDirect);
+    write_line(0, 6, base + 5, CacheDirect, 1'b0);
+    wait_quiet("direct writes");
+    read_line(0, 7, base + 4, CacheStreaming);
+    read_line(0, 7, base + 5, CacheWriteBack);
+  endtask
+
+  // GO-Err on a miss and on an upgrade with merged reads
+  task automatic test_go_err();
+    longint unsigned base = 'h60_0000;
+    longint unsigned requests;
+
+    note("GO-Err on a read miss");
+`ifndef AU_TB_SELFTEST
+    au_host_inject_go_err(base);
+    au_ref_expect_error(longint'(base), 0, 1);
+`endif
+    read_line(0, 1, base);
+    wait_quiet("failed read");
+    read_line(0, 1, base);
+
+    note("GO-Err on a write miss");
+`ifndef AU_TB_SELFTEST
+    au_host_inject_go_err(base + 1);
+    au_ref_expect_error(longint'(base + 1), 1, 0);
+`endif
+    write_line(0, 2, base + 1, CacheWriteBack, 1'b0);
+    wait_quiet("failed write");
+`ifndef AU_TB_SELFTEST
+    check(au_ref_error_count(longint'(base + 1)) == 1, "write miss with GO-Err did not get SLVERR");
+    au_ref_expect_error(longint'(base + 1), 0, 0);
+`endif
+    read_line(0, 2, base + 1);
+
+    note("GO-Err on an upgrade with merged reads");
+    host_knob("grant_s_pct", 100);
+    read_line(0, 3, base + 2);
+    wait_quiet("line in S");
+`ifndef AU_TB_SELFTEST
+    au_host_inject_go_err(base + 2);
+    au_ref_expect_error(longint'(base + 2), 1, 0);
+`endif
+    write_line(0, 4, base + 2, CacheWriteBack, 1'b0);
+    read_line(0, 5, base + 2);
+    read_line(0, 6, base + 2);
+    wait_quiet("failed upgrade");
+`ifndef AU_TB_SELFTEST
+    check(au_ref_error_count(longint'(base + 2)) >= 1, "upgrade with GO-Err did not get SLVERR");
+    au_ref_expect_error(longint'(base + 2), 0, 0);
+`endif
+    requests = count_of("d2h_req");
+    read_line(0, 7, base + 2);
+    wait_quiet("read of the S line");
+    expect_delta("d2h_req", requests, 0);
+  endtask
+
+  // Poisoned fill data
+  task automatic test_poison();
+    longint unsigned base = 'h70_0000;
+    note("poisoned fill of a read miss");
+`ifndef AU_TB_SELFTEST
+    au_host_inject_poison(base);
+    au_ref_expect_error(longint'(base), 1, 1);
+`endif
+    read_line(0, 1, base);
+    wait_quiet("poisoned read");
+    read_line(0, 2, base + 1);
+  endtask
+
+  // Every MSHR busy, a hot line under eviction, nothing lost
+  task automatic test_replay_pressure();
+    longint unsigned hot = 'h80_0000;
+    host_knob("rtt", 400);
+    note($sformatf("%0d read misses with a hot line", 2 * NumMshrs));
+    for (int i = 0; i < 2 * NumMshrs; i++) begin
+      read_line(i % Ports, i % 32, hot + 1 + longint'(i) * 7);
+      if (i % 8 == 0) write_line(i % Ports, 40 + i % 8, hot, CacheWriteBack, 1'b0);
+      if (i % 8 == 4) read_line(i % Ports, 50, hot);
+      if (i % 16 == 8) read_line(i % Ports, 51, hot + longint'(i / 16 + 1) * NumSets);
+    end
+  endtask
+
+  // Core reset in mid-traffic, then an access presented from the release on
+  task automatic test_core_reset();
+    longint unsigned released;
+    longint unsigned line_addr = 'h90_0000;
+    test_random((1 << Ports) - 1, 200, 64);
+    clocks(600);
+    note("core reset in mid-traffic");
+    core_reset(16);
+    released = cycle_count;
+    clear_stats();
+    read_line(0, 1, line_addr);
+    write_line(Ports - 1, 2, line_addr + 1, CacheWriteBack, 1'b0);
+    while (reads_accepted[0] == 0) @(posedge clk);
+    note($sformatf("first read accepted %0d cycles after the release", cycle_count - released));
+    check(cycle_count - released <= longint'(NumSets) + 8,
+          "first access after reset waited longer than the reset sequence");
+    wait_quiet("first accesses");
+    test_random((1 << Ports) - 1, 100, 64);
+  endtask
+
+  // One credit channel starved while hits keep flowing
+  task automatic test_starve_credit();
+    longint unsigned base = 'hc0_0000;
+    longint unsigned window = 4000;
+    longint unsigned start_cycle;
+    int hits_before;
+    for (int i = 0; i < 16; i++) read_line(i % Ports, i, base + longint'(i));
+    wait_quiet("warm lines");
+    start_cycle = cycle_count;
+`ifndef AU_TB_SELFTEST
+    u_cxl.set_starve("d2h_req", u_cxl.cycles(), window);
+`endif
+    note($sformatf("D2H request credits starved for %0d cycles", window));
+
+    // Misses stall behind the starved channel while hits must complete
+    for (int i = 0; i < 16; i++) read_line(i % Ports, 16 + i, base + 'h100 + longint'(i));
+    clocks(50);
+    hits_before = 0;
+    for (int p = 0; p < Ports; p++) hits_before += reads_done[p];
+    for (int i = 0; i < 16; i++) read_line(i % Ports, 32 + i, base + longint'(i));
+    clocks(400);
+    begin
+      int hits_after = 0;
+      for (int p = 0; p < Ports; p++) hits_after += reads_done[p];
+      note($sformatf("%0d reads completed while the channel was starved", hits_after - hits_before));
+      check(hits_after - hits_before >= 16, "read hits waited behind a starved request channel");
+    end
+    check(cycle_count - start_cycle < window, "starvation window ended before the hits were checked");
+  endtask
+
+  // Scoreboard self-check: a corrupted memory line must be reported
+  task automatic test_catch_corruption();
+    longint unsigned line_addr = 'ha0_0000;
+    bit [511:0] value;
+    int prior;
+    au_ref_init_line(longint'(line_addr), value);
+    value[7:0] = ~value[7:0];
+`ifdef AU_TB_SELFTEST
+    mem_store[longint'(line_addr)] = value;
+`else
+    au_host_write_line(line_addr, value);
+`endif
+    prior = au_ref_errors();
+    read_line(0, 1, line_addr);
+    wait_quiet("read of the corrupted line");
+    check(au_ref_errors() > prior, "corrupted line was not reported");
+    expected_errors = au_ref_errors() - prior;
+    // The image check would flag the same byte again
+    au_ref_forget_line(longint'(line_addr));
+    note($sformatf("scoreboard reported %0d expected errors", expected_errors));
+  endtask
+
+  // Random-address read-miss throughput
+  task automatic test_perf_read_miss(int port_mask);
+    longint unsigned start_cycle;
+    longint unsigned start_done;
+    longint unsigned done;
+    int warmup = 3000;
+    int window = 6000;
+    int target_milli = LargeBuild ? 900 : SmallBuild ? 450 : 0;
+    int rate_milli;
+    void'($value$plusargs("target_milli=%d", target_milli));
+    host_knob("rtt", LargeBuild ? 180 : 112);
+    set_backpressure(100, 100);
+    note("random-address full-line read misses");
+    feeding = 1'b1;
+    fork
+      begin
+        while (feeding) begin
+          for (int p = 0; p < Ports; p++) begin
+            if (port_mask[p] && masters[p].ar_queue.size() < 8) begin
+              longint unsigned line_addr = (test_rng.next64() >> 20) & 64'h3f_ffff_ffff;
+              read_line(p, int'(test_rng.below(64)), line_addr);
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+    clocks(warmup);
+    start_cycle = cycle_count;
+    start_done = 0;
+    for (int p = 0; p < Ports; p++) start_done += reads_done[p];
+    clocks(window);
+    done = 0;
+    for (int p = 0; p < Ports; p++) done += reads_done[p];
+    feeding = 1'b0;
+    rate_milli = int'((done - start_done) * 1000 / (cycle_count - start_cycle));
+    note($sformatf("MEASURED read-miss throughput %0d.%03d lines per cycle (target %0d.%03d)",
+                   rate_milli / 1000, rate_milli % 1000, target_milli / 1000, target_milli % 1000));
+    check(rate_milli >= target_milli, "read-miss throughput below the target");
+  endtask
+
+  // Unloaded read-hit latency from AR to the first R beat
+  task automatic test_perf_read_hit();
+    longint unsigned line_addr = 'hb0_0000;
+    int unsigned worst = 0;
+    set_backpressure(100, 100);
+    for (int i = 0; i < 8; i++) read_line(0, i, line_addr + longint'(i));
+    wait_quiet("fills");
+    for (int i = 0; i < 8; i++) begin
+      read_line(0, i, line_addr + longint'(i));
+      wait_quiet("read hit");
+      if (last_read_latency[0] > worst) worst = last_read_latency[0];
+    end
+    note($sformatf("MEASURED read-hit latency %0d cycles from AR to first R (target 12)", worst));
+    check(worst <= 12, "read-hit latency above 12 cycles");
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    test_done = 1'b0;
+    expected_errors = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "directed_read_write";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 20000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
+    au_ref_init(longint'(seed), DataBytes, verbose);
+    clear_stats();
+    test_rng = new(seed ^ 64'h5eed_0000_0000_0001);
+    gen = new(test_rng, DataBytes);
+    @(posedge clk);
+    for (int p = 0; p < Ports; p++) masters[p] = new(port_vif[p], p, DataBytes, seed * 16 + p);
+    clocks(8);
+    @(negedge clk);
+    rst_n = 1'b1;
+    presetn = 1'b1;
+    note($sformatf("start, seed %0d, %0d ports of %0d bytes", seed, Ports, DataBytes));
+
+    case (test_name)
+      "directed_read_write": test_directed_read_write();
+      "random_one_port": test_random(1, 400, 48);
+      "random_all_ports": test_random((1 << Ports) - 1, 300, 96);
+      "merge_secondaries": test_merge();
+      "upgrade": test_upgrade();
+      "evictions": test_evictions();
+      "stream_direct": test_stream_direct();
+      "go_err": test_go_err();
+      "poison_fill": test_poison();
+      "replay_pressure": test_replay_pressure();
+      "core_reset": test_core_reset();
+      "catch_corruption": test_catch_corruption();
+      "starve_credit": test_starve_credit();
+      "perf_read_miss_all_ports": test_perf_read_miss((1 << Ports) - 1);
+      "perf_read_miss_one_port": test_perf_read_miss(1);
+      "perf_read_hit_latency": test_perf_read_hit();
+      default: begin
+        $display("TEST %s FAILED: unknown test", test_name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+    finish_test();
+  end
