@@ -43,11 +43,17 @@ unit-%:
 	bash dv/unit/$*/run.sh
 
 top:
+	bash dv/run_top.sh --build selftest --list ci
 	bash dv/run_top.sh --build large --list ci
 	bash dv/run_top.sh --build small --list ci
 
 measure:
 	bash dv/run_top.sh --build large --list measure
+
+# Mutants of the units whose own tests pass
+.PHONY: mutants
+mutants:
+	bash dv/mutants/run.sh
 
 # Protocol and pipeline models, outside CI
 model:
