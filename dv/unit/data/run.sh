@@ -3,29 +3,42 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/data"
 seed=${SEED:-1}
 jobs=${JOBS:-4}
 builds=${*:-"large small"}
 
+# Take the RTL and build trees from the environment, relative to the repository
+rtl=${RTL_ROOT:-rtl}
+case "$rtl" in
+  /*) ;;
+  *) rtl="$root/$rtl" ;;
+esac
+build_root=${BUILD_DIR:-build}
+case "$build_root" in
+  /*) ;;
+  *) build_root="$root/$build_root" ;;
+esac
+build="$build_root/data"
+
 sources=(
-  "$root/rtl/pkg/au_pkg.sv"
-  "$root/rtl/common/au_secded_pkg.sv"
-  "$root/rtl/common/au_fifo.sv"
-  "$root/rtl/common/au_prio_enc.sv"
-  "$root/rtl/common/au_rr_arb.sv"
-  "$root/rtl/common/au_ram_1rw.sv"
-  "$root/rtl/common/au_secded_enc.sv"
-  "$root/rtl/common/au_secded_dec.sv"
-  "$root/rtl/data/au_data_pkg.sv"
-  "$root/rtl/data/au_data_queue.sv"
-  "$root/rtl/data/au_data_bank.sv"
-  "$root/rtl/data/au_data_array.sv"
+  "$rtl/pkg/au_pkg.sv"
+  "$rtl/common/au_secded_pkg.sv"
+  "$rtl/common/au_fifo.sv"
+  "$rtl/common/au_prio_enc.sv"
+  "$rtl/common/au_rr_arb.sv"
+  "$rtl/common/au_ram_1rw.sv"
+  "$rtl/common/au_secded_enc.sv"
+  "$rtl/common/au_secded_dec.sv"
+  "$rtl/data/au_data_pkg.sv"
+  "$rtl/data/au_data_queue.sv"
+  "$rtl/data/au_data_bank.sv"
+  "$rtl/data/au_data_array.sv"
   "$root/dv/unit/data/tb_au_data_array.sv"
 )
 
 mkdir -p "$build"
-status=0
+build_failed=0
+test_failed=0
 
 for size in $builds; do
   defines=()
@@ -37,12 +50,12 @@ for size in $builds; do
   echo "=== $bench: build"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique -j "$jobs" \
-      "${defines[@]}" -I"$root/rtl/include" \
+      "${defines[@]}" -I"$rtl/include" \
       --top-module tb_au_data_array --Mdir "$build/$bench" -o "$bench" \
       "${sources[@]}" >"$build/$bench.build.log" 2>&1; then
     echo "=== $bench: BUILD FAILED (see $build/$bench.build.log)"
     tail -20 "$build/$bench.build.log"
-    status=1
+    build_failed=1
     continue
   fi
 
@@ -53,15 +66,20 @@ for size in $builds; do
   if [ "$rc" -ne 0 ] || grep -q "%Error" "$build/$bench.log" ||
       ! tail -n 5 "$build/$bench.log" | grep -q "^[0-9]* passed, 0 failed"; then
     echo "=== $bench: FAILED (exit $rc)"
-    status=1
+    test_failed=1
   else
     echo "=== $bench: passed"
   fi
 done
 
-if [ "$status" -eq 0 ]; then
-  echo "data array unit tests: all passed"
-else
-  echo "data array unit tests: FAILURES"
+# Tell a build failure (exit 2) from a test failure (exit 1)
+if [ "$build_failed" -ne 0 ]; then
+  echo "data array unit tests: BUILD FAILURES"
+  exit 2
 fi
-exit "$status"
+if [ "$test_failed" -ne 0 ]; then
+  echo "data array unit tests: FAILURES"
+  exit 1
+fi
+echo "data array unit tests: all passed"
+exit 0

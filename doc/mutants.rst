@@ -1,0 +1,208 @@
+Mutants
+=======
+
+Mutation testing checks that the tests notice a wrong line of RTL. The block
+has 30 mutants, spread over the units by a fixed share, and each is a single
+changed line that its unit's own test must fail on. They are kept in one
+table, ``dv/mutants/mutants.tsv``, with the old and the new text of the line
+and the test that must catch it. Every row is a deliberate test bug. It is
+applied to a copy of the RTL under the build folder and never to the files
+that ship.
+
+A unit's mutants are drawn once, in the landing where its own tests first
+pass, and the table is committed before they are run. Later draws only add
+rows. A row leaves the table only when its mutant does not build or its line
+no longer holds the old text.
+
+Running the mutants
+-------------------
+
+.. code-block:: sh
+
+   make mutants                       # every enabled unit
+   bash dv/mutants/run.sh data        # the rows of one unit
+   MUTANT_TIMEOUT=600 make mutants    # a shorter wall-clock limit
+
+For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
+``build/mutants/<id>/rtl``, checks that the line still holds the old text,
+writes the new text in its place and runs the row's test against the copy,
+with ``RTL_ROOT`` pointing at the copy and ``BUILD_DIR`` at
+``build/mutants/<id>/build``. Up to four mutants run at once, and the cores
+are shared among them. The test output is kept in
+``build/mutants/<id>/test.log``. The script prints one line per mutant and
+ends with ``N passed, N failed``, where a pass is a killed mutant.
+
+.. list-table:: Verdicts
+   :header-rows: 1
+
+   * - Test outcome
+     - Verdict
+     - Counts as
+   * - Exit 1 (a check, an assertion or the cycle watchdog failed)
+     - killed
+     - passed
+   * - Exit 0
+     - survived
+     - failed
+   * - Wall-clock limit reached (``MUTANT_TIMEOUT``, 1,800 s by default)
+     - survived
+     - failed
+   * - Exit 2 (the test did not build)
+     - does not build, so the row is removed
+     - failed
+   * - Line differs from the old text
+     - line gone, so the row is removed
+     - failed
+
+A wall-clock time-out is never a kill, because it cannot tell a hang from a
+slow machine. A mutant that makes a test hang is killed only by the
+testbench's own cycle watchdog. The script exits non-zero when any row failed
+that is not accepted, or when more than two rows are waived.
+
+Survivors
+---------
+
+A survivor gets a new test case in its unit's testbench that fails on the
+mutant and passes on the RTL, and the table is run again. The RTL is never
+changed to make a mutant fail. If the mutant cannot change any output, it is
+proved equivalent with eqy on the mutated cell against the original, the
+proof script is kept beside the table, and the row's status becomes
+``equivalent`` with the reason naming the proof. Only where such a proof
+cannot be set up is the row marked ``waived``, with the argument in its
+reason column. At most two rows may be waived.
+
+How the draw works
+------------------
+
+``dv/mutants/draw.py UNIT`` draws a unit's share and appends its rows. It
+refuses a unit that already has rows. The shares, the RTL folders, the seeds
+and the test commands are in ``dv/mutants/units.tsv``. ``draw.py --list
+UNIT`` prints the classified candidate lines without drawing.
+
+The candidates are the logic lines of the unit's ``.sv`` files. Blank and
+comment lines, declarations, parameters, type definitions, module headers and
+port lists, ``include`` and ``import`` lines, assertion macros, code under
+``ifndef SYNTHESIS``, bare ``begin``, ``end`` and ``always`` lines, and
+``endmodule`` are left out. Each candidate is classed as control or
+datapath:
+
+* control: ``if``, ``case`` and ``for`` lines, case items, and assignments or
+  port connections whose signal name contains one of the words ``valid``,
+  ``ready``, ``state``, ``enable``, ``count``, ``pointer``, ``fire``,
+  ``push``, ``pop``, ``grant``, ``request``, ``req``, ``advance``,
+  ``issue``, ``done``, ``free``, ``start``, ``started``, ``active``,
+  ``flush``, ``write``, ``release``, ``consume``, ``credit``, ``available``,
+  ``owed``, ``path``, ``upper``, ``eligible``, ``writeback``, ``merge``,
+  ``needs``, ``taken``, ``busy``, ``stall``, ``full``, ``empty``, ``kind`` or
+  ``next``, unless it also contains ``data``, ``wdata``, ``rdata`` or
+  ``payload``;
+* datapath: every other line.
+
+A line that continues a statement takes the class of the line that starts it.
+The ``control`` column of ``units.tsv`` says how many of the unit's share come
+from control lines. Over all units that is 15 of the 30.
+
+Each class is numbered and shuffled with ``shuf`` and a fixed random source,
+the equivalent of ``shuf --random-source=<(yes SEED)`` with the unit's seed.
+The draw walks the shuffled list and takes each line to which an operator
+applies, until the class has its count. A line that takes no operator is
+passed over.
+
+Operators
+---------
+
+The operators are tried in this order, and the ones that apply to the line
+form its list. One of them is chosen from a SHA-256 hash of the seed, the file
+and the line number, and then one of its places on the line in the same way.
+The assignment operator of the statement is never changed.
+
+================== =====================================================
+Operator           Fault
+================== =====================================================
+``eq-ne``          ``==`` and ``!=`` swapped
+``and-or``         ``&&`` and ``||`` swapped
+``drop-not``       a ``!`` or ``~`` removed
+``lt-le``          ``<`` and ``<=`` swapped
+``gt-ge``          ``>`` and ``>=`` swapped
+``plus-minus``     a binary ``+`` and ``-`` swapped, outside brackets
+``const-flip``     ``1'b1`` and ``1'b0``, or ``'1`` and ``'0``, swapped
+``or-and``         a single ``|`` and ``&`` swapped, also as reductions
+``xor-or``         ``^`` replaced by ``|``
+``index-plus-one`` a single index ``[i]`` replaced by ``[i + 1]``
+================== =====================================================
+
+Adding a unit
+-------------
+
+When a unit's own tests first pass, you add its mutants in the same landing:
+
+#. Check its row in ``units.tsv``: the RTL folder and the test command. In the
+   command, ``{cell}`` is replaced by the mutated file's name without ``au_``
+   and ``.sv``.
+#. Make sure its test runner follows the convention below.
+#. Run ``python3 dv/mutants/draw.py UNIT`` once, review the new rows and
+   commit the table.
+#. Set the unit's ``enabled`` column to ``yes`` and run ``make mutants``.
+
+A test runner that a mutant can use must:
+
+* read every RTL file, include folder and file list from ``RTL_ROOT``
+  (default ``rtl``, relative to the repository unless absolute). The paths in
+  a ``.f`` list start with ``rtl/``, so they are resolved against the parent
+  of ``RTL_ROOT``;
+* build into ``BUILD_DIR`` (default ``build``) so that mutants running at once
+  do not share a build folder;
+* take ``JOBS`` as its Verilator job count;
+* exit 2 when a build fails, 1 when a test fails (a check, an assertion or the
+  cycle watchdog), and 0 when every test passes;
+* behave as before when none of these variables is set.
+
+Results
+-------
+
+The table holds the rows of the common cells and the data array. Every
+mutant is killed, so no row is waived or marked equivalent.
+
+.. list-table:: Mutants and verdicts
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Line
+     - Class
+     - Operator
+     - Verdict
+   * - M01
+     - common
+     - ``au_secded_pkg.sv`` 42
+     - control
+     - ``eq-ne``
+     - killed by check
+   * - M02
+     - common
+     - ``au_ram_1rw.sv`` 33
+     - datapath
+     - ``index-plus-one``
+     - killed by check
+   * - M03
+     - data
+     - ``au_data_bank.sv`` 198
+     - control
+     - ``const-flip``
+     - killed by assertion
+   * - M04
+     - data
+     - ``au_data_queue.sv`` 34
+     - control
+     - ``plus-minus``
+     - killed by assertion
+   * - M05
+     - data
+     - ``au_data_bank.sv`` 278
+     - datapath
+     - ``and-or``
+     - killed by check
+
+``make mutants`` took 6 minutes 42 seconds on an eight-core machine that was
+running other builds at the same time. Each data array mutant builds and runs
+both builds of its testbench, about six minutes, and sets the total.

@@ -1,0 +1,204 @@
+#!/usr/bin/env bash
+# Run the mutant table against the unit tests
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table="$root/dv/mutants/mutants.tsv"
+units_file="$root/dv/mutants/units.tsv"
+build_root=${BUILD_DIR:-build}
+case "$build_root" in
+  /*) ;;
+  *) build_root="$root/$build_root" ;;
+esac
+out="$build_root/mutants"
+limit=${MUTANT_TIMEOUT:-1800}
+max_waived=2
+
+# Run at most four mutants at once and share the cores among them
+cores=$(nproc)
+parallel=$((cores < 4 ? cores : 4))
+jobs=$((cores / parallel))
+
+# Pick the units, by default the enabled ones
+declare -A known
+declare -A enabled
+while IFS=$'\t' read -r unit share control rtl seed on test; do
+  case "$unit" in
+    '#'* | '' | unit) continue ;;
+  esac
+  known[$unit]=1
+  if [ "$on" = "yes" ]; then
+    enabled[$unit]=1
+  fi
+done <"$units_file"
+
+units=("$@")
+if [ "${#units[@]}" -eq 0 ]; then
+  for unit in "${!enabled[@]}"; do
+    units+=("$unit")
+  done
+fi
+for unit in "${units[@]}"; do
+  if [ -z "${known[$unit]:-}" ]; then
+    echo "mutants: unknown unit $unit"
+    exit 2
+  fi
+done
+
+# Collect the rows of those units
+ids=()
+declare -A row_unit row_file row_line row_operator row_old row_new row_test row_status row_reason
+waived_total=0
+while IFS=$'\t' read -r id unit file line class operator old new test status reason; do
+  case "$id" in
+    '#'* | '' | id) continue ;;
+  esac
+  if [ "$status" = "waived" ]; then
+    waived_total=$((waived_total + 1))
+  fi
+  selected=0
+  for wanted in "${units[@]}"; do
+    if [ "$unit" = "$wanted" ]; then
+      selected=1
+    fi
+  done
+  if [ "$selected" -eq 0 ]; then
+    continue
+  fi
+  ids+=("$id")
+  row_unit[$id]=$unit
+  row_file[$id]=$file
+  row_line[$id]=$line
+  row_operator[$id]=$operator
+  row_old[$id]=$old
+  row_new[$id]=$new
+  row_test[$id]=$test
+  row_status[$id]=$status
+  row_reason[$id]=${reason:-}
+done <"$table"
+
+for unit in "${units[@]}"; do
+  count=0
+  for id in "${ids[@]}"; do
+    if [ "${row_unit[$id]}" = "$unit" ]; then
+      count=$((count + 1))
+    fi
+  done
+  if [ "$count" -eq 0 ]; then
+    echo "mutants: $unit has no rows in the table; draw them first"
+    exit 2
+  fi
+done
+
+echo "mutants: ${#ids[@]} rows of ${units[*]}, $parallel at once, $limit s limit each"
+mkdir -p "$out"
+
+# Apply one mutant to a copy of the RTL and run its test
+run_one() {
+  local id=$1
+  local dir="$out/$id"
+  local file=${row_file[$id]}
+  local line=${row_line[$id]}
+  local started rc verdict current
+  started=$(date +%s)
+
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$dir/rtl"
+
+  current=$(sed -n "${line}p" "$dir/$file" 2>/dev/null)
+  if [ "$current" != "${row_old[$id]}" ]; then
+    echo "line gone" >"$dir/result"
+    echo "mutants: $id ${row_unit[$id]} $file:$line: line gone"
+    return
+  fi
+
+  NEW_TEXT=${row_new[$id]} awk -v target="$line" \
+    'NR == target { print ENVIRON["NEW_TEXT"]; next } { print }' \
+    "$dir/$file" >"$dir/mutated.sv"
+  mv "$dir/mutated.sv" "$dir/$file"
+  if [ "$(diff "$root/$file" "$dir/$file" | grep -c '^[<>]')" -ne 2 ]; then
+    echo "not applied" >"$dir/result"
+    echo "mutants: $id ${row_unit[$id]} $file:$line: mutant did not apply as one line"
+    return
+  fi
+
+  # The row's test command is split into words on purpose
+  # shellcheck disable=SC2086
+  (cd "$root" && RTL_ROOT="$dir/rtl" BUILD_DIR="$dir/build" JOBS="$jobs" \
+    timeout -k 10 "$limit" bash ${row_test[$id]}) >"$dir/test.log" 2>&1
+  rc=$?
+
+  case "$rc" in
+    0) verdict="survived" ;;
+    1)
+      if grep -q "watchdog" "$dir/test.log"; then
+        verdict="killed by watchdog"
+      elif grep -q "assertion .* failed" "$dir/test.log"; then
+        verdict="killed by assertion"
+      else
+        verdict="killed by check"
+      fi
+      ;;
+    2) verdict="does not build" ;;
+    124 | 137) verdict="survived (wall-clock limit)" ;;
+    *) verdict="error (exit $rc)" ;;
+  esac
+  echo "$verdict" >"$dir/result"
+  echo "mutants: $id ${row_unit[$id]} $file:$line ${row_operator[$id]}: $verdict" \
+    "($(($(date +%s) - started)) s)"
+}
+
+running=0
+for id in "${ids[@]}"; do
+  run_one "$id" &
+  running=$((running + 1))
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+# Count the verdicts in table order
+passed=0
+failed=0
+waived=0
+for id in "${ids[@]}"; do
+  verdict=$(cat "$out/$id/result" 2>/dev/null || echo "no result")
+  case "$verdict" in
+    killed*) passed=$((passed + 1)) ;;
+    survived*)
+      case "${row_status[$id]}" in
+        waived | equivalent)
+          if [ -n "${row_reason[$id]}" ]; then
+            waived=$((waived + 1))
+            echo "mutants: $id survives, ${row_status[$id]}: ${row_reason[$id]}"
+          else
+            failed=$((failed + 1))
+            echo "mutants: $id survives and is marked ${row_status[$id]} without a reason"
+          fi
+          ;;
+        *)
+          failed=$((failed + 1))
+          echo "mutants: $id survives; add a test or prove it equivalent"
+          ;;
+      esac
+      ;;
+    *)
+      failed=$((failed + 1))
+      echo "mutants: $id $verdict; fix the table"
+      ;;
+  esac
+done
+
+status=0
+if [ "$waived_total" -gt "$max_waived" ]; then
+  echo "mutants: $waived_total rows are waived, more than the $max_waived allowed"
+  status=1
+fi
+echo "$passed passed, $failed failed, $waived waived or equivalent"
+if [ "$failed" -ne 0 ]; then
+  status=1
+fi
+exit "$status"
