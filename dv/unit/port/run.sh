@@ -3,20 +3,32 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/port"
+
+# Take the RTL and build trees from the environment, relative to the repository
+rtl=${RTL_ROOT:-rtl}
+case "$rtl" in
+  /*) ;;
+  *) rtl="$root/$rtl" ;;
+esac
+build_root=${BUILD_DIR:-build}
+case "$build_root" in
+  /*) ;;
+  *) build_root="$root/$build_root" ;;
+esac
+build="$build_root/port"
 seed=${SEED:-1}
 jobs=${JOBS:-4}
 builds=${BUILDS:-"large small"}
 
-sources=("$root/rtl/pkg/au_pkg.sv" "$root/rtl/pkg/au_cxl_pkg.sv")
-for file in "$root"/rtl/common/au_*.sv; do
+sources=("$rtl/pkg/au_pkg.sv" "$rtl/pkg/au_cxl_pkg.sv")
+for file in "$rtl"/common/au_*.sv; do
   case "$file" in
     *_pkg.sv) sources=("$file" "${sources[@]}") ;;
     *) sources+=("$file") ;;
   esac
 done
-sources+=("$root/rtl/port/au_axi_burst_pkg.sv")
-for file in "$root"/rtl/port/au_axi_*.sv; do
+sources+=("$rtl/port/au_axi_burst_pkg.sv")
+for file in "$rtl"/port/au_axi_*.sv; do
   case "$file" in
     *_pkg.sv) ;;
     *) sources+=("$file") ;;
@@ -24,7 +36,8 @@ for file in "$root"/rtl/port/au_axi_*.sv; do
 done
 
 mkdir -p "$build"
-status=0
+build_failed=0
+test_failed=0
 
 for variant in $builds; do
   defines=()
@@ -34,13 +47,13 @@ for variant in $builds; do
   echo "=== port $variant: build"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique -j "$jobs" "${defines[@]}" \
-      -I"$root/rtl/include" \
+      -I"$rtl/include" \
       --top-module tb_au_axi_port --Mdir "$build/$variant" -o tb_au_axi_port \
       "${sources[@]}" "$root/dv/unit/port/tb_au_axi_port.sv" \
       >"$build/$variant.build.log" 2>&1; then
     echo "=== port $variant: BUILD FAILED (see $build/$variant.build.log)"
     tail -20 "$build/$variant.build.log"
-    status=1
+    build_failed=1
     continue
   fi
 
@@ -49,8 +62,12 @@ for variant in $builds; do
     +seed="$seed" 2>&1 | tee "$build/$variant.log"
   if ! grep -q " passed, 0 failed" "$build/$variant.log" || grep -q "%Error" "$build/$variant.log"; then
     echo "=== port $variant: FAILED"
-    status=1
+    test_failed=1
   fi
 done
 
-exit $status
+# Exit 2 for a build failure and 1 for a failed check
+if [ "$build_failed" -ne 0 ]; then
+  exit 2
+fi
+exit $test_failed
