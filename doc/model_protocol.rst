@@ -1,0 +1,309 @@
+Protocol model
+==============
+
+The device-host protocol of the block is checked with two message-level
+Murphi models, run by the rumur model checker. The host-memory model
+(``dv/murphi/au_protocol.m``) covers lines whose home is the host. The
+device-memory model (``dv/murphi/au_protocol_dm.m``) covers lines of the
+device-memory window, the bias table and both kinds of flip. Each model
+holds the device, a host home agent with its own directory and memory, and
+a second caching agent (the peer, standing for a CPU cache). A message that
+a state does not expect stops the run with an error. It is never dropped.
+
+Running the models
+------------------
+
+You run both models, together with the tag pipeline model, with
+``make model``, which calls ``dv/murphi/run_models.sh``. The script turns
+every ``.m`` file in ``dv/murphi`` into C with rumur, compiles it with
+``cc -O2 -mcx16``, and runs it for at most 300 seconds. Build products and
+logs go to ``build/murphi``. The script fails when a model reports an error,
+an invariant or liveness violation, a deadlock, or runs out of time.
+``make model`` is not part of CI.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Model
+     - Lines
+     - States
+     - Rules fired
+     - Run time
+   * - Host memory
+     - 2
+     - 1,515,488
+     - 7,631,536
+     - 66 s
+   * - Device memory
+     - 2
+     - 546,109
+     - 2,513,328
+     - 13 s
+
+The run times were measured on an 8-core machine that was shared with other
+jobs. Both models end with "No error found", including the liveness check.
+
+Host-memory model
+-----------------
+
+Device
+~~~~~~
+
+The device has a tag state (I, S, E or M) and a value per line, one MSHR per
+line, one eviction entry per line, and a count of CleanEvictNoData requests
+whose GO-I is still outstanding. Only one MSHR and one eviction entry can be
+in use at a time, and the cache has one way, so a miss to one line needs the
+other line to be evicted first.
+
+An accelerator operation either hits, merges into the line's MSHR, opens a
+new MSHR or eviction entry, or waits (the replay queue). The flows are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Line state
+     - Request
+   * - Allocating read
+     - I
+     - RdShared (GO-S or GO-E with data)
+   * - Streaming read
+     - I
+     - RdCurr (GO-I with data), nothing is allocated
+   * - Allocating write
+     - I
+     - RdOwnNoData for a full line, RdOwn for a partial one
+   * - Any write
+     - S
+     - Upgrade in place, RdOwnNoData or RdOwn
+   * - Streaming full write
+     - I
+     - ItoMWr from an eviction entry
+   * - Streaming partial write
+     - I
+     - RdOwn, merge, then DirtyEvict at once
+   * - Victim in S or E
+     - S, E
+     - CleanEvictNoData, entry freed on send
+   * - Victim in E
+     - E
+     - CleanEvict
+   * - Victim in M
+     - M
+     - DirtyEvict
+
+An MSHR holds the primary operation and one merged read or write. After its
+GO and data it performs its operations one per step, in order. A write under
+GO-S turns the MSHR into an in-place upgrade, and the tag and final state are
+written when the last operation is done.
+
+Host
+~~~~
+
+The home serves the requests of one line in the order the device sent them
+and works on one transaction per line at a time. The peer reads (RdShared),
+reads for ownership and then writes, reads without caching, and evicts. The
+home snoops the device for a peer request with SnpData, SnpInv or SnpCur
+whenever its directory says that the device may hold the line. When the
+directory says the device holds nothing, the home may still snoop, as an
+imprecise snoop filter would, so a snoop can meet an MSHR that still waits
+for its GO. The home answers any miss or upgrade with GO-Err at random, and
+it may answer CleanEvict, or a DirtyEvict from a device that no longer owns
+the line, with GO-WritePullDrop. The peer's own actions are atomic at the
+home, since the peer is not under test.
+
+Channels
+~~~~~~~~
+
+D2H requests form one ordered queue per line (host guarantee 4). GO, H2D
+data, snoops, snoop replies and write-pull data are unordered, except that a
+snoop cannot overtake a GO that the home sent before it (host guarantee 1).
+Every tracker has at most one GO in flight, so a slot per tracker is the
+whole channel.
+
+Device-memory model
+-------------------
+
+Both lines belong to one bias granule. The device keeps a tag state (I, E or
+M) per line for device-bias lines, a device memory image, the bias bit, the
+flip state, and the same MSHR and eviction entry as above for its host-bias
+accesses (RdCurr, ItoMWr, and RdOwn followed by DirtyEvict). The host
+reaches the lines through M2S MemRd (with snoop type SnpData, SnpInv or
+SnpCur) and MemWr, and the device answers each with exactly one S2M NDR or
+DRS. The host never snoops these lines on H2D.
+
+The host's peer makes caching reads, reads for ownership, non-caching reads
+and writes, and write-backs. The home answers a device RdCurr from a dirty
+peer copy or with a MemRd, and a device RdOwn the same way, after which it
+issues no M2S access to the line until the device's DirtyEvict has finished
+(host guarantee 8). The ItoMWr and DirtyEvict data go back to device memory
+as MemWr, and the home sends no GO before the S2M answers of its earlier
+M2S requests to the line (host guarantee 7).
+
+A flip to device bias blocks the granule, waits for the device's own
+host-bias operations, sends RdOwnNoData for each line and sets device bias
+after the last GO. A caching MemRd that arrives during the flip cancels it
+and is served at once. A caching MemRd to a device-bias granule starts a
+flip to host bias, which writes back dirty lines, drops every copy and then
+serves the read. A SnpCur MemRd or a MemWr to a device-bias line is served
+from the device cache.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - How it is checked
+   * - One writer or many readers
+     - Invariant over the tag, the MSHR holding its GO, a victim the host
+       still counts, and the peer
+   * - Data value
+     - Every write stores the complement of the line's latest value, so a
+       lost, doubled or misplaced write always shows. Every read, fill,
+       forwarded snoop, write-back and S2M DRS is compared with the latest
+       value
+   * - One GO per request, one reply per snoop, one S2M per M2S
+     - A GO, data, reply or S2M that no tracker waits for is an error, and
+       every tracker holds at most one
+   * - Progress
+     - Liveness: from every state, a state with no request, snoop, M2S,
+       eviction or flip outstanding can be reached. Rumur's deadlock check
+       is also on
+   * - Bias
+     - The device caches no host-bias line, and no host copy survives a
+       completed flip to device bias
+
+Decisions
+---------
+
+These rules were decided while the models were written. The RTL and the
+specification follow them.
+
+#. A snoop that finds an MSHR waiting for its GO is answered from the array
+   state before the request (S for an upgrade, otherwise I). An invalidating
+   snoop answered from S writes I to the array.
+#. A snoop that finds an MSHR holding its GO waits until the MSHR has filled,
+   performed every operation its granted state allows and written its tag.
+   While the snoop waits, the MSHR accepts no merges.
+#. An MSHR that holds GO-S and has a merged write writes S with its data to
+   the array, then sends RdOwn (partial write) or RdOwnNoData (full write) as
+   a new request and waits for its GO like an upgrade.
+#. GO-Err writes no state. A failed miss leaves the line invalid, and a failed
+   upgrade leaves the array as it is, which is I when a snoop invalidated the
+   line meanwhile. Only operations not yet answered fail.
+#. A GO must match its request: GO-S or GO-E for RdShared, GO-E or GO-M for
+   RdOwn and RdOwnNoData, GO-I for RdCurr and CleanEvictNoData, GO-WritePull
+   for ItoMWr, and GO-WritePull or GO-WritePullDrop for CleanEvict and
+   DirtyEvict. Anything else is a protocol error.
+#. A DirtyEvict or CleanEvict entry that a snoop hits before its GO answers
+   RspIFwdM with data (dirty) or RspIHitSE (clean), and then RspIHitI to any
+   later snoop. A later GO-WritePull is answered with data marked bogus.
+#. An ItoMWr entry answers every snoop with RspIHitI and keeps its data for
+   the WritePull.
+#. Snoop answers from a stable state: SnpInv gives RspIFwdM (M) or RspIHitSE
+   (E, S) and invalidates. SnpData gives RspSFwdM (M) or RspSHitSE (E, S) and
+   leaves S. SnpCur gives RspVFwdV (M) or RspVHitV (E, S) and changes nothing.
+   An invalid line answers RspIHitI.
+#. The number of CleanEvictNoData requests whose GO-I is outstanding is
+   counted per line and bounded (one in the model). A clean victim whose
+   line is at the bound waits, so GO-I messages cannot pile up.
+#. The streaming partial write needs a free eviction entry to finish. Its
+   MSHR waits for one and then turns into a DirtyEvict.
+#. The flip to device bias sends its recalls only after the device's own
+   host-bias operations on the granule have finished, and it may recall the
+   lines in any order.
+#. A cancelled flip still waits for the GO of every recall it has sent and
+   then leaves the granule in host bias. Software sees the cancel.
+#. A SnpCur MemRd never cancels a flip to device bias, and a caching MemRd to
+   a device-bias granule waits for the flip to host bias that it starts.
+#. A MemWr to a device-bias line invalidates the device copy and writes the
+   merged line to memory. A host write-back to a device-bias line is a
+   protocol error.
+
+Counterexamples
+---------------
+
+Each fix the design review introduced was disabled once (the ``FIX_``
+constants at the top of each model) to confirm that the model needs it.
+Every scenario below is also a directed test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected outcome
+   * - Design review, finding 2 (without host guarantee 7)
+     - The peer holds line B modified. Software starts a flip to device
+       bias. The host answers the recall of B with GO-E while its MemWr of B
+       is still on M2S. The flip completes and the accelerator reads B.
+     - The fill reads stale device memory. With the fix, the GO follows the
+       NDR, and the read returns the peer's data.
+   * - Design review, finding 3 (snoop does not wait)
+     - A write misses with RdOwn. GO-M arrives, the data has not. The peer
+       reads and the home sends SnpData.
+     - The snoop is answered RspIHitI and the peer gets S while the device
+       goes to M. With the fix, the snoop waits for the fill and the write
+       and is answered RspSFwdM.
+   * - Design review, finding 4 (upgrade sent while holding the line)
+     - A read misses with RdShared and a write merges. GO-S and data arrive,
+       the read is answered, and the MSHR sends RdOwn. The peer makes a
+       non-caching read and the home sends SnpCur.
+     - The snoop waits for the MSHR, the home waits for the snoop reply and
+       never serves the RdOwn (liveness violated). With the fix, S is
+       written first and the snoop is answered RspVHitV.
+   * - Design review, finding 4, GO-Err variant
+     - As above, without the fix, but the host answers the upgrade with
+       GO-Err. The accelerator then writes the line with a streaming full
+       write.
+     - The array holds nothing while the directory still counts the device
+       as a sharer, so an ItoMWr arrives from a sharer. With the fix, the
+       line stays S and the write upgrades it.
+   * - Design review, finding 7 (ItoMWr forwards its data)
+     - A streaming full write opens an ItoMWr entry. Before its GO, the peer
+       reads and the home sends SnpData.
+     - The entry forwards its data with RspIFwdM, so the peer sees a write
+       that the host has not ordered. With the fix, the entry answers
+       RspIHitI and the peer reads the old value.
+   * - SnpCur against a dirty line
+     - The device holds line A in M. The peer makes a non-caching read, the
+       device answers RspVFwdV and then writes A again.
+     - The forwarded data is the value at the time of the reply. The device
+       keeps M, and its later write-back carries the newer value.
+   * - Upgrade fails after an invalidating snoop
+     - Line A is S. A partial write sends RdOwn. The peer takes A for
+       ownership (SnpInv, answered RspIHitSE from S) and writes it. The host
+       answers the RdOwn with GO-Err.
+     - The write gets SLVERR and A ends invalid, not S.
+   * - CleanEvict answered with a drop
+     - The device evicts line A from E with CleanEvict. The host answers
+       GO-WritePullDrop and grants A to the peer before the GO arrives.
+     - The entry is freed on the GO and sends nothing. Its stale data is
+       never used, and no snoop reaches the device before the GO.
+
+What is left out
+----------------
+
+The models leave out the following, each for the reason given:
+
+* Poison and the bogus bit are carried only where they change a decision.
+  Poisoned data never occurs, because poison only travels with the data and
+  is checked by the testbench.
+* The host-memory model merges at most one secondary operation into an MSHR.
+  With two merges, the search reached about 4.4 million states and had not
+  finished its liveness check after five minutes.
+* In the host-memory model, the peer touches only the first line. The second
+  line is used by the device alone and competes for the way, the MSHR and
+  the eviction entry. With the peer on both lines, the search passed 3.3
+  million states in its first 100 seconds and was stopped.
+* Credits, lanes and the pipeline are not modelled. The tag pipeline model
+  covers the pipeline, replay queue and bank queues.
+* In the device-memory model, device-bias fills, write-backs and flushes are
+  single steps, because they never leave the device. The memory ports'
+  same-line ordering is the pipeline model's and the testbench's concern.
+* GO-Err is not modelled for device-memory lines. The host-memory model
+  covers GO-Err on a miss and on an upgrade.
+* Maintenance operations are represented only by victims, which can be
+  chosen at any time.

@@ -1,0 +1,736 @@
+-- Device-host protocol, device-memory lines with bias and flips
+
+const
+  LINE_COUNT : 2;
+  REQUEST_DEPTH : 2;
+
+  -- Set false to replay finding 2 of the design review: the host answers a
+  -- recall before its write-back has reached device memory.
+  FIX_GO_AFTER_WRITEBACK : true;
+
+type
+  Line : scalarset(LINE_COUNT);
+  Value : 0..1;
+  RequestIndex : 0..REQUEST_DEPTH-1;
+  RequestCount : 0..REQUEST_DEPTH;
+
+  CacheState : enum { ST_I, ST_E, ST_M };
+  RequestOp : enum { RD_CURR, RD_OWN, RD_OWN_NO_DATA, ITOM_WR, DIRTY_EVICT };
+  Source : enum { SRC_MSHR, SRC_EVICT, SRC_FLIP };
+  GoKind : enum { GO, GO_WRITE_PULL };
+  GoState : enum { GO_I, GO_E, GO_M };
+  MshrKind : enum { MSHR_CURRENT, MSHR_STREAM_WRITE };
+  EvictKind : enum { EVICT_DIRTY, EVICT_ITOM };
+  SnoopType : enum { SNP_DATA, SNP_INV, SNP_CUR };
+  M2SOp : enum { MEM_RD, MEM_WR };
+  WriteKind : enum { WRITE_BACK, WRITE_NEW };
+  S2MKind : enum { S2M_NDR, S2M_DRS };
+  Bias : enum { BIAS_HOST, BIAS_DEVICE };
+  FlipState : enum { FLIP_NONE, FLIP_TO_DEVICE, FLIP_TO_HOST };
+  RecallState : enum { RECALL_IDLE, RECALL_SENT, RECALL_DONE };
+  PeerState : enum { PEER_I, PEER_S, PEER_M };
+  HomePhase : enum { HOME_IDLE, HOME_MEMORY, HOME_PULL, HOME_DEVICE_OWNS };
+  HomeTask : enum { TASK_PEER_READ, TASK_PEER_OWN, TASK_PEER_CURRENT, TASK_PEER_WRITEBACK,
+                    TASK_HOST_WRITE, TASK_RD_CURR, TASK_RD_OWN, TASK_RECALL,
+                    TASK_ITOM_WR, TASK_DIRTY_EVICT };
+
+  Tag : record
+    state : CacheState;
+    value : Value;
+  end;
+
+  Mshr : record
+    valid : boolean;
+    kind : MshrKind;
+    have_go : boolean;
+    filled : boolean;
+    value : Value;
+  end;
+
+  EvictEntry : record
+    valid : boolean;
+    kind : EvictKind;
+    value : Value;
+  end;
+
+  Request : record
+    op : RequestOp;
+    source : Source;
+  end;
+
+  RequestQueue : record
+    count : RequestCount;
+    entries : array [RequestIndex] of Request;
+  end;
+
+  GoMessage : record
+    valid : boolean;
+    kind : GoKind;
+    state : GoState;
+  end;
+
+  DataMessage : record
+    valid : boolean;
+    value : Value;
+  end;
+
+  M2SMessage : record
+    valid : boolean;
+    op : M2SOp;
+    snoop : SnoopType;
+    value : Value;
+    kind : WriteKind;
+  end;
+
+  S2MMessage : record
+    valid : boolean;
+    kind : S2MKind;
+    value : Value;
+    current : Value;
+  end;
+
+  Peer : record
+    state : PeerState;
+    value : Value;
+  end;
+
+  Home : record
+    phase : HomePhase;
+    task : HomeTask;
+    value : Value;
+  end;
+
+var
+  -- device
+  tag : array [Line] of Tag;
+  mshr : array [Line] of Mshr;
+  evict : array [Line] of EvictEntry;
+  dram : array [Line] of Value;
+
+  -- one granule holds both lines
+  bias : Bias;
+  flip : FlipState;
+  flip_cancelled : boolean;
+  recall : array [Line] of RecallState;
+  software_saw_cancel : boolean;
+
+  -- channels
+  d2h_request : array [Line] of RequestQueue;
+  h2d_go : array [Line] of array [Source] of GoMessage;
+  h2d_data : array [Line] of DataMessage;
+  d2h_pull : array [Line] of DataMessage;
+  m2s : array [Line] of M2SMessage;
+  s2m : array [Line] of S2MMessage;
+
+  -- host
+  peer : array [Line] of Peer;
+  home : array [Line] of Home;
+
+  latest : array [Line] of Value;
+
+-- Helpers
+
+function new_value(l : Line) : Value;
+begin
+  return 1 - latest[l];
+end;
+
+function granule_open() : boolean;
+begin
+  return flip = FLIP_NONE;
+end;
+
+function host_bias_ops_pending() : boolean;
+begin
+  return exists l : Line do mshr[l].valid | evict[l].valid end;
+end;
+
+procedure send_request(l : Line; op : RequestOp; source : Source);
+begin
+  assert d2h_request[l].count < REQUEST_DEPTH "request queue overflow";
+  d2h_request[l].entries[d2h_request[l].count].op := op;
+  d2h_request[l].entries[d2h_request[l].count].source := source;
+  d2h_request[l].count := d2h_request[l].count + 1;
+end;
+
+procedure pop_request(l : Line);
+begin
+  for i : RequestIndex do
+    if i < d2h_request[l].count - 1 then
+      d2h_request[l].entries[i] := d2h_request[l].entries[i + 1];
+    end;
+  end;
+  undefine d2h_request[l].entries[d2h_request[l].count - 1];
+  d2h_request[l].count := d2h_request[l].count - 1;
+end;
+
+procedure send_go(l : Line; source : Source; kind : GoKind; state : GoState);
+begin
+  assert !h2d_go[l][source].valid "second GO in flight to one tracker";
+  h2d_go[l][source].valid := true;
+  h2d_go[l][source].kind := kind;
+  h2d_go[l][source].state := state;
+end;
+
+procedure send_data(l : Line; value : Value);
+begin
+  assert !h2d_data[l].valid "second data message in flight";
+  h2d_data[l].valid := true;
+  h2d_data[l].value := value;
+end;
+
+procedure clear_go(l : Line; source : Source);
+begin
+  undefine h2d_go[l][source];
+  h2d_go[l][source].valid := false;
+end;
+
+procedure send_m2s(l : Line; op : M2SOp; snoop : SnoopType; value : Value; kind : WriteKind);
+begin
+  assert !m2s[l].valid "second M2S request outstanding";
+  m2s[l].valid := true;
+  m2s[l].op := op;
+  if op = MEM_RD then
+    m2s[l].snoop := snoop;
+  else
+    m2s[l].value := value;
+    m2s[l].kind := kind;
+  end;
+end;
+
+procedure reply_s2m(l : Line; kind : S2MKind; value : Value);
+begin
+  assert !s2m[l].valid "second S2M response outstanding";
+  s2m[l].valid := true;
+  s2m[l].kind := kind;
+  if kind = S2M_DRS then
+    s2m[l].value := value;
+    s2m[l].current := latest[l];
+  end;
+  undefine m2s[l];
+  m2s[l].valid := false;
+end;
+
+procedure home_wait_memory(l : Line; task : HomeTask);
+begin
+  home[l].phase := HOME_MEMORY;
+  home[l].task := task;
+end;
+
+procedure home_idle(l : Line);
+begin
+  undefine home[l];
+  home[l].phase := HOME_IDLE;
+end;
+
+procedure invalidate_tag(l : Line);
+begin
+  tag[l].state := ST_I;
+  undefine tag[l].value;
+end;
+
+procedure end_flip();
+begin
+  flip := FLIP_NONE;
+  undefine flip_cancelled;
+  for l : Line do
+    undefine recall[l];
+  end;
+end;
+
+-- Accelerator, device bias: the device is the home and needs no host message
+
+ruleset l : Line do
+
+  rule "device-bias read hit"
+    bias = BIAS_DEVICE & granule_open() & tag[l].state != ST_I
+  ==>
+  begin
+    assert tag[l].value = latest[l] "read returned a stale value";
+  end;
+
+  rule "device-bias read miss fills"
+    bias = BIAS_DEVICE & granule_open() & tag[l].state = ST_I
+  ==>
+  begin
+    assert dram[l] = latest[l] "fill read a stale value";
+    tag[l].state := ST_E;
+    tag[l].value := dram[l];
+  end;
+
+  rule "device-bias write"
+    bias = BIAS_DEVICE & granule_open()
+  ==>
+  begin
+    if tag[l].state = ST_I then
+      assert dram[l] = latest[l] "partial write merged into a stale line";
+    end;
+    tag[l].state := ST_M;
+    tag[l].value := new_value(l);
+    latest[l] := tag[l].value;
+  end;
+
+  rule "device-bias direct write"
+    bias = BIAS_DEVICE & granule_open() & tag[l].state = ST_I
+  ==>
+  begin
+    dram[l] := new_value(l);
+    latest[l] := dram[l];
+  end;
+
+  rule "device-bias victim"
+    tag[l].state != ST_I & flip != FLIP_TO_HOST
+  ==>
+  begin
+    if tag[l].state = ST_M then
+      dram[l] := tag[l].value;
+    end;
+    invalidate_tag(l);
+  end;
+
+  -- Accelerator, host bias: never cached, reaches the host over D2H
+
+  rule "host-bias read sends RdCurr"
+    bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
+  ==>
+  begin
+    mshr[l].valid := true;
+    mshr[l].kind := MSHR_CURRENT;
+    mshr[l].have_go := false;
+    mshr[l].filled := false;
+    send_request(l, RD_CURR, SRC_MSHR);
+  end;
+
+  rule "host-bias full write sends ItoMWr"
+    bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
+  ==>
+  begin
+    evict[l].valid := true;
+    evict[l].kind := EVICT_ITOM;
+    evict[l].value := new_value(l);
+    send_request(l, ITOM_WR, SRC_EVICT);
+  end;
+
+  rule "host-bias partial write sends RdOwn"
+    bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
+  ==>
+  begin
+    mshr[l].valid := true;
+    mshr[l].kind := MSHR_STREAM_WRITE;
+    mshr[l].have_go := false;
+    mshr[l].filled := false;
+    send_request(l, RD_OWN, SRC_MSHR);
+  end;
+
+  rule "MSHR takes its GO"
+    h2d_go[l][SRC_MSHR].valid
+  ==>
+  var go : GoMessage;
+  begin
+    go := h2d_go[l][SRC_MSHR];
+    clear_go(l, SRC_MSHR);
+    if !(mshr[l].valid & !mshr[l].have_go) then
+      error "GO for an MSHR that waits for none";
+    end;
+    if go.kind != GO
+       | (mshr[l].kind = MSHR_CURRENT & go.state != GO_I)
+       | (mshr[l].kind = MSHR_STREAM_WRITE & go.state = GO_I) then
+      error "GO does not match the request";
+    end;
+    mshr[l].have_go := true;
+  end;
+
+  rule "MSHR takes its data"
+    h2d_data[l].valid
+  ==>
+  begin
+    if !(mshr[l].valid & !mshr[l].filled) then
+      error "data for an MSHR that expects none";
+    end;
+    mshr[l].filled := true;
+    mshr[l].value := h2d_data[l].value;
+    undefine h2d_data[l];
+    h2d_data[l].valid := false;
+  end;
+
+  -- The partial write merges with ownership and leaves at once as a DirtyEvict.
+  rule "MSHR completes"
+    mshr[l].valid & mshr[l].have_go & mshr[l].filled & !evict[l].valid
+  ==>
+  begin
+    if mshr[l].kind = MSHR_STREAM_WRITE then
+      assert mshr[l].value = latest[l] "partial write merged into a stale line";
+      evict[l].valid := true;
+      evict[l].kind := EVICT_DIRTY;
+      evict[l].value := new_value(l);
+      latest[l] := evict[l].value;
+      send_request(l, DIRTY_EVICT, SRC_EVICT);
+    end;
+    undefine mshr[l];
+    mshr[l].valid := false;
+  end;
+
+  rule "eviction entry takes its GO"
+    h2d_go[l][SRC_EVICT].valid
+  ==>
+  begin
+    if !evict[l].valid | h2d_go[l][SRC_EVICT].kind != GO_WRITE_PULL then
+      error "unexpected GO at the eviction buffer";
+    end;
+    clear_go(l, SRC_EVICT);
+    assert !d2h_pull[l].valid "second write-pull data in flight";
+    d2h_pull[l].valid := true;
+    d2h_pull[l].value := evict[l].value;
+    undefine evict[l];
+    evict[l].valid := false;
+  end;
+
+  -- Flip to device bias
+
+  rule "recall sends RdOwnNoData"
+    flip = FLIP_TO_DEVICE & !flip_cancelled & !host_bias_ops_pending()
+    & recall[l] = RECALL_IDLE
+  ==>
+  begin
+    recall[l] := RECALL_SENT;
+    send_request(l, RD_OWN_NO_DATA, SRC_FLIP);
+  end;
+
+  rule "recall takes its GO"
+    h2d_go[l][SRC_FLIP].valid
+  ==>
+  begin
+    if !(flip = FLIP_TO_DEVICE & recall[l] = RECALL_SENT)
+       | h2d_go[l][SRC_FLIP].kind != GO | h2d_go[l][SRC_FLIP].state = GO_I then
+      error "unexpected GO for a recall";
+    end;
+    clear_go(l, SRC_FLIP);
+    recall[l] := RECALL_DONE;
+  end;
+
+  -- Flip to host bias: write back and drop every copy, no host message
+
+  rule "flip to host walks a line"
+    flip = FLIP_TO_HOST & tag[l].state != ST_I
+  ==>
+  begin
+    if tag[l].state = ST_M then
+      dram[l] := tag[l].value;
+    end;
+    invalidate_tag(l);
+  end;
+
+  -- Device-memory home
+
+  rule "device memory serves M2S"
+    m2s[l].valid
+    & flip != FLIP_TO_HOST
+    & !(bias = BIAS_DEVICE & m2s[l].op = MEM_RD & m2s[l].snoop != SNP_CUR)
+  ==>
+  begin
+    alias request : m2s[l] do
+      if request.op = MEM_RD then
+        if bias = BIAS_DEVICE then
+          -- SnpCur: a dirty device copy supplies the data.
+          if tag[l].state = ST_M then
+            reply_s2m(l, S2M_DRS, tag[l].value);
+          else
+            reply_s2m(l, S2M_DRS, dram[l]);
+          end;
+        else
+          -- A caching read cancels a running flip to device bias.
+          if flip = FLIP_TO_DEVICE & request.snoop != SNP_CUR then
+            flip_cancelled := true;
+          end;
+          assert tag[l].state = ST_I "device caches a host-bias line";
+          reply_s2m(l, S2M_DRS, dram[l]);
+        end;
+      else
+        if request.kind = WRITE_BACK then
+          assert request.value = latest[l] "host write-back of a stale value";
+        else
+          latest[l] := request.value;
+        end;
+        if bias = BIAS_DEVICE then
+          -- The host bytes merge into the dirty copy, and the whole line goes to memory.
+          assert request.kind = WRITE_NEW "host write-back to a device-bias line";
+          invalidate_tag(l);
+        end;
+        dram[l] := request.value;
+        reply_s2m(l, S2M_NDR, 0);
+      end;
+    end;
+  end;
+
+end;
+
+rule "software starts a flip to device bias"
+  bias = BIAS_HOST & flip = FLIP_NONE
+==>
+begin
+  flip := FLIP_TO_DEVICE;
+  flip_cancelled := false;
+  software_saw_cancel := false;
+  for l : Line do
+    recall[l] := RECALL_IDLE;
+  end;
+end;
+
+rule "flip to device bias ends"
+  flip = FLIP_TO_DEVICE
+  & (forall l : Line do recall[l] != RECALL_SENT end)
+  & (flip_cancelled | forall l : Line do recall[l] = RECALL_DONE end)
+==>
+begin
+  if flip_cancelled then
+    software_saw_cancel := true;
+  else
+    bias := BIAS_DEVICE;
+  end;
+  end_flip();
+end;
+
+rule "flip to host bias starts"
+  bias = BIAS_DEVICE & flip = FLIP_NONE
+==>
+begin
+  flip := FLIP_TO_HOST;
+end;
+
+rule "flip to host bias ends"
+  flip = FLIP_TO_HOST & forall l : Line do tag[l].state = ST_I end
+==>
+begin
+  bias := BIAS_HOST;
+  end_flip();
+end;
+
+-- Host home agent
+
+ruleset l : Line do
+
+  rule "home serves a device request"
+    home[l].phase = HOME_IDLE & d2h_request[l].count > 0
+    | home[l].phase = HOME_DEVICE_OWNS & d2h_request[l].count > 0
+  ==>
+  var request : Request;
+  begin
+    request := d2h_request[l].entries[0];
+    pop_request(l);
+    if home[l].phase = HOME_DEVICE_OWNS & request.op != DIRTY_EVICT then
+      error "device request while the device owns the line";
+    end;
+    switch request.op
+    case RD_CURR:
+      if peer[l].state = PEER_M then
+        send_go(l, request.source, GO, GO_I);
+        send_data(l, peer[l].value);
+      else
+        send_m2s(l, MEM_RD, SNP_CUR, 0, WRITE_NEW);
+        home_wait_memory(l, TASK_RD_CURR);
+      end;
+    case RD_OWN:
+      if peer[l].state = PEER_M then
+        -- The dirty peer copy goes to the device, which writes it back.
+        send_go(l, request.source, GO, GO_M);
+        send_data(l, peer[l].value);
+        home[l].phase := HOME_DEVICE_OWNS;
+      else
+        send_m2s(l, MEM_RD, SNP_CUR, 0, WRITE_NEW);
+        home_wait_memory(l, TASK_RD_OWN);
+      end;
+      peer[l].state := PEER_I;
+      undefine peer[l].value;
+    case RD_OWN_NO_DATA:
+      if peer[l].state = PEER_M then
+        send_m2s(l, MEM_WR, SNP_CUR, peer[l].value, WRITE_BACK);
+        if FIX_GO_AFTER_WRITEBACK then
+          home_wait_memory(l, TASK_RECALL);
+        else
+          send_go(l, request.source, GO, GO_E);
+          home_wait_memory(l, TASK_PEER_WRITEBACK);
+        end;
+      else
+        send_go(l, request.source, GO, GO_E);
+      end;
+      peer[l].state := PEER_I;
+      undefine peer[l].value;
+    case ITOM_WR:
+      peer[l].state := PEER_I;
+      undefine peer[l].value;
+      send_go(l, request.source, GO_WRITE_PULL, GO_I);
+      home[l].phase := HOME_PULL;
+      home[l].task := TASK_ITOM_WR;
+    case DIRTY_EVICT:
+      if home[l].phase != HOME_DEVICE_OWNS then
+        error "DirtyEvict of a line the device does not own";
+      end;
+      send_go(l, request.source, GO_WRITE_PULL, GO_I);
+      home[l].phase := HOME_PULL;
+      home[l].task := TASK_DIRTY_EVICT;
+    end;
+  end;
+
+  rule "home takes write-pull data"
+    d2h_pull[l].valid
+  ==>
+  begin
+    if home[l].phase != HOME_PULL then
+      error "write-pull data the home did not ask for";
+    end;
+    if home[l].task = TASK_ITOM_WR then
+      send_m2s(l, MEM_WR, SNP_CUR, d2h_pull[l].value, WRITE_NEW);
+    else
+      send_m2s(l, MEM_WR, SNP_CUR, d2h_pull[l].value, WRITE_BACK);
+    end;
+    home_wait_memory(l, home[l].task);
+    undefine d2h_pull[l];
+    d2h_pull[l].valid := false;
+  end;
+
+  rule "home takes an S2M response"
+    s2m[l].valid
+  ==>
+  var response : S2MMessage;
+  begin
+    response := s2m[l];
+    undefine s2m[l];
+    s2m[l].valid := false;
+    if home[l].phase != HOME_MEMORY then
+      error "S2M response the home did not ask for";
+    end;
+    switch home[l].task
+    case TASK_PEER_READ, TASK_PEER_OWN, TASK_PEER_CURRENT, TASK_RD_CURR, TASK_RD_OWN:
+      if response.kind != S2M_DRS then error "read answered without data"; end;
+      assert response.value = response.current "device memory returned a stale value";
+    else
+      if response.kind != S2M_NDR then error "write answered with data"; end;
+    end;
+    switch home[l].task
+    case TASK_PEER_READ:
+      peer[l].state := PEER_S;
+      peer[l].value := response.value;
+      home_idle(l);
+    case TASK_PEER_OWN:
+      peer[l].state := PEER_M;
+      peer[l].value := new_value(l);
+      latest[l] := peer[l].value;
+      home_idle(l);
+    case TASK_RD_CURR:
+      send_go(l, SRC_MSHR, GO, GO_I);
+      send_data(l, response.value);
+      home_idle(l);
+    case TASK_RD_OWN:
+      send_go(l, SRC_MSHR, GO, GO_M);
+      send_data(l, response.value);
+      undefine home[l];
+      home[l].phase := HOME_DEVICE_OWNS;
+    case TASK_RECALL:
+      send_go(l, SRC_FLIP, GO, GO_E);
+      home_idle(l);
+    else
+      home_idle(l);
+    end;
+  end;
+
+  -- Host CPU traffic to device memory, through M2S only
+
+  rule "peer caching read"
+    home[l].phase = HOME_IDLE & peer[l].state = PEER_I
+  ==>
+  begin
+    send_m2s(l, MEM_RD, SNP_DATA, 0, WRITE_NEW);
+    home_wait_memory(l, TASK_PEER_READ);
+  end;
+
+  rule "peer read for ownership"
+    home[l].phase = HOME_IDLE & peer[l].state != PEER_M
+  ==>
+  begin
+    send_m2s(l, MEM_RD, SNP_INV, 0, WRITE_NEW);
+    home_wait_memory(l, TASK_PEER_OWN);
+    peer[l].state := PEER_I;
+    undefine peer[l].value;
+  end;
+
+  rule "host non-caching read"
+    home[l].phase = HOME_IDLE & peer[l].state = PEER_I
+  ==>
+  begin
+    send_m2s(l, MEM_RD, SNP_CUR, 0, WRITE_NEW);
+    home_wait_memory(l, TASK_PEER_CURRENT);
+  end;
+
+  rule "host non-caching write"
+    home[l].phase = HOME_IDLE & peer[l].state = PEER_I
+  ==>
+  begin
+    send_m2s(l, MEM_WR, SNP_CUR, new_value(l), WRITE_NEW);
+    home_wait_memory(l, TASK_HOST_WRITE);
+  end;
+
+  rule "peer evicts"
+    home[l].phase = HOME_IDLE & peer[l].state != PEER_I
+  ==>
+  begin
+    if peer[l].state = PEER_M then
+      send_m2s(l, MEM_WR, SNP_CUR, peer[l].value, WRITE_BACK);
+      home_wait_memory(l, TASK_PEER_WRITEBACK);
+    end;
+    peer[l].state := PEER_I;
+    undefine peer[l].value;
+  end;
+
+end;
+
+startstate "reset"
+begin
+  bias := BIAS_HOST;
+  flip := FLIP_NONE;
+  software_saw_cancel := false;
+  for l : Line do
+    tag[l].state := ST_I;
+    mshr[l].valid := false;
+    evict[l].valid := false;
+    dram[l] := 0;
+    latest[l] := 0;
+    d2h_request[l].count := 0;
+    for s : Source do
+      h2d_go[l][s].valid := false;
+    end;
+    h2d_data[l].valid := false;
+    d2h_pull[l].valid := false;
+    m2s[l].valid := false;
+    s2m[l].valid := false;
+    peer[l].state := PEER_I;
+    home[l].phase := HOME_IDLE;
+  end;
+end;
+
+-- Invariants
+
+invariant "device never caches a host-bias line"
+  bias = BIAS_HOST & flip != FLIP_TO_HOST -> forall l : Line do tag[l].state = ST_I end;
+
+invariant "no host copy survives a flip to device bias"
+  bias = BIAS_DEVICE -> forall l : Line do
+    peer[l].state = PEER_I & home[l].phase != HOME_DEVICE_OWNS
+  end;
+
+invariant "copies hold the latest value"
+  forall l : Line do
+    (tag[l].state != ST_I -> tag[l].value = latest[l])
+    & (peer[l].state != PEER_I -> peer[l].value = latest[l])
+  end;
+
+invariant "one writer or many readers"
+  forall l : Line do
+    !(tag[l].state != ST_I & peer[l].state != PEER_I)
+  end;
+
+liveness "everything outstanding completes"
+  flip = FLIP_NONE
+  & forall l : Line do
+    !mshr[l].valid & !evict[l].valid & d2h_request[l].count = 0
+    & home[l].phase = HOME_IDLE & !m2s[l].valid & !s2m[l].valid
+  end;
