@@ -534,8 +534,13 @@ module tb_au_axi_port;
         end
       end
 
-      // Return one due read line, picked at random
+      // Return one due read line, picked at random; the payload is noise while valid is low
       return_valid <= 0;
+      return_line.slot <= slot_t'($urandom);
+      return_line.error <= 1'($urandom);
+      for (int word = 0; word < LineBits / 32; word++) begin
+        return_line.data[word*32+:32] <= $urandom;
+      end
       begin
         automatic int due[$];
         foreach (reads[i]) if (reads[i].due <= cycle) due.push_back(i);
