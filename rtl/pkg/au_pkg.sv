@@ -287,6 +287,7 @@ package au_pkg;
     evict_id_t  id;
     logic       poison;
     line_data_t data;
+    logic       cancel;
   } evict_merge_t;
 
   // Data array requests

@@ -1,0 +1,167 @@
+MSHR file
+=========
+
+The MSHR file (``au_mshr``) holds one entry per line miss or upgrade. An
+entry is allocated by the tag pipeline at S3, sends its request to the host
+request agent, takes the GO and the H2D data in either order, writes the line
+into its reserved way, runs the operations that merged into it, writes the
+final tag and frees itself. ``Cfg.NumMshrs`` entries are kept in flops, and
+each can hold ``Cfg.MshrMerges`` merged operations besides its primary.
+
+Structure
+---------
+
+Work moves between a few queues of entry ids instead of being found by
+scanning the entries. An id is in at most one queue or stage at a time, and
+each queue holds ``NumMshrs`` ids, so no queue can overflow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Contents
+   * - Entries
+     - Line address, request kind, way, eviction entry, primary operation,
+       merge count, index of the next operation to answer, and the request's
+       progress (sent, GO, granted state, GO-Err, data taken, line filled,
+       installed in S, written, poison, closing).
+   * - Lookup
+     - Flop CAM over every entry's line address, answered combinationally for
+       S1 (``au_mshr_lookup``). ``reserved_ways`` is the OR of the ways held by
+       entries in the looked-up set.
+   * - Merge list
+     - One ``au_ram_1r1w`` row per entry and merge position. The primary stays
+       in the entry.
+   * - Free list
+     - A counter hands out ids 0 to ``NumMshrs - 1`` after reset. Freed ids go
+       through a FIFO and are used after the fresh ones run out.
+   * - Send queue
+     - Ids whose request must go out, in allocation order. An upgrade step
+       puts its id back here.
+   * - Data FIFO
+     - Two H2D data messages waiting for the fill path.
+   * - Run queue
+     - Ids whose GO and data have both arrived (or GO alone for RdOwnNoData,
+       or a GO-Err), and ids with operations left. It takes a GO per lane, a
+       data delivery and a runner requeue in the same cycle.
+   * - Runner
+     - Three stages. A reads the entry's next operation from the merge list,
+       B answers a read, answers an error, takes the upgrade step or reads the
+       write buffer, and C writes the write data one cycle later.
+   * - Finish queue and tag stage
+     - Ids that need their upgrade step or their final tag write. The tag
+       stage frees the entry and pulses ``release_valid_o``.
+
+Normal operation
+----------------
+
+The common path takes one fill-path slot. The host data is sent as
+``FillLine`` into the reserved way as soon as it arrives, with ``forward``
+set when the primary is a read, so the read is answered by the same request.
+After the GO, the entry passes once through the runner, which finds nothing
+left to do, and then through the tag stage, which writes the granted state
+(or M when a write was applied) with the poison bit of the fill. An entry
+frees about six cycles after its last message when the fill path and the tag
+write port are free.
+
+Merged operations run in arrival order once GO and data are in. A read is a
+``FillRead``. A write reads the port's write buffer, then sends
+``FillWrite`` with the buffer's data and mask, and is answered on
+``write_done_o`` in the cycle after the fill path takes it. Each entry has at
+most one operation in the runner at a time, so its operations reach the fill
+path in order. Different entries interleave.
+
+An entry without a way sends the data elsewhere: RdCurr forwards it to the
+primary read with ``FillForward``, and a partial streaming write hands it to
+its eviction entry on ``evict_merge_o`` at once and answers the write after
+the GO.
+
+Merges
+------
+
+A merge is accepted while the entry has a way, holds fewer than
+``MshrMerges`` merged operations, has no GO-Err, and has not started its final
+tag write. The runner decides that an entry is finished only from the merge
+count of the current cycle, so an operation merged in that very cycle is run
+and the final tag write waits for it. A merge always reaches the entry
+that its S1 lookup found. A final tag write frees an entry, and the tag
+pipeline takes it only while the set has no operation in S1 to S3. An entry
+freed without a tag write has no way or has had a GO-Err, and it refuses
+merges from the cycle after its GO. ``write_merge_ok``
+equals ``can_merge``, because a write under S is handled by the upgrade step.
+
+Upgrade in place
+----------------
+
+An entry granted S that reaches a merged write first answers every operation
+before the write. It then writes S with the fill's poison bit into the tag
+array, puts its id back into the send queue, and sends RdOwn, or RdOwnNoData
+when that write covers the whole line. The new GO and data are awaited as for
+a miss. The new data is written with ``FillLine`` without a forward, and the
+remaining operations run from the write on. While the entry waits for the new
+GO, ``has_go`` is low.
+
+Errors and poison
+-----------------
+
+A GO-Err, and a GO whose state does not fit the request (GO-S or GO-E for
+RdShared, GO-E or GO-M for RdOwn and RdOwnNoData, GO-I for RdCurr), answer
+every operation that was not yet answered, once: reads with ``FillForward``
+and ``error``, writes with ``write_done_o`` and ``error``. A miss then writes
+its way invalid. An upgrade, or an in-place upgrade after its S write, writes
+no tag. An entry without a way writes nothing. The event is logged as
+``ErrGoError`` (or ``ErrProtocol`` for a mismatched grant) when the entry is
+freed.
+
+Poisoned H2D data is installed with ``poison`` set on ``FillLine``, forwarded
+reads get ``error``, and ``ErrPoisonedFill`` is logged when the data is taken.
+Later ``FillRead`` requests carry the entry's poison bit. A write to a
+poisoned line is answered OKAY. A write whose mask covers the whole line clears
+the poison, and a partial write leaves it set. The final tag write carries
+the resulting bit.
+
+Interface notes
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Behaviour
+   * - ``alloc_ready_o``
+     - High while an id is free. It depends on registered state only.
+   * - ``merge_accept_o``
+     - Combinational from ``merge_valid_i``, ``merge_id_i`` and the entry.
+   * - ``expect_go_o[i]``
+     - High from the cycle after the request is taken until the GO arrives.
+   * - ``expect_data_o[i]``
+     - High from the cycle after the request is taken until the data
+       arrives, for requests that bring data, and low after a GO-Err.
+   * - ``data_ready_o``
+     - Low when the data FIFO is full, and for one cycle after an entry with
+       a GO-Err is freed, so that its log and a poison log never meet.
+   * - ``fill_valid_o``
+     - Data deliveries and runner requests alternate under contention. A
+       request that is not taken is held unchanged.
+   * - ``tag_write_valid_o``
+     - Raised only after every fill-path request of the entry was taken. The
+       entry is freed in the cycle ``tag_write_ready_i`` is high, and
+       ``release_valid_o`` pulses in the next cycle.
+   * - ``write_done_o``, ``evict_merge_o``, ``err_o``
+     - Registered, one per cycle, no ready.
+
+Unit test
+---------
+
+You run the unit test with ``bash dv/unit/mshr/run.sh``. It builds the large
+and small builds and a tiny one (eight entries, three merges, four ways, two
+ports, two GO lanes), and prints ``N passed, N failed`` for each. The
+testbench models the tag pipeline's lookups, allocations and merges with the
+set interlock, a host that answers GO and data in random order after random
+delays with random GO-Err and poison, a fill path and write buffers with random
+backpressure, and the tag write port gated by the set interlock. A reference
+of each entry's duty checks every action as it happens: exactly one answer per
+operation, operations in merge order, the fill and final tag contents, the
+upgrade sequence, GO-Err answering only unanswered operations, poison, the
+expect bits, and the lookup answer. Each run ends with a reset in mid-traffic
+and a second traffic phase.

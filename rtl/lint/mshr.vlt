@@ -1,0 +1,14 @@
+`verilator_config
+
+// Assertions name rst_ni in disable iff, which Verilator counts as a
+// synchronous use of the asynchronous reset. No logic uses it that way.
+lint_off -rule SYNCASYNCNET -file "*rtl/mshr/*" -match "*rst_ni*"
+
+// The queues are sized to hold every entry, so no fill level is read and the
+// free list never refuses a push.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*count_o*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*push_ready_o*"
+
+// Each stage selects the whole entry it works on and reads only the fields
+// that stage needs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mshr/au_mshr.sv" -match "*_entry'*"

@@ -1,0 +1,841 @@
+// MSHR file
+
+`include "au_assert.svh"
+
+module au_mshr
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+  import au_mshr_pkg::*;
+#(
+    parameter au_cfg_t Cfg = AuCfgDefault,
+    localparam int unsigned Entries = Cfg.NumMshrs,
+    localparam int unsigned Lanes = Cfg.H2dRspLanes,
+    localparam int unsigned Ports = Cfg.NumPorts
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookup from S1
+    input  line_addr_t   lookup_addr_i,
+    output mshr_lookup_t lookup_o,
+
+    // Allocation and merge from S3
+    input  logic        alloc_valid_i,
+    output logic        alloc_ready_o,
+    input  mshr_alloc_t alloc_i,
+    input  logic        merge_valid_i,
+    input  mshr_id_t    merge_id_i,
+    input  mshr_op_t    merge_i,
+    output logic        merge_accept_o,
+
+    // Host request agent
+    output logic                     req_valid_o,
+    input  logic                     req_ready_i,
+    output d2h_req_t                 req_o,
+    input  logic       [  Lanes-1:0] go_valid_i,
+    input  mshr_go_t   [  Lanes-1:0] go_i,
+    input  logic                     data_valid_i,
+    output logic                     data_ready_o,
+    input  mshr_data_t               data_i,
+    output logic       [Entries-1:0] expect_go_o,
+    output logic       [Entries-1:0] expect_data_o,
+
+    // Fill path into the data array
+    output logic      fill_valid_o,
+    input  logic      fill_ready_i,
+    output fill_req_t fill_o,
+
+    // Write buffer reads
+    output logic                   wbuf_read_valid_o,
+    output port_id_t               wbuf_read_port_o,
+    output slot_t                  wbuf_read_slot_o,
+    input  logic       [Ports-1:0] wbuf_read_ready_i,
+    input  line_data_t [Ports-1:0] wbuf_data_i,
+    input  line_mask_t [Ports-1:0] wbuf_mask_i,
+
+    // Tag writes
+    output logic       tag_write_valid_o,
+    input  logic       tag_write_ready_i,
+    output tag_write_t tag_write_o,
+
+    // Eviction buffer, ports, arbiter and error log
+    output logic         evict_merge_valid_o,
+    output evict_merge_t evict_merge_o,
+    output logic         write_done_valid_o,
+    output write_done_t  write_done_o,
+    output logic         release_valid_o,
+    output line_addr_t   release_addr_o,
+    output logic         err_valid_o,
+    output err_event_t   err_o
+);
+
+  localparam int unsigned IdBits = $clog2(Entries);
+  localparam int unsigned PositionBits = (Cfg.MshrMerges > 1) ? $clog2(Cfg.MshrMerges) : 1;
+  localparam int unsigned ListDepth = Entries << PositionBits;
+  localparam int unsigned ListAddrBits = IdBits + PositionBits;
+  localparam int unsigned FreshBits = $clog2(Entries + 1);
+  localparam int unsigned RunPushes = Lanes + 2;
+  localparam op_index_t MergeLimit = op_index_t'(Cfg.MshrMerges);
+  localparam logic [FreshBits-1:0] FreshEnd = FreshBits'(Entries);
+
+  typedef logic [IdBits-1:0] index_t;
+
+  // Entry state
+  entry_t [Entries-1:0] entry_q;
+  entry_t [Entries-1:0] entry_d;
+  logic [Entries-1:0] mergeable;
+
+  // Allocation
+  logic [FreshBits-1:0] fresh_q;
+  logic fresh_left;
+  logic free_valid;
+  index_t free_id;
+  logic alloc_fire;
+  index_t alloc_index;
+
+  // Merges
+  logic merge_fire;
+  index_t merge_index;
+  logic [PositionBits-1:0] merge_position;
+
+  // Requests
+  logic send_valid;
+  index_t send_index;
+  entry_t send_entry;
+  logic send_fire;
+
+  // Host answers
+  index_t [Lanes-1:0] go_index;
+  logic [Lanes-1:0] go_granted;
+  logic [Lanes-1:0] go_protocol;
+  logic [Lanes-1:0] go_push;
+  index_t data_index;
+  logic data_fire;
+  logic data_fifo_ready;
+
+  // Data waiting for the fill path
+  logic pop_valid;
+  mshr_data_t pop_data;
+  index_t pop_index;
+  entry_t pop_entry;
+  logic pop_forward;
+  logic pop_fire;
+  logic pop_go;
+  logic data_request;
+  fill_req_t data_fill;
+
+  // Runner
+  logic run_valid;
+  index_t run_head;
+  entry_t run_entry;
+  logic run_pop;
+  logic list_read;
+  logic [ListAddrBits-1:0] list_read_addr;
+  mshr_op_t list_op;
+  logic b_valid_q;
+  index_t b_id_q;
+  op_index_t b_next_q;
+  logic b_has_op_q;
+  entry_t b_entry;
+  mshr_op_t b_op;
+  op_index_t b_merges_now;
+  logic b_active;
+  logic b_done;
+  logic b_to_c;
+  logic b_fill_request;
+  fill_req_t b_fill;
+  logic b_wbuf;
+  logic b_port_ready;
+  logic b_write_done;
+  write_done_t b_write_done_data;
+  run_event_t b_event;
+  logic c_valid_q;
+  logic c_captured_q;
+  index_t c_id_q;
+  op_index_t c_next_q;
+  port_id_t c_port_q;
+  slot_t c_slot_q;
+  line_data_t c_data_q;
+  line_mask_t c_mask_q;
+  entry_t c_entry;
+  op_index_t c_merges_now;
+  logic c_done;
+  run_event_t c_event;
+  run_event_t run_event;
+  index_t run_event_index;
+
+  // Fill path arbitration
+  logic runner_request;
+  fill_req_t runner_fill;
+  logic grant_data;
+  logic data_fill_fire;
+  logic runner_fill_fire;
+  logic locked_q;
+  logic lock_data_q;
+  logic prefer_data_q;
+
+  // Tag stage
+  logic finish_valid;
+  index_t finish_head;
+  logic t_valid_q;
+  index_t t_id_q;
+  entry_t t_entry;
+  logic t_write_needed;
+  logic t_done;
+  logic t_step_done;
+  logic free_fire;
+
+  // Registered outputs
+  logic evict_merge_valid_q;
+  evict_merge_t evict_merge_q;
+  logic write_done_valid_q;
+  write_done_t write_done_q;
+  logic release_valid_q;
+  line_addr_t release_addr_q;
+  logic go_log_q;
+  err_event_t go_log_event_q;
+  logic err_valid_q;
+  err_event_t err_q;
+
+  function automatic d2h_req_opcode_e opcode_of(miss_kind_e kind);
+    case (kind)
+      MissRdShared: return D2hRdShared;
+      MissRdOwn: return D2hRdOwn;
+      MissRdOwnNoData: return D2hRdOwnNoData;
+      default: return D2hRdCurr;
+    endcase
+  endfunction
+
+  function automatic logic owns(mesi_e state);
+    return (state == StateE) || (state == StateM);
+  endfunction
+
+  // Merge eligibility per entry
+  for (genvar i = 0; i < Entries; i++) begin : g_mergeable
+    assign mergeable[i] = entry_q[i].valid && entry_q[i].has_way
+        && (entry_q[i].merges < MergeLimit) && !entry_q[i].closing && !entry_q[i].error;
+  end
+
+  // Line lookup
+  au_mshr_lookup #(
+      .Cfg(Cfg)
+  ) u_lookup (
+      .entry_i    (entry_q),
+      .mergeable_i(mergeable),
+      .addr_i     (lookup_addr_i),
+      .lookup_o   (lookup_o)
+  );
+
+  // Allocate fresh ids after reset, then recycled ones
+  assign fresh_left = (fresh_q != FreshEnd);
+  assign alloc_ready_o = fresh_left || free_valid;
+  assign alloc_fire = alloc_valid_i && alloc_ready_o;
+  assign alloc_index = fresh_left ? index_t'(fresh_q) : free_id;
+
+  au_fifo #(
+      .T    (index_t),
+      .Depth(Entries)
+  ) u_free_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(free_fire),
+      .push_ready_o(),
+      .push_data_i (t_id_q),
+      .pop_valid_o (free_valid),
+      .pop_ready_i (alloc_fire && !fresh_left),
+      .pop_data_o  (free_id),
+      .count_o     ()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (alloc_fire && fresh_left) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  // Accept merges into entries that still take them. A merge always finds
+  // the entry its lookup saw: a tag write, which frees an entry, waits while
+  // the set has an operation in S1 to S3, and an entry freed without one
+  // refuses merges from the cycle after its GO on.
+  assign merge_index = index_t'(merge_id_i);
+  assign merge_accept_o = merge_valid_i && (int'(merge_id_i) < int'(Entries))
+      && mergeable[merge_index];
+  assign merge_fire = merge_accept_o;
+  assign merge_position = entry_q[merge_index].merges[PositionBits-1:0];
+
+  // Merged operations, one row per entry and position
+  au_ram_1r1w #(
+      .Depth(ListDepth),
+      .Width($bits(mshr_op_t))
+  ) u_list (
+      .clk_i  (clk_i),
+      .write_i(merge_fire),
+      .waddr_i({merge_index, merge_position}),
+      .wdata_i(merge_i),
+      .wmask_i('1),
+      .read_i (list_read),
+      .raddr_i(list_read_addr),
+      .rdata_o(list_op)
+  );
+
+  // Send requests in allocation order; upgrade steps join the same queue
+  au_mshr_id_queue #(
+      .Depth  (Entries),
+      .Pushes (2),
+      .IdWidth(IdBits)
+  ) u_send_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i({t_step_done, alloc_fire}),
+      .push_id_i   ({t_id_q, alloc_index}),
+      .pop_valid_o (send_valid),
+      .pop_ready_i (req_ready_i),
+      .pop_id_o    (send_index),
+      .count_o     ()
+  );
+
+  assign send_entry = entry_q[send_index];
+  assign req_valid_o = send_valid;
+  assign req_o.opcode = opcode_of(send_entry.kind);
+  assign req_o.cqid = {CqidMshr, CqidIndexWidth'(send_index)};
+  assign req_o.addr = send_entry.addr;
+  assign send_fire = send_valid && req_ready_i;
+
+  // Check each GO against its request
+  for (genvar l = 0; l < Lanes; l++) begin : g_go
+    entry_t go_entry;
+
+    assign go_index[l] = index_t'(go_i[l].id);
+    assign go_entry = entry_q[go_index[l]];
+    assign go_granted[l] = (go_i[l].kind == GoGrant) && grant_matches(go_entry.kind, go_i[l].state);
+    assign go_protocol[l] = (go_i[l].kind != GoError) && !go_granted[l];
+
+    // Ready to run unless the data still has to reach the array
+    assign go_push[l] = go_valid_i[l] && (!go_granted[l] || go_entry.filled || !expects_data(
+        go_entry.kind
+    )) && !(pop_fire && (pop_index == go_index[l]));
+  end
+
+  // H2D data waits here for the fill path. A GO-Err log in this cycle holds
+  // the data off, so that the poison log below never meets another event.
+  assign data_index = index_t'(data_i.id);
+  assign data_ready_o = data_fifo_ready && !go_log_q;
+  assign data_fire = data_valid_i && data_ready_o;
+
+  au_fifo #(
+      .T    (mshr_data_t),
+      .Depth(2)
+  ) u_data_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(data_valid_i && !go_log_q),
+      .push_ready_o(data_fifo_ready),
+      .push_data_i (data_i),
+      .pop_valid_o (pop_valid),
+      .pop_ready_i (pop_fire),
+      .pop_data_o  (pop_data),
+      .count_o     ()
+  );
+
+  // Fill the way, forward to a waiting read, or hand the line to the eviction buffer
+  assign pop_index = index_t'(pop_data.id);
+  assign pop_entry = entry_q[pop_index];
+  assign pop_forward = !pop_entry.primary.write && (pop_entry.next == '0);
+  assign data_request = pop_valid && !pop_entry.to_evict;
+  assign pop_fire = pop_valid && (pop_entry.to_evict || data_fill_fire);
+
+  always_comb begin
+    pop_go = pop_entry.go;
+    for (int l = 0; l < Lanes; l++) begin
+      if (go_valid_i[l] && (go_index[l] == pop_index)) begin
+        pop_go = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    data_fill = '0;
+    data_fill.kind = pop_entry.has_way ? FillLine : FillForward;
+    data_fill.addr = pop_entry.addr;
+    data_fill.way = pop_entry.way;
+    data_fill.forward = pop_forward;
+    data_fill.error = pop_data.poison;
+    data_fill.poison = pop_data.poison;
+    data_fill.port = pop_entry.primary.port;
+    data_fill.slot = pop_entry.primary.slot;
+    data_fill.mask = '1;
+    data_fill.data = pop_data.data;
+  end
+
+  // Runner queue: entries with GO and data in, or with operations left
+  au_mshr_id_queue #(
+      .Depth  (Entries),
+      .Pushes (RunPushes),
+      .IdWidth(IdBits)
+  ) u_run_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i({run_event.valid && run_event.requeue, pop_fire && pop_go, go_push}),
+      .push_id_i   ({run_event_index, pop_index, go_index}),
+      .pop_valid_o (run_valid),
+      .pop_ready_i (run_pop),
+      .pop_id_o    (run_head),
+      .count_o     ()
+  );
+
+  // Stage A: read the next operation of the entry at the head
+  assign run_entry = entry_q[run_head];
+  assign run_pop = run_valid && (!b_valid_q || b_done);
+  assign list_read = run_pop && (run_entry.next != '0);
+  assign list_read_addr = {run_head, PositionBits'(run_entry.next - 1'b1)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_id_q <= '0;
+      b_next_q <= '0;
+      b_has_op_q <= 1'b0;
+    end else if (!b_valid_q || b_done) begin
+      b_valid_q <= run_pop;
+      b_id_q <= run_head;
+      b_next_q <= run_entry.next;
+      b_has_op_q <= (run_entry.next <= run_entry.merges);
+    end
+  end
+
+  // Stage B: answer, read, start a write or take the upgrade step
+  assign b_entry = entry_q[b_id_q];
+  assign b_op = (b_next_q == '0) ? b_entry.primary : list_op;
+  assign b_merges_now = b_entry.merges + op_index_t'(merge_fire && (merge_index == b_id_q));
+  assign b_active = b_valid_q && !c_valid_q;
+
+  always_comb begin
+    b_done = 1'b0;
+    b_to_c = 1'b0;
+    b_fill_request = 1'b0;
+    b_fill = '0;
+    b_wbuf = 1'b0;
+    b_write_done = 1'b0;
+    b_write_done_data = '0;
+    b_event = '0;
+    b_event.id = mshr_id_t'(b_id_q);
+    b_event.next = b_next_q + 1'b1;
+    b_event.requeue = ((b_next_q + 1'b1) <= b_merges_now);
+    b_event.finish = !b_event.requeue;
+
+    b_fill.addr = b_entry.addr;
+    b_fill.way = b_entry.way;
+    b_fill.poison = b_entry.poison;
+    b_fill.port = b_op.port;
+    b_fill.slot = b_op.slot;
+    if (b_entry.error) begin
+      b_fill.kind = FillForward;
+      b_fill.forward = 1'b1;
+      b_fill.error = 1'b1;
+    end else begin
+      b_fill.kind = FillRead;
+    end
+
+    b_write_done_data.port  = b_op.port;
+    b_write_done_data.slot  = b_op.slot;
+    b_write_done_data.error = b_entry.error;
+
+    if (b_active) begin
+      if (!b_has_op_q) begin
+        // Nothing left, unless S3 merged since stage A looked
+        b_done = 1'b1;
+        b_event.valid = 1'b1;
+        b_event.requeue = (b_next_q <= b_merges_now);
+        b_event.finish = !b_event.requeue;
+      end else if (b_op.write && (b_entry.error || b_entry.to_evict)) begin
+        b_done = 1'b1;
+        b_write_done = 1'b1;
+        b_event.valid = 1'b1;
+        b_event.answered = 1'b1;
+      end else if (b_entry.error || !b_op.write) begin
+        b_fill_request = 1'b1;
+        if (runner_fill_fire) begin
+          b_done = 1'b1;
+          b_event.valid = 1'b1;
+          b_event.answered = 1'b1;
+        end
+      end else if (!owns(b_entry.state)) begin
+        // A write under S: write S to the tag array, then upgrade
+        b_done = 1'b1;
+        b_event.valid = 1'b1;
+        b_event.requeue = 1'b0;
+        b_event.finish = 1'b0;
+        b_event.step = 1'b1;
+        b_event.full = b_op.full;
+      end else begin
+        b_wbuf = 1'b1;
+        if (b_port_ready) begin
+          b_done = 1'b1;
+          b_to_c = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Select the port of the write
+  always_comb begin
+    b_port_ready = 1'b0;
+    for (int p = 0; p < Ports; p++) begin
+      if (b_op.port == port_id_t'(p)) begin
+        b_port_ready = wbuf_read_ready_i[p];
+      end
+    end
+  end
+
+  assign wbuf_read_valid_o = b_wbuf;
+  assign wbuf_read_port_o  = b_op.port;
+  assign wbuf_read_slot_o  = b_op.slot;
+
+  // Stage C: take the write data one cycle after the read, then write it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_captured_q <= 1'b0;
+      c_id_q <= '0;
+      c_next_q <= '0;
+      c_port_q <= '0;
+      c_slot_q <= '0;
+    end else if (b_to_c) begin
+      c_valid_q <= 1'b1;
+      c_captured_q <= 1'b0;
+      c_id_q <= b_id_q;
+      c_next_q <= b_next_q;
+      c_port_q <= b_op.port;
+      c_slot_q <= b_op.slot;
+    end else if (c_done) begin
+      c_valid_q <= 1'b0;
+      c_captured_q <= 1'b0;
+    end else if (c_valid_q) begin
+      c_captured_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (c_valid_q && !c_captured_q && (c_port_q == port_id_t'(p))) begin
+        c_data_q <= wbuf_data_i[p];
+        c_mask_q <= wbuf_mask_i[p];
+      end
+    end
+  end
+
+  assign c_entry = entry_q[c_id_q];
+  assign c_merges_now = c_entry.merges + op_index_t'(merge_fire && (merge_index == c_id_q));
+  assign c_done = c_valid_q && c_captured_q && runner_fill_fire;
+
+  always_comb begin
+    c_event = '0;
+    c_event.valid = c_done;
+    c_event.id = mshr_id_t'(c_id_q);
+    c_event.answered = 1'b1;
+    c_event.next = c_next_q + 1'b1;
+    c_event.wrote = 1'b1;
+    c_event.full = &c_mask_q;
+    c_event.requeue = ((c_next_q + 1'b1) <= c_merges_now);
+    c_event.finish = !c_event.requeue;
+  end
+
+  assign run_event = c_valid_q ? c_event : b_event;
+  assign run_event_index = index_t'(run_event.id);
+
+  always_comb begin
+    runner_fill = b_fill;
+    if (c_valid_q) begin
+      runner_fill = '0;
+      runner_fill.kind = FillWrite;
+      runner_fill.addr = c_entry.addr;
+      runner_fill.way = c_entry.way;
+      runner_fill.poison = c_entry.poison;
+      runner_fill.port = c_port_q;
+      runner_fill.slot = c_slot_q;
+      runner_fill.mask = c_mask_q;
+      runner_fill.data = c_data_q;
+    end
+  end
+
+  assign runner_request = c_valid_q ? c_captured_q : b_fill_request;
+
+  // Fill path: data and runner alternate under contention, and a request
+  // that is not taken keeps the path until it is
+  assign grant_data = locked_q ? lock_data_q : (data_request && (!runner_request || prefer_data_q));
+  assign fill_valid_o = grant_data ? data_request : runner_request;
+  assign fill_o = grant_data ? data_fill : runner_fill;
+  assign data_fill_fire = grant_data && data_request && fill_ready_i;
+  assign runner_fill_fire = !grant_data && runner_request && fill_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q <= 1'b0;
+      lock_data_q <= 1'b0;
+      prefer_data_q <= 1'b1;
+    end else begin
+      locked_q <= fill_valid_o && !fill_ready_i;
+      lock_data_q <= grant_data;
+      if (data_fill_fire) begin
+        prefer_data_q <= 1'b0;
+      end else if (runner_fill_fire) begin
+        prefer_data_q <= 1'b1;
+      end
+    end
+  end
+
+  // Finished entries and upgrade steps wait here for the tag write port
+  au_mshr_id_queue #(
+      .Depth  (Entries),
+      .Pushes (1),
+      .IdWidth(IdBits)
+  ) u_finish_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(run_event.valid && (run_event.finish || run_event.step)),
+      .push_id_i   (run_event_index),
+      .pop_valid_o (finish_valid),
+      .pop_ready_i (!t_valid_q || t_done),
+      .pop_id_o    (finish_head),
+      .count_o     ()
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_valid_q <= 1'b0;
+      t_id_q <= '0;
+    end else if (!t_valid_q || t_done) begin
+      t_valid_q <= finish_valid;
+      t_id_q <= finish_head;
+    end
+  end
+
+  // Tag stage. A failed upgrade keeps the array as it is, and a line without
+  // a way has nothing to write.
+  assign t_entry = entry_q[t_id_q];
+  assign t_write_needed = t_entry.has_way && (t_entry.step || !(t_entry.error && t_entry.installed));
+  assign tag_write_valid_o = t_valid_q && t_write_needed;
+  assign t_done = t_valid_q && (!t_write_needed || tag_write_ready_i);
+  assign t_step_done = t_done && t_entry.step;
+  assign free_fire = t_done && !t_entry.step;
+
+  always_comb begin
+    tag_write_o.addr = t_entry.addr;
+    tag_write_o.way = t_entry.way;
+    tag_write_o.poison = t_entry.poison && !t_entry.error;
+    if (t_entry.step) begin
+      tag_write_o.state = StateS;
+    end else if (t_entry.error) begin
+      tag_write_o.state = StateI;
+    end else if (t_entry.dirty) begin
+      tag_write_o.state = StateM;
+    end else begin
+      tag_write_o.state = t_entry.state;
+    end
+  end
+
+  // Entry updates
+  for (genvar i = 0; i < Entries; i++) begin : g_entry
+    always_comb begin
+      entry_d[i] = entry_q[i];
+
+      if (alloc_fire && (alloc_index == index_t'(i))) begin
+        entry_d[i] = '0;
+        entry_d[i].valid = 1'b1;
+        entry_d[i].addr = alloc_i.addr;
+        entry_d[i].kind = alloc_i.kind;
+        entry_d[i].has_way = alloc_i.has_way;
+        entry_d[i].way = alloc_i.way;
+        entry_d[i].to_evict = alloc_i.to_evict;
+        entry_d[i].evict = alloc_i.evict;
+        entry_d[i].primary = alloc_i.op;
+        entry_d[i].state = alloc_i.upgrade ? StateS : StateI;
+        entry_d[i].installed = alloc_i.upgrade;
+      end
+
+      if (merge_fire && (merge_index == index_t'(i))) begin
+        entry_d[i].merges = entry_q[i].merges + 1'b1;
+      end
+
+      if (send_fire && (send_index == index_t'(i))) begin
+        entry_d[i].sent = 1'b1;
+      end
+
+      for (int l = 0; l < Lanes; l++) begin
+        if (go_valid_i[l] && (go_index[l] == index_t'(i))) begin
+          entry_d[i].go = 1'b1;
+          entry_d[i].state = go_i[l].state;
+          entry_d[i].error = !go_granted[l];
+          entry_d[i].protocol = go_protocol[l];
+        end
+      end
+
+      if (data_fire && (data_index == index_t'(i))) begin
+        entry_d[i].data = 1'b1;
+      end
+
+      if (pop_fire && (pop_index == index_t'(i))) begin
+        entry_d[i].filled = 1'b1;
+        entry_d[i].poison = pop_data.poison;
+        if (pop_forward) begin
+          entry_d[i].next = op_index_t'(1);
+        end
+      end
+
+      if (run_event.valid && (run_event_index == index_t'(i))) begin
+        if (run_event.answered) begin
+          entry_d[i].next = run_event.next;
+        end
+        if (run_event.wrote) begin
+          entry_d[i].dirty = 1'b1;
+          if (run_event.full) begin
+            entry_d[i].poison = 1'b0;
+          end
+        end
+        if (run_event.finish) begin
+          entry_d[i].closing = 1'b1;
+        end
+        if (run_event.step) begin
+          entry_d[i].step = 1'b1;
+          entry_d[i].step_full = run_event.full;
+        end
+      end
+
+      // The upgrade goes out as a new request with fresh GO and data
+      if (t_step_done && (t_id_q == index_t'(i))) begin
+        entry_d[i].step = 1'b0;
+        entry_d[i].installed = 1'b1;
+        entry_d[i].kind = entry_q[i].step_full ? MissRdOwnNoData : MissRdOwn;
+        entry_d[i].sent = 1'b0;
+        entry_d[i].go = 1'b0;
+        entry_d[i].data = 1'b0;
+        entry_d[i].filled = 1'b0;
+      end
+
+      if (free_fire && (t_id_q == index_t'(i))) begin
+        entry_d[i] = '0;
+      end
+    end
+
+    assign expect_go_o[i] = entry_q[i].valid && entry_q[i].sent && !entry_q[i].go;
+    assign expect_data_o[i] = entry_q[i].valid && entry_q[i].sent && expects_data(
+        entry_q[i].kind
+    ) && !entry_q[i].data && !entry_q[i].error;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Entries; i++) begin
+        entry_q[i] <= '0;
+      end
+    end else begin
+      entry_q <= entry_d;
+    end
+  end
+
+  // Registered side outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_merge_valid_q <= 1'b0;
+      write_done_valid_q <= 1'b0;
+      release_valid_q <= 1'b0;
+      go_log_q <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      evict_merge_valid_q <= pop_fire && pop_entry.to_evict;
+      write_done_valid_q <= c_done || b_write_done;
+      release_valid_q <= free_fire;
+      go_log_q <= free_fire && t_entry.error;
+      err_valid_q <= go_log_q || (data_fire && data_i.poison);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    evict_merge_q.id <= pop_entry.evict;
+    evict_merge_q.poison <= pop_data.poison;
+    evict_merge_q.data <= pop_data.data;
+    write_done_q <= c_done ? write_done_t
+'{port: c_port_q, slot: c_slot_q, error: 1'b0}
+    : b_write_done_data;
+    release_addr_q <= t_entry.addr;
+    go_log_event_q.cls <= t_entry.protocol ? ErrProtocol : ErrGoError;
+    go_log_event_q.addr <= t_entry.addr;
+    go_log_event_q.info <= 16'(t_id_q);
+    if (go_log_q) begin
+      err_q <= go_log_event_q;
+    end else begin
+      err_q.cls  <= ErrPoisonedFill;
+      err_q.addr <= entry_q[data_index].addr;
+      err_q.info <= 16'(data_index);
+    end
+  end
+
+  assign evict_merge_valid_o = evict_merge_valid_q;
+  assign evict_merge_o = evict_merge_q;
+  assign write_done_valid_o = write_done_valid_q;
+  assign write_done_o = write_done_q;
+  assign release_valid_o = release_valid_q;
+  assign release_addr_o = release_addr_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Assertions
+  `AU_ASSERT_INIT(entries_in_range, (Entries >= 2) && (Entries <= MaxMshrs))
+  `AU_ASSERT_INIT(merges_in_range, (Cfg.MshrMerges >= 1) && (Cfg.MshrMerges <= MaxMerges))
+  `AU_ASSERT_KNOWN(inputs_known, {alloc_valid_i, merge_valid_i, go_valid_i, data_valid_i,
+                                  fill_ready_i, tag_write_ready_i, req_ready_i})
+  `AU_ASSERT_KNOWN(outputs_known, {req_valid_o, fill_valid_o, tag_write_valid_o, wbuf_read_valid_o,
+                                   write_done_valid_o, release_valid_o, evict_merge_valid_o,
+                                   err_valid_o, alloc_ready_o})
+  `AU_ASSERT_STABLE_VALID(req_stable, req_valid_o, req_ready_i, req_o)
+  `AU_ASSERT_STABLE_VALID(fill_stable, fill_valid_o, fill_ready_i, fill_o)
+  `AU_ASSERT_STABLE_VALID(tag_write_stable, tag_write_valid_o, tag_write_ready_i, tag_write_o)
+  `AU_ASSERT_STABLE_VALID(wbuf_read_stable, wbuf_read_valid_o, b_port_ready, {wbuf_read_port_o,
+                                                                              wbuf_read_slot_o})
+  `AU_ASSERT(wbuf_port_exists, wbuf_read_valid_o |-> (int'(wbuf_read_port_o) < int'(Ports)))
+  `AU_ASSERT(fresh_in_range, fresh_q <= FreshEnd)
+  `AU_ASSERT(merge_to_live_entry, merge_fire |-> entry_q[merge_index].valid)
+  `AU_ASSERT(data_expected, data_fire |-> expect_data_o[data_index])
+  `AU_ASSERT(one_runner_event, !(c_valid_q && b_event.valid))
+  `AU_ASSERT(tag_write_after_fills, tag_write_valid_o |-> !(c_valid_q && (c_id_q == t_id_q)))
+
+`ifndef SYNTHESIS
+  // A GO only reaches an entry that waits for one, one per entry and cycle
+  for (genvar l = 0; l < Lanes; l++) begin : g_go_check
+    `AU_ASSERT(go_expected, go_valid_i[l] |-> expect_go_o[go_index[l]])
+    for (genvar m = l + 1; m < Lanes; m++) begin : g_pair
+      `AU_ASSERT(go_distinct, !(go_valid_i[l] && go_valid_i[m] && (go_index[l] == go_index[m])))
+    end
+  end
+
+  // An allocation never repeats a held line or takes a reserved way
+  logic alloc_line_held;
+  logic alloc_way_reserved;
+
+  always_comb begin
+    alloc_line_held = 1'b0;
+    alloc_way_reserved = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      if (entry_q[i].valid && (entry_q[i].addr == alloc_i.addr)) begin
+        alloc_line_held = 1'b1;
+      end
+      if (entry_q[i].valid && entry_q[i].has_way && alloc_i.has_way && (entry_q[i].addr[$clog2(
+              Cfg.NumSets
+          )-1:0] == alloc_i.addr[$clog2(
+              Cfg.NumSets
+          )-1:0]) && (entry_q[i].way == alloc_i.way)) begin
+        alloc_way_reserved = 1'b1;
+      end
+    end
+  end
+
+  `AU_ASSERT(alloc_new_line, alloc_fire |-> !alloc_line_held)
+  `AU_ASSERT(alloc_free_way, alloc_fire |-> !alloc_way_reserved)
+  `AU_ASSERT(alloc_to_free_entry, alloc_fire |-> !entry_q[alloc_index].valid)
+`endif
+
+endmodule
