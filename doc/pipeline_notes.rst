@@ -1,0 +1,175 @@
+Request arbiter and tag pipeline
+================================
+
+Every operation that reads or changes the cache state enters through the
+request arbiter (``au_req_arb``) and runs through the four stages of the tag
+pipeline (``au_tag_pipe``). One operation enters per cycle, and the pipeline
+never stalls. An operation that cannot finish goes to the replay queue, or,
+if it is not an accelerator operation, back to its own tracker.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0
+     - The arbiter picks one source and applies the same-set interlock and
+       the replay admission rule. Nothing else is done here.
+   * - S1
+     - The tag set and its pseudo-LRU bits are read. The MSHR, eviction and
+       replay lookups are presented with the line address, and a write reads
+       its data and byte mask from the port's write buffer.
+   * - S2
+     - The raw tags of every way are compared, with the ways reserved by
+       MSHRs masked out, while the SECDED syndromes of every way are
+       computed. The write buffer answers in this stage.
+   * - S3
+     - The decision (below). Requests to the MSHR file, the eviction buffer
+       and the data array leave in this cycle, and the result is broadcast
+       on ``result_o``.
+   * - S4
+     - The tag set and the pseudo-LRU bits are written when they change.
+
+A read hit reaches the data array three cycles after S0, so with the port
+cycle and the three data array cycles the first R beat leaves eight cycles
+after AR when the R channel is idle.
+
+Source priority
+---------------
+
+Sources are picked in this order: snoops, host accesses, walk steps, scrub
+requests, the replay queue, and the accelerator ports in round robin. A
+source whose set is blocked does not hold up a lower one. Nothing is issued
+before the reset sequencer has finished (``init_done_o``).
+
+A candidate is blocked while an operation of the same set is in S1 to S4, or
+while a fill tag write of that set is pending. This interlock replaces every
+bypass path: the tag and pseudo-LRU RAMs return the old data for a read in
+the cycle of a write, and no two operations of one set are ever in flight
+together.
+
+A port operation is admitted only while the free replay entries outnumber the
+port operations in S1 to S3 (``stage_accel_o``). Every operation that may
+still need a new entry therefore finds one, and the queue never overflows.
+
+State array
+-----------
+
+All ways of a set are one row of an ``au_ram_1r1w``. Each way holds its tag,
+its MESI state and its poison bit, protected by its own SECDED check bits.
+The row is written with a per-way mask, so a write touches only the ways that
+change. The pseudo-LRU bits of a set are a second ``au_ram_1r1w``.
+
+After reset the sequencer writes every set invalid, one set per cycle, and
+clears the pseudo-LRU bits. This takes ``NumSets`` cycles, after which
+``init_done_o`` rises. An all-zero way is invalid and carries valid check
+bits.
+
+S3 decision
+-----------
+
+An accelerator operation is decided by the first rule that applies:
+
+#. A tag error in any way of the set cancels the decision. S4 writes the
+   corrected set, and the operation replays with ``WaitRetry``.
+#. A port operation whose line has an entry in the replay queue replays
+   behind it (``WaitLine``).
+#. A line in the eviction buffer replays (``WaitLine``).
+#. A line with an MSHR is merged into it when the MSHR allows a merge, holds
+   a way and the policy is not device-memory-direct. Otherwise, or when the
+   MSHR refuses, the operation replays (``WaitLine``).
+#. A hit with the device-memory-direct policy evicts the line (DirtyEvict
+   with a victim read for M, CleanEvictNoData otherwise), invalidates the way
+   and replays (``WaitLine``).
+#. A read hit reads the data array with the way's poison bit. A write hit in
+   M or E writes the array with the buffered data, completes on
+   ``write_done_o`` in S3 and sets M. A write hit in S opens an upgrade MSHR
+   on the way.
+#. A write-back miss picks a victim among the unreserved ways (an invalid
+   way first, then pseudo-LRU), evicts a valid victim and allocates an MSHR
+   on the way. With no unreserved way it replays (``WaitMshr``).
+#. A streaming or direct miss allocates an MSHR without a way (RdCurr for a
+   read), an ItoMWr eviction entry for a full write, or both an MSHR and a
+   write-out eviction entry for a partial write.
+
+When an MSHR, an eviction entry or the bank is missing, none of the requests
+of the decision is sent, and the operation replays with ``WaitMshr``,
+``WaitEvict`` or ``WaitBank``.
+
+Poison follows the line. A read hit of a poisoned line is marked
+``poisoned`` toward the data array, which answers SLVERR. A write to a
+poisoned line is answered OKAY. A full-line write clears the poison bit and
+a partial write leaves it set.
+
+A scrub request poisons the named way when it holds a modified copy of the
+line and invalidates it when the copy is clean. It is dropped when the way no
+longer holds the line, is reserved, or the line has an MSHR or eviction entry.
+Snoops, host accesses and walk steps are looked up and reported as done; their
+own decisions are added with the snoop engine, device-memory home and walker.
+
+Tag errors
+----------
+
+A way with a correctable error is written back corrected. A way with an
+uncorrectable error is written invalid, and the data of that way is lost. One
+event is reported per operation on ``err_o``: ``ErrTagFatal`` when any way
+was uncorrectable, otherwise ``ErrTagCorrected``. The set is the low bits of
+``addr`` (the operation's line address).
+
+.. list-table:: Tag error info field
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - 15:12
+     - First way with an error
+   * - 11
+     - More than one way had an error
+   * - 7:0
+     - Syndrome of that way
+
+Fill tag writes
+---------------
+
+A fill tag write from the MSHR file writes one way. It is performed in a
+cycle in which no operation of its set is in S1 to S3 and S4 does not write
+the tag array, and ``tag_write_ready_o`` is high in exactly that cycle. While
+it waits, ``fill_pending_o`` keeps the arbiter away from the set, so the wait
+is at most four cycles.
+
+Replay queue
+------------
+
+The queue holds ``ReplaySlots`` accelerator operations. An operation keeps
+its entry while it runs again, so an operation that replays once more
+returns to its own entry (``replay_id``) and keeps its age. The entry is
+freed when the result says ``OutcomeDone``.
+
+Only the oldest entry of a line may leave, and among those the oldest whose
+set passes the interlock is picked. An entry leaves only after its wait
+reason has been cleared:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Cleared by
+   * - ``WaitLine``
+     - A release of the line by the MSHR file or the eviction buffer, or the
+       completion of an older entry of the line
+   * - ``WaitMshr``, ``WaitEvict``
+     - Any release, or a backstop tick every 64 cycles
+   * - ``WaitBank``
+     - Any release, or a tick every 4 cycles
+   * - ``WaitRetry``
+     - Nothing; the entry is ready at once
+
+A release can happen while the operation is between S0 and its S3 decision,
+after its lookup saw the MSHR or eviction entry. The arbiter records the
+releases it sees for each operation in S0 to S3, and an operation that
+replays after a matching release is ready at once, so no wake-up is lost. The
+backstop tick covers an MSHR file or eviction buffer that refuses an
+allocation without a release to follow.

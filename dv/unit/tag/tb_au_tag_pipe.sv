@@ -1,0 +1,1557 @@
+// Tag pipeline and request arbiter unit test
+
+module tb_au_tag_pipe;
+
+  import au_pkg::*;
+
+`ifdef TB_CFG_TINY
+  localparam au_cfg_t Cfg = '{
+      NumWays: 4,
+      NumSets: 16,
+      NumPorts: 2,
+      PortDataWidth: 256,
+      NumMshrs: 4,
+      MshrMerges: 2,
+      NumEvicts: 4,
+      EvictDmReserve: 0,
+      NumBanks: 2,
+      RobSlots: 16,
+      WbufSlots: 8,
+      ReplaySlots: 4,
+      D2hReqLanes: 1,
+      H2dRspLanes: 1,
+      MemDataWidth: 256,
+      H2dReqCredits: 8,
+      H2dRspCredits: 16,
+      H2dDataCredits: 16,
+      M2sReqCredits: 16,
+      M2sRwdCredits: 8,
+      TxMaxCredits: 64
+  };
+`else
+  localparam au_cfg_t Cfg = AuCfgDefault;
+`endif
+
+  localparam int unsigned Ports = Cfg.NumPorts;
+  localparam int unsigned Ways = Cfg.NumWays;
+  localparam int unsigned Sets = Cfg.NumSets;
+  localparam int unsigned Banks = Cfg.NumBanks;
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned TagBits = LineAddrWidth - SetBits;
+  localparam int unsigned EntryBits = TagBits + 3;
+  localparam int unsigned CheckBits = au_secded_pkg::au_secded_check_width(EntryBits);
+  localparam int unsigned TagWordBits = EntryBits + CheckBits;
+  localparam int unsigned HotSets = 2;
+  localparam int unsigned TagsPerSet = Ways + 3;
+  localparam int unsigned ReadSlots = (Cfg.RobSlots < 16) ? Cfg.RobSlots : 16;
+  localparam int unsigned WriteSlots = (Cfg.WbufSlots < 12) ? Cfg.WbufSlots : 12;
+  localparam int unsigned RandomCycles = 12000;
+  localparam int unsigned DrainCycles = 4000;
+  localparam time ClockPeriod = 10;
+
+  typedef struct {
+    bit         valid;
+    bit         write;
+    bit         full;
+    policy_e    policy;
+    line_addr_t addr;
+    line_data_t data;
+    line_mask_t mask;
+    bit         error;
+  } op_record_t;
+
+  typedef struct {
+    bit          valid;
+    mshr_alloc_t alloc;
+    mshr_op_t    ops[$];
+    int          timer;
+    bit          final_write;
+    bit          poison;
+    mesi_e       grant;
+  } mshr_entry_t;
+
+  typedef struct {
+    bit           valid;
+    evict_alloc_t alloc;
+    int           timer;
+    bit           has_data;
+    line_data_t   data;
+    bit           poison;
+  } evict_entry_t;
+
+  typedef struct {
+    int         due;
+    bit         victim;
+    evict_id_t  evict;
+    port_id_t   port;
+    slot_t      slot;
+    line_data_t data;
+    bit         error;
+  } array_return_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #(ClockPeriod / 2) clk = !clk;
+
+  // Units under test
+  logic init_done;
+  logic [Ports-1:0] port_op_valid;
+  logic [Ports-1:0] port_op_ready;
+  line_op_t [Ports-1:0] port_op;
+  logic snoop_op_valid;
+  logic snoop_op_ready;
+  pipe_op_t snoop_op;
+  logic scrub_valid;
+  logic scrub_ready;
+  scrub_t scrub;
+  logic issue_valid;
+  pipe_op_t issue_op;
+  logic [3:0] stage_valid;
+  line_addr_t [3:0] stage_addr;
+  logic [2:0] stage_accel;
+  logic fill_pending;
+  line_addr_t fill_pending_addr;
+  logic result_valid;
+  pipe_result_t result;
+  line_addr_t replay_lookup_addr;
+  logic replay_lookup_hit;
+  logic mshr_release_valid;
+  line_addr_t mshr_release_addr;
+  logic evict_release_valid;
+  line_addr_t evict_release_addr;
+  line_addr_t mshr_lookup_addr;
+  mshr_lookup_t mshr_lookup;
+  line_addr_t evict_lookup_addr;
+  evict_lookup_t evict_lookup;
+  logic wbuf_read_valid;
+  port_id_t wbuf_read_port;
+  slot_t wbuf_read_slot;
+  line_data_t [Ports-1:0] wbuf_data;
+  line_mask_t [Ports-1:0] wbuf_mask;
+  logic mshr_alloc_valid;
+  logic mshr_alloc_ready;
+  mshr_alloc_t mshr_alloc;
+  logic mshr_merge_valid;
+  mshr_id_t mshr_merge_id;
+  mshr_op_t mshr_merge;
+  logic mshr_merge_accept;
+  logic evict_alloc_valid;
+  logic evict_alloc_ready;
+  evict_id_t evict_alloc_id;
+  evict_alloc_t evict_alloc;
+  logic array_req_valid;
+  array_req_t array_req;
+  logic [Cfg.NumBanks-1:0] array_bank_ready;
+  logic write_done_valid;
+  write_done_t write_done;
+  logic tag_write_valid;
+  logic tag_write_ready;
+  tag_write_t tag_write;
+  logic err_valid;
+  err_event_t err;
+
+  au_req_arb #(
+      .Cfg(Cfg)
+  ) u_arb (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .init_done_i          (init_done),
+      .port_op_valid_i      (port_op_valid),
+      .port_op_ready_o      (port_op_ready),
+      .port_op_i            (port_op),
+      .snoop_op_valid_i     (snoop_op_valid),
+      .snoop_op_ready_o     (snoop_op_ready),
+      .snoop_op_i           (snoop_op),
+      .host_op_valid_i      (1'b0),
+      .host_op_ready_o      (),
+      .host_op_i            ('0),
+      .walk_op_valid_i      (1'b0),
+      .walk_op_ready_o      (),
+      .walk_op_i            ('0),
+      .scrub_valid_i        (scrub_valid),
+      .scrub_ready_o        (scrub_ready),
+      .scrub_i              (scrub),
+      .stage_valid_i        (stage_valid),
+      .stage_addr_i         (stage_addr),
+      .stage_accel_i        (stage_accel),
+      .fill_pending_i       (fill_pending),
+      .fill_pending_addr_i  (fill_pending_addr),
+      .issue_valid_o        (issue_valid),
+      .issue_o              (issue_op),
+      .result_valid_i       (result_valid),
+      .result_i             (result),
+      .replay_lookup_addr_i (replay_lookup_addr),
+      .replay_lookup_hit_o  (replay_lookup_hit),
+      .mshr_release_valid_i (mshr_release_valid),
+      .mshr_release_addr_i  (mshr_release_addr),
+      .evict_release_valid_i(evict_release_valid),
+      .evict_release_addr_i (evict_release_addr)
+  );
+
+  au_tag_pipe #(
+      .Cfg(Cfg)
+  ) u_tag_pipe (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .init_done_o         (init_done),
+      .issue_valid_i       (issue_valid),
+      .issue_i             (issue_op),
+      .stage_valid_o       (stage_valid),
+      .stage_addr_o        (stage_addr),
+      .stage_accel_o       (stage_accel),
+      .fill_pending_o      (fill_pending),
+      .fill_pending_addr_o (fill_pending_addr),
+      .mshr_lookup_addr_o  (mshr_lookup_addr),
+      .mshr_lookup_i       (mshr_lookup),
+      .evict_lookup_addr_o (evict_lookup_addr),
+      .evict_lookup_i      (evict_lookup),
+      .replay_lookup_addr_o(replay_lookup_addr),
+      .replay_lookup_hit_i (replay_lookup_hit),
+      .wbuf_read_valid_o   (wbuf_read_valid),
+      .wbuf_read_port_o    (wbuf_read_port),
+      .wbuf_read_slot_o    (wbuf_read_slot),
+      .wbuf_data_i         (wbuf_data),
+      .wbuf_mask_i         (wbuf_mask),
+      .result_valid_o      (result_valid),
+      .result_o            (result),
+      .mshr_alloc_valid_o  (mshr_alloc_valid),
+      .mshr_alloc_ready_i  (mshr_alloc_ready),
+      .mshr_alloc_o        (mshr_alloc),
+      .mshr_merge_valid_o  (mshr_merge_valid),
+      .mshr_merge_id_o     (mshr_merge_id),
+      .mshr_merge_o        (mshr_merge),
+      .mshr_merge_accept_i (mshr_merge_accept),
+      .evict_alloc_valid_o (evict_alloc_valid),
+      .evict_alloc_ready_i (evict_alloc_ready),
+      .evict_alloc_id_i    (evict_alloc_id),
+      .evict_alloc_o       (evict_alloc),
+      .array_req_valid_o   (array_req_valid),
+      .array_req_o         (array_req),
+      .array_bank_ready_i  (array_bank_ready),
+      .write_done_valid_o  (write_done_valid),
+      .write_done_o        (write_done),
+      .tag_write_valid_i   (tag_write_valid),
+      .tag_write_ready_o   (tag_write_ready),
+      .tag_write_i         (tag_write),
+      .err_valid_o         (err_valid),
+      .err_o               (err)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endfunction
+
+  // Seeded generator, independent of the simulator's own
+  longint unsigned rng_state = 64'h9e37_79b9_7f4a_7c15;
+
+  function automatic int unsigned rnd(int unsigned range);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return (range == 0) ? 0 : int'(rng_state[47:16] % range);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t line;
+    for (int part = 0; part < LineBits / 32; part++) line[part*32+:32] = rnd(32'hffff_ffff);
+    return line;
+  endfunction
+
+  function automatic int set_of(line_addr_t addr);
+    return int'(addr[SetBits-1:0]);
+  endfunction
+
+  function automatic line_addr_t make_addr(int tag, int set);
+    return (line_addr_t'(tag) << SetBits) | line_addr_t'(set);
+  endfunction
+
+  function automatic line_data_t merge_bytes(line_data_t old, line_data_t data, line_mask_t mask);
+    line_data_t merged;
+    merged = old;
+    for (int index = 0; index < LineBytes; index++) begin
+      if (mask[index]) merged[index*8+:8] = data[index*8+:8];
+    end
+    return merged;
+  endfunction
+
+  // Host memory and the reference cache contents in operation order
+  line_data_t host_data[line_addr_t];
+  bit host_poison[line_addr_t];
+  line_data_t golden_data[line_addr_t];
+  bit golden_poison[line_addr_t];
+  line_addr_t pool[$];
+
+  function automatic void touch_line(line_addr_t addr);
+    if (!host_data.exists(addr)) begin
+      host_data[addr] = random_line();
+      host_poison[addr] = (rnd(9) == 0);
+      golden_data[addr] = host_data[addr];
+      golden_poison[addr] = host_poison[addr];
+    end
+  endfunction
+
+  // Data array contents by set and way
+  line_data_t array_data[int];
+
+  function automatic int array_index(line_addr_t addr, way_t way);
+    return set_of(addr) * Ways + int'(way);
+  endfunction
+
+  // Outstanding accelerator operations by port and slot
+  op_record_t reads[Ports][ReadSlots];
+  op_record_t writes[Ports][WriteSlots];
+  int outstanding = 0;
+  int accepted = 0;
+  int completed = 0;
+  int reads_done = 0;
+  int writes_done = 0;
+
+  function automatic void complete_read(port_id_t port, slot_t slot, line_data_t data, bit error,
+                                        string source);
+    if (int'(port) >= Ports || int'(slot) >= ReadSlots || !reads[port][slot].valid) begin
+      check(1'b0, $sformatf("%s: read completion for idle port %0d slot %0d", source, port, slot));
+      return;
+    end
+    check(error == reads[port][slot].error, $sformatf(
+          "%s: read error flag for line %h: got %0b", source, reads[port][slot].addr, error));
+    if (!reads[port][slot].error) begin
+      check(data == reads[port][slot].data, $sformatf(
+            "%s: read data for line %h (port %0d slot %0d)",
+            source,
+            reads[port][slot].addr,
+            port,
+            slot
+            ));
+    end
+    reads[port][slot].valid = 1'b0;
+    outstanding--;
+    completed++;
+    reads_done++;
+  endfunction
+
+  function automatic void complete_write(port_id_t port, slot_t slot, bit error, string source);
+    if (int'(port) >= Ports || int'(slot) >= WriteSlots || !writes[port][slot].valid) begin
+      check(1'b0, $sformatf("%s: write completion for idle port %0d slot %0d", source, port, slot));
+      return;
+    end
+    check(!error, $sformatf(
+          "%s: write to line %h answered with an error", source, writes[port][slot].addr));
+    writes[port][slot].valid = 1'b0;
+    outstanding--;
+    completed++;
+    writes_done++;
+  endfunction
+
+  // Behavioural MSHR file
+  mshr_entry_t mshrs[Cfg.NumMshrs];
+  int mshr_release_pending[$];
+  bit mshr_tag_pending;
+  int mshr_tag_id;
+  int mshrs_allocated = 0;
+  int merges_accepted = 0;
+  int upgrades = 0;
+
+  function automatic way_mask_t reserved_in_set(int set, int skip);
+    way_mask_t reserved;
+    reserved = '0;
+    for (int id = 0; id < Cfg.NumMshrs; id++) begin
+      if (mshrs[id].valid && id != skip && mshrs[id].alloc.has_way && set_of(
+              mshrs[id].alloc.addr
+          ) == set) begin
+        reserved[mshrs[id].alloc.way] = 1'b1;
+      end
+    end
+    return reserved;
+  endfunction
+
+  function automatic int mshr_find(line_addr_t addr);
+    for (int id = 0; id < Cfg.NumMshrs; id++) begin
+      if (mshrs[id].valid && mshrs[id].alloc.addr == addr) return id;
+    end
+    return -1;
+  endfunction
+
+  // Behavioural eviction buffer
+  evict_entry_t evicts[Cfg.NumEvicts];
+  int evict_release_pending[$];
+  int evicts_allocated = 0;
+  int dirty_evicts = 0;
+
+  function automatic int evict_find(line_addr_t addr);
+    for (int id = 0; id < Cfg.NumEvicts; id++) begin
+      if (evicts[id].valid && evicts[id].alloc.addr == addr) return id;
+    end
+    return -1;
+  endfunction
+
+  // Peek at the tag array through its RAM model
+  function automatic logic [TagWordBits-1:0] tag_word(int set, int way);
+    return u_tag_pipe.u_state.u_tag_ram.memory_q[set][way*TagWordBits+:TagWordBits];
+  endfunction
+
+  function automatic mesi_e peek_state(int set, int way);
+    logic [TagWordBits-1:0] word;
+    word = tag_word(set, way);
+    return mesi_e'(word[2:1]);
+  endfunction
+
+  function automatic bit peek_poison(int set, int way);
+    logic [TagWordBits-1:0] word;
+    word = tag_word(set, way);
+    return word[0];
+  endfunction
+
+  function automatic line_addr_t peek_addr(int set, int way);
+    logic [TagWordBits-1:0] word;
+    word = tag_word(set, way);
+    return (line_addr_t'(word[EntryBits-1:3]) << SetBits) | line_addr_t'(set);
+  endfunction
+
+  // Tag error injection
+  bit inject_pending[int];
+  int inject_set_cycle[int];
+  int injected_single = 0;
+  int injected_double = 0;
+  int events_corrected = 0;
+  int events_fatal = 0;
+
+  // Array return queue
+  array_return_t returns[$];
+
+  // Sampled handshakes of the current cycle
+  bit s_port_fire[Ports];
+  line_op_t s_port_op[Ports];
+  bit s_alloc_fire;
+  mshr_alloc_t s_alloc;
+  bit s_merge_fire;
+  mshr_id_t s_merge_id;
+  mshr_op_t s_merge;
+  bit s_evict_fire;
+  evict_alloc_t s_evict;
+  evict_id_t s_evict_id;
+  bit s_array_fire;
+  array_req_t s_array;
+  bit s_write_done;
+  write_done_t s_done;
+  bit s_tag_fire;
+  bit s_wbuf_read;
+  port_id_t s_wbuf_port;
+  slot_t s_wbuf_slot;
+  bit s_scrub_fire;
+  bit s_snoop_fire;
+  bit s_result_valid;
+  pipe_result_t s_result;
+  bit s_err_valid;
+  err_event_t s_err;
+  bit s_issue_valid;
+  pipe_op_t s_issue;
+
+  // Traffic controls
+  bit traffic_on = 1'b0;
+  int issue_percent = 60;
+  int bank_percent = 85;
+  int mshr_percent = 90;
+  int evict_percent = 90;
+  int merge_percent = 90;
+  int mshr_latency = 30;
+  bit inject_on = 1'b0;
+  int issued_total = 0;
+  int issued_before_init = 0;
+  int replays_seen = 0;
+  int replay_reason_count[8];
+
+  // Optional trace of one set
+  int trace_set = -1;
+
+  task automatic trace(string what);
+    if (trace_set >= 0) $display("[%0d] %s", cycle, what);
+  endtask
+
+  task automatic sample ();
+    for (int p = 0; p < Ports; p++) begin
+      s_port_fire[p] = port_op_valid[p] && port_op_ready[p];
+      s_port_op[p]   = port_op[p];
+    end
+    s_alloc_fire = mshr_alloc_valid && mshr_alloc_ready;
+    s_alloc = mshr_alloc;
+    s_merge_fire = mshr_merge_valid && mshr_merge_accept;
+    s_merge_id = mshr_merge_id;
+    s_merge = mshr_merge;
+    s_evict_fire = evict_alloc_valid && evict_alloc_ready;
+    s_evict = evict_alloc;
+    s_evict_id = evict_alloc_id;
+    s_array_fire = array_req_valid;
+    s_array = array_req;
+    s_write_done = write_done_valid;
+    s_done = write_done;
+    s_tag_fire = tag_write_valid && tag_write_ready;
+    s_wbuf_read = wbuf_read_valid;
+    s_wbuf_port = wbuf_read_port;
+    s_wbuf_slot = wbuf_read_slot;
+    s_scrub_fire = scrub_valid && scrub_ready;
+    s_snoop_fire = snoop_op_valid && snoop_op_ready;
+    s_result_valid = result_valid;
+    s_result = result;
+    s_err_valid = err_valid;
+    s_err = err;
+    s_issue_valid = issue_valid;
+    s_issue = issue_op;
+    if (trace_set >= 0) begin
+      if (result_valid && set_of(result.op.addr) == trace_set)
+        trace($sformatf(
+              "S3 %h src %0d kind %0d pol %0d full %0b out %0d why %0d hitway %0d",
+              result.op.addr,
+              result.op.source,
+              result.op.kind,
+              result.op.policy,
+              result.op.full,
+              result.outcome,
+              result.reason,
+              result.op.way
+              ));
+      if (mshr_alloc_valid && mshr_alloc_ready && set_of(mshr_alloc.addr) == trace_set)
+        trace($sformatf(
+              "  mshr alloc %h kind %0d way %0d up %0b",
+              mshr_alloc.addr,
+              mshr_alloc.kind,
+              mshr_alloc.way,
+              mshr_alloc.upgrade
+              ));
+      if (evict_alloc_valid && evict_alloc_ready && set_of(evict_alloc.addr) == trace_set)
+        trace($sformatf("  evict alloc %h kind %0d", evict_alloc.addr, evict_alloc.kind));
+      if (array_req_valid && set_of(array_req.addr) == trace_set)
+        trace($sformatf("  array %0d %h way %0d", array_req.kind, array_req.addr, array_req.way));
+      if (tag_write_valid && tag_write_ready && set_of(tag_write.addr) == trace_set)
+        trace($sformatf(
+              "  fill tag %h way %0d state %0d", tag_write.addr, tag_write.way, tag_write.state));
+      if (err_valid && set_of(err.addr) == trace_set)
+        trace($sformatf("  tag error cls %0d info %h", err.cls, err.info));
+    end
+    if (array_req_valid) begin
+      check(array_bank_ready[int'(array_req.addr)%Banks] == 1'b1,
+            "array request sent to a bank that was not ready");
+    end
+    if (mshr_merge_valid && !mshr_merge_accept) begin
+      check(!mshr_alloc_valid && !evict_alloc_valid && !array_req_valid,
+            "a refused merge comes with another request");
+    end
+  endtask
+
+  // Apply the handshakes of the cycle that just ended
+  task automatic apply();
+    cycle++;
+
+    if (s_issue_valid) begin
+      issued_total++;
+      if (!init_done) issued_before_init++;
+    end
+
+    // Accepted port operations take effect on the reference in arbiter order
+    for (int p = 0; p < Ports; p++) begin
+      if (s_port_fire[p]) begin
+        line_op_t op;
+        op = s_port_op[p];
+        touch_line(op.addr);
+        accepted++;
+        outstanding++;
+        if (op.write) begin
+          writes[p][op.slot].valid = 1'b1;
+          golden_data[op.addr] =
+              merge_bytes(golden_data[op.addr], writes[p][op.slot].data, writes[p][op.slot].mask);
+          if (op.full) golden_poison[op.addr] = 1'b0;
+        end else begin
+          reads[p][op.slot].valid = 1'b1;
+          reads[p][op.slot].data  = golden_data[op.addr];
+          reads[p][op.slot].error = golden_poison[op.addr];
+        end
+        port_op_valid[p] = 1'b0;
+      end
+    end
+
+    // Pipeline results
+    if (s_result_valid && s_result.outcome == OutcomeReplay) begin
+      replays_seen++;
+      replay_reason_count[int'(s_result.reason)]++;
+    end
+
+    // Write buffer read answers one cycle later
+    if (s_wbuf_read) begin
+      check(
+          int'(s_wbuf_port) < Ports && int'(s_wbuf_slot) < WriteSlots &&
+            writes[s_wbuf_port][s_wbuf_slot].valid,
+          "write buffer read of an idle slot");
+      if (int'(s_wbuf_port) < Ports && int'(s_wbuf_slot) < WriteSlots) begin
+        wbuf_data[s_wbuf_port] = writes[s_wbuf_port][s_wbuf_slot].data;
+        wbuf_mask[s_wbuf_port] = writes[s_wbuf_port][s_wbuf_slot].mask;
+      end
+    end else begin
+      for (int p = 0; p < Ports; p++) begin
+        wbuf_data[p] = random_line();
+        wbuf_mask[p] = {rnd(32'hffff_ffff), rnd(32'hffff_ffff)};
+      end
+    end
+
+    // Write hits complete at S3
+    if (s_write_done) complete_write(s_done.port, s_done.slot, s_done.error, "write hit");
+
+    // Data array requests take effect in arrival order
+    if (s_array_fire) begin
+      array_return_t ret;
+      int index;
+      index = array_index(s_array.addr, s_array.way);
+      case (s_array.kind)
+        ArrayRead: begin
+          check(array_data.exists(index), "array read of a way that was never written");
+          ret.due = cycle + 3;
+          ret.victim = 1'b0;
+          ret.port = s_array.port;
+          ret.slot = s_array.slot;
+          ret.data = array_data.exists(index) ? array_data[index] : '0;
+          ret.error = s_array.poisoned;
+          ret.evict = '0;
+          returns.push_back(ret);
+        end
+        ArrayWrite: begin
+          check(array_data.exists(index), "array write to a way that was never written");
+          array_data[index] = merge_bytes(array_data[index], s_array.data, s_array.mask);
+        end
+        ArrayVictim: begin
+          check(array_data.exists(index), "victim read of a way that was never written");
+          ret.due = cycle + 2;
+          ret.victim = 1'b1;
+          ret.evict = s_array.evict;
+          ret.data = array_data.exists(index) ? array_data[index] : '0;
+          ret.error = s_array.poisoned;
+          ret.port = '0;
+          ret.slot = '0;
+          returns.push_back(ret);
+        end
+        default: check(1'b0, "unknown array request kind");
+      endcase
+    end
+
+    // Deliver array results
+    while (returns.size() > 0 && returns[0].due <= cycle) begin
+      array_return_t ret;
+      ret = returns.pop_front();
+      if (ret.victim) begin
+        int id;
+        id = int'(ret.evict);
+        check(evicts[id].valid && !evicts[id].has_data && evicts[id].alloc.kind == EvictDirty,
+              "victim data for an entry that expects none");
+        evicts[id].has_data = 1'b1;
+        evicts[id].data = ret.data;
+        evicts[id].poison = ret.error;
+      end else begin
+        complete_read(ret.port, ret.slot, ret.data, ret.error, "read hit");
+      end
+    end
+
+    // MSHR allocation
+    if (s_alloc_fire) begin
+      int id;
+      int set;
+      id = -1;
+      for (int index = 0; index < Cfg.NumMshrs; index++) begin
+        if (id < 0 && !mshrs[index].valid) id = index;
+      end
+      set = set_of(s_alloc.addr);
+      check(id >= 0, "MSHR allocated while the file is full");
+      check(mshr_find(s_alloc.addr) < 0, $sformatf("second MSHR for line %h", s_alloc.addr));
+      if (s_alloc.has_way) begin
+        check(!reserved_in_set(set, -1) [s_alloc.way], $sformatf(
+              "reserved way %0d of set %0d chosen again", s_alloc.way, set));
+        if (s_alloc.upgrade) begin
+          check(peek_state(set, int'(s_alloc.way)) == StateS && peek_addr(set, int'(s_alloc.way)
+                ) == s_alloc.addr, "upgrade of a way that does not hold the line in S");
+          upgrades++;
+        end
+        for (int way = 0; way < Ways; way++) begin
+          if (!s_alloc.upgrade && peek_state(
+                  set, way
+              ) != StateI && !reserved_in_set(
+                  set, -1
+              ) [way]) begin
+            check(peek_addr(set, way) != s_alloc.addr, "miss allocated for a line the tags hold");
+          end
+        end
+      end
+      if (id >= 0) begin
+        mshrs[id].valid = 1'b1;
+        mshrs[id].alloc = s_alloc;
+        mshrs[id].ops   = {};
+        mshrs[id].ops.push_back(s_alloc.op);
+        mshrs[id].timer = 4 + rnd(mshr_latency);
+        mshrs[id].final_write = 1'b0;
+        mshrs[id].poison = s_alloc.upgrade ? peek_poison(set, int'(s_alloc.way)) : 1'b0;
+        mshrs_allocated++;
+      end
+    end
+
+    // Merges
+    if (s_merge_fire) begin
+      check(mshrs[s_merge_id].valid, "merge into a free MSHR");
+      mshrs[s_merge_id].ops.push_back(s_merge);
+      merges_accepted++;
+    end
+
+    // Eviction allocation
+    if (s_evict_fire) begin
+      int id;
+      id = int'(s_evict_id);
+      check(!evicts[id].valid, "eviction entry allocated twice");
+      check(evict_find(s_evict.addr) < 0, $sformatf(
+            "second eviction entry for line %h", s_evict.addr));
+      evicts[id].valid = 1'b1;
+      evicts[id].alloc = s_evict;
+      evicts[id].timer = 2 + rnd(12);
+      evicts[id].has_data = 1'b0;
+      evicts[id].poison = s_evict.poison;
+      evicts_allocated++;
+      if (s_evict.kind == EvictDirty) dirty_evicts++;
+    end
+
+    // Tag write accepted: free the entry, release in the next cycle
+    if (s_tag_fire) begin
+      mshrs[mshr_tag_id].valid = 1'b0;
+      mshr_release_pending.push_back(mshr_tag_id);
+      mshr_tag_pending = 1'b0;
+    end
+
+    // Run the MSHRs whose GO and data have arrived
+    for (int id = 0; id < Cfg.NumMshrs; id++) begin
+      if (mshrs[id].valid && !mshrs[id].final_write) begin
+        if (mshrs[id].timer > 0) begin
+          mshrs[id].timer--;
+        end else begin
+          mshr_run(id);
+        end
+      end
+    end
+
+    // Ask for one tag write at a time
+    if (!mshr_tag_pending) begin
+      for (int id = 0; id < Cfg.NumMshrs; id++) begin
+        if (!mshr_tag_pending && mshrs[id].valid && mshrs[id].final_write &&
+            mshrs[id].alloc.has_way) begin
+          mshr_tag_pending = 1'b1;
+          mshr_tag_id = id;
+        end
+      end
+    end
+
+    // Eviction entries
+    for (int id = 0; id < Cfg.NumEvicts; id++) begin
+      if (evicts[id].valid && evicts[id].timer > 0) evicts[id].timer--;
+    end
+    for (int id = 0; id < Cfg.NumEvicts; id++) begin
+      if (evicts[id].valid && evicts[id].timer == 0) evict_run(id);
+    end
+
+    // Releases, one of each per cycle
+    mshr_release_valid = 1'b0;
+    if (mshr_release_pending.size() > 0) begin
+      int id;
+      id = mshr_release_pending.pop_front();
+      mshr_release_valid = 1'b1;
+      mshr_release_addr = mshrs[id].alloc.addr;
+      mshrs[id].alloc = '0;
+    end
+    evict_release_valid = 1'b0;
+    if (evict_release_pending.size() > 0) begin
+      int id;
+      id = evict_release_pending.pop_front();
+      evict_release_valid = 1'b1;
+      evict_release_addr = evicts[id].alloc.addr;
+      evicts[id].alloc = '0;
+    end
+
+    // Error events from the tag array
+    if (s_err_valid) begin
+      int set;
+      set = int'(s_err.addr[SetBits-1:0]);
+      if (s_err.cls == ErrTagCorrected) events_corrected++;
+      else if (s_err.cls == ErrTagFatal) events_fatal++;
+      else check(1'b0, "tag pipeline reported a class other than a tag error");
+      check(inject_pending.exists(set), $sformatf(
+            "tag error event for set %0d with no injection", set));
+      if (inject_pending.exists(set)) inject_pending.delete(set);
+    end
+
+    // Scrub and snoop handshakes
+    if (s_scrub_fire) scrub_valid = 1'b0;
+    if (s_snoop_fire) snoop_op_valid = 1'b0;
+
+    drive();
+  endtask
+
+  // Perform every operation of an MSHR at once, then ask for its tag write
+  task automatic mshr_run(int id);
+    line_addr_t addr;
+    int index;
+    bit wrote;
+    line_data_t data;
+    bit poison;
+    addr = mshrs[id].alloc.addr;
+    if (mshrs[id].alloc.has_way) begin
+      index = array_index(addr, mshrs[id].alloc.way);
+      if (!mshrs[id].alloc.upgrade) begin
+        check(evict_find(addr) < 0, "miss fetched while the line is still being evicted");
+        array_data[index] = host_data[addr];
+        mshrs[id].poison  = (mshrs[id].alloc.kind == MissRdOwnNoData) ? 1'b0 : host_poison[addr];
+      end
+      wrote = 1'b0;
+      foreach (mshrs[id].ops[position]) begin
+        mshr_op_t op;
+        op = mshrs[id].ops[position];
+        if (op.write) begin
+          array_data[index] = merge_bytes(array_data[index], writes[op.port][op.slot].data,
+                                          writes[op.port][op.slot].mask);
+          if (op.full) mshrs[id].poison = 1'b0;
+          wrote = 1'b1;
+          complete_write(op.port, op.slot, 1'b0, "MSHR write");
+        end else begin
+          complete_read(op.port, op.slot, array_data[index], mshrs[id].poison, "MSHR read");
+        end
+      end
+      mshrs[id].final_write = 1'b1;
+      mshrs[id].grant = wrote ? StateM : (chance(50) ? StateS : StateE);
+    end else if (mshrs[id].alloc.to_evict) begin
+      int evict;
+      mshr_op_t op;
+      evict = int'(mshrs[id].alloc.evict);
+      op = mshrs[id].ops[0];
+      check(
+          evicts[evict].valid && evicts[evict].alloc.kind == EvictWriteOut &&
+            evicts[evict].alloc.addr == addr,
+          "write-out MSHR without its eviction entry");
+      data = merge_bytes(host_data[addr], evicts[evict].alloc.data, evicts[evict].alloc.mask);
+      evicts[evict].has_data = 1'b1;
+      evicts[evict].data = data;
+      evicts[evict].poison = host_poison[addr];
+      complete_write(op.port, op.slot, 1'b0, "write-out MSHR");
+      mshrs[id].valid = 1'b0;
+      mshr_release_pending.push_back(id);
+    end else begin
+      mshr_op_t op;
+      op = mshrs[id].ops[0];
+      check(!op.write && mshrs[id].ops.size() == 1, "non-allocating read MSHR with merges");
+      complete_read(op.port, op.slot, host_data[addr], host_poison[addr], "RdCurr forward");
+      mshrs[id].valid = 1'b0;
+      mshr_release_pending.push_back(id);
+    end
+  endtask
+
+  task automatic evict_run(int id);
+    evict_alloc_t alloc;
+    alloc = evicts[id].alloc;
+    case (alloc.kind)
+      EvictCleanNoData: begin
+        evicts[id].valid = 1'b0;
+        evict_release_pending.push_back(id);
+      end
+      EvictDirty: begin
+        if (evicts[id].has_data) begin
+          host_data[alloc.addr] = evicts[id].data;
+          host_poison[alloc.addr] = evicts[id].poison;
+          evicts[id].valid = 1'b0;
+          evict_release_pending.push_back(id);
+        end
+      end
+      EvictItoMWr: begin
+        check(alloc.mask == '1, "ItoMWr entry with a partial mask");
+        host_data[alloc.addr]   = merge_bytes(host_data[alloc.addr], alloc.data, alloc.mask);
+        host_poison[alloc.addr] = 1'b0;
+        complete_write(alloc.port, alloc.slot, 1'b0, "ItoMWr");
+        evicts[id].valid = 1'b0;
+        evict_release_pending.push_back(id);
+      end
+      EvictWriteOut: begin
+        if (evicts[id].has_data) begin
+          host_data[alloc.addr] = evicts[id].data;
+          host_poison[alloc.addr] = evicts[id].poison;
+          evicts[id].valid = 1'b0;
+          evict_release_pending.push_back(id);
+        end
+      end
+      default: begin
+        check(1'b0, "unexpected eviction kind");
+        evicts[id].valid = 1'b0;
+      end
+    endcase
+  endtask
+
+  // Drive the inputs of the next cycle
+  task automatic drive();
+    int free_mshrs;
+    int free_evicts;
+    int id;
+
+    // Port operations
+    for (int p = 0; p < Ports; p++) begin
+      if (traffic_on && !port_op_valid[p] && chance(issue_percent)) new_op(p);
+    end
+
+    // MSHR lookup, answered from the entries as they stand
+    mshr_lookup = '0;
+    id = mshr_find(mshr_lookup_addr);
+    if (id >= 0) begin
+      mshr_lookup.hit = 1'b1;
+      mshr_lookup.id = mshr_id_t'(id);
+      mshr_lookup.no_way = !mshrs[id].alloc.has_way;
+      mshr_lookup.can_merge = mshrs[id].alloc.has_way && !mshrs[id].final_write &&
+          (mshrs[id].ops.size() < Cfg.MshrMerges + 1);
+      mshr_lookup.write_merge_ok = 1'b1;
+    end
+    mshr_lookup.reserved_ways = reserved_in_set(set_of(mshr_lookup_addr), -1);
+
+    id = evict_find(evict_lookup_addr);
+    evict_lookup = '0;
+    if (id >= 0) begin
+      evict_lookup.hit = 1'b1;
+      evict_lookup.id  = evict_id_t'(id);
+    end
+
+    // Merge answer for the operation now in S3
+    mshr_merge_accept = (int'(mshr_merge_id) < Cfg.NumMshrs) && mshrs[mshr_merge_id].valid && mshrs[mshr_merge_id].alloc.has_way &&
+        !mshrs[mshr_merge_id].final_write &&
+        (mshrs[mshr_merge_id].ops.size() < Cfg.MshrMerges + 1) && chance(merge_percent);
+
+    // Free resources
+    free_mshrs = 0;
+    for (int index = 0; index < Cfg.NumMshrs; index++) if (!mshrs[index].valid) free_mshrs++;
+    mshr_alloc_ready = (free_mshrs > 0) && chance(mshr_percent);
+    free_evicts = 0;
+    evict_alloc_id = '0;
+    for (int index = Cfg.NumEvicts - 1; index >= 0; index--) begin
+      if (!evicts[index].valid) begin
+        free_evicts++;
+        evict_alloc_id = evict_id_t'(index);
+      end
+    end
+    evict_alloc_ready = (free_evicts > 0) && chance(evict_percent);
+    for (int bank = 0; bank < Banks; bank++) array_bank_ready[bank] = chance(bank_percent);
+
+    // Fill tag write
+    tag_write_valid = mshr_tag_pending;
+    tag_write = '0;
+    if (mshr_tag_pending) begin
+      tag_write.addr = mshrs[mshr_tag_id].alloc.addr;
+      tag_write.way = mshrs[mshr_tag_id].alloc.way;
+      tag_write.state = mshrs[mshr_tag_id].grant;
+      tag_write.poison = mshrs[mshr_tag_id].poison;
+    end
+
+    // Inject tag errors into idle hot sets
+    if (inject_on && chance(2)) inject_error();
+  endtask
+
+  // Draw a new accelerator operation
+  task automatic new_op(int p);
+    line_op_t op;
+    int slot;
+    line_addr_t addr;
+    addr = pool[rnd(pool.size())];
+    op = '0;
+    op.write = chance(50);
+    op.addr = addr;
+    op.port = port_id_t'(p);
+    case (rnd(
+        10
+    ))
+      0, 1: op.policy = PolicyStreaming;
+      2: op.policy = PolicyDirect;
+      default: op.policy = PolicyWriteBack;
+    endcase
+    slot = -1;
+    if (op.write) begin
+      for (int index = 0; index < WriteSlots; index++) begin
+        if (slot < 0 && !writes[p][index].valid) slot = index;
+      end
+      if (slot < 0) return;
+      writes[p][slot].addr   = addr;
+      writes[p][slot].write  = 1'b1;
+      writes[p][slot].policy = op.policy;
+      writes[p][slot].data   = random_line();
+      writes[p][slot].full   = chance(40);
+      writes[p][slot].mask   = writes[p][slot].full ? '1 : {rnd(32'hffff_ffff), rnd(32'hffff_ffff)};
+      if (writes[p][slot].mask == '1) writes[p][slot].full = 1'b1;
+      op.full = writes[p][slot].full;
+    end else begin
+      for (int index = 0; index < ReadSlots; index++) begin
+        if (slot < 0 && !reads[p][index].valid) slot = index;
+      end
+      if (slot < 0) return;
+      reads[p][slot].addr   = addr;
+      reads[p][slot].write  = 1'b0;
+      reads[p][slot].policy = op.policy;
+    end
+    op.slot = slot_t'(slot);
+    port_op[p] = op;
+    port_op_valid[p] = 1'b1;
+  endtask
+
+  // Flip one or two bits of a way in a hot set that no operation holds
+  task automatic inject_error();
+    int set;
+    int way;
+    int bit_a;
+    int bit_b;
+    bit busy;
+    bit is_double;
+    logic [TagWordBits-1:0] flip;
+    set = set_of(pool[rnd(pool.size())]);
+    if (inject_pending.exists(set)) return;
+    busy = (fill_pending && set_of(fill_pending_addr) == set);
+    for (int stage = 0; stage < 4; stage++) begin
+      if (stage_valid[stage] && set_of(stage_addr[stage]) == set) busy = 1'b1;
+    end
+    if (busy) return;
+    way = rnd(Ways);
+    if (reserved_in_set(set, -1) [way]) return;
+    is_double = chance(30) && (peek_state(set, way) != StateM);
+    bit_a = rnd(TagWordBits);
+    bit_b = (bit_a + 1 + rnd(TagWordBits - 1)) % TagWordBits;
+    flip = '0;
+    flip[bit_a] = 1'b1;
+    if (is_double) flip[bit_b] = 1'b1;
+    u_tag_pipe.u_state.u_tag_ram.memory_q[set][way*TagWordBits+:TagWordBits] =
+        u_tag_pipe.u_state.u_tag_ram.memory_q[set][way*TagWordBits+:TagWordBits] ^ flip;
+    inject_pending[set] = 1'b1;
+    if (set == trace_set)
+      trace($sformatf(
+            "  inject way %0d flip %h state %0d line %h",
+            way,
+            flip,
+            peek_state(
+                set, way
+            ),
+            peek_addr(
+                set, way
+            )
+            ));
+    if (is_double) injected_double++;
+    else injected_single++;
+  endtask
+
+  // Sample just before every edge and apply just after it, in one process
+  bit clock_loop_on = 1'b0;
+
+  initial begin
+    wait (clock_loop_on);
+    forever begin
+      #(ClockPeriod - 2);
+      sample ();
+      @(posedge clk);
+      #1;
+      apply();
+    end
+  end
+
+  // Wait for one clock, until its effects are applied
+  task automatic step();
+    @(posedge clk);
+    #2;
+  endtask
+
+  task automatic run_cycles(int count);
+    repeat (count) step();
+  endtask
+
+  // Check the tag array against the tables: one way per line, no stray holders
+  task automatic check_tags(string when);
+    foreach (pool[index]) begin
+      line_addr_t addr;
+      int set;
+      int holders;
+      addr = pool[index];
+      set  = set_of(addr);
+      if (inject_pending.exists(set)) continue;
+      if (stage_valid[3] && set_of(stage_addr[3]) == set) continue;
+      holders = 0;
+      for (int way = 0; way < Ways; way++) begin
+        if (peek_state(
+                set, way
+            ) != StateI && peek_addr(
+                set, way
+            ) == addr && !reserved_in_set(
+                set, -1
+            ) [way]) begin
+          holders++;
+        end
+      end
+      if (mshr_find(
+              addr
+          ) >= 0 && !mshrs[mshr_find(
+              addr
+          )].alloc.upgrade && !mshrs[mshr_find(
+              addr
+          )].alloc.to_evict) begin
+        holders++;
+      end
+      if (evict_find(addr) >= 0) holders++;
+      if (holders > 1) begin
+        check(1'b0, $sformatf(
+              "%s: line %h has %0d holders (mshr %0d evict %0d)",
+              when,
+              addr,
+              holders,
+              mshr_find(
+                  addr
+              ),
+              evict_find(
+                  addr
+              )
+              ));
+      end
+    end
+  endtask
+
+  // Compare the final contents of every line with the reference
+  task automatic check_final_contents();
+    int mismatches;
+    mismatches = 0;
+    foreach (pool[index]) begin
+      line_addr_t addr;
+      int set;
+      bit found;
+      line_data_t data;
+      bit poison;
+      addr = pool[index];
+      if (!golden_data.exists(addr)) continue;
+      set   = set_of(addr);
+      found = 1'b0;
+      for (int way = 0; way < Ways; way++) begin
+        if (peek_state(set, way) != StateI && peek_addr(set, way) == addr) begin
+          found  = 1'b1;
+          data   = array_data[array_index(addr, way_t'(way))];
+          poison = peek_poison(set, way);
+        end
+      end
+      if (!found) begin
+        data   = host_data[addr];
+        poison = host_poison[addr];
+      end
+      if (poison != golden_poison[addr] || (!poison && data != golden_data[addr])) begin
+        mismatches++;
+        if (mismatches <= 5) begin
+          $display("  line %h: cached %0b poison %0b/%0b data match %0b", addr, found, poison,
+                   golden_poison[addr], data == golden_data[addr]);
+        end
+      end
+    end
+    check(mismatches == 0, $sformatf(
+          "final contents: %0d lines differ from the reference", mismatches));
+  endtask
+
+  task automatic drain(string phase);
+    int waited;
+    traffic_on = 1'b0;
+    waited = 0;
+    while ((outstanding > 0 || port_valid_any()) && waited < DrainCycles) begin
+      step();
+      waited++;
+    end
+    check(outstanding == 0, $sformatf("%s: %0d operations never completed", phase, outstanding));
+    if (outstanding != 0) dump_state();
+    run_cycles(20);
+    check(mshr_count() == 0, $sformatf("%s: MSHRs left busy", phase));
+  endtask
+
+  task automatic dump_state();
+    for (int slot = 0; slot < Cfg.ReplaySlots; slot++) begin
+      $display("  replay %0d: valid %0b busy %0b ready %0b reason %0d addr %h blockers %b", slot,
+               u_arb.u_replay.valid_q[slot], u_arb.u_replay.busy_q[slot],
+               u_arb.u_replay.ready_q[slot], u_arb.u_replay.reason_q[slot],
+               u_arb.u_replay.op_q[slot].addr, u_arb.u_replay.blocker_q[slot]);
+    end
+    for (int id = 0; id < Cfg.NumMshrs; id++) begin
+      if (mshrs[id].valid)
+        $display("  mshr %0d: line %h final %0b", id, mshrs[id].alloc.addr, mshrs[id].final_write);
+    end
+    for (int id = 0; id < Cfg.NumEvicts; id++) begin
+      if (evicts[id].valid)
+        $display(
+            "  evict %0d: line %h kind %0d data %0b",
+            id,
+            evicts[id].alloc.addr,
+            evicts[id].alloc.kind,
+            evicts[id].has_data
+        );
+    end
+  endtask
+
+  function automatic bit port_valid_any();
+    for (int p = 0; p < Ports; p++) if (port_op_valid[p]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int mshr_count();
+    int count;
+    count = 0;
+    for (int id = 0; id < Cfg.NumMshrs; id++) if (mshrs[id].valid) count++;
+    return count;
+  endfunction
+
+  // Continuous checks of the tag array during traffic
+  always @(negedge clk) begin
+    if (rst_n && init_done && traffic_on && (cycle % 7 == 0)) check_tags("traffic");
+  end
+
+  // Directed: reset sequencer holds everything back, then a hit takes three stages
+  task automatic test_init();
+    int waited;
+    waited = 0;
+    while (!init_done && waited < Sets + 64) begin
+      step();
+      waited++;
+    end
+    check(init_done, "reset sequencer finished");
+    check(waited >= Sets, $sformatf("reset sequencer took %0d cycles for %0d sets", waited, Sets));
+    check(issued_before_init == 0, "no issue before the reset sequencer finished");
+    for (int set = 0; set < Sets; set += (Sets / 4)) begin
+      for (int way = 0; way < Ways; way++) begin
+        check(peek_state(set, way) == StateI && tag_word(set, way) == '0,
+              "tag array written invalid with valid check bits");
+      end
+    end
+    $display("init: sequencer done after %0d cycles", waited);
+  endtask
+
+  task automatic single_op(line_op_t op, line_data_t data, line_mask_t mask);
+    int p;
+    p = int'(op.port);
+    if (op.write) begin
+      writes[p][op.slot].addr = op.addr;
+      writes[p][op.slot].data = data;
+      writes[p][op.slot].mask = mask;
+      writes[p][op.slot].full = op.full;
+    end else begin
+      reads[p][op.slot].addr = op.addr;
+    end
+    port_op[p] = op;
+    port_op_valid[p] = 1'b1;
+  endtask
+
+  task automatic test_hit_latency();
+    line_op_t op;
+    int issue_cycle;
+    int request_cycle;
+    line_addr_t addr;
+    addr = pool[0];
+    touch_line(addr);
+    bank_percent = 100;
+    // Miss then read hit
+    op = '0;
+    op.addr = addr;
+    op.policy = PolicyWriteBack;
+    op.slot = '0;
+    single_op(op, '0, '0);
+    run_cycles(120);
+    check(outstanding == 0, "directed read miss completes");
+    single_op(op, '0, '0);
+    issue_cycle   = -1;
+    request_cycle = -1;
+    for (int wait_cycle = 0; wait_cycle < 40; wait_cycle++) begin
+      step();
+      if (s_issue_valid && s_issue.source == SrcPort && issue_cycle < 0) issue_cycle = cycle;
+      if (s_array_fire && s_array.kind == ArrayRead && request_cycle < 0) request_cycle = cycle;
+    end
+    check(issue_cycle >= 0 && request_cycle - issue_cycle == 3, $sformatf(
+          "read hit reaches the data array three cycles after S0 (got %0d)",
+          request_cycle - issue_cycle
+          ));
+    check(outstanding == 0, "directed read hit completes");
+    bank_percent = 85;
+  endtask
+
+  // Directed: a scrub poisons a modified line and invalidates a clean one
+  task automatic test_scrub();
+    line_op_t op;
+    line_addr_t clean_addr;
+    line_addr_t addr;
+    int set;
+    int way;
+    addr = pool[1];
+    set  = set_of(addr);
+    touch_line(addr);
+
+    // Make the line modified with a full write, then scrub it
+    op = '0;
+    op.addr = addr;
+    op.write = 1'b1;
+    op.full = 1'b1;
+    op.policy = PolicyWriteBack;
+    op.slot = '0;
+    single_op(op, random_line(), '1);
+    run_cycles(120);
+    way = -1;
+    for (int index = 0; index < Ways; index++) begin
+      if (peek_state(set, index) == StateM && peek_addr(set, index) == addr) way = index;
+    end
+    check(way >= 0, "scrub test: line installed modified");
+    if (way < 0) return;
+
+    // A scrub naming another way is dropped
+    scrub.addr  = addr;
+    scrub.way   = way_t'((way + 1) % Ways);
+    scrub_valid = 1'b1;
+    run_cycles(10);
+    check(!peek_poison(set, way), "scrub of the wrong way is dropped");
+
+    scrub.way   = way_t'(way);
+    scrub_valid = 1'b1;
+    run_cycles(10);
+    check(peek_state(set, way) == StateM && peek_poison(set, way), "scrub poisons a modified line");
+    golden_poison[addr] = 1'b1;
+
+    // A read now answers with an error
+    op.write = 1'b0;
+    op.full = 1'b0;
+    single_op(op, '0, '0);
+    run_cycles(20);
+    check(outstanding == 0, "read of a scrubbed line completes");
+
+    // A partial write keeps the poison, a full write clears it
+    op.write = 1'b1;
+    op.full  = 1'b0;
+    single_op(op, random_line(), 64'h0000_0000_0000_00ff);
+    run_cycles(20);
+    check(peek_poison(set, way), "partial write keeps the poison bit");
+    op.full = 1'b1;
+    single_op(op, random_line(), '1);
+    run_cycles(20);
+    check(!peek_poison(set, way) && peek_state(set, way) == StateM,
+          "full write clears the poison bit");
+
+    // A clean line is invalidated by a scrub: pick a line with no modified copy
+    clean_addr = pool[2];
+    foreach (pool[index]) begin
+      bit modified;
+      modified = 1'b0;
+      for (int index_way = 0; index_way < Ways; index_way++) begin
+        if (peek_state(
+                set_of(pool[index]), index_way
+            ) == StateM && peek_addr(
+                set_of(pool[index]), index_way
+            ) == pool[index]) begin
+          modified = 1'b1;
+        end
+      end
+      if (!modified) clean_addr = pool[index];
+    end
+    op.write = 1'b0;
+    op.full  = 1'b0;
+    op.addr  = clean_addr;
+    touch_line(clean_addr);
+    single_op(op, '0, '0);
+    run_cycles(120);
+    way = -1;
+    for (int index = 0; index < Ways; index++) begin
+      if (peek_state(
+              set_of(clean_addr), index
+          ) != StateI && peek_addr(
+              set_of(clean_addr), index
+          ) == clean_addr) begin
+        way = index;
+      end
+    end
+    check(way >= 0, "scrub test: clean line installed");
+    if (way < 0) return;
+    scrub.addr  = clean_addr;
+    scrub.way   = way_t'(way);
+    scrub_valid = 1'b1;
+    run_cycles(10);
+    check(peek_state(set_of(clean_addr), way) == StateI, "scrub invalidates a clean line");
+  endtask
+
+  // Directed: snoops go first and retry on their own
+  task automatic test_priority();
+    line_op_t op;
+    int snoop_cycle;
+    int port_cycle;
+    op = '0;
+    op.addr = pool[3];
+    op.policy = PolicyWriteBack;
+    op.slot = 1;
+    touch_line(pool[3]);
+    single_op(op, '0, '0);
+    snoop_op = '0;
+    snoop_op.source = SrcSnoop;
+    snoop_op.kind = OpSnpData;
+    snoop_op.addr = pool[4];
+    snoop_op_valid = 1'b1;
+    snoop_cycle = -1;
+    port_cycle = -1;
+    for (int wait_cycle = 0; wait_cycle < 150; wait_cycle++) begin
+      step();
+      if (s_issue_valid && s_issue.source == SrcSnoop && snoop_cycle < 0) snoop_cycle = cycle;
+      if (s_issue_valid && s_issue.source == SrcPort && port_cycle < 0) port_cycle = cycle;
+    end
+    check(snoop_cycle >= 0 && port_cycle >= 0 && snoop_cycle <= port_cycle,
+          "a snoop is picked no later than a port operation offered with it");
+    check(outstanding == 0, "port operation beside a snoop completes");
+  endtask
+
+  // Read a line of every set with an injected error still unseen, so the
+  // pipeline finds and corrects it
+  task automatic flush_injections();
+    foreach (pool[index]) begin
+      if (inject_pending.exists(set_of(pool[index]))) begin
+        line_op_t op;
+        op = '0;
+        op.addr = pool[index];
+        op.policy = PolicyStreaming;
+        touch_line(pool[index]);
+        single_op(op, '0, '0);
+        run_cycles(150);
+      end
+    end
+    check(inject_pending.size() == 0, "every injected tag error was found and reported");
+  endtask
+
+  task automatic random_phase(string name, int cycles);
+    int start_accepted;
+    start_accepted = accepted;
+    traffic_on = 1'b1;
+    for (int index = 0; index < cycles; index++) begin
+      step();
+      if (index % 3000 == 2999) begin
+        $display("%s: cycle %0d, %0d accepted, %0d completed, %0d outstanding, %0d replays", name,
+                 index + 1, accepted, completed, outstanding, replays_seen);
+      end
+    end
+    drain(name);
+    check(accepted - start_accepted > cycles / 40, $sformatf(
+          "%s: traffic flowed (%0d operations)", name, accepted - start_accepted));
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("trace_set=%d", trace_set));
+    rng_state = rng_state ^ longint'(seed) * 64'h2545_f491_4f6c_dd1d;
+    void'(rnd(1));
+    $display("tag pipeline test: %0d ways, %0d sets, %0d ports, %0d MSHRs, %0d replay slots", Ways,
+             Sets, Ports, Cfg.NumMshrs, Cfg.ReplaySlots);
+
+    // Lines of two hot sets, more per set than there are ways
+    for (int set = 1; set <= HotSets; set++) begin
+      for (int tag = 0; tag < TagsPerSet; tag++) pool.push_back(make_addr(tag * 5 + 3, set));
+    end
+
+    port_op_valid = '0;
+    port_op = '0;
+    snoop_op_valid = 1'b0;
+    snoop_op = '0;
+    scrub_valid = 1'b0;
+    scrub = '0;
+    mshr_release_valid = 1'b0;
+    mshr_release_addr = '0;
+    evict_release_valid = 1'b0;
+    evict_release_addr = '0;
+    mshr_lookup = '0;
+    evict_lookup = '0;
+    mshr_alloc_ready = 1'b0;
+    mshr_merge_accept = 1'b0;
+    evict_alloc_ready = 1'b0;
+    evict_alloc_id = '0;
+    array_bank_ready = '0;
+    tag_write_valid = 1'b0;
+    tag_write = '0;
+    mshr_tag_pending = 1'b0;
+    mshr_tag_id = 0;
+    wbuf_data = '0;
+    wbuf_mask = '0;
+    foreach (mshrs[id]) mshrs[id].valid = 1'b0;
+    foreach (evicts[id]) evicts[id].valid = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    clock_loop_on = 1'b1;
+
+    $display("phase: reset sequencer");
+    test_init();
+    $display("phase: read hit path");
+    test_hit_latency();
+    $display("phase: snoop priority");
+    test_priority();
+    $display("phase: random traffic");
+    random_phase("random", RandomCycles);
+    check_final_contents();
+    $display("phase: scarce resources");
+    mshr_percent  = 40;
+    evict_percent = 40;
+    bank_percent  = 50;
+    merge_percent = 60;
+    mshr_latency  = 80;
+    random_phase("scarce", RandomCycles / 2);
+    check_final_contents();
+    $display("phase: tag errors under traffic");
+    mshr_percent = 90;
+    evict_percent = 90;
+    bank_percent = 85;
+    mshr_latency = 30;
+    inject_on = 1'b1;
+    random_phase("tag errors", RandomCycles / 2);
+    inject_on = 1'b0;
+    run_cycles(50);
+    flush_injections();
+    check(injected_single > 0 && injected_double > 0, $sformatf(
+          "tag errors injected (%0d single, %0d double)", injected_single, injected_double));
+    check(
+        events_corrected + events_fatal >= injected_single + injected_double -
+          inject_pending.size(),
+        $sformatf(
+        "every detected injection reported (%0d + %0d events)", events_corrected, events_fatal));
+    check(events_fatal > 0 && events_corrected > 0, "both tag error classes reported");
+    check(replay_reason_count[WaitRetry] > 0, "tag errors re-run their operation");
+    inject_pending.delete();
+    check_final_contents();
+    $display("phase: scrub");
+    test_scrub();
+    check_tags("end");
+
+    $display("summary: %0d operations (%0d reads, %0d writes), %0d MSHRs, %0d merges, %0d upgrades",
+             accepted, reads_done, writes_done, mshrs_allocated, merges_accepted, upgrades);
+    $display(
+        "summary: %0d evictions (%0d dirty), %0d replays (line %0d, mshr %0d, evict %0d, bank %0d, retry %0d)",
+        evicts_allocated, dirty_evicts, replays_seen, replay_reason_count[WaitLine],
+        replay_reason_count[WaitMshr], replay_reason_count[WaitEvict],
+        replay_reason_count[WaitBank], replay_reason_count[WaitRetry]);
+    check(merges_accepted > 0 && upgrades > 0 && dirty_evicts > 0,
+          "traffic reached merges, upgrades and dirty evictions");
+    check(
+        replay_reason_count[WaitLine] > 0 && replay_reason_count[WaitMshr] > 0 &&
+          replay_reason_count[WaitBank] > 0,
+        "traffic reached the main replay reasons");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Give up on a hang
+  initial begin
+    #(ClockPeriod * 400000);
+    $display("FAIL: simulation timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
