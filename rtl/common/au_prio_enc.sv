@@ -49,7 +49,7 @@ module au_prio_enc #(
 `ifndef SYNTHESIS
   logic [Width-1:0] below_index;
 
-  assign below_index = (Width'(1) << index_o) - Width'(1);
+  assign below_index = ~({Width{1'b1}} << index_o);
 
   `AU_ASSERT_COMB(index_is_lowest, $isunknown(request_i)
                   || !valid_o || (request_i[index_o] && ((request_i & below_index) == '0)))

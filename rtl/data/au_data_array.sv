@@ -86,7 +86,7 @@ module au_data_array
 
   // Translate pipeline requests
   always_comb begin
-    unique case (req_i.kind)
+    case (req_i.kind)
       ArrayWrite: pipe_op.kind = au_data_pkg::BankWrite;
       ArrayVictim: pipe_op.kind = au_data_pkg::BankVictim;
       default: pipe_op.kind = au_data_pkg::BankRead;
@@ -104,7 +104,7 @@ module au_data_array
 
   // Translate fill requests
   always_comb begin
-    unique case (fill_i.kind)
+    case (fill_i.kind)
       FillRead: fill_op.kind = au_data_pkg::BankRead;
       default:  fill_op.kind = au_data_pkg::BankWrite;
     endcase

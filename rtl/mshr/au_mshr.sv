@@ -194,6 +194,8 @@ module au_mshr
   line_addr_t release_addr_q;
   logic go_log_q;
   err_event_t go_log_event_q;
+  logic cancel_evict_q;
+  evict_id_t cancel_id_q;
   logic err_valid_q;
   err_event_t err_q;
 
@@ -346,7 +348,8 @@ module au_mshr
   assign pop_entry = entry_q[pop_index];
   assign pop_forward = !pop_entry.primary.write && (pop_entry.next == '0);
   assign data_request = pop_valid && !pop_entry.to_evict;
-  assign pop_fire = pop_valid && (pop_entry.to_evict || data_fill_fire);
+  assign pop_fire = pop_valid && ((pop_entry.to_evict && !(go_log_q && cancel_evict_q)) ||
+                                  data_fill_fire);
 
   always_comb begin
     pop_go = pop_entry.go;
@@ -746,7 +749,7 @@ module au_mshr
       go_log_q <= 1'b0;
       err_valid_q <= 1'b0;
     end else begin
-      evict_merge_valid_q <= pop_fire && pop_entry.to_evict;
+      evict_merge_valid_q <= (pop_fire && pop_entry.to_evict) || (go_log_q && cancel_evict_q);
       write_done_valid_q <= c_done || b_write_done;
       release_valid_q <= free_fire;
       go_log_q <= free_fire && t_entry.error;
@@ -755,7 +758,14 @@ module au_mshr
   end
 
   always_ff @(posedge clk_i) begin
-    evict_merge_q.id <= pop_entry.evict;
+    // Cancel the write-out of a failed streaming write; data input is held off in that cycle
+    if (go_log_q && cancel_evict_q) begin
+      evict_merge_q.id <= cancel_id_q;
+      evict_merge_q.cancel <= 1'b1;
+    end else begin
+      evict_merge_q.id <= pop_entry.evict;
+      evict_merge_q.cancel <= 1'b0;
+    end
     evict_merge_q.poison <= pop_data.poison;
     evict_merge_q.data <= pop_data.data;
     write_done_q <= c_done ? write_done_t
@@ -765,6 +775,8 @@ module au_mshr
     go_log_event_q.cls <= t_entry.protocol ? ErrProtocol : ErrGoError;
     go_log_event_q.addr <= t_entry.addr;
     go_log_event_q.info <= 16'(t_id_q);
+    cancel_evict_q <= t_entry.to_evict;
+    cancel_id_q <= t_entry.evict;
     if (go_log_q) begin
       err_q <= go_log_event_q;
     end else begin

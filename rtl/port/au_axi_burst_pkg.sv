@@ -65,7 +65,7 @@ package au_axi_burst_pkg;
     burst_t result;
     logic [14:0] total_bytes;
 
-    total_bytes = 15'({7'd0, len} + 15'd1) << size;
+    total_bytes = ({7'd0, len} + 15'd1) << size;
 
     result.id = id;
     result.decerr = |addr[AxiAddrWidth-1:PaWidth];

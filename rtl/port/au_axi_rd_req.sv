@@ -155,7 +155,7 @@ module au_axi_rd_req
       ar_fire && (s_axi_arburst_i == BurstWrap) |-> ((s_axi_araddr_i & ((64'd1 << s_axi_arsize_i) - 64'd1)) == '0))
   `AU_ASSERT(
       ar_no_4k_crossing,
-      ar_fire && (s_axi_arburst_i == BurstIncr) |-> (({1'b0, s_axi_araddr_i[11:0]} & ~((13'd1 << s_axi_arsize_i) - 13'd1)) + (13'({5'd0, s_axi_arlen_i} + 13'd1) << s_axi_arsize_i) <= 13'd4096))
+      ar_fire && (s_axi_arburst_i == BurstIncr) |-> (({1'b0, s_axi_araddr_i[11:0]} & ~((13'd1 << s_axi_arsize_i) - 13'd1)) + (({5'd0, s_axi_arlen_i} + 13'd1) << s_axi_arsize_i) <= 13'd4096))
   `AU_ASSERT(visit_nonempty, form |-> (beats != '0))
 
 endmodule

@@ -382,7 +382,7 @@ module au_axi_wr_data
       aw_fire && (s_axi_awburst_i == BurstWrap) |-> ((s_axi_awaddr_i & ((64'd1 << s_axi_awsize_i) - 64'd1)) == '0))
   `AU_ASSERT(
       aw_no_4k_crossing,
-      aw_fire && (s_axi_awburst_i == BurstIncr) |-> (({1'b0, s_axi_awaddr_i[11:0]} & ~((13'd1 << s_axi_awsize_i) - 13'd1)) + (13'({5'd0, s_axi_awlen_i} + 13'd1) << s_axi_awsize_i) <= 13'd4096))
+      aw_fire && (s_axi_awburst_i == BurstIncr) |-> (({1'b0, s_axi_awaddr_i[11:0]} & ~((13'd1 << s_axi_awsize_i) - 13'd1)) + (({5'd0, s_axi_awlen_i} + 13'd1) << s_axi_awsize_i) <= 13'd4096))
   `AU_ASSERT(pipe_read_busy_slot, pipe_wbuf_read_i |-> busy_q[index_t'(pipe_wbuf_slot_i)])
   `AU_ASSERT(mshr_read_busy_slot, mshr_wbuf_read_i |-> busy_q[index_t'(mshr_wbuf_slot_i)])
 

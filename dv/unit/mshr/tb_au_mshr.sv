@@ -231,6 +231,7 @@ module tb_au_mshr;
   int episodes_done = 0;
   int upgrades_seen = 0;
   int go_errors_sent = 0;
+  int cancel_due[$];
   int poisons_sent = 0;
   int merges_accepted = 0;
   int merges_refused = 0;
@@ -380,6 +381,7 @@ module tb_au_mshr;
     write_owner.delete();
     host_txns.delete();
     evict_free.delete();
+    cancel_due.delete();
     for (int p = 0; p < Ports; p++) begin
       read_free[p].delete();
       write_free[p].delete();
@@ -647,7 +649,9 @@ module tb_au_mshr;
       check(e.closing, $sformatf("release of line %h before its tag write", addr));
     end
     check(e.go_seen, $sformatf("release of line %h before its GO", addr));
-    if (e.to_evict) evict_free.push_back(e.evict);
+    // A failed write-out frees its eviction entry only once the cancel arrives
+    if (e.to_evict && e.go_error) cancel_due.push_back(e.evict);
+    else if (e.to_evict) evict_free.push_back(e.evict);
     episodes.delete(addr);
     if (e.id >= 0) by_id.delete(e.id);
     episodes_done++;
@@ -887,7 +891,11 @@ module tb_au_mshr;
       if (tag_write_valid && tag_write_ready) check_tag_write(tag_write);
       if (fill_valid && fill_ready) check_fill(fill);
       if (write_done_valid) check_write_done(write_done);
-      if (evict_merge_valid) begin
+      if (evict_merge_valid && evict_merge.cancel) begin
+        check(cancel_due.size() > 0 && cancel_due[0] == int'(evict_merge.id), $sformatf(
+              "cancel to eviction entry %0d not due", evict_merge.id));
+        if (cancel_due.size() > 0) evict_free.push_back(cancel_due.pop_front());
+      end else if (evict_merge_valid) begin
         automatic episode_c e = null;
         foreach (episodes[addr]) begin
           if (episodes[addr].to_evict && episodes[addr].evict == int'(evict_merge.id)) begin

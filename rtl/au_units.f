@@ -1,0 +1,25 @@
+rtl/data/au_data_pkg.sv
+rtl/port/au_axi_burst_pkg.sv
+rtl/mshr/au_mshr_pkg.sv
+rtl/evict/au_evict_pkg.sv
+rtl/port/au_axi_order.sv
+rtl/port/au_axi_rd_req.sv
+rtl/port/au_axi_rob.sv
+rtl/port/au_axi_wr_data.sv
+rtl/port/au_axi_wr_resp.sv
+rtl/port/au_axi_port.sv
+rtl/arb/au_req_replay.sv
+rtl/arb/au_req_arb.sv
+rtl/tag/au_tag_init.sv
+rtl/tag/au_tag_array.sv
+rtl/tag/au_tag_decide.sv
+rtl/tag/au_tag_pipe.sv
+rtl/data/au_data_queue.sv
+rtl/data/au_data_bank.sv
+rtl/data/au_data_array.sv
+rtl/mshr/au_mshr_id_queue.sv
+rtl/mshr/au_mshr_lookup.sv
+rtl/mshr/au_mshr.sv
+rtl/evict/au_evict.sv
+rtl/host/au_host_err_queue.sv
+rtl/host/au_host_agent.sv
