@@ -314,6 +314,8 @@
     host_knob("rtt", 300);
     prior = count_of("d2h_req");
     read_line(0, 1, line_addr + 2);
+    // Give the read its miss first, because a port may order a read and a write either way
+    repeat (16) @(posedge clk);
     write_line(0, 2, line_addr + 2, CacheWriteBack, 1'b0);
     read_line(0, 3, line_addr + 2);
     wait_quiet("in-place upgrade");
@@ -552,7 +554,8 @@
     longint unsigned start_cycle;
     longint unsigned start_done;
     longint unsigned done;
-    int warmup = 3000;
+    // Warm up past the capacity of the cache, so that every fill in the window evicts a victim
+    int warmup = int'(NumSets * NumWays) + 3000;
     int window = 6000;
     int target_milli = LargeBuild ? 900 : SmallBuild ? 450 : 0;
     int rate_milli;
@@ -583,6 +586,8 @@
     for (int p = 0; p < Ports; p++) done += reads_done[p];
     feeding = 1'b0;
     rate_milli = int'((done - start_done) * 1000 / (cycle_count - start_cycle));
+    note($sformatf("window of %0d cycles after %0d cycles of warm-up: %0d clean and %0d dirty evictions so far",
+                   window, warmup, count_of("clean_evict_no_data"), count_of("dirty_evict")));
     note($sformatf("MEASURED read-miss throughput %0d.%03d lines per cycle (target %0d.%03d)",
                    rate_milli / 1000, rate_milli % 1000, target_milli / 1000, target_milli % 1000));
     check(rate_milli >= target_milli, "read-miss throughput below the target");

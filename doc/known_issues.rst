@@ -1,0 +1,70 @@
+Known issues
+============
+
+This list holds every feature not yet built, every failing test, every
+missed target and every weakness found and left open. Each line gives its
+reason. A release has none of the first kind and no known data corruption
+or hang.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - Snoop engine
+     - Not built. The host agent returns its H2D request credits and buffers
+       snoops, but nothing answers them, so the host must not snoop the
+       block. The testbench's second caching agent is off for this reason,
+       and the snoop corner cases (SnpInv against a waiting RdOwn, a snoop
+       hitting a DirtyEvict that awaits WritePull) are checked only in the
+       protocol model.
+   * - Device-memory home, bias table and flip engine
+     - Not built. The block returns no M2S credits and sends no S2M
+       message. The device-memory window is always empty, so every address
+       is host memory.
+   * - Memory ports
+     - Not built. Both memory masters are idle.
+   * - Maintenance engine
+     - Not built. There is no clean or invalidate by range, so tests drain
+       the cache with device-memory-direct reads.
+   * - Register block and error log
+     - Not built. Every APB access is answered at once with PSLVERR, and
+       ``irq_o`` stays low. Error events from the units are not collected.
+       CleanEvict for E victims cannot be selected, so every clean victim
+       uses CleanEvictNoData.
+   * - APB reset test
+     - Waits for the register block.
+   * - Coverage, formal, synthesis and layout
+     - Not run. These targets join when every unit runs at the top level.
+   * - Parameter grid
+     - The testbench can build grid points, but no grid point has been run.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Weakness
+     - Reason
+   * - Pipeline model size
+     - At the size that finishes within five minutes, the replay admission
+       rule and the snoop read's wait for queued writes never come into
+       play, and upgrades and the S state are left out. The top-level replay
+       test covers admission. The snoop rule waits for the snoop engine.
+   * - Protocol model size
+     - One merged operation per miss, the second caching agent on one of
+       the two lines only, no poison, and no GO-Err on device-memory lines.
+   * - Model counterexamples as top-level tests
+     - The merge that meets an MSHR in the cycle it closes is covered by the
+       MSHR unit test. The snoop counterexamples wait for the snoop engine.
+   * - Timing
+     - Not measured. The data array's read-modify-write corrects, merges and
+       re-encodes a word in one cycle, which is its longest path.
+   * - Module size
+     - ``au_mshr.sv`` is past the size at which a module should be split.
