@@ -1,0 +1,257 @@
+Eviction buffer and host agent
+==============================
+
+The eviction buffer (``au_evict``) holds every line that leaves the cache
+toward the host: victims of allocating misses, lines written back before a
+device-memory-direct access, and the non-allocating writes ItoMWr and the
+partial write-out. The host request agent (``au_host_agent``) owns the
+protocol channels on the host side. It sends the D2H requests of the MSHR file
+and the eviction buffer, keeps the credits of every channel, and routes the
+H2D responses and data back to their owners by CQID.
+
+Eviction buffer
+---------------
+
+The buffer has ``Cfg.NumEvicts`` entries (32 on the large build, 8 on the
+small one). The control state of each entry is kept in flops, together with its
+line address, which forms the lookup CAM, and the byte mask of a partial write.
+The line data is kept in two ``au_ram_1r1w`` arrays of ``NumEvicts`` lines. The
+victim RAM is written only by the data array's victim output. The write RAM is
+written by allocations that carry data (ItoMWr and the partial write-out) and
+by the fill data of a write-out merge. Because each RAM has one writer at a
+time, victim data and merge data never have to wait, and neither port needs a
+ready. A merge is registered for one cycle and then written with the inverted
+byte mask as bit enables, so the written bytes are kept and the fill supplies
+the rest. In the cycle in which a merge is written, an allocation that carries
+data is refused.
+
+A free entry is found with a priority encoder over the free flags, and its
+number is offered on ``alloc_id_o`` in the same cycle. ``alloc_ready_o`` is
+high while more than ``Cfg.EvictDmReserve`` entries are free, so the last
+entries stay free for device-memory write-backs.
+
+The buffer answers the S1 lookup combinationally with ``hit`` and the entry
+number. A line is found from the cycle after its allocation until the cycle
+in which its release is shown on ``release_valid_o``.
+
+Entry life
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Request
+     - Data
+     - End
+   * - ``EvictCleanNoData``
+     - CleanEvictNoData
+     - None
+     - Freed once the request is on the channel.
+   * - ``EvictClean``
+     - CleanEvict, or CleanEvictNoData when ``cfg_clean_evict_i`` is low
+     - ``victim_i``
+     - GO-WritePull sends the data, GO-WritePullDrop and GO-Err end it.
+   * - ``EvictDirty``
+     - DirtyEvict
+     - ``victim_i``, poisoned when ``uncorrectable`` is set
+     - As CleanEvict. GO-Err is logged as ``ErrGoError``.
+   * - ``EvictItoMWr``
+     - ItoMWr
+     - Allocation data
+     - GO-WritePull sends the data, then ``write_done`` is sent. GO-Err
+       sends ``write_done`` with ``error``.
+   * - ``EvictWriteOut``
+     - DirtyEvict, after ``merge_i``
+     - Allocation bytes merged over the fill data
+     - As DirtyEvict. The poison bit of the fill is kept. A merge with
+       ``cancel`` set (the read for ownership got GO-Err) ends the entry
+       without a request, and the MSHR file answers the write.
+
+The request is sent as soon as the entry is allocated (for a write-out, as
+soon as its merge is written), with CQID ``{CqidEvict, entry}``. The request
+does not wait for the victim data. A GO-WritePull that arrives before the
+data is kept, and the data is sent once it has been written. An entry that
+waits for victim data is never freed before the data has arrived, even after
+GO-WritePullDrop or GO-Err, so a late victim write can never land in a
+reused entry. This also applies to an ``EvictClean`` allocation that is sent
+as CleanEvictNoData because CleanEvict is not selected: the tag pipeline may
+already have queued its victim read.
+
+An entry that has ended waits for the release stage, which frees one entry
+per cycle, shows its line on ``release_addr_o`` one cycle later and, for an
+ItoMWr, sends ``write_done`` in the same cycle.
+
+The request port and the data port each hold one message in an output
+register and load the next one in the cycle the current one is taken, so
+both sustain one message per cycle. Entries are picked round-robin on both
+ports.
+
+GO checks
+~~~~~~~~~
+
+The host agent delivers a GO only to an entry that expects it
+(``expect_go_o``, high from the send of the request until the GO). The
+buffer drops a GO whose kind the entry cannot take (plain GO for any
+eviction, GO-WritePullDrop for ItoMWr) and logs ``ErrProtocol``. The entry
+keeps waiting for a valid GO.
+
+Error events
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Cause
+     - ``addr``, ``info``
+   * - ``ErrVictimPoisoned``
+     - Uncorrectable victim data for an entry that sends its data
+     - Line, entry number
+   * - ``ErrGoError``
+     - GO-Err on DirtyEvict or on a write-out, whose modified data is lost
+     - Line, CQID
+   * - ``ErrProtocol``
+     - GO kind the entry cannot take
+     - Line, CQID
+
+Events are collected in a queue of four and leave one per cycle. Events that
+find the queue full are dropped. This happens only when GO-Errs or bad GOs
+arrive on every lane for several cycles in a row.
+
+Snoop hits
+~~~~~~~~~~
+
+Snoops do not reach the buffer yet. The snoop engine will look up the same
+CAM and read an entry's data through the read port of the data RAMs, ahead
+of pulled data. A snoop that takes the data of a DirtyEvict sets a flag in
+the entry, and the later GO-WritePull is then answered with the ``bogus``
+bit set. A snoop that finds a DirtyEvict whose victim data has not arrived
+retries from its tracker entry, as the pipeline model requires.
+
+Host agent
+----------
+
+D2H requests
+~~~~~~~~~~~~
+
+``evict_req_ready_o`` and ``mshr_req_ready_o`` are high only in a cycle in
+which the request is placed on the channel. The eviction request goes first
+and takes lane 0. On the large build, with two credits, the MSHR request goes
+on lane 1 in the same cycle. With one credit, or on the small build, the MSHR
+request waits.
+
+The agent numbers CleanEvictNoData requests itself. It replaces their CQID
+with ``{CqidCleanNoData, n}``, where ``n`` counts these requests modulo 1,024,
+and it keeps one busy flag per tag until the tag's GO-I (or GO-Err) arrives.
+A new CleanEvictNoData waits while its tag is still busy, so CQIDs stay unique
+even when GO-Is return out of order, and at most 1,024 are outstanding. The
+flag of the next tag is looked up one cycle ahead, so the 1,024-way select
+stays off the send path.
+
+D2H responses come only from the snoop engine. On D2H data, snoop data goes
+before eviction data. Each D2H channel has its own ``au_credit_tx`` counter,
+which starts at zero after reset and can hold ``Cfg.TxMaxCredits`` credits.
+
+H2D responses
+~~~~~~~~~~~~~
+
+Each response lane is registered and routed in the next cycle. Its credit is
+returned in that cycle, because the MSHR file and the eviction buffer take
+every GO without a ready.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CQID class
+     - Accepted when
+     - Goes to
+   * - ``CqidMshr``
+     - The MSHR exists and expects a GO (``mshr_expect_go_i``), and the
+       opcode is GO or GO-Err
+     - ``mshr_go_*`` on the same lane
+   * - ``CqidEvict``
+     - The entry exists and expects a GO (``evict_expect_go_i``), and the
+       opcode is not GO
+     - ``evict_go_*`` on the same lane
+   * - ``CqidCleanNoData``
+     - The tag is busy, and the opcode is GO with state I or GO-Err
+     - The tag's busy flag
+   * - ``CqidRecall``
+     - Never
+     -
+
+Two responses with the same CQID in one cycle are treated as a duplicate:
+lane 0 is routed and lane 1 is dropped. Every response that is not accepted
+is dropped and logged as ``ErrProtocol`` with the CQID in ``info``.
+
+H2D data and snoops
+~~~~~~~~~~~~~~~~~~~
+
+H2D data is buffered in an ``au_fifo`` of ``Cfg.H2dDataCredits`` entries. The
+head goes to ``mshr_data_*`` when its MSHR expects data
+(``mshr_expect_data_i``), and is dropped and logged otherwise. Snoops are
+buffered in an ``au_fifo`` of ``Cfg.H2dReqCredits`` entries and offered on
+``snoop_req_*``. A snoop with an undefined opcode is dropped and logged with
+its line. A credit is returned for every message that leaves a buffer, by
+delivery or drop.
+
+After reset, every H2D channel returns its initial credits (``H2dReqCredits``,
+``H2dRspCredits``, ``H2dDataCredits``) once ``init_done_i`` is high, and none
+before.
+
+Unit test
+---------
+
+``dv/unit/evict/run.sh`` builds the two units together and runs them against a scripted host on the channels, a
+pipeline driver for allocations, victim and merge drivers, a model of the MSHR
+file's expectations, and a snoop engine driver. It runs the large and the small build and
+two grid points: 4 entries with two request lanes and one response lane, and
+12 entries with one request lane and two response lanes. You can name the
+builds to run as arguments (``large``, ``small``, ``evicts4``,
+``evicts12``). ``SEED`` selects the seed and ``RTL_ROOT`` the RTL tree. The
+script exits with 2 when a build fails and 1 when a test fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - Initial credits
+     - No credit before ``init_done_i``, then exactly the initial credits. A
+       request waits until the first D2H credit is granted.
+   * - Eviction kinds
+     - CleanEvictNoData numbering, release on send and GO-I checks, and a
+       busy tag skipped after 1,024 sends;
+       CleanEvict when selected and not selected; DirtyEvict with the pull
+       before the data, a poisoned victim, GO-WritePullDrop and GO-Err;
+       ItoMWr with its completion; the write-out merge with and without
+       poison, and cancelled
+   * - Bad GO kinds
+     - Dropped, logged, and the entry still finishes on a valid GO
+   * - MSHR path
+     - Request CQID, H2D data under backpressure, GO and GO-Err
+   * - Two lanes
+     - Eviction and MSHR request in one cycle (eviction on lane 0), GOs on
+       both lanes, two pulls finished in one cycle
+   * - Unexpected messages
+     - GO to a free owner, to a recall, out of range, a wrong kind and a
+       duplicate in one cycle; data for no MSHR; a malformed snoop. Each is
+       dropped, logged and credited
+   * - Starved channels
+     - D2H requests starved while pull data, GOs, H2D data and snoops flow;
+       D2H data starved while requests and releases flow; snoop responses
+       starved while eviction data flows; snoop data ahead of eviction data
+   * - Reserve
+     - Allocation stops at ``NumEvicts - EvictDmReserve`` entries
+   * - Random
+     - 400 evictions of every kind with random GO kinds, order and delay,
+       random victim and merge delay, cancelled write-outs, MSHR requests beside them, and D2H
+       request and data credits withheld at random
+   * - Reset
+     - Core reset in mid-traffic, an allocation in the first cycle after it,
+       credits and CleanEvictNoData numbering restarted
+
+The bench also checks on every cycle that no D2H message is sent without a
+credit, that lane 1 is used only beside lane 0, and that the lookup matches a
+shadow copy of the lines held.

@@ -1,0 +1,704 @@
+// Eviction buffer and host agent unit test
+
+module tb_au_evict_host;
+
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+
+  // Take the build configuration, with the grid overrides of the runner
+  function automatic au_cfg_t bench_cfg();
+    au_cfg_t cfg;
+    cfg = AuCfgDefault;
+`ifdef AU_TB_EVICTS
+    cfg.NumEvicts = `AU_TB_EVICTS;
+`endif
+`ifdef AU_TB_MSHRS
+    cfg.NumMshrs = `AU_TB_MSHRS;
+`endif
+`ifdef AU_TB_REQ_LANES
+    cfg.D2hReqLanes = `AU_TB_REQ_LANES;
+`endif
+`ifdef AU_TB_RSP_LANES
+    cfg.H2dRspLanes = `AU_TB_RSP_LANES;
+`endif
+    return cfg;
+  endfunction
+
+  localparam au_cfg_t Cfg = bench_cfg();
+  localparam int unsigned ReqLanes = Cfg.D2hReqLanes;
+  localparam int unsigned RspLanes = Cfg.H2dRspLanes;
+  localparam int unsigned Evicts = Cfg.NumEvicts;
+  localparam int unsigned Mshrs = Cfg.NumMshrs;
+  localparam int unsigned Timeout = 2000;
+
+  // Bookkeeping
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void progress(string what);
+    $display("[cycle %0d] %s", cycle, what);
+  endfunction
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic init_done = 1'b0;
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Eviction buffer ports
+  logic                         cfg_clean_evict = 1'b0;
+  line_addr_t                   lookup_addr = '0;
+  evict_lookup_t                lookup;
+  logic                         alloc_valid = 1'b0;
+  logic                         alloc_ready;
+  evict_id_t                    alloc_id;
+  evict_alloc_t                 alloc = '0;
+  logic                         victim_valid = 1'b0;
+  victim_data_t                 victim = '0;
+  logic                         merge_valid = 1'b0;
+  evict_merge_t                 merge = '0;
+  logic                         evict_req_valid;
+  logic                         evict_req_ready;
+  d2h_req_t                     evict_req;
+  logic          [RspLanes-1:0] evict_go_valid;
+  evict_go_t     [RspLanes-1:0] evict_go;
+  logic          [  Evicts-1:0] evict_expect_go;
+  logic                         evict_data_valid;
+  logic                         evict_data_ready;
+  d2h_data_t                    evict_data;
+  logic                         write_done_valid;
+  write_done_t                  write_done;
+  logic                         release_valid;
+  line_addr_t                   release_addr;
+  logic                         evict_err_valid;
+  err_event_t                   evict_err;
+
+  // Channels
+  logic          [ReqLanes-1:0] d2h_req_valid;
+  d2h_req_t      [ReqLanes-1:0] d2h_req;
+  logic          [ReqLanes-1:0] d2h_req_credit = '0;
+  logic                         d2h_rsp_valid;
+  d2h_rsp_t                     d2h_rsp;
+  logic                         d2h_rsp_credit = 1'b0;
+  logic                         d2h_data_valid;
+  d2h_data_t                    d2h_data;
+  logic                         d2h_data_credit = 1'b0;
+  logic                         h2d_req_valid = 1'b0;
+  h2d_req_t                     h2d_req = '0;
+  logic                         h2d_req_credit;
+  logic          [RspLanes-1:0] h2d_rsp_valid = '0;
+  h2d_rsp_t      [RspLanes-1:0] h2d_rsp = '0;
+  logic          [RspLanes-1:0] h2d_rsp_credit;
+  logic                         h2d_data_valid = 1'b0;
+  h2d_data_t                    h2d_data = '0;
+  logic                         h2d_data_credit;
+
+  // MSHR file side
+  logic                         mshr_req_valid = 1'b0;
+  logic                         mshr_req_ready;
+  d2h_req_t                     mshr_req = '0;
+  logic          [RspLanes-1:0] mshr_go_valid;
+  mshr_go_t      [RspLanes-1:0] mshr_go;
+  logic                         mshr_data_valid;
+  logic                         mshr_data_ready = 1'b1;
+  mshr_data_t                   mshr_data;
+  logic          [   Mshrs-1:0] mshr_expect_go = '0;
+  logic          [   Mshrs-1:0] mshr_expect_data = '0;
+
+  // Snoop engine side
+  logic                         snoop_req_valid;
+  logic                         snoop_req_ready = 1'b1;
+  h2d_req_t                     snoop_req;
+  logic                         snoop_rsp_valid = 1'b0;
+  logic                         snoop_rsp_ready;
+  d2h_rsp_t                     snoop_rsp = '0;
+  logic                         snoop_data_valid = 1'b0;
+  logic                         snoop_data_ready;
+  d2h_data_t                    snoop_data = '0;
+  logic                         host_err_valid;
+  err_event_t                   host_err;
+
+  // Devices under test
+  au_evict #(
+      .Cfg(Cfg)
+  ) u_evict (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_clean_evict_i (cfg_clean_evict),
+      .lookup_addr_i     (lookup_addr),
+      .lookup_o          (lookup),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_ready_o     (alloc_ready),
+      .alloc_id_o        (alloc_id),
+      .alloc_i           (alloc),
+      .victim_valid_i    (victim_valid),
+      .victim_i          (victim),
+      .merge_valid_i     (merge_valid),
+      .merge_i           (merge),
+      .req_valid_o       (evict_req_valid),
+      .req_ready_i       (evict_req_ready),
+      .req_o             (evict_req),
+      .go_valid_i        (evict_go_valid),
+      .go_i              (evict_go),
+      .expect_go_o       (evict_expect_go),
+      .data_valid_o      (evict_data_valid),
+      .data_ready_i      (evict_data_ready),
+      .data_o            (evict_data),
+      .write_done_valid_o(write_done_valid),
+      .write_done_o      (write_done),
+      .release_valid_o   (release_valid),
+      .release_addr_o    (release_addr),
+      .err_valid_o       (evict_err_valid),
+      .err_o             (evict_err)
+  );
+
+  au_host_agent #(
+      .Cfg(Cfg)
+  ) u_host_agent (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .init_done_i       (init_done),
+      .d2h_req_valid_o   (d2h_req_valid),
+      .d2h_req_o         (d2h_req),
+      .d2h_req_credit_i  (d2h_req_credit),
+      .d2h_rsp_valid_o   (d2h_rsp_valid),
+      .d2h_rsp_o         (d2h_rsp),
+      .d2h_rsp_credit_i  (d2h_rsp_credit),
+      .d2h_data_valid_o  (d2h_data_valid),
+      .d2h_data_o        (d2h_data),
+      .d2h_data_credit_i (d2h_data_credit),
+      .h2d_req_valid_i   (h2d_req_valid),
+      .h2d_req_i         (h2d_req),
+      .h2d_req_credit_o  (h2d_req_credit),
+      .h2d_rsp_valid_i   (h2d_rsp_valid),
+      .h2d_rsp_i         (h2d_rsp),
+      .h2d_rsp_credit_o  (h2d_rsp_credit),
+      .h2d_data_valid_i  (h2d_data_valid),
+      .h2d_data_i        (h2d_data),
+      .h2d_data_credit_o (h2d_data_credit),
+      .mshr_req_valid_i  (mshr_req_valid),
+      .mshr_req_ready_o  (mshr_req_ready),
+      .mshr_req_i        (mshr_req),
+      .evict_req_valid_i (evict_req_valid),
+      .evict_req_ready_o (evict_req_ready),
+      .evict_req_i       (evict_req),
+      .mshr_go_valid_o   (mshr_go_valid),
+      .mshr_go_o         (mshr_go),
+      .mshr_data_valid_o (mshr_data_valid),
+      .mshr_data_ready_i (mshr_data_ready),
+      .mshr_data_o       (mshr_data),
+      .mshr_expect_go_i  (mshr_expect_go),
+      .mshr_expect_data_i(mshr_expect_data),
+      .evict_go_valid_o  (evict_go_valid),
+      .evict_go_o        (evict_go),
+      .evict_expect_go_i (evict_expect_go),
+      .evict_data_valid_i(evict_data_valid),
+      .evict_data_ready_o(evict_data_ready),
+      .evict_data_i      (evict_data),
+      .snoop_req_valid_o (snoop_req_valid),
+      .snoop_req_ready_i (snoop_req_ready),
+      .snoop_req_o       (snoop_req),
+      .snoop_rsp_valid_i (snoop_rsp_valid),
+      .snoop_rsp_ready_o (snoop_rsp_ready),
+      .snoop_rsp_i       (snoop_rsp),
+      .snoop_data_valid_i(snoop_data_valid),
+      .snoop_data_ready_o(snoop_data_ready),
+      .snoop_data_i      (snoop_data),
+      .err_valid_o       (host_err_valid),
+      .err_o             (host_err)
+  );
+
+  // Host side of the channels
+  // Credits the host has granted on each D2H channel and not yet seen used
+  int req_credits_held = 0;
+  int rsp_credits_held = 0;
+  int data_credits_held = 0;
+  // Credits still to be returned to the block by the feeder
+  int req_credit_budget = 0;
+  int rsp_credit_budget = 0;
+  int data_credit_budget = 0;
+  // Return a credit for every message taken, like a receiver with a buffer
+  bit auto_credit = 1'b0;
+  // Withhold credits on one channel to starve it
+  bit hold_req = 1'b0;
+  bit hold_rsp = 1'b0;
+  bit hold_data = 1'b0;
+
+  // Credits the block has returned on each H2D channel and not yet used
+  int h2d_req_credits = 0;
+  int h2d_rsp_credits = 0;
+  int h2d_data_credits = 0;
+  int h2d_req_credit_total = 0;
+  int h2d_rsp_credit_total = 0;
+  int h2d_data_credit_total = 0;
+
+  // What the block sent
+  typedef struct {
+    d2h_req_t req;
+    int lane;
+    longint unsigned cycle;
+  } req_seen_t;
+  req_seen_t req_log[$];
+  d2h_rsp_t rsp_log[$];
+  d2h_data_t data_log[$];
+  longint unsigned data_cycle_log[$];
+  h2d_req_t snoop_log[$];
+  mshr_go_t mshr_go_log[$];
+  int mshr_go_lane_log[$];
+  mshr_data_t mshr_data_log[$];
+  line_addr_t release_log[$];
+  write_done_t done_log[$];
+  err_event_t err_log[$];
+  int unsigned evict_go_count = 0;
+
+  // Feed credits to the block, one per lane per cycle
+  always @(posedge clk) begin
+    #1;
+    for (int lane = 0; lane < ReqLanes; lane++) begin
+      d2h_req_credit[lane] = 1'b0;
+      if (req_credit_budget > 0 && !hold_req) begin
+        d2h_req_credit[lane] = 1'b1;
+        req_credit_budget--;
+      end
+    end
+    d2h_rsp_credit = 1'b0;
+    if (rsp_credit_budget > 0 && !hold_rsp) begin
+      d2h_rsp_credit = 1'b1;
+      rsp_credit_budget--;
+    end
+    d2h_data_credit = 1'b0;
+    if (data_credit_budget > 0 && !hold_data) begin
+      d2h_data_credit = 1'b1;
+      data_credit_budget--;
+    end
+  end
+
+  // Sample every output in the middle of the cycle
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // D2H request: credit held, lane 1 only beside lane 0
+      for (int lane = 0; lane < ReqLanes; lane++) begin
+        if (d2h_req_valid[lane]) begin
+          check(req_credits_held > 0, $sformatf("D2H request on lane %0d without a credit", lane));
+          req_credits_held--;
+          req_log.push_back('{req: d2h_req[lane], lane: lane, cycle: cycle});
+          if (auto_credit) req_credit_budget++;
+        end
+      end
+      if (ReqLanes > 1 && d2h_req_valid[ReqLanes-1]) begin
+        check(d2h_req_valid[0], "D2H request lane 1 used without lane 0");
+      end
+      for (int lane = 0; lane < ReqLanes; lane++) begin
+        if (d2h_req_credit[lane]) req_credits_held++;
+      end
+
+      if (d2h_rsp_valid) begin
+        check(rsp_credits_held > 0, "D2H response without a credit");
+        rsp_credits_held--;
+        rsp_log.push_back(d2h_rsp);
+        if (auto_credit) rsp_credit_budget++;
+      end
+      if (d2h_rsp_credit) rsp_credits_held++;
+
+      if (d2h_data_valid) begin
+        check(data_credits_held > 0, "D2H data without a credit");
+        data_credits_held--;
+        data_log.push_back(d2h_data);
+        data_cycle_log.push_back(cycle);
+        if (auto_credit) data_credit_budget++;
+      end
+      if (d2h_data_credit) data_credits_held++;
+
+      // H2D credits returned by the block
+      if (h2d_req_credit) begin
+        h2d_req_credits++;
+        h2d_req_credit_total++;
+      end
+      for (int lane = 0; lane < RspLanes; lane++) begin
+        if (h2d_rsp_credit[lane]) begin
+          h2d_rsp_credits++;
+          h2d_rsp_credit_total++;
+        end
+      end
+      if (h2d_data_credit) begin
+        h2d_data_credits++;
+        h2d_data_credit_total++;
+      end
+
+      // Inner ports
+      for (int lane = 0; lane < RspLanes; lane++) begin
+        if (mshr_go_valid[lane]) begin
+          mshr_go_log.push_back(mshr_go[lane]);
+          mshr_go_lane_log.push_back(lane);
+        end
+        if (evict_go_valid[lane]) evict_go_count++;
+      end
+      if (mshr_data_valid && mshr_data_ready) mshr_data_log.push_back(mshr_data);
+      if (snoop_req_valid && snoop_req_ready) snoop_log.push_back(snoop_req);
+      if (write_done_valid) done_log.push_back(write_done);
+      if (evict_err_valid) err_log.push_back(evict_err);
+      if (host_err_valid) err_log.push_back(host_err);
+    end
+  end
+
+  // Count the overlaps the random traffic reaches
+  int unsigned both_request_lanes = 0;
+  int unsigned both_response_lanes = 0;
+  int unsigned victim_beside_merge = 0;
+  int unsigned alloc_refused = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (ReqLanes > 1 && &d2h_req_valid) both_request_lanes++;
+      if (RspLanes > 1 && &h2d_rsp_valid) both_response_lanes++;
+      if (victim_valid && merge_valid) victim_beside_merge++;
+      if (alloc_valid && !alloc_ready) alloc_refused++;
+    end
+  end
+
+  // Line lookup against a shadow of the lines held
+  evict_id_t shadow_id[line_addr_t];
+  bit lookup_random = 1'b1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (release_valid) begin
+        check(shadow_id.exists(release_addr), $sformatf(
+              "release of line %0h that is not held", release_addr));
+        release_log.push_back(release_addr);
+        if (shadow_id.exists(release_addr)) shadow_id.delete(release_addr);
+      end
+      check(lookup.hit == shadow_id.exists(lookup_addr), $sformatf(
+            "lookup of line %0h: hit %0b", lookup_addr, lookup.hit));
+      if (lookup.hit && shadow_id.exists(lookup_addr)) begin
+        check(lookup.id == shadow_id[lookup_addr], "lookup returns the wrong entry");
+      end
+      if (alloc_valid && alloc_ready) begin
+        check(!shadow_id.exists(alloc.addr), $sformatf("line %0h allocated twice", alloc.addr));
+        foreach (shadow_id[line]) begin
+          check(shadow_id[line] != alloc_id, "entry id allocated twice");
+        end
+        shadow_id[alloc.addr] = alloc_id;
+      end
+    end
+  end
+
+  // Look up held and random lines
+  always @(posedge clk) begin
+    #1;
+    if (lookup_random && shadow_id.num() > 0 && $urandom_range(1) == 0) begin
+      int pick = $urandom_range(shadow_id.num() - 1);
+      foreach (shadow_id[line]) begin
+        if (pick == 0) lookup_addr = line;
+        pick--;
+      end
+    end else begin
+      lookup_addr = line_addr_t'({$urandom, $urandom});
+    end
+  end
+
+  // Stimulus helpers
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) next_cycle();
+  endtask
+
+  task automatic send_rsp(h2d_rsp_t message);
+    int waited = 0;
+    while (h2d_rsp_credits < 1 && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(h2d_rsp_credits >= 1, "no H2D response credit to send with");
+    h2d_rsp_credits--;
+    h2d_rsp_valid[0] = 1'b1;
+    h2d_rsp[0] = message;
+    next_cycle();
+    h2d_rsp_valid = '0;
+  endtask
+
+  // Send two responses in one cycle (lane 0 first)
+  task automatic send_rsp_pair(h2d_rsp_t first, h2d_rsp_t second);
+    int waited = 0;
+    while (h2d_rsp_credits < 2 && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(h2d_rsp_credits >= 2, "no H2D response credits to send with");
+    h2d_rsp_credits -= 2;
+    h2d_rsp_valid[0] = 1'b1;
+    h2d_rsp[0] = first;
+    h2d_rsp_valid[RspLanes-1] = 1'b1;
+    h2d_rsp[RspLanes-1] = second;
+    next_cycle();
+    h2d_rsp_valid = '0;
+  endtask
+
+  task automatic send_data(h2d_data_t message);
+    int waited = 0;
+    while (h2d_data_credits < 1 && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(h2d_data_credits >= 1, "no H2D data credit to send with");
+    h2d_data_credits--;
+    h2d_data_valid = 1'b1;
+    h2d_data = message;
+    next_cycle();
+    h2d_data_valid = 1'b0;
+  endtask
+
+  task automatic send_snoop(h2d_req_t message);
+    int waited = 0;
+    while (h2d_req_credits < 1 && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(h2d_req_credits >= 1, "no H2D request credit to send with");
+    h2d_req_credits--;
+    h2d_req_valid = 1'b1;
+    h2d_req = message;
+    next_cycle();
+    h2d_req_valid = 1'b0;
+  endtask
+
+  function automatic h2d_rsp_t go_message(h2d_rsp_opcode_e opcode, cqid_t cqid, uqid_t uqid,
+                                          mesi_e state);
+    h2d_rsp_t message;
+    message.opcode = opcode;
+    message.state  = state;
+    message.cqid   = cqid;
+    message.uqid   = uqid;
+    return message;
+  endfunction
+
+  function automatic cqid_t evict_cqid(evict_id_t id);
+    return {CqidEvict, CqidIndexWidth'(id)};
+  endfunction
+
+  function automatic cqid_t mshr_cqid(int id);
+    return {CqidMshr, CqidIndexWidth'(id)};
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int word = 0; word < LineBits / 32; word++) value[word*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic line_mask_t random_mask();
+    return line_mask_t'({$urandom, $urandom});
+  endfunction
+
+  function automatic line_addr_t random_addr();
+    line_addr_t value;
+    do begin
+      value = line_addr_t'({$urandom, $urandom});
+    end while (shadow_id.exists(
+        value
+    ));
+    return value;
+  endfunction
+
+  // Allocate an entry as the tag pipeline does
+  task automatic do_alloc(evict_alloc_t request, output evict_id_t id);
+    int waited = 0;
+    alloc_valid = 1'b1;
+    alloc = request;
+    @(negedge clk);
+    while (!alloc_ready && waited < Timeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(alloc_ready, "allocation never accepted");
+    id = alloc_id;
+    next_cycle();
+    alloc_valid = 1'b0;
+  endtask
+
+  function automatic evict_alloc_t make_alloc(evict_kind_e kind, line_addr_t addr,
+                                              bit data_from_array);
+    evict_alloc_t request;
+    request = '0;
+    request.addr = addr;
+    request.kind = kind;
+    request.data_from_array = data_from_array;
+    request.port = port_id_t'($urandom_range(Cfg.NumPorts - 1));
+    request.slot = slot_t'($urandom);
+    request.mask = random_mask();
+    request.data = random_line();
+    if (kind == EvictItoMWr) request.mask = '1;
+    return request;
+  endfunction
+
+  task automatic send_victim(evict_id_t id, bit uncorrectable, line_data_t data);
+    victim_valid = 1'b1;
+    victim.id = id;
+    victim.uncorrectable = uncorrectable;
+    victim.data = data;
+    next_cycle();
+    victim_valid = 1'b0;
+  endtask
+
+  task automatic send_merge(evict_id_t id, bit poison, line_data_t data, bit cancel = 1'b0);
+    merge_valid = 1'b1;
+    merge.id = id;
+    merge.poison = poison;
+    merge.data = data;
+    merge.cancel = cancel;
+    next_cycle();
+    merge_valid = 1'b0;
+  endtask
+
+  task automatic send_mshr_req(d2h_req_opcode_e opcode, int id, line_addr_t addr);
+    int waited = 0;
+    mshr_req_valid  = 1'b1;
+    mshr_req.opcode = opcode;
+    mshr_req.cqid   = mshr_cqid(id);
+    mshr_req.addr   = addr;
+    @(negedge clk);
+    while (!mshr_req_ready && waited < Timeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(mshr_req_ready, "MSHR request never sent");
+    next_cycle();
+    mshr_req_valid = 1'b0;
+  endtask
+
+  // Wait until a log holds at least n entries
+  task automatic wait_req(int n, string what);
+    int waited = 0;
+    while (req_log.size() < n && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(req_log.size() >= n, {"D2H request never sent: ", what});
+  endtask
+
+  task automatic wait_data(int n, string what);
+    int waited = 0;
+    while (data_log.size() < n && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(data_log.size() >= n, {"D2H data never sent: ", what});
+  endtask
+
+  task automatic wait_release(int n, string what);
+    int waited = 0;
+    while (release_log.size() < n && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(release_log.size() >= n, {"entry never released: ", what});
+  endtask
+
+  task automatic wait_done(int n, string what);
+    int waited = 0;
+    while (done_log.size() < n && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(done_log.size() >= n, {"write completion never sent: ", what});
+  endtask
+
+  task automatic wait_err(int n, string what);
+    int waited = 0;
+    while (err_log.size() < n && waited < Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(err_log.size() >= n, {"error never reported: ", what});
+  endtask
+
+  // Every log empty, no entry held, nothing left over
+  task automatic expect_quiet(string what);
+    wait_cycles(20);
+    check(req_log.size() == 0, $sformatf("%s: %0d stray D2H requests", what, req_log.size()));
+    check(data_log.size() == 0, $sformatf("%s: %0d stray D2H data", what, data_log.size()));
+    check(rsp_log.size() == 0, $sformatf("%s: %0d stray D2H responses", what, rsp_log.size()));
+    check(release_log.size() == 0, $sformatf("%s: %0d stray releases", what, release_log.size()));
+    check(done_log.size() == 0, $sformatf("%s: %0d stray completions", what, done_log.size()));
+    check(err_log.size() == 0, $sformatf("%s: %0d stray errors", what, err_log.size()));
+    check(mshr_go_log.size() == 0, $sformatf("%s: %0d stray MSHR GOs", what, mshr_go_log.size()));
+    check(mshr_data_log.size() == 0, $sformatf("%s: stray MSHR data", what));
+    check(shadow_id.num() == 0, $sformatf("%s: %0d entries still held", what, shadow_id.num()));
+    check(evict_expect_go == '0, $sformatf("%s: entries still expect a GO", what));
+  endtask
+
+  function automatic void expect_err(err_class_e cls, string what);
+    check(err_log.size() > 0, {"missing error: ", what});
+    if (err_log.size() > 0) begin
+      err_event_t event_seen = err_log.pop_front();
+      check(event_seen.cls == cls, $sformatf(
+            "%s: error class %0d, expected %0d", what, event_seen.cls, cls));
+    end
+  endfunction
+
+  `include "tb_au_evict_host_tests.svh"
+
+  // Test sequence
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    progress($sformatf(
+             "evict and host agent: %0d entries, %0d MSHRs, %0d request lanes, %0d response lanes",
+             Evicts,
+             Mshrs,
+             ReqLanes,
+             RspLanes
+             ));
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_initial_credits();
+    test_clean_no_data();
+    test_clean_tag_reuse();
+    test_clean_downgrade();
+    test_clean_pull();
+    test_dirty_pull_before_data();
+    test_dirty_drop_and_errors();
+    test_itomwr();
+    test_write_out();
+    test_write_out_cancel();
+    test_bad_go_kind();
+    test_mshr_path();
+    test_two_lanes();
+    test_unexpected();
+    test_starved_requests();
+    test_starved_data();
+    test_snoop_path();
+    test_reserve();
+    test_random(400);
+    test_reset_mid_traffic();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $display("FAIL: simulation timed out");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "unit test timed out");
+  end
+
+endmodule

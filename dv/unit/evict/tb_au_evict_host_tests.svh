@@ -1,0 +1,1314 @@
+// Directed and random tests of the eviction buffer and host agent
+
+// Check that every granted D2H credit was used by exactly the expected messages
+function automatic void expect_credits_spent(string what);
+  check(req_credits_held == 0 && req_credit_budget == 0, $sformatf(
+        "%s: %0d D2H request credits left unused", what, req_credits_held));
+  check(data_credits_held == 0 && data_credit_budget == 0, $sformatf(
+        "%s: %0d D2H data credits left unused", what, data_credits_held));
+  check(rsp_credits_held == 0 && rsp_credit_budget == 0, $sformatf(
+        "%s: %0d D2H response credits left unused", what, rsp_credits_held));
+endfunction
+
+// Pop the next request and check its opcode, line and CQID class
+task automatic take_req(d2h_req_opcode_e opcode, line_addr_t addr, cqid_class_e cls,
+                        output req_seen_t seen);
+  wait_req(1, opcode.name());
+  seen = req_log.pop_front();
+  check(seen.req.opcode == opcode, $sformatf(
+        "request opcode %s, expected %s", seen.req.opcode.name(), opcode.name()));
+  check(seen.req.addr == addr, $sformatf(
+        "%s for line %0h, expected %0h", opcode.name(), seen.req.addr, addr));
+  check(seen.req.cqid[CqidWidth-1-:2] == cls, $sformatf(
+        "%s CQID class %0d, expected %0d", opcode.name(), seen.req.cqid[CqidWidth-1-:2], cls));
+endtask
+
+task automatic take_release(line_addr_t addr, string what);
+  wait_release(1, what);
+  check(release_log.pop_front() == addr, {"released the wrong line: ", what});
+endtask
+
+task automatic take_data(uqid_t uqid, line_data_t data, bit poison, string what);
+  d2h_data_t seen;
+  wait_data(1, what);
+  seen = data_log.pop_front();
+  void'(data_cycle_log.pop_front());
+  check(seen.uqid == uqid, $sformatf("%s: data UQID %0h, expected %0h", what, seen.uqid, uqid));
+  check(seen.data == data, {what, ": wrong data"});
+  check(seen.poison == poison, $sformatf("%s: poison %0b, expected %0b", what, seen.poison, poison
+        ));
+  check(!seen.bogus, {what, ": data marked bogus"});
+endtask
+
+task automatic test_initial_credits();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  progress("initial credits, and requests held while no credit was granted");
+  wait_cycles(20);
+  check(h2d_req_credit_total == 0 && h2d_rsp_credit_total == 0 && h2d_data_credit_total == 0,
+        "credits returned before the reset sequencer finished");
+  init_done = 1'b1;
+  request   = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  do_alloc(request, id);
+  wait_cycles(60);
+  check(h2d_req_credit_total == int'(Cfg.H2dReqCredits), $sformatf(
+        "H2D request initial credits %0d", h2d_req_credit_total));
+  check(h2d_rsp_credit_total == int'(Cfg.H2dRspCredits), $sformatf(
+        "H2D response initial credits %0d", h2d_rsp_credit_total));
+  check(h2d_data_credit_total == int'(Cfg.H2dDataCredits), $sformatf(
+        "H2D data initial credits %0d", h2d_data_credit_total));
+  check(req_log.size() == 0, "request sent before any credit was granted");
+  check(release_log.size() == 0, "CleanEvictNoData released before it was sent");
+  req_credit_budget = 1;
+  take_req(D2hCleanEvictNoData, request.addr, CqidCleanNoData, seen);
+  take_release(request.addr, "CleanEvictNoData after its send");
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateI));
+  expect_credits_spent("initial credits");
+  expect_quiet("initial credits");
+endtask
+
+task automatic test_clean_no_data();
+  evict_alloc_t first, second;
+  evict_id_t id;
+  req_seen_t seen_first, seen_second;
+  progress("CleanEvictNoData: tags, release on send, GO-I counting");
+  first = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  second = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  req_credit_budget = 2;
+  do_alloc(first, id);
+  do_alloc(second, id);
+  take_req(D2hCleanEvictNoData, first.addr, CqidCleanNoData, seen_first);
+  take_req(D2hCleanEvictNoData, second.addr, CqidCleanNoData, seen_second);
+  check(seen_first.req.cqid != seen_second.req.cqid, "two CleanEvictNoData share a CQID");
+  take_release(first.addr, "first CleanEvictNoData");
+  take_release(second.addr, "second CleanEvictNoData");
+  send_rsp(go_message(H2dGo, seen_second.req.cqid, '0, StateI));
+  send_rsp(go_message(H2dGoErr, seen_first.req.cqid, '0, StateI));
+  wait_cycles(5);
+  check(err_log.size() == 0, "GO-I and GO-Err of sent CleanEvictNoData reported");
+  send_rsp(go_message(H2dGo, seen_first.req.cqid, '0, StateI));
+  wait_err(1, "GO-I with none outstanding");
+  expect_err(ErrProtocol, "GO-I with none outstanding");
+  expect_credits_spent("CleanEvictNoData");
+  expect_quiet("CleanEvictNoData");
+endtask
+
+task automatic test_clean_tag_reuse();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  cqid_t held;
+  int tags = 2 ** CqidIndexWidth;
+  progress($sformatf(
+           "CleanEvictNoData tags: after %0d sends, a tag whose GO-I is due is skipped", tags));
+  request = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hCleanEvictNoData, request.addr, CqidCleanNoData, seen);
+  take_release(request.addr, "first CleanEvictNoData");
+  held = seen.req.cqid;
+  for (int n = 1; n < tags; n++) begin
+    request = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+    req_credit_budget = 1;
+    do_alloc(request, id);
+    take_req(D2hCleanEvictNoData, request.addr, CqidCleanNoData, seen);
+    take_release(request.addr, "CleanEvictNoData");
+    check(seen.req.cqid != held, "CleanEvictNoData tag reused while its GO-I is due");
+    send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateI));
+  end
+  request = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  wait_cycles(30);
+  check(req_log.size() == 0, "CleanEvictNoData sent onto a tag whose GO-I is due");
+  send_rsp(go_message(H2dGo, held, '0, StateI));
+  take_req(D2hCleanEvictNoData, request.addr, CqidCleanNoData, seen);
+  check(seen.req.cqid == held, "CleanEvictNoData tags not used in order");
+  take_release(request.addr, "CleanEvictNoData on a freed tag");
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateI));
+  wait_cycles(5);
+  expect_credits_spent("CleanEvictNoData tags");
+  expect_quiet("CleanEvictNoData tags");
+endtask
+
+task automatic test_clean_downgrade();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  progress("CleanEvict not selected: sent as CleanEvictNoData, held for its victim data");
+  cfg_clean_evict = 1'b0;
+  request = make_alloc(EvictClean, random_addr(), 1'b1);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hCleanEvictNoData, request.addr, CqidCleanNoData, seen);
+  wait_cycles(20);
+  check(release_log.size() == 0, "entry released before its victim data arrived");
+  send_victim(id, 1'b0, random_line());
+  take_release(request.addr, "downgraded CleanEvict");
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateI));
+  expect_credits_spent("CleanEvict not selected");
+  expect_quiet("CleanEvict not selected");
+endtask
+
+task automatic test_clean_pull();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  line_data_t line;
+  progress("CleanEvict with GO-WritePull");
+  cfg_clean_evict = 1'b1;
+  request = make_alloc(EvictClean, random_addr(), 1'b1);
+  line = random_line();
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  send_victim(id, 1'b0, line);
+  take_req(D2hCleanEvict, request.addr, CqidEvict, seen);
+  check(seen.req.cqid == evict_cqid(id), "CleanEvict CQID does not name its entry");
+  wait_cycles(2);
+  check(evict_expect_go[id], "entry does not expect its GO");
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h5a1, StateI));
+  take_data(12'h5a1, line, 1'b0, "CleanEvict pull");
+  take_release(request.addr, "CleanEvict");
+  cfg_clean_evict = 1'b0;
+  expect_credits_spent("CleanEvict");
+  expect_quiet("CleanEvict");
+endtask
+
+task automatic test_dirty_pull_before_data();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  line_data_t line;
+  progress("DirtyEvict: GO-WritePull before the victim data, poisoned victim");
+  request = make_alloc(EvictDirty, random_addr(), 1'b1);
+  line = random_line();
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h077, StateI));
+  wait_cycles(20);
+  check(data_log.size() == 0, "pull data sent before the victim data arrived");
+  check(release_log.size() == 0, "DirtyEvict released before its data was sent");
+  send_victim(id, 1'b1, line);
+  take_data(12'h077, line, 1'b1, "DirtyEvict pull");
+  take_release(request.addr, "DirtyEvict");
+  wait_err(1, "poisoned victim");
+  expect_err(ErrVictimPoisoned, "poisoned victim");
+  expect_credits_spent("DirtyEvict");
+  expect_quiet("DirtyEvict");
+endtask
+
+task automatic test_dirty_drop_and_errors();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  progress("DirtyEvict with GO-WritePullDrop");
+  request = make_alloc(EvictDirty, random_addr(), 1'b1);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  send_victim(id, 1'b0, random_line());
+  take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoWritePullDrop, seen.req.cqid, '0, StateI));
+  take_release(request.addr, "DirtyEvict dropped");
+  expect_credits_spent("DirtyEvict dropped");
+  expect_quiet("DirtyEvict dropped");
+
+  progress("DirtyEvict with GO-Err before its victim data");
+  request = make_alloc(EvictDirty, random_addr(), 1'b1);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoErr, seen.req.cqid, '0, StateI));
+  wait_cycles(15);
+  check(release_log.size() == 0, "entry released before its victim data arrived");
+  send_victim(id, 1'b0, random_line());
+  take_release(request.addr, "DirtyEvict failed");
+  wait_err(1, "GO-Err on DirtyEvict");
+  if (err_log.size() > 0) check(err_log[0].addr == request.addr, "GO-Err logged with wrong line");
+  expect_err(ErrGoError, "GO-Err on DirtyEvict");
+  expect_credits_spent("DirtyEvict failed");
+  expect_quiet("DirtyEvict failed");
+
+  progress("CleanEvict with GO-Err and GO-WritePullDrop");
+  cfg_clean_evict = 1'b1;
+  request = make_alloc(EvictClean, random_addr(), 1'b1);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  send_victim(id, 1'b0, random_line());
+  take_req(D2hCleanEvict, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoErr, seen.req.cqid, '0, StateI));
+  take_release(request.addr, "CleanEvict failed");
+  request = make_alloc(EvictClean, random_addr(), 1'b1);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  send_victim(id, 1'b0, random_line());
+  take_req(D2hCleanEvict, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoWritePullDrop, seen.req.cqid, '0, StateI));
+  take_release(request.addr, "CleanEvict dropped");
+  cfg_clean_evict = 1'b0;
+  expect_credits_spent("CleanEvict errors");
+  expect_quiet("CleanEvict errors");
+endtask
+
+task automatic test_itomwr();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  write_done_t done;
+  progress("ItoMWr with GO-WritePull");
+  request = make_alloc(EvictItoMWr, random_addr(), 1'b0);
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hItoMWr, request.addr, CqidEvict, seen);
+  wait_cycles(10);
+  check(done_log.size() == 0, "ItoMWr completed before its GO");
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h3c3, StateI));
+  take_data(12'h3c3, request.data, 1'b0, "ItoMWr pull");
+  wait_done(1, "ItoMWr");
+  done = done_log.pop_front();
+  check(done.port == request.port && done.slot == request.slot,
+        "ItoMWr completion names the wrong slot");
+  check(!done.error, "ItoMWr completed with an error");
+  take_release(request.addr, "ItoMWr");
+  expect_credits_spent("ItoMWr");
+  expect_quiet("ItoMWr");
+
+  progress("ItoMWr with GO-Err");
+  request = make_alloc(EvictItoMWr, random_addr(), 1'b0);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hItoMWr, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoErr, seen.req.cqid, '0, StateI));
+  wait_done(1, "ItoMWr failed");
+  done = done_log.pop_front();
+  check(done.port == request.port && done.slot == request.slot,
+        "failed ItoMWr names the wrong slot");
+  check(done.error, "failed ItoMWr completed without an error");
+  take_release(request.addr, "ItoMWr failed");
+  expect_credits_spent("ItoMWr failed");
+  expect_quiet("ItoMWr failed");
+endtask
+
+function automatic line_data_t merge_line(line_data_t written, line_mask_t mask, line_data_t fill);
+  line_data_t merged;
+  for (int b = 0; b < LineBytes; b++) merged[b*8+:8] = mask[b] ? written[b*8+:8] : fill[b*8+:8];
+  return merged;
+endfunction
+
+task automatic test_write_out();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  line_data_t fill;
+  for (int poison = 0; poison < 2; poison++) begin
+    progress($sformatf("partial write-out: merge (poison %0d), then DirtyEvict", poison));
+    request = make_alloc(EvictWriteOut, random_addr(), 1'b0);
+    fill = random_line();
+    req_credit_budget = 1;
+    data_credit_budget = 1;
+    do_alloc(request, id);
+    wait_cycles(20);
+    check(req_log.size() == 0, "write-out sent its request before the merge");
+    send_merge(id, poison[0], fill);
+    take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+    check(seen.req.cqid == evict_cqid(id), "write-out CQID does not name its entry");
+    send_rsp(go_message(H2dGoWritePull, seen.req.cqid, uqid_t'(12'h100 + poison), StateI));
+    take_data(uqid_t'(12'h100 + poison), merge_line(request.data, request.mask, fill), poison[0],
+              "write-out pull");
+    take_release(request.addr, "write-out");
+    expect_credits_spent("write-out");
+    expect_quiet("write-out");
+  end
+endtask
+
+task automatic test_write_out_cancel();
+  evict_alloc_t request;
+  evict_id_t id;
+  progress("partial write-out cancelled after a failed read for ownership");
+  request = make_alloc(EvictWriteOut, random_addr(), 1'b0);
+  do_alloc(request, id);
+  wait_cycles(5);
+  send_merge(id, 1'b0, random_line(), 1'b1);
+  take_release(request.addr, "cancelled write-out");
+  wait_cycles(10);
+  check(req_log.size() == 0 && data_log.size() == 0, "cancelled write-out sent a message");
+  check(done_log.size() == 0, "cancelled write-out answered the write itself");
+  expect_credits_spent("cancelled write-out");
+  expect_quiet("cancelled write-out");
+endtask
+
+task automatic test_bad_go_kind();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  line_data_t line;
+  progress("GO kinds an eviction does not expect");
+  request = make_alloc(EvictDirty, random_addr(), 1'b1);
+  line = random_line();
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  send_victim(id, 1'b0, line);
+  take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateM));
+  wait_err(1, "GO to a DirtyEvict");
+  expect_err(ErrProtocol, "GO to a DirtyEvict");
+  check(evict_expect_go[id], "DirtyEvict stopped expecting its GO after a bad one");
+  check(data_log.size() == 0 && release_log.size() == 0, "bad GO acted on");
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h222, StateI));
+  take_data(12'h222, line, 1'b0, "DirtyEvict after a bad GO");
+  take_release(request.addr, "DirtyEvict after a bad GO");
+  expect_credits_spent("bad GO to DirtyEvict");
+  expect_quiet("bad GO to DirtyEvict");
+
+  request = make_alloc(EvictItoMWr, random_addr(), 1'b0);
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hItoMWr, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoWritePullDrop, seen.req.cqid, '0, StateI));
+  wait_err(1, "GO-WritePullDrop to an ItoMWr");
+  expect_err(ErrProtocol, "GO-WritePullDrop to an ItoMWr");
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h223, StateI));
+  take_data(12'h223, request.data, 1'b0, "ItoMWr after a bad GO");
+  wait_done(1, "ItoMWr after a bad GO");
+  void'(done_log.pop_front());
+  take_release(request.addr, "ItoMWr after a bad GO");
+  expect_credits_spent("bad GO to ItoMWr");
+  expect_quiet("bad GO to ItoMWr");
+endtask
+
+task automatic wait_mshr_go(int n);
+  int waited = 0;
+  while (mshr_go_log.size() < n && waited < Timeout) begin
+    next_cycle();
+    waited++;
+  end
+  check(mshr_go_log.size() >= n, "MSHR GO never delivered");
+endtask
+
+task automatic wait_mshr_data(int n);
+  int waited = 0;
+  while (mshr_data_log.size() < n && waited < Timeout) begin
+    next_cycle();
+    waited++;
+  end
+  check(mshr_data_log.size() >= n, "MSHR data never delivered");
+endtask
+
+task automatic test_mshr_path();
+  req_seen_t seen;
+  line_addr_t addr;
+  line_data_t line;
+  h2d_data_t message;
+  mshr_go_t go;
+  mshr_data_t data;
+  int id;
+  progress("MSHR request, data with backpressure, GO and GO-Err");
+  id = Mshrs - 1;
+  addr = random_addr();
+  line = random_line();
+  req_credit_budget = 1;
+  send_mshr_req(D2hRdShared, id, addr);
+  take_req(D2hRdShared, addr, CqidMshr, seen);
+  check(seen.req.cqid == mshr_cqid(id), "MSHR CQID changed on the way out");
+  mshr_expect_go[id] = 1'b1;
+  mshr_expect_data[id] = 1'b1;
+  mshr_data_ready = 1'b0;
+  message.cqid = mshr_cqid(id);
+  message.poison = 1'b1;
+  message.data = line;
+  send_data(message);
+  wait_cycles(10);
+  check(mshr_data_valid, "H2D data not offered to the MSHR file");
+  check(mshr_data_log.size() == 0, "MSHR data taken without ready");
+  mshr_data_ready = 1'b1;
+  wait_mshr_data(1);
+  mshr_expect_data[id] = 1'b0;
+  data = mshr_data_log.pop_front();
+  check(data.id == mshr_id_t'(id) && data.data == line && data.poison, "MSHR data content");
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateE));
+  wait_mshr_go(1);
+  mshr_expect_go[id] = 1'b0;
+  go = mshr_go_log.pop_front();
+  void'(mshr_go_lane_log.pop_front());
+  check(go.id == mshr_id_t'(id) && go.kind == GoGrant && go.state == StateE, "MSHR GO content");
+
+  id = 0;
+  req_credit_budget = 1;
+  send_mshr_req(D2hRdOwn, id, addr);
+  take_req(D2hRdOwn, addr, CqidMshr, seen);
+  mshr_expect_go[id] = 1'b1;
+  send_rsp(go_message(H2dGoErr, seen.req.cqid, '0, StateI));
+  wait_mshr_go(1);
+  mshr_expect_go[id] = 1'b0;
+  go = mshr_go_log.pop_front();
+  void'(mshr_go_lane_log.pop_front());
+  check(go.id == mshr_id_t'(id) && go.kind == GoError, "MSHR GO-Err content");
+  expect_credits_spent("MSHR path");
+  expect_quiet("MSHR path");
+endtask
+
+task automatic test_two_lanes();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t first, second;
+  line_addr_t addr;
+  line_data_t line;
+  h2d_data_t message;
+  int mshr = 7;
+  progress("eviction and MSHR requests together, GOs on both lanes");
+  request = make_alloc(EvictDirty, random_addr(), 1'b1);
+  line = random_line();
+  addr = random_addr();
+  do_alloc(request, id);
+  send_victim(id, 1'b0, line);
+  fork
+    send_mshr_req(D2hRdOwn, mshr, addr);
+  join_none
+  wait_cycles(5);
+  check(req_log.size() == 0, "request sent without a credit");
+  req_credit_budget = 2;
+  wait_req(2, "eviction and MSHR together");
+  first  = req_log.pop_front();
+  second = req_log.pop_front();
+  check(first.req.opcode == D2hDirtyEvict && first.lane == 0, "eviction not first on lane 0");
+  check(second.req.opcode == D2hRdOwn, "MSHR request not second");
+  if (ReqLanes > 1) begin
+    check(second.lane == 1 && second.cycle == first.cycle, "two requests not sent in one cycle");
+  end else begin
+    check(second.cycle > first.cycle, "two requests in one cycle on one lane");
+  end
+  wait_cycles(2);
+  mshr_expect_go[mshr] = 1'b1;
+  mshr_expect_data[mshr] = 1'b1;
+  data_credit_budget = 1;
+  if (RspLanes > 1) begin
+    send_rsp_pair(go_message(H2dGo, second.req.cqid, '0, StateM), go_message(
+                  H2dGoWritePull, first.req.cqid, 12'h0ab, StateI));
+  end else begin
+    send_rsp(go_message(H2dGo, second.req.cqid, '0, StateM));
+    send_rsp(go_message(H2dGoWritePull, first.req.cqid, 12'h0ab, StateI));
+  end
+  wait_mshr_go(1);
+  mshr_expect_go[mshr] = 1'b0;
+  check(mshr_go_log[0].id == mshr_id_t'(mshr) && mshr_go_log[0].state == StateM, "MSHR GO content");
+  check(mshr_go_lane_log[0] == 0, "MSHR GO left on another lane than it arrived on");
+  void'(mshr_go_log.pop_front());
+  void'(mshr_go_lane_log.pop_front());
+  take_data(12'h0ab, line, 1'b0, "DirtyEvict pulled beside an MSHR GO");
+  take_release(request.addr, "DirtyEvict beside an MSHR");
+  message.cqid   = second.req.cqid;
+  message.poison = 1'b0;
+  message.data   = line;
+  send_data(message);
+  wait_mshr_data(1);
+  mshr_expect_data[mshr] = 1'b0;
+  void'(mshr_data_log.pop_front());
+
+  // Two evictions finished in one cycle
+  if (RspLanes > 1) begin
+    evict_alloc_t other;
+    evict_id_t other_id;
+    line_data_t other_line;
+    other = make_alloc(EvictDirty, random_addr(), 1'b1);
+    other_line = random_line();
+    req_credit_budget = 2;
+    data_credit_budget = 2;
+    do_alloc(request, id);
+    do_alloc(other, other_id);
+    send_victim(id, 1'b0, line);
+    send_victim(other_id, 1'b0, other_line);
+    wait_req(2, "two DirtyEvicts");
+    first  = req_log.pop_front();
+    second = req_log.pop_front();
+    send_rsp_pair(go_message(H2dGoWritePull, second.req.cqid, 12'h0c1, StateI), go_message(
+                  H2dGoWritePull, first.req.cqid, 12'h0c2, StateI));
+    wait_data(2, "two pulls in one cycle");
+    for (int n = 0; n < 2; n++) begin
+      d2h_data_t seen = data_log.pop_front();
+      void'(data_cycle_log.pop_front());
+      if (seen.uqid == 12'h0c1) begin
+        check(seen.data == ((second.req.addr == request.addr) ? line : other_line),
+              "pull data of the lane 0 GO");
+      end else begin
+        check(seen.uqid == 12'h0c2, "pull data with a stray UQID");
+        check(seen.data == ((first.req.addr == request.addr) ? line : other_line),
+              "pull data of the lane 1 GO");
+      end
+    end
+    wait_release(2, "two DirtyEvicts");
+    release_log.delete();
+  end
+  expect_credits_spent("two lanes");
+  expect_quiet("two lanes");
+endtask
+
+task automatic test_unexpected();
+  h2d_data_t message;
+  h2d_req_t snoop;
+  int credits_before;
+  int sent = 0;
+  progress("unexpected GOs, data and snoops are dropped, reported and credited");
+  credits_before = h2d_rsp_credit_total;
+  send_rsp(go_message(H2dGo, mshr_cqid(3), '0, StateS));
+  send_rsp(go_message(H2dGoWritePull, evict_cqid(evict_id_t'(Evicts - 1)), 12'h001, StateI));
+  send_rsp(go_message(H2dGo, {CqidRecall, 10'd5}, '0, StateI));
+  send_rsp(go_message(H2dGo, {CqidMshr, 10'h3ff}, '0, StateS));
+  sent = 4;
+  mshr_expect_go[3] = 1'b1;
+  send_rsp(go_message(H2dGoWritePull, mshr_cqid(3), 12'h002, StateI));
+  sent++;
+  if (RspLanes > 1) begin
+    send_rsp_pair(go_message(H2dGo, mshr_cqid(3), '0, StateS), go_message(
+                  H2dGo, mshr_cqid(3), '0, StateS));
+    sent += 2;
+  end else begin
+    send_rsp(go_message(H2dGo, mshr_cqid(3), '0, StateS));
+    sent++;
+  end
+  wait_mshr_go(1);
+  mshr_expect_go[3] = 1'b0;
+  void'(mshr_go_log.pop_front());
+  void'(mshr_go_lane_log.pop_front());
+  wait_cycles(5);
+  check(mshr_go_log.size() == 0, "second GO to one MSHR in one cycle delivered");
+  wait_err(sent - 1, "unexpected GOs");
+  while (err_log.size() > 0) expect_err(ErrProtocol, "unexpected GO");
+  wait_cycles(10);
+  check(h2d_rsp_credit_total - credits_before == sent, $sformatf(
+        "%0d H2D response credits returned for %0d messages",
+        h2d_rsp_credit_total - credits_before,
+        sent
+        ));
+
+  credits_before = h2d_data_credit_total;
+  message.poison = 1'b0;
+  message.data   = random_line();
+  message.cqid   = mshr_cqid(3);
+  send_data(message);
+  message.cqid = evict_cqid('0);
+  send_data(message);
+  message.cqid = {CqidMshr, 10'h3ff};
+  send_data(message);
+  wait_err(3, "unexpected data");
+  while (err_log.size() > 0) expect_err(ErrProtocol, "unexpected data");
+  wait_cycles(10);
+  check(mshr_data_log.size() == 0, "unexpected data delivered");
+  check(h2d_data_credit_total - credits_before == 3, "unexpected data not credited");
+
+  credits_before = h2d_req_credit_total;
+  snoop.opcode = h2d_req_opcode_e'(2'd3);
+  snoop.uqid = 12'h444;
+  snoop.addr = random_addr();
+  send_snoop(snoop);
+  wait_err(1, "malformed snoop");
+  expect_err(ErrProtocol, "malformed snoop");
+  wait_cycles(10);
+  check(snoop_log.size() == 0, "malformed snoop forwarded");
+  check(h2d_req_credit_total - credits_before == 1, "malformed snoop not credited");
+  expect_quiet("unexpected messages");
+endtask
+
+task automatic test_starved_requests();
+  evict_alloc_t dirty, clean;
+  evict_id_t id;
+  req_seen_t seen;
+  line_data_t line;
+  h2d_data_t message;
+  h2d_req_t snoop;
+  int mshr = 9;
+  progress("D2H request channel starved while data, GOs and snoops flow");
+  dirty = make_alloc(EvictDirty, random_addr(), 1'b1);
+  line = random_line();
+  req_credit_budget = 1;
+  do_alloc(dirty, id);
+  send_victim(id, 1'b0, line);
+  take_req(D2hDirtyEvict, dirty.addr, CqidEvict, seen);
+  clean = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  do_alloc(clean, id);
+  fork
+    send_mshr_req(D2hRdShared, 20 % Mshrs, random_addr());
+  join_none
+  data_credit_budget = 1;
+  rsp_credit_budget  = 1;
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h999, StateI));
+  take_data(12'h999, line, 1'b0, "pull while requests are starved");
+  take_release(dirty.addr, "DirtyEvict while requests are starved");
+  mshr_expect_go[mshr] = 1'b1;
+  mshr_expect_data[mshr] = 1'b1;
+  message.cqid = mshr_cqid(mshr);
+  message.poison = 1'b0;
+  message.data = line;
+  send_data(message);
+  send_rsp(go_message(H2dGo, mshr_cqid(mshr), '0, StateS));
+  wait_mshr_go(1);
+  wait_mshr_data(1);
+  mshr_expect_go[mshr]   = 1'b0;
+  mshr_expect_data[mshr] = 1'b0;
+  void'(mshr_go_log.pop_front());
+  void'(mshr_go_lane_log.pop_front());
+  void'(mshr_data_log.pop_front());
+  snoop.opcode = SnpData;
+  snoop.uqid   = 12'h321;
+  snoop.addr   = random_addr();
+  send_snoop(snoop);
+  wait_cycles(5);
+  check(snoop_log.size() == 1, "snoop not forwarded while requests are starved");
+  snoop_log.delete();
+  snoop_rsp_valid  = 1'b1;
+  snoop_rsp.opcode = RspIHitI;
+  snoop_rsp.uqid   = 12'h321;
+  @(negedge clk);
+  while (!snoop_rsp_ready) @(negedge clk);
+  next_cycle();
+  snoop_rsp_valid = 1'b0;
+  wait_cycles(2);
+  check(rsp_log.size() == 1 && rsp_log[0].uqid == 12'h321,
+        "snoop response while requests are starved");
+  rsp_log.delete();
+  check(req_log.size() == 0, "request sent without a credit");
+  check(release_log.size() == 0, "CleanEvictNoData released before it was sent");
+  req_credit_budget = 2;
+  wait_req(2, "after the request channel recovers");
+  check(req_log[0].req.opcode == D2hCleanEvictNoData, "eviction request not first after the stall");
+  check(req_log[1].req.opcode == D2hRdShared, "MSHR request not second after the stall");
+  seen = req_log[0];
+  req_log.delete();
+  take_release(clean.addr, "CleanEvictNoData after the stall");
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateI));
+  wait_cycles(5);
+  expect_credits_spent("starved requests");
+  expect_quiet("starved requests");
+endtask
+
+task automatic test_starved_data();
+  evict_alloc_t dirty, clean;
+  evict_id_t id;
+  req_seen_t seen, clean_seen;
+  line_data_t line;
+  progress("D2H data channel starved while requests and releases flow");
+  dirty = make_alloc(EvictDirty, random_addr(), 1'b1);
+  line = random_line();
+  req_credit_budget = 2;
+  do_alloc(dirty, id);
+  send_victim(id, 1'b0, line);
+  take_req(D2hDirtyEvict, dirty.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h5e5, StateI));
+  clean = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  do_alloc(clean, id);
+  take_req(D2hCleanEvictNoData, clean.addr, CqidCleanNoData, clean_seen);
+  take_release(clean.addr, "CleanEvictNoData while data is starved");
+  send_rsp(go_message(H2dGo, clean_seen.req.cqid, '0, StateI));
+  wait_cycles(20);
+  check(data_log.size() == 0, "data sent without a credit");
+  check(release_log.size() == 0, "DirtyEvict released before its data was sent");
+  check(shadow_id.exists(dirty.addr), "DirtyEvict line not held while its data waits");
+  data_credit_budget = 1;
+  take_data(12'h5e5, line, 1'b0, "pull after the data channel recovers");
+  take_release(dirty.addr, "DirtyEvict after the stall");
+  expect_credits_spent("starved data");
+  expect_quiet("starved data");
+endtask
+
+task automatic test_snoop_path();
+  evict_alloc_t dirty;
+  evict_id_t id;
+  req_seen_t seen;
+  line_data_t line;
+  h2d_req_t snoop;
+  int credits_before;
+  progress("snoops buffered, snoop responses starved, snoop data before eviction data");
+  snoop_req_ready = 1'b0;
+  credits_before  = h2d_req_credit_total;
+  for (int n = 0; n < 3; n++) begin
+    snoop.opcode = h2d_req_opcode_e'(n);
+    snoop.uqid   = uqid_t'(12'h700 + n);
+    snoop.addr   = random_addr();
+    send_snoop(snoop);
+  end
+  wait_cycles(10);
+  check(snoop_log.size() == 0, "snoop taken without ready");
+  check(h2d_req_credit_total == credits_before, "snoop credit returned before the snoop left");
+  snoop_req_ready = 1'b1;
+  wait_cycles(10);
+  check(snoop_log.size() == 3, "buffered snoops not forwarded");
+  for (int n = 0; n < 3 && snoop_log.size() > 0; n++) begin
+    h2d_req_t seen_snoop = snoop_log.pop_front();
+    check(seen_snoop.uqid == uqid_t'(12'h700 + n) && seen_snoop.opcode == h2d_req_opcode_e'(n),
+          "snoops out of order");
+  end
+  check(h2d_req_credit_total - credits_before == 3, "snoop credits not returned");
+
+  // Eviction data flows while snoop responses starve
+  dirty = make_alloc(EvictDirty, random_addr(), 1'b1);
+  line = random_line();
+  req_credit_budget = 1;
+  do_alloc(dirty, id);
+  send_victim(id, 1'b0, line);
+  take_req(D2hDirtyEvict, dirty.addr, CqidEvict, seen);
+  snoop_rsp_valid = 1'b1;
+  snoop_rsp.opcode = RspIHitSE;
+  snoop_rsp.uqid = 12'h700;
+  snoop_data_valid = 1'b1;
+  snoop_data.uqid = 12'h701;
+  snoop_data.bogus = 1'b0;
+  snoop_data.poison = 1'b0;
+  snoop_data.data = random_line();
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h702, StateI));
+  wait_cycles(10);
+  check(!snoop_rsp_ready && !snoop_data_ready, "snoop traffic taken without a credit");
+  check(!evict_data_ready, "eviction data taken without a credit");
+  data_credit_budget = 1;
+  @(negedge clk);
+  while (!snoop_data_ready) @(negedge clk);
+  check(!evict_data_ready, "eviction data taken beside snoop data");
+  next_cycle();
+  snoop_data_valid = 1'b0;
+  wait_data(1, "snoop data");
+  check(data_log[0].uqid == 12'h701, "snoop data did not go first");
+  void'(data_log.pop_front());
+  void'(data_cycle_log.pop_front());
+  data_credit_budget = 1;
+  take_data(12'h702, line, 1'b0, "eviction data after snoop data");
+  take_release(dirty.addr, "DirtyEvict while snoop responses starve");
+  check(rsp_log.size() == 0, "snoop response sent without a credit");
+  rsp_credit_budget = 1;
+  @(negedge clk);
+  while (!snoop_rsp_ready) @(negedge clk);
+  next_cycle();
+  snoop_rsp_valid = 1'b0;
+  wait_cycles(2);
+  check(rsp_log.size() == 1 && rsp_log[0].uqid == 12'h700 && rsp_log[0].opcode == RspIHitSE,
+        "snoop response content");
+  rsp_log.delete();
+  expect_credits_spent("snoop path");
+  expect_quiet("snoop path");
+endtask
+
+task automatic test_reserve();
+  int limit = Evicts - Cfg.EvictDmReserve;
+  evict_alloc_t request[];
+  evict_id_t ids[];
+  req_seen_t seen;
+  int order[$];
+  progress($sformatf("allocation stops at %0d entries for host lines", limit));
+  request = new[limit];
+  ids = new[limit];
+  for (int n = 0; n < limit; n++) begin
+    request[n] = make_alloc(EvictDirty, random_addr(), 1'b1);
+    do_alloc(request[n], ids[n]);
+  end
+  alloc_valid = 1'b1;
+  alloc = make_alloc(EvictDirty, random_addr(), 1'b1);
+  repeat (5) begin
+    @(negedge clk);
+    check(!alloc_ready, "allocation accepted into the device-memory reserve");
+  end
+  next_cycle();
+  alloc_valid = 1'b0;
+  for (int n = limit - 1; n >= 0; n--) send_victim(ids[n], 1'b0, random_line());
+  req_credit_budget = limit;
+  wait_req(limit, "full buffer");
+  while (req_log.size() > 0) begin
+    seen = req_log.pop_front();
+    send_rsp(go_message(H2dGoWritePullDrop, seen.req.cqid, '0, StateI));
+  end
+  wait_release(limit, "full buffer");
+  release_log.delete();
+  expect_credits_spent("reserve");
+  expect_quiet("reserve");
+endtask
+
+// Random traffic with a responding host
+typedef struct {
+  bit           valid;
+  bit           cancelled;
+  bit           go_seen;
+  evict_kind_e  kind;
+  evict_alloc_t request;
+  line_data_t   expected;
+  bit           poison;
+  bit           pulled;
+  bit           failed;
+  bit           data_seen;
+  bit           done_seen;
+  uqid_t        uqid;
+} record_t;
+
+typedef struct {
+  longint unsigned due;
+  h2d_rsp_t message;
+} go_plan_t;
+
+typedef struct {
+  longint unsigned due;
+  evict_id_t id;
+  bit poison;
+  bit cancel;
+  line_data_t data;
+} delivery_t;
+
+typedef struct {
+  longint unsigned due;
+  h2d_data_t message;
+} data_plan_t;
+
+record_t records[int];
+int seq_of_id[int];
+int seq_by_uqid[int];
+bit mshr_finished = 1'b0;
+int unsigned pulls_checked = 0;
+int unsigned completions_checked = 0;
+int unsigned releases_checked = 0;
+go_plan_t go_plans[$];
+data_plan_t data_plans[$];
+delivery_t victim_plans[$];
+delivery_t merge_plans[$];
+bit random_running = 1'b0;
+int unsigned next_uqid = 1;
+int mshr_busy[int];
+
+// Answer every request after a random delay
+task automatic random_host();
+  while (random_running) begin
+    while (req_log.size() > 0) begin
+      req_seen_t seen = req_log.pop_front();
+      go_plan_t plan;
+      longint unsigned due = cycle + $urandom_range(40);
+      int pick = $urandom_range(99);
+      plan.due = due;
+      plan.message = go_message(H2dGo, seen.req.cqid, '0, StateI);
+      if (seen.req.cqid[CqidWidth-1-:2] == CqidEvict && seq_of_id.exists(
+              int'(seen.req.cqid[CqidIndexWidth-1:0])
+          )) begin
+        check(!records[seq_of_id[int'(seen.req.cqid[CqidIndexWidth-1:0])]].cancelled,
+              "cancelled write-out sent a request");
+      end
+      case (seen.req.opcode)
+        D2hCleanEvictNoData: begin
+          if (pick < 10) plan.message.opcode = H2dGoErr;
+        end
+        D2hCleanEvict, D2hDirtyEvict, D2hItoMWr: begin
+          plan.message.opcode = H2dGoWritePull;
+          if (pick < 15) plan.message.opcode = H2dGoErr;
+          else if (pick < 35 && seen.req.opcode != D2hItoMWr)
+            plan.message.opcode = H2dGoWritePullDrop;
+          plan.message.uqid = uqid_t'(next_uqid);
+          next_uqid = (next_uqid % 4000) + 1;
+        end
+        default: begin
+          data_plan_t fill;
+          plan.message.state = StateE;
+          if (pick < 10) begin
+            plan.message.opcode = H2dGoErr;
+          end else begin
+            fill.due = cycle + $urandom_range(40);
+            fill.message.cqid = seen.req.cqid;
+            fill.message.poison = 1'b0;
+            fill.message.data = random_line();
+            data_plans.push_back(fill);
+          end
+        end
+      endcase
+      go_plans.push_back(plan);
+    end
+    next_cycle();
+  end
+endtask
+
+// Drive due GOs, H2D data, victims and merges
+task automatic random_drivers();
+  while (random_running) begin
+    int lanes_used = 0;
+    h2d_rsp_valid = '0;
+    for (int n = 0; n < go_plans.size() && lanes_used < RspLanes; n++) begin
+      if (go_plans[n].due <= cycle && h2d_rsp_credits > 0 && $urandom_range(3) != 0) begin
+        h2d_rsp_valid[lanes_used] = 1'b1;
+        h2d_rsp[lanes_used] = go_plans[n].message;
+        note_go(go_plans[n].message);
+        h2d_rsp_credits--;
+        lanes_used++;
+        go_plans.delete(n);
+        n--;
+      end
+    end
+    h2d_data_valid = 1'b0;
+    for (int n = 0; n < data_plans.size(); n++) begin
+      if (data_plans[n].due <= cycle && h2d_data_credits > 0) begin
+        h2d_data_valid = 1'b1;
+        h2d_data = data_plans[n].message;
+        h2d_data_credits--;
+        data_plans.delete(n);
+        break;
+      end
+    end
+    victim_valid = 1'b0;
+    for (int n = 0; n < victim_plans.size(); n++) begin
+      if (victim_plans[n].due <= cycle) begin
+        victim_valid = 1'b1;
+        victim.id = victim_plans[n].id;
+        victim.uncorrectable = victim_plans[n].poison;
+        victim.data = victim_plans[n].data;
+        victim_plans.delete(n);
+        break;
+      end
+    end
+    merge_valid = 1'b0;
+    for (int n = 0; n < merge_plans.size(); n++) begin
+      if (merge_plans[n].due <= cycle) begin
+        merge_valid = 1'b1;
+        merge.id = merge_plans[n].id;
+        merge.poison = merge_plans[n].poison;
+        merge.cancel = merge_plans[n].cancel;
+        merge.data = merge_plans[n].data;
+        merge_plans.delete(n);
+        break;
+      end
+    end
+    hold_req = ($urandom_range(15) == 0) ? !hold_req : hold_req;
+    hold_data = ($urandom_range(15) == 0) ? !hold_data : hold_data;
+    mshr_data_ready = ($urandom_range(3) != 0);
+    next_cycle();
+  end
+  h2d_rsp_valid = '0;
+  h2d_data_valid = 1'b0;
+  victim_valid = 1'b0;
+  merge_valid = 1'b0;
+  hold_req = 1'b0;
+  hold_data = 1'b0;
+  mshr_data_ready = 1'b1;
+endtask
+
+// Record what the eviction owes after its GO
+function automatic void note_go(h2d_rsp_t message);
+  int id;
+  int seq;
+  if (message.cqid[CqidWidth-1-:2] != CqidEvict) return;
+  id = int'(message.cqid[CqidIndexWidth-1:0]);
+  check(seq_of_id.exists(id), "GO planned for an entry that has no record");
+  if (!seq_of_id.exists(id)) return;
+  seq = seq_of_id[id];
+  records[seq].go_seen = 1'b1;
+  if (message.opcode == H2dGoWritePull) begin
+    records[seq].pulled = 1'b1;
+    records[seq].uqid = message.uqid;
+    seq_by_uqid[int'(message.uqid)] = seq;
+  end else if (message.opcode == H2dGoErr) begin
+    records[seq].failed = 1'b1;
+  end
+endfunction
+
+// Check pulled data, completions, releases and errors as they come
+task automatic random_checker();
+  while (random_running || records.num() > 0) begin
+    while (data_log.size() > 0) begin
+      d2h_data_t seen = data_log.pop_front();
+      void'(data_cycle_log.pop_front());
+      check(seq_by_uqid.exists(int'(seen.uqid)), "pull data with an unknown UQID");
+      if (seq_by_uqid.exists(int'(seen.uqid))) begin
+        int seq = seq_by_uqid[int'(seen.uqid)];
+        seq_by_uqid.delete(int'(seen.uqid));
+        check(seen.data == records[seq].expected, $sformatf("pull data of eviction %0d", seq));
+        check(seen.poison == records[seq].poison, $sformatf("pull poison of eviction %0d", seq));
+        records[seq].data_seen = 1'b1;
+        pulls_checked++;
+      end
+    end
+    while (done_log.size() > 0) begin
+      write_done_t seen = done_log.pop_front();
+      bit found = 1'b0;
+      foreach (records[seq]) begin
+        if (!found && records[seq].kind == EvictItoMWr && !records[seq].done_seen &&
+            records[seq].request.port == seen.port &&
+            records[seq].request.slot == seen.slot) begin
+          found = 1'b1;
+          records[seq].done_seen = 1'b1;
+          completions_checked++;
+          check(seen.error == records[seq].failed, "ItoMWr completion error flag");
+          check(records[seq].failed || records[seq].data_seen,
+                "ItoMWr completed before its data was sent");
+        end
+      end
+      check(found, "write completion for no ItoMWr");
+    end
+    while (release_log.size() > 0) begin
+      line_addr_t addr = release_log.pop_front();
+      bit found = 1'b0;
+      foreach (records[seq]) begin
+        if (!found && records[seq].request.addr == addr) begin
+          record_t entry = records[seq];
+          found = 1'b1;
+          if (entry.kind != EvictCleanNoData) begin
+            check(entry.cancelled || entry.go_seen, "eviction released before its GO");
+            check(entry.pulled == entry.data_seen, $sformatf(
+                  "eviction %0d released, pulled %0b, data %0b", seq, entry.pulled, entry.data_seen
+                  ));
+            if (entry.kind == EvictItoMWr)
+              check(entry.done_seen, "ItoMWr released before its completion");
+          end
+          records.delete(seq);
+          releases_checked++;
+        end
+      end
+      check(found, "release of a line with no record");
+    end
+    while (err_log.size() > 0) begin
+      err_event_t seen = err_log.pop_front();
+      check(seen.cls == ErrGoError || seen.cls == ErrVictimPoisoned, $sformatf(
+            "unexpected error class %0d in random traffic", seen.cls));
+    end
+    next_cycle();
+  end
+endtask
+
+// Issue MSHR requests and model their expectations
+task automatic random_mshr(int count);
+  for (int n = 0; n < count; n++) begin
+    int id = $urandom_range(Mshrs - 1);
+    while (mshr_busy.exists(
+        id
+    ) || mshr_expect_go[id] || mshr_expect_data[id]) begin
+      id = $urandom_range(Mshrs - 1);
+    end
+    mshr_busy[id] = 1;
+    mshr_expect_go[id] = 1'b1;
+    mshr_expect_data[id] = 1'b1;
+    send_mshr_req(D2hRdShared, id, random_addr());
+    mshr_busy.delete(id);
+    wait_cycles($urandom_range(8));
+  end
+endtask
+
+// Clear MSHR expectations as data is delivered
+task automatic random_mshr_sink();
+  while (random_running) begin
+    while (mshr_data_log.size() > 0) begin
+      mshr_data_t seen = mshr_data_log.pop_front();
+      check(mshr_expect_data[seen.id], "MSHR data delivered twice");
+      mshr_expect_data[seen.id] = 1'b0;
+    end
+    while (mshr_go_log.size() > 0) begin
+      mshr_go_t seen = mshr_go_log.pop_front();
+      void'(mshr_go_lane_log.pop_front());
+      check(mshr_expect_go[seen.id], "MSHR GO delivered twice");
+      mshr_expect_go[seen.id] = 1'b0;
+      if (seen.kind == GoError) mshr_expect_data[seen.id] = 1'b0;
+    end
+    next_cycle();
+  end
+endtask
+
+task automatic test_random(int count);
+  progress($sformatf("random traffic: %0d evictions, starved channels, random GO order", count));
+  cfg_clean_evict = 1'b1;
+  auto_credit = 1'b1;
+  req_credit_budget = 3;
+  data_credit_budget = 2;
+  random_running = 1'b1;
+  fork
+    random_host();
+    random_drivers();
+    random_checker();
+    random_mshr_sink();
+    begin
+      random_mshr(count / 4);
+      mshr_finished = 1'b1;
+    end
+  join_none
+  for (int n = 0; n < count; n++) begin
+    evict_alloc_t request;
+    evict_id_t id;
+    record_t entry;
+    delivery_t delivery;
+    int pick = $urandom_range(99);
+    evict_kind_e kind = (pick < 30) ? EvictCleanNoData : (pick < 45) ? EvictClean :
+                        (pick < 70) ? EvictDirty : (pick < 85) ? EvictItoMWr : EvictWriteOut;
+    if (n == count / 2) cfg_clean_evict = 1'b0;
+    request = make_alloc(kind, random_addr(), kind == EvictClean || kind == EvictDirty);
+    request.slot = slot_t'(n);
+    do_alloc(request, id);
+    entry.valid = 1'b1;
+    entry.cancelled = 1'b0;
+    entry.go_seen = 1'b0;
+    entry.poison = 1'b0;
+    entry.pulled = 1'b0;
+    entry.failed = 1'b0;
+    entry.data_seen = 1'b0;
+    entry.done_seen = 1'b0;
+    entry.uqid = '0;
+    entry.kind = (kind == EvictClean && !cfg_clean_evict) ? EvictCleanNoData : kind;
+    entry.request = request;
+    entry.expected = request.data;
+    if (request.data_from_array) begin
+      delivery.due = cycle + $urandom_range(30);
+      delivery.id = id;
+      delivery.poison = ($urandom_range(19) == 0);
+      delivery.cancel = 1'b0;
+      delivery.data = random_line();
+      entry.expected = delivery.data;
+      entry.poison = delivery.poison;
+      victim_plans.push_back(delivery);
+    end
+    if (kind == EvictWriteOut) begin
+      delivery.due = cycle + $urandom_range(30);
+      delivery.id = id;
+      delivery.poison = ($urandom_range(9) == 0);
+      delivery.cancel = ($urandom_range(9) == 0);
+      delivery.data = random_line();
+      entry.cancelled = delivery.cancel;
+      entry.expected = merge_line(request.data, request.mask, delivery.data);
+      entry.poison = delivery.poison;
+      merge_plans.push_back(delivery);
+    end
+    records[n] = entry;
+    seq_of_id[int'(id)] = n;
+    wait_cycles($urandom_range(3));
+  end
+  begin
+    int waited = 0;
+    while ((records.num() > 0 || go_plans.size() > 0 || data_plans.size() > 0 || !mshr_finished ||
+            mshr_expect_go != '0 || mshr_expect_data != '0) && waited < 20 * Timeout) begin
+      next_cycle();
+      waited++;
+    end
+    check(records.num() == 0, $sformatf("%0d evictions never finished", records.num()));
+  end
+  wait_cycles(100);
+  random_running = 1'b0;
+  wait_cycles(5);
+  check(mshr_expect_go == '0 && mshr_expect_data == '0, "MSHR requests left unanswered");
+  progress($sformatf(
+           "random traffic: %0d releases, %0d pulls and %0d write completions checked",
+           releases_checked,
+           pulls_checked,
+           completions_checked
+           ));
+  check(releases_checked == count, "not every random eviction was released");
+  progress($sformatf(
+           {
+             "random traffic: cycles with both request lanes %0d, both response lanes %0d,",
+             " victim beside merge %0d, allocation refused %0d"
+           },
+           both_request_lanes,
+           both_response_lanes,
+           victim_beside_merge,
+           alloc_refused
+           ));
+  check(ReqLanes == 1 || both_request_lanes > 0, "random traffic never used both request lanes");
+  check(RspLanes == 1 || both_response_lanes > 0, "random traffic never used both response lanes");
+  check(victim_beside_merge > 0, "random traffic never sent a victim beside a merge");
+  auto_credit = 1'b0;
+  cfg_clean_evict = 1'b0;
+endtask
+
+// Put the block and the host model back to their reset state
+task automatic reset_everything();
+  rst_n = 1'b0;
+  init_done = 1'b0;
+  alloc_valid = 1'b0;
+  victim_valid = 1'b0;
+  merge_valid = 1'b0;
+  mshr_req_valid = 1'b0;
+  h2d_rsp_valid = '0;
+  h2d_data_valid = 1'b0;
+  h2d_req_valid = 1'b0;
+  snoop_rsp_valid = 1'b0;
+  snoop_data_valid = 1'b0;
+  snoop_req_ready = 1'b1;
+  mshr_data_ready = 1'b1;
+  mshr_expect_go = '0;
+  mshr_expect_data = '0;
+  req_credits_held = 0;
+  rsp_credits_held = 0;
+  data_credits_held = 0;
+  req_credit_budget = 0;
+  rsp_credit_budget = 0;
+  data_credit_budget = 0;
+  h2d_req_credits = 0;
+  h2d_rsp_credits = 0;
+  h2d_data_credits = 0;
+  h2d_req_credit_total = 0;
+  h2d_rsp_credit_total = 0;
+  h2d_data_credit_total = 0;
+  req_log.delete();
+  rsp_log.delete();
+  data_log.delete();
+  data_cycle_log.delete();
+  snoop_log.delete();
+  mshr_go_log.delete();
+  mshr_go_lane_log.delete();
+  mshr_data_log.delete();
+  release_log.delete();
+  done_log.delete();
+  err_log.delete();
+  shadow_id.delete();
+endtask
+
+task automatic test_reset_mid_traffic();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  h2d_data_t message;
+  h2d_req_t snoop;
+  progress("core reset in mid-traffic, then an allocation in the first cycle after it");
+  req_credit_budget = 2;
+  for (int n = 0; n < 4 && n < int'(Evicts - Cfg.EvictDmReserve); n++) begin
+    request = make_alloc(EvictDirty, random_addr(), 1'b1);
+    do_alloc(request, id);
+    send_victim(id, 1'b0, random_line());
+  end
+  wait_req(2, "traffic before the reset");
+  send_rsp(go_message(H2dGoWritePull, req_log[0].req.cqid, 12'h600, StateI));
+  mshr_expect_data[2] = 1'b1;
+  mshr_data_ready = 1'b0;
+  message.cqid = mshr_cqid(2);
+  message.poison = 1'b0;
+  message.data = random_line();
+  send_data(message);
+  snoop_req_ready = 1'b0;
+  snoop.opcode = SnpInv;
+  snoop.uqid = 12'h601;
+  snoop.addr = random_addr();
+  send_snoop(snoop);
+
+  // Reset in the middle of a cycle
+  @(negedge clk);
+  reset_everything();
+  repeat (3) @(negedge clk);
+  check(evict_expect_go == '0, "entries expect GOs in reset");
+  next_cycle();
+  rst_n   = 1'b1;
+
+  // Allocate in the first cycle after the reset
+  request = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  do_alloc(request, id);
+  check(evict_expect_go == '0, "entries expect GOs after the reset");
+  check(!mshr_data_valid && !snoop_req_valid, "buffered H2D messages survived the reset");
+  wait_cycles(20);
+  check(req_log.size() == 0 && data_log.size() == 0,
+        "message sent without a credit after the reset");
+  check(h2d_req_credit_total == 0 && h2d_rsp_credit_total == 0 && h2d_data_credit_total == 0,
+        "credits returned before the reset sequencer finished again");
+  init_done = 1'b1;
+  wait_cycles(40);
+  check(
+      h2d_req_credit_total == int'(Cfg.H2dReqCredits) &&
+        h2d_rsp_credit_total == int'(Cfg.H2dRspCredits) &&
+        h2d_data_credit_total == int'(Cfg.H2dDataCredits),
+      "initial credits not returned exactly once after the reset");
+  req_credit_budget = 1;
+  take_req(D2hCleanEvictNoData, request.addr, CqidCleanNoData, seen);
+  check(seen.req.cqid == {CqidCleanNoData, 10'd0}, "CleanEvictNoData numbering not reset");
+  take_release(request.addr, "CleanEvictNoData after the reset");
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateI));
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateI));
+  wait_err(1, "GO-I counted from before the reset");
+  expect_err(ErrProtocol, "GO-I counted from before the reset");
+  expect_credits_spent("reset");
+  expect_quiet("reset");
+endtask
