@@ -5,9 +5,9 @@ The plan was reviewed before any design work by reviewers who had no part in
 it and read only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan against the requirements added cases 12 to 16. The table keeps each
-failing case, its severity, the fix now in the design, and the test or run
-that covers it. A covering test named here is one that exists; a case whose
-test does not exist yet says so.
+failing case, its severity, the fix now in the design or the specification,
+and the test or run that covers it. A covering test named here exists and
+passes, and a case whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +28,9 @@ test does not exist yet says so.
        is admitted only while the free replay slots outnumber the port
        operations in S0 to S3. Snoops, host accesses and walk steps retry from
        their own tracker entries.
-     - Pipeline model; tag pipeline unit test; top-level replay test.
+     - Top-level test ``replay_pressure``; tag pipeline unit test,
+       scarce-resources phase. The pipeline model runs at a size at which
+       the admission rule never binds.
    * - 2
      - A flip to device bias completes while the host's write-back of a line
        is still credit-starved on M2S. The accelerator then fills the line
@@ -47,8 +49,8 @@ test does not exist yet says so.
      - A snoop that finds a miss holding its GO waits until the miss has
        applied every merged operation its state allows and written its tag.
        The miss takes no merges meanwhile.
-     - Protocol and pipeline models. The top-level test waits for the snoop
-       engine.
+     - Protocol and pipeline models, each also run once with the fix
+       removed, which failed. The top-level test waits for the snoop engine.
    * - 4
      - A read miss gets GO-S, a write has merged, a SnpInv waits for the miss,
        the miss sends RdOwn, and the host cannot answer the RdOwn before the
@@ -65,15 +67,15 @@ test does not exist yet says so.
      - major
      - GO-Err fails only the operations not yet answered, and the line keeps
        the state granted earlier.
-     - MSHR unit test; top-level GO-Err test.
+     - MSHR unit test; top-level test ``go_err``.
    * - 6
      - A core reset alone leaves half-finished AXI bursts at the neighbours,
        which corrupt the first operations after reset.
      - major
      - The core reset domain includes the AXI and CXL peers, which are reset
        with the core. The interface specification says so.
-     - Top-level reset test in mid-traffic with an access in the first cycle
-       after. The APB reset test waits for the register block.
+     - Top-level test ``core_reset`` in mid-traffic with an access in the
+       first cycle after. The APB reset test waits for the register block.
    * - 7
      - An ItoMWr entry gives its data to a snoop before its GO, so an
        unordered write reaches another agent and is later overwritten by it
@@ -104,14 +106,15 @@ test does not exist yet says so.
      - major
      - The port takes one cycle, and the corrected data of the oldest
        outstanding read of an ID goes straight to the R register.
-     - Read-hit latency measurement.
+     - ``perf_read_hit_latency``: 8 cycles.
    * - 11
      - Fills lose bank arbitration to victim reads, capping random read
        misses at 0.889 lines per cycle.
      - major
      - Clean victims read no data, and each bank queue takes a pipeline
        request and a fill request in the same cycle.
-     - Large-build read-miss throughput measurement.
+     - ``perf_read_miss_all_ports``. It misses the target for another cause,
+       the tag array's write port (see Known issues).
    * - 12
      - Line L is host-bias device memory. The accelerator writes 8 bytes of
        L, which sends RdOwn, merges the bytes and returns B before the
@@ -159,5 +162,5 @@ test does not exist yet says so.
      - major
      - The invalidating snoop writes I to the tag array, and a failed upgrade
        writes no state, so the line stays invalid.
-     - Protocol model. MSHR unit test for the no-write rule. The top-level
-       test waits for the snoop engine.
+     - Protocol model. MSHR unit test for the rule that a failed upgrade
+       writes no state. The top-level test waits for the snoop engine.

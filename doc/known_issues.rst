@@ -2,7 +2,7 @@ Known issues
 ============
 
 This list holds every feature not yet built, every failing test, every
-missed target and every weakness found and left open. Each line gives its
+missed or unmeasured target and every weakness found and left open. Each line gives its
 reason. A release has none of the first kind and no known data corruption
 or hang.
 
@@ -42,6 +42,20 @@ Features not built
      - Not run. These targets join when every unit runs at the top level.
    * - Parameter grid
      - The testbench can build grid points, but no grid point has been run.
+
+Targets not measured
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - State
+   * - Snoop answered within 24 cycles under full port load
+     - Not measured, because the snoop engine is not built.
+   * - 450 MHz on ASAP7
+     - Not measured. Synthesis and timing are not run yet.
 
 Weaknesses
 ----------

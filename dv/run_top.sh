@@ -137,9 +137,12 @@ if ! verilator --binary --timing --assert -j "$jobs" \
   exit 1
 fi
 
-# Run every test as its own process
+# Run every test as its own process. A list entry marked "known" is a test
+# that fails on the design as it stands; it still runs, and its failure is
+# counted apart so that it does not fail the run (see the known-issues list).
 passed=0
 failed=0
+known=0
 
 # The behavioral builds also check the reference model alone
 case "$build" in
@@ -156,7 +159,8 @@ case "$build" in
     fi
     ;;
 esac
-for entry in "${tests[@]}"; do
+for line in "${tests[@]}"; do
+  read -r entry mark <<<"$line"
   name=${entry%%:*}
   seed=1
   [ "$name" != "$entry" ] && seed=${entry#*:}
@@ -168,11 +172,16 @@ for entry in "${tests[@]}"; do
   grep -E 'MEASURED|REF ERROR|HOST|FAILED|PASSED|Assertion|assertion' "$log" | head -20
   if [ "$rc" -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
     passed=$((passed + 1))
+    [ "${mark:-}" = known ] && echo "=== top_$build: $name passed although listed as a known failure"
+  elif [ "${mark:-}" = known ]; then
+    echo "=== top_$build: $name FAILED, a known failure (exit $rc, log $log)"
+    known=$((known + 1))
   else
     echo "=== top_$build: $name FAILED (exit $rc, log $log)"
     failed=$((failed + 1))
   fi
 done
 
+[ "$known" -gt 0 ] && echo "=== top_$build: $known known failures"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -267,9 +267,9 @@ module au_tag_decide
       plan_array_req.poisoned = poisons_i[victim_way];
       plan_array_req.port = '0;
       plan_array_req.slot = '0;
-      plan_tag_write = (victim_state != StateI);
-      tag_way_o = victim_way;
-      tag_state_o = StateI;
+      // The victim keeps its tag until the fill tag write, hidden by the reservation.
+      // Writing it invalid here would take the tag write port on nearly every miss
+      // once the cache is full, and the fill tag writes would starve behind it.
       plan_touch = 1'b1;
       touch_way_o = victim_way;
     end else if (!write) begin

@@ -957,9 +957,10 @@ module tb_au_mshr;
         end
       end
 
-      // Pipeline: advance
+      // Pipeline: advance; the merge target is noise while its valid is low
       alloc_valid <= 1'b0;
       merge_valid <= 1'b0;
+      merge_id <= mshr_id_t'($urandom_range(0, Cfg.NumMshrs - 1));
       // S0 picked in the cycle that just ended, so it saw the operation leaving S4
       stage5 = stage4;
       stage4 = stage3;

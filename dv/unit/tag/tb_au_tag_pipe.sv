@@ -359,7 +359,8 @@ module tb_au_tag_pipe;
 
   // Behavioural MSHR file
   mshr_entry_t mshrs[Cfg.NumMshrs];
-  int mshr_release_pending[$];
+  // Releases carry the line address, because a freed entry can be reused before its release goes out
+  line_addr_t mshr_release_pending[$];
   bit mshr_tag_pending;
   int mshr_tag_id;
   int mshrs_allocated = 0;
@@ -388,7 +389,7 @@ module tb_au_tag_pipe;
 
   // Behavioural eviction buffer
   evict_entry_t evicts[Cfg.NumEvicts];
-  int evict_release_pending[$];
+  line_addr_t evict_release_pending[$];
   int evicts_allocated = 0;
   int dirty_evicts = 0;
 
@@ -729,7 +730,7 @@ module tb_au_tag_pipe;
     // Tag write accepted: free the entry, release in the next cycle
     if (s_tag_fire) begin
       mshrs[mshr_tag_id].valid = 1'b0;
-      mshr_release_pending.push_back(mshr_tag_id);
+      mshr_release_pending.push_back(mshrs[mshr_tag_id].alloc.addr);
       mshr_tag_pending = 1'b0;
     end
 
@@ -766,19 +767,13 @@ module tb_au_tag_pipe;
     // Releases, one of each per cycle
     mshr_release_valid = 1'b0;
     if (mshr_release_pending.size() > 0) begin
-      int id;
-      id = mshr_release_pending.pop_front();
       mshr_release_valid = 1'b1;
-      mshr_release_addr = mshrs[id].alloc.addr;
-      mshrs[id].alloc = '0;
+      mshr_release_addr  = mshr_release_pending.pop_front();
     end
     evict_release_valid = 1'b0;
     if (evict_release_pending.size() > 0) begin
-      int id;
-      id = evict_release_pending.pop_front();
       evict_release_valid = 1'b1;
-      evict_release_addr = evicts[id].alloc.addr;
-      evicts[id].alloc = '0;
+      evict_release_addr  = evict_release_pending.pop_front();
     end
 
     // Error events from the tag array
@@ -846,14 +841,14 @@ module tb_au_tag_pipe;
       evicts[evict].poison = host_poison[addr];
       complete_write(op.port, op.slot, 1'b0, "write-out MSHR");
       mshrs[id].valid = 1'b0;
-      mshr_release_pending.push_back(id);
+      mshr_release_pending.push_back(mshrs[id].alloc.addr);
     end else begin
       mshr_op_t op;
       op = mshrs[id].ops[0];
       check(!op.write && mshrs[id].ops.size() == 1, "non-allocating read MSHR with merges");
       complete_read(op.port, op.slot, host_data[addr], host_poison[addr], "RdCurr forward");
       mshrs[id].valid = 1'b0;
-      mshr_release_pending.push_back(id);
+      mshr_release_pending.push_back(mshrs[id].alloc.addr);
     end
   endtask
 
@@ -863,14 +858,14 @@ module tb_au_tag_pipe;
     case (alloc.kind)
       EvictCleanNoData: begin
         evicts[id].valid = 1'b0;
-        evict_release_pending.push_back(id);
+        evict_release_pending.push_back(evicts[id].alloc.addr);
       end
       EvictDirty: begin
         if (evicts[id].has_data) begin
           host_data[alloc.addr] = evicts[id].data;
           host_poison[alloc.addr] = evicts[id].poison;
           evicts[id].valid = 1'b0;
-          evict_release_pending.push_back(id);
+          evict_release_pending.push_back(evicts[id].alloc.addr);
         end
       end
       EvictItoMWr: begin
@@ -879,14 +874,14 @@ module tb_au_tag_pipe;
         host_poison[alloc.addr] = 1'b0;
         complete_write(alloc.port, alloc.slot, 1'b0, "ItoMWr");
         evicts[id].valid = 1'b0;
-        evict_release_pending.push_back(id);
+        evict_release_pending.push_back(evicts[id].alloc.addr);
       end
       EvictWriteOut: begin
         if (evicts[id].has_data) begin
           host_data[alloc.addr] = evicts[id].data;
           host_poison[alloc.addr] = evicts[id].poison;
           evicts[id].valid = 1'b0;
-          evict_release_pending.push_back(id);
+          evict_release_pending.push_back(evicts[id].alloc.addr);
         end
       end
       default: begin
