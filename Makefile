@@ -11,16 +11,16 @@ YOSYS     ?= yosys
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 UNIT_TESTS   := common port data tag mshr evict
 
-.PHONY: all ci lint test elab model unit top measure clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all ci lint test elab model unit top measure mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TESTS))
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # Lint each shipped build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator $*"
 	$(VERILATOR) --lint-only -Wall --assert -Irtl/include $(LINT_WAIVERS) -f rtl/au_$*.f --top-module au_dcoh
 	@echo "lint: slang $*"
@@ -29,7 +29,7 @@ lint-%:
 # Elaborate each shipped build in Yosys and check for latches, loops and bad drivers
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: yosys $*"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/au_$*.f --top au_dcoh; tcl syn/elab_check.tcl"
@@ -39,7 +39,7 @@ test: unit top
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
-unit-%:
+$(addprefix unit-,$(UNIT_TESTS)): unit-%:
 	bash dv/unit/$*/run.sh
 
 top:

@@ -113,8 +113,8 @@ passes, and a case whose test does not exist yet says so.
      - major
      - Clean victims read no data, and each bank queue takes a pipeline
        request and a fill request in the same cycle.
-     - ``perf_read_miss_all_ports``. It misses the target for another cause,
-       the tag array's write port (see Known issues).
+     - ``perf_read_miss_all_ports``: 0.98 lines per cycle with every fill
+       evicting a victim.
    * - 12
      - Line L is host-bias device memory. The accelerator writes 8 bytes of
        L, which sends RdOwn, merges the bytes and returns B before the

@@ -227,20 +227,64 @@ message set, and there is no bit compatibility with the standard's flits.
 Channel signals
 ~~~~~~~~~~~~~~~
 
-=========================== ===== ========= ====================== =======================================
-Channel                     Dir   Lanes     Message type           Signals
-=========================== ===== ========= ====================== =======================================
-D2H request                 out   ``D2hReqLanes`` ``d2h_req_t``    ``d2h_req_valid_o``, ``d2h_req_o``, ``d2h_req_credit_i``
-D2H response                out   1         ``d2h_rsp_t``          ``d2h_rsp_valid_o``, ``d2h_rsp_o``, ``d2h_rsp_credit_i``
-D2H data                    out   1         ``d2h_data_t``         ``d2h_data_valid_o``, ``d2h_data_o``, ``d2h_data_credit_i``
-H2D request                 in    1         ``h2d_req_t``          ``h2d_req_valid_i``, ``h2d_req_i``, ``h2d_req_credit_o``
-H2D response                in    ``H2dRspLanes`` ``h2d_rsp_t``    ``h2d_rsp_valid_i``, ``h2d_rsp_i``, ``h2d_rsp_credit_o``
-H2D data                    in    1         ``h2d_data_t``         ``h2d_data_valid_i``, ``h2d_data_i``, ``h2d_data_credit_o``
-M2S request                 in    1         ``m2s_req_t``          ``m2s_req_valid_i``, ``m2s_req_i``, ``m2s_req_credit_o``
-M2S request with data       in    1         ``m2s_rwd_t``          ``m2s_rwd_valid_i``, ``m2s_rwd_i``, ``m2s_rwd_credit_o``
-S2M no-data response        out   1         ``s2m_ndr_t``          ``s2m_ndr_valid_o``, ``s2m_ndr_o``, ``s2m_ndr_credit_i``
-S2M data response           out   1         ``s2m_drs_t``          ``s2m_drs_valid_o``, ``s2m_drs_o``, ``s2m_drs_credit_i``
-=========================== ===== ========= ====================== =======================================
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Dir
+     - Lanes
+     - Message type
+     - Signals
+   * - D2H request
+     - out
+     - ``D2hReqLanes``
+     - ``d2h_req_t``
+     - ``d2h_req_valid_o``, ``d2h_req_o``, ``d2h_req_credit_i``
+   * - D2H response
+     - out
+     - 1
+     - ``d2h_rsp_t``
+     - ``d2h_rsp_valid_o``, ``d2h_rsp_o``, ``d2h_rsp_credit_i``
+   * - D2H data
+     - out
+     - 1
+     - ``d2h_data_t``
+     - ``d2h_data_valid_o``, ``d2h_data_o``, ``d2h_data_credit_i``
+   * - H2D request
+     - in
+     - 1
+     - ``h2d_req_t``
+     - ``h2d_req_valid_i``, ``h2d_req_i``, ``h2d_req_credit_o``
+   * - H2D response
+     - in
+     - ``H2dRspLanes``
+     - ``h2d_rsp_t``
+     - ``h2d_rsp_valid_i``, ``h2d_rsp_i``, ``h2d_rsp_credit_o``
+   * - H2D data
+     - in
+     - 1
+     - ``h2d_data_t``
+     - ``h2d_data_valid_i``, ``h2d_data_i``, ``h2d_data_credit_o``
+   * - M2S request
+     - in
+     - 1
+     - ``m2s_req_t``
+     - ``m2s_req_valid_i``, ``m2s_req_i``, ``m2s_req_credit_o``
+   * - M2S request with data
+     - in
+     - 1
+     - ``m2s_rwd_t``
+     - ``m2s_rwd_valid_i``, ``m2s_rwd_i``, ``m2s_rwd_credit_o``
+   * - S2M no-data response
+     - out
+     - 1
+     - ``s2m_ndr_t``
+     - ``s2m_ndr_valid_o``, ``s2m_ndr_o``, ``s2m_ndr_credit_i``
+   * - S2M data response
+     - out
+     - 1
+     - ``s2m_drs_t``
+     - ``s2m_drs_valid_o``, ``s2m_drs_o``, ``s2m_drs_credit_i``
 
 Credits
 ~~~~~~~

@@ -16,7 +16,7 @@ tests, each in its own process.
 
 .. code-block:: sh
 
-   dv/run_top.sh large                      # every test of dv/tests/list_large.txt
+   dv/run_top.sh large                      # every test of dv/tests/cases/list_large.txt
    dv/run_top.sh small go_err core_reset:3  # two tests, the second on seed 3
    dv/run_top.sh selftest                   # the environment against a behavioral memory
 
@@ -30,7 +30,7 @@ Build              What is simulated
 ``selftest_small`` The same with one 256-bit port
 ``grid_W_S_P_D_M`` A grid point of the small build with ``W`` ways, ``S`` sets,
                    ``P`` ports of ``D`` bits and ``M`` MSHRs (for example
-                   ``grid_4_64_1_256_8``), running ``dv/tests/list_grid.txt``
+                   ``grid_4_64_1_256_8``), running ``dv/tests/cases/list_grid.txt``
 ================== ============================================================
 
 The simulation is built in ``build/top_<build>/`` and each test writes
@@ -62,24 +62,24 @@ plusargs of the channel model and are listed in the host side of this guide.
 Environment
 -----------
 
-================================ ==================================================
-File                             Contents
-================================ ==================================================
-``dv/tb/au_tb_top.sv``           Harness: clocks, reset, ``au_dcoh`` with ``Cfg``,
-                                 the channel model, memories behind both memory
-                                 masters, the drivers and monitors
-``dv/tb/au_tb_axi_if.sv``        AXI4 bundle of one accelerator port (512-bit wide,
-                                 narrower ports use the low lanes)
-``dv/tb/au_tb_axi_pkg.sv``       Seeded generator, burst generator, AXI master
-                                 driver, DPI imports of the reference model
-``dv/tb/au_tb_axi_monitor.sv``   AXI rule checks and the feed of the scoreboard
-``dv/tb/au_tb_axi_mem.sv``       Behavioral AXI memory with random latency
-``dv/model/au_ref.c``            Reference model and scoreboard
-``dv/tests/au_tb_tests.svh``     Test sequences, included in the harness
-``dv/tests/au_ref_check.c``      Unit checks of the reference model
-``dv/tests/list_<build>.txt``    Test list of each build
-``dv/tests/failures.md``         Known failures and open questions
-================================ ==================================================
+======================================== ==================================================
+File                                     Contents
+======================================== ==================================================
+``dv/tb/au_tb_top.sv``                   Harness: clocks, reset, ``au_dcoh`` with ``Cfg``,
+                                         the channel model, memories behind both memory
+                                         masters, the drivers and monitors
+``dv/tb/au_tb_axi_if.sv``                AXI4 bundle of one accelerator port (512-bit wide,
+                                         narrower ports use the low lanes)
+``dv/tb/au_tb_axi_pkg.sv``               Seeded generator, burst generator, AXI master
+                                         driver, DPI imports of the reference model
+``dv/tb/au_tb_axi_monitor.sv``           AXI rule checks and the feed of the scoreboard
+``dv/tb/au_tb_axi_mem.sv``               Behavioral AXI memory with random latency
+``dv/model/au_ref.c``                    Reference model and scoreboard
+``dv/tests/au_tb_tests.svh``             Test sequences, included in the harness
+``dv/tests/au_ref_check.c``              Unit checks of the reference model
+``dv/tests/cases/list_<build>.txt``      Test list of each build
+``dv/tests/failures.md``                 Known failures and open questions
+======================================== ==================================================
 
 Drivers
 ~~~~~~~

@@ -4,8 +4,8 @@
 # Usage: dv/run_top.sh [--build] BUILD [--list NAME] [TEST[:SEED] ...]
 #   BUILD is large, small, selftest, selftest_small or a grid point
 #   grid_WAYS_SETS_PORTS_WIDTH_MSHRS. Without tests, the list
-#   dv/tests/list_BUILD.txt is run (list_grid.txt for grid points), or
-#   with --list NAME other than ci, dv/tests/list_NAME_BUILD.txt.
+#   dv/tests/cases/list_BUILD.txt is run (list_grid.txt for grid points), or
+#   with --list NAME other than ci, dv/tests/cases/list_NAME_BUILD.txt.
 #   SEED defaults to 1.
 set -u
 
@@ -98,11 +98,11 @@ tb_sources+=("$root/dv/tb/au_tb_top.sv")
 if [ $# -gt 0 ]; then
   tests=("$@")
 else
-  list="$root/dv/tests/list_$build.txt"
-  case "$build" in grid_*) list="$root/dv/tests/list_grid.txt" ;; esac
+  list="$root/dv/tests/cases/list_$build.txt"
+  case "$build" in grid_*) list="$root/dv/tests/cases/list_grid.txt" ;; esac
   if [ "$list_name" != ci ]; then
-    list="$root/dv/tests/list_${list_name}_$build.txt"
-    [ -f "$list" ] || list="$root/dv/tests/list_$list_name.txt"
+    list="$root/dv/tests/cases/list_${list_name}_$build.txt"
+    [ -f "$list" ] || list="$root/dv/tests/cases/list_$list_name.txt"
   fi
   mapfile -t tests < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 fi

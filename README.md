@@ -39,19 +39,21 @@ are outside it.
 
 ## Status
 
-The main path for host-memory lines is being built unit by unit. What is in
-this repository and what runs today is listed below; everything else is in
-the known-issues list (`doc/known_issues.rst`).
+The main path for host-memory lines runs end to end on both builds: an
+accelerator read or write enters an AXI port, passes the arbiter and the tag
+pipeline, hits in the data array or misses through an MSHR and the host
+agent to the protocol channels, and comes back. The snoop engine,
+device-memory home, bias table and flip engine, memory ports, maintenance
+engine and register block are specified in `doc/interface.rst` but not
+built; their ports are tied idle. `doc/known_issues.rst` lists everything
+that is missing or open.
 
 | Part | State |
 |---|---|
-| Packages, top-level ports, interface specification | Written |
-| Common cells (FIFO, credits, arbiters, SECDED, PLRU, RAM wrappers, synchronizer) | Built, unit tests pass |
-| Accelerator port | Built, unit test passes |
-| Data array | Built, unit test passes |
-| Protocol models (host memory, device memory) | Run with no error (`make model`) |
-| Tag pipeline model | Runs with no error (`make model`) |
-| Top-level testbench (host model, channel model, reference model, AXI masters) | Built, self-test passes |
+| Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
+| Snoop engine, device-memory home, bias table, memory ports, maintenance, registers | Not built |
+| Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
+| Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; second caching agent switched off until the snoop engine exists |
 
 ## Features
 
@@ -79,19 +81,31 @@ the known-issues list (`doc/known_issues.rst`).
 
 ## Running
 
-The test command is `make ci`, which runs three targets:
+The test command is `make ci`, which `.ci/run` calls after checking the
+tools. It runs four targets:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make test` | Unit tests and top-level tests, directed and random on fixed seeds, assertions on |
+| `make test` | Unit tests and top-level tests on both builds, directed and random on fixed seeds, assertions on |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
+| `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test (`doc/mutants.rst`) |
 
-Outside CI: `make model` runs the Murphi models (needs the Debian package
-`rumur`), `make mutants` runs the mutant table, and `make measure` runs the
-target measurements.
+Outside CI: `make model` runs the Murphi models (it needs the Debian package
+`rumur`), and `make measure` runs the target measurements of the large
+build.
 
 ## Measured results
 
-No target figure has been measured on the block yet, because the main path
-does not yet run end to end.
+Measured by the top-level tests named below, against the testbench host
+with the round trip the requirement gives. The read-miss window starts
+after the cache is full, so every fill evicts a victim.
+
+| Figure | Target | Measured | Test and make target |
+|---|---|---|---|
+| Large build, random read misses, four ports, 180-cycle round trip | 0.90 lines per cycle | 0.98 | `perf_read_miss_all_ports`, `make measure` |
+| Large build, random read misses, one port | 0.90 lines per cycle | 0.98 | `perf_read_miss_one_port`, `make measure` |
+| Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
+| Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
+| Snoop without conflict under full load | 24 cycles | not measured (no snoop engine) | |
+| Clock on ASAP7 | 450 MHz | not run | |
