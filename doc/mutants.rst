@@ -39,7 +39,7 @@ ends with ``N passed, N failed``, where a pass is a killed mutant.
      - Verdict
      - Counts as
    * - Exit 1 (a check, an assertion or the cycle watchdog failed)
-     - killed
+     - killed by assertion
      - passed
    * - Exit 0
      - survived
@@ -160,8 +160,13 @@ A test runner that a mutant can use must:
 Results
 -------
 
-The table holds the rows of the common cells and the data array. Every
-mutant is killed, so no row is waived or marked equivalent.
+The table holds the rows of every unit built so far: the common cells, the
+data array, the accelerator port, the MSHR file, the tag pipeline, the
+arbiter, the eviction buffer and the host agent. The verdicts below are
+those of ``make mutants`` on the design as it is committed. M07 first
+survived and was killed by a new case in the port bench. M11 survived both
+the MSHR bench and a new case in it, and is waived with the reason given in
+the table.
 
 .. list-table:: Mutants and verdicts
    :header-rows: 1
@@ -202,7 +207,93 @@ mutant is killed, so no row is waived or marked equivalent.
      - datapath
      - ``and-or``
      - killed by check
-
-``make mutants`` took 6 minutes 42 seconds on an eight-core machine that was
-running other builds at the same time. Each data array mutant builds and runs
-both builds of its testbench, about six minutes, and sets the total.
+   * - M06
+     - port
+     - ``au_axi_rd_req.sv`` 123
+     - control
+     - ``drop-not``
+     - killed by assertion
+   * - M07
+     - port
+     - ``au_axi_rob.sv`` 178
+     - control
+     - ``and-or``
+     - killed by assertion (after the port bench drove noise on idle read returns)
+   * - M08
+     - port
+     - ``au_axi_rob.sv`` 203
+     - datapath
+     - ``and-or``
+     - killed by check
+   * - M09
+     - mshr
+     - ``au_mshr.sv`` 358
+     - control
+     - ``const-flip``
+     - killed by check
+   * - M10
+     - mshr
+     - ``au_mshr.sv`` 467
+     - datapath
+     - ``const-flip``
+     - killed by check
+   * - M11
+     - mshr
+     - ``au_mshr.sv`` 535
+     - datapath
+     - ``and-or``
+     - waived: only adds a cycle, see its reason in the table
+   * - M12
+     - tag
+     - ``au_tag_init.sv`` 34
+     - control
+     - ``drop-not``
+     - killed by check
+   * - M13
+     - tag
+     - ``au_tag_decide.sv`` 217
+     - datapath
+     - ``eq-ne``
+     - killed by assertion
+   * - M14
+     - tag
+     - ``au_tag_decide.sv`` 209
+     - datapath
+     - ``const-flip``
+     - killed by check
+   * - M15
+     - arb
+     - ``au_req_replay.sv`` 264
+     - control
+     - ``const-flip``
+     - killed by assertion
+   * - M16
+     - arb
+     - ``au_req_arb.sv`` 123
+     - datapath
+     - ``gt-ge``
+     - killed by assertion
+   * - M17
+     - evict
+     - ``au_evict.sv`` 482
+     - control
+     - ``index-plus-one``
+     - killed by assertion
+   * - M18
+     - evict
+     - ``au_evict.sv`` 450
+     - datapath
+     - ``const-flip``
+     - killed by assertion
+   * - M19
+     - host
+     - ``au_host_agent.sv`` 199
+     - control
+     - ``index-plus-one``
+     - killed by check
+   * - M20
+     - host
+     - ``au_host_agent.sv`` 167
+     - datapath
+     - ``gt-ge``
+     - killed by assertion
