@@ -77,6 +77,17 @@ Weaknesses
    * - Model counterexamples as top-level tests
      - The merge that meets an MSHR in the cycle it closes is covered by the
        MSHR unit test. The snoop counterexamples wait for the snoop engine.
+   * - Error injection at the top level
+     - The top-level tests inject poisoned fills and GO-Err, but no
+       uncorrectable data or tag error, because the testbench has no way to
+       reach the arrays from the ports. An uncorrectable error in a dirty
+       victim, on a read hit and in a partial write, and tag errors with
+       their re-run, are tested in the data array and tag pipeline unit
+       tests only.
+   * - Credit starvation
+     - ``starve_credit`` starves the D2H request channel only. The other
+       channels can be starved through the channel model's knobs, but no
+       test does so yet.
    * - Timing
      - Not measured. The data array's read-modify-write corrects, merges and
        re-encodes a word in one cycle, which is its longest path.

@@ -78,7 +78,7 @@ File                                     Contents
 ``dv/tests/au_tb_tests.svh``             Test sequences, included in the harness
 ``dv/tests/au_ref_check.c``              Unit checks of the reference model
 ``dv/tests/cases/list_<build>.txt``      Test list of each build
-``dv/tests/failures.md``                 Known failures and open questions
+``dv/tests/spec_questions.md``           Questions to the specification and their answers
 ======================================== ==================================================
 
 Drivers
@@ -194,8 +194,10 @@ Test                             What it checks
 ``ref_model_check``              The reference model's ordering rules alone (behavioral builds)
 ================================ ===================================================================
 
-The two measurements print a line that begins with ``MEASURED``. The
-throughput is counted over 6,000 cycles after 3,000 cycles of warm-up.
+The measurements print a line that begins with ``MEASURED``. The
+throughput is counted over 6,000 cycles after a warm-up of as many cycles as
+the cache has lines plus 3,000, so that the cache is full and every fill in
+the window evicts a victim.
 
 The evictions test assumes that lines whose addresses differ by a multiple
 of ``NumSets`` share a set. CleanEvict, snoops with the second caching agent,

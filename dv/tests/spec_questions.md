@@ -1,4 +1,6 @@
-# Known failures and open questions
+# Questions to the specification from verification
+
+Every question below has been answered in the interface specification. Failures of tests against the design are listed in the known-issues list of the documents, not here.
 
 ## Question: CQID reuse while H2D data is still due
 
