@@ -45,13 +45,13 @@ package au_cxl_pkg;
 
   // D2H response to a snoop
   typedef enum logic [2:0] {
-    RspIHitI = 3'd0,
-    RspVHitV = 3'd1,
+    RspIHitI  = 3'd0,
+    RspVHitV  = 3'd1,
     RspIHitSE = 3'd2,
     RspSHitSE = 3'd3,
-    RspSFwdM = 3'd4,
-    RspIFwdM = 3'd5,
-    RspVFwdV = 3'd6
+    RspSFwdM  = 3'd4,
+    RspIFwdM  = 3'd5,
+    RspVFwdV  = 3'd6
   } d2h_rsp_opcode_e;
 
   typedef struct packed {
@@ -70,8 +70,8 @@ package au_cxl_pkg;
   // H2D request: snoops
   typedef enum logic [1:0] {
     SnpData = 2'd0,
-    SnpInv = 2'd1,
-    SnpCur = 2'd2
+    SnpInv  = 2'd1,
+    SnpCur  = 2'd2
   } h2d_req_opcode_e;
 
   typedef struct packed {
@@ -104,15 +104,15 @@ package au_cxl_pkg;
 
   // M2S request without data
   typedef enum logic [1:0] {
-    MemRd = 2'd0,
+    MemRd  = 2'd0,
     MemInv = 2'd1
   } m2s_req_opcode_e;
 
   typedef enum logic [1:0] {
     MemSnpNone = 2'd0,
     MemSnpData = 2'd1,
-    MemSnpCur = 2'd2,
-    MemSnpInv = 2'd3
+    MemSnpCur  = 2'd2,
+    MemSnpInv  = 2'd3
   } m2s_snp_type_e;
 
   typedef struct packed {
@@ -140,7 +140,7 @@ package au_cxl_pkg;
 
   // S2M responses
   typedef enum logic [1:0] {
-    Cmp = 2'd0,
+    Cmp  = 2'd0,
     CmpS = 2'd1,
     CmpE = 2'd2
   } s2m_ndr_opcode_e;

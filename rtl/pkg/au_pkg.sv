@@ -143,7 +143,7 @@ package au_pkg;
 
   // AXI response codes
   typedef enum logic [1:0] {
-    RespOkay = 2'b00,
+    RespOkay   = 2'b00,
     RespExOkay = 2'b01,
     RespSlvErr = 2'b10,
     RespDecErr = 2'b11
@@ -161,12 +161,12 @@ package au_pkg;
 
   // Pipeline sources in priority order
   typedef enum logic [2:0] {
-    SrcSnoop = 3'd0,
-    SrcHost = 3'd1,
-    SrcWalk = 3'd2,
-    SrcScrub = 3'd3,
+    SrcSnoop  = 3'd0,
+    SrcHost   = 3'd1,
+    SrcWalk   = 3'd2,
+    SrcScrub  = 3'd3,
     SrcReplay = 3'd4,
-    SrcPort = 3'd5
+    SrcPort   = 3'd5
   } op_source_e;
 
   typedef enum logic [3:0] {
@@ -208,9 +208,9 @@ package au_pkg;
   } wait_reason_e;
 
   typedef enum logic [1:0] {
-    OutcomeDone = 2'd0,
+    OutcomeDone   = 2'd0,
     OutcomeReplay = 2'd1,
-    OutcomeRetry = 2'd2
+    OutcomeRetry  = 2'd2
   } outcome_e;
 
   // S3 decision, broadcast to the arbiter and the trackers
@@ -245,10 +245,10 @@ package au_pkg;
   } miss_kind_e;
 
   typedef struct packed {
-    logic      write;
-    logic      full;
-    port_id_t  port;
-    slot_t     slot;
+    logic     write;
+    logic     full;
+    port_id_t port;
+    slot_t    slot;
   } mshr_op_t;
 
   typedef struct packed {
@@ -292,8 +292,8 @@ package au_pkg;
 
   // Data array requests
   typedef enum logic [1:0] {
-    ArrayRead = 2'd0,
-    ArrayWrite = 2'd1,
+    ArrayRead   = 2'd0,
+    ArrayWrite  = 2'd1,
     ArrayVictim = 2'd2
   } array_kind_e;
 
@@ -385,7 +385,7 @@ package au_pkg;
 
   typedef struct packed {
     evict_id_t id;
-    go_kind_e  kind;
+    go_kind_e kind;
     logic [11:0] uqid;
   } evict_go_t;
 
@@ -404,8 +404,8 @@ package au_pkg;
   } err_class_e;
 
   typedef struct packed {
-    err_class_e cls;
-    line_addr_t addr;
+    err_class_e  cls;
+    line_addr_t  addr;
     logic [15:0] info;
   } err_event_t;
 

@@ -199,121 +199,121 @@ module au_dcoh
   localparam int unsigned DoneSources = 3;
 
   // Reset sequencing
-  logic init_done;
+  logic                              init_done;
 
   // Port to arbiter
-  logic     [Ports-1:0] port_op_valid;
-  logic     [Ports-1:0] port_op_ready;
-  line_op_t [Ports-1:0] port_op;
+  logic          [        Ports-1:0] port_op_valid;
+  logic          [        Ports-1:0] port_op_ready;
+  line_op_t      [        Ports-1:0] port_op;
 
   // Write buffer reads
-  logic                     pipe_wbuf_read;
-  port_id_t                 pipe_wbuf_port;
-  slot_t                    pipe_wbuf_slot;
-  line_data_t [Ports-1:0]   pipe_wbuf_data;
-  line_mask_t [Ports-1:0]   pipe_wbuf_mask;
-  logic                     mshr_wbuf_read;
-  port_id_t                 mshr_wbuf_port;
-  slot_t                    mshr_wbuf_slot;
-  logic       [Ports-1:0]   mshr_wbuf_ready;
-  line_data_t [Ports-1:0]   mshr_wbuf_data;
-  line_mask_t [Ports-1:0]   mshr_wbuf_mask;
+  logic                              pipe_wbuf_read;
+  port_id_t                          pipe_wbuf_port;
+  slot_t                             pipe_wbuf_slot;
+  line_data_t    [        Ports-1:0] pipe_wbuf_data;
+  line_mask_t    [        Ports-1:0] pipe_wbuf_mask;
+  logic                              mshr_wbuf_read;
+  port_id_t                          mshr_wbuf_port;
+  slot_t                             mshr_wbuf_slot;
+  logic          [        Ports-1:0] mshr_wbuf_ready;
+  line_data_t    [        Ports-1:0] mshr_wbuf_data;
+  line_mask_t    [        Ports-1:0] mshr_wbuf_mask;
 
   // Completions
-  logic                          read_return_valid;
-  read_return_t                  read_return;
-  logic         [DoneSources-1:0] write_done_valid;
-  write_done_t  [DoneSources-1:0] write_done;
+  logic                              read_return_valid;
+  read_return_t                      read_return;
+  logic          [  DoneSources-1:0] write_done_valid;
+  write_done_t   [  DoneSources-1:0] write_done;
 
   // Arbiter and pipeline
-  logic         issue_valid;
-  pipe_op_t     issue_op;
-  logic         [3:0] stage_valid;
-  line_addr_t   [3:0] stage_addr;
-  logic         [2:0] stage_accel;
-  logic         fill_pending;
-  line_addr_t   fill_pending_addr;
-  logic         result_valid;
-  pipe_result_t result;
-  line_addr_t   replay_lookup_addr;
-  logic         replay_lookup_hit;
-  logic         scrub_valid;
-  logic         scrub_ready;
-  scrub_t       scrub;
+  logic                              issue_valid;
+  pipe_op_t                          issue_op;
+  logic          [              3:0] stage_valid;
+  line_addr_t    [              3:0] stage_addr;
+  logic          [              2:0] stage_accel;
+  logic                              fill_pending;
+  line_addr_t                        fill_pending_addr;
+  logic                              result_valid;
+  pipe_result_t                      result;
+  line_addr_t                        replay_lookup_addr;
+  logic                              replay_lookup_hit;
+  logic                              scrub_valid;
+  logic                              scrub_ready;
+  scrub_t                            scrub;
 
   // MSHR file
-  line_addr_t   mshr_lookup_addr;
-  mshr_lookup_t mshr_lookup;
-  logic         mshr_alloc_valid;
-  logic         mshr_alloc_ready;
-  mshr_alloc_t  mshr_alloc;
-  logic         mshr_merge_valid;
-  mshr_id_t     mshr_merge_id;
-  mshr_op_t     mshr_merge;
-  logic         mshr_merge_accept;
-  logic         tag_write_valid;
-  logic         tag_write_ready;
-  tag_write_t   tag_write;
-  logic         mshr_release_valid;
-  line_addr_t   mshr_release_addr;
-  logic         mshr_req_valid;
-  logic         mshr_req_ready;
-  d2h_req_t     mshr_req;
-  logic         [RspLanes-1:0] mshr_go_valid;
-  mshr_go_t     [RspLanes-1:0] mshr_go;
-  logic         mshr_data_valid;
-  logic         mshr_data_ready;
-  mshr_data_t   mshr_data;
-  logic         [Cfg.NumMshrs-1:0] mshr_expect_go;
-  logic         [Cfg.NumMshrs-1:0] mshr_expect_data;
+  line_addr_t                        mshr_lookup_addr;
+  mshr_lookup_t                      mshr_lookup;
+  logic                              mshr_alloc_valid;
+  logic                              mshr_alloc_ready;
+  mshr_alloc_t                       mshr_alloc;
+  logic                              mshr_merge_valid;
+  mshr_id_t                          mshr_merge_id;
+  mshr_op_t                          mshr_merge;
+  logic                              mshr_merge_accept;
+  logic                              tag_write_valid;
+  logic                              tag_write_ready;
+  tag_write_t                        tag_write;
+  logic                              mshr_release_valid;
+  line_addr_t                        mshr_release_addr;
+  logic                              mshr_req_valid;
+  logic                              mshr_req_ready;
+  d2h_req_t                          mshr_req;
+  logic          [     RspLanes-1:0] mshr_go_valid;
+  mshr_go_t      [     RspLanes-1:0] mshr_go;
+  logic                              mshr_data_valid;
+  logic                              mshr_data_ready;
+  mshr_data_t                        mshr_data;
+  logic          [ Cfg.NumMshrs-1:0] mshr_expect_go;
+  logic          [ Cfg.NumMshrs-1:0] mshr_expect_data;
 
   // Eviction buffer
-  line_addr_t    evict_lookup_addr;
-  evict_lookup_t evict_lookup;
-  logic          evict_alloc_valid;
-  logic          evict_alloc_ready;
-  evict_id_t     evict_alloc_id;
-  evict_alloc_t  evict_alloc;
-  logic          evict_merge_valid;
-  evict_merge_t  evict_merge;
-  logic          evict_release_valid;
-  line_addr_t    evict_release_addr;
-  logic          evict_req_valid;
-  logic          evict_req_ready;
-  d2h_req_t      evict_req;
-  logic          [RspLanes-1:0] evict_go_valid;
-  evict_go_t     [RspLanes-1:0] evict_go;
-  logic          evict_data_valid;
-  logic          evict_data_ready;
-  d2h_data_t     evict_data;
+  line_addr_t                        evict_lookup_addr;
+  evict_lookup_t                     evict_lookup;
+  logic                              evict_alloc_valid;
+  logic                              evict_alloc_ready;
+  evict_id_t                         evict_alloc_id;
+  evict_alloc_t                      evict_alloc;
+  logic                              evict_merge_valid;
+  evict_merge_t                      evict_merge;
+  logic                              evict_release_valid;
+  line_addr_t                        evict_release_addr;
+  logic                              evict_req_valid;
+  logic                              evict_req_ready;
+  d2h_req_t                          evict_req;
+  logic          [     RspLanes-1:0] evict_go_valid;
+  evict_go_t     [     RspLanes-1:0] evict_go;
+  logic                              evict_data_valid;
+  logic                              evict_data_ready;
+  d2h_data_t                         evict_data;
   logic          [Cfg.NumEvicts-1:0] evict_expect_go;
 
   // Data array
-  logic                    array_req_valid;
-  array_req_t              array_req;
-  logic [Cfg.NumBanks-1:0] array_bank_ready;
-  logic                    fill_valid;
-  logic                    fill_ready;
-  fill_req_t               fill;
-  logic                    victim_valid;
-  victim_data_t            victim;
+  logic                              array_req_valid;
+  array_req_t                        array_req;
+  logic          [ Cfg.NumBanks-1:0] array_bank_ready;
+  logic                              fill_valid;
+  logic                              fill_ready;
+  fill_req_t                         fill;
+  logic                              victim_valid;
+  victim_data_t                      victim;
 
   // Error events
-  logic       tag_err_valid;
-  err_event_t tag_err;
-  logic       array_err_valid;
-  err_event_t array_err;
-  logic       mshr_err_valid;
-  err_event_t mshr_err;
-  logic       evict_err_valid;
-  err_event_t evict_err;
-  logic       host_err_valid;
-  err_event_t host_err;
+  logic                              tag_err_valid;
+  err_event_t                        tag_err;
+  logic                              array_err_valid;
+  err_event_t                        array_err;
+  logic                              mshr_err_valid;
+  err_event_t                        mshr_err;
+  logic                              evict_err_valid;
+  err_event_t                        evict_err;
+  logic                              host_err_valid;
+  err_event_t                        host_err;
 
   // Accelerator ports
   for (genvar p = 0; p < Ports; p++) begin : g_port
-    logic                           port_read_return_valid;
-    logic        [DoneSources-1:0]  port_write_done_valid;
+    logic                   port_read_return_valid;
+    logic [DoneSources-1:0] port_write_done_valid;
 
     assign port_read_return_valid = read_return_valid && (read_return.port == port_id_t'(p));
 
@@ -498,47 +498,47 @@ module au_dcoh
   au_mshr #(
       .Cfg(Cfg)
   ) u_mshr (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .lookup_addr_i     (mshr_lookup_addr),
-      .lookup_o          (mshr_lookup),
-      .alloc_valid_i     (mshr_alloc_valid),
-      .alloc_ready_o     (mshr_alloc_ready),
-      .alloc_i           (mshr_alloc),
-      .merge_valid_i     (mshr_merge_valid),
-      .merge_id_i        (mshr_merge_id),
-      .merge_i           (mshr_merge),
-      .merge_accept_o    (mshr_merge_accept),
-      .req_valid_o       (mshr_req_valid),
-      .req_ready_i       (mshr_req_ready),
-      .req_o             (mshr_req),
-      .go_valid_i        (mshr_go_valid),
-      .go_i              (mshr_go),
-      .data_valid_i      (mshr_data_valid),
-      .data_ready_o      (mshr_data_ready),
-      .data_i            (mshr_data),
-      .expect_go_o       (mshr_expect_go),
-      .expect_data_o     (mshr_expect_data),
-      .fill_valid_o      (fill_valid),
-      .fill_ready_i      (fill_ready),
-      .fill_o            (fill),
-      .wbuf_read_valid_o (mshr_wbuf_read),
-      .wbuf_read_port_o  (mshr_wbuf_port),
-      .wbuf_read_slot_o  (mshr_wbuf_slot),
-      .wbuf_read_ready_i (mshr_wbuf_ready),
-      .wbuf_data_i       (mshr_wbuf_data),
-      .wbuf_mask_i       (mshr_wbuf_mask),
-      .tag_write_valid_o (tag_write_valid),
-      .tag_write_ready_i (tag_write_ready),
-      .tag_write_o       (tag_write),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lookup_addr_i      (mshr_lookup_addr),
+      .lookup_o           (mshr_lookup),
+      .alloc_valid_i      (mshr_alloc_valid),
+      .alloc_ready_o      (mshr_alloc_ready),
+      .alloc_i            (mshr_alloc),
+      .merge_valid_i      (mshr_merge_valid),
+      .merge_id_i         (mshr_merge_id),
+      .merge_i            (mshr_merge),
+      .merge_accept_o     (mshr_merge_accept),
+      .req_valid_o        (mshr_req_valid),
+      .req_ready_i        (mshr_req_ready),
+      .req_o              (mshr_req),
+      .go_valid_i         (mshr_go_valid),
+      .go_i               (mshr_go),
+      .data_valid_i       (mshr_data_valid),
+      .data_ready_o       (mshr_data_ready),
+      .data_i             (mshr_data),
+      .expect_go_o        (mshr_expect_go),
+      .expect_data_o      (mshr_expect_data),
+      .fill_valid_o       (fill_valid),
+      .fill_ready_i       (fill_ready),
+      .fill_o             (fill),
+      .wbuf_read_valid_o  (mshr_wbuf_read),
+      .wbuf_read_port_o   (mshr_wbuf_port),
+      .wbuf_read_slot_o   (mshr_wbuf_slot),
+      .wbuf_read_ready_i  (mshr_wbuf_ready),
+      .wbuf_data_i        (mshr_wbuf_data),
+      .wbuf_mask_i        (mshr_wbuf_mask),
+      .tag_write_valid_o  (tag_write_valid),
+      .tag_write_ready_i  (tag_write_ready),
+      .tag_write_o        (tag_write),
       .evict_merge_valid_o(evict_merge_valid),
-      .evict_merge_o     (evict_merge),
-      .write_done_valid_o(write_done_valid[1]),
-      .write_done_o      (write_done[1]),
-      .release_valid_o   (mshr_release_valid),
-      .release_addr_o    (mshr_release_addr),
-      .err_valid_o       (mshr_err_valid),
-      .err_o             (mshr_err)
+      .evict_merge_o      (evict_merge),
+      .write_done_valid_o (write_done_valid[1]),
+      .write_done_o       (write_done[1]),
+      .release_valid_o    (mshr_release_valid),
+      .release_addr_o     (mshr_release_addr),
+      .err_valid_o        (mshr_err_valid),
+      .err_o              (mshr_err)
   );
 
   // Eviction buffer
