@@ -203,6 +203,69 @@ The evictions test assumes that lines whose addresses differ by a multiple
 of ``NumSets`` share a set. CleanEvict, snoops with the second caching agent,
 device memory and the APB reset alone are not tested yet.
 
+Planned tests
+-------------
+
+These directed tests are planned for units that are not built yet. Each
+comes from a design-review case or a model counterexample, and each is
+already checked by a Murphi model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Test
+     - Stimulus and expected outcome
+     - Waits for
+   * - SnpInv against a waiting RdOwn
+     - A partial write misses and sends RdOwn. Before its GO, SnpInv to the
+       line arrives. The snoop is answered RspIHitI at once, and the write
+       completes with the data of the later GO.
+     - Snoop engine
+   * - SnpInv after GO with merged writes
+     - A write misses with RdOwn, seven partial writes merge, GO and data
+       arrive, then SnpInv. The forwarded data holds every merged write.
+     - Snoop engine
+   * - Snoop against an in-place upgrade
+     - A read miss is granted S, a write merges, SnpInv arrives while the
+       upgrade waits for its GO. The snoop is answered from S, and the
+       upgrade completes without deadlock.
+     - Snoop engine
+   * - Snoop hitting a DirtyEvict that awaits WritePull
+     - A dirty victim's DirtyEvict waits for its GO. SnpInv is answered
+       RspIFwdM with the data, and the later GO-WritePull is answered with
+       bogus data.
+     - Snoop engine
+   * - SnpInv against a pending ItoMWr
+     - A streaming full-line write sends ItoMWr. SnpInv before its GO is
+       answered RspIHitI, and the WritePull carries the written data.
+     - Snoop engine
+   * - Failed upgrade after an invalidating snoop
+     - An S line sends RdOwn, SnpInv is answered from S, the peer writes the
+       line, and the RdOwn gets GO-Err. The write answers SLVERR and a later
+       read misses and returns the peer's data.
+     - Snoop engine
+   * - Partial write to host-bias device memory, then a host read
+     - The accelerator writes 8 bytes of a host-bias line (RdOwn, merge,
+       DirtyEvict). The host reads the line through M2S only after the
+       DirtyEvict completes, and gets the written bytes.
+     - Device-memory home
+   * - Caching host read during a flip to device bias
+     - A flip to device bias is running. A caching M2S read to the granule
+       cancels it, is answered at once, and the granule stays in host bias.
+       Software sees the cancel.
+     - Bias table and flip engine
+   * - Host reads filling every tracker during a flip
+     - As many caching M2S reads as there are trackers arrive during a flip
+       to device bias, with one dirty line still in a CPU cache. Every read
+       completes, because the first one cancels the flip.
+     - Bias table and flip engine
+   * - M2S write-back starved during a flip
+     - The host's write-back of a recalled line is credit-starved on M2S
+       during a flip to device bias. The flip ends only after the write, and
+       a later accelerator read sees the written data.
+     - Bias table and flip engine
+
 Host side of the testbench
 --------------------------
 
