@@ -46,6 +46,8 @@ top:
 	bash dv/run_top.sh --build selftest --list ci
 	bash dv/run_top.sh --build large --list ci
 	bash dv/run_top.sh --build small --list ci
+	bash dv/run_top.sh --build grid_4_64_1_256_8 --list ci
+	bash dv/run_top.sh --build grid_16_128_4_512_16 --list ci
 
 measure:
 	bash dv/run_top.sh --build large --list measure

@@ -41,7 +41,10 @@ Features not built
    * - Coverage, formal, synthesis and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Parameter grid
-     - The testbench can build grid points, but no grid point has been run.
+     - Two grid points run in ``make test``: 4 ways, 64 sets, one 256-bit
+       port and 8 MSHRs, and 16 ways, 128 sets, four 512-bit ports and 16
+       MSHRs, each with the grid test list. Other points of the grid (more
+       MSHRs, two or three ports) are not run.
 
 Targets not measured
 --------------------

@@ -45,6 +45,7 @@ out="$root/build/top_$build"
 vlt_include=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
 
 tb_sources=(
+  "$root/dv/tb/au_tb_cfg_pkg.sv"
   "$root/dv/tb/au_tb_axi_if.sv"
   "$root/dv/tb/au_tb_axi_pkg.sv"
   "$root/dv/tb/au_tb_axi_monitor.sv"

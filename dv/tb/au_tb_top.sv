@@ -1,40 +1,11 @@
 // Top-level testbench harness
 
-// Grid point from the build script: ways, sets, ports, port width, MSHRs
-`ifdef AU_TB_GRID
-`define AU_TB_CFG '{ \
-      NumWays: `AU_TB_WAYS, \
-      NumSets: `AU_TB_SETS, \
-      NumPorts: `AU_TB_PORTS, \
-      PortDataWidth: `AU_TB_DATA, \
-      NumMshrs: `AU_TB_MSHRS, \
-      MshrMerges: 8, \
-      NumEvicts: 8, \
-      EvictDmReserve: 2, \
-      NumBanks: 4, \
-      RobSlots: `AU_TB_MSHRS, \
-      WbufSlots: 32, \
-      ReplaySlots: 16, \
-      D2hReqLanes: 1, \
-      H2dRspLanes: 1, \
-      MemDataWidth: `AU_TB_DATA, \
-      H2dReqCredits: 8, \
-      H2dRspCredits: 16, \
-      H2dDataCredits: 16, \
-      M2sReqCredits: 16, \
-      M2sRwdCredits: 8, \
-      TxMaxCredits: 64 \
-  }
-`else
-`define AU_TB_CFG au_pkg::AuCfgDefault
-`endif
-
 module au_tb_top
   import au_pkg::*;
   import au_cxl_pkg::*;
   import au_tb_axi_pkg::*;
 #(
-    parameter au_cfg_t Cfg = `AU_TB_CFG
+    parameter au_cfg_t Cfg = au_tb_cfg_pkg::TbCfg
 );
 
   localparam int unsigned Ports = Cfg.NumPorts;

@@ -87,7 +87,7 @@ tools. It runs four targets:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make test` | Unit tests and top-level tests on both builds, directed and random on fixed seeds, assertions on |
+| `make test` | Unit tests, and top-level tests on both builds and two grid points, directed and random on fixed seeds, assertions on |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test (`doc/mutants.rst`) |
 
