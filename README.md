@@ -44,8 +44,8 @@ accelerator read or write enters an AXI port, passes the arbiter and the tag
 pipeline, hits in the data array or misses through an MSHR and the host
 agent to the protocol channels, and comes back. The snoop engine,
 device-memory home, bias table and flip engine, memory ports, maintenance
-engine and register block are specified in `doc/interface.rst` but not
-built; their ports are tied idle. `doc/known_issues.rst` lists everything
+engine and register block are specified in the interface specification but not
+built; their ports are tied idle. The known-issues list in the documents gives everything
 that is missing or open.
 
 | Part | State |
@@ -89,7 +89,7 @@ tools. It runs four targets:
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | Unit tests, and top-level tests on both builds and two grid points, directed and random on fixed seeds, assertions on |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test (`doc/mutants.rst`) |
+| `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test (see Mutants in the documents) |
 
 Outside CI: `make model` runs the Murphi models (it needs the Debian package
 `rumur`), and `make measure` runs the target measurements of the large
