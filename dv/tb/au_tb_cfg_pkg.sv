@@ -25,7 +25,9 @@ package au_tb_cfg_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
-      TxMaxCredits: 64
+      TxMaxCredits: 64,
+      BiasGranules: 1024,
+      MemWriteSlots: 8
   };
 `else
   localparam au_pkg::au_cfg_t TbCfg = au_pkg::AuCfgDefault;

@@ -24,6 +24,7 @@ package au_pkg;
   localparam int unsigned MaxBanks = 8;
   localparam int unsigned MaxReplay = 64;
   localparam int unsigned MaxTrackers = 64;
+  localparam int unsigned MaxGranules = 65536;
 
   localparam int unsigned PortIdWidth = $clog2(MaxPorts);
   localparam int unsigned WayWidth = $clog2(MaxWays);
@@ -32,6 +33,7 @@ package au_pkg;
   localparam int unsigned SlotWidth = $clog2(MaxSlots);
   localparam int unsigned ReplayIdWidth = $clog2(MaxReplay);
   localparam int unsigned TrackerIdWidth = $clog2(MaxTrackers);
+  localparam int unsigned GranuleIdWidth = $clog2(MaxGranules);
 
   // Build configuration
   typedef struct packed {
@@ -56,6 +58,8 @@ package au_pkg;
     int unsigned M2sReqCredits;
     int unsigned M2sRwdCredits;
     int unsigned TxMaxCredits;
+    int unsigned BiasGranules;
+    int unsigned MemWriteSlots;
   } au_cfg_t;
 
   localparam au_cfg_t AuCfgLarge = '{
@@ -79,7 +83,9 @@ package au_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
-      TxMaxCredits: 64
+      TxMaxCredits: 64,
+      BiasGranules: 65536,
+      MemWriteSlots: 32
   };
 
   localparam au_cfg_t AuCfgSmall = '{
@@ -103,7 +109,9 @@ package au_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
-      TxMaxCredits: 64
+      TxMaxCredits: 64,
+      BiasGranules: 16384,
+      MemWriteSlots: 16
   };
 
 `ifdef AU_BUILD_SMALL
@@ -125,6 +133,7 @@ package au_pkg;
   typedef logic [ReplayIdWidth-1:0] replay_id_t;
   typedef logic [TrackerIdWidth-1:0] tracker_id_t;
   typedef logic [AxiIdWidth-1:0] axi_id_t;
+  typedef logic [GranuleIdWidth-1:0] granule_id_t;
 
   // Stable line states held in the tag array
   typedef enum logic [1:0] {
@@ -408,5 +417,71 @@ package au_pkg;
     line_addr_t  addr;
     logic [15:0] info;
   } err_event_t;
+
+  // Error sources, one input of the error log each
+  typedef enum logic [3:0] {
+    ErrSrcTag = 4'd0,
+    ErrSrcArray = 4'd1,
+    ErrSrcMshr = 4'd2,
+    ErrSrcEvict = 4'd3,
+    ErrSrcHost = 4'd4,
+    ErrSrcSnoop = 4'd5,
+    ErrSrcDmHome = 4'd6,
+    ErrSrcMemCache = 4'd7,
+    ErrSrcMemHost = 4'd8,
+    ErrSrcBias = 4'd9
+  } err_source_e;
+
+  localparam int unsigned ErrSources = 10;
+
+  // Register fields read by the core units
+  typedef struct packed {
+    logic        clean_evict;
+    line_addr_t  dm_base;
+    logic [19:0] dm_size;
+    logic [3:0]  interleave;
+    logic [2:0]  granule;
+  } csr_cfg_t;
+
+  // Software bias flip request and its report
+  typedef struct packed {
+    logic        to_device;
+    granule_id_t granule;
+  } flip_req_t;
+
+  typedef struct packed {
+    logic        busy;
+    logic        done;
+    logic        cancelled;
+    granule_id_t granule;
+  } flip_status_t;
+
+  // Maintenance commands
+  typedef enum logic [1:0] {
+    MaintNone = 2'd0,
+    MaintClean = 2'd1,
+    MaintInvalidate = 2'd2,
+    MaintCleanInvalidate = 2'd3
+  } maint_op_e;
+
+  typedef struct packed {
+    maint_op_e  op;
+    logic       whole;
+    line_addr_t base;
+    line_addr_t lines;
+  } maint_cmd_t;
+
+  typedef struct packed {
+    logic busy;
+    logic done;
+  } maint_status_t;
+
+  // Range matched by the walk step in S3: a line belongs to the walk when
+  // (addr & mask) == base
+  typedef struct packed {
+    line_addr_t base;
+    line_addr_t mask;
+    logic       by_set;
+  } walk_range_t;
 
 endpackage

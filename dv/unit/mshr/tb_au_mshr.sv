@@ -27,7 +27,9 @@ module tb_au_mshr;
       H2dDataCredits: 8,
       M2sReqCredits: 8,
       M2sRwdCredits: 8,
-      TxMaxCredits: 64
+      TxMaxCredits: 64,
+      BiasGranules: 1024,
+      MemWriteSlots: 8
   };
 `else
   localparam au_cfg_t Cfg = AuCfgDefault;

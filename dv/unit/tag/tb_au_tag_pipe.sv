@@ -26,7 +26,9 @@ module tb_au_tag_pipe;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
-      TxMaxCredits: 64
+      TxMaxCredits: 64,
+      BiasGranules: 1024,
+      MemWriteSlots: 8
   };
 `else
   localparam au_cfg_t Cfg = AuCfgDefault;
