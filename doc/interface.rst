@@ -459,8 +459,14 @@ upgrade it.
 Snoops
 ~~~~~~
 
-Every snoop gets exactly one D2H response. A snoop that meets work in flight
-on its line is answered as follows.
+Every snoop gets exactly one D2H response. A snoop that the line's state
+answers with data gets exactly one D2H data message with the snoop's UQID,
+sent before or after the response. The block returns the H2D request credit
+of a snoop once its response and data have been sent, so it holds at most
+``H2dReqCredits`` snoops, and a snoop never waits for room. Snoops to
+different lines are answered in any order.
+
+A snoop that meets work in flight on its line is answered as follows.
 
 ============================================== ============================================================
 What the snoop meets                           Outcome
@@ -471,19 +477,36 @@ A miss waiting for its GO                      Answered from the state before th
 A miss that has received its GO                Waits until the miss has installed its line and performed
                                                every merged operation its granted state allows, then is
                                                answered from the new state. No operation merges meanwhile.
-A DirtyEvict awaiting its GO                   SnpData or SnpInv: RspIFwdM with the entry's data. The line
+A miss granted S with a merged write           Waits until S has been written for the upgrade, then is
+                                               answered from S while the upgrade waits for its GO.
+A DirtyEvict not yet answered by the host      SnpData or SnpInv: RspIFwdM with the entry's data. The line
                                                counts as invalid from then on, and a later GO-WritePull is
                                                answered with bogus data. SnpCur: RspVFwdV with the data,
                                                and the entry is unchanged.
-A CleanEvict awaiting its GO                   SnpData or SnpInv: RspIHitSE. The line counts as invalid
+A CleanEvict not yet answered by the host      SnpData or SnpInv: RspIHitSE. The line counts as invalid
                                                from then on, and a later GO-WritePull is answered with
                                                bogus data. SnpCur: RspVHitV, and the entry is unchanged.
+A CleanEvictNoData not yet sent                SnpData or SnpInv: RspIHitSE. SnpCur: RspVHitV.
 An ItoMWr awaiting its GO                      RspIHitI. The entry keeps its data for the GO-WritePull.
-A CleanEvictNoData already sent                RspIHitI.
+A CleanEvictNoData already sent, or an         RspIHitI.
+eviction that has received its GO
+A streaming partial write (RdOwn, then         As a miss until the RdOwn has its GO and data, then as a
+DirtyEvict)                                    DirtyEvict with the written bytes merged.
 ============================================== ============================================================
 
-A snoop that meets no conflict is answered within 24 cycles, even when every
-accelerator port runs at full load.
+"Not yet answered" includes an eviction whose request has not yet been sent.
+Its request is sent afterwards all the same, and the host must accept an
+eviction of a line that a snoop took after the eviction was queued, and
+answer it as for a line the device no longer holds. The host therefore
+receives the dirty line exactly once, either from the snoop or from the
+write pull.
+
+Snoop data carries poison when the line is poisoned, when its eviction entry
+holds poisoned data, or when the snoop read finds an uncorrectable word. The
+last case is also logged as an error.
+
+A snoop that meets no conflict is answered within 24 cycles of its H2D
+request, even when every accelerator port runs at full load.
 
 Errors from the host
 ~~~~~~~~~~~~~~~~~~~~

@@ -2,6 +2,7 @@ rtl/data/au_data_pkg.sv
 rtl/port/au_axi_burst_pkg.sv
 rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
+rtl/snoop/au_snoop_pkg.sv
 rtl/port/au_axi_order.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
@@ -13,6 +14,7 @@ rtl/arb/au_req_arb.sv
 rtl/tag/au_tag_init.sv
 rtl/tag/au_tag_array.sv
 rtl/tag/au_tag_decide.sv
+rtl/snoop/au_snoop_decide.sv
 rtl/tag/au_tag_pipe.sv
 rtl/data/au_data_queue.sv
 rtl/data/au_data_bank.sv
@@ -23,3 +25,4 @@ rtl/mshr/au_mshr.sv
 rtl/evict/au_evict.sv
 rtl/host/au_host_err_queue.sv
 rtl/host/au_host_agent.sv
+rtl/snoop/au_snoop.sv

@@ -10,23 +10,29 @@ module au_data_array
     parameter int unsigned ScrubDepth = 2,
     localparam int unsigned Banks = Cfg.NumBanks
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     req_valid_i,
-    input  array_req_t               req_i,
-    output logic         [Banks-1:0] bank_ready_o,
-    input  logic                     fill_valid_i,
-    output logic                     fill_ready_o,
-    input  fill_req_t                fill_i,
-    output logic                     read_return_valid_o,
-    output read_return_t             read_return_o,
-    output logic                     victim_valid_o,
-    output victim_data_t             victim_o,
-    output logic                     scrub_valid_o,
-    input  logic                     scrub_ready_i,
-    output scrub_t                   scrub_o,
-    output logic                     err_valid_o,
-    output err_event_t               err_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      req_valid_i,
+    input  array_req_t                req_i,
+    output logic          [Banks-1:0] bank_ready_o,
+    input  logic                      fill_valid_i,
+    output logic                      fill_ready_o,
+    input  fill_req_t                 fill_i,
+    input  logic                      snoop_valid_i,
+    input  array_snoop_t              snoop_i,
+    output logic          [Banks-1:0] snoop_ready_o,
+    output logic                      snoop_return_valid_o,
+    input  logic                      snoop_return_ready_i,
+    output snoop_return_t             snoop_return_o,
+    output logic                      read_return_valid_o,
+    output read_return_t              read_return_o,
+    output logic                      victim_valid_o,
+    output victim_data_t              victim_o,
+    output logic                      scrub_valid_o,
+    input  logic                      scrub_ready_i,
+    output scrub_t                    scrub_o,
+    output logic                      err_valid_o,
+    output err_event_t                err_o
 );
 
   typedef au_data_pkg::bank_op_t bank_op_t;
@@ -53,6 +59,16 @@ module au_data_array
   logic [Banks-1:0] pipe_push;
   logic [Banks-1:0] fill_push;
   logic [Banks-1:0] bank_fill_ready;
+
+  // Snoop slots
+  bank_index_t snoop_bank;
+  logic [Banks-1:0] snoop_push;
+  logic [Banks-1:0] bank_snoop_ready;
+  logic [Banks-1:0] snoop_result_valid;
+  snoop_return_t [Banks-1:0] snoop_result;
+  logic [Banks-1:0] snoop_grant;
+  logic [BankIndexWidth-1:0] snoop_index;
+  logic [Banks-1:0] snoop_taken;
 
   // Bank outputs
   logic [Banks-1:0] result_valid;
@@ -81,8 +97,9 @@ module au_data_array
   logic [ScrubCountWidth-1:0] scrub_count;
 
   // Select the bank from the low set index bits
-  assign req_bank  = (Banks > 1) ? req_i.addr[BankIndexWidth-1:0] : '0;
-  assign fill_bank = (Banks > 1) ? fill_i.addr[BankIndexWidth-1:0] : '0;
+  assign req_bank   = (Banks > 1) ? req_i.addr[BankIndexWidth-1:0] : '0;
+  assign fill_bank  = (Banks > 1) ? fill_i.addr[BankIndexWidth-1:0] : '0;
+  assign snoop_bank = (Banks > 1) ? snoop_i.addr[BankIndexWidth-1:0] : '0;
 
   // Translate pipeline requests
   always_comb begin
@@ -140,10 +157,13 @@ module au_data_array
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      pipe_push[bank] = req_valid_i && (req_bank == BankIndexWidth'(bank));
-      fill_push[bank] = fill_fire && fill_needs_bank && (fill_bank == BankIndexWidth'(bank));
+      pipe_push[bank]  = req_valid_i && (req_bank == BankIndexWidth'(bank));
+      fill_push[bank]  = fill_fire && fill_needs_bank && (fill_bank == BankIndexWidth'(bank));
+      snoop_push[bank] = snoop_valid_i && (snoop_bank == BankIndexWidth'(bank));
     end
   end
+
+  assign snoop_ready_o = active_q ? bank_snoop_ready : '0;
 
   // Banks
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
@@ -159,6 +179,12 @@ module au_data_array
         .fill_push_i   (fill_push[bank]),
         .fill_op_i     (fill_op),
         .fill_ready_o  (bank_fill_ready[bank]),
+        .snoop_push_i  (snoop_push[bank]),
+        .snoop_op_i    (snoop_i),
+        .snoop_ready_o (bank_snoop_ready[bank]),
+        .snoop_valid_o (snoop_result_valid[bank]),
+        .snoop_o       (snoop_result[bank]),
+        .snoop_taken_i (snoop_taken[bank]),
         .result_valid_o(result_valid[bank]),
         .result_o      (result[bank]),
         .result_taken_i(result_taken[bank]),
@@ -250,6 +276,28 @@ module au_data_array
 
   assign result_taken = return_grant[Banks-1:0] | victim_grant;
 
+  // Arbitrate the snoop lines among banks
+  au_rr_arb #(
+      .Inputs(Banks)
+  ) u_snoop_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (snoop_result_valid),
+      .advance_i    ((|snoop_result_valid) && snoop_return_ready_i),
+      .grant_o      (snoop_grant),
+      .grant_index_o(snoop_index)
+  );
+
+  always_comb begin
+    snoop_return_valid_o = |snoop_result_valid;
+    snoop_return_o = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      snoop_return_o |= snoop_result[bank] & {$bits(snoop_return_t) {snoop_grant[bank]}};
+    end
+  end
+
+  assign snoop_taken = snoop_return_ready_i ? snoop_grant : '0;
+
   // Arbitrate the error events among banks
   au_rr_arb #(
       .Inputs(Banks)
@@ -299,6 +347,9 @@ module au_data_array
   `AU_ASSERT_KNOWN(output_valid_known, {read_return_valid_o, victim_valid_o, scrub_valid_o,
                                         err_valid_o, bank_ready_o, fill_ready_o})
   `AU_ASSERT(request_to_ready_bank, req_valid_i |-> bank_ready_o[req_bank])
+  `AU_ASSERT(snoop_to_ready_bank, snoop_valid_i |-> snoop_ready_o[snoop_bank])
+  `AU_ASSERT_ONEHOT0(one_snoop_return, snoop_grant)
+  `AU_ASSERT(snoop_return_granted, snoop_return_valid_o |-> (|snoop_grant))
   `AU_ASSERT(request_kind_legal, req_valid_i |-> (req_i.kind != array_kind_e'(2'd3)))
   `AU_ASSERT_STABLE_VALID(fill_stable, fill_valid_i, fill_ready_o, fill_i)
   `AU_ASSERT_ONEHOT0(one_read_return, return_grant)

@@ -17,6 +17,12 @@ module au_data_bank
     input  logic                      fill_push_i,
     input  au_data_pkg::bank_op_t     fill_op_i,
     output logic                      fill_ready_o,
+    input  logic                      snoop_push_i,
+    input  array_snoop_t              snoop_op_i,
+    output logic                      snoop_ready_o,
+    output logic                      snoop_valid_o,
+    output snoop_return_t             snoop_o,
+    input  logic                      snoop_taken_i,
     output logic                      result_valid_o,
     output au_data_pkg::bank_result_t result_o,
     input  logic                      result_taken_i,
@@ -52,7 +58,19 @@ module au_data_bank
   logic [FreeWidth-1:0] queue_free;
   logic head_valid;
   bank_op_t head;
+  bank_op_t [QueueDepth-1:0] ordered;
   logic pop;
+
+  // Snoop slot
+  logic slot_valid_q;
+  array_snoop_t slot_q;
+  logic [FreeWidth-1:0] slot_wait_d, slot_wait_q;
+  logic [FreeWidth-1:0] push_wait;
+  logic slot_due;
+  logic snoop_issue;
+  logic snoop_out_free;
+  logic snoop_valid_d, snoop_valid_q;
+  snoop_return_t snoop_d, snoop_q;
 
   // Access stage
   logic head_merge;
@@ -113,6 +131,7 @@ module au_data_bank
       .free_o       (queue_free),
       .head_valid_o (head_valid),
       .head_o       (head),
+      .ordered_o    (ordered),
       .pop_i        (pop)
   );
 
@@ -134,21 +153,76 @@ module au_data_bank
   // Decide when the waiting access finishes
   assign event_free = !event_valid_q || event_taken_i;
   assign result_free = !result_valid_q || result_taken_i;
-  assign access_done = access_valid_q && event_free && (access_q.merge || result_free);
+  assign snoop_out_free = !snoop_valid_q || snoop_taken_i;
+  assign access_done = access_valid_q && event_free &&
+      (access_q.merge || (access_q.snoop ? snoop_out_free : result_free));
   assign writeback = access_done && access_q.merge;
+
+  // Count the queued writes of the snoop's row that must go first: every
+  // entry up to the last write to that set and way
+  always_comb begin
+    push_wait = '0;
+    for (int unsigned position = 0; position < QueueDepth; position++) begin
+      if ((FreeWidth'(position) < (FreeWidth'(QueueDepth) - queue_free)) &&
+          (ordered[position].kind == au_data_pkg::BankWrite) &&
+          (ordered[position].addr[SetIndexWidth-1:0] == snoop_op_i.addr[SetIndexWidth-1:0]) &&
+          (ordered[position].way == snoop_op_i.way)) begin
+        push_wait = FreeWidth'(position + 1);
+      end
+    end
+  end
+
+  always_comb begin
+    slot_wait_d = slot_wait_q;
+    if (snoop_push_i) begin
+      slot_wait_d = push_wait;
+    end
+    if (pop && (slot_wait_d != '0)) begin
+      slot_wait_d = slot_wait_d - 1'b1;
+    end
+  end
+
+  // The snoop read goes ahead of the queue once those writes are done. While
+  // it is due, the head waits, so no later write to the line can pass it.
+  assign slot_due = slot_valid_q && (slot_wait_q == '0);
+  assign snoop_issue = slot_due && !(access_valid_q && access_q.merge) &&
+      (!access_valid_q || access_done);
+  assign snoop_ready_o = !slot_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= 1'b0;
+      slot_wait_q  <= '0;
+    end else begin
+      slot_wait_q <= slot_wait_d;
+      if (snoop_push_i) begin
+        slot_valid_q <= 1'b1;
+      end else if (snoop_issue) begin
+        slot_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snoop_push_i) begin
+      slot_q <= snoop_op_i;
+    end
+  end
 
   // Pick the next access. A merge keeps its queue entry until the write-back,
   // so the head is blocked meanwhile. A plain write may pass a read that is
   // waiting for its output because the RAM holds the read data until the next
   // read.
-  assign issue = head_valid && !(access_valid_q && access_q.merge) &&
+  assign issue = head_valid && !slot_due && !(access_valid_q && access_q.merge) &&
       (head_plain_write || !access_valid_q || access_done);
   assign pop = (issue && !head_merge) || writeback;
 
   // Drive the RAM
-  assign ram_req = issue || writeback;
+  assign ram_req = issue || writeback || snoop_issue;
   assign ram_write = (issue && head_plain_write) || writeback;
-  assign ram_addr = {head.addr[SetIndexWidth-1:BankBits], head.way[WayIndexWidth-1:0]};
+  assign ram_addr = snoop_issue ? {slot_q.addr[SetIndexWidth-1:BankBits],
+                                   slot_q.way[WayIndexWidth-1:0]} :
+      {head.addr[SetIndexWidth-1:BankBits], head.way[WayIndexWidth-1:0]};
 
   always_comb begin
     for (int unsigned word = 0; word < WordsPerLine; word++) begin
@@ -181,15 +255,28 @@ module au_data_bank
     end
     if (issue && !head_plain_write) begin
       access_valid_d = 1'b1;
-      access_d.kind  = head.kind;
+      access_d.kind = head.kind;
       access_d.merge = head_merge;
+      access_d.snoop = 1'b0;
+      access_d.tracker = '0;
       access_d.scrub = head.scrub;
       access_d.error = head.error;
-      access_d.addr  = head.addr;
-      access_d.way   = head.way;
-      access_d.port  = head.port;
-      access_d.slot  = head.slot;
+      access_d.addr = head.addr;
+      access_d.way = head.way;
+      access_d.port = head.port;
+      access_d.slot = head.slot;
       access_d.evict = head.evict;
+    end
+    if (snoop_issue) begin
+      access_valid_d = 1'b1;
+      access_d = '0;
+      access_d.kind = au_data_pkg::BankRead;
+      access_d.snoop = 1'b1;
+      access_d.tracker = slot_q.tracker;
+      access_d.scrub = 1'b1;
+      access_d.error = slot_q.poisoned;
+      access_d.addr = slot_q.addr;
+      access_d.way = slot_q.way;
     end
   end
 
@@ -272,7 +359,7 @@ module au_data_bank
   always_comb begin
     result_valid_d = result_valid_q && !result_taken_i;
     result_d = result_q;
-    if (access_done && !access_q.merge) begin
+    if (access_done && !access_q.merge && !access_q.snoop) begin
       result_valid_d  = 1'b1;
       result_d.victim = (access_q.kind == au_data_pkg::BankVictim);
       result_d.error  = access_q.error || report_uncorrectable;
@@ -280,6 +367,16 @@ module au_data_bank
       result_d.slot   = access_q.slot;
       result_d.evict  = access_q.evict;
       result_d.data   = corrected;
+    end
+
+    snoop_valid_d = snoop_valid_q && !snoop_taken_i;
+    snoop_d = snoop_q;
+    if (access_done && access_q.snoop) begin
+      snoop_valid_d = 1'b1;
+      snoop_d.tracker = access_q.tracker;
+      snoop_d.poisoned = access_q.error;
+      snoop_d.uncorrectable = report_uncorrectable;
+      snoop_d.data = corrected;
     end
 
     event_valid_d = event_valid_q && !event_taken_i;
@@ -298,16 +395,22 @@ module au_data_bank
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
       event_valid_q  <= 1'b0;
+      snoop_valid_q  <= 1'b0;
     end else begin
       result_valid_q <= result_valid_d;
       event_valid_q  <= event_valid_d;
+      snoop_valid_q  <= snoop_valid_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     result_q <= result_d;
     event_q  <= event_d;
+    snoop_q  <= snoop_d;
   end
+
+  assign snoop_valid_o = snoop_valid_q;
+  assign snoop_o = snoop_q;
 
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
@@ -334,8 +437,14 @@ module au_data_bank
       writeback |-> (head_valid && head_merge && (head.addr == access_q.addr) && (head.way == access_q.way)))
   `AU_ASSERT(result_taken_when_valid, result_taken_i |-> result_valid_q)
   `AU_ASSERT(event_taken_when_valid, event_taken_i |-> event_valid_q)
-  `AU_ASSERT(result_not_overwritten,
-             (result_valid_q && !result_taken_i) |-> !(access_done && !access_q.merge))
+  `AU_ASSERT(
+      result_not_overwritten,
+      (result_valid_q && !result_taken_i) |-> !(access_done && !access_q.merge && !access_q.snoop))
+  `AU_ASSERT(snoop_not_overwritten,
+             (snoop_valid_q && !snoop_taken_i) |-> !(access_done && access_q.snoop))
+  `AU_ASSERT(snoop_push_when_ready, snoop_push_i |-> snoop_ready_o)
+  `AU_ASSERT(snoop_taken_when_valid, snoop_taken_i |-> snoop_valid_q)
+  `AU_ASSERT(snoop_issue_alone, snoop_issue |-> !(issue || writeback))
   `AU_ASSERT(event_not_overwritten, (event_valid_q && !event_taken_i) |-> !report)
   `AU_ASSERT(report_has_word, report |-> report_found)
   `AU_ASSERT(poison_only_partial, writeback |-> ((poison_words & ~head_partial) == '0))

@@ -37,15 +37,17 @@ package au_data_pkg;
 
   // Access waiting for its RAM data
   typedef struct packed {
-    bank_kind_e kind;
-    logic       merge;
-    logic       scrub;
-    logic       error;
-    line_addr_t addr;
-    way_t       way;
-    port_id_t   port;
-    slot_t      slot;
-    evict_id_t  evict;
+    bank_kind_e  kind;
+    logic        merge;
+    logic        snoop;
+    tracker_id_t tracker;
+    logic        scrub;
+    logic        error;
+    line_addr_t  addr;
+    way_t        way;
+    port_id_t    port;
+    slot_t       slot;
+    evict_id_t   evict;
   } bank_access_t;
 
   // Corrected line leaving a bank

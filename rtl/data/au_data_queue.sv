@@ -17,6 +17,7 @@ module au_data_queue #(
     output logic [CountWidth-1:0] free_o,
     output logic                  head_valid_o,
     output T                      head_o,
+    output T     [     Depth-1:0] ordered_o,
     input  logic                  pop_i
 );
 
@@ -36,6 +37,13 @@ module au_data_queue #(
   assign free_o = FullCount - count_q;
   assign head_valid_o = (count_q != '0);
   assign head_o = storage_q[read_pointer_q];
+
+  // Show every entry in queue order, the head first
+  always_comb begin
+    for (int unsigned position = 0; position < Depth; position++) begin
+      ordered_o[position] = storage_q[read_pointer_q+PointerWidth'(position)];
+    end
+  end
 
   // Advance pointers and count
   always_comb begin

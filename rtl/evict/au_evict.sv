@@ -25,6 +25,13 @@ module au_evict
     output evict_id_t    alloc_id_o,
     input  evict_alloc_t alloc_i,
 
+    // Snoops that hit an entry, from S3
+    input  logic          snoop_valid_i,
+    output logic          snoop_ready_o,
+    input  evict_snoop_t  snoop_i,
+    output logic          snoop_answer_valid_o,
+    output evict_answer_t snoop_answer_o,
+
     // Victim data from the data array and fill data from the MSHR file
     input logic         victim_valid_i,
     input victim_data_t victim_i,
@@ -107,9 +114,27 @@ module au_evict
   index_t data_id_q;
   logic data_from_victim_q;
   logic data_poison_q;
+  logic data_bogus_q;
   uqid_t data_uqid_q;
   line_data_t victim_rdata;
   line_data_t write_rdata;
+
+  // Snoops
+  logic snoop_valid_q;
+  evict_snoop_t snoop_q;
+  index_t snoop_index;
+  logic snoop_match;
+  logic snoop_takes;
+  logic snoop_needs_data;
+  logic snoop_port_free;
+  logic snoop_read;
+  logic snoop_done;
+  evict_snoop_outcome_e snoop_outcome;
+  logic answer_valid_q;
+  tracker_id_t answer_tracker_q;
+  evict_snoop_outcome_e answer_outcome_q;
+  logic answer_poison_q;
+  logic answer_from_victim_q;
 
   // Release
   logic [Entries-1:0] done;
@@ -281,6 +306,70 @@ module au_evict
       .err_o        (err_o)
   );
 
+  // Snoop stage: one snoop at a time, decided against the entry as it is now
+  assign snoop_ready_o = !snoop_valid_q;
+  assign snoop_index   = index_t'(snoop_q.id);
+  assign snoop_match   = valid_q[snoop_index] && (addr_q[snoop_index] == snoop_q.addr);
+  assign snoop_takes   = (snoop_q.kind != OpSnpCur);
+
+  // An entry that has its GO, was snooped before or is an ItoMWr no longer
+  // holds the line. The request may still be unsent; it goes out anyway, and
+  // the host answers it as an eviction of a line it already took.
+  always_comb begin
+    snoop_outcome = EvictSnoopRetry;
+    if (!snoop_match) begin
+      snoop_outcome = EvictSnoopRetry;
+    end else if (entry_q[snoop_index].kind == EvictItoMWr || entry_q[snoop_index].go || entry_q[snoop_index].snooped ||
+                 entry_q[snoop_index].finished) begin
+      snoop_outcome = EvictSnoopMiss;
+    end else if (entry_q[snoop_index].kind == EvictCleanNoData || entry_q[snoop_index].kind == EvictClean) begin
+      snoop_outcome = EvictSnoopClean;
+    end else if (entry_q[snoop_index].data_wait) begin
+      snoop_outcome = EvictSnoopRetry;
+    end else begin
+      snoop_outcome = EvictSnoopDirty;
+    end
+  end
+
+  // Read the data only while the data port holds no line, because the port
+  // shows the RAM output directly
+  assign snoop_needs_data = (snoop_outcome == EvictSnoopDirty);
+  assign snoop_port_free = !data_valid_q || data_accept;
+  assign snoop_read = snoop_valid_q && snoop_needs_data && snoop_port_free;
+  assign snoop_done = snoop_valid_q && (!snoop_needs_data || snoop_port_free);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_valid_q  <= 1'b0;
+      answer_valid_q <= 1'b0;
+    end else begin
+      if (snoop_valid_i && snoop_ready_o) begin
+        snoop_valid_q <= 1'b1;
+      end else if (snoop_done) begin
+        snoop_valid_q <= 1'b0;
+      end
+      answer_valid_q <= snoop_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snoop_valid_i && snoop_ready_o) begin
+      snoop_q <= snoop_i;
+    end
+    if (snoop_done) begin
+      answer_tracker_q <= snoop_q.tracker;
+      answer_outcome_q <= snoop_outcome;
+      answer_poison_q <= entry_q[snoop_index].poison;
+      answer_from_victim_q <= entry_q[snoop_index].from_victim;
+    end
+  end
+
+  assign snoop_answer_valid_o = answer_valid_q;
+  assign snoop_answer_o.tracker = answer_tracker_q;
+  assign snoop_answer_o.outcome = answer_outcome_q;
+  assign snoop_answer_o.poison = answer_poison_q;
+  assign snoop_answer_o.data = answer_from_victim_q ? victim_rdata : write_rdata;
+
   // Data port
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
@@ -300,7 +389,7 @@ module au_evict
   );
 
   assign data_accept = data_valid_q && data_ready_i;
-  assign send_load   = (|send_candidate) && (!data_valid_q || data_ready_i);
+  assign send_load   = (|send_candidate) && (!data_valid_q || data_ready_i) && !snoop_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,12 +397,14 @@ module au_evict
       data_id_q <= '0;
       data_from_victim_q <= 1'b0;
       data_poison_q <= 1'b0;
+      data_bogus_q <= 1'b0;
       data_uqid_q <= '0;
     end else if (send_load) begin
       data_valid_q <= 1'b1;
       data_id_q <= send_pick;
       data_from_victim_q <= entry_q[send_pick].from_victim;
       data_poison_q <= entry_q[send_pick].poison;
+      data_bogus_q <= entry_q[send_pick].snooped;
       data_uqid_q <= entry_q[send_pick].uqid;
     end else if (data_accept) begin
       data_valid_q <= 1'b0;
@@ -330,8 +421,8 @@ module au_evict
       .waddr_i(victim_index),
       .wdata_i(victim_i.data),
       .wmask_i('1),
-      .read_i (send_load),
-      .raddr_i(send_pick),
+      .read_i (send_load || snoop_read),
+      .raddr_i(snoop_read ? snoop_index : send_pick),
       .rdata_o(victim_rdata)
   );
 
@@ -355,14 +446,14 @@ module au_evict
       .waddr_i(merge_valid_q ? merge_index_q : free_index),
       .wdata_i(merge_valid_q ? merge_data_q : alloc_i.data),
       .wmask_i(write_mask),
-      .read_i (send_load),
-      .raddr_i(send_pick),
+      .read_i (send_load || snoop_read),
+      .raddr_i(snoop_read ? snoop_index : send_pick),
       .rdata_o(write_rdata)
   );
 
   assign data_valid_o  = data_valid_q;
   assign data_o.uqid   = data_uqid_q;
-  assign data_o.bogus  = 1'b0;
+  assign data_o.bogus  = data_bogus_q;
   assign data_o.poison = data_poison_q;
   assign data_o.data   = data_from_victim_q ? victim_rdata : write_rdata;
 
@@ -422,6 +513,8 @@ module au_evict
       entry_d[free_index].finished = 1'b0;
       entry_d[free_index].failed = 1'b0;
       entry_d[free_index].poison = alloc_i.poison;
+      entry_d[free_index].go = 1'b0;
+      entry_d[free_index].snooped = 1'b0;
       entry_d[free_index].uqid = '0;
       entry_d[free_index].port = alloc_i.port;
       entry_d[free_index].slot = alloc_i.slot;
@@ -443,6 +536,7 @@ module au_evict
     for (int unsigned lane = 0; lane < RspLanes; lane++) begin
       if (go_valid_i[lane] && !go_bad[lane]) begin
         entry_d[go_index[lane]].req_sent = 1'b0;
+        entry_d[go_index[lane]].go = 1'b1;
         if (go_i[lane].kind == GoWritePull) begin
           entry_d[go_index[lane]].pulled = 1'b1;
           entry_d[go_index[lane]].uqid   = go_i[lane].uqid;
@@ -467,6 +561,12 @@ module au_evict
       entry_d[merge_index_q].poison = merge_poison_q;
       entry_d[merge_index_q].req_wait = !merge_cancel_q;
       entry_d[merge_index_q].finished = merge_cancel_q;
+    end
+
+    // A snoop that takes the line leaves the entry without it
+    if (snoop_done && snoop_takes &&
+        (snoop_outcome == EvictSnoopClean || snoop_outcome == EvictSnoopDirty)) begin
+      entry_d[snoop_index].snooped = 1'b1;
     end
 
     // Send pulled data
@@ -552,6 +652,11 @@ module au_evict
   `AU_ASSERT_STABLE_VALID(req_stable, req_valid_o, req_ready_i, req_o)
   `AU_ASSERT_STABLE_VALID(data_stable, data_valid_o, data_ready_i, data_o)
   `AU_ASSERT_ONEHOT0(req_grant_one, req_grant)
+  `AU_ASSERT(snoop_read_port_free, snoop_read |-> !send_load)
+  `AU_ASSERT(snoop_kind_legal,
+             snoop_valid_i |-> (snoop_i.kind inside {OpSnpData, OpSnpInv, OpSnpCur}))
+  `AU_ASSERT(snoop_only_when_ready, snoop_valid_i |-> snoop_ready_o)
+  `AU_ASSERT(snoop_data_held, (snoop_valid_q && !snoop_done) |-> (data_valid_q && !data_ready_i))
   `AU_ASSERT_ONEHOT0(send_grant_one, send_grant)
 
   for (genvar lane = 0; lane < RspLanes; lane++) begin : g_go_check

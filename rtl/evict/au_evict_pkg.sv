@@ -18,6 +18,8 @@ package au_evict_pkg;
     logic        finished;
     logic        failed;
     logic        poison;
+    logic        go;
+    logic        snooped;
     uqid_t       uqid;
     port_id_t    port;
     slot_t       slot;

@@ -65,6 +65,7 @@ module au_host_agent
     output logic      snoop_req_valid_o,
     input  logic      snoop_req_ready_i,
     output h2d_req_t  snoop_req_o,
+    input  logic      snoop_done_i,
     input  logic      snoop_rsp_valid_i,
     output logic      snoop_rsp_ready_o,
     input  d2h_rsp_t  snoop_rsp_i,
@@ -142,6 +143,9 @@ module au_host_agent
   logic snoop_head_ok;
   logic snoop_pop;
   logic [ReqCountWidth-1:0] snoop_count;
+  logic snoop_drop;
+  logic snoop_release;
+  logic [ReqCountWidth-1:0] snoop_owed_d, snoop_owed_q;
 
   // Errors
   logic [ErrInputs-1:0] err_event_valid;
@@ -424,10 +428,32 @@ module au_host_agent
   assign snoop_req_o = snoop_head;
   assign snoop_pop = snoop_head_valid && (!snoop_head_ok || snoop_req_ready_i);
 
+  // A snoop's credit returns when the snoop engine frees its tracker, so
+  // buffered and tracked snoops together never outnumber the trackers. A
+  // malformed snoop returns its credit when it is dropped; when both happen in
+  // one cycle, the second credit follows in the next.
+  assign snoop_drop = snoop_head_valid && !snoop_head_ok;
+  assign snoop_release = snoop_drop || snoop_done_i || (snoop_owed_q != '0);
+
+  always_comb begin
+    snoop_owed_d = snoop_owed_q + ReqCountWidth'(snoop_drop) + ReqCountWidth'(snoop_done_i);
+    if (snoop_release) begin
+      snoop_owed_d = snoop_owed_d - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_owed_q <= '0;
+    end else begin
+      snoop_owed_q <= snoop_owed_d;
+    end
+  end
+
   assign err_event_valid[RspLanes+1] = snoop_head_valid && !snoop_head_ok;
-  assign err_event[RspLanes+1].cls = ErrProtocol;
-  assign err_event[RspLanes+1].addr = snoop_head.addr;
-  assign err_event[RspLanes+1].info = 16'(snoop_head.uqid);
+  assign err_event[RspLanes+1].cls   = ErrProtocol;
+  assign err_event[RspLanes+1].addr  = snoop_head.addr;
+  assign err_event[RspLanes+1].info  = 16'(snoop_head.uqid);
 
   au_credit_rx #(
       .Credits(Cfg.H2dReqCredits),
@@ -436,7 +462,7 @@ module au_host_agent
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (init_done_i),
-      .release_i      (snoop_pop),
+      .release_i      (snoop_release),
       .credit_return_o(h2d_req_credit_o)
   );
 
@@ -466,6 +492,7 @@ module au_host_agent
   `AU_ASSERT(clean_next_busy_matches, clean_next_busy_q == clean_busy_q[clean_index_q])
   `AU_ASSERT(data_count_bounded, data_count <= DataCountWidth'(Cfg.H2dDataCredits))
   `AU_ASSERT(snoop_count_bounded, snoop_count <= ReqCountWidth'(Cfg.H2dReqCredits))
+  `AU_ASSERT(snoop_owed_bounded, snoop_owed_q <= ReqCountWidth'(Cfg.H2dReqCredits))
   `AU_ASSERT(evict_req_owner,
              evict_req_valid_i |-> (evict_req_i.cqid[CqidWidth-1-:2] == CqidEvict || evict_clean))
   `AU_ASSERT(mshr_req_owner, mshr_req_valid_i |-> (mshr_req_i.cqid[CqidWidth-1-:2] == CqidMshr))

@@ -28,6 +28,11 @@ module au_mshr
     input  mshr_op_t    merge_i,
     output logic        merge_accept_o,
 
+    // Snoop waiting for an entry from S3
+    input logic       snoop_valid_i,
+    input mshr_id_t   snoop_id_i,
+    input line_addr_t snoop_addr_i,
+
     // Host request agent
     output logic                     req_valid_o,
     input  logic                     req_ready_i,
@@ -215,7 +220,8 @@ module au_mshr
   // Merge eligibility per entry
   for (genvar i = 0; i < Entries; i++) begin : g_mergeable
     assign mergeable[i] = entry_q[i].valid && entry_q[i].has_way
-        && (entry_q[i].merges < MergeLimit) && !entry_q[i].closing && !entry_q[i].error;
+        && (entry_q[i].merges < MergeLimit) && !entry_q[i].closing && !entry_q[i].error
+        && !entry_q[i].snooped;
   end
 
   // Line lookup
@@ -664,6 +670,12 @@ module au_mshr
         entry_d[i].merges = entry_q[i].merges + 1'b1;
       end
 
+      // A waiting snoop closes the entry to merges
+      if (snoop_valid_i && (snoop_id_i == mshr_id_t'(i)) && entry_q[i].valid &&
+          (entry_q[i].addr == snoop_addr_i)) begin
+        entry_d[i].snooped = 1'b1;
+      end
+
       if (send_fire && (send_index == index_t'(i))) begin
         entry_d[i].sent = 1'b1;
       end
@@ -711,6 +723,7 @@ module au_mshr
       // The upgrade goes out as a new request with fresh GO and data
       if (t_step_done && (t_id_q == index_t'(i))) begin
         entry_d[i].step = 1'b0;
+        entry_d[i].snooped = 1'b0;
         entry_d[i].installed = 1'b1;
         entry_d[i].kind = entry_q[i].step_full ? MissRdOwnNoData : MissRdOwn;
         entry_d[i].sent = 1'b0;
@@ -811,6 +824,8 @@ module au_mshr
   `AU_ASSERT(wbuf_port_exists, wbuf_read_valid_o |-> (int'(wbuf_read_port_o) < int'(Ports)))
   `AU_ASSERT(fresh_in_range, fresh_q <= FreshEnd)
   `AU_ASSERT(merge_to_live_entry, merge_fire |-> entry_q[merge_index].valid)
+  `AU_ASSERT(snoop_not_with_merge, !(snoop_valid_i && merge_valid_i))
+  `AU_ASSERT(no_merge_while_snooped, merge_fire |-> !entry_q[merge_index].snooped)
   `AU_ASSERT(data_expected, data_fire |-> expect_data_o[data_index])
   `AU_ASSERT(one_runner_event, !(c_valid_q && b_event.valid))
   `AU_ASSERT(tag_write_after_fills, tag_write_valid_o |-> !(c_valid_q && (c_id_q == t_id_q)))

@@ -20,6 +20,7 @@ module au_mshr_lookup
   logic      [Entries-1:0] match;
   way_mask_t [Entries-1:0] held_way;
   mshr_id_t  [Entries-1:0] match_id;
+  way_t      [Entries-1:0] match_way;
 
   // Compare every entry's line and set
   for (genvar i = 0; i < Entries; i++) begin : g_compare
@@ -30,6 +31,7 @@ module au_mshr_lookup
         && (entry_i[i].addr[SetBits-1:0] == addr_i[SetBits-1:0]);
     assign held_way[i] = same_set ? (way_mask_t'(1) << entry_i[i].way) : '0;
     assign match_id[i] = match[i] ? mshr_id_t'(i) : '0;
+    assign match_way[i] = match[i] ? entry_i[i].way : '0;
   end
 
   // Reduce to one answer; at most one entry holds a line
@@ -41,6 +43,7 @@ module au_mshr_lookup
       lookup_o.can_merge = lookup_o.can_merge | (match[i] && mergeable_i[i]);
       lookup_o.has_go = lookup_o.has_go | (match[i] && entry_i[i].go);
       lookup_o.no_way = lookup_o.no_way | (match[i] && !entry_i[i].has_way);
+      lookup_o.way = lookup_o.way | match_way[i];
       lookup_o.reserved_ways = lookup_o.reserved_ways | held_way[i];
     end
     lookup_o.write_merge_ok = lookup_o.can_merge;

@@ -35,6 +35,7 @@ package au_mshr_pkg;
     logic       closing;
     logic       step;
     logic       step_full;
+    logic       snooped;
   } entry_t;
 
   // What the runner did to one entry in this cycle

@@ -237,6 +237,7 @@ package au_pkg;
     logic      write_merge_ok;
     logic      has_go;
     logic      no_way;
+    way_t      way;
     way_mask_t reserved_ways;
   } mshr_lookup_t;
 
@@ -397,6 +398,58 @@ package au_pkg;
     go_kind_e kind;
     logic [11:0] uqid;
   } evict_go_t;
+
+  // Snoop decisions at S3
+  typedef enum logic [2:0] {
+    SnoopAnswer = 3'd0,
+    SnoopArrayData = 3'd1,
+    SnoopToEvict = 3'd2,
+    SnoopWait = 3'd3,
+    SnoopRetry = 3'd4
+  } snoop_action_e;
+
+  typedef struct packed {
+    tracker_id_t   tracker;
+    snoop_action_e action;
+    mesi_e         state;
+  } snoop_result_t;
+
+  // Snoop read through a bank's snoop slot, and its line
+  typedef struct packed {
+    line_addr_t  addr;
+    way_t        way;
+    logic        poisoned;
+    tracker_id_t tracker;
+  } array_snoop_t;
+
+  typedef struct packed {
+    tracker_id_t tracker;
+    logic        poisoned;
+    logic        uncorrectable;
+    line_data_t  data;
+  } snoop_return_t;
+
+  // Snoop handed to an eviction entry, and the entry's answer
+  typedef struct packed {
+    evict_id_t   id;
+    line_addr_t  addr;
+    op_kind_e    kind;
+    tracker_id_t tracker;
+  } evict_snoop_t;
+
+  typedef enum logic [1:0] {
+    EvictSnoopRetry = 2'd0,
+    EvictSnoopMiss  = 2'd1,
+    EvictSnoopClean = 2'd2,
+    EvictSnoopDirty = 2'd3
+  } evict_snoop_outcome_e;
+
+  typedef struct packed {
+    tracker_id_t          tracker;
+    evict_snoop_outcome_e outcome;
+    logic                 poison;
+    line_data_t           data;
+  } evict_answer_t;
 
   // Error events toward the error log
   typedef enum logic [3:0] {

@@ -63,6 +63,19 @@ module au_tag_pipe
     output array_req_t             array_req_o,
     input  logic       [Banks-1:0] array_bank_ready_i,
 
+    // Snoop decisions and their requests
+    output logic                      snoop_result_valid_o,
+    output snoop_result_t             snoop_result_o,
+    output logic                      array_snoop_valid_o,
+    output array_snoop_t              array_snoop_o,
+    input  logic          [Banks-1:0] array_snoop_ready_i,
+    output logic                      evict_snoop_valid_o,
+    output evict_snoop_t              evict_snoop_o,
+    input  logic                      evict_snoop_ready_i,
+    output logic                      mshr_snoop_valid_o,
+    output mshr_id_t                  mshr_snoop_id_o,
+    output line_addr_t                mshr_snoop_addr_o,
+
     // Write hit completions
     output logic        write_done_valid_o,
     output write_done_t write_done_o,
@@ -166,6 +179,11 @@ module au_tag_pipe
   logic decide_tag_poison;
   logic decide_touch;
   way_index_t decide_touch_way;
+  logic snoop_s3;
+  logic snoop_tag_write;
+  way_index_t snoop_tag_way;
+  mesi_e snoop_tag_state;
+  logic snoop_tag_poison;
   logic s4_write_d;
   logic [Ways-1:0] s4_ways_d;
   tag_entry_t [Ways-1:0] s4_entries_d;
@@ -307,6 +325,40 @@ module au_tag_pipe
       .touch_way_o        (decide_touch_way)
   );
 
+  // Snoop decision, apart from the accelerator flows
+  assign snoop_s3 = s3_valid_q && (s3_op_q.source == SrcSnoop);
+
+  au_snoop_decide #(
+      .Cfg(Cfg)
+  ) u_snoop_decide (
+      .valid_i            (snoop_s3),
+      .op_i               (s3_op_q),
+      .mshr_i             (s3_mshr_q),
+      .evict_i            (s3_evict_q),
+      .hit_i              (s3_hit_q),
+      .hit_way_i          (s3_hit_way_q),
+      .error_i            (s3_error_q),
+      .states_i           (s3_states),
+      .poisons_i          (s3_poisons),
+      .tags_i             (s3_tags),
+      .bank_snoop_ready_i (array_snoop_ready_i),
+      .evict_snoop_ready_i(evict_snoop_ready_i),
+      .result_valid_o     (snoop_result_valid_o),
+      .result_o           (snoop_result_o),
+      .array_snoop_valid_o(array_snoop_valid_o),
+      .array_snoop_o      (array_snoop_o),
+      .evict_snoop_valid_o(evict_snoop_valid_o),
+      .evict_snoop_o      (evict_snoop_o),
+      .mshr_snoop_valid_o (mshr_snoop_valid_o),
+      .tag_write_o        (snoop_tag_write),
+      .tag_way_o          (snoop_tag_way),
+      .tag_state_o        (snoop_tag_state),
+      .tag_poison_o       (snoop_tag_poison)
+  );
+
+  assign mshr_snoop_id_o   = s3_mshr_q.id;
+  assign mshr_snoop_addr_o = s3_op_q.addr;
+
   // Plan the S4 write: the corrected set after an error, else the decision
   always_comb begin
     s4_write_d = 1'b0;
@@ -327,6 +379,14 @@ module au_tag_pipe
       s4_entries_d[decide_tag_way].poison = decide_tag_poison;
       if (decide_tag_state == StateI) begin
         s4_entries_d[decide_tag_way] = '0;
+      end
+    end else if (snoop_tag_write) begin
+      s4_write_d = 1'b1;
+      s4_ways_d[snoop_tag_way] = 1'b1;
+      s4_entries_d[snoop_tag_way].state = snoop_tag_state;
+      s4_entries_d[snoop_tag_way].poison = snoop_tag_poison;
+      if (snoop_tag_state == StateI) begin
+        s4_entries_d[snoop_tag_way] = '0;
       end
     end
   end
@@ -480,6 +540,7 @@ module au_tag_pipe
   `AU_ASSERT(fill_write_not_during_s4, tag_write_ready_o |-> !s4_write_q)
   `AU_ASSERT_STABLE_VALID(fill_write_stable, tag_write_valid_i, tag_write_ready_o, tag_write_i)
   `AU_ASSERT(result_every_s3, s3_valid_q |-> result_valid_o)
+  `AU_ASSERT(snoop_decides_alone, snoop_tag_write |-> !decide_tag_write)
   `AU_ASSERT_KNOWN(outputs_valid_known, {result_valid_o, mshr_alloc_valid_o, mshr_merge_valid_o,
                                          evict_alloc_valid_o, array_req_valid_o,
                                          write_done_valid_o, tag_write_ready_o, err_valid_o})

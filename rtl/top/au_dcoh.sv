@@ -298,6 +298,37 @@ module au_dcoh
   logic                              victim_valid;
   victim_data_t                      victim;
 
+  // Snoop engine
+  logic                              snoop_req_valid;
+  logic                              snoop_req_ready;
+  h2d_req_t                          snoop_req;
+  logic                              snoop_done;
+  logic                              snoop_rsp_valid;
+  logic                              snoop_rsp_ready;
+  d2h_rsp_t                          snoop_rsp;
+  logic                              snoop_data_valid;
+  logic                              snoop_data_ready;
+  d2h_data_t                         snoop_data;
+  logic                              snoop_op_valid;
+  logic                              snoop_op_ready;
+  pipe_op_t                          snoop_op;
+  logic                              snoop_result_valid;
+  snoop_result_t                     snoop_result;
+  logic                              array_snoop_valid;
+  array_snoop_t                      array_snoop;
+  logic          [ Cfg.NumBanks-1:0] array_snoop_ready;
+  logic                              snoop_return_valid;
+  logic                              snoop_return_ready;
+  snoop_return_t                     snoop_return;
+  logic                              evict_snoop_valid;
+  logic                              evict_snoop_ready;
+  evict_snoop_t                      evict_snoop;
+  logic                              evict_answer_valid;
+  evict_answer_t                     evict_answer;
+  logic                              mshr_snoop_valid;
+  mshr_id_t                          mshr_snoop_id;
+  line_addr_t                        mshr_snoop_addr;
+
   // Error events
   logic                              tag_err_valid;
   err_event_t                        tag_err;
@@ -309,6 +340,8 @@ module au_dcoh
   err_event_t                        evict_err;
   logic                              host_err_valid;
   err_event_t                        host_err;
+  logic                              snoop_err_valid;
+  err_event_t                        snoop_err;
 
   // Accelerator ports
   for (genvar p = 0; p < Ports; p++) begin : g_port
@@ -392,9 +425,9 @@ module au_dcoh
       .port_op_valid_i      (port_op_valid),
       .port_op_ready_o      (port_op_ready),
       .port_op_i            (port_op),
-      .snoop_op_valid_i     (1'b0),
-      .snoop_op_ready_o     (),
-      .snoop_op_i           ('0),
+      .snoop_op_valid_i     (snoop_op_valid),
+      .snoop_op_ready_o     (snoop_op_ready),
+      .snoop_op_i           (snoop_op),
       .host_op_valid_i      (1'b0),
       .host_op_ready_o      (),
       .host_op_i            ('0),
@@ -462,6 +495,17 @@ module au_dcoh
       .array_req_valid_o   (array_req_valid),
       .array_req_o         (array_req),
       .array_bank_ready_i  (array_bank_ready),
+      .snoop_result_valid_o(snoop_result_valid),
+      .snoop_result_o      (snoop_result),
+      .array_snoop_valid_o (array_snoop_valid),
+      .array_snoop_o       (array_snoop),
+      .array_snoop_ready_i (array_snoop_ready),
+      .evict_snoop_valid_o (evict_snoop_valid),
+      .evict_snoop_o       (evict_snoop),
+      .evict_snoop_ready_i (evict_snoop_ready),
+      .mshr_snoop_valid_o  (mshr_snoop_valid),
+      .mshr_snoop_id_o     (mshr_snoop_id),
+      .mshr_snoop_addr_o   (mshr_snoop_addr),
       .write_done_valid_o  (write_done_valid[0]),
       .write_done_o        (write_done[0]),
       .tag_write_valid_i   (tag_write_valid),
@@ -475,23 +519,29 @@ module au_dcoh
   au_data_array #(
       .Cfg(Cfg)
   ) u_data_array (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .req_valid_i        (array_req_valid),
-      .req_i              (array_req),
-      .bank_ready_o       (array_bank_ready),
-      .fill_valid_i       (fill_valid),
-      .fill_ready_o       (fill_ready),
-      .fill_i             (fill),
-      .read_return_valid_o(read_return_valid),
-      .read_return_o      (read_return),
-      .victim_valid_o     (victim_valid),
-      .victim_o           (victim),
-      .scrub_valid_o      (scrub_valid),
-      .scrub_ready_i      (scrub_ready),
-      .scrub_o            (scrub),
-      .err_valid_o        (array_err_valid),
-      .err_o              (array_err)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_valid_i         (array_req_valid),
+      .req_i               (array_req),
+      .bank_ready_o        (array_bank_ready),
+      .fill_valid_i        (fill_valid),
+      .fill_ready_o        (fill_ready),
+      .fill_i              (fill),
+      .snoop_valid_i       (array_snoop_valid),
+      .snoop_i             (array_snoop),
+      .snoop_ready_o       (array_snoop_ready),
+      .snoop_return_valid_o(snoop_return_valid),
+      .snoop_return_ready_i(snoop_return_ready),
+      .snoop_return_o      (snoop_return),
+      .read_return_valid_o (read_return_valid),
+      .read_return_o       (read_return),
+      .victim_valid_o      (victim_valid),
+      .victim_o            (victim),
+      .scrub_valid_o       (scrub_valid),
+      .scrub_ready_i       (scrub_ready),
+      .scrub_o             (scrub),
+      .err_valid_o         (array_err_valid),
+      .err_o               (array_err)
   );
 
   // MSHR file
@@ -509,6 +559,9 @@ module au_dcoh
       .merge_id_i         (mshr_merge_id),
       .merge_i            (mshr_merge),
       .merge_accept_o     (mshr_merge_accept),
+      .snoop_valid_i      (mshr_snoop_valid),
+      .snoop_id_i         (mshr_snoop_id),
+      .snoop_addr_i       (mshr_snoop_addr),
       .req_valid_o        (mshr_req_valid),
       .req_ready_i        (mshr_req_ready),
       .req_o              (mshr_req),
@@ -545,34 +598,39 @@ module au_dcoh
   au_evict #(
       .Cfg(Cfg)
   ) u_evict (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_clean_evict_i (1'b0),
-      .lookup_addr_i     (evict_lookup_addr),
-      .lookup_o          (evict_lookup),
-      .alloc_valid_i     (evict_alloc_valid),
-      .alloc_ready_o     (evict_alloc_ready),
-      .alloc_id_o        (evict_alloc_id),
-      .alloc_i           (evict_alloc),
-      .victim_valid_i    (victim_valid),
-      .victim_i          (victim),
-      .merge_valid_i     (evict_merge_valid),
-      .merge_i           (evict_merge),
-      .req_valid_o       (evict_req_valid),
-      .req_ready_i       (evict_req_ready),
-      .req_o             (evict_req),
-      .go_valid_i        (evict_go_valid),
-      .go_i              (evict_go),
-      .expect_go_o       (evict_expect_go),
-      .data_valid_o      (evict_data_valid),
-      .data_ready_i      (evict_data_ready),
-      .data_o            (evict_data),
-      .write_done_valid_o(write_done_valid[2]),
-      .write_done_o      (write_done[2]),
-      .release_valid_o   (evict_release_valid),
-      .release_addr_o    (evict_release_addr),
-      .err_valid_o       (evict_err_valid),
-      .err_o             (evict_err)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_clean_evict_i   (1'b0),
+      .lookup_addr_i       (evict_lookup_addr),
+      .lookup_o            (evict_lookup),
+      .alloc_valid_i       (evict_alloc_valid),
+      .alloc_ready_o       (evict_alloc_ready),
+      .alloc_id_o          (evict_alloc_id),
+      .alloc_i             (evict_alloc),
+      .snoop_valid_i       (evict_snoop_valid),
+      .snoop_ready_o       (evict_snoop_ready),
+      .snoop_i             (evict_snoop),
+      .snoop_answer_valid_o(evict_answer_valid),
+      .snoop_answer_o      (evict_answer),
+      .victim_valid_i      (victim_valid),
+      .victim_i            (victim),
+      .merge_valid_i       (evict_merge_valid),
+      .merge_i             (evict_merge),
+      .req_valid_o         (evict_req_valid),
+      .req_ready_i         (evict_req_ready),
+      .req_o               (evict_req),
+      .go_valid_i          (evict_go_valid),
+      .go_i                (evict_go),
+      .expect_go_o         (evict_expect_go),
+      .data_valid_o        (evict_data_valid),
+      .data_ready_i        (evict_data_ready),
+      .data_o              (evict_data),
+      .write_done_valid_o  (write_done_valid[2]),
+      .write_done_o        (write_done[2]),
+      .release_valid_o     (evict_release_valid),
+      .release_addr_o      (evict_release_addr),
+      .err_valid_o         (evict_err_valid),
+      .err_o               (evict_err)
   );
 
   // Host request agent
@@ -619,17 +677,52 @@ module au_dcoh
       .evict_data_valid_i(evict_data_valid),
       .evict_data_ready_o(evict_data_ready),
       .evict_data_i      (evict_data),
-      .snoop_req_valid_o (),
-      .snoop_req_ready_i (1'b0),
-      .snoop_req_o       (),
-      .snoop_rsp_valid_i (1'b0),
-      .snoop_rsp_ready_o (),
-      .snoop_rsp_i       ('0),
-      .snoop_data_valid_i(1'b0),
-      .snoop_data_ready_o(),
-      .snoop_data_i      ('0),
+      .snoop_req_valid_o (snoop_req_valid),
+      .snoop_req_ready_i (snoop_req_ready),
+      .snoop_req_o       (snoop_req),
+      .snoop_done_i      (snoop_done),
+      .snoop_rsp_valid_i (snoop_rsp_valid),
+      .snoop_rsp_ready_o (snoop_rsp_ready),
+      .snoop_rsp_i       (snoop_rsp),
+      .snoop_data_valid_i(snoop_data_valid),
+      .snoop_data_ready_o(snoop_data_ready),
+      .snoop_data_i      (snoop_data),
       .err_valid_o       (host_err_valid),
       .err_o             (host_err)
+  );
+
+  // Snoop engine
+  au_snoop #(
+      .Cfg(Cfg)
+  ) u_snoop (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_valid_i         (snoop_req_valid),
+      .req_ready_o         (snoop_req_ready),
+      .req_i               (snoop_req),
+      .done_o              (snoop_done),
+      .rsp_valid_o         (snoop_rsp_valid),
+      .rsp_ready_i         (snoop_rsp_ready),
+      .rsp_o               (snoop_rsp),
+      .data_valid_o        (snoop_data_valid),
+      .data_ready_i        (snoop_data_ready),
+      .data_o              (snoop_data),
+      .op_valid_o          (snoop_op_valid),
+      .op_ready_i          (snoop_op_ready),
+      .op_o                (snoop_op),
+      .result_valid_i      (snoop_result_valid),
+      .result_i            (snoop_result),
+      .tag_write_valid_i   (tag_write_valid && tag_write_ready),
+      .tag_write_addr_i    (tag_write.addr),
+      .mshr_release_valid_i(mshr_release_valid),
+      .mshr_release_addr_i (mshr_release_addr),
+      .evict_answer_valid_i(evict_answer_valid),
+      .evict_answer_i      (evict_answer),
+      .array_valid_i       (snoop_return_valid),
+      .array_ready_o       (snoop_return_ready),
+      .array_i             (snoop_return),
+      .err_valid_o         (snoop_err_valid),
+      .err_o               (snoop_err)
   );
 
   // Units not yet built: device-memory home, bias table, memory ports, maintenance, registers

@@ -16,6 +16,7 @@ module tb_au_data_array;
   localparam int unsigned RowBits = WordsPerLine * CodeWordBits;
   localparam int unsigned Tags = 1 << ($bits(port_id_t) + $bits(slot_t));
   localparam int unsigned VictimIds = 1 << $bits(evict_id_t);
+  localparam int unsigned SnoopTrackers = 16;
   localparam int unsigned RandomCycles = 20000;
   localparam int unsigned HotSets = 4 * Banks;
   localparam time ClockPeriod = 10;
@@ -42,6 +43,12 @@ module tb_au_data_array;
   logic [Banks-1:0] bank_ready;
   logic fill_valid;
   logic fill_ready;
+  logic snoop_valid;
+  array_snoop_t snoop;
+  logic [Banks-1:0] snoop_ready;
+  logic snoop_return_valid;
+  logic snoop_return_ready;
+  snoop_return_t snoop_return;
   fill_req_t fill;
   logic read_return_valid;
   read_return_t read_return;
@@ -56,23 +63,29 @@ module tb_au_data_array;
   au_data_array #(
       .Cfg(Cfg)
   ) dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .req_valid_i        (req_valid),
-      .req_i              (req),
-      .bank_ready_o       (bank_ready),
-      .fill_valid_i       (fill_valid),
-      .fill_ready_o       (fill_ready),
-      .fill_i             (fill),
-      .read_return_valid_o(read_return_valid),
-      .read_return_o      (read_return),
-      .victim_valid_o     (victim_valid),
-      .victim_o           (victim),
-      .scrub_valid_o      (scrub_valid),
-      .scrub_ready_i      (scrub_ready),
-      .scrub_o            (scrub),
-      .err_valid_o        (err_valid),
-      .err_o              (err)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .req_valid_i         (req_valid),
+      .req_i               (req),
+      .bank_ready_o        (bank_ready),
+      .fill_valid_i        (fill_valid),
+      .fill_ready_o        (fill_ready),
+      .fill_i              (fill),
+      .snoop_valid_i       (snoop_valid),
+      .snoop_i             (snoop),
+      .snoop_ready_o       (snoop_ready),
+      .snoop_return_valid_o(snoop_return_valid),
+      .snoop_return_ready_i(snoop_return_ready),
+      .snoop_return_o      (snoop_return),
+      .read_return_valid_o (read_return_valid),
+      .read_return_o       (read_return),
+      .victim_valid_o      (victim_valid),
+      .victim_o            (victim),
+      .scrub_valid_o       (scrub_valid),
+      .scrub_ready_i       (scrub_ready),
+      .scrub_o             (scrub),
+      .err_valid_o         (err_valid),
+      .err_o               (err)
   );
 
   // Results
@@ -104,6 +117,11 @@ module tb_au_data_array;
   expect_t expected_victim[int];
   int free_tags[$];
   int free_victims[$];
+  expect_t expected_snoop[int];
+  int free_trackers[$];
+  int snoops_seen = 0;
+  longint snoop_sent_cycle[int];
+  longint snoop_latency[int];
   int returns_seen = 0;
   time last_return_time = 0;
   int victims_seen = 0;
@@ -289,6 +307,24 @@ module tb_au_data_array;
         end
       end
 
+      if (snoop_return_valid && snoop_return_ready) begin
+        int id;
+        id = int'(snoop_return.tracker);
+        snoops_seen++;
+        if (!expected_snoop.exists(id)) begin
+          check(1'b0, $sformatf("unexpected snoop line for tracker %0d", id));
+        end else begin
+          check(snoop_return.uncorrectable == (expected_snoop[id].compare != '1), $sformatf(
+                "snoop line %0d uncorrectable flag: got %0b", id, snoop_return.uncorrectable));
+          check(snoop_return.poisoned == expected_snoop[id].error, "snoop line poison");
+          check(line_matches(snoop_return.data, expected_snoop[id]), $sformatf(
+                "snoop line %0d data", id));
+          snoop_latency[id] = cycle_count - snoop_sent_cycle[id];
+          expected_snoop.delete(id);
+          free_trackers.push_back(id);
+        end
+      end
+
       if (err_valid) events_seen.push_back(err);
       if (scrub_valid && scrub_ready) scrubs_seen.push_back(scrub);
     end
@@ -410,7 +446,26 @@ module tb_au_data_array;
         fill_pending = ok;
       end
       fill_valid = fill_pending;
+      snoop_valid = 1'b0;
+      snoop_return_ready = ($urandom_range(0, 99) < 80);
+      if ((written.size() != 0) && (free_trackers.size() != 0) && ($urandom_range(
+              0, 99
+          ) < 10)) begin
+        int index;
+        index = pick_written();
+        if (snoop_ready[bank_of(
+                index/Ways
+            )] && !(req_valid && (set_of(
+                req.addr
+            ) * Ways + int'(req.way) == index)) && !(fill_valid && (set_of(
+                fill.addr
+            ) * Ways + int'(fill.way) == index))) begin
+          snoop_valid = 1'b1;
+          snoop = snoop_request(index, free_trackers.pop_front(), $urandom_range(0, 15) == 0);
+        end
+      end
       #1;
+      if (snoop_valid) model_snoop(snoop);
       if (req_valid) model_pipe(req);
       if (fill_valid && fill_ready) begin
         model_fill(fill);
@@ -422,20 +477,58 @@ module tb_au_data_array;
       end
     end
     @(negedge clk);
-    req_valid  = 1'b0;
+    req_valid = 1'b0;
     fill_valid = 1'b0;
+    snoop_valid = 1'b0;
+    snoop_return_ready = 1'b1;
   endtask
 
   task automatic drain();
     int wait_cycles;
     wait_cycles = 0;
-    while (((expected_return.num() != 0) || (expected_victim.num() != 0)) && (wait_cycles < 2000)) begin
+    while (((expected_return.num() != 0) || (expected_victim.num() != 0) ||
+            (expected_snoop.num() != 0)) && (wait_cycles < 2000)) begin
       @(negedge clk);
       wait_cycles++;
     end
     repeat (10) @(negedge clk);
     check(expected_return.num() == 0, $sformatf("%0d read returns missing", expected_return.num()));
     check(expected_victim.num() == 0, $sformatf("%0d victims missing", expected_victim.num()));
+    check(expected_snoop.num() == 0, $sformatf("%0d snoop lines missing", expected_snoop.num()));
+  endtask
+
+  // Snoop reads through the bank's snoop slot; the line expected is the
+  // image with every write queued before the snoop
+  function automatic array_snoop_t snoop_request(int index, int id, logic poisoned);
+    array_snoop_t request;
+    request.addr = addr_of(index);
+    request.way = way_t'(index % Ways);
+    request.poisoned = poisoned;
+    request.tracker = tracker_id_t'(id);
+    return request;
+  endfunction
+
+  function automatic void model_snoop(array_snoop_t request);
+    int index;
+    expect_t line;
+    index = set_of(request.addr) * Ways + int'(request.way);
+    line  = model_read(index, request.poisoned);
+    // the poison flag tells a poisoned line; a bad word shows as uncorrectable
+    if (bad_words[index] != '0) line.compare = ~bad_words[index];
+    else line.compare = '1;
+    line.error = request.poisoned;
+    expected_snoop[int'(request.tracker)] = line;
+    snoop_sent_cycle[int'(request.tracker)] = cycle_count;
+  endfunction
+
+  task automatic send_snoop(array_snoop_t request);
+    @(negedge clk);
+    while (!snoop_ready[bank_of(set_of(request.addr))]) @(negedge clk);
+    snoop_valid = 1'b1;
+    snoop = request;
+    model_snoop(request);
+    @(negedge clk);
+    snoop_valid = 1'b0;
   endtask
 
   // Single requests for the directed tests
@@ -638,6 +731,69 @@ module tb_au_data_array;
     scrubs_seen.delete();
   endtask
 
+  // Directed: the snoop slot goes ahead of the queue but after writes to its row
+  task automatic snoop_tests();
+    int index;
+    int other;
+    int id;
+    line_mask_t mask;
+
+    index = 2 * Ways + 1;
+    other = (2 + Banks) * Ways + 2;
+    write_line(index, '1, random_line());
+    write_line(other, '1, random_line());
+    drain();
+
+    $display("directed: snoop read behind a partial write to its row");
+    mask = '0;
+    mask[3*WordBytes+:3] = '1;
+    write_line(index, mask, random_line());
+    send_snoop(snoop_request(index, 0, 1'b0));
+    drain();
+
+    $display("directed: a write queued after the snoop does not reach it");
+    @(negedge clk);
+    snoop_valid = 1'b1;
+    snoop = snoop_request(index, 1, 1'b0);
+    model_snoop(snoop);
+    @(negedge clk);
+    snoop_valid = 1'b0;
+    req_valid = 1'b1;
+    req = pipe_request(ArrayWrite, index, 0);
+    req.mask = '1;
+    req.data = random_line();
+    model_pipe(req);
+    @(negedge clk);
+    req_valid = 1'b0;
+    drain();
+
+    $display("directed: snoop read beside partial writes to other rows of its bank");
+    for (int count = 0; count < 3; count++) begin
+      mask = '0;
+      mask[count*WordBytes+:2] = '1;
+      req = pipe_request(ArrayWrite, other, 0);
+      req.mask = mask;
+      req.data = random_line();
+      send_pipe(req);
+    end
+    send_snoop(snoop_request(index, 2, 1'b0));
+    drain();
+    check(snoop_latency[2] <= 6, $sformatf(
+          "snoop beside three read-modify-writes returned after %0d cycles", snoop_latency[2]));
+
+    $display("directed: poisoned line and uncorrectable word on a snoop read");
+    send_snoop(snoop_request(index, 3, 1'b1));
+    drain();
+    inject(index, 6, 2, 9);
+    send_snoop(snoop_request(index, 4, 1'b0));
+    drain();
+    expect_event(ErrDataUncorrectable, index, 6, "uncorrectable snoop read");
+    check(scrubs_seen.size() == 1, "uncorrectable snoop read asks for a scrub");
+    scrubs_seen.delete();
+    write_line(index, '1, random_line());
+    drain();
+  endtask
+
   // Reset in mid-traffic and access in the first cycle after it
   task automatic reset_in_traffic();
     int kept[$];
@@ -646,11 +802,15 @@ module tb_au_data_array;
     @(negedge clk);
     req_valid = 1'b0;
     fill_valid = 1'b0;
+    snoop_valid = 1'b0;
     rst_n = 1'b0;
 
     // forget the completions and the writes that may still have been queued
     expected_return.delete();
     expected_victim.delete();
+    expected_snoop.delete();
+    free_trackers.delete();
+    for (int id = 0; id < SnoopTrackers; id++) free_trackers.push_back(id);
     free_tags.delete();
     free_victims.delete();
     for (int tag = 0; tag < Tags; tag++) free_tags.push_back(tag);
@@ -721,11 +881,15 @@ module tb_au_data_array;
     void'($urandom(seed));
     for (int tag = 0; tag < Tags; tag++) free_tags.push_back(tag);
     for (int id = 0; id < VictimIds; id++) free_victims.push_back(id);
+    for (int id = 0; id < SnoopTrackers; id++) free_trackers.push_back(id);
 
     req_valid = 1'b0;
     req = '0;
     fill_valid = 1'b0;
     fill = '0;
+    snoop_valid = 1'b0;
+    snoop = '0;
+    snoop_return_ready = 1'b1;
     scrub_ready = 1'b1;
     $display("data array test: %0d banks, %0d sets, %0d ways, seed %0d", Banks, Sets, Ways, seed);
     repeat (3) @(negedge clk);
@@ -747,7 +911,10 @@ module tb_au_data_array;
 
     directed_tests();
 
-    $display("%0d returns, %0d victims checked", returns_seen, victims_seen);
+    snoop_tests();
+
+    $display("%0d returns, %0d victims, %0d snoop lines checked", returns_seen, victims_seen,
+             snoops_seen);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

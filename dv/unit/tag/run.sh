@@ -34,6 +34,7 @@ sources=(
   "$rtl/tag/au_tag_init.sv"
   "$rtl/tag/au_tag_array.sv"
   "$rtl/tag/au_tag_decide.sv"
+  "$rtl/snoop/au_snoop_decide.sv"
   "$rtl/tag/au_tag_pipe.sv"
   "$root/dv/unit/tag/tb_au_tag_pipe.sv"
 )

@@ -1,0 +1,227 @@
+Snoop engine
+============
+
+The snoop engine (``au_snoop``) answers the host's snoops. It keeps one
+tracker per H2D request credit, runs each snoop through the tag pipeline at
+the arbiter's top priority, and sends exactly one D2H response per snoop,
+with the line on D2H data when the device forwards it. The decision itself
+is taken in S3 by ``au_snoop_decide``, a branch of the tag pipeline that is
+kept apart from the accelerator flows. The data array, the eviction buffer
+and the MSHR file each have a small snoop port of their own.
+
+Trackers
+--------
+
+The host agent buffers incoming snoops and drops malformed ones. It returns
+an H2D request credit only when the snoop engine frees a tracker (``done``),
+or when it drops a malformed snoop, so buffered and tracked snoops together
+never outnumber ``H2dReqCredits`` and a snoop never waits for a free tracker.
+
+A tracker moves through these phases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Meaning
+     - Left when
+   * - ``TrackReady``
+     - Waiting for the arbiter
+     - The arbiter takes it (round robin among ready trackers)
+   * - ``TrackIssued``
+     - In S1 to S3
+     - The S3 decision arrives
+   * - ``TrackWait``
+     - The line belongs to an MSHR that holds its GO
+     - That MSHR's tag write or release of the line
+   * - ``TrackEvict``
+     - An eviction entry decides the answer
+     - The entry's answer arrives
+   * - ``TrackReply``
+     - The response is decided
+     - The response, and the line when one is sent, have left
+
+A snoop that cannot finish (a tag error, no free snoop slot in its bank, the
+eviction buffer's snoop stage busy, an entry whose victim data has not yet
+arrived) returns to ``TrackReady`` and runs again from its own tracker. It
+never uses the replay queue. A wake-up that arrives while the snoop is between
+S0 and S3 is remembered, so a snoop decided ``SnoopWait`` after its MSHR was
+already released runs again at once.
+
+The response and the line leave through two output registers toward the
+host agent, one per D2H channel, each loaded round robin. Lines wait in a
+one-line-per-tracker ``au_ram_1r1w``. The host agent gives snoop data the D2H
+data channel ahead of eviction data, and every D2H channel keeps its own
+credits, so a starved request channel never holds up a snoop response.
+
+S3 decision
+-----------
+
+``au_snoop_decide`` takes the snoop in S3 with the lookups registered at S1
+and the tags of S2, and applies the first rule that matches:
+
+#. A tag error in the set: ``SnoopRetry``. S4 writes the corrected set.
+#. The line has an MSHR that holds its GO: ``SnoopWait``. The MSHR is marked
+   so that it accepts no merge until it writes its tag.
+#. The line has an MSHR without its GO: the snoop is answered from the array
+   as it was before the request. An in-place upgrade still holds the line in
+   S in its reserved way. A miss holds nothing, so the answer is RspIHitI.
+#. The line has an eviction entry: ``SnoopToEvict`` when the buffer's snoop
+   stage is free, else ``SnoopRetry``.
+#. The line hits in M: ``SnoopArrayData`` when the bank's snoop slot is free,
+   else ``SnoopRetry``.
+#. Otherwise the snoop is answered from the hit state, or from I on a miss.
+
+The GO flag that rule 2 uses is the one seen at S1. A GO that arrives
+after S1 was sent by the host after the snoop (host guarantee 1), so the
+snoop is answered from the state before the request, which is what the host
+expects.
+
+.. list-table:: Responses and array updates
+   :header-rows: 1
+
+   * - Snoop
+     - M
+     - E
+     - S
+     - I
+   * - SnpData
+     - RspSFwdM with the line, S
+     - RspSHitSE, S
+     - RspSHitSE, S
+     - RspIHitI
+   * - SnpInv
+     - RspIFwdM with the line, I
+     - RspIHitSE, I
+     - RspIHitSE, I
+     - RspIHitI
+   * - SnpCur
+     - RspVFwdV with the line, M
+     - RspVHitV, E
+     - RspVHitV, S
+     - RspIHitI
+
+The state change is written in S4 with the line's poison bit. SnpInv on an
+upgrade that waits for its GO writes I into the upgrade's way, so a GO-Err
+on the upgrade leaves the line invalid, while a granted upgrade writes M
+with its new data as usual.
+
+Snoops and MSHRs
+~~~~~~~~~~~~~~~~
+
+A snoop that waits for an MSHR wakes on the MSHR's tag write or on the
+release of the line. A normal MSHR writes its tag only after its fill and
+every merged operation its grant allows, so the snoop then finds the final
+state and data. An MSHR granted S with a merged write first writes S for its
+upgrade step, which wakes the snoop. The snoop then finds the upgrade
+without its GO and is answered from S, and the MSHR may take merges again.
+The upgrade's request reaches the host after the snoop answer, because the
+host serializes the line.
+
+Snoops and eviction entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The eviction buffer takes one snoop at a time into its snoop stage and decides
+it against the entry as it is in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Outcome
+     - Response
+   * - Gone, or holding another line
+     - Retry
+     -
+   * - ItoMWr, an entry that has its GO, an entry already snooped, a sent
+       CleanEvictNoData
+     - Miss
+     - RspIHitI
+   * - CleanEvictNoData not yet sent, CleanEvict awaiting its GO
+     - Clean
+     - RspIHitSE, or RspVHitV for SnpCur
+   * - DirtyEvict or write-out awaiting its GO, data present
+     - Dirty, with the line
+     - RspIFwdM, or RspVFwdV for SnpCur
+   * - DirtyEvict whose victim data is still in the data array
+     - Retry
+     -
+
+A Clean or Dirty outcome of SnpData or SnpInv marks the entry snooped. Its
+request is still sent if it was not, and a GO-WritePull that follows is
+answered with the ``bogus`` bit set, so exactly one of the snoop and the
+eviction carries the dirty line to the host. SnpCur leaves the entry as it
+is. An ItoMWr never offers its data to a snoop. The snoop stage reads the
+entry's line through the data RAMs' read port, and only in a cycle in which
+the data port holds no line, because the data port shows the RAM output
+directly.
+
+Snoop slot in the data array
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has one snoop slot beside its queue. When a snoop read enters the
+slot, the bank counts the queue entries up to the last queued write of the
+same line and way, and the read waits until those have been performed. It
+then takes the RAM ahead of the queue head. While the read is due, the head
+does not start, so no write queued after the snoop can overtake it. Reads
+and writes of other lines in the queue never delay the snoop beyond the one
+access already under way. The corrected line, its poison and an
+uncorrectable flag leave on ``snoop_return_o``, round robin among the banks,
+and an uncorrectable word is also reported as an ordinary data error event.
+
+Error events
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Cause
+     - ``addr``, ``info``
+   * - ``ErrVictimPoisoned``
+     - A snoop read found an uncorrectable word, and the line goes to the host
+       poisoned
+     - Line, UQID
+
+The events leave on ``err_valid_o`` and ``err_o``, one per cycle, and reach
+the error log at index ``ErrSrcSnoop``.
+
+Latency
+-------
+
+A snoop that meets no conflict leaves the host agent's buffer one cycle
+after it arrives, enters a tracker, and is picked by the arbiter in the next
+cycle unless its set is busy. S1 to S3 take three cycles and the response
+register one more, so the response is valid seven cycles after the H2D
+request when the set is free, and at most five cycles later when the set
+interlock holds it. The line follows once the bank's snoop slot has read
+it, which does not delay the response.
+
+Assertions
+----------
+
+``au_snoop`` checks that every tracker sends exactly one response and sends a
+line exactly when its response forwards one, that no two trackers hold the
+same line (host guarantee 2), and that a tracker that has met neither an
+MSHR nor an eviction entry has its response decided within ``AgeBound``
+(64) cycles. The decision checks that an upgrade without its GO holds its
+line in S, and the bank checks that the snoop slot is never pushed while
+busy and that a snoop read never shares the RAM with another access.
+
+Unit test
+---------
+
+You run the unit test with ``bash dv/unit/snoop/run.sh``. It builds the
+engine and the S3 decision for the large and small builds and a tiny one (two
+trackers, four ways, two banks), and prints ``N passed, N failed`` for each.
+The testbench stands in for the arbiter, the tag pipeline's lookups, the data
+array, the eviction buffer and the wake-ups. For each snoop it sets up what
+the snoop meets on its line (a state in the array, an upgrade or a miss
+without its GO, an MSHR holding its GO, an eviction entry with each outcome,
+a busy snoop slot, a tag error), samples that at S1 as the pipeline does, and
+checks the decision, the tag update and every response against its own table
+of the interface specification. It checks the line and its poison, one credit
+per snoop, the error events, and the response latency of snoops without a
+conflict. It runs at full rate, with random backpressure on the arbiter and
+both output ports, with the output ports stalled, and across a reset in
+mid-traffic.

@@ -1,0 +1,8 @@
+`verilator_config
+
+// The snoop decision reads the kind, line and tracker of the operation, and
+// the hit, GO, way and id fields of the lookups; the other fields serve the
+// accelerator flows
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snoop/au_snoop_decide.sv" -match "*'op_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snoop/au_snoop_decide.sv" -match "*'mshr_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snoop/au_snoop_decide.sv" -match "*'evict_i'*"

@@ -1,0 +1,72 @@
+// Snoop engine definitions
+
+package au_snoop_pkg;
+
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+
+  // Longest time a snoop that meets no MSHR or eviction entry may spend
+  // before its response is decided
+  localparam int unsigned AgeBound = 64;
+  localparam int unsigned AgeWidth = $clog2(AgeBound + 1);
+
+  // Where a tracker is in its snoop's life
+  typedef enum logic [2:0] {
+    TrackFree   = 3'd0,
+    TrackReady  = 3'd1,
+    TrackIssued = 3'd2,
+    TrackWait   = 3'd3,
+    TrackEvict  = 3'd4,
+    TrackReply  = 3'd5
+  } track_phase_e;
+
+  typedef struct packed {
+    track_phase_e        phase;
+    h2d_req_opcode_e     opcode;
+    uqid_t               uqid;
+    line_addr_t          addr;
+    d2h_rsp_opcode_e     rsp;
+    logic                rsp_pending;
+    logic                data_wait;
+    logic                data_pending;
+    logic                poison;
+    logic                woken;
+    logic                conflict;
+    logic [AgeWidth-1:0] age;
+  } tracker_t;
+
+  function automatic op_kind_e snoop_kind(h2d_req_opcode_e opcode);
+    case (opcode)
+      SnpInv:  return OpSnpInv;
+      SnpCur:  return OpSnpCur;
+      default: return OpSnpData;
+    endcase
+  endfunction
+
+  // Response from the state the snoop found in the array
+  function automatic d2h_rsp_opcode_e array_response(h2d_req_opcode_e opcode, mesi_e state);
+    if (state == StateI) begin
+      return RspIHitI;
+    end
+    case (opcode)
+      SnpInv:  return (state == StateM) ? RspIFwdM : RspIHitSE;
+      SnpCur:  return (state == StateM) ? RspVFwdV : RspVHitV;
+      default: return (state == StateM) ? RspSFwdM : RspSHitSE;
+    endcase
+  endfunction
+
+  // Response from an eviction entry, which gives the line up unless SnpCur
+  function automatic d2h_rsp_opcode_e evict_response(h2d_req_opcode_e opcode,
+                                                     evict_snoop_outcome_e outcome);
+    case (outcome)
+      EvictSnoopClean: return (opcode == SnpCur) ? RspVHitV : RspIHitSE;
+      EvictSnoopDirty: return (opcode == SnpCur) ? RspVFwdV : RspIFwdM;
+      default: return RspIHitI;
+    endcase
+  endfunction
+
+  function automatic logic forwards(d2h_rsp_opcode_e rsp);
+    return (rsp == RspSFwdM) || (rsp == RspIFwdM) || (rsp == RspVFwdV);
+  endfunction
+
+endpackage
