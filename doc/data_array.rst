@@ -91,8 +91,13 @@ forward register are served round-robin. A bank whose output register is still
 waiting does not start another read, but it can still perform queued plain
 writes, because the RAM holds its read data until the next read.
 
-Each bank leaves a place for a snoop read slot in front of its queue. The slot
-is not built yet.
+Each bank also has a snoop slot in front of its queue (``snoop_i``,
+``snoop_ready_o``). A snoop read waits only for the writes to its set and way
+that were queued before it, then takes the RAM ahead of the queue head, and
+no access queued after it can overtake it. Its corrected line leaves on
+``snoop_return_o`` with valid and ready, round robin among the banks. The
+slot is described with the snoop engine (Snoop engine, Snoop slot in the data
+array).
 
 Error handling
 --------------

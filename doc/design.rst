@@ -29,12 +29,15 @@ MSHR file           ``au_mshr``            Misses and upgrades, merged operation
 Eviction buffer     ``au_evict``           CleanEvictNoData, CleanEvict, DirtyEvict, ItoMWr
                                            and the streaming write-out
 Host request agent  ``au_host_agent``      D2H and H2D channels, credits, GO and data routing
+Snoop engine        ``au_snoop``           Snoop trackers, S3 snoop decision
+                                           (``au_snoop_decide``), D2H responses and snoop
+                                           data
 =================== ====================== ===================================================
 
-The snoop engine, device-memory home, bias table and flip engine, memory
-ports, maintenance engine and register block are specified in the interface
-specification but not built yet. Their ports on ``au_dcoh`` are tied idle
-(see Known issues).
+The snoop engine is described in its own chapter (Snoop engine). The
+device-memory home, bias table and flip engine, memory ports, maintenance
+engine and register block are specified in the interface specification but
+not built yet. Their ports on ``au_dcoh`` are tied idle (see Known issues).
 
 Shared definitions live in two packages. ``au_pkg`` holds the build
 configuration (``au_cfg_t`` with the ``AuCfgLarge`` and ``AuCfgSmall``
@@ -60,7 +63,8 @@ S1        The tag set and PLRU bits are read. The line address is compared
           write buffer is read for a write.
 S2        Raw tags are compared with reserved ways masked, while the SECDED
           syndromes are computed.
-S3        Decision: hit, merge, allocate, evict or replay. A nonzero
+S3        Decision: hit, merge, allocate, evict or replay. A snoop is
+          decided in its own branch (see Snoop engine). A nonzero
           syndrome cancels the decision and the operation replays.
 S4        The tag set and PLRU bits are written when they change.
 ========= ==================================================================

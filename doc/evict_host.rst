@@ -122,12 +122,15 @@ arrive on every lane for several cycles in a row.
 Snoop hits
 ~~~~~~~~~~
 
-Snoops do not reach the buffer yet. The snoop engine will look up the same
-CAM and read an entry's data through the read port of the data RAMs, ahead
-of pulled data. A snoop that takes the data of a DirtyEvict sets a flag in
-the entry, and the later GO-WritePull is then answered with the ``bogus``
-bit set. A snoop that finds a DirtyEvict whose victim data has not arrived
-retries from its tracker entry, as the pipeline model requires.
+A snoop that hits an entry at S1 is handed to the buffer's snoop stage in S3
+(``snoop_i``, one at a time, ``snoop_ready_o``), which decides it against the
+entry as it is then and answers on ``snoop_answer_o`` with the line when the
+entry gives it. A snoop that takes the line of a DirtyEvict, write-out or
+CleanEvict sets the entry's ``snooped`` flag, and a later GO-WritePull is then
+answered with the ``bogus`` bit set. A snoop that finds a DirtyEvict whose
+victim data has not arrived retries from its tracker entry, as the pipeline
+model requires. The outcomes are listed with the snoop engine (Snoop engine,
+Snoops and eviction entries).
 
 Host agent
 ----------
@@ -150,7 +153,10 @@ flag of the next tag is looked up one cycle ahead, so the 1,024-way select
 stays off the send path.
 
 D2H responses come only from the snoop engine. On D2H data, snoop data goes
-before eviction data. Each D2H channel has its own ``au_credit_tx`` counter,
+before eviction data. The H2D request credit of a snoop is returned when the
+snoop engine frees its tracker (``snoop_done_i``), or when a malformed snoop is
+dropped, so the buffer and the trackers together never hold more snoops than
+``H2dReqCredits``. Each D2H channel has its own ``au_credit_tx`` counter,
 which starts at zero after reset and can hold ``Cfg.TxMaxCredits`` credits.
 
 H2D responses

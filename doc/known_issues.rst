@@ -15,13 +15,6 @@ Features not built
 
    * - Feature
      - State
-   * - Snoop engine
-     - Not built. The host agent returns its H2D request credits and buffers
-       snoops, but nothing answers them, so the host must not snoop the
-       block. The testbench's second caching agent is off for this reason,
-       and the snoop corner cases (SnpInv against a waiting RdOwn, a snoop
-       hitting a DirtyEvict that awaits WritePull) are checked only in the
-       protocol model.
    * - Device-memory home, bias table and flip engine
      - Not built. The block returns no M2S credits and sends no S2M
        message. The device-memory window is always empty, so every address
@@ -56,7 +49,10 @@ Targets not measured
    * - Target
      - State
    * - Snoop answered within 24 cycles under full port load
-     - Not measured, because the snoop engine is not built.
+     - Not measured at the top level on this branch. The snoop engine's unit
+       test measures 7 cycles from the engine's input to the response
+       register without a conflict (``bash dv/unit/snoop/run.sh``), which
+       leaves out the host agent's buffer and the set interlock under load.
    * - 450 MHz on ASAP7
      - Not measured. Synthesis and timing are not run yet.
 
@@ -73,13 +69,17 @@ Weaknesses
      - At the size that finishes within five minutes, the replay admission
        rule and the snoop read's wait for queued writes never come into
        play, and upgrades and the S state are left out. The top-level replay
-       test covers admission. The snoop rule waits for the snoop engine.
+       test covers admission. The snoop slot's wait for queued writes is
+       covered by the data array unit test.
    * - Protocol model size
      - One merged operation per miss, the second caching agent on one of
        the two lines only, no poison, and no GO-Err on device-memory lines.
    * - Model counterexamples as top-level tests
      - The merge that meets an MSHR in the cycle it closes is covered by the
-       MSHR unit test. The snoop counterexamples wait for the snoop engine.
+       MSHR unit test. The snoop counterexamples are checked against the
+       snoop engine in its unit test (the decision and the engine) and in
+       the eviction buffer and data array unit tests, not yet at the top
+       level.
    * - Error injection at the top level
      - The top-level tests inject poisoned fills and GO-Err, but no
        uncorrectable data or tag error, because the testbench has no way to
@@ -96,3 +96,15 @@ Weaknesses
        re-encodes a word in one cycle, which is its longest path.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.
+   * - Snoop retries
+     - A snoop that must run again (busy snoop slot, busy snoop stage of the
+       eviction buffer, victim data not yet read) is picked again as soon as
+       its set is free, with no back-off. While the eviction buffer's snoop
+       stage waits for its data port, which waits for a D2H data credit, such
+       a snoop takes one pipeline slot every five cycles.
+   * - Snoop in the conflict table
+     - The S1 lookups do not compare with the lines of active snoops. An
+       accelerator operation to a snooped line is kept in order by the set
+       interlock while the snoop is in S1 to S4, by the MSHR that refuses
+       merges while a snoop waits for it, and by the snoop slot in the bank
+       afterwards.

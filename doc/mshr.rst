@@ -80,8 +80,10 @@ Merges
 ------
 
 A merge is accepted while the entry has a way, holds fewer than
-``MshrMerges`` merged operations, has no GO-Err, and has not started its final
-tag write. The runner decides that an entry is finished only from the merge
+``MshrMerges`` merged operations, has no GO-Err, has not started its final
+tag write, and no snoop waits for it. A snoop that finds the entry holding
+its GO marks it (``snoop_valid_i``) in S3, and the mark is cleared when the
+entry writes S for an upgrade step or is freed. The runner decides that an entry is finished only from the merge
 count of the current cycle, so an operation merged in that very cycle is run
 and the final tag write waits for it. A merge always reaches the entry
 that its S1 lookup found. A final tag write frees an entry, and the tag

@@ -107,8 +107,9 @@ a partial write leaves it set.
 A scrub request poisons the named way when it holds a modified copy of the
 line and invalidates it when the copy is clean. It is dropped when the way no
 longer holds the line, is reserved, or the line has an MSHR or eviction entry.
-Snoops, host accesses and walk steps are looked up and reported as done; their
-own decisions are added with the snoop engine, device-memory home and walker.
+A snoop is decided by ``au_snoop_decide`` in its own branch, described with the
+snoop engine. Host accesses and walk steps are looked up and reported as done;
+their own decisions are added with the device-memory home and walker.
 
 Tag errors
 ----------

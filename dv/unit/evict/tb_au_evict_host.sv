@@ -56,6 +56,13 @@ module tb_au_evict_host;
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Snoop stage of the eviction buffer
+  logic                         entry_snoop_valid = 1'b0;
+  logic                         entry_snoop_ready;
+  evict_snoop_t                 entry_snoop = '0;
+  logic                         entry_answer_valid;
+  evict_answer_t                entry_answer;
+
   // Eviction buffer ports
   logic                         cfg_clean_evict = 1'b0;
   line_addr_t                   lookup_addr = '0;
@@ -138,11 +145,11 @@ module tb_au_evict_host;
       .cfg_clean_evict_i   (cfg_clean_evict),
       .lookup_addr_i       (lookup_addr),
       .lookup_o            (lookup),
-      .snoop_valid_i       (1'b0),
-      .snoop_ready_o       (),
-      .snoop_i             ('0),
-      .snoop_answer_valid_o(),
-      .snoop_answer_o      (),
+      .snoop_valid_i       (entry_snoop_valid),
+      .snoop_ready_o       (entry_snoop_ready),
+      .snoop_i             (entry_snoop),
+      .snoop_answer_valid_o(entry_answer_valid),
+      .snoop_answer_o      (entry_answer),
       .alloc_valid_i       (alloc_valid),
       .alloc_ready_o       (alloc_ready),
       .alloc_id_o          (alloc_id),
@@ -692,6 +699,7 @@ module tb_au_evict_host;
     test_starved_data();
     test_snoop_path();
     test_reserve();
+    test_entry_snoops();
     test_random(400);
     test_reset_mid_traffic();
 

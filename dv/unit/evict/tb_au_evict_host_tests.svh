@@ -790,6 +790,150 @@ task automatic test_snoop_path();
   expect_quiet("snoop path");
 endtask
 
+// Hand a snoop to an entry as S3 does and wait for the entry's answer
+task automatic snoop_entry(evict_id_t id, line_addr_t addr, op_kind_e kind,
+                           output evict_answer_t answer);
+  int waited = 0;
+  while (!entry_snoop_ready) next_cycle();
+  entry_snoop_valid = 1'b1;
+  entry_snoop.id = id;
+  entry_snoop.addr = addr;
+  entry_snoop.kind = kind;
+  entry_snoop.tracker = tracker_id_t'($urandom);
+  next_cycle();
+  entry_snoop_valid = 1'b0;
+  while (!entry_answer_valid && waited < Timeout) begin
+    next_cycle();
+    waited++;
+  end
+  check(entry_answer_valid, "no answer to a snoop of an eviction entry");
+  answer = entry_answer;
+  check(answer.tracker == entry_snoop.tracker, "entry answer names the tracker");
+  next_cycle();
+endtask
+
+task automatic take_bogus(uqid_t uqid, string what);
+  d2h_data_t seen;
+  wait_data(1, what);
+  seen = data_log.pop_front();
+  void'(data_cycle_log.pop_front());
+  check(seen.uqid == uqid, $sformatf("%s: data UQID %0h, expected %0h", what, seen.uqid, uqid));
+  check(seen.bogus, {what, ": pull after the snoop took the line is not bogus"});
+endtask
+
+task automatic test_entry_snoops();
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  line_data_t line;
+  evict_answer_t answer;
+
+  progress("snoop: SnpInv takes a DirtyEvict awaiting its GO, the pull is bogus");
+  request = make_alloc(EvictDirty, random_addr(), 1'b1);
+  line = random_line();
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  snoop_entry(id, request.addr, OpSnpInv, answer);
+  check(answer.outcome == EvictSnoopRetry, "snoop retries while the victim data is in the array");
+  send_victim(id, 1'b1, line);
+  take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+  snoop_entry(id, request.addr, OpSnpInv, answer);
+  check(answer.outcome == EvictSnoopDirty, "DirtyEvict gives its line to SnpInv");
+  check(answer.data == line && answer.poison, "snoop gets the victim line with its poison");
+  snoop_entry(id, request.addr, OpSnpData, answer);
+  check(answer.outcome == EvictSnoopMiss, "a second snoop finds the line gone");
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h1a1, StateI));
+  take_bogus(12'h1a1, "DirtyEvict after SnpInv");
+  take_release(request.addr, "DirtyEvict after SnpInv");
+  wait_err(1, "poisoned victim");
+  expect_err(ErrVictimPoisoned, "poisoned victim");
+  expect_credits_spent("DirtyEvict after SnpInv");
+  expect_quiet("DirtyEvict after SnpInv");
+
+  progress("snoop: SnpCur reads a DirtyEvict and leaves it, the pull is real");
+  request = make_alloc(EvictDirty, random_addr(), 1'b1);
+  line = random_line();
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  send_victim(id, 1'b0, line);
+  take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+  snoop_entry(id, request.addr, OpSnpCur, answer);
+  check(answer.outcome == EvictSnoopDirty && answer.data == line && !answer.poison,
+        "SnpCur gets the line");
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h1a2, StateI));
+  take_data(12'h1a2, line, 1'b0, "DirtyEvict after SnpCur");
+  take_release(request.addr, "DirtyEvict after SnpCur");
+  expect_credits_spent("DirtyEvict after SnpCur");
+  expect_quiet("DirtyEvict after SnpCur");
+
+  progress("snoop: an ItoMWr answers RspIHitI and keeps its data for the pull");
+  request = make_alloc(EvictItoMWr, random_addr(), 1'b0);
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hItoMWr, request.addr, CqidEvict, seen);
+  snoop_entry(id, request.addr, OpSnpInv, answer);
+  check(answer.outcome == EvictSnoopMiss, "ItoMWr does not own the line");
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h1a3, StateI));
+  take_data(12'h1a3, request.data, 1'b0, "ItoMWr after a snoop");
+  wait_done(1, "ItoMWr after a snoop");
+  void'(done_log.pop_front());
+  take_release(request.addr, "ItoMWr after a snoop");
+  expect_credits_spent("ItoMWr after a snoop");
+  expect_quiet("ItoMWr after a snoop");
+
+  progress("snoop: CleanEvictNoData not yet sent is clean, then still sent");
+  request = make_alloc(EvictCleanNoData, random_addr(), 1'b0);
+  do_alloc(request, id);
+  snoop_entry(id, request.addr, OpSnpData, answer);
+  check(answer.outcome == EvictSnoopClean, "unsent CleanEvictNoData answers from the clean line");
+  req_credit_budget = 1;
+  take_req(D2hCleanEvictNoData, request.addr, CqidCleanNoData, seen);
+  take_release(request.addr, "CleanEvictNoData after a snoop");
+  send_rsp(go_message(H2dGo, seen.req.cqid, '0, StateI));
+  wait_cycles(5);
+  expect_credits_spent("CleanEvictNoData after a snoop");
+  expect_quiet("CleanEvictNoData after a snoop");
+
+  progress("snoop: a write-out entry after its merge gives the merged line");
+  request = make_alloc(EvictWriteOut, random_addr(), 1'b0);
+  line = random_line();
+  req_credit_budget = 1;
+  data_credit_budget = 1;
+  do_alloc(request, id);
+  snoop_entry(id, request.addr, OpSnpData, answer);
+  check(answer.outcome == EvictSnoopRetry, "write-out retries before its merge");
+  send_merge(id, 1'b0, line);
+  wait_cycles(2);
+  snoop_entry(id, request.addr, OpSnpData, answer);
+  check(answer.outcome == EvictSnoopDirty && answer.data == merge_line(
+        request.data, request.mask, line), "write-out gives the merged line");
+  take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoWritePull, seen.req.cqid, 12'h1a4, StateI));
+  take_bogus(12'h1a4, "write-out after SnpData");
+  take_release(request.addr, "write-out after SnpData");
+  expect_credits_spent("write-out after SnpData");
+  expect_quiet("write-out after SnpData");
+
+  progress("snoop: an entry that has its GO, or holds another line, does not answer for it");
+  request = make_alloc(EvictDirty, random_addr(), 1'b1);
+  req_credit_budget = 1;
+  do_alloc(request, id);
+  take_req(D2hDirtyEvict, request.addr, CqidEvict, seen);
+  send_rsp(go_message(H2dGoWritePullDrop, seen.req.cqid, '0, StateI));
+  wait_cycles(3);
+  snoop_entry(id, request.addr, OpSnpInv, answer);
+  check(answer.outcome == EvictSnoopMiss, "entry with its GO does not own the line");
+  snoop_entry(id, request.addr ^ line_addr_t'(1), OpSnpInv, answer);
+  check(answer.outcome == EvictSnoopRetry, "entry holding another line sends the snoop back");
+  send_victim(id, 1'b0, random_line());
+  take_release(request.addr, "DirtyEvict dropped after a snoop");
+  expect_credits_spent("entry with its GO");
+  expect_quiet("entry with its GO");
+endtask
+
 task automatic test_reserve();
   int limit = Evicts - Cfg.EvictDmReserve;
   evict_alloc_t request[];
