@@ -191,19 +191,19 @@ the table.
      - killed by check
    * - M03
      - data
-     - ``au_data_bank.sv`` 198
+     - ``au_data_bank.sv`` 285
      - control
      - ``const-flip``
      - killed by assertion
    * - M04
      - data
-     - ``au_data_queue.sv`` 34
+     - ``au_data_queue.sv`` 35
      - control
      - ``plus-minus``
      - killed by assertion
    * - M05
      - data
-     - ``au_data_bank.sv`` 278
+     - ``au_data_bank.sv`` 365
      - datapath
      - ``and-or``
      - killed by check
@@ -227,19 +227,19 @@ the table.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 358
+     - ``au_mshr.sv`` 364
      - control
      - ``const-flip``
      - killed by check
    * - M10
      - mshr
-     - ``au_mshr.sv`` 467
+     - ``au_mshr.sv`` 473
      - datapath
      - ``const-flip``
      - killed by check
    * - M11
      - mshr
-     - ``au_mshr.sv`` 535
+     - ``au_mshr.sv`` 541
      - datapath
      - ``and-or``
      - waived: only adds a cycle, see its reason in the table
@@ -275,25 +275,25 @@ the table.
      - killed by assertion
    * - M17
      - evict
-     - ``au_evict.sv`` 482
+     - ``au_evict.sv`` 582
      - control
      - ``index-plus-one``
      - killed by assertion
    * - M18
      - evict
-     - ``au_evict.sv`` 450
+     - ``au_evict.sv`` 544
      - datapath
      - ``const-flip``
      - killed by assertion
    * - M19
      - host
-     - ``au_host_agent.sv`` 199
+     - ``au_host_agent.sv`` 203
      - control
      - ``index-plus-one``
      - killed by check
    * - M20
      - host
-     - ``au_host_agent.sv`` 167
+     - ``au_host_agent.sv`` 171
      - datapath
      - ``gt-ge``
      - killed by assertion

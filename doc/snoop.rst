@@ -203,8 +203,8 @@ Assertions
 ``au_snoop`` checks that every tracker sends exactly one response and sends a
 line exactly when its response forwards one, that no two trackers hold the
 same line (host guarantee 2), and that a tracker that has met neither an
-MSHR nor an eviction entry has its response decided within ``AgeBound``
-(64) cycles. The decision checks that an upgrade without its GO holds its
+MSHR nor an eviction entry spends at most ``AgeBound`` (64) cycles on each
+pass from its tracker to the S3 decision. The decision checks that an upgrade without its GO holds its
 line in S, and the bank checks that the snoop slot is never pushed while
 busy and that a snoop read never shares the RAM with another access.
 

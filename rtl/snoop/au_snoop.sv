@@ -209,8 +209,9 @@ module au_snoop
       track_d[issue_index].woken = 1'b0;
     end
 
-    // Apply the S3 decision
+    // Apply the S3 decision; each pass through the pipeline is aged on its own
     if (result_valid_i) begin
+      track_d[result_index].age = '0;
       case (result_i.action)
         SnoopAnswer, SnoopArrayData: begin
           track_d[result_index].phase = TrackReply;

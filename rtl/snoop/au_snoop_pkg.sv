@@ -5,8 +5,8 @@ package au_snoop_pkg;
   import au_pkg::*;
   import au_cxl_pkg::*;
 
-  // Longest time a snoop that meets no MSHR or eviction entry may spend
-  // before its response is decided
+  // Longest time one pass of a snoop that meets no MSHR or eviction entry may
+  // spend between its tracker and the S3 decision
   localparam int unsigned AgeBound = 64;
   localparam int unsigned AgeWidth = $clog2(AgeBound + 1);
 

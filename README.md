@@ -42,7 +42,8 @@ are outside it.
 The main path for host-memory lines runs end to end on both builds: an
 accelerator read or write enters an AXI port, passes the arbiter and the tag
 pipeline, hits in the data array or misses through an MSHR and the host
-agent to the protocol channels, and comes back. The snoop engine,
+agent to the protocol channels, and comes back. The snoop engine answers
+the host's snoops against the array, the MSHRs and the eviction buffer. The
 device-memory home, bias table and flip engine, memory ports, maintenance
 engine and register block are specified in the interface specification but not
 built; their ports are tied idle. The known-issues list in the documents gives everything
@@ -51,9 +52,10 @@ that is missing or open.
 | Part | State |
 |---|---|
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
-| Snoop engine, device-memory home, bias table, memory ports, maintenance, registers | Not built |
+| Snoop engine | Built; unit test passes, top-level snoop tests not yet in the lists |
+| Device-memory home, bias table, memory ports, maintenance, registers | Not built |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
-| Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; second caching agent switched off until the snoop engine exists |
+| Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; the second caching agent is off in the test lists |
 
 ## Features
 
@@ -67,6 +69,10 @@ that is missing or open.
 - Credited D2H and H2D request, response and data channels with two lanes
   where the large build needs them, and M2S and S2M channels for the
   host-managed device-memory path.
+- A snoop engine with one tracker per H2D request credit that answers
+  SnpData, SnpInv and SnpCur against the array, the MSHRs and the eviction
+  buffer, forwards dirty lines, and reads through a snoop slot in each data
+  bank ahead of its queue.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
   8 eviction entries, four data banks.
 
@@ -107,5 +113,5 @@ after the cache is full, so every fill evicts a victim.
 | Large build, random read misses, one port | 0.90 lines per cycle | 0.98 | `perf_read_miss_one_port`, `make measure` |
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
-| Snoop without conflict under full load | 24 cycles | not measured (no snoop engine) | |
+| Snoop without conflict under full load | 24 cycles | not measured at the top level; 7 cycles from the snoop engine's input, unloaded | snoop engine unit test, `bash dv/unit/snoop/run.sh` |
 | Clock on ASAP7 | 450 MHz | not run | |
