@@ -50,7 +50,9 @@ passes, and a case whose test does not exist yet says so.
        applied every merged operation its state allows and written its tag.
        The miss takes no merges meanwhile.
      - Protocol and pipeline models, each also run once with the fix
-       removed, which failed. The top-level test waits for the snoop engine.
+       removed, which failed. Snoop engine unit test (the snoop waits, marks
+       the miss and is answered only after the wake-up). The top-level test
+       is not yet in the test lists.
    * - 4
      - A read miss gets GO-S, a write has merged, a SnpInv waits for the miss,
        the miss sends RdOwn, and the host cannot answer the RdOwn before the
@@ -59,8 +61,10 @@ passes, and a case whose test does not exist yet says so.
      - An in-place upgrade finishes its reads, writes S to the tag array and
        only then sends the upgrade as a new request. A snoop is answered from
        S while the upgrade waits for its GO.
-     - Protocol model deadlock check. The top-level test waits for the snoop
-       engine.
+     - Protocol model deadlock check. Snoop engine unit test (an upgrade
+       without its GO is answered from S, and the S write of the upgrade
+       step wakes a waiting snoop). The top-level test is not yet in the test
+       lists.
    * - 5
      - GO-Err on an in-place upgrade answers reads that were already answered
        after GO-S a second time, into reorder slots now held by later reads.
@@ -83,14 +87,19 @@ passes, and a case whose test does not exist yet says so.
      - major
      - An ItoMWr entry answers every snoop with RspIHitI and keeps its data
        for the WritePull.
-     - Protocol model. The top-level test waits for the snoop engine.
+     - Protocol model. Eviction buffer unit test (SnpInv against an ItoMWr
+       is a miss, and the pull carries the written data). The top-level test
+       is not yet in the test lists.
    * - 8
      - A snoop waits behind one miss's merged read-modify-writes in a bank
        queue, and 17 bank cycles push a conflict-free snoop to 30 cycles.
      - critical
      - A snoop read has a slot per bank served ahead of the queue, waiting
        only for queued writes to the same line.
-     - Snoop latency measurement, which waits for the snoop engine.
+     - Data array unit test (a snoop read beside three read-modify-writes of
+       other lines of its bank returns within six cycles, and one queued
+       behind a write to its line sees it). The top-level latency
+       measurement at full load is not yet in the test lists.
    * - 9
      - S0 and S2 are too deep for 2.22 ns: pick plus a CAM over about 250
        entries is about 3.1 ns, and SECDED then compare about 2.45 ns.
@@ -163,4 +172,5 @@ passes, and a case whose test does not exist yet says so.
      - The invalidating snoop writes I to the tag array, and a failed upgrade
        writes no state, so the line stays invalid.
      - Protocol model. MSHR unit test for the rule that a failed upgrade
-       writes no state. The top-level test waits for the snoop engine.
+       writes no state. Snoop engine unit test for the I written into the
+       upgrade's way. The top-level test is not yet in the test lists.
