@@ -162,8 +162,13 @@ Results
 
 The table holds the rows of every unit built so far: the common cells, the
 data array, the accelerator port, the MSHR file, the tag pipeline, the
-arbiter, the eviction buffer and the host agent. The verdicts below are
-those of ``make mutants`` on the design as it is committed. M07 first
+arbiter, the eviction buffer, the host agent and the snoop engine. The
+verdicts below are those of ``make mutants`` on the design as it was
+committed with each unit's rows. The snoop engine's ports moved the lines of
+M03 to M05, M09 to M11 and M17 to M20 without changing their text, so those
+rows now name the new line numbers; their verdicts come from the run before
+the move and were not run again. M21 and M22 were run with
+``bash dv/mutants/run.sh snoop``. M07 first
 survived and was killed by a new case in the port bench. M11 survived both
 the MSHR bench and a new case in it, and is waived with the reason given in
 the table.
@@ -297,3 +302,15 @@ the table.
      - datapath
      - ``gt-ge``
      - killed by assertion
+   * - M21
+     - snoop
+     - ``au_snoop.sv`` 280
+     - control
+     - ``and-or``
+     - killed by check
+   * - M22
+     - snoop
+     - ``au_snoop.sv`` 247
+     - datapath
+     - ``index-plus-one``
+     - killed by check
