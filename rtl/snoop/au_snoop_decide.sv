@@ -133,11 +133,8 @@ module au_snoop_decide
 
   assign mshr_snoop_valid_o = valid_i && (action == SnoopWait);
 
-  // Assertions
-  `AU_ASSERT_COMB(snoop_kind_legal, !valid_i || (op_i.kind inside {OpSnpData, OpSnpInv, OpSnpCur}))
-  `AU_ASSERT_COMB(
-      upgrade_held_in_s,
-      !valid_i || error_i || !mshr_i.hit || mshr_i.has_go || !mshr_line_held || (states_i[mshr_way] == StateS))
-  `AU_ASSERT_COMB(array_data_to_ready_bank, !array_snoop_valid_o || bank_ok)
+  // Assertions. The checks on the decision are clocked in the tag pipeline,
+  // so that they hold off while the stage registers are in reset.
+  `AU_ASSERT_INIT(banks_power_of_two, (Banks >= 1) && ((Banks & (Banks - 1)) == 0))
 
 endmodule

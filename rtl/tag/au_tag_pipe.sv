@@ -541,6 +541,13 @@ module au_tag_pipe
   `AU_ASSERT_STABLE_VALID(fill_write_stable, tag_write_valid_i, tag_write_ready_o, tag_write_i)
   `AU_ASSERT(result_every_s3, s3_valid_q |-> result_valid_o)
   `AU_ASSERT(snoop_decides_alone, snoop_tag_write |-> !decide_tag_write)
+  `AU_ASSERT(snoop_kind_legal, snoop_s3 |-> (s3_op_q.kind inside {OpSnpData, OpSnpInv, OpSnpCur}))
+  `AU_ASSERT(snoop_read_to_ready_bank,
+             array_snoop_valid_o |-> array_snoop_ready_i[s3_op_q.addr[$clog2(Banks)-1:0]])
+  `AU_ASSERT(
+      upgrade_held_in_s,
+      (snoop_s3 && !s3_error_q && s3_mshr_q.hit && !s3_mshr_q.has_go && !s3_mshr_q.no_way && (s3_states[s3_mshr_q.way[WayIndexWidth-1:0]] != StateI) && (s3_tags[s3_mshr_q.way[WayIndexWidth-1:0]] == tag_of(
+      s3_op_q.addr))) |-> (s3_states[s3_mshr_q.way[WayIndexWidth-1:0]] == StateS))
   `AU_ASSERT_KNOWN(outputs_valid_known, {result_valid_o, mshr_alloc_valid_o, mshr_merge_valid_o,
                                          evict_alloc_valid_o, array_req_valid_o,
                                          write_done_valid_o, tag_write_ready_o, err_valid_o})
