@@ -83,7 +83,7 @@ every bias granule to host bias. This takes ``NumSets`` cycles plus a few
 
 * no AXI slave raises AWREADY, WREADY or ARREADY,
 * no credit is returned on any channel the block receives,
-* APB accesses wait with PREADY low (once the register block is built).
+* APB accesses wait with PREADY low.
 
 The first access after the sequencer ends is accepted normally. No port
 accepts a transfer while the logic behind it is in reset.
@@ -94,6 +94,8 @@ APB reset
 An APB reset alone aborts only the APB front end. The register values held
 in the core are kept. An access that was crossing into the core completes
 there, and its answer is dropped.
+The section Resets and the configuration port gives the outcome of each
+reset for an APB access in progress.
 
 Accelerator ports
 -----------------
@@ -638,6 +640,257 @@ Signal         Dir   Width
 ``irq_o``      out   1
 ============== ===== ======
 
-The register map is given with the register block. Its reset values leave
-the device-memory window empty, select CleanEvictNoData for every clean
-victim, and mask the interrupt.
+``irq_o`` is timed by ``clk_i`` and is low while the core is in reset.
+
+Every access crosses into the core domain through a request/acknowledge
+handshake and is performed there, so PREADY stays low for a few cycles of
+both clocks on every access. No access is answered before the reset
+sequencer of the core has finished. PPROT is ignored, and so are PADDR bits
+1 and 0, so every access addresses a whole 32-bit register.
+
+A write updates only the bytes whose PSTRB bit is set. A read ignores PSTRB.
+An access is answered with PSLVERR, and changes nothing, when:
+
+* its offset is not in the register map below, or
+* it is a write that is refused, for one of the reasons given with its
+  register.
+
+A write to a read-only register or field is ignored and answered OKAY.
+Reserved bits read as zero, and writes to them are ignored.
+
+Registers
+---------
+
+Every register is 32 bits wide. The reset values are those after a core
+reset. An APB reset alone changes no register. The C header
+``sw/au_dcoh_regs.h`` gives every offset, field shift, field mask and reset
+value of this section.
+
+In the access column, RO is read-only, RW is read and write, W1C is
+write-one-to-clear, and WO reads as zero. When an event sets a W1C bit in
+the cycle a write clears it, the bit stays set.
+
+Identification
+~~~~~~~~~~~~~~
+
+These registers describe the build. Their values come from the
+configuration parameter ``Cfg``. The reset values given are those of the
+large build, with the small build in parentheses.
+
+====== ============= ========== ===== ====== ============= ===============================================
+Offset Register      Field      Bits  Access Reset         Meaning
+====== ============= ========== ===== ====== ============= ===============================================
+0x000  ID            VERSION    15:0  RO     0x0100        Register map version 1.0
+                     BLOCK      31:16 RO     0xA0DC        Block identifier
+0x004  GEOMETRY      WAYS       4:0   RO     16 (8)        ``NumWays``
+                     SET_BITS   11:8  RO     11 (9)        log2 of ``NumSets``
+                     BANKS      19:16 RO     8 (4)         ``NumBanks``
+                     PORTS      26:24 RO     4 (1)         ``NumPorts``
+0x008  RESOURCES     MSHRS      8:0   RO     192 (64)      ``NumMshrs``
+                     EVICTS     22:16 RO     32 (8)        ``NumEvicts``
+                     MERGES     27:24 RO     8 (8)         ``MshrMerges``
+0x00C  WIDTHS        PORT_BYTES 7:0   RO     64 (32)       ``PortDataWidth`` in bytes
+                     MEM_BYTES  15:8  RO     64 (32)       ``MemDataWidth`` in bytes
+                     REQ_LANES  18:16 RO     2 (1)         ``D2hReqLanes``
+                     RSP_LANES  22:20 RO     2 (1)         ``H2dRspLanes``
+0x010  BIAS_GRANULES COUNT      16:0  RO     65536 (16384) ``BiasGranules``, the entries of the bias table
+====== ============= ========== ===== ====== ============= ===============================================
+
+Configuration
+~~~~~~~~~~~~~
+
+The core units read these fields in every cycle. Change the device-memory
+window, the interleave and the granule size only while the cache holds no
+device-memory line and no flip, host access or maintenance command is
+running. The block does not check this, and a change at another time leaves
+the bias and the cached device-memory lines undefined.
+
+====== ============= =========== ===== ====== ===== ====================================================
+Offset Register      Field       Bits  Access Reset Meaning
+====== ============= =========== ===== ====== ===== ====================================================
+0x100  CACHE_CTRL    CLEAN_EVICT 0     RW     0     1 selects CleanEvict for clean victims in E. 0 sends
+                                                    CleanEvictNoData for every clean victim.
+0x104  DM_BASE_LO    BASE        31:21 RW     0     Address bits 31:21 of the device-memory window base,
+                                                    which is aligned to 2 MiB
+0x108  DM_BASE_HI    BASE        19:0  RW     0     Address bits 51:32 of the window base
+0x10C  DM_SIZE       SIZE        19:0  RW     0     Window size in units of 2 MiB. Zero leaves the
+                                                    window empty.
+0x110  DM_INTERLEAVE SHIFT       3:0   RW     0     The two memory channels interleave in blocks of 256
+                                                    bytes shifted left by SHIFT.
+0x114  BIAS_GRANULE  SHIFT       2:0   RW     0     A bias granule is 64 KiB shifted left by SHIFT, 0 to
+                                                    5 (64 KiB to 2 MiB).
+====== ============= =========== ===== ====== ===== ====================================================
+
+A window that extends past 2\ :sup:`52` ends there. The window holds
+``DM_SIZE.SIZE << (5 - BIAS_GRANULE.SHIFT)`` granules. A write to
+``DM_SIZE`` or ``BIAS_GRANULE`` is refused when it would set
+``BIAS_GRANULE.SHIFT`` above 5 or make the window hold more granules than
+``BIAS_GRANULES.COUNT``. To grow the window past that count at a small
+granule size, write the larger granule size first.
+
+Bias flips
+~~~~~~~~~~
+
+====== =========== ============== ===== ====== ===== =================================================
+Offset Register    Field          Bits  Access Reset Meaning
+====== =========== ============== ===== ====== ===== =================================================
+0x200  FLIP_REQ    GRANULE        15:0  RW     0     Granule index within the window
+                   TO_DEVICE      16    RW     0     1 flips to device bias, 0 to host bias
+                   START          31    WO     0     1 requests the flip given by the two fields
+0x204  FLIP_STATUS PENDING        0     RO     0     A request waits to be taken by the flip engine
+                   BUSY           1     RO     0     The flip engine is running a flip
+                   LAST_CANCELLED 2     RO     0     The last flip reported was cancelled
+                   LAST_GRANULE   31:16 RO     0     Granule of the last flip reported
+0x208  BIAS_QUERY  GRANULE        15:0  RW     0     Granule whose bias is asked. A write that reaches
+                                                     these bits starts a query.
+                   PENDING        29    RO     0     The query waits for its answer
+                   VALID          30    RO     0     DEVICE holds the answer for GRANULE
+                   DEVICE         31    RO     0     1 when the granule is in device bias
+====== =========== ============== ===== ====== ===== =================================================
+
+A write with ``START`` set is refused while ``PENDING`` is set, while the
+window is empty, or when ``GRANULE`` (as the write leaves it) is not below
+the number of granules in the window. A refused write changes neither
+field. A request is held until the flip engine takes it. The engine then
+reports the end of the flip as done or cancelled, which sets
+``LAST_GRANULE``, ``LAST_CANCELLED`` and the interrupt status bit
+``FLIP_DONE`` or ``FLIP_CANCELLED``. Only flips started by software are
+reported. Software requests a cancelled flip again.
+
+A query is refused while another one is pending or when the granule is not
+below the number of granules in the window. Starting a query clears
+``VALID``, and the answer sets it.
+
+Maintenance
+~~~~~~~~~~~
+
+====== ============== ======= ==== ====== ===== ====================================================
+Offset Register       Field   Bits Access Reset Meaning
+====== ============== ======= ==== ====== ===== ====================================================
+0x300  MAINT_BASE_LO  BASE    31:6 RW     0     Address bits 31:6 of the first line of the range
+0x304  MAINT_BASE_HI  BASE    19:0 RW     0     Address bits 51:32 of the first line
+0x308  MAINT_LINES_LO LINES   31:0 RW     0     Bits 31:0 of the number of lines in the range
+0x30C  MAINT_LINES_HI LINES   13:0 RW     0     Bits 45:32 of the number of lines
+0x310  MAINT_CMD      OP      1:0  RW     0     1 clean, 2 invalidate, 3 clean and invalidate
+                      WHOLE   4    RW     0     1 applies the command to the whole cache and ignores
+                                                the range
+                      START   31   WO     0     1 issues the command given by the fields
+0x314  MAINT_STATUS   PENDING 0    RO     0     A command waits to be taken by the maintenance
+                                                engine
+                      BUSY    1    RO     0     The maintenance engine is running a command
+====== ============== ======= ==== ====== ===== ====================================================
+
+A write with ``START`` set is refused while ``PENDING`` is set, when ``OP``
+(as the write leaves it) is 0, or, with ``WHOLE`` clear, when the range is
+empty or runs past 2\ :sup:`52`. A refused write changes no field. The end
+of a command sets the interrupt status bit ``MAINT_DONE``. Invalidate drops
+dirty data.
+
+Error log
+~~~~~~~~~
+
+The log takes the error events of every unit. It records the first event
+after the record was last cleared, counts every event by class, and sets
+the overflow flag when an event is counted but not recorded because the
+record is already full. When several events arrive in one cycle while the
+record is empty, the event of the lowest source code is recorded and the
+overflow flag is set.
+
+============== ========================= ======== ==== ====== ===== ===================================================
+Offset         Register                  Field    Bits Access Reset Meaning
+============== ========================= ======== ==== ====== ===== ===================================================
+0x400          ERR_STATUS                VALID    0    W1C    0     The record holds an event. Clearing the bit empties
+                                                                    the record.
+                                         OVERFLOW 1    W1C    0     An event was counted but not recorded
+                                         CLASS    7:4  RO     0     Class of the recorded event
+                                         SOURCE   11:8 RO     0     Source of the recorded event
+0x404          ERR_ADDR_LO               ADDR     31:6 RO     0     Address bits 31:6 of the recorded line
+0x408          ERR_ADDR_HI               ADDR     19:0 RO     0     Address bits 51:32 of the recorded line
+0x40C          ERR_INFO                  INFO     15:0 RO     0     Detail of the recorded event, by class
+0x444 to 0x47C ERR_COUNT1 to ERR_COUNT15 COUNT    15:0 W1C    0     Events of class c at offset 0x440 + 4c, saturating
+                                                                    at 0xFFFF
+============== ========================= ======== ==== ====== ===== ===================================================
+
+The record fields keep their values when ``VALID`` is cleared and are
+replaced by the next event. A counter is write-one-to-clear bit by bit, so
+writing 0xFFFF clears it. Events counted in the cycle of the write are
+added to what the write leaves.
+
+=============== ==== ===================================================== ===================================================
+Class           Code Event                                                 INFO
+=============== ==== ===================================================== ===================================================
+TAG_CORRECTED   1    Correctable tag error                                 Way (15:12), more than one way (11), syndrome (7:0)
+TAG_FATAL       2    Uncorrectable tag error, the way is lost              As for class 1
+DATA_CORRECTED  3    Correctable data error                                Way (15:12), more than one word (11), word (10:8),
+                                                                           syndrome (7:0)
+DATA_UNCORRECT  4    Uncorrectable data error on a read or a partial write As for class 3
+VICTIM_POISONED 5    Uncorrectable data in a victim, sent poisoned         Eviction entry
+POISONED_FILL   6    Fill data arrived poisoned                            MSHR
+GO_ERROR        7    GO-Err answered a request                             MSHR, or CQID of an eviction
+PROTOCOL        8    Unexpected or malformed host message                  CQID or UQID. The address is zero when the message
+                                                                           has none.
+MEMORY          9    SLVERR or DECERR on a memory master                   Set by the memory ports
+=============== ==== ===================================================== ===================================================
+
+Classes 10 to 15 are not used yet, and their counters stay at zero. The
+source codes are:
+
+==== ==========================
+Code Source
+==== ==========================
+0    Tag pipeline
+1    Data array
+2    MSHR file
+3    Eviction buffer
+4    Host request agent
+5    Snoop engine
+6    Device-memory home
+7    Cache-path memory master
+8    Host-path memory master
+9    Bias table and flip engine
+==== ==========================
+
+Interrupt
+~~~~~~~~~
+
+====== ========== ============== ==== ====== ===== ================================================
+Offset Register   Field          Bits Access Reset Meaning
+====== ========== ============== ==== ====== ===== ================================================
+0x500  IRQ_STATUS ERR            15:1 W1C    0     Bit c is set when an event of class c is counted
+                  MAINT_DONE     16   W1C    0     A maintenance command ended
+                  FLIP_DONE      17   W1C    0     A software flip completed
+                  FLIP_CANCELLED 18   W1C    0     A software flip was cancelled
+0x504  IRQ_ENABLE ENABLE         18:1 RW     0     Enable of each status bit, at the same position
+====== ========== ============== ==== ====== ===== ================================================
+
+Status bits are set whether or not they are enabled. ``irq_o`` is high from
+the cycle after a status bit and its enable bit are both set until software
+clears one of them.
+
+Resets and the configuration port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An access first waits in the APB front end, then crosses into the core and
+is performed there, and its answer crosses back.
+
+=================== ====================================================
+Reset               What happens to the APB access in progress
+=================== ====================================================
+``presetn_i`` alone The front end returns to idle and drops the access.
+                    An access that had started to cross is still
+                    performed in the core, once, and its answer is
+                    dropped. The next access waits with PREADY low until
+                    that crossing has finished. Register values are
+                    kept.
+``rst_ni`` alone    Every register returns to its reset value. An access
+                    that was waiting, or whose answer had not reached
+                    the front end, is held with PREADY low and is
+                    performed once after the reset sequencer has
+                    finished, on the reset values. An access whose
+                    answer reached the front end before the reset is
+                    answered with it, and its effect is lost with the
+                    other register values.
+=================== ====================================================
+
+An access in the first ``pclk_i`` cycle after ``presetn_i`` is released is
+taken and answered normally.
