@@ -2,6 +2,7 @@ rtl/data/au_data_pkg.sv
 rtl/port/au_axi_burst_pkg.sv
 rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
+rtl/regs/au_regs_pkg.sv
 rtl/port/au_axi_order.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
@@ -23,3 +24,6 @@ rtl/mshr/au_mshr.sv
 rtl/evict/au_evict.sv
 rtl/host/au_host_err_queue.sv
 rtl/host/au_host_agent.sv
+rtl/regs/au_regs_apb.sv
+rtl/regs/au_regs_errlog.sv
+rtl/regs/au_regs.sv
