@@ -309,6 +309,11 @@ module au_dcoh
   err_event_t                        evict_err;
   logic                              host_err_valid;
   err_event_t                        host_err;
+  logic          [   ErrSources-1:0] err_valid;
+  err_event_t    [   ErrSources-1:0] err;
+
+  // Registers
+  csr_cfg_t                          csr;
 
   // Accelerator ports
   for (genvar p = 0; p < Ports; p++) begin : g_port
@@ -547,7 +552,7 @@ module au_dcoh
   ) u_evict (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .cfg_clean_evict_i (1'b0),
+      .cfg_clean_evict_i (csr.clean_evict),
       .lookup_addr_i     (evict_lookup_addr),
       .lookup_o          (evict_lookup),
       .alloc_valid_i     (evict_alloc_valid),
@@ -632,7 +637,7 @@ module au_dcoh
       .err_o             (host_err)
   );
 
-  // Units not yet built: device-memory home, bias table, memory ports, maintenance, registers
+  // Units not yet built: device-memory home, bias table, memory ports, maintenance
   assign m2s_req_credit_o = 1'b0;
   assign m2s_rwd_credit_o = 1'b0;
   assign s2m_ndr_valid_o = 1'b0;
@@ -682,10 +687,59 @@ module au_dcoh
   assign m_host_arburst_o = '0;
   assign m_host_rready_o = 1'b0;
 
-  // Registers are not built, so every APB access answers with an error
-  assign pready_o = 1'b1;
-  assign prdata_o = '0;
-  assign pslverr_o = 1'b1;
-  assign irq_o = 1'b0;
+  // Error events by source. Units not built yet leave their inputs idle.
+  always_comb begin
+    err_valid = '0;
+    err = '0;
+    err_valid[ErrSrcTag] = tag_err_valid;
+    err[ErrSrcTag] = tag_err;
+    err_valid[ErrSrcArray] = array_err_valid;
+    err[ErrSrcArray] = array_err;
+    err_valid[ErrSrcMshr] = mshr_err_valid;
+    err[ErrSrcMshr] = mshr_err;
+    err_valid[ErrSrcEvict] = evict_err_valid;
+    err[ErrSrcEvict] = evict_err;
+    err_valid[ErrSrcHost] = host_err_valid;
+    err[ErrSrcHost] = host_err;
+  end
+
+  // Register block. The flip and maintenance engines are not built yet, so
+  // their commands are never taken.
+  au_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_done_i         (init_done),
+      .pclk_i              (pclk_i),
+      .presetn_i           (presetn_i),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .pready_o            (pready_o),
+      .prdata_o            (prdata_o),
+      .pslverr_o           (pslverr_o),
+      .csr_o               (csr),
+      .flip_req_valid_o    (),
+      .flip_req_ready_i    (1'b0),
+      .flip_req_o          (),
+      .flip_status_i       ('0),
+      .bias_query_valid_o  (),
+      .bias_query_ready_i  (1'b0),
+      .bias_query_o        (),
+      .bias_answer_valid_i (1'b0),
+      .bias_answer_device_i(1'b0),
+      .maint_cmd_valid_o   (),
+      .maint_cmd_ready_i   (1'b0),
+      .maint_cmd_o         (),
+      .maint_status_i      ('0),
+      .err_valid_i         (err_valid),
+      .err_i               (err),
+      .irq_o               (irq_o)
+  );
 
 endmodule
