@@ -15,6 +15,7 @@ built inside, and how it is verified.
    data_array
    mshr
    evict_host
+   regs
    model_protocol
    model_pipeline
    verification

@@ -1,0 +1,124 @@
+Register block
+==============
+
+The register block (``au_regs``) is the APB4 slave of the block, the
+register file that configures the core units, the hand-off of software
+commands to the flip and maintenance engines, the error log and the
+interrupt. The registers are specified in the interface specification,
+section Registers. This page describes how the block is built.
+
+Structure
+---------
+
+================== ====================== ===============================================
+Module             Domain                 Role
+================== ====================== ===============================================
+``au_regs_apb``    ``pclk_i``             APB protocol, request flop and payload, answer
+``au_regs``        ``clk_i``              Crossing into the core, register file, command
+                                          hand-offs, interrupt
+``au_regs_errlog`` ``clk_i``              First-error record, counters per class
+``au_regs_pkg``                           Offsets, field positions, crossing types
+================== ====================== ===============================================
+
+Crossing
+--------
+
+An access crosses the clock domains through a four-phase request and
+acknowledge handshake. Both directions go through ``au_sync`` wrappers, and
+the payload is held in flops that do not change while the request is up.
+
+#. The front end takes an access from the setup phase when the handshake is
+   free, stores PWRITE, PADDR, PWDATA and PSTRB, and raises its request.
+#. The request reaches the core through two flops. Once the reset sequencer
+   has finished (``init_done_i``), the core copies the payload and performs
+   the access in the next cycle. It stores the answer and raises its
+   acknowledge, and holds both until the request falls.
+#. The acknowledge reaches the front end through two flops. The front end
+   copies the answer, drives PREADY for one cycle and drops its request.
+#. The core drops its acknowledge when it sees the request fall. The next
+   access starts only when the front end sees the acknowledge low.
+
+An access therefore takes about three ``pclk_i`` cycles and four ``clk_i``
+cycles in each direction, and no access overlaps the next. Configuration
+traffic is rare, so this is not a limit.
+
+Resets
+------
+
+The request flop and the acknowledge synchronizer of the front end are
+reset by the core reset, which reaches the APB domain through a reset
+synchronizer (an ``au_sync`` chain with ``rst_ni`` as its asynchronous
+reset). The APB protocol state, PREADY, PRDATA and PSLVERR are reset by
+``presetn_i``.
+
+With this split, an APB reset alone cannot cut a request that has been
+raised. The core performs the access once, and the answer is dropped
+because the front end no longer waits for it. After the release, the next
+access waits with PREADY low until the old handshake has ended.
+
+A core reset alone clears the request flop and the acknowledge. A front end
+that was still waiting for an answer raises its request again after the
+reset, with the same payload, and the core performs it once its sequencer
+has finished. The answer registers of the core are not reset, so an answer
+that was already crossing back stays valid and is delivered. The
+interface specification gives both outcomes.
+
+Register file
+-------------
+
+The core performs one access per cycle in which ``access_valid_q`` is set.
+Reads select the register by word address. Writes merge the bytes whose
+PSTRB bit is set into the current value and then check the merged value.
+The window size and granule registers are refused when the window would
+hold more granules than the bias table. The granule count of the current
+window and the end of the maintenance range are computed from the stored
+registers and kept in flops one cycle behind them, so the checks of a
+command start add no carry chain to the access cycle.
+
+A command (flip, bias query, maintenance) is copied into its own output
+register when it is started, so later writes to the fields do not change a
+command that is still waiting for its engine. The output stays valid until
+the engine's ready.
+
+Error log
+---------
+
+The events of every source are registered first. In the next cycle:
+
+* every class counts its events with a saturating 16-bit add of up to
+  ``ErrSources`` per cycle;
+* the lowest valid source is picked with a one-hot mask and recorded when
+  the record is empty, or when software clears it in the same cycle;
+* the overflow flag is set when an event finds the record full or when
+  more than one event arrives in a cycle;
+* the class of every counted event sets its interrupt status bit.
+
+``irq_o`` is the registered OR of the status bits masked by their enables.
+An event therefore reaches ``irq_o`` four cycles after its unit reported
+it.
+
+Connections at the top
+----------------------
+
+======================== ===============================================
+Port                     Connected to
+======================== ===============================================
+``csr_o.clean_evict``    ``au_evict`` CleanEvict selection
+Other ``csr_o`` fields   Not read yet (device-memory home, bias table)
+``err_valid_i[]``        Tag pipeline, data array, MSHR file, eviction
+                         buffer and host agent. The other sources are
+                         tied idle.
+Flip, query, maintenance Ready tied low and status tied idle until the
+                         bias table and maintenance engine are built
+======================== ===============================================
+
+The flip and query ports also carry a bias query that is not part of
+``au_pkg``: ``bias_query_valid_o``, ``bias_query_ready_i`` and
+``bias_query_o`` (a granule) ask, and a one-cycle ``bias_answer_valid_i``
+with ``bias_answer_device_i`` answers. At most one query is outstanding.
+
+Verification
+------------
+
+The unit test is described in the verification guide, section Register
+block unit test. Its mutant is in the mutant table.
