@@ -90,7 +90,11 @@ An accelerator operation is decided by the first rule that applies:
    on the way.
 #. A write-back miss picks a victim among the unreserved ways (an invalid
    way first, then pseudo-LRU), evicts a valid victim and allocates an MSHR
-   on the way. With no unreserved way it replays (``WaitMshr``).
+   on the way. With no unreserved way it replays (``WaitMshr``). An M
+   victim is a DirtyEvict and an E victim a CleanEvict while
+   ``cfg_clean_evict_i`` is set (register ``CACHE_CTRL.CLEAN_EVICT``), and
+   both read their data from the array. Every other clean victim is a
+   CleanEvictNoData and reads no data.
 #. A streaming or direct miss allocates an MSHR without a way (RdCurr for a
    read), an ItoMWr eviction entry for a full write, or both an MSHR and a
    write-out eviction entry for a partial write.

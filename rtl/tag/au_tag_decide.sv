@@ -13,6 +13,9 @@ module au_tag_decide
     localparam int unsigned WayIndexWidth = $clog2(Ways),
     localparam int unsigned PlruBits = Ways - 1
 ) (
+    // CleanEvict selected for clean victims in E
+    input logic cfg_clean_evict_i,
+
     // Operation in S3 and what S1 and S2 found
     input logic                                           valid_i,
     input pipe_op_t                                       op_i,
@@ -74,6 +77,7 @@ module au_tag_decide
   logic victim_found;
   logic [WayIndexWidth-1:0] victim_way;
   mesi_e victim_state;
+  logic victim_reads;
   mesi_e hit_state;
   logic hit_poison;
   logic merge_allowed;
@@ -137,8 +141,11 @@ module au_tag_decide
   );
 
   assign victim_found = invalid_found || plru_found;
-  assign victim_way   = invalid_found ? invalid_way : plru_way;
+  assign victim_way = invalid_found ? invalid_way : plru_way;
   assign victim_state = states_i[victim_way];
+
+  // Only dirty victims, and E victims sent as CleanEvict, read their data
+  assign victim_reads = (victim_state == StateM) || ((victim_state == StateE) && cfg_clean_evict_i);
 
   // Decide in the priority order of the flows
   always_comb begin
@@ -250,17 +257,18 @@ module au_tag_decide
       // Allocate a way and evict its line
       need_mshr = 1'b1;
       need_evict = victim_found && (victim_state != StateI);
-      need_bank = victim_found && (victim_state == StateM);
+      need_bank = victim_found && victim_reads;
       plan_mshr.kind = !write ? MissRdShared : op_i.full ? MissRdOwnNoData : MissRdOwn;
       plan_mshr.has_way = 1'b1;
       plan_mshr.way = way_t'(victim_way);
       plan_evict.addr = {tags_i[victim_way], op_i.addr[SetBits-1:0]};
-      plan_evict.kind = (victim_state == StateM) ? EvictDirty : EvictCleanNoData;
-      plan_evict.data_from_array = (victim_state == StateM);
+      plan_evict.kind = (victim_state == StateM) ? EvictDirty :
+          victim_reads ? EvictClean : EvictCleanNoData;
+      plan_evict.data_from_array = victim_reads;
       plan_evict.poison = poisons_i[victim_way];
       plan_evict.port = '0;
       plan_evict.slot = '0;
-      plan_array = (victim_state == StateM);
+      plan_array = victim_reads;
       plan_array_req.kind = ArrayVictim;
       plan_array_req.addr = plan_evict.addr;
       plan_array_req.way = way_t'(victim_way);

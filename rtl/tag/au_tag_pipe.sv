@@ -13,6 +13,9 @@ module au_tag_pipe
     input  logic rst_ni,
     output logic init_done_o,
 
+    // CleanEvict selected for clean victims in E
+    input logic cfg_clean_evict_i,
+
     // Issue from the arbiter
     input logic     issue_valid_i,
     input pipe_op_t issue_i,
@@ -267,6 +270,7 @@ module au_tag_pipe
   au_tag_decide #(
       .Cfg(Cfg)
   ) u_decide (
+      .cfg_clean_evict_i  (cfg_clean_evict_i),
       .valid_i            (s3_valid_q),
       .op_i               (s3_op_q),
       .mshr_i             (s3_mshr_q),

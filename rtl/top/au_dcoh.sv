@@ -433,6 +433,7 @@ module au_dcoh
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .init_done_o         (init_done),
+      .cfg_clean_evict_i   (csr.clean_evict),
       .issue_valid_i       (issue_valid),
       .issue_i             (issue_op),
       .stage_valid_o       (stage_valid),

@@ -197,6 +197,7 @@ module tb_au_tag_pipe;
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .init_done_o         (init_done),
+      .cfg_clean_evict_i   (1'b0),
       .issue_valid_i       (issue_valid),
       .issue_i             (issue_op),
       .stage_valid_o       (stage_valid),
