@@ -92,6 +92,7 @@ case "$build" in
     for file in "$root"/dv/model/au_host*.c; do
       c_sources+=("$file")
     done
+    c_sources+=("$root/dv/tests/au_regs_dpi.c")
     ;;
 esac
 tb_sources+=("$root/dv/tb/au_tb_top.sv")
@@ -116,7 +117,7 @@ echo "=== top_$build: compile C models"
 objects=()
 for file in "${c_sources[@]}"; do
   object="$out/$(basename "${file%.c}").o"
-  if ! gcc -O2 -g -Wall -fPIC -I"$vlt_include" -I"$root/dv/model" -c "$file" -o "$object"; then
+  if ! gcc -O2 -g -Wall -fPIC -I"$vlt_include" -I"$root/dv/model" -I"$root/sw" -c "$file" -o "$object"; then
     echo "=== top_$build: C BUILD FAILED ($file)"
     echo "0 passed, ${#tests[@]} failed"
     exit 1

@@ -238,7 +238,13 @@ module au_tb_top
       .rst_ni(rst_n)
   );
 
-  // APB stays idle
+  // Configuration port, driven by the register tests
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [11:0] apb_paddr = '0;
+  logic [31:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = '0;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
@@ -380,12 +386,12 @@ module au_tb_top
       .m_host_ruser_i(host_bus.ruser),
       .pclk_i(pclk),
       .presetn_i(presetn),
-      .psel_i(1'b0),
-      .penable_i(1'b0),
-      .pwrite_i(1'b0),
-      .paddr_i(12'h000),
-      .pwdata_i(32'h0),
-      .pstrb_i(4'h0),
+      .psel_i(apb_psel),
+      .penable_i(apb_penable),
+      .pwrite_i(apb_pwrite),
+      .paddr_i(apb_paddr),
+      .pwdata_i(apb_pwdata),
+      .pstrb_i(apb_pstrb),
       .pprot_i(3'h0),
       .pready_o(pready),
       .prdata_o(prdata),

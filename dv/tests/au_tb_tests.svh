@@ -189,6 +189,10 @@
     if (!rst_n) last_progress = cycle_count;
   end
 
+`ifndef AU_TB_SELFTEST
+  `include "au_tb_regs_tests.svh"
+`endif
+
   // Directed hits and misses on one port
   task automatic test_directed_read_write();
     longint unsigned base = 'h4_0000;
@@ -649,8 +653,14 @@
       "perf_read_miss_one_port": test_perf_read_miss(1);
       "perf_read_hit_latency": test_perf_read_hit();
       default: begin
-        $display("TEST %s FAILED: unknown test", test_name);
-        $fatal(1, "unknown test");
+        bit found = 1'b0;
+`ifndef AU_TB_SELFTEST
+        run_regs_test(test_name, found);
+`endif
+        if (!found) begin
+          $display("TEST %s FAILED: unknown test", test_name);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
     finish_test();

@@ -1,0 +1,155 @@
+/* Register map for the top-level tests, taken from the software header */
+
+#include <string.h>
+
+#include "au_dcoh_regs.h"
+
+/* Kinds of register in the map walk */
+enum { REG_RW = 0, REG_RO = 1, REG_W1C = 2, REG_STATUS = 3 };
+
+struct reg_entry {
+  const char *name;
+  unsigned offset;
+  unsigned writable;
+  unsigned reset_large;
+  unsigned reset_small;
+  int kind;
+};
+
+/* Every register of the map. Writable masks are the RW fields, built from the header's
+   field masks. Command registers list their RW fields, never START. */
+static const struct reg_entry map[] = {
+    {"ID", AU_ID_OFFSET, 0, AU_ID_RESET, AU_ID_RESET, REG_RO},
+    {"GEOMETRY", AU_GEOMETRY_OFFSET, 0, AU_GEOMETRY_RESET_LARGE, AU_GEOMETRY_RESET_SMALL, REG_RO},
+    {"RESOURCES", AU_RESOURCES_OFFSET, 0, AU_RESOURCES_RESET_LARGE, AU_RESOURCES_RESET_SMALL,
+     REG_RO},
+    {"WIDTHS", AU_WIDTHS_OFFSET, 0, AU_WIDTHS_RESET_LARGE, AU_WIDTHS_RESET_SMALL, REG_RO},
+    {"BIAS_GRANULES", AU_BIAS_GRANULES_OFFSET, 0, AU_BIAS_GRANULES_RESET_LARGE,
+     AU_BIAS_GRANULES_RESET_SMALL, REG_RO},
+    {"CACHE_CTRL", AU_CACHE_CTRL_OFFSET, AU_FIELD_MASK(AU_CACHE_CTRL_CLEAN_EVICT),
+     AU_CACHE_CTRL_RESET, AU_CACHE_CTRL_RESET, REG_RW},
+    {"DM_BASE_LO", AU_DM_BASE_LO_OFFSET, AU_FIELD_MASK(AU_DM_BASE_LO_BASE), AU_DM_BASE_LO_RESET,
+     AU_DM_BASE_LO_RESET, REG_RW},
+    {"DM_BASE_HI", AU_DM_BASE_HI_OFFSET, AU_FIELD_MASK(AU_DM_BASE_HI_BASE), AU_DM_BASE_HI_RESET,
+     AU_DM_BASE_HI_RESET, REG_RW},
+    {"DM_SIZE", AU_DM_SIZE_OFFSET, AU_FIELD_MASK(AU_DM_SIZE_SIZE), AU_DM_SIZE_RESET,
+     AU_DM_SIZE_RESET, REG_RW},
+    {"DM_INTERLEAVE", AU_DM_INTERLEAVE_OFFSET, AU_FIELD_MASK(AU_DM_INTERLEAVE_SHIFT),
+     AU_DM_INTERLEAVE_RESET, AU_DM_INTERLEAVE_RESET, REG_RW},
+    {"BIAS_GRANULE", AU_BIAS_GRANULE_OFFSET, AU_FIELD_MASK(AU_BIAS_GRANULE_SHIFT),
+     AU_BIAS_GRANULE_RESET, AU_BIAS_GRANULE_RESET, REG_RW},
+    {"FLIP_REQ", AU_FLIP_REQ_OFFSET,
+     AU_FIELD_MASK(AU_FLIP_REQ_GRANULE) | AU_FIELD_MASK(AU_FLIP_REQ_TO_DEVICE), AU_FLIP_REQ_RESET,
+     AU_FLIP_REQ_RESET, REG_RW},
+    {"FLIP_STATUS", AU_FLIP_STATUS_OFFSET, 0, AU_FLIP_STATUS_RESET, AU_FLIP_STATUS_RESET,
+     REG_STATUS},
+    {"BIAS_QUERY", AU_BIAS_QUERY_OFFSET, 0, AU_BIAS_QUERY_RESET, AU_BIAS_QUERY_RESET, REG_STATUS},
+    {"MAINT_BASE_LO", AU_MAINT_BASE_LO_OFFSET, AU_FIELD_MASK(AU_MAINT_BASE_LO_BASE),
+     AU_MAINT_BASE_LO_RESET, AU_MAINT_BASE_LO_RESET, REG_RW},
+    {"MAINT_BASE_HI", AU_MAINT_BASE_HI_OFFSET, AU_FIELD_MASK(AU_MAINT_BASE_HI_BASE),
+     AU_MAINT_BASE_HI_RESET, AU_MAINT_BASE_HI_RESET, REG_RW},
+    {"MAINT_LINES_LO", AU_MAINT_LINES_LO_OFFSET, AU_FIELD_MASK(AU_MAINT_LINES_LO_LINES),
+     AU_MAINT_LINES_LO_RESET, AU_MAINT_LINES_LO_RESET, REG_RW},
+    {"MAINT_LINES_HI", AU_MAINT_LINES_HI_OFFSET, AU_FIELD_MASK(AU_MAINT_LINES_HI_LINES),
+     AU_MAINT_LINES_HI_RESET, AU_MAINT_LINES_HI_RESET, REG_RW},
+    {"MAINT_CMD", AU_MAINT_CMD_OFFSET,
+     AU_FIELD_MASK(AU_MAINT_CMD_OP) | AU_FIELD_MASK(AU_MAINT_CMD_WHOLE), AU_MAINT_CMD_RESET,
+     AU_MAINT_CMD_RESET, REG_RW},
+    {"MAINT_STATUS", AU_MAINT_STATUS_OFFSET, 0, AU_MAINT_STATUS_RESET, AU_MAINT_STATUS_RESET,
+     REG_STATUS},
+    {"ERR_STATUS", AU_ERR_STATUS_OFFSET,
+     AU_FIELD_MASK(AU_ERR_STATUS_VALID) | AU_FIELD_MASK(AU_ERR_STATUS_OVERFLOW),
+     AU_ERR_STATUS_RESET, AU_ERR_STATUS_RESET, REG_W1C},
+    {"ERR_ADDR_LO", AU_ERR_ADDR_LO_OFFSET, 0, AU_ERR_ADDR_LO_RESET, AU_ERR_ADDR_LO_RESET, REG_RO},
+    {"ERR_ADDR_HI", AU_ERR_ADDR_HI_OFFSET, 0, AU_ERR_ADDR_HI_RESET, AU_ERR_ADDR_HI_RESET, REG_RO},
+    {"ERR_INFO", AU_ERR_INFO_OFFSET, 0, AU_ERR_INFO_RESET, AU_ERR_INFO_RESET, REG_RO},
+    {"IRQ_STATUS", AU_IRQ_STATUS_OFFSET,
+     AU_FIELD_MASK(AU_IRQ_STATUS_ERR) | AU_FIELD_MASK(AU_IRQ_STATUS_MAINT_DONE) |
+         AU_FIELD_MASK(AU_IRQ_STATUS_FLIP_DONE) | AU_FIELD_MASK(AU_IRQ_STATUS_FLIP_CANCELLED),
+     AU_IRQ_STATUS_RESET, AU_IRQ_STATUS_RESET, REG_W1C},
+    {"IRQ_ENABLE", AU_IRQ_ENABLE_OFFSET, AU_FIELD_MASK(AU_IRQ_ENABLE_ENABLE), AU_IRQ_ENABLE_RESET,
+     AU_IRQ_ENABLE_RESET, REG_RW},
+};
+
+#define MAP_ENTRIES ((int)(sizeof(map) / sizeof(map[0])))
+#define COUNTERS ((int)(AU_ERR_COUNT_LAST - AU_ERR_COUNT_FIRST + 1))
+
+/* Registers in the walk: the map above, then one counter per error class */
+int au_regs_map_count(void) { return MAP_ENTRIES + COUNTERS; }
+
+void au_regs_map_entry(int index, int small, const char **name, int *offset, int *writable,
+                       int *reset_value, int *kind) {
+  static char counter_name[32];
+  if (index < MAP_ENTRIES) {
+    *name = map[index].name;
+    *offset = (int)map[index].offset;
+    *writable = (int)map[index].writable;
+    *reset_value = (int)(small ? map[index].reset_small : map[index].reset_large);
+    *kind = map[index].kind;
+    return;
+  }
+  unsigned cls = AU_ERR_COUNT_FIRST + (unsigned)(index - MAP_ENTRIES);
+  strcpy(counter_name, "ERR_COUNT");
+  counter_name[9] = (char)('0' + cls / 10);
+  counter_name[10] = (char)('0' + cls % 10);
+  counter_name[11] = 0;
+  *name = counter_name;
+  *offset = (int)AU_ERR_COUNT_OFFSET(cls);
+  *writable = (int)AU_FIELD_MASK(AU_ERR_COUNT_COUNT);
+  *reset_value = (int)AU_ERR_COUNT_RESET;
+  *kind = REG_W1C;
+}
+
+/* Named constants of the header that the tests use */
+struct named {
+  const char *name;
+  unsigned value;
+};
+
+static const struct named constants[] = {
+    {"CACHE_CTRL", AU_CACHE_CTRL_OFFSET},
+    {"CLEAN_EVICT", AU_FIELD_PUT(AU_CACHE_CTRL_CLEAN_EVICT, 1u)},
+    {"DM_INTERLEAVE", AU_DM_INTERLEAVE_OFFSET},
+    {"DM_INTERLEAVE_MASK", AU_FIELD_MASK(AU_DM_INTERLEAVE_SHIFT)},
+    {"DM_SIZE", AU_DM_SIZE_OFFSET},
+    {"BIAS_GRANULE", AU_BIAS_GRANULE_OFFSET},
+    {"BIAS_GRANULE_SHIFT_MAX", AU_BIAS_GRANULE_SHIFT_MAX},
+    {"BIAS_GRANULES", AU_BIAS_GRANULES_OFFSET},
+    {"BIAS_QUERY", AU_BIAS_QUERY_OFFSET},
+    {"FLIP_REQ", AU_FLIP_REQ_OFFSET},
+    {"FLIP_REQ_START", AU_FIELD_MASK(AU_FLIP_REQ_START)},
+    {"MAINT_CMD", AU_MAINT_CMD_OFFSET},
+    {"MAINT_CMD_START", AU_FIELD_MASK(AU_MAINT_CMD_START)},
+    {"BIAS_QUERY_PENDING", AU_FIELD_MASK(AU_BIAS_QUERY_PENDING)},
+    {"IRQ_ENABLE", AU_IRQ_ENABLE_OFFSET},
+    {"IRQ_STATUS", AU_IRQ_STATUS_OFFSET},
+    {"ERR_STATUS", AU_ERR_STATUS_OFFSET},
+    {"ERR_STATUS_VALID", AU_FIELD_MASK(AU_ERR_STATUS_VALID)},
+    {"ERR_STATUS_OVERFLOW", AU_FIELD_MASK(AU_ERR_STATUS_OVERFLOW)},
+    {"ERR_STATUS_CLASS_SHIFT", AU_ERR_STATUS_CLASS_SHIFT},
+    {"ERR_STATUS_CLASS_MASK", AU_ERR_STATUS_CLASS_MASK},
+    {"ERR_STATUS_SOURCE_SHIFT", AU_ERR_STATUS_SOURCE_SHIFT},
+    {"ERR_STATUS_SOURCE_MASK", AU_ERR_STATUS_SOURCE_MASK},
+    {"ERR_ADDR_LO", AU_ERR_ADDR_LO_OFFSET},
+    {"ERR_ADDR_HI", AU_ERR_ADDR_HI_OFFSET},
+    {"ERR_INFO", AU_ERR_INFO_OFFSET},
+    {"ERR_COUNT_BASE", AU_ERR_COUNT_OFFSET(0)},
+    {"CLASS_TAG_CORRECTED", AU_ERR_CLASS_TAG_CORRECTED},
+    {"CLASS_TAG_FATAL", AU_ERR_CLASS_TAG_FATAL},
+    {"CLASS_DATA_CORRECTED", AU_ERR_CLASS_DATA_CORRECTED},
+    {"CLASS_DATA_UNCORRECT", AU_ERR_CLASS_DATA_UNCORRECT},
+    {"CLASS_VICTIM_POISONED", AU_ERR_CLASS_VICTIM_POISONED},
+    {"SOURCE_TAG", AU_ERR_SOURCE_TAG},
+    {"SOURCE_ARRAY", AU_ERR_SOURCE_ARRAY},
+    {"SOURCE_EVICT", AU_ERR_SOURCE_EVICT},
+};
+
+/* Value of a named constant; -1 for an unknown name, which the caller reports */
+long long au_regs_const(const char *name) {
+  for (unsigned i = 0; i < sizeof(constants) / sizeof(constants[0]); i++) {
+    if (strcmp(name, constants[i].name) == 0) {
+      return (long long)constants[i].value;
+    }
+  }
+  return -1;
+}
