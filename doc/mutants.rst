@@ -162,8 +162,11 @@ Results
 
 The table holds the rows of every unit built so far: the common cells, the
 data array, the accelerator port, the MSHR file, the tag pipeline, the
-arbiter, the eviction buffer and the host agent. The verdicts below are
-those of ``make mutants`` on the design as it is committed. M07 first
+arbiter, the eviction buffer, the host agent and the register block. The
+verdicts below are those of ``make mutants`` on the design as it is
+committed. M13 and M14 moved down seven lines with their text unchanged
+when the tag pipeline took the CleanEvict selection, and were run again at
+their new lines. M07 first
 survived and was killed by a new case in the port bench. M11 survived both
 the MSHR bench and a new case in it, and is waived with the reason given in
 the table.
@@ -251,13 +254,13 @@ the table.
      - killed by check
    * - M13
      - tag
-     - ``au_tag_decide.sv`` 217
+     - ``au_tag_decide.sv`` 224
      - datapath
      - ``eq-ne``
      - killed by assertion
    * - M14
      - tag
-     - ``au_tag_decide.sv`` 209
+     - ``au_tag_decide.sv`` 216
      - datapath
      - ``const-flip``
      - killed by check
@@ -297,3 +300,9 @@ the table.
      - datapath
      - ``gt-ge``
      - killed by assertion
+   * - M21
+     - regs
+     - ``au_regs.sv`` 569
+     - datapath
+     - ``const-flip``
+     - killed by check
