@@ -29,11 +29,13 @@ MSHR file           ``au_mshr``            Misses and upgrades, merged operation
 Eviction buffer     ``au_evict``           CleanEvictNoData, CleanEvict, DirtyEvict, ItoMWr
                                            and the streaming write-out
 Host request agent  ``au_host_agent``      D2H and H2D channels, credits, GO and data routing
+Register block      ``au_regs``            APB4 slave in its own clock domain, configuration,
+                                           command hand-off, error log, interrupt
 =================== ====================== ===================================================
 
 The snoop engine, device-memory home, bias table and flip engine, memory
-ports, maintenance engine and register block are specified in the interface
-specification but not built yet. Their ports on ``au_dcoh`` are tied idle
+ports and maintenance engine are specified in the interface specification
+but not built yet. Their ports on ``au_dcoh`` are tied idle
 (see Known issues).
 
 Shared definitions live in two packages. ``au_pkg`` holds the build
