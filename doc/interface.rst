@@ -783,8 +783,9 @@ Offset Register       Field   Bits Access Reset Meaning
 A write with ``START`` set is refused while ``PENDING`` is set, when ``OP``
 (as the write leaves it) is 0, or, with ``WHOLE`` clear, when the range is
 empty or runs past 2\ :sup:`52`. A refused write changes no field. The end
-of a command sets the interrupt status bit ``MAINT_DONE``. Invalidate drops
-dirty data.
+of a command sets the interrupt status bit ``MAINT_DONE``. Invalidate writes
+dirty lines back before it drops them, as clean-and-invalidate does, so no
+data is lost.
 
 Error log
 ~~~~~~~~~
