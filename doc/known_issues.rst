@@ -31,13 +31,18 @@ Features not built
    * - Maintenance engine
      - Not built. There is no clean or invalidate by range, so tests drain
        the cache with device-memory-direct reads.
-   * - Register block and error log
-     - Not built. Every APB access is answered at once with PSLVERR, and
-       ``irq_o`` stays low. Error events from the units are not collected.
-       CleanEvict for E victims cannot be selected, so every clean victim
-       uses CleanEvictNoData.
-   * - APB reset test
-     - Waits for the register block.
+   * - Software flips, bias queries and maintenance commands
+     - The register block is built, but the flip, bias query and
+       maintenance ports of ``au_regs`` are left unconnected at the top
+       (ready tied low, status tied idle) until the bias table and the
+       maintenance engine are built. A started flip, query or command
+       therefore stays pending, and the next start is refused with PSLVERR.
+       ``FLIP_DONE``, ``FLIP_CANCELLED`` and ``MAINT_DONE`` are never set.
+   * - Error sources of units not built
+     - The error-log inputs of the snoop engine, device-memory home, memory
+       ports and bias table are tied idle, so class 9 (memory errors) is
+       never counted. The device-memory window, interleave and granule
+       registers are written and checked but read by no unit yet.
    * - Coverage, formal, synthesis and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Parameter grid
@@ -81,12 +86,24 @@ Weaknesses
      - The merge that meets an MSHR in the cycle it closes is covered by the
        MSHR unit test. The snoop counterexamples wait for the snoop engine.
    * - Error injection at the top level
-     - The top-level tests inject poisoned fills and GO-Err, but no
-       uncorrectable data or tag error, because the testbench has no way to
-       reach the arrays from the ports. An uncorrectable error in a dirty
-       victim, on a read hit and in a partial write, and tag errors with
-       their re-run, are tested in the data array and tag pipeline unit
-       tests only.
+     - Data and tag errors are made at the top level only through the
+       testbench backdoor into the RAM models, and only in one set that
+       holds a single valid line, because the backdoor flips the same bits
+       in every way of the set. Errors in a set full of valid lines, and
+       errors that race a fill into the same row, are not made at the top
+       level.
+   * - Core reset during an APB access
+     - The outcome has two legal forms (answered before the reset and lost
+       with the registers, or performed once after the sequencer), and
+       which one occurs depends on the phase of the crossing. The tests
+       accept either and check the one seen. ``core_reset_apb`` met both
+       forms on seed 1 of the large build but does not require both. The
+       unit test sweeps the reset time and requires both.
+   * - Accesses after a reset on H2D and M2S
+     - The reset tests check these channels only through their credits: no
+       credit is returned while the reset sequencer runs, and H2D credits
+       come afterwards. An M2S request cannot be answered until the
+       device-memory home is built, so none is sent.
    * - Credit starvation
      - ``starve_credit`` starves the D2H request channel only. The other
        channels can be starved through the channel model's knobs, but no

@@ -77,6 +77,10 @@ File                                     Contents
 ``dv/model/au_ref.c``                    Reference model and scoreboard
 ``dv/tests/au_tb_tests.svh``             Test sequences, included in the harness
 ``dv/tests/au_ref_check.c``              Unit checks of the reference model
+``dv/tests/au_tb_regs_tests.svh``        Register, reset and error-log tests, and the
+                                         testbench backdoor
+``dv/tests/au_regs_dpi.c``               Register map for the tests, taken from the
+                                         software header ``sw/au_dcoh_regs.h``
 ``dv/tests/cases/list_<build>.txt``      Test list of each build
 ``dv/tests/spec_questions.md``           Questions to the specification and their answers
 ======================================== ==================================================
@@ -192,6 +196,32 @@ Test                             What it checks
                                  round trip (180 cycles large, 112 small); fails below the target
 ``perf_read_miss_all_ports``     The same on every port
 ``ref_model_check``              The reference model's ordering rules alone (behavioral builds)
+``regs_map``                     Every register's reset value, and every writable field written,
+                                 read back and written without strobes, at the offsets and masks
+                                 of the software header; an unmapped offset answers PSLVERR
+``apb_reset_traffic``            APB reset alone, six times, each a few ``pclk_i`` cycles into a
+                                 write, while all ports run random traffic. The cut write is
+                                 performed, the first APB and AXI accesses after the release
+                                 complete, and other register values are kept
+``core_reset_apb``               Core reset alone, six times, at different points of an APB
+                                 write, with traffic on all ports. The write is either lost with
+                                 the registers or performed after the sequencer; no credit is
+                                 returned while the sequencer runs; accesses on the AXI and APB
+                                 ports in the first cycle after the release complete
+``clean_evict``                  With ``CLEAN_EVICT`` set, E victims send CleanEvict and S victims
+                                 CleanEvictNoData; cleared, E victims send CleanEvictNoData
+``err_victim_poison``            Two bits flipped in a dirty line, which is then evicted: the host
+                                 receives it poisoned, the log records the uncorrectable word, both
+                                 classes are counted, and the enabled interrupt rises
+``err_data_correctable``         One bit flipped, then a read hit: correct data, logged
+``err_read_uncorrectable``       Two bits flipped in a clean line, then a read hit: SLVERR, logged,
+                                 and the next read refetches the line
+``err_partial_write``            Two bits flipped in a dirty line, then a partial write into the
+                                 word: logged, and a later read answers SLVERR
+``err_tag_correctable``          One bit flipped in every tag of a set, then a read: corrected,
+                                 re-run as a hit, logged
+``err_tag_fatal``                Two bits flipped in every tag of a set, then a read: the way is
+                                 dropped, the re-run refetches the line, logged as fatal
 ================================ ===================================================================
 
 The measurements print a line that begins with ``MEASURED``. The
@@ -200,8 +230,73 @@ the cache has lines plus 3,000, so that the cache is full and every fill in
 the window evicts a victim.
 
 The evictions test assumes that lines whose addresses differ by a multiple
-of ``NumSets`` share a set. CleanEvict, snoops with the second caching agent,
-device memory and the APB reset alone are not tested yet.
+of ``NumSets`` share a set. Snoops with the second caching agent and device
+memory are not tested yet.
+
+Testbench backdoor
+~~~~~~~~~~~~~~~~~~
+
+The error-log tests make data and tag errors by flipping bits directly in
+the behavioural models of the RAMs, which is a testbench backdoor and not a
+feature of the design. ``backdoor_data_flip`` inverts the low bits of one
+64-bit word in every way of a line's set, in the ``au_ram_1rw`` model of its
+data bank (row ``set / NumBanks * NumWays + way``, word ``w`` at row bits
+``72w`` and up). ``backdoor_tag_flip`` inverts the low bits of every way's
+entry in the tag set, in the ``au_ram_1r1w`` model of the tag array. One
+flipped bit makes a correctable error and two an uncorrectable one. The
+flip is made on a falling clock edge while no traffic runs, and the tests
+use sets that hold only the line under test. Everything else is driven and
+checked through the ports and the APB registers. Expected error classes,
+offsets and field positions come from the software header through
+``dv/tests/au_regs_dpi.c``.
+
+Register block unit test
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/regs/run.sh`` builds ``au_regs`` alone in Verilator on the large
+and the small build and runs it with the APB half period at 3,700 ps and at
+613 ps against a 1,000 ps core half period, so the APB clock is slower in
+one run and faster in the other, at ratios that share no factor. The bench
+drives the APB port and the engine and error ports, models the reset
+sequencer with ``init_done_i``, and checks against its own model of the
+specification:
+
+* PREADY stays low until the sequencer has finished, after power-up and
+  after a core reset;
+* reset values, identification values computed from ``Cfg``, every
+  read-write field with every PSTRB pattern, reserved bits, writes to
+  read-only registers;
+* PSLVERR on unmapped offsets, on a granule shift above 5, on windows
+  larger than the bias table, and on every refused flip, query and
+  maintenance start;
+* command hand-off and payload, busy, done and cancelled reports, the
+  query answer, and the interrupt status, enable and ``irq_o``;
+* the first-error record, overflow, the lowest source winning in one
+  cycle, 40 cycles of random events from every source, bitwise
+  write-one-to-clear of the counters and their saturation after 66,000
+  events;
+* APB reset alone 0 to 11 ``pclk_i`` cycles into a flip start (the flip is
+  requested exactly once, the first access after the release waits for it,
+  register values are kept), and an access in the first cycle after the
+  release;
+* core reset alone at 20 points of a write (the write is either answered
+  before the sequencer and lost, or performed after it, and both outcomes
+  must occur), and an access in the first cycle after the release.
+
+The runner ends each run with ``N passed, N failed`` and exits 2 when a
+build fails and 1 when a check fails. On seed 1 it gave:
+
+=================== ================ ======================
+Build               APB half period  Result
+=================== ================ ======================
+large               3,700 ps         897 passed, 0 failed
+large               613 ps           952 passed, 0 failed
+small               3,700 ps         897 passed, 0 failed
+small               613 ps           952 passed, 0 failed
+=================== ================ ======================
+
+The faster APB clock runs more checks because PREADY is checked in every
+APB cycle while the reset sequencer runs after power-up.
 
 Planned tests
 -------------

@@ -42,16 +42,18 @@ are outside it.
 The main path for host-memory lines runs end to end on both builds: an
 accelerator read or write enters an AXI port, passes the arbiter and the tag
 pipeline, hits in the data array or misses through an MSHR and the host
-agent to the protocol channels, and comes back. The snoop engine,
-device-memory home, bias table and flip engine, memory ports, maintenance
-engine and register block are specified in the interface specification but not
-built; their ports are tied idle. The known-issues list in the documents gives everything
+agent to the protocol channels, and comes back. The APB register block
+with its error log and interrupt is built and connected. The snoop engine,
+device-memory home, bias table and flip engine, memory ports and maintenance
+engine are specified in the interface specification but not built; their
+ports are tied idle. The known-issues list in the documents gives everything
 that is missing or open.
 
 | Part | State |
 |---|---|
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
-| Snoop engine, device-memory home, bias table, memory ports, maintenance, registers | Not built |
+| Register block: APB4 slave, register map, error log, interrupt | Built; unit test passes on both builds, top-level tests pass on the large build |
+| Snoop engine, device-memory home, bias table, memory ports, maintenance | Not built |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; second caching agent switched off until the snoop engine exists |
 
@@ -67,6 +69,9 @@ that is missing or open.
 - Credited D2H and H2D request, response and data channels with two lanes
   where the large build needs them, and M2S and S2M channels for the
   host-managed device-memory path.
+- APB4 register block in its own clock domain, with an error log that keeps
+  the first error and a saturating counter per class, and one interrupt.
+  The register header for software is `sw/au_dcoh_regs.h`.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
   8 eviction entries, four data banks.
 
@@ -78,6 +83,7 @@ that is missing or open.
 | `dv/` | Testbench, C reference and host models, unit tests, Murphi models, mutants, test cases |
 | `doc/` | Interface specification, design documents, verification guide, review, known issues |
 | `syn/` | Elaboration checks |
+| `sw/` | Register header for software |
 
 ## Running
 
