@@ -32,12 +32,15 @@ Host request agent  ``au_host_agent``      D2H and H2D channels, credits, GO and
 Snoop engine        ``au_snoop``           Snoop trackers, S3 snoop decision
                                            (``au_snoop_decide``), D2H responses and snoop
                                            data
+Register block      ``au_regs``            APB4 slave in its own clock domain, configuration,
+                                           command hand-off, error log, interrupt
 =================== ====================== ===================================================
 
-The snoop engine is described in its own chapter (Snoop engine). The
-device-memory home, bias table and flip engine, memory ports, maintenance
-engine and register block are specified in the interface specification but
-not built yet. Their ports on ``au_dcoh`` are tied idle (see Known issues).
+The snoop engine and the register block are described in their own chapters
+(Snoop engine, Register block). The device-memory home, bias table and flip
+engine, memory ports and maintenance engine are specified in the interface
+specification but not built yet. Their ports on ``au_dcoh`` are tied idle
+(see Known issues).
 
 Shared definitions live in two packages. ``au_pkg`` holds the build
 configuration (``au_cfg_t`` with the ``AuCfgLarge`` and ``AuCfgSmall``

@@ -16,6 +16,7 @@ built inside, and how it is verified.
    mshr
    evict_host
    snoop
+   regs
    model_protocol
    model_pipeline
    verification

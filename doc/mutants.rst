@@ -162,13 +162,15 @@ Results
 
 The table holds the rows of every unit built so far: the common cells, the
 data array, the accelerator port, the MSHR file, the tag pipeline, the
-arbiter, the eviction buffer, the host agent and the snoop engine. The
-verdicts below are those of ``make mutants`` on the design as it was
-committed with each unit's rows. The snoop engine's ports moved the lines of
-M03 to M05, M09 to M11 and M17 to M20 without changing their text, so those
-rows now name the new line numbers; their verdicts come from the run before
-the move and were not run again. M21 and M22 were run with
-``bash dv/mutants/run.sh snoop``. M07 first
+arbiter, the eviction buffer, the host agent, the snoop engine and the
+register block. The verdicts below are those of ``make mutants`` on the
+design as it was committed with each unit's rows. The snoop engine's ports
+moved the lines of M03 to M05, M09 to M11 and M17 to M20 without changing
+their text, so those rows now name the new line numbers; their verdicts come
+from the run before the move and were not run again. M21 and M22 were run
+with ``bash dv/mutants/run.sh snoop``. M13 and M14 moved down seven lines
+with their text unchanged when the tag pipeline took the CleanEvict
+selection, and were run again at their new lines. M07 first
 survived and was killed by a new case in the port bench. M11 survived both
 the MSHR bench and a new case in it, and is waived with the reason given in
 the table.
@@ -256,13 +258,13 @@ the table.
      - killed by check
    * - M13
      - tag
-     - ``au_tag_decide.sv`` 217
+     - ``au_tag_decide.sv`` 224
      - datapath
      - ``eq-ne``
      - killed by assertion
    * - M14
      - tag
-     - ``au_tag_decide.sv`` 209
+     - ``au_tag_decide.sv`` 216
      - datapath
      - ``const-flip``
      - killed by check
@@ -313,4 +315,10 @@ the table.
      - ``au_snoop.sv`` 247
      - datapath
      - ``index-plus-one``
+     - killed by check
+   * - M23
+     - regs
+     - ``au_regs.sv`` 569
+     - datapath
+     - ``const-flip``
      - killed by check

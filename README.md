@@ -44,8 +44,9 @@ accelerator read or write enters an AXI port, passes the arbiter and the tag
 pipeline, hits in the data array or misses through an MSHR and the host
 agent to the protocol channels, and comes back. The snoop engine answers
 the host's snoops against the array, the MSHRs and the eviction buffer. The
-device-memory home, bias table and flip engine, memory ports, maintenance
-engine and register block are specified in the interface specification but not
+APB register block with its error log and interrupt is built and connected.
+The device-memory home, bias table and flip engine, memory ports and
+maintenance engine are specified in the interface specification but not
 built; their ports are tied idle. The known-issues list in the documents gives everything
 that is missing or open.
 
@@ -53,7 +54,8 @@ that is missing or open.
 |---|---|
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
 | Snoop engine | Built; unit test passes, top-level snoop tests not yet in the lists |
-| Device-memory home, bias table, memory ports, maintenance, registers | Not built |
+| Register block: APB4 slave, register map, error log, interrupt | Built; unit test passes on both builds, top-level tests pass on the large build |
+| Device-memory home, bias table, memory ports, maintenance | Not built |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; the second caching agent is off in the test lists |
 
@@ -73,6 +75,9 @@ that is missing or open.
   SnpData, SnpInv and SnpCur against the array, the MSHRs and the eviction
   buffer, forwards dirty lines, and reads through a snoop slot in each data
   bank ahead of its queue.
+- APB4 register block in its own clock domain, with an error log that keeps
+  the first error and a saturating counter per class, and one interrupt.
+  The register header for software is `sw/au_dcoh_regs.h`.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
   8 eviction entries, four data banks.
 
@@ -84,6 +89,7 @@ that is missing or open.
 | `dv/` | Testbench, C reference and host models, unit tests, Murphi models, mutants, test cases |
 | `doc/` | Interface specification, design documents, verification guide, review, known issues |
 | `syn/` | Elaboration checks |
+| `sw/` | Register header for software |
 
 ## Running
 
