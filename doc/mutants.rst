@@ -12,7 +12,8 @@ that ship.
 A unit's mutants are drawn once, in the landing where its own tests first
 pass, and the table is committed before they are run. Later draws only add
 rows. A row leaves the table only when its mutant does not build or its line
-no longer holds the old text.
+no longer holds the old text. An edit that moves a drawn line without changing its
+text keeps the row, and the row's line number is updated to follow it.
 
 Running the mutants
 -------------------
@@ -215,13 +216,13 @@ the table.
      - killed by assertion
    * - M07
      - port
-     - ``au_axi_rob.sv`` 178
+     - ``au_axi_rob.sv`` 157
      - control
      - ``and-or``
      - killed by assertion (after the port bench drove noise on idle read returns)
    * - M08
      - port
-     - ``au_axi_rob.sv`` 203
+     - ``au_axi_rob.sv`` 182
      - datapath
      - ``and-or``
      - killed by check

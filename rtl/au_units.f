@@ -3,6 +3,7 @@ rtl/port/au_axi_burst_pkg.sv
 rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
 rtl/port/au_axi_order.sv
+rtl/port/au_axi_slots.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
 rtl/port/au_axi_wr_data.sv

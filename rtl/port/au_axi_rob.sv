@@ -47,26 +47,21 @@ module au_axi_rob
   } line_t;
 
   // Slot state
-  logic [Slots-1:0] busy_d, busy_q;
+  logic [Slots-1:0] busy;
+  index_t spare_slot;
   logic [Slots-1:0] arrived_d, arrived_q;
   logic [Slots-1:0] error_d, error_q;
   visit_t [Slots-1:0] visit_q;
-  logic   [Slots-1:0] head;
-  logic   [Slots-1:0] ready;
-
-  // Spare slot
-  logic spare_valid_d, spare_valid_q;
-  index_t spare_slot_d, spare_slot_q;
-  logic   free_found;
-  index_t free_index;
+  logic [Slots-1:0] head;
+  logic [Slots-1:0] ready;
 
   // Return and bypass
   index_t return_slot;
-  logic   bypass;
-  logic   ram_write;
+  logic bypass;
+  logic ram_write;
 
   // RAM read stage
-  logic   ram_issue;
+  logic ram_issue;
   index_t ram_issue_slot;
   logic ram_stage_valid_d, ram_stage_valid_q;
   index_t ram_stage_slot_q;
@@ -95,41 +90,25 @@ module au_axi_rob
 
   assign return_slot = index_t'(read_return_i.slot);
 
-  // Pick the next spare slot
-  au_prio_enc #(
-      .Width(Slots)
-  ) u_free_enc (
-      .request_i(~busy_q),
-      .valid_o  (free_found),
-      .index_o  (free_index)
-  );
-
-  always_comb begin
-    spare_valid_d = spare_valid_q;
-    spare_slot_d  = spare_slot_q;
-    if (!spare_valid_q || alloc_valid_i) begin
-      spare_valid_d = free_found;
-      spare_slot_d  = free_index;
-    end
-  end
-
-  assign spare_valid_o = spare_valid_q;
-  assign spare_slot_o  = spare_slot_q;
-
-  // Per-ID order
-  au_axi_order #(
+  // Slots and per-ID order
+  au_axi_slots #(
       .Entries(Slots)
-  ) u_order (
+  ) u_slots (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .spare_valid_o  (spare_valid_o),
+      .spare_index_o  (spare_slot),
       .alloc_valid_i  (alloc_valid_i),
-      .alloc_index_i  (spare_slot_q),
       .alloc_id_i     (alloc_visit_i.id),
       .release_valid_i(release_valid),
       .release_index_i(release_index),
+      .free_valid_i   (emit_done),
+      .free_index_i   (source.slot),
+      .busy_o         (busy),
       .head_o         (head)
   );
 
+  assign spare_slot_o = spare_slot;
   assign ready = head & arrived_q;
 
   // Choose a ready line to read
@@ -232,18 +211,12 @@ module au_axi_rob
 
   // Slot bookkeeping
   always_comb begin
-    busy_d = busy_q;
     arrived_d = arrived_q;
-    error_d = error_q;
+    error_d   = error_q;
 
-    if (!spare_valid_q || alloc_valid_i) begin
-      if (free_found) begin
-        busy_d[free_index] = 1'b1;
-      end
-    end
     if (alloc_valid_i) begin
-      arrived_d[spare_slot_q] = alloc_visit_i.decerr;
-      error_d[spare_slot_q]   = 1'b0;
+      arrived_d[spare_slot] = alloc_visit_i.decerr;
+      error_d[spare_slot]   = 1'b0;
     end
     if (read_return_valid_i) begin
       arrived_d[return_slot] = 1'b1;
@@ -252,18 +225,12 @@ module au_axi_rob
     if (release_valid) begin
       arrived_d[release_index] = 1'b0;
     end
-    if (emit_done) begin
-      busy_d[source.slot] = 1'b0;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
       arrived_q <= '0;
       error_q <= '0;
-      spare_valid_q <= 1'b0;
-      spare_slot_q <= '0;
       ram_stage_valid_q <= 1'b0;
       ram_stage_slot_q <= '0;
       current_valid_q <= 1'b0;
@@ -272,11 +239,8 @@ module au_axi_rob
       rresp_q <= '0;
       rlast_q <= 1'b0;
     end else begin
-      busy_q <= busy_d;
       arrived_q <= arrived_d;
       error_q <= error_d;
-      spare_valid_q <= spare_valid_d;
-      spare_slot_q <= spare_slot_d;
       ram_stage_valid_q <= ram_stage_valid_d;
       if (ram_issue) begin
         ram_stage_slot_q <= ram_issue_slot;
@@ -294,7 +258,7 @@ module au_axi_rob
     current_q <= current_d;
     rdata_q   <= rdata_d;
     if (alloc_valid_i) begin
-      visit_q[spare_slot_q] <= alloc_visit_i;
+      visit_q[spare_slot] <= alloc_visit_i;
     end
   end
 
@@ -308,12 +272,11 @@ module au_axi_rob
   `AU_ASSERT_INIT(slots_fit, (Slots >= 1) && (Slots <= MaxSlots))
   `AU_ASSERT_INIT(beat_divides_line, (DataWidth >= 8) && (LineBytes % BeatBytes == 0))
   `AU_ASSERT_KNOWN(return_known, read_return_valid_i)
-  `AU_ASSERT(return_to_busy_slot, read_return_valid_i |-> busy_q[return_slot])
+  `AU_ASSERT(return_to_busy_slot, read_return_valid_i |-> busy[return_slot])
   `AU_ASSERT(return_slot_in_range, read_return_valid_i |-> (32'(return_slot) < Slots))
   `AU_ASSERT(return_once, read_return_valid_i |-> !arrived_q[return_slot])
   `AU_ASSERT(return_not_decerr, read_return_valid_i |-> !visit_q[return_slot].decerr)
-  `AU_ASSERT(alloc_needs_spare, alloc_valid_i |-> spare_valid_q)
-  `AU_ASSERT(free_busy_slot, emit_done |-> busy_q[source.slot])
+  `AU_ASSERT(free_busy_slot, emit_done |-> busy[source.slot])
   `AU_ASSERT(ram_grant_onehot, $onehot0(ready_grant))
   `AU_ASSERT_STABLE_VALID(r_stable, s_axi_rvalid_o, s_axi_rready_i, {s_axi_rid_o, s_axi_rdata_o,
                                                                      s_axi_rresp_o, s_axi_rlast_o})

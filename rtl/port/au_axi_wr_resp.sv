@@ -42,17 +42,14 @@ module au_axi_wr_resp
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [CountWidth-1:0] count_t;
 
-  logic [Entries-1:0] busy_d, busy_q;
+  logic [Entries-1:0] busy;
   logic [Entries-1:0] closed_d, closed_q;
   logic [Entries-1:0] error_d, error_q;
   logic [Entries-1:0] decerr_q;
   count_t [Entries-1:0] pending_d, pending_q;
   axi_id_t [Entries-1:0] id_q;
 
-  logic spare_valid_d, spare_valid_q;
-  index_t spare_index_d, spare_index_q;
-  logic free_found;
-  index_t free_index;
+  index_t spare_index;
 
   logic [Entries-1:0] head;
   logic [Entries-1:0] complete;
@@ -64,44 +61,29 @@ module au_axi_wr_resp
   axi_id_t bid_q;
   logic [1:0] bresp_q;
 
-  // Pick the next spare entry
-  au_prio_enc #(
-      .Width(Entries)
-  ) u_free_enc (
-      .request_i(~busy_q),
-      .valid_o  (free_found),
-      .index_o  (free_index)
-  );
-
-  always_comb begin
-    spare_valid_d = spare_valid_q;
-    spare_index_d = spare_index_q;
-    if (!spare_valid_q || alloc_valid_i) begin
-      spare_valid_d = free_found;
-      spare_index_d = free_index;
-    end
-  end
-
-  assign spare_valid_o = spare_valid_q;
-  assign spare_index_o = spare_index_q;
-
-  // Per-ID order
-  au_axi_order #(
+  // Entries and per-ID order
+  au_axi_slots #(
       .Entries(Entries)
-  ) u_order (
+  ) u_slots (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .spare_valid_o  (spare_valid_o),
+      .spare_index_o  (spare_index),
       .alloc_valid_i  (alloc_valid_i),
-      .alloc_index_i  (spare_index_q),
       .alloc_id_i     (alloc_id_i),
       .release_valid_i(respond),
       .release_index_i(complete_index),
+      .free_valid_i   (respond),
+      .free_index_i   (complete_index),
+      .busy_o         (busy),
       .head_o         (head)
   );
 
+  assign spare_index_o = spare_index;
+
   // Bursts whose every line has completed
   for (genvar entry = 0; entry < Entries; entry++) begin : g_complete
-    assign complete[entry] = busy_q[entry] && closed_q[entry] && (pending_q[entry] == '0);
+    assign complete[entry] = busy[entry] && closed_q[entry] && (pending_q[entry] == '0);
   end
 
   au_rr_arb #(
@@ -119,20 +101,14 @@ module au_axi_wr_resp
 
   // Entry bookkeeping
   always_comb begin
-    busy_d = busy_q;
-    closed_d = closed_q;
-    error_d = error_q;
+    closed_d  = closed_q;
+    error_d   = error_q;
     pending_d = pending_q;
 
-    if (!spare_valid_q || alloc_valid_i) begin
-      if (free_found) begin
-        busy_d[free_index] = 1'b1;
-      end
-    end
     if (alloc_valid_i) begin
-      closed_d[spare_index_q]  = 1'b0;
-      error_d[spare_index_q]   = 1'b0;
-      pending_d[spare_index_q] = '0;
+      closed_d[spare_index]  = 1'b0;
+      error_d[spare_index]   = 1'b0;
+      pending_d[spare_index] = '0;
     end
 
     // Count issued lines up and completed lines down
@@ -156,32 +132,23 @@ module au_axi_wr_resp
     if (issue_valid_i && issue_last_i) begin
       closed_d[issue_index_i] = 1'b1;
     end
-    if (respond) begin
-      busy_d[complete_index] = 1'b0;
-    end
   end
 
   assign bvalid_d = respond || (bvalid_q && !s_axi_bready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
       closed_q <= '0;
       error_q <= '0;
       pending_q <= '0;
-      spare_valid_q <= 1'b0;
-      spare_index_q <= '0;
       bvalid_q <= 1'b0;
       bid_q <= '0;
       bresp_q <= '0;
     end else begin
-      busy_q <= busy_d;
-      closed_q <= closed_d;
-      error_q <= error_d;
+      closed_q  <= closed_d;
+      error_q   <= error_d;
       pending_q <= pending_d;
-      spare_valid_q <= spare_valid_d;
-      spare_index_q <= spare_index_d;
-      bvalid_q <= bvalid_d;
+      bvalid_q  <= bvalid_d;
       if (respond) begin
         bid_q <= id_q[complete_index];
         bresp_q <= decerr_q[complete_index] ? RespDecErr :
@@ -190,11 +157,11 @@ module au_axi_wr_resp
     end
   end
 
-  // Burst attributes, qualified by busy_q
+  // Burst attributes, qualified by busy
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
-      id_q[spare_index_q] <= alloc_id_i;
-      decerr_q[spare_index_q] <= alloc_decerr_i;
+      id_q[spare_index] <= alloc_id_i;
+      decerr_q[spare_index] <= alloc_decerr_i;
     end
   end
 
@@ -205,9 +172,8 @@ module au_axi_wr_resp
   // Assertions
   `AU_ASSERT_INIT(entries_fit, (Entries >= 1) && (Entries <= MaxSlots))
   `AU_ASSERT_KNOWN(control_known, {alloc_valid_i, issue_valid_i, done_valid_i, s_axi_bready_i})
-  `AU_ASSERT(alloc_needs_spare, alloc_valid_i |-> spare_valid_q)
   `AU_ASSERT(issue_to_open_entry,
-             issue_valid_i |-> (busy_q[issue_index_i] && !closed_q[issue_index_i]))
+             issue_valid_i |-> (busy[issue_index_i] && !closed_q[issue_index_i]))
   `AU_ASSERT(b_grant_onehot, $onehot0(complete_grant))
   `AU_ASSERT_STABLE_VALID(b_stable, s_axi_bvalid_o, s_axi_bready_i, {s_axi_bid_o, s_axi_bresp_o})
   `AU_ASSERT_KNOWN(bvalid_known, s_axi_bvalid_o)
@@ -215,7 +181,7 @@ module au_axi_wr_resp
   for (genvar source = 0; source < DoneSources; source++) begin : g_done_check
     `AU_ASSERT(done_to_open_line,
                done_valid_i[source] |->
-               (busy_q[done_index_i[source]] && (pending_q[done_index_i[source]] != '0)))
+               (busy[done_index_i[source]] && (pending_q[done_index_i[source]] != '0)))
   end
 
 endmodule
