@@ -2,16 +2,33 @@
 
 BUILDS    ?= large small
 BUILD_DIR ?= build
-JOBS      ?= 4
+
+# Every runner below takes its job slots from this make, so -j sets the load
+# of the whole run. Without -j, make runs as many jobs as there are cores.
+CORES := $(shell nproc)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(CORES)
+endif
 
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
-UNIT_TESTS   := common port data tag mshr evict
 
-.PHONY: all ci lint test elab model unit top measure mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TESTS))
+# Unit benches are found by their folder, and top-level builds are listed here
+UNIT_BENCHES := $(sort $(patsubst dv/unit/%/run.sh,%,$(wildcard dv/unit/*/run.sh)))
+TOP_BUILDS   := large small selftest grid_4_64_1_256_8 grid_16_128_4_512_16
+
+# Grid points, named grid_WAYS_SETS_PORTS_WIDTH_MSHRS, that make grid runs
+# outside CI. The first two also run in make test.
+GRID_POINTS := grid_4_64_1_256_8 grid_16_128_4_512_16 grid_16_64_4_512_192 \
+	grid_8_64_2_256_32 grid_4_128_3_512_64 grid_8_32_4_256_8 grid_16_64_1_512_192
+
+.PHONY: all ci lint test elab model unit top measure mutants clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix unit-,$(UNIT_BENCHES)) $(addprefix top-,$(TOP_BUILDS))
+.PHONY: grid $(addprefix grid-,$(GRID_POINTS))
 
 all: ci
 
@@ -37,25 +54,29 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Self-checking unit and top-level tests
 test: unit top
 
-unit: $(addprefix unit-,$(UNIT_TESTS))
+unit: $(addprefix unit-,$(UNIT_BENCHES))
 
-$(addprefix unit-,$(UNIT_TESTS)): unit-%:
-	bash dv/unit/$*/run.sh
+$(addprefix unit-,$(UNIT_BENCHES)): unit-%:
+	+BUILD_DIR=$(BUILD_DIR) bash dv/unit/$*/run.sh
 
-top:
-	bash dv/run_top.sh --build selftest --list ci
-	bash dv/run_top.sh --build large --list ci
-	bash dv/run_top.sh --build small --list ci
-	bash dv/run_top.sh --build grid_4_64_1_256_8 --list ci
-	bash dv/run_top.sh --build grid_16_128_4_512_16 --list ci
+top: $(addprefix top-,$(TOP_BUILDS))
+
+$(addprefix top-,$(TOP_BUILDS)): top-%:
+	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build $* --list ci
 
 measure:
-	bash dv/run_top.sh --build large --list measure
+	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build large --list measure
+
+# Grid test list on every grid point, outside CI
+grid: $(addprefix grid-,$(GRID_POINTS))
+
+$(addprefix grid-,$(GRID_POINTS)): grid-%:
+	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build $* --list grid
 
 # Mutants of the units whose own tests pass
 .PHONY: mutants
 mutants:
-	bash dv/mutants/run.sh
+	+BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
 
 # Protocol and pipeline models, outside CI
 model:

@@ -6,10 +6,11 @@
 #   grid_WAYS_SETS_PORTS_WIDTH_MSHRS. Without tests, the list
 #   dv/tests/cases/list_BUILD.txt is run (list_grid.txt for grid points), or
 #   with --list NAME other than ci, dv/tests/cases/list_NAME_BUILD.txt.
-#   SEED defaults to 1.
+#   SEED defaults to 1. The tests run in parallel, in the job slots of a
+#   calling make or on JOBS cores.
 set -u
-
-root=$(cd "$(dirname "$0")/.." && pwd)
+source "$(dirname "$0")/lib.sh"
+root=$au_root
 build=large
 list_name=ci
 args=()
@@ -40,8 +41,8 @@ if [ ${#args[@]} -gt 0 ]; then
   esac
 fi
 set -- "${args[@]}"
-jobs=${JOBS:-4}
-out="$root/build/top_$build"
+out="$au_build/top_$build"
+rtl=$au_rtl
 vlt_include=$(verilator --getenv VERILATOR_ROOT)/include/vltstd
 
 tb_sources=(
@@ -58,24 +59,24 @@ rtl_args=()
 # Pick the design or the behavioral stand-in
 case "$build" in
   large)
-    rtl_args=(-f "$root/rtl/au_large.f")
+    rtl_args=(-f "$rtl/au_large.f")
     ;;
   small)
-    rtl_args=(-f "$root/rtl/au_small.f")
+    rtl_args=(-f "$rtl/au_small.f")
     defines=(+define+AU_BUILD_SMALL)
     ;;
   selftest)
-    rtl_args=("$root/rtl/pkg/au_pkg.sv" "$root/rtl/pkg/au_cxl_pkg.sv")
+    rtl_args=("$rtl/pkg/au_pkg.sv" "$rtl/pkg/au_cxl_pkg.sv")
     defines=(+define+AU_TB_SELFTEST)
     ;;
   selftest_small)
-    rtl_args=("$root/rtl/pkg/au_pkg.sv" "$root/rtl/pkg/au_cxl_pkg.sv")
+    rtl_args=("$rtl/pkg/au_pkg.sv" "$rtl/pkg/au_cxl_pkg.sv")
     defines=(+define+AU_TB_SELFTEST +define+AU_BUILD_SMALL)
     ;;
   grid_*)
     # grid_WAYS_SETS_PORTS_WIDTH_MSHRS, for example grid_4_64_1_256_8
     IFS=_ read -r _ ways sets ports width mshrs <<<"$build"
-    rtl_args=(-f "$root/rtl/au_small.f")
+    rtl_args=(-f "$rtl/au_small.f")
     defines=(+define+AU_BUILD_SMALL +define+AU_TB_GRID +define+AU_TB_WAYS="$ways"
       +define+AU_TB_SETS="$sets" +define+AU_TB_PORTS="$ports" +define+AU_TB_DATA="$width"
       +define+AU_TB_MSHRS="$mshrs")
@@ -108,8 +109,11 @@ else
   mapfile -t tests < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 fi
 
+# The paths in a file list start with rtl/, so they are read from the parent
+# of the RTL folder
 mkdir -p "$out"
-cd "$root" || exit 2
+cd "$(dirname "$rtl")" || exit 2
+started=$(date +%s)
 
 # Compile the C models as C, then the simulation
 echo "=== top_$build: compile C models"
@@ -125,22 +129,18 @@ for file in "${c_sources[@]}"; do
 done
 
 echo "=== top_$build: verilate and build (log in $out/build.log)"
-if ! verilator --binary --timing --assert -j "$jobs" \
-    --x-initial unique --x-assign unique \
-    -Wno-fatal -Wno-lint -Wno-style \
-    "${defines[@]}" +incdir+"$root/rtl/include" +incdir+"$root/dv/tests" \
-    --top-module au_tb_top --Mdir "$out/obj" -o au_tb_top \
-    "${rtl_args[@]}" "${tb_sources[@]}" "${objects[@]}" \
-    >"$out/build.log" 2>&1; then
+# Relink every time, because the link does not depend on the C model objects
+rm -f "$out/obj/au_tb_top"
+if ! au_build_sim "$out/obj" au_tb_top "$out/build.log" \
+  "${defines[@]}" +incdir+"$rtl/include" +incdir+"$root/dv/tests" \
+  "${rtl_args[@]}" "${tb_sources[@]}" "${objects[@]}"; then
   echo "=== top_$build: BUILD FAILED"
-  grep -E '%Error' "$out/build.log" | head -20
+  grep -E '%Error' "$out/build.log" | head -20 | au_print
   echo "0 passed, ${#tests[@]} failed"
   exit 1
 fi
+echo "=== top_$build: built in $(au_since "$started") s"
 
-# Run every test as its own process. A list entry marked "known" is a test
-# that fails on the design as it stands; it still runs, and its failure is
-# counted apart so that it does not fail the run (see the known-issues list).
 passed=0
 failed=0
 known=0
@@ -150,8 +150,8 @@ case "$build" in
   selftest*)
     echo "=== top_$build: ref_model_check"
     if gcc -O2 -Wall -I"$vlt_include" -I"$root/dv/model" "$root/dv/tests/au_ref_check.c" \
-        "$root/dv/model/au_ref.c" -o "$out/au_ref_check" &&
-        "$out/au_ref_check" >"$out/ref_model_check.log" 2>&1; then
+      "$root/dv/model/au_ref.c" -o "$out/au_ref_check" &&
+      "$out/au_ref_check" >"$out/ref_model_check.log" 2>&1; then
       tail -n 1 "$out/ref_model_check.log"
       passed=$((passed + 1))
     else
@@ -160,29 +160,41 @@ case "$build" in
     fi
     ;;
 esac
+
+# Run every test as its own process, several at once
+started=$(date +%s)
+rm -rf "$out/jobs"
+mkdir -p "$out/jobs"
+count=0
 for line in "${tests[@]}"; do
   read -r entry mark <<<"$line"
   name=${entry%%:*}
   seed=1
   [ "$name" != "$entry" ] && seed=${entry#*:}
-  log="$out/$name.$seed.log"
-  echo "=== top_$build: $name (seed $seed)"
-  timeout "${TEST_TIMEOUT:-1200}" "$out/obj/au_tb_top" +test="$name" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" ${PLUSARGS:-} >"$log" 2>&1
-  rc=$?
-  grep -E 'MEASURED|REF ERROR|HOST|FAILED|PASSED|Assertion|assertion' "$log" | head -20
-  if [ "$rc" -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
-    passed=$((passed + 1))
-    [ "${mark:-}" = known ] && echo "=== top_$build: $name passed although listed as a known failure"
-  elif [ "${mark:-}" = known ]; then
-    echo "=== top_$build: $name FAILED, a known failure (exit $rc, log $log)"
-    known=$((known + 1))
-  else
-    echo "=== top_$build: $name FAILED (exit $rc, log $log)"
-    failed=$((failed + 1))
-  fi
+  count=$((count + 1))
+  au_job "$out/jobs/$(printf '%03d' "$count").job" "$root/dv/lib.sh" au_top_test \
+    "$out/obj/au_tb_top" "$out" "top_$build" "$name" "$seed" "${mark:-}"
+done
+au_run_jobs "$out/jobs"
+
+# Count the verdicts in list order
+for line in "${tests[@]}"; do
+  read -r entry mark <<<"$line"
+  name=${entry%%:*}
+  seed=1
+  [ "$name" != "$entry" ] && seed=${entry#*:}
+  verdict=$(cat "$out/$name.$seed.result" 2>/dev/null || echo "no result")
+  case "$verdict" in
+    passed) passed=$((passed + 1)) ;;
+    known) known=$((known + 1)) ;;
+    *)
+      [ "$verdict" = failed ] || echo "=== top_$build: $name (seed $seed) $verdict"
+      failed=$((failed + 1))
+      ;;
+  esac
 done
 
+echo "=== top_$build: ${#tests[@]} tests in $(au_since "$started") s"
 [ "$known" -gt 0 ] && echo "=== top_$build: $known known failures"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

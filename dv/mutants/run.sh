@@ -2,22 +2,24 @@
 # Run the mutant table against the unit tests
 set -u
 
-root=$(cd "$(dirname "$0")/../.." && pwd)
+source "$(dirname "$0")/../lib.sh"
+root=$au_root
 table="$root/dv/mutants/mutants.tsv"
 units_file="$root/dv/mutants/units.tsv"
-build_root=${BUILD_DIR:-build}
-case "$build_root" in
-  /*) ;;
-  *) build_root="$root/$build_root" ;;
-esac
+build_root=$au_build
 out="$build_root/mutants"
 limit=${MUTANT_TIMEOUT:-1800}
 max_waived=2
 
-# Run at most four mutants at once and share the cores among them
-cores=$(nproc)
-parallel=$((cores < 4 ? cores : 4))
-jobs=$((cores / parallel))
+# Every mutant build shares the object cache of the main build
+export CCACHE_DIR=${CCACHE_DIR:-$build_root/ccache}
+
+# Run one row only, as a job of the parallel run below
+one=
+if [ "${1:-}" = --one ]; then
+  one=$2
+  shift 2
+fi
 
 # Pick the units, by default the enabled ones
 declare -A known
@@ -62,7 +64,7 @@ while IFS=$'\t' read -r id unit file line class operator old new test status rea
       selected=1
     fi
   done
-  if [ "$selected" -eq 0 ]; then
+  if [ "$selected" -eq 0 ] || { [ -n "$one" ] && [ "$id" != "$one" ]; }; then
     continue
   fi
   ids+=("$id")
@@ -90,7 +92,6 @@ for unit in "${units[@]}"; do
   fi
 done
 
-echo "mutants: ${#ids[@]} rows of ${units[*]}, $parallel at once, $limit s limit each"
 mkdir -p "$out"
 
 # Apply one mutant to a copy of the RTL and run its test
@@ -125,7 +126,7 @@ run_one() {
 
   # The row's test command is split into words on purpose
   # shellcheck disable=SC2086
-  (cd "$root" && RTL_ROOT="$dir/rtl" BUILD_DIR="$dir/build" JOBS="$jobs" \
+  (cd "$root" && RTL_ROOT="$dir/rtl" BUILD_DIR="$dir/build" BENCH_FAIL_FAST=1 \
     timeout -k 10 "$limit" bash ${row_test[$id]}) >"$dir/test.log" 2>&1
   rc=$?
 
@@ -149,16 +150,19 @@ run_one() {
     "($(($(date +%s) - started)) s)"
 }
 
-running=0
+if [ -n "$one" ]; then
+  run_one "$one"
+  exit 0
+fi
+
+# One job per row, in the job slots of a calling make or on JOBS cores
+echo "mutants: ${#ids[@]} rows of ${units[*]}, $limit s limit each"
+rm -rf "$out/jobs"
+mkdir -p "$out/jobs"
 for id in "${ids[@]}"; do
-  run_one "$id" &
-  running=$((running + 1))
-  if [ "$running" -ge "$parallel" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  printf 'bash %q --one %q %q\n' "$root/dv/mutants/run.sh" "$id" "${row_unit[$id]}" >"$out/jobs/$id.job"
 done
-wait
+au_run_jobs "$out/jobs"
 
 # Count the verdicts in table order
 passed=0

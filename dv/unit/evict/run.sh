@@ -1,91 +1,19 @@
 #!/usr/bin/env bash
-# Build and run the eviction buffer and host agent unit test on both builds and two grid points
-set -u
+# Eviction buffer and host agent unit test on both builds and two grid points
+source "$(dirname "$0")/../bench.sh"
 
-root=$(cd "$(dirname "$0")/../../.." && pwd)
-seed=${SEED:-1}
-jobs=${JOBS:-4}
-builds=${*:-"large small evicts4 evicts12"}
+bench_add rtl/pkg/au_pkg.sv rtl/pkg/au_cxl_pkg.sv rtl/common/au_fifo.sv \
+  rtl/common/au_credit_tx.sv rtl/common/au_credit_rx.sv rtl/common/au_prio_enc.sv \
+  rtl/common/au_rr_arb.sv rtl/common/au_ram_1r1w.sv rtl/evict/au_evict_pkg.sv \
+  rtl/host/au_host_err_queue.sv rtl/evict/au_evict.sv rtl/host/au_host_agent.sv \
+  dv/unit/evict/tb_au_evict_host.sv
 
-# Take the RTL and build trees from the environment, relative to the repository
-rtl=${RTL_ROOT:-rtl}
-case "$rtl" in
-  /*) ;;
-  *) rtl="$root/$rtl" ;;
-esac
-build_root=${BUILD_DIR:-build}
-case "$build_root" in
-  /*) ;;
-  *) build_root="$root/$build_root" ;;
-esac
-build="$build_root/evict"
+# The grid points change the sizes this bench depends on
+bench_config large tb_au_evict_host -I"$au_root/dv/unit/evict"
+bench_config small tb_au_evict_host -I"$au_root/dv/unit/evict" +define+AU_BUILD_SMALL
+bench_config evicts4 tb_au_evict_host -I"$au_root/dv/unit/evict" +define+AU_BUILD_SMALL \
+  +define+AU_TB_EVICTS=4 +define+AU_TB_MSHRS=16 +define+AU_TB_REQ_LANES=2 +define+AU_TB_RSP_LANES=1
+bench_config evicts12 tb_au_evict_host -I"$au_root/dv/unit/evict" +define+AU_TB_EVICTS=12 \
+  +define+AU_TB_MSHRS=24 +define+AU_TB_REQ_LANES=1 +define+AU_TB_RSP_LANES=2
 
-sources=(
-  "$rtl/pkg/au_pkg.sv"
-  "$rtl/pkg/au_cxl_pkg.sv"
-  "$rtl/common/au_fifo.sv"
-  "$rtl/common/au_credit_tx.sv"
-  "$rtl/common/au_credit_rx.sv"
-  "$rtl/common/au_prio_enc.sv"
-  "$rtl/common/au_rr_arb.sv"
-  "$rtl/common/au_ram_1r1w.sv"
-  "$rtl/evict/au_evict_pkg.sv"
-  "$rtl/host/au_host_err_queue.sv"
-  "$rtl/evict/au_evict.sv"
-  "$rtl/host/au_host_agent.sv"
-  "$root/dv/unit/evict/tb_au_evict_host.sv"
-)
-
-mkdir -p "$build"
-build_failed=0
-test_failed=0
-
-for size in $builds; do
-  # The grid points change the sizes this bench depends on
-  case "$size" in
-    large) defines=() ;;
-    small) defines=(+define+AU_BUILD_SMALL) ;;
-    evicts4) defines=(+define+AU_BUILD_SMALL +define+AU_TB_EVICTS=4 +define+AU_TB_MSHRS=16
-             +define+AU_TB_REQ_LANES=2 +define+AU_TB_RSP_LANES=1) ;;
-    evicts12) defines=(+define+AU_TB_EVICTS=12 +define+AU_TB_MSHRS=24 +define+AU_TB_REQ_LANES=1
-              +define+AU_TB_RSP_LANES=2) ;;
-    *) echo "unknown build $size"; exit 2 ;;
-  esac
-  bench="tb_au_evict_host_$size"
-
-  echo "=== $bench: build"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-initial unique --x-assign unique -j "$jobs" \
-      "${defines[@]}" -I"$rtl/include" -I"$root/dv/unit/evict" \
-      --top-module tb_au_evict_host --Mdir "$build/$bench" -o "$bench" \
-      "${sources[@]}" >"$build/$bench.build.log" 2>&1; then
-    echo "=== $bench: BUILD FAILED (see $build/$bench.build.log)"
-    tail -20 "$build/$bench.build.log"
-    build_failed=1
-    continue
-  fi
-
-  echo "=== $bench: run (seed $seed)"
-  "$build/$bench/$bench" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
-    2>&1 | tee "$build/$bench.log"
-  rc=${PIPESTATUS[0]}
-  if [ "$rc" -ne 0 ] || grep -q "%Error" "$build/$bench.log" ||
-      ! tail -n 5 "$build/$bench.log" | grep -q "^[0-9]* passed, 0 failed"; then
-    echo "=== $bench: FAILED (exit $rc)"
-    test_failed=1
-  else
-    echo "=== $bench: passed"
-  fi
-done
-
-# Tell a build failure (exit 2) from a test failure (exit 1)
-if [ "$build_failed" -ne 0 ]; then
-  echo "eviction buffer and host agent unit tests: BUILD FAILURES"
-  exit 2
-fi
-if [ "$test_failed" -ne 0 ]; then
-  echo "eviction buffer and host agent unit tests: FAILURES"
-  exit 1
-fi
-echo "eviction buffer and host agent unit tests: all passed"
-exit 0
+bench_run evict "$@"

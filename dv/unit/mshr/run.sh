@@ -1,82 +1,13 @@
 #!/usr/bin/env bash
-# Build and run the MSHR file unit test on the large, small and tiny builds
-set -u
+# MSHR file unit test on the large, small and tiny builds
+source "$(dirname "$0")/../bench.sh"
 
-root=$(cd "$(dirname "$0")/../../.." && pwd)
-seed=${SEED:-1}
-jobs=${JOBS:-4}
-builds=${*:-"large small tiny"}
+bench_add rtl/pkg/au_pkg.sv rtl/pkg/au_cxl_pkg.sv rtl/common/au_fifo.sv \
+  rtl/common/au_ram_1r1w.sv rtl/mshr/au_mshr_pkg.sv rtl/mshr/au_mshr_id_queue.sv \
+  rtl/mshr/au_mshr_lookup.sv rtl/mshr/au_mshr.sv dv/unit/mshr/tb_au_mshr.sv
 
-# Take the RTL and build trees from the environment, relative to the repository
-rtl=${RTL_ROOT:-rtl}
-case "$rtl" in
-  /*) ;;
-  *) rtl="$root/$rtl" ;;
-esac
-build_root=${BUILD_DIR:-build}
-case "$build_root" in
-  /*) ;;
-  *) build_root="$root/$build_root" ;;
-esac
-build="$build_root/mshr"
+bench_config large tb_au_mshr
+bench_config small tb_au_mshr +define+AU_BUILD_SMALL
+bench_config tiny tb_au_mshr +define+AU_TB_MSHR_TINY
 
-sources=(
-  "$rtl/pkg/au_pkg.sv"
-  "$rtl/pkg/au_cxl_pkg.sv"
-  "$rtl/common/au_fifo.sv"
-  "$rtl/common/au_ram_1r1w.sv"
-  "$rtl/mshr/au_mshr_pkg.sv"
-  "$rtl/mshr/au_mshr_id_queue.sv"
-  "$rtl/mshr/au_mshr_lookup.sv"
-  "$rtl/mshr/au_mshr.sv"
-  "$root/dv/unit/mshr/tb_au_mshr.sv"
-)
-
-mkdir -p "$build"
-build_failed=0
-test_failed=0
-
-for size in $builds; do
-  defines=()
-  case "$size" in
-    small) defines=(+define+AU_BUILD_SMALL) ;;
-    tiny) defines=(+define+AU_TB_MSHR_TINY) ;;
-  esac
-  bench="tb_au_mshr_$size"
-
-  echo "=== $bench: build"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-initial unique --x-assign unique -j "$jobs" \
-      "${defines[@]}" -I"$rtl/include" \
-      --top-module tb_au_mshr --Mdir "$build/$bench" -o "$bench" \
-      "${sources[@]}" >"$build/$bench.build.log" 2>&1; then
-    echo "=== $bench: BUILD FAILED (see $build/$bench.build.log)"
-    tail -20 "$build/$bench.build.log"
-    build_failed=1
-    continue
-  fi
-
-  echo "=== $bench: run (seed $seed)"
-  "$build/$bench/$bench" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
-    2>&1 | tee "$build/$bench.log"
-  rc=${PIPESTATUS[0]}
-  if [ "$rc" -ne 0 ] || grep -q "%Error" "$build/$bench.log" ||
-      ! tail -n 5 "$build/$bench.log" | grep -q "^[0-9]* passed, 0 failed"; then
-    echo "=== $bench: FAILED (exit $rc)"
-    test_failed=1
-  else
-    echo "=== $bench: passed"
-  fi
-done
-
-# Tell a build failure (exit 2) from a test failure (exit 1)
-if [ "$build_failed" -ne 0 ]; then
-  echo "MSHR file unit tests: BUILD FAILURES"
-  exit 2
-fi
-if [ "$test_failed" -ne 0 ]; then
-  echo "MSHR file unit tests: FAILURES"
-  exit 1
-fi
-echo "MSHR file unit tests: all passed"
-exit 0
+bench_run mshr "$@"

@@ -1,0 +1,128 @@
+# Build and run steps shared by the test runners
+
+au_root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+
+# Resolve a path from the environment against the repository
+au_path() {
+  case "$1" in
+    /*) echo "$1" ;;
+    *) echo "$au_root/$1" ;;
+  esac
+}
+
+au_rtl=$(au_path "${RTL_ROOT:-rtl}")
+au_build=$(au_path "${BUILD_DIR:-build}")
+au_seed=${SEED:-1}
+
+# Share compiled objects between builds, so the Verilator runtime is compiled
+# once and a build whose sources did not change relinks in seconds
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$au_build/ccache}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  au_objcache=ccache
+else
+  au_objcache=
+fi
+
+# Compile the generated C++ with light optimization. Most tests run for
+# seconds, while -Os (the Verilator default) takes several times longer to
+# compile the large generated functions.
+au_opt=${VERILATOR_OPT:--O1}
+
+# Run make, in the job slots of a calling make when there is one, otherwise
+# with JOBS jobs, the -j of a calling make, or as many jobs as cores
+au_make() {
+  local jobs=${JOBS:-}
+  if [[ " ${MAKEFLAGS:-}" == *--jobserver-auth* ]]; then
+    make "$@"
+    return
+  fi
+  if [ -z "$jobs" ] && [[ " ${MAKEFLAGS:-}" =~ \ -j([0-9]+) ]]; then
+    jobs=${BASH_REMATCH[1]}
+  fi
+  make -j "${jobs:-$(nproc)}" "$@"
+}
+
+# Run every .job script of a folder in parallel
+au_run_jobs() {
+  au_make -s -k --no-print-directory -f "$au_root/dv/jobs.mk" JOB_DIR="$1" all
+}
+
+# Print a file one line per write, so that runners printing at the same time
+# never split each other's lines
+au_print() {
+  local line
+  while IFS= read -r line || [ -n "$line" ]; do
+    printf '%s\n' "$line"
+  done
+}
+
+# Write a job script that sources a script and calls one of its functions
+#   au_job FILE SCRIPT FUNCTION [ARGUMENTS...]
+au_job() {
+  local file=$1
+  local script=$2
+  shift 2
+  {
+    printf 'source %q\n' "$script"
+    printf '%q ' "$@"
+    printf '\n'
+  } >"$file"
+}
+
+# Verilate one simulation into a folder and compile it there
+#   au_build_sim FOLDER TOP LOG [VERILATOR ARGUMENTS...]
+# The executable is FOLDER/TOP.
+au_build_sim() {
+  local folder=$1
+  local top=$2
+  local log=$3
+  shift 3
+  {
+    verilator --cc --exe --main --timing --assert \
+      --x-initial unique --x-assign unique \
+      -Wno-fatal -Wno-lint -Wno-style \
+      --top-module "$top" --Mdir "$folder" -o "$top" "$@" &&
+      au_make -s --no-print-directory -C "$folder" -f "V$top.mk" OBJCACHE="$au_objcache" OPT_FAST="$au_opt"
+  } >"$log" 2>&1
+}
+
+# Seconds since a start time taken with date +%s
+au_since() {
+  echo $(($(date +%s) - $1))
+}
+
+# Run one top-level test and leave its verdict in OUT/NAME.SEED.result
+#   au_top_test SIMULATION OUT LABEL NAME SEED [MARK]
+# A test marked known is one that fails on the design as it stands; it still
+# runs, and its failure is counted apart so that it does not fail the run.
+au_top_test() {
+  local simulation=$1
+  local out=$2
+  local label=$3
+  local name=$4
+  local seed=$5
+  local mark=${6:-}
+  local log="$out/$name.$seed.log"
+  local started rc verdict
+  started=$(date +%s)
+  rm -f "$out/$name.$seed.result"
+  echo "=== $label: $name (seed $seed)"
+  # shellcheck disable=SC2086
+  timeout "${TEST_TIMEOUT:-1200}" "$simulation" +test="$name" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" ${PLUSARGS:-} >"$log" 2>&1
+  rc=$?
+  grep -E 'MEASURED|REF ERROR|HOST|FAILED|PASSED|Assertion|assertion' "$log" | head -20 | au_print
+  if [ "$rc" -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
+    verdict=passed
+    [ "$mark" = known ] && echo "=== $label: $name passed although listed as a known failure"
+  elif [ "$mark" = known ]; then
+    verdict=known
+    echo "=== $label: $name FAILED, a known failure (exit $rc, log $log)"
+  else
+    verdict=failed
+    echo "=== $label: $name FAILED (exit $rc, log $log)"
+  fi
+  echo "=== $label: $name (seed $seed) $verdict in $(au_since "$started") s"
+  echo "$verdict" >"$out/$name.$seed.result"
+}

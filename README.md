@@ -91,9 +91,19 @@ tools. It runs four targets:
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test (see Mutants in the documents) |
 
+`make` runs every target above as its own job and gives each runner its
+job slots, so `make ci` keeps every core busy and `make -j 2 ci` caps the
+whole run at two jobs. Each unit bench (one folder under `dv/unit/`) builds
+its configurations in parallel, and each top-level build is compiled once
+and runs its tests in parallel. Objects are compiled through `ccache` when
+it is installed (`.ci/run` installs it), so the Verilator runtime is
+compiled once and an unchanged build relinks in seconds. Run alone, a
+runner uses `JOBS` jobs, by default every core.
+
 Outside CI: `make model` runs the Murphi models (it needs the Debian package
-`rumur`), and `make measure` runs the target measurements of the large
-build.
+`rumur`), `make measure` runs the target measurements of the large
+build, and `make grid` runs the grid test list on every point of the
+parameter grid.
 
 ## Measured results
 
