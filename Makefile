@@ -51,8 +51,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: yosys $*"
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/au_$*.f --top au_dcoh; tcl syn/elab_check.tcl"
 
-# Self-checking unit and top-level tests
-test: unit top
+# Self-checking unit and top-level tests, the longer top-level builds first
+test: top unit
 
 unit: $(addprefix unit-,$(UNIT_BENCHES))
 

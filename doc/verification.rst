@@ -12,7 +12,7 @@ Running the tests
 -----------------
 
 ``dv/run_top.sh`` builds one simulation with Verilator and runs a list of
-tests, each in its own process.
+tests against it, each in its own process and several at once.
 
 .. code-block:: sh
 
@@ -58,6 +58,53 @@ Plusarg                   Meaning
 
 The host model's knobs (round trip, grant mix, starvation of a channel) are
 plusargs of the channel model and are listed in the host side of this guide.
+
+How the runs are organized
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Nearly all of the time of ``make test`` goes into compiling the C++ that
+Verilator writes. A top-level build compiles for minutes, and its tests then
+run for 1 to 16 seconds each. The runners therefore compile every simulation
+once and keep the cores busy.
+
+* ``make`` runs every lint, elaboration, unit bench, top-level build and
+  mutant as a job of its own. The runners take their compile jobs and test
+  processes from the job server of that make, so ``make -j N`` bounds the
+  whole run at N jobs, and ``make`` alone uses every core. ``.ci/run`` runs
+  ``make -j $(nproc) ci``, which fits a 2-core machine as well as an 8-core
+  one.
+* A top-level build is verilated and compiled once, and its tests run in
+  parallel against it. A unit bench builds and runs its configurations in
+  parallel. Each configuration sets other parameters, so each needs its
+  own Verilator build.
+* The generated C++ is compiled with ``-O1`` instead of the Verilator
+  default ``-Os`` (``VERILATOR_OPT`` overrides it). See Run times below for
+  what each level costs.
+* Objects are compiled through ``ccache`` when it is installed, with the
+  cache in ``build/ccache``. The Verilator runtime is then compiled once per
+  run, and a build whose sources have not changed (``make measure`` or
+  ``make grid`` after ``make test``) is relinked in seconds, because
+  Verilator also skips verilation when its inputs are unchanged.
+* A mutant shares the object cache of the main build, and its test stops
+  at the first configuration that fails, because one failure kills it.
+
+Run from a shell, a runner uses ``JOBS`` jobs, by default every core.
+
+Adding a bench or a build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit bench is a folder ``dv/unit/<unit>/`` whose ``run.sh`` sources
+``dv/unit/bench.sh``, adds its sources with ``bench_add``, declares each
+configuration with ``bench_config NAME TOP [OPTIONS]`` and ends with
+``bench_run <unit> "$@"``. A path under ``rtl/`` follows ``RTL_ROOT``, so
+the bench works as a mutant test unchanged. ``make unit`` finds the bench by
+its folder. Each configuration is built in ``build/<unit>/<name>/`` and
+passes when it exits 0, prints no ``%Error`` and ends with ``N passed, 0
+failed``. The runner exits 2 when a build failed and 1 when a test failed,
+and closes with ``<unit>: N passed, N failed``.
+
+A top-level build joins ``make test`` when it is added to ``TOP_BUILDS`` in
+the Makefile, and it runs ``dv/tests/cases/list_<build>.txt``.
 
 Environment
 -----------
