@@ -109,9 +109,13 @@ else
   mapfile -t tests < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
 fi
 
+# Wait for another run of the same build, such as make grid beside make test
+mkdir -p "$out"
+exec 9>"$out.lock"
+flock 9
+
 # The paths in a file list start with rtl/, so they are read from the parent
 # of the RTL folder
-mkdir -p "$out"
 cd "$(dirname "$rtl")" || exit 2
 started=$(date +%s)
 
