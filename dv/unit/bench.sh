@@ -41,20 +41,21 @@ bench_one() {
   local name=$2
   local top=$3
   shift 3
+  local label="${out##*/} $name"
   local started built rc verdict
   started=$(date +%s)
   rm -f "$out/$name.result"
 
   # A mutant needs only one failing configuration
   if [ -n "${BENCH_FAIL_FAST:-}" ] && [ -e "$out/failed" ]; then
-    echo "=== $name: skipped, another configuration failed"
+    echo "=== $label: skipped, another configuration failed"
     echo "skipped" >"$out/$name.result"
     return
   fi
 
-  echo "=== $name: build"
+  echo "=== $label: build"
   if ! au_build_sim "$out/$name" "$top" "$out/$name.build.log" -I"$au_rtl/include" "$@"; then
-    echo "=== $name: BUILD FAILED (see $out/$name.build.log)"
+    echo "=== $label: BUILD FAILED (see $out/$name.build.log)"
     tail -20 "$out/$name.build.log" | au_print
     echo "build failed" >"$out/$name.result"
     touch "$out/failed"
@@ -62,7 +63,7 @@ bench_one() {
   fi
   built=$(au_since "$started")
 
-  echo "=== $name: run (seed $au_seed)"
+  echo "=== $label: run (seed $au_seed)"
   started=$(date +%s)
   "$out/$name/$top" +verilator+rand+reset+2 +verilator+seed+"$au_seed" +seed="$au_seed" \
     >"$out/$name.run.log" 2>&1
@@ -74,7 +75,7 @@ bench_one() {
   else
     verdict=failed
   fi
-  echo "=== $name: $verdict (exit $rc, build $built s, run $(au_since "$started") s)"
+  echo "=== $label: $verdict (exit $rc, build $built s, run $(au_since "$started") s)"
   echo "$verdict" >"$out/$name.result"
   [ "$verdict" = passed ] || touch "$out/failed"
 }
@@ -124,7 +125,7 @@ bench_run() {
         ;;
       *)
         failed=$((failed + 1))
-        [ "$result" = failed ] || echo "=== $name: $result"
+        [ "$result" = failed ] || echo "=== $unit $name: $result"
         ;;
     esac
   done
