@@ -41,10 +41,10 @@ Features not built
    * - Coverage, formal, synthesis and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Parameter grid
-     - Two grid points run in ``make test``: 4 ways, 64 sets, one 256-bit
-       port and 8 MSHRs, and 16 ways, 128 sets, four 512-bit ports and 16
-       MSHRs, each with the grid test list. Other points of the grid (more
-       MSHRs, two or three ports) are not run.
+     - Two grid points run in ``make test`` and seven in ``make grid``,
+       which is outside CI. The grid test list holds seven tests. The
+       directed tests of upgrades, streaming and direct accesses, GO-Err,
+       poison and credit starvation run on the two shipped builds only.
 
 Targets not measured
 --------------------
@@ -96,3 +96,21 @@ Weaknesses
        re-encodes a word in one cycle, which is its longest path.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.
+   * - Grid point ``grid_16_64_1_512_192``
+     - Every test of the grid list fails in its first clock cycle on seed 1
+       (first failing test: ``directed_read_write``), when the
+       write-address assertion of the reorder RAM of port 0
+       (``au_ram_1r1w``) fires before any traffic. The same build passes
+       ``directed_read_write`` on seeds 2 to 6 and with zero start values,
+       so the failure depends only on the random start values. The likely
+       cause, not yet confirmed, is that the RAM wrapper's assertions are
+       not gated by reset and sample the data array's result registers
+       before the first reset edge. The point stays in ``make grid``.
+   * - CI time
+     - ``make test`` compiles 27 Verilator builds (22 unit bench
+       configurations and 5 top-level builds) and takes about 2,200 CPU
+       seconds, nearly all of it compiling. That is at least 5 minutes on 8
+       idle cores and 18 minutes on 2 cores, so the aim of ten minutes for
+       lint, test and elab is not met on a 2-core machine. The times were
+       measured on a shared machine under a load average of 25 to 37, never
+       on an idle one.

@@ -106,6 +106,151 @@ and closes with ``<unit>: N passed, N failed``.
 A top-level build joins ``make test`` when it is added to ``TOP_BUILDS`` in
 the Makefile, and it runs ``dv/tests/cases/list_<build>.txt``.
 
+Parameter grid
+~~~~~~~~~~~~~~
+
+``make grid`` runs the grid test list (``dv/tests/cases/list_grid.txt``) on
+the points below, outside CI. A point is the small build with the ways,
+sets, ports, port width and MSHRs of its name, eight eviction entries, four
+data banks, one lane on each channel and as many reorder slots per port as
+MSHRs. Together the points reach both ends of every axis of the grid (4 and
+16 ways, 8 and 192 MSHRs, one and four ports, 256- and 512-bit data) and
+the two- and three-port cases. The first two also run in ``make test``.
+
+.. list-table:: Grid points and results of ``make grid``
+   :header-rows: 1
+
+   * - Point
+     - Ways
+     - Sets
+     - Ports
+     - Port data
+     - MSHRs
+     - Result
+   * - ``grid_4_64_1_256_8`` (also ``make test``)
+     - 4
+     - 64
+     - 1
+     - 256 bit
+     - 8
+     - 7 passed, 0 failed
+   * - ``grid_16_128_4_512_16`` (also ``make test``)
+     - 16
+     - 128
+     - 4
+     - 512 bit
+     - 16
+     - 7 passed, 0 failed
+   * - ``grid_16_64_4_512_192``
+     - 16
+     - 64
+     - 4
+     - 512 bit
+     - 192
+     - 7 passed, 0 failed
+   * - ``grid_8_64_2_256_32``
+     - 8
+     - 64
+     - 2
+     - 256 bit
+     - 32
+     - 7 passed, 0 failed
+   * - ``grid_4_128_3_512_64``
+     - 4
+     - 128
+     - 3
+     - 512 bit
+     - 64
+     - 7 passed, 0 failed
+   * - ``grid_8_32_4_256_8``
+     - 8
+     - 32
+     - 4
+     - 256 bit
+     - 8
+     - 7 passed, 0 failed
+   * - ``grid_16_64_1_512_192``
+     - 16
+     - 64
+     - 1
+     - 512 bit
+     - 192
+     - 0 passed, 7 failed (see the known-issues list)
+
+Because of the last point, ``make grid`` exits non-zero. A point is added
+to the grid in ``GRID_POINTS`` in the Makefile.
+
+Run times
+~~~~~~~~~
+
+The figures below were taken on the 8-core development machine while seven
+other build and test streams ran on it, so every time is longer than on an
+idle machine, and the load average is given with each. CPU seconds (user
+and system time of every process of a run) depend much less on the load
+than wall time and are the better guide for a machine of another size.
+Almost all of the CPU time is compilation. Simulation is under 5% of it,
+so no random test was shortened: the longest is the MSHR bench of the
+large build (14 s of CPU at ``-Os``), and no top-level test runs longer
+than 16 s.
+
+.. list-table:: One build, in CPU seconds
+   :header-rows: 1
+
+   * - Item
+     - ``-Os`` (before)
+     - ``-O1`` (now)
+     - ``-O0``
+   * - Largest generated file of the tag pipeline bench, large build
+     - 114
+     - 36
+     - 12.5
+   * - Tag pipeline bench, large build, built and run alone with
+       ``JOBS=1``, cold object cache
+     - 195
+     - 132
+     - not run
+   * - Small top-level build, runtime taken from the object cache
+     - not run
+     - 164
+     - 122
+   * - ``perf_read_miss_one_port`` on the small build
+     - 1.35
+     - 0.96
+     - 5.04
+   * - ``random_all_ports`` on the small build
+     - 0.32
+     - 0.34
+     - 2.72
+
+``-O0`` compiles about a quarter faster again but runs the tests four to
+eight times slower, so ``-O1`` is the default. The measured figures of
+``make measure`` (cycles, not seconds) are the same at every level.
+
+.. list-table:: Whole runs
+   :header-rows: 1
+
+   * - Run
+     - Before
+     - Now
+   * - ``make test``
+     - Not run as one. Its largest parts, one after another in their old
+       runners: top-level large 377 s (build 335 s), small 140 s, tag
+       pipeline bench 1,121 s, data array 186 s, common cells 163 s, port
+       65 s (load 7 to 25)
+     - 2,096 s with ``make -j 3`` (load 25 to 37), 2,185 CPU seconds from a
+       cold object cache
+   * - A top-level build whose sources did not change
+     - As long as the first build
+     - 5 to 7 s (``make measure`` or ``make grid`` after ``make test``)
+   * - Tests of the large build
+     - 41 s one after another (load 7 to 12)
+     - 124 s for all 17 in parallel under ``make -j 3`` (load 31)
+
+At 2,185 CPU seconds, ``make test`` needs at least 5 minutes on 8 idle
+cores and 18 minutes on 2. The aim of ten minutes for lint, test and elab
+is met on 8 cores only if the load allows, and not on 2 cores (see the
+known-issues list).
+
 Environment
 -----------
 
