@@ -43,13 +43,15 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: slang $*"
 	$(SLANG) --std 1800-2017 -Wextra -f rtl/au_$*.f --top au_dcoh
 
-# Elaborate each shipped build in Yosys and check for latches, loops and bad drivers
+# Elaborate each shipped build in Yosys and check for latches, loops and bad drivers.
+# The stack limit is lifted because Yosys once overflowed the default 8 MiB
+# stack in opt_clean on the large build, in a run that passed when repeated.
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: yosys $*"
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/au_$*.f --top au_dcoh; tcl syn/elab_check.tcl"
+	ulimit -s unlimited; TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/au_$*.f --top au_dcoh; tcl syn/elab_check.tcl"
 
 # Self-checking unit and top-level tests, the longer top-level builds first
 test: top unit

@@ -106,6 +106,12 @@ Weaknesses
        cause, not yet confirmed, is that the RAM wrapper's assertions are
        not gated by reset and sample the data array's result registers
        before the first reset edge. The point stays in ``make grid``.
+   * - Yosys crash in ``make elab``
+     - One run of ``make elab`` crashed in Yosys on the large build, with a
+       segmentation fault in ``opt_clean`` at an address just below the
+       stack pointer. The same command passed when repeated. The elab
+       recipe now lifts the stack limit. That this was the cause is not
+       confirmed.
    * - CI time
      - ``make test`` compiles 27 Verilator builds (22 unit bench
        configurations and 5 top-level builds) and takes about 2,200 CPU
