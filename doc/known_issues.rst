@@ -117,6 +117,7 @@ Weaknesses
        configurations and 5 top-level builds) and takes about 2,200 CPU
        seconds, nearly all of it compiling. That is at least 5 minutes on 8
        idle cores and 18 minutes on 2 cores, so the aim of ten minutes for
-       lint, test and elab is not met on a 2-core machine. The times were
+       lint, test and elab is not met on a 2-core machine. With the mutants
+       ``make ci`` takes about 3,400 CPU seconds. The times were
        measured on a shared machine under a load average of 25 to 37, never
        on an idle one.

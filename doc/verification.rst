@@ -238,18 +238,32 @@ eight times slower, so ``-O1`` is the default. The measured figures of
        pipeline bench 1,121 s, data array 186 s, common cells 163 s, port
        65 s (load 7 to 25)
      - 2,096 s with ``make -j 3`` (load 25 to 37), 2,185 CPU seconds from a
-       cold object cache
+       cold object cache. The tests of the large build were repeated in a
+       second run, below
    * - A top-level build whose sources did not change
      - As long as the first build
      - 5 to 7 s (``make measure`` or ``make grid`` after ``make test``)
    * - Tests of the large build
      - 41 s one after another (load 7 to 12)
      - 124 s for all 17 in parallel under ``make -j 3`` (load 31)
+   * - ``make mutants``
+     - Not run as one. Every mutant built and ran each configuration of its
+       test one after another, each build compiling the Verilator runtime
+     - 1,288 s with ``make -j 2`` (load 17 to 25), 1,077 CPU seconds with
+       the object cache of ``make test``, 12 to 341 s per mutant, verdicts
+       unchanged (19 killed, M11 waived)
+   * - ``make lint`` and ``make elab``
+     - Not measured
+     - Lint 78 s with ``make -j 1``, of which Verilator on the large build
+       58 s. Elaboration of the large build 205 to 220 s (about 70 CPU
+       seconds), of the small build 51 s (load 17 to 25)
 
 At 2,185 CPU seconds, ``make test`` needs at least 5 minutes on 8 idle
-cores and 18 minutes on 2. The aim of ten minutes for lint, test and elab
-is met on 8 cores only if the load allows, and not on 2 cores (see the
-known-issues list).
+cores and 18 minutes on 2. With lint, elab and the mutants, ``make ci``
+comes to about 3,400 CPU seconds, so at least 7 minutes on 8 cores and 28
+minutes on 2, well inside the CI limit of 120 minutes. The aim of ten
+minutes for lint, test and elab is not met on 2 cores (see the known-issues
+list). None of these figures was taken on an idle machine.
 
 Environment
 -----------

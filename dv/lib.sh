@@ -48,8 +48,8 @@ au_run_jobs() {
   au_make -s -k --no-print-directory -f "$au_root/dv/jobs.mk" JOB_DIR="$1" all
 }
 
-# Print a file one line per write, so that runners printing at the same time
-# never split each other's lines
+# Copy standard input one line per write, so that runners printing at the
+# same time never split each other's lines
 au_print() {
   local line
   while IFS= read -r line || [ -n "$line" ]; do
