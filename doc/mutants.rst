@@ -28,8 +28,10 @@ For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
 ``build/mutants/<id>/rtl``, checks that the line still holds the old text,
 writes the new text in its place and runs the row's test against the copy,
 with ``RTL_ROOT`` pointing at the copy and ``BUILD_DIR`` at
-``build/mutants/<id>/build``. Up to four mutants run at once, and the cores
-are shared among them. The test output is kept in
+``build/mutants/<id>/build``. Every mutant is a job of the calling make, so
+as many run at once as ``make -j`` allows, and they share the object cache
+of the main build. A unit bench stops at its first failing configuration
+under a mutant, because one failure kills it. The test output is kept in
 ``build/mutants/<id>/test.log``. The script prints one line per mutant and
 ends with ``N passed, N failed``, where a pass is a killed mutant.
 
@@ -153,7 +155,8 @@ A test runner that a mutant can use must:
   of ``RTL_ROOT``;
 * build into ``BUILD_DIR`` (default ``build``) so that mutants running at once
   do not share a build folder;
-* take ``JOBS`` as its Verilator job count;
+* take its compile jobs from the calling make, or ``JOBS`` when run alone
+  (the unit bench runner ``dv/unit/bench.sh`` and ``dv/run_top.sh`` do);
 * exit 2 when a build fails, 1 when a test fails (a check, an assertion or the
   cycle watchdog), and 0 when every test passes;
 * behave as before when none of these variables is set.
