@@ -12,7 +12,8 @@ that ship.
 A unit's mutants are drawn once, in the landing where its own tests first
 pass, and the table is committed before they are run. Later draws only add
 rows. A row leaves the table only when its mutant does not build or its line
-no longer holds the old text.
+no longer holds the old text. An edit that moves a drawn line without changing its
+text keeps the row, and the row's line number is updated to follow it.
 
 Running the mutants
 -------------------
@@ -27,8 +28,10 @@ For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
 ``build/mutants/<id>/rtl``, checks that the line still holds the old text,
 writes the new text in its place and runs the row's test against the copy,
 with ``RTL_ROOT`` pointing at the copy and ``BUILD_DIR`` at
-``build/mutants/<id>/build``. Up to four mutants run at once, and the cores
-are shared among them. The test output is kept in
+``build/mutants/<id>/build``. Every mutant is a job of the calling make, so
+as many run at once as ``make -j`` allows, and they share the object cache
+of the main build. A unit bench stops at its first failing configuration
+under a mutant, because one failure kills it. The test output is kept in
 ``build/mutants/<id>/test.log``. The script prints one line per mutant and
 ends with ``N passed, N failed``, where a pass is a killed mutant.
 
@@ -152,7 +155,8 @@ A test runner that a mutant can use must:
   of ``RTL_ROOT``;
 * build into ``BUILD_DIR`` (default ``build``) so that mutants running at once
   do not share a build folder;
-* take ``JOBS`` as its Verilator job count;
+* take its compile jobs from the calling make, or ``JOBS`` when run alone
+  (the unit bench runner ``dv/unit/bench.sh`` and ``dv/run_top.sh`` do);
 * exit 2 when a build fails, 1 when a test fails (a check, an assertion or the
   cycle watchdog), and 0 when every test passes;
 * behave as before when none of these variables is set.
@@ -222,13 +226,13 @@ the table.
      - killed by assertion
    * - M07
      - port
-     - ``au_axi_rob.sv`` 178
+     - ``au_axi_rob.sv`` 157
      - control
      - ``and-or``
      - killed by assertion (after the port bench drove noise on idle read returns)
    * - M08
      - port
-     - ``au_axi_rob.sv`` 203
+     - ``au_axi_rob.sv`` 182
      - datapath
      - ``and-or``
      - killed by check

@@ -5,6 +5,7 @@ rtl/evict/au_evict_pkg.sv
 rtl/snoop/au_snoop_pkg.sv
 rtl/regs/au_regs_pkg.sv
 rtl/port/au_axi_order.sv
+rtl/port/au_axi_slots.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
 rtl/port/au_axi_wr_data.sv
