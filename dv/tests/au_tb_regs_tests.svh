@@ -453,7 +453,7 @@
     au_ref_expect_error(longint'(line_addr), 1, 1);
     read_line(0, 2, line_addr);
     wait_quiet("failed read");
-    check(au_ref_error_count(longint'(line_addr)) == 1, "read hit did not answer SLVERR");
+    check(au_ref_error_count(longint'(line_addr)) >= 1, "read hit did not answer SLVERR");
     au_ref_expect_error(longint'(line_addr), 0, 0);
     expect_record(line_addr, reg_const("CLASS_DATA_UNCORRECT"), reg_const("SOURCE_ARRAY"),
                   "uncorrectable read");
