@@ -97,7 +97,7 @@ Weaknesses
        with the registers, or performed once after the sequencer), and
        which one occurs depends on the phase of the crossing. The tests
        accept either and check the one seen. ``core_reset_apb`` met both
-       forms on seed 1 of the large build but does not require both. The
+       forms on seed 1 of both builds but does not require both. The
        unit test sweeps the reset time and requires both.
    * - Accesses after a reset on H2D and M2S
      - The reset tests check these channels only through their credits: no

@@ -52,7 +52,7 @@ that is missing or open.
 | Part | State |
 |---|---|
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
-| Register block: APB4 slave, register map, error log, interrupt | Built; unit test passes on both builds, top-level tests pass on the large build |
+| Register block: APB4 slave, register map, error log, interrupt | Built; unit test and top-level tests pass on both builds |
 | Snoop engine, device-memory home, bias table, memory ports, maintenance | Not built |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; second caching agent switched off until the snoop engine exists |
