@@ -23,3 +23,8 @@ rtl/mshr/au_mshr.sv
 rtl/evict/au_evict.sv
 rtl/host/au_host_err_queue.sv
 rtl/host/au_host_agent.sv
+rtl/bias/au_bias_table.sv
+rtl/bias/au_bias_flip.sv
+rtl/bias/au_bias.sv
+rtl/maint/au_walk.sv
+rtl/maint/au_maint.sv

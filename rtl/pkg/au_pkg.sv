@@ -476,12 +476,19 @@ package au_pkg;
     logic done;
   } maint_status_t;
 
-  // Range matched by the walk step in S3: a line belongs to the walk when
-  // (addr & mask) == base
+  // Range of the running walk, read by S3. A line belongs to the walk when
+  // base <= addr <= last.
   typedef struct packed {
     line_addr_t base;
-    line_addr_t mask;
+    line_addr_t last;
     logic       by_set;
   } walk_range_t;
+
+  // Walk request from the flip engine or the maintenance engine
+  typedef struct packed {
+    op_kind_e   kind;
+    line_addr_t base;
+    line_addr_t last;
+  } walk_req_t;
 
 endpackage

@@ -1,0 +1,212 @@
+// Bias table and flip engine
+
+`include "au_assert.svh"
+
+module au_bias
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+#(
+    parameter au_cfg_t Cfg = AuCfgDefault,
+    parameter int unsigned RecallSlots = 64,
+    parameter int unsigned DrainCycles = 8,
+    localparam int unsigned RspLanes = Cfg.H2dRspLanes
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  csr_cfg_t cfg_i,
+    output logic     init_done_o,
+
+    // Pipeline read in S0, answered in S1
+    input  logic        pipe_read_i,
+    input  granule_id_t pipe_granule_i,
+    output logic        pipe_device_o,
+    output logic        pipe_blocked_o,
+
+    // Device-memory home lookup, answered two cycles later
+    input  logic              home_lookup_valid_i,
+    input  granule_id_t       home_lookup_granule_i,
+    output logic              home_lookup_valid_o,
+    output logic              home_lookup_device_o,
+    output logic        [1:0] home_lookup_flip_o,
+
+    // Flips and cancels from the device-memory home
+    input  logic        home_flip_valid_i,
+    output logic        home_flip_ready_o,
+    input  granule_id_t home_flip_granule_i,
+
+    // Flip end broadcast
+    output logic        flip_end_valid_o,
+    output granule_id_t flip_end_granule_o,
+
+    // Software flips
+    input  logic         flip_req_valid_i,
+    output logic         flip_req_ready_o,
+    input  flip_req_t    flip_req_i,
+    output flip_status_t flip_status_o,
+
+    // Lines of the blocked granule, and whether misses or evictions hold any
+    output logic       block_valid_o,
+    output line_addr_t block_base_o,
+    output line_addr_t block_mask_o,
+    input  logic       mshr_in_granule_i,
+    input  logic       evict_in_granule_i,
+
+    // Walker client
+    output logic      walk_req_valid_o,
+    input  logic      walk_req_ready_i,
+    output walk_req_t walk_req_o,
+    input  logic      walk_done_i,
+
+    // Recalls through the host request agent
+    output logic                    recall_valid_o,
+    input  logic                    recall_ready_i,
+    output d2h_req_t                recall_o,
+    input  logic     [RspLanes-1:0] recall_go_valid_i,
+    input  h2d_rsp_t [RspLanes-1:0] recall_go_i,
+
+    output logic       err_valid_o,
+    output err_event_t err_o
+);
+
+  typedef enum logic [1:0] {
+    FlipNone = 2'd0,
+    FlipToHost = 2'd1,
+    FlipToDevice = 2'd2
+  } lookup_flip_e;
+
+  // Running flip
+  logic active;
+  logic ending;
+  logic to_device;
+  granule_id_t granule;
+  logic write_valid;
+  granule_id_t write_granule;
+  logic write_device;
+
+  // Lookup stages
+  granule_id_t pipe_granule_q;
+  logic home_valid_q;
+  granule_id_t home_granule_q;
+  logic home_table_device;
+  logic home_device;
+  lookup_flip_e home_flip;
+  logic lookup_valid_q;
+  logic lookup_device_q;
+  lookup_flip_e lookup_flip_q;
+
+  au_bias_table #(
+      .Cfg(Cfg)
+  ) u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (init_done_o),
+      .write_valid_i  (write_valid),
+      .write_granule_i(write_granule),
+      .write_device_i (write_device),
+      .pipe_read_i    (pipe_read_i),
+      .pipe_granule_i (pipe_granule_i),
+      .pipe_device_o  (pipe_device_o),
+      .home_read_i    (home_lookup_valid_i),
+      .home_granule_i (home_lookup_granule_i),
+      .home_device_o  (home_table_device)
+  );
+
+  au_bias_flip #(
+      .Cfg        (Cfg),
+      .RecallSlots(RecallSlots),
+      .DrainCycles(DrainCycles)
+  ) u_flip (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done_o),
+      .cfg_i              (cfg_i),
+      .flip_req_valid_i   (flip_req_valid_i),
+      .flip_req_ready_o   (flip_req_ready_o),
+      .flip_req_i         (flip_req_i),
+      .flip_status_o      (flip_status_o),
+      .home_flip_valid_i  (home_flip_valid_i),
+      .home_flip_ready_o  (home_flip_ready_o),
+      .home_flip_granule_i(home_flip_granule_i),
+      .active_o           (active),
+      .ending_o           (ending),
+      .to_device_o        (to_device),
+      .granule_o          (granule),
+      .block_base_o       (block_base_o),
+      .block_mask_o       (block_mask_o),
+      .mshr_in_granule_i  (mshr_in_granule_i),
+      .evict_in_granule_i (evict_in_granule_i),
+      .write_valid_o      (write_valid),
+      .write_granule_o    (write_granule),
+      .write_device_o     (write_device),
+      .flip_end_valid_o   (flip_end_valid_o),
+      .flip_end_granule_o (flip_end_granule_o),
+      .walk_req_valid_o   (walk_req_valid_o),
+      .walk_req_ready_i   (walk_req_ready_i),
+      .walk_req_o         (walk_req_o),
+      .walk_done_i        (walk_done_i),
+      .recall_valid_o     (recall_valid_o),
+      .recall_ready_i     (recall_ready_i),
+      .recall_o           (recall_o),
+      .recall_go_valid_i  (recall_go_valid_i),
+      .recall_go_i        (recall_go_i),
+      .err_valid_o        (err_valid_o),
+      .err_o              (err_o)
+  );
+
+  // Hold the granules of both lookups for their answer cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_granule_q <= '0;
+      home_valid_q   <= 1'b0;
+      home_granule_q <= '0;
+    end else begin
+      if (pipe_read_i) begin
+        pipe_granule_q <= pipe_granule_i;
+      end
+      home_valid_q   <= home_lookup_valid_i;
+      home_granule_q <= home_lookup_granule_i;
+    end
+  end
+
+  assign pipe_blocked_o = active && (granule == pipe_granule_q);
+
+  // The home sees a flip that ends in this cycle as ended, with its new bias,
+  // so that its flip end broadcast is always later than a lookup showing it
+  // running
+  always_comb begin
+    home_device = home_table_device;
+    if (write_valid && (write_granule == home_granule_q)) begin
+      home_device = write_device;
+    end
+    home_flip = FlipNone;
+    if (active && !ending && (granule == home_granule_q)) begin
+      home_flip = to_device ? FlipToDevice : FlipToHost;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q  <= 1'b0;
+      lookup_device_q <= 1'b0;
+      lookup_flip_q   <= FlipNone;
+    end else begin
+      lookup_valid_q  <= home_valid_q;
+      lookup_device_q <= home_device;
+      lookup_flip_q   <= home_flip;
+    end
+  end
+
+  assign home_lookup_valid_o = lookup_valid_q;
+  assign home_lookup_device_o = lookup_device_q;
+  assign home_lookup_flip_o = lookup_flip_q;
+  assign block_valid_o = active;
+
+  // Assertions
+  `AU_ASSERT_KNOWN(known_outputs, {home_lookup_valid_o, pipe_blocked_o, block_valid_o,
+                                   flip_end_valid_o, init_done_o})
+  `AU_ASSERT(lookup_after_init, home_lookup_valid_i |-> init_done_o)
+  `AU_ASSERT(read_after_init, pipe_read_i |-> init_done_o)
+  `AU_ASSERT(end_follows_running_lookup,
+             (home_lookup_valid_o && (home_lookup_flip_o != FlipNone)) |-> !flip_end_valid_o)
+
+endmodule

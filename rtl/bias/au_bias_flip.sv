@@ -1,0 +1,365 @@
+// Bias flip engine
+
+`include "au_assert.svh"
+
+module au_bias_flip
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+#(
+    parameter au_cfg_t Cfg = AuCfgDefault,
+    parameter int unsigned RecallSlots = 64,
+    parameter int unsigned DrainCycles = 8,
+    localparam int unsigned RspLanes = Cfg.H2dRspLanes
+) (
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     init_done_i,
+    input csr_cfg_t cfg_i,
+
+    // Software flips
+    input  logic         flip_req_valid_i,
+    output logic         flip_req_ready_o,
+    input  flip_req_t    flip_req_i,
+    output flip_status_t flip_status_o,
+
+    // Flips and cancels from the device-memory home
+    input  logic        home_flip_valid_i,
+    output logic        home_flip_ready_o,
+    input  granule_id_t home_flip_granule_i,
+
+    // Running flip, its blocked lines and its end
+    output logic        active_o,
+    output logic        ending_o,
+    output logic        to_device_o,
+    output granule_id_t granule_o,
+    output line_addr_t  block_base_o,
+    output line_addr_t  block_mask_o,
+    input  logic        mshr_in_granule_i,
+    input  logic        evict_in_granule_i,
+    output logic        write_valid_o,
+    output granule_id_t write_granule_o,
+    output logic        write_device_o,
+    output logic        flip_end_valid_o,
+    output granule_id_t flip_end_granule_o,
+
+    // Walker client
+    output logic      walk_req_valid_o,
+    input  logic      walk_req_ready_i,
+    output walk_req_t walk_req_o,
+    input  logic      walk_done_i,
+
+    // Recalls through the host request agent
+    output logic                    recall_valid_o,
+    input  logic                    recall_ready_i,
+    output d2h_req_t                recall_o,
+    input  logic     [RspLanes-1:0] recall_go_valid_i,
+    input  h2d_rsp_t [RspLanes-1:0] recall_go_i,
+
+    output logic       err_valid_o,
+    output err_event_t err_o
+);
+
+  localparam int unsigned RecallSlotWidth = (RecallSlots > 1) ? $clog2(RecallSlots) : 1;
+  localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
+  localparam int unsigned GranuleLineShift = 10;
+  localparam int unsigned LineCountWidth = GranuleLineShift + 8;
+  localparam int unsigned ErrInputs = RspLanes;
+
+  typedef enum logic [2:0] {
+    FlipIdle,
+    FlipSetup,
+    FlipDrain,
+    FlipWalk,
+    FlipSettle,
+    FlipRecall,
+    FlipEnd
+  } flip_state_e;
+
+  flip_state_e state_d, state_q;
+  logic to_device_d, to_device_q;
+  logic software_d, software_q;
+  granule_id_t granule_d, granule_q;
+  line_addr_t base_d, base_q;
+  line_addr_t mask_d, mask_q;
+  logic walk_sent_d, walk_sent_q;
+  logic [DrainWidth-1:0] drain_d, drain_q;
+  logic cancel_d, cancel_q;
+  logic failed_d, failed_q;
+  logic [LineCountWidth-1:0] recall_left_d, recall_left_q;
+  line_addr_t recall_addr_d, recall_addr_q;
+  logic [RecallSlots-1:0] slot_busy_d, slot_busy_q;
+
+  // Report registers
+  logic end_valid_q;
+  granule_id_t end_granule_q;
+  logic status_done_q;
+  logic status_cancelled_q;
+
+  // Intake
+  logic home_start;
+  logic home_cancel;
+  logic home_same;
+  logic software_start;
+  logic [GranuleLineShift+7:0] granule_lines;
+  logic [LineAddrWidth-1:0] granule_offset;
+
+  // Recall issue and GO return
+  logic slot_free_valid;
+  logic [RecallSlotWidth-1:0] slot_free_index;
+  logic recall_fire;
+  logic [RspLanes-1:0] go_known;
+  logic [RspLanes-1:0] go_error;
+  logic [RspLanes-1:0] go_unexpected;
+  logic [ErrInputs-1:0] err_event_valid;
+  err_event_t [ErrInputs-1:0] err_event;
+  logic err_pick_valid;
+  logic [((ErrInputs > 1) ? $clog2(ErrInputs) : 1)-1:0] err_pick;
+
+  // Home requests: a start when idle, a cancel of a running flip to device,
+  // and nothing for a flip to host already under way
+  assign home_same = (state_q != FlipIdle) && (state_q != FlipEnd) &&
+                     (granule_q == home_flip_granule_i);
+  assign home_flip_ready_o = init_done_i && ((state_q == FlipIdle) || home_same);
+  assign home_start = home_flip_valid_i && home_flip_ready_o && (state_q == FlipIdle);
+  assign home_cancel = home_flip_valid_i && home_flip_ready_o && home_same && to_device_q;
+
+  // Software waits behind the home
+  assign flip_req_ready_o = init_done_i && (state_q == FlipIdle) && !home_flip_valid_i;
+  assign software_start = flip_req_valid_i && flip_req_ready_o;
+
+  // Granule to line range, the window base being aligned to the largest granule
+  assign granule_lines = (LineCountWidth)'(1) << cfg_i.granule;
+  assign granule_offset = LineAddrWidth'(granule_q) << (GranuleLineShift + 32'(cfg_i.granule));
+
+  // Free recall slot
+  au_prio_enc #(
+      .Width(RecallSlots)
+  ) u_slot_free (
+      .request_i(~slot_busy_q),
+      .valid_o  (slot_free_valid),
+      .index_o  (slot_free_index)
+  );
+
+  assign recall_valid_o = (state_q == FlipRecall) && !cancel_q && !failed_q &&
+                          (recall_left_q != '0) && slot_free_valid;
+  assign recall_fire = recall_valid_o && recall_ready_i;
+
+  always_comb begin
+    recall_o = '0;
+    recall_o.opcode = D2hRdOwnNoData;
+    recall_o.cqid = {CqidRecall, CqidIndexWidth'(slot_free_index)};
+    recall_o.addr = recall_addr_q;
+  end
+
+  // Check each GO against its slot
+  always_comb begin
+    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+      go_known[lane] = recall_go_valid_i[lane] &&
+                       (recall_go_i[lane].cqid[CqidWidth-1-:2] == CqidRecall) &&
+                       (32'(recall_go_i[lane].cqid[CqidIndexWidth-1:0]) < RecallSlots) &&
+                       slot_busy_q[RecallSlotWidth'(recall_go_i[lane].cqid[CqidIndexWidth-1:0])];
+      go_error[lane] = go_known[lane] && (recall_go_i[lane].opcode != H2dGo);
+      go_unexpected[lane] = recall_go_valid_i[lane] && !go_known[lane];
+      err_event_valid[lane] = go_error[lane] || go_unexpected[lane];
+      err_event[lane].cls = go_unexpected[lane] ? ErrProtocol : ErrGoError;
+      err_event[lane].addr = base_q;
+      err_event[lane].info = 16'(recall_go_i[lane].cqid);
+    end
+  end
+
+  always_comb begin
+    slot_busy_d = slot_busy_q;
+    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+      if (go_known[lane]) begin
+        slot_busy_d[RecallSlotWidth'(recall_go_i[lane].cqid[CqidIndexWidth-1:0])] = 1'b0;
+      end
+    end
+    if (recall_fire) begin
+      slot_busy_d[slot_free_index] = 1'b1;
+    end
+  end
+
+  // Flip sequence
+  always_comb begin
+    state_d = state_q;
+    to_device_d = to_device_q;
+    software_d = software_q;
+    granule_d = granule_q;
+    base_d = base_q;
+    mask_d = mask_q;
+    walk_sent_d = walk_sent_q;
+    drain_d = drain_q;
+    cancel_d = cancel_q || home_cancel;
+    failed_d = failed_q || (|go_error);
+    recall_left_d = recall_left_q;
+    recall_addr_d = recall_addr_q;
+
+    case (state_q)
+      FlipIdle: begin
+        cancel_d = 1'b0;
+        failed_d = 1'b0;
+        walk_sent_d = 1'b0;
+        if (home_start) begin
+          state_d = FlipSetup;
+          to_device_d = 1'b0;
+          software_d = 1'b0;
+          granule_d = home_flip_granule_i;
+        end else if (software_start) begin
+          state_d = FlipSetup;
+          to_device_d = flip_req_i.to_device;
+          software_d = 1'b1;
+          granule_d = flip_req_i.granule;
+        end
+      end
+
+      FlipSetup: begin
+        state_d = FlipDrain;
+        base_d = cfg_i.dm_base + granule_offset;
+        mask_d = ~((LineAddrWidth'(granule_lines) << GranuleLineShift) - 1'b1);
+        drain_d = DrainWidth'(DrainCycles);
+        recall_left_d = granule_lines << GranuleLineShift;
+      end
+
+      // Let the pipeline empty, then wait for misses and evictions of the granule
+      FlipDrain: begin
+        if (drain_q != '0) begin
+          drain_d = drain_q - 1'b1;
+        end else if (cancel_q) begin
+          state_d = FlipEnd;
+        end else if (!mshr_in_granule_i && !evict_in_granule_i) begin
+          state_d = to_device_q ? FlipRecall : FlipWalk;
+          recall_addr_d = base_q;
+        end
+      end
+
+      FlipWalk: begin
+        if (walk_req_ready_i) begin
+          walk_sent_d = 1'b1;
+        end
+        if (walk_done_i) begin
+          state_d = FlipSettle;
+        end
+      end
+
+      // Victims of the granule chosen by other misses may still be leaving
+      FlipSettle: begin
+        if (!mshr_in_granule_i && !evict_in_granule_i) begin
+          state_d = FlipEnd;
+        end
+      end
+
+      // Stop recalling on a cancel, but collect every GO already owed
+      FlipRecall: begin
+        if (recall_fire) begin
+          recall_left_d = recall_left_q - 1'b1;
+          recall_addr_d = recall_addr_q + 1'b1;
+        end
+        if ((recall_left_q == '0 || cancel_q || failed_q) && (slot_busy_q == '0)) begin
+          state_d = FlipEnd;
+        end
+      end
+
+      FlipEnd: begin
+        state_d = FlipIdle;
+      end
+
+      default: state_d = FlipIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FlipIdle;
+      to_device_q <= 1'b0;
+      software_q <= 1'b0;
+      granule_q <= '0;
+      base_q <= '0;
+      mask_q <= '0;
+      walk_sent_q <= 1'b0;
+      drain_q <= '0;
+      cancel_q <= 1'b0;
+      failed_q <= 1'b0;
+      recall_left_q <= '0;
+      recall_addr_q <= '0;
+      slot_busy_q <= '0;
+      end_valid_q <= 1'b0;
+      end_granule_q <= '0;
+      status_done_q <= 1'b0;
+      status_cancelled_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      to_device_q <= to_device_d;
+      software_q <= software_d;
+      granule_q <= granule_d;
+      base_q <= base_d;
+      mask_q <= mask_d;
+      walk_sent_q <= walk_sent_d;
+      drain_q <= drain_d;
+      cancel_q <= cancel_d;
+      failed_q <= failed_d;
+      recall_left_q <= recall_left_d;
+      recall_addr_q <= recall_addr_d;
+      slot_busy_q <= slot_busy_d;
+      end_valid_q <= (state_q == FlipEnd);
+      end_granule_q <= granule_q;
+      status_done_q <= (state_q == FlipEnd) && software_q && !cancel_q && !failed_q;
+      status_cancelled_q <= (state_q == FlipEnd) && software_q && (cancel_q || failed_q);
+    end
+  end
+
+  // Walker request
+  assign walk_req_valid_o = (state_q == FlipWalk) && !walk_sent_q;
+  always_comb begin
+    walk_req_o = '0;
+    walk_req_o.kind = OpWalkFlush;
+    walk_req_o.base = base_q;
+    walk_req_o.last = base_q | ~mask_q;
+  end
+
+  // A completed flip writes its bias, a cancelled or failed one writes nothing
+  assign write_valid_o = (state_q == FlipEnd) && !cancel_q && !failed_q;
+  assign write_granule_o = granule_q;
+  assign write_device_o = to_device_q;
+
+  // Running flip
+  assign active_o = (state_q != FlipIdle);
+  assign ending_o = (state_q == FlipEnd);
+  assign to_device_o = to_device_q;
+  assign granule_o = granule_q;
+  assign block_base_o = base_q;
+  assign block_mask_o = mask_q;
+
+  assign flip_end_valid_o = end_valid_q;
+  assign flip_end_granule_o = end_granule_q;
+  assign flip_status_o.busy = (state_q != FlipIdle) && software_q;
+  assign flip_status_o.done = status_done_q;
+  assign flip_status_o.cancelled = status_cancelled_q;
+  assign flip_status_o.granule = end_granule_q;
+
+  // Report one error per cycle, the lowest lane first
+  au_prio_enc #(
+      .Width(ErrInputs)
+  ) u_err_pick (
+      .request_i(err_event_valid),
+      .valid_o  (err_pick_valid),
+      .index_o  (err_pick)
+  );
+
+  assign err_valid_o = err_pick_valid;
+  assign err_o = err_event[err_pick];
+
+  // Assertions
+  `AU_ASSERT_INIT(recall_slots_fit, (RecallSlots >= 1) && (RecallSlots <= 2 ** CqidIndexWidth))
+  `AU_ASSERT_KNOWN(known_outputs, {flip_req_ready_o, home_flip_ready_o, active_o, write_valid_o,
+                                   flip_end_valid_o, walk_req_valid_o, recall_valid_o, err_valid_o})
+  `AU_ASSERT_STABLE_VALID(walk_request_stable, walk_req_valid_o, walk_req_ready_i, walk_req_o)
+  `AU_ASSERT(recall_only_to_device, recall_valid_o |-> to_device_q)
+  `AU_ASSERT(walk_only_to_host, walk_req_valid_o |-> !to_device_q)
+  `AU_ASSERT(walk_done_expected, walk_done_i |-> (state_q == FlipWalk) && walk_sent_q)
+  `AU_ASSERT(granule_range_legal, (state_q == FlipSetup) |-> (cfg_i.granule <= 3'd5))
+  `AU_ASSERT(no_recall_after_cancel, cancel_q |-> !recall_valid_o)
+  `AU_ASSERT(end_without_recalls, (state_q == FlipEnd) |-> (slot_busy_q == '0))
+  `AU_ASSERT(end_without_misses, write_valid_o |-> !mshr_in_granule_i && !evict_in_granule_i)
+  `AU_ASSERT(single_report, $onehot0({status_done_q, status_cancelled_q}))
+
+endmodule

@@ -1,0 +1,9 @@
+`verilator_config
+
+// The table word and bit helpers take whole granule numbers and use one field
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bias/au_bias_table.sv" -match "*function variable*'granule'*"
+
+// The flip engine reads only the window base and the granule size of the
+// configuration
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bias/au_bias_flip.sv" -match "*'cfg_i'*"
+

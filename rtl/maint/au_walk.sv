@@ -1,0 +1,326 @@
+// Range walker
+
+`include "au_assert.svh"
+
+module au_walk
+  import au_pkg::*;
+#(
+    parameter au_cfg_t Cfg = AuCfgDefault,
+    parameter int unsigned Clients = 2,
+    parameter int unsigned MaxSteps = 4,
+    parameter int unsigned StepGap = 2,
+    parameter int unsigned RetryGap = 16,
+    localparam int unsigned ClientWidth = (Clients > 1) ? $clog2(Clients) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Clients, the lowest index first
+    input  logic      [Clients-1:0] req_valid_i,
+    output logic      [Clients-1:0] req_ready_o,
+    input  walk_req_t [Clients-1:0] req_i,
+    output logic      [Clients-1:0] done_o,
+    output logic                    busy_o,
+
+    // Walk source of the arbiter and the range read by S3
+    output logic        walk_op_valid_o,
+    input  logic        walk_op_ready_i,
+    output pipe_op_t    walk_op_o,
+    output walk_range_t walk_range_o,
+
+    // S3 result broadcast
+    input logic         result_valid_i,
+    input pipe_result_t result_i,
+
+    // Lines handed to the eviction buffer by walk steps, and its releases
+    input logic       wb_valid_i,
+    input line_addr_t wb_addr_i,
+    input logic       release_valid_i,
+    input line_addr_t release_addr_i
+);
+
+  localparam int unsigned Sets = Cfg.NumSets;
+  localparam int unsigned Entries = Cfg.NumEvicts;
+  localparam int unsigned StepWidth = $clog2(Sets + 1);
+  localparam int unsigned CountWidth = $clog2(MaxSteps + 1);
+  localparam int unsigned GapWidth = $clog2(StepGap + 1);
+  localparam int unsigned RetryWidth = $clog2(RetryGap + 1);
+  localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam line_addr_t LastSetSpan = line_addr_t'(Sets) - 1'b1;
+
+  typedef enum logic [1:0] {
+    WalkIdle,
+    WalkSetup,
+    WalkRun
+  } walk_state_e;
+
+  walk_state_e state_d, state_q;
+  logic [ClientWidth-1:0] client_d, client_q;
+  op_kind_e kind_d, kind_q;
+  walk_range_t range_d, range_q;
+  line_addr_t cursor_d, cursor_q;
+  logic [StepWidth-1:0] remaining_d, remaining_q;
+  logic [CountWidth-1:0] steps_d, steps_q;
+  logic [GapWidth-1:0] gap_d, gap_q;
+  logic [RetryWidth-1:0] retry_wait_d, retry_wait_q;
+  logic op_valid_d, op_valid_q;
+  line_addr_t op_addr_d, op_addr_q;
+  logic [Clients-1:0] done_d, done_q;
+
+  // Client pick
+  logic grant_valid;
+  logic [ClientWidth-1:0] grant_index;
+  line_addr_t span;
+
+  // Step issue
+  logic op_fire;
+  logic load_retry;
+  logic load_new;
+  logic step_result;
+  logic step_done;
+  logic step_retry;
+
+  // Retry queue
+  logic retry_push_ready;
+  logic retry_pop_valid;
+  line_addr_t retry_head;
+  logic [CountWidth-1:0] retry_count;
+
+  // Write-backs in flight
+  logic [Entries-1:0] wb_busy_d, wb_busy_q;
+  line_addr_t [Entries-1:0] wb_addr_q;
+  logic wb_free_valid;
+  logic [EntryWidth-1:0] wb_free_index;
+  logic walk_end;
+
+  // Pick a client
+  au_prio_enc #(
+      .Width(Clients)
+  ) u_client_pick (
+      .request_i(req_valid_i),
+      .valid_o  (grant_valid),
+      .index_o  (grant_index)
+  );
+
+  always_comb begin
+    req_ready_o = '0;
+    if (state_q == WalkIdle && grant_valid) begin
+      req_ready_o[grant_index] = 1'b1;
+    end
+  end
+
+  // Retry queue of steps that S3 sent back
+  au_fifo #(
+      .T    (line_addr_t),
+      .Depth(MaxSteps)
+  ) u_retry (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(step_retry),
+      .push_ready_o(retry_push_ready),
+      .push_data_i (result_i.op.addr),
+      .pop_valid_o (retry_pop_valid),
+      .pop_ready_i (load_retry),
+      .pop_data_o  (retry_head),
+      .count_o     (retry_count)
+  );
+
+  // Classify the results of walk steps
+  assign step_result = result_valid_i && (result_i.op.source == SrcWalk);
+  assign step_done = step_result && (result_i.outcome == OutcomeDone);
+  assign step_retry = step_result && (result_i.outcome != OutcomeDone);
+
+  // Refill the step register, a retried step first
+  assign op_fire = walk_op_valid_o && walk_op_ready_i;
+  assign load_retry = (state_q == WalkRun) && (!op_valid_q || op_fire) && retry_pop_valid &&
+                      (retry_wait_q == '0);
+  assign load_new = (state_q == WalkRun) && (!op_valid_q || op_fire) && !load_retry &&
+                    (remaining_q != '0) && (steps_q < CountWidth'(MaxSteps));
+
+  assign span = range_q.last - range_q.base;
+
+  // Find a free write-back slot
+  au_prio_enc #(
+      .Width(Entries)
+  ) u_wb_free (
+      .request_i(~wb_busy_q),
+      .valid_o  (wb_free_valid),
+      .index_o  (wb_free_index)
+  );
+
+  always_comb begin
+    wb_busy_d = wb_busy_q;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      if (release_valid_i && wb_busy_q[i] && (wb_addr_q[i] == release_addr_i)) begin
+        wb_busy_d[i] = 1'b0;
+      end
+    end
+    if (wb_valid_i && wb_free_valid) begin
+      wb_busy_d[wb_free_index] = 1'b1;
+    end
+  end
+
+  assign walk_end = (state_q == WalkRun) && (remaining_q == '0) && (steps_q == '0) &&
+                    (wb_busy_q == '0) && !wb_valid_i;
+
+  // Walk sequence
+  always_comb begin
+    state_d = state_q;
+    client_d = client_q;
+    kind_d = kind_q;
+    range_d = range_q;
+    cursor_d = cursor_q;
+    remaining_d = remaining_q;
+    steps_d = steps_q;
+    gap_d = gap_q;
+    retry_wait_d = retry_wait_q;
+    op_valid_d = op_valid_q;
+    op_addr_d = op_addr_q;
+    done_d = '0;
+
+    if (gap_q != '0) begin
+      gap_d = gap_q - 1'b1;
+    end
+    if (retry_wait_q != '0) begin
+      retry_wait_d = retry_wait_q - 1'b1;
+    end
+
+    case (state_q)
+      WalkIdle: begin
+        if (grant_valid) begin
+          state_d = WalkSetup;
+          client_d = grant_index;
+          kind_d = req_i[grant_index].kind;
+          range_d.base = req_i[grant_index].base;
+          range_d.last = req_i[grant_index].last;
+          range_d.by_set = 1'b0;
+        end
+      end
+
+      // Walk set by set when the range covers at least one line per set
+      WalkSetup: begin
+        state_d = WalkRun;
+        range_d.by_set = (span >= LastSetSpan);
+        if (span >= LastSetSpan) begin
+          cursor_d = '0;
+          remaining_d = StepWidth'(Sets);
+        end else begin
+          cursor_d = range_q.base;
+          remaining_d = StepWidth'(span) + 1'b1;
+        end
+      end
+
+      WalkRun: begin
+        if (op_fire) begin
+          op_valid_d = 1'b0;
+          gap_d = GapWidth'(StepGap - 1);
+        end
+        if (load_retry) begin
+          op_valid_d = 1'b1;
+          op_addr_d  = retry_head;
+        end else if (load_new) begin
+          op_valid_d = 1'b1;
+          op_addr_d = cursor_q;
+          cursor_d = cursor_q + 1'b1;
+          remaining_d = remaining_q - 1'b1;
+        end
+
+        // Count steps from their first load to their done result
+        if (load_new && !step_done) begin
+          steps_d = steps_q + 1'b1;
+        end else if (!load_new && step_done) begin
+          steps_d = steps_q - 1'b1;
+        end
+
+        // Hold a retried step back so that it does not spin in the pipeline
+        if (step_retry) begin
+          retry_wait_d = RetryWidth'(RetryGap);
+        end
+
+        if (walk_end) begin
+          state_d = WalkIdle;
+          done_d[client_q] = 1'b1;
+        end
+      end
+
+      default: state_d = WalkIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WalkIdle;
+      client_q <= '0;
+      kind_q <= OpWalkClean;
+      range_q <= '0;
+      cursor_q <= '0;
+      remaining_q <= '0;
+      steps_q <= '0;
+      gap_q <= '0;
+      retry_wait_q <= '0;
+      op_valid_q <= 1'b0;
+      op_addr_q <= '0;
+      done_q <= '0;
+      wb_busy_q <= '0;
+    end else begin
+      state_q <= state_d;
+      client_q <= client_d;
+      kind_q <= kind_d;
+      range_q <= range_d;
+      cursor_q <= cursor_d;
+      remaining_q <= remaining_d;
+      steps_q <= steps_d;
+      gap_q <= gap_d;
+      retry_wait_q <= retry_wait_d;
+      op_valid_q <= op_valid_d;
+      op_addr_q <= op_addr_d;
+      done_q <= done_d;
+      wb_busy_q <= wb_busy_d;
+    end
+  end
+
+  // Record the address of every handed-over line
+  always_ff @(posedge clk_i) begin
+    if (wb_valid_i && wb_free_valid) begin
+      wb_addr_q[wb_free_index] <= wb_addr_i;
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    walk_op_o = '0;
+    walk_op_o.source = SrcWalk;
+    walk_op_o.kind = kind_q;
+    walk_op_o.policy = PolicyWriteBack;
+    walk_op_o.addr = op_addr_q;
+  end
+
+  assign walk_op_valid_o = op_valid_q && (gap_q == '0);
+  assign walk_range_o = range_q;
+  assign done_o = done_q;
+  assign busy_o = (state_q != WalkIdle);
+
+  // Assertions
+  `AU_ASSERT_INIT(walk_sizes, (Sets >= 2) && (MaxSteps >= 1) && (StepGap >= 1) && (Entries >= 1))
+  `AU_ASSERT_KNOWN(known_outputs, {walk_op_valid_o, req_ready_o, done_o, busy_o})
+  `AU_ASSERT_STABLE_VALID(walk_op_stable, walk_op_valid_o, walk_op_ready_i, walk_op_o)
+  `AU_ASSERT(walk_kind_legal,
+             walk_op_valid_o |-> (walk_op_o.kind inside {OpWalkClean, OpWalkFlush}))
+  `AU_ASSERT(
+      request_kind_legal,
+      (state_q == WalkIdle && grant_valid) |-> (req_i[grant_index].kind inside {OpWalkClean, OpWalkFlush}))
+  `AU_ASSERT(result_expected, step_result |-> (state_q == WalkRun) && (steps_q != '0))
+  `AU_ASSERT(result_never_replays, step_result |-> (result_i.outcome != OutcomeReplay))
+  `AU_ASSERT(retry_has_room, step_retry |-> retry_push_ready)
+  `AU_ASSERT(steps_bounded, steps_q <= CountWidth'(MaxSteps))
+  `AU_ASSERT(retries_counted, retry_count <= steps_q)
+  `AU_ASSERT(wb_has_slot, wb_valid_i |-> wb_free_valid)
+  `AU_ASSERT(wb_only_walking, wb_valid_i |-> (state_q == WalkRun))
+  `AU_ASSERT_ONEHOT0(one_done, done_q)
+
+  if (StepGap > 1) begin : g_gap_check
+    `AU_ASSERT(gap_after_step, op_fire |=> !walk_op_valid_o)
+  end
+
+endmodule
