@@ -29,6 +29,13 @@ module au_bias
     output logic              home_lookup_device_o,
     output logic        [1:0] home_lookup_flip_o,
 
+    // Bias query from the register block, answered two cycles later
+    input  logic        query_valid_i,
+    output logic        query_ready_o,
+    input  granule_id_t query_granule_i,
+    output logic        answer_valid_o,
+    output logic        answer_device_o,
+
     // Flips and cancels from the device-memory home
     input  logic        home_flip_valid_i,
     output logic        home_flip_ready_o,
@@ -86,12 +93,17 @@ module au_bias
   // Lookup stages
   granule_id_t pipe_granule_q;
   logic home_valid_q;
+  logic query_valid_q;
   granule_id_t home_granule_q;
+  logic home_read;
+  granule_id_t home_read_granule;
+  logic query_fire;
   logic home_table_device;
   logic home_device;
   lookup_flip_e home_flip;
   logic lookup_valid_q;
   logic lookup_device_q;
+  logic answer_valid_q;
   lookup_flip_e lookup_flip_q;
 
   au_bias_table #(
@@ -106,8 +118,8 @@ module au_bias
       .pipe_read_i    (pipe_read_i),
       .pipe_granule_i (pipe_granule_i),
       .pipe_device_o  (pipe_device_o),
-      .home_read_i    (home_lookup_valid_i),
-      .home_granule_i (home_lookup_granule_i),
+      .home_read_i    (home_read),
+      .home_granule_i (home_read_granule),
       .home_device_o  (home_table_device)
   );
 
@@ -153,18 +165,28 @@ module au_bias
       .err_o              (err_o)
   );
 
+  // Software queries use the home copy in cycles without a home lookup
+  assign query_ready_o = init_done_o && !home_lookup_valid_i;
+  assign query_fire = query_valid_i && query_ready_o;
+  assign home_read = home_lookup_valid_i || query_fire;
+  assign home_read_granule = home_lookup_valid_i ? home_lookup_granule_i : query_granule_i;
+
   // Hold the granules of both lookups for their answer cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_granule_q <= '0;
       home_valid_q   <= 1'b0;
+      query_valid_q  <= 1'b0;
       home_granule_q <= '0;
     end else begin
       if (pipe_read_i) begin
         pipe_granule_q <= pipe_granule_i;
       end
-      home_valid_q   <= home_lookup_valid_i;
-      home_granule_q <= home_lookup_granule_i;
+      home_valid_q  <= home_lookup_valid_i;
+      query_valid_q <= query_fire;
+      if (home_read) begin
+        home_granule_q <= home_read_granule;
+      end
     end
   end
 
@@ -187,10 +209,12 @@ module au_bias
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q  <= 1'b0;
+      answer_valid_q  <= 1'b0;
       lookup_device_q <= 1'b0;
       lookup_flip_q   <= FlipNone;
     end else begin
       lookup_valid_q  <= home_valid_q;
+      answer_valid_q  <= query_valid_q;
       lookup_device_q <= home_device;
       lookup_flip_q   <= home_flip;
     end
@@ -199,12 +223,15 @@ module au_bias
   assign home_lookup_valid_o = lookup_valid_q;
   assign home_lookup_device_o = lookup_device_q;
   assign home_lookup_flip_o = lookup_flip_q;
+  assign answer_valid_o = answer_valid_q;
+  assign answer_device_o = lookup_device_q;
   assign block_valid_o = active;
 
   // Assertions
   `AU_ASSERT_KNOWN(known_outputs, {home_lookup_valid_o, pipe_blocked_o, block_valid_o,
                                    flip_end_valid_o, init_done_o})
   `AU_ASSERT(lookup_after_init, home_lookup_valid_i |-> init_done_o)
+  `AU_ASSERT(one_reader, !(home_valid_q && query_valid_q))
   `AU_ASSERT(read_after_init, pipe_read_i |-> init_done_o)
   `AU_ASSERT(end_follows_running_lookup,
              (home_lookup_valid_o && (home_lookup_flip_o != FlipNone)) |-> !flip_end_valid_o)

@@ -331,7 +331,7 @@ module au_bias_flip
 
   assign flip_end_valid_o = end_valid_q;
   assign flip_end_granule_o = end_granule_q;
-  assign flip_status_o.busy = (state_q != FlipIdle) && software_q;
+  assign flip_status_o.busy = (state_q != FlipIdle);
   assign flip_status_o.done = status_done_q;
   assign flip_status_o.cancelled = status_cancelled_q;
   assign flip_status_o.granule = end_granule_q;
