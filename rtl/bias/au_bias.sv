@@ -140,6 +140,7 @@ module au_bias
       .home_flip_ready_o  (home_flip_ready_o),
       .home_flip_granule_i(home_flip_granule_i),
       .active_o           (active),
+      .block_valid_o      (block_valid_o),
       .ending_o           (ending),
       .to_device_o        (to_device),
       .granule_o          (granule),
@@ -225,7 +226,6 @@ module au_bias
   assign home_lookup_flip_o = lookup_flip_q;
   assign answer_valid_o = answer_valid_q;
   assign answer_device_o = lookup_device_q;
-  assign block_valid_o = active;
 
   // Assertions
   `AU_ASSERT_KNOWN(known_outputs, {home_lookup_valid_o, pipe_blocked_o, block_valid_o,

@@ -29,6 +29,7 @@ module au_bias_flip
 
     // Running flip, its blocked lines and its end
     output logic        active_o,
+    output logic        block_valid_o,
     output logic        ending_o,
     output logic        to_device_o,
     output granule_id_t granule_o,
@@ -323,6 +324,7 @@ module au_bias_flip
 
   // Running flip
   assign active_o = (state_q != FlipIdle);
+  assign block_valid_o = (state_q != FlipIdle) && (state_q != FlipSetup);
   assign ending_o = (state_q == FlipEnd);
   assign to_device_o = to_device_q;
   assign granule_o = granule_q;

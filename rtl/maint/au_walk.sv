@@ -233,8 +233,9 @@ module au_walk
           steps_d = steps_q - 1'b1;
         end
 
-        // Hold a retried step back so that it does not spin in the pipeline
-        if (step_retry) begin
+        // Hold a step that waits for a resource back, so that it does not spin
+        // in the pipeline. A set step with ways left runs again at once.
+        if (step_retry && (result_i.reason != WaitNone)) begin
           retry_wait_d = RetryWidth'(RetryGap);
         end
 

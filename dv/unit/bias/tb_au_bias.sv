@@ -1,0 +1,758 @@
+// Bias table and flip engine unit test
+
+module tb_au_bias;
+
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+
+  // Take the build configuration, with the grid overrides of the runner
+  function automatic au_cfg_t bench_cfg();
+    au_cfg_t cfg;
+    cfg = AuCfgDefault;
+`ifdef AU_TB_SETS
+    cfg.NumSets = `AU_TB_SETS;
+`endif
+`ifdef AU_TB_GRANULES
+    cfg.BiasGranules = `AU_TB_GRANULES;
+`endif
+`ifdef AU_TB_RSP_LANES
+    cfg.H2dRspLanes = `AU_TB_RSP_LANES;
+`endif
+    return cfg;
+  endfunction
+
+  localparam au_cfg_t Cfg = bench_cfg();
+  localparam int unsigned Granules = Cfg.BiasGranules;
+  localparam int unsigned RspLanes = Cfg.H2dRspLanes;
+  localparam int unsigned RecallSlots = 16;
+  localparam int unsigned DrainCycles = 8;
+  localparam longint unsigned FlipTimeout = 200000;
+
+  // Window base at 32 GiB, a multiple of the largest granule
+  localparam line_addr_t WindowBase = line_addr_t'(64'h8_0000_0000 >> LineOffsetBits);
+
+  // Bookkeeping
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void progress(string what);
+    $display("[cycle %0d] %s", cycle, what);
+  endfunction
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Ports
+  csr_cfg_t                    cfg = '0;
+  logic                        init_done;
+  logic                        pipe_read = 1'b0;
+  granule_id_t                 pipe_granule = '0;
+  logic                        pipe_device;
+  logic                        pipe_blocked;
+  logic                        query_valid = 1'b0;
+  logic                        query_ready;
+  granule_id_t                 query_granule = '0;
+  logic                        answer_valid;
+  logic                        answer_device;
+  logic                        lookup_valid = 1'b0;
+  granule_id_t                 lookup_granule = '0;
+  logic                        lookup_valid_out;
+  logic                        lookup_device;
+  logic        [          1:0] lookup_flip;
+  logic                        home_flip_valid = 1'b0;
+  logic                        home_flip_ready;
+  granule_id_t                 home_flip_granule = '0;
+  logic                        flip_end_valid;
+  granule_id_t                 flip_end_granule;
+  logic                        flip_req_valid = 1'b0;
+  logic                        flip_req_ready;
+  flip_req_t                   flip_req = '0;
+  flip_status_t                flip_status;
+  logic                        block_valid;
+  line_addr_t                  block_base;
+  line_addr_t                  block_mask;
+  logic                        mshr_in_granule = 1'b0;
+  logic                        evict_in_granule = 1'b0;
+  logic                        walk_req_valid;
+  logic                        walk_req_ready = 1'b0;
+  walk_req_t                   walk_req;
+  logic                        walk_done = 1'b0;
+  logic                        recall_valid;
+  logic                        recall_ready = 1'b0;
+  d2h_req_t                    recall;
+  logic        [ RspLanes-1:0] recall_go_valid = '0;
+  h2d_rsp_t    [ RspLanes-1:0] recall_go = '0;
+  logic                        err_valid;
+  err_event_t                  err;
+
+  au_bias #(
+      .Cfg        (Cfg),
+      .RecallSlots(RecallSlots),
+      .DrainCycles(DrainCycles)
+  ) u_bias (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .cfg_i                (cfg),
+      .init_done_o          (init_done),
+      .pipe_read_i          (pipe_read),
+      .pipe_granule_i       (pipe_granule),
+      .pipe_device_o        (pipe_device),
+      .pipe_blocked_o       (pipe_blocked),
+      .query_valid_i        (query_valid),
+      .query_ready_o        (query_ready),
+      .query_granule_i      (query_granule),
+      .answer_valid_o       (answer_valid),
+      .answer_device_o      (answer_device),
+      .home_lookup_valid_i  (lookup_valid),
+      .home_lookup_granule_i(lookup_granule),
+      .home_lookup_valid_o  (lookup_valid_out),
+      .home_lookup_device_o (lookup_device),
+      .home_lookup_flip_o   (lookup_flip),
+      .home_flip_valid_i    (home_flip_valid),
+      .home_flip_ready_o    (home_flip_ready),
+      .home_flip_granule_i  (home_flip_granule),
+      .flip_end_valid_o     (flip_end_valid),
+      .flip_end_granule_o   (flip_end_granule),
+      .flip_req_valid_i     (flip_req_valid),
+      .flip_req_ready_o     (flip_req_ready),
+      .flip_req_i           (flip_req),
+      .flip_status_o        (flip_status),
+      .block_valid_o        (block_valid),
+      .block_base_o         (block_base),
+      .block_mask_o         (block_mask),
+      .mshr_in_granule_i    (mshr_in_granule),
+      .evict_in_granule_i   (evict_in_granule),
+      .walk_req_valid_o     (walk_req_valid),
+      .walk_req_ready_i     (walk_req_ready),
+      .walk_req_o           (walk_req),
+      .walk_done_i          (walk_done),
+      .recall_valid_o       (recall_valid),
+      .recall_ready_i       (recall_ready),
+      .recall_o             (recall),
+      .recall_go_valid_i    (recall_go_valid),
+      .recall_go_i          (recall_go),
+      .err_valid_o          (err_valid),
+      .err_o                (err)
+  );
+
+  // Reference model of the table and the running flip
+  bit model_device[Granules];
+  bit flip_active = 0;
+  bit flip_to_device = 0;
+  bit flip_software = 0;
+  int unsigned flip_granule = 0;
+  longint unsigned flip_start = 0;
+  bit flip_cancel = 0;
+  longint unsigned flip_cancel_cycle = 0;
+  bit flip_failed = 0;
+  int unsigned flip_recalls = 0;
+  bit flip_walked = 0;
+  bit flip_walk_done = 0;
+  int unsigned flips_done = 0;
+  int unsigned flips_cancelled = 0;
+  int unsigned flips_home = 0;
+  int unsigned home_merges = 0;
+  int unsigned software_taken = 0;
+  int unsigned home_taken = 0;
+  bit recalled[line_addr_t];
+
+  // Granule geometry from the model's own configuration
+  function automatic longint unsigned granule_lines();
+    return longint'(1024) << cfg.granule;
+  endfunction
+
+  function automatic line_addr_t granule_base(int unsigned granule);
+    return WindowBase + line_addr_t'(longint'(granule) * granule_lines());
+  endfunction
+
+  function automatic bit in_granule(line_addr_t addr, int unsigned granule);
+    return (addr >= granule_base(granule)) &&
+        (addr < granule_base(granule) + line_addr_t'(granule_lines()));
+  endfunction
+
+  // Misses and evictions that hold lines, released at their cycle
+  typedef struct {
+    line_addr_t addr;
+    bit mshr;
+    longint unsigned release_cycle;
+  } held_t;
+  held_t held[$];
+
+  function automatic bit held_in(int unsigned granule);
+    foreach (held[i]) begin
+      if (in_granule(held[i].addr, granule)) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic hold_lines(int unsigned granule, int unsigned count, bit mshr, int unsigned min_delay,
+                            int unsigned max_delay);
+    for (int unsigned i = 0; i < count; i++) begin
+      held_t entry;
+      entry.addr = granule_base(granule) + line_addr_t'($urandom_range(0, granule_lines() - 1));
+      entry.mshr = mshr;
+      entry.release_cycle = cycle + longint'($urandom_range(min_delay, max_delay));
+      held.push_back(entry);
+    end
+  endtask
+
+  // Recalls sent and not yet answered
+  typedef struct {
+    cqid_t cqid;
+    line_addr_t addr;
+    longint unsigned due;
+    bit error;
+  } recall_t;
+  recall_t outstanding[$];
+  int unsigned go_error_next = 0;
+  bit go_bogus_next = 0;
+  int unsigned expect_errors = 0;
+  int unsigned errors_seen = 0;
+
+  // Host behaviour knobs
+  int unsigned recall_ready_pct = 70;
+  int unsigned go_delay_max = 60;
+  int unsigned walk_ready_pct = 50;
+  int unsigned background_pct = 50;
+  bit walk_victim = 0;
+
+  // Walker stand-in
+  bit walk_running = 0;
+  longint unsigned walk_due = 0;
+
+  // Reads waiting for their answers
+  typedef struct {
+    bit valid;
+    int unsigned granule;
+  } read_t;
+  read_t pipe_pending;
+  read_t home_pending[2];
+  read_t query_pending[2];
+
+  // Drive the stand-ins at the falling edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      held.delete();
+      outstanding.delete();
+      recall_ready <= 1'b0;
+      walk_req_ready <= 1'b0;
+      walk_done <= 1'b0;
+      recall_go_valid <= '0;
+      mshr_in_granule <= 1'b0;
+      evict_in_granule <= 1'b0;
+    end else begin
+      // Release held lines
+      for (int i = held.size() - 1; i >= 0; i--) begin
+        if (held[i].release_cycle <= cycle) held.delete(i);
+      end
+      mshr_in_granule <= 1'b0;
+      evict_in_granule <= 1'b0;
+      foreach (held[i]) begin
+        if (block_valid && ((held[i].addr & block_mask) == block_base)) begin
+          if (held[i].mshr) mshr_in_granule <= 1'b1;
+          else evict_in_granule <= 1'b1;
+        end
+      end
+
+      recall_ready <= ($urandom_range(0, 99) < recall_ready_pct);
+      walk_req_ready <= ($urandom_range(0, 99) < walk_ready_pct);
+
+      // Finish the walk
+      walk_done <= 1'b0;
+      if (walk_running && walk_due <= cycle) begin
+        walk_done <= 1'b1;
+        walk_running = 0;
+        flip_walk_done = 1;
+      end
+
+      // Return due GOs in random order, one per lane
+      recall_go_valid <= '0;
+      for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+        automatic int due[$];
+        foreach (outstanding[i]) begin
+          if (outstanding[i].due <= cycle) due.push_back(i);
+        end
+        if (due.size() != 0 && $urandom_range(0, 3) != 0) begin
+          automatic int pick;
+          automatic h2d_rsp_t rsp;
+          pick = due[$urandom_range(0, due.size() - 1)];
+          rsp = '0;
+          rsp.opcode = outstanding[pick].error ? H2dGoErr : H2dGo;
+          rsp.state = StateE;
+          rsp.cqid = outstanding[pick].cqid;
+          recall_go_valid[lane] <= 1'b1;
+          recall_go[lane] <= rsp;
+          outstanding.delete(pick);
+        end else if (lane == 0 && go_bogus_next) begin
+          automatic h2d_rsp_t rsp;
+          rsp = '0;
+          rsp.opcode = H2dGo;
+          rsp.cqid = {CqidRecall, CqidIndexWidth'(RecallSlots + 3)};
+          recall_go_valid[lane] <= 1'b1;
+          recall_go[lane] <= rsp;
+          go_bogus_next = 0;
+        end
+      end
+    end
+  end
+
+  // Check what the unit did in the cycle that ends at this edge
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      // Flip end, first, so that answers of this cycle see it
+      if (flip_end_valid) begin
+        check(flip_active, "flip end without a running flip");
+        check(flip_end_granule == granule_id_t'(flip_granule), $sformatf(
+              "flip end granule %0d, running %0d", flip_end_granule, flip_granule));
+        check(outstanding.size() == 0, $sformatf("flip ended with %0d recalls unanswered",
+                                                 outstanding.size()));
+        check(!held_in(flip_granule) || flip_cancel || flip_failed,
+              "flip ended while a miss or eviction held a line of the granule");
+        if (flip_cancel || flip_failed) begin
+          check(flip_software ? flip_status.cancelled : !flip_status.cancelled,
+                "cancel report follows the flip's origin");
+          check(!flip_status.done, "cancelled flip reported done");
+          flips_cancelled++;
+        end else begin
+          if (flip_to_device) begin
+            check(longint'(flip_recalls) == granule_lines(), $sformatf(
+                  "flip to device sent %0d recalls for %0d lines", flip_recalls, granule_lines()));
+          end else begin
+            check(flip_walked && flip_walk_done, "flip to host ended before its walk");
+          end
+          check(flip_software ? flip_status.done : !flip_status.done,
+                "done report follows the flip's origin");
+          check(!flip_status.cancelled, "completed flip reported cancelled");
+          model_device[flip_granule] = flip_to_device;
+          flips_done++;
+        end
+        if (flip_software) begin
+          check(flip_status.granule == granule_id_t'(flip_granule), "reported granule");
+        end
+        flip_active = 0;
+        recalled.delete();
+      end else begin
+        check(!flip_status.done && !flip_status.cancelled, "report without a flip end");
+      end
+
+      // Pipeline answer of the read one cycle ago
+      if (pipe_pending.valid) begin
+        check(pipe_device == model_device[pipe_pending.granule], $sformatf(
+              "pipeline copy of granule %0d reads %0b", pipe_pending.granule, pipe_device));
+        check(pipe_blocked == (flip_active && flip_start < cycle &&
+                               flip_granule == pipe_pending.granule), $sformatf(
+              "pipeline blocked flag of granule %0d is %0b", pipe_pending.granule, pipe_blocked));
+      end
+      pipe_pending.valid = pipe_read;
+      pipe_pending.granule = pipe_granule;
+
+      // Home answer of the lookup two cycles ago
+      check(lookup_valid_out == home_pending[1].valid, "home answer in the second cycle");
+      if (home_pending[1].valid) begin
+        logic [1:0] expected_flip;
+        expected_flip = 2'd0;
+        if (flip_active && flip_start + 2 <= cycle && flip_granule == home_pending[1].granule) begin
+          expected_flip = flip_to_device ? 2'd2 : 2'd1;
+        end
+        check(lookup_device == model_device[home_pending[1].granule], $sformatf(
+              "home copy of granule %0d reads %0b", home_pending[1].granule, lookup_device));
+        check(lookup_flip == expected_flip, $sformatf(
+              "home flip state of granule %0d is %0d, expected %0d", home_pending[1].granule,
+              lookup_flip, expected_flip));
+      end
+      home_pending[1] = home_pending[0];
+      home_pending[0].valid = lookup_valid;
+      home_pending[0].granule = lookup_granule;
+
+      // Query answer two cycles after it was taken
+      check(answer_valid == query_pending[1].valid, "query answer in the second cycle");
+      if (query_pending[1].valid) begin
+        check(answer_device == model_device[query_pending[1].granule], $sformatf(
+              "query of granule %0d reads %0b", query_pending[1].granule, answer_device));
+      end
+      query_pending[1] = query_pending[0];
+      query_pending[0].valid = query_valid && query_ready;
+      query_pending[0].granule = query_granule;
+      if (query_valid) begin
+        check(query_ready == !lookup_valid, "query taken in every cycle without a home lookup");
+      end
+
+      // An idle engine takes every flip
+      if (!flip_active) begin
+        check(home_flip_ready, "idle engine refuses a home flip");
+        check(flip_req_ready == !home_flip_valid, "idle engine takes software flips behind the home");
+      end
+
+      // Flips taken in this cycle
+      if (home_flip_valid && home_flip_ready) begin
+        home_taken++;
+        if (!flip_active) begin
+          flip_active = 1;
+          flip_to_device = 0;
+          flip_software = 0;
+          flip_granule = home_flip_granule;
+          flip_start = cycle;
+          flip_cancel = 0;
+          flip_failed = 0;
+          flip_recalls = 0;
+          flip_walked = 0;
+          flip_walk_done = 0;
+          flips_home++;
+        end else begin
+          check(home_flip_granule == granule_id_t'(flip_granule),
+                "home flip of another granule taken while a flip runs");
+          if (flip_to_device && !flip_cancel) begin
+            flip_cancel = 1;
+            flip_cancel_cycle = cycle;
+          end else begin
+            home_merges++;
+          end
+        end
+      end else if (flip_req_valid && flip_req_ready) begin
+        check(!flip_active, "software flip taken while a flip runs");
+        software_taken++;
+        flip_active = 1;
+        flip_to_device = flip_req.to_device;
+        flip_software = 1;
+        flip_granule = flip_req.granule;
+        flip_start = cycle;
+        flip_cancel = 0;
+        flip_failed = 0;
+        flip_recalls = 0;
+        flip_walked = 0;
+        flip_walk_done = 0;
+      end
+
+      // Blocked lines of the running flip
+      if (flip_active && flip_start + 1 < cycle && !flip_end_valid) begin
+        check(block_valid, "granule not blocked during its flip");
+        check(block_base == granule_base(flip_granule) &&
+              block_mask == ~line_addr_t'(granule_lines() - 1), $sformatf(
+              "blocked range %0h mask %0h of granule %0d", block_base, block_mask, flip_granule));
+      end
+
+      // Recalls
+      if (recall_valid && recall_ready) begin
+        recall_t entry;
+        check(flip_active && flip_to_device, "recall outside a flip to device");
+        check(!(flip_cancel && flip_cancel_cycle < cycle), "recall sent after a cancel");
+        check(recall.opcode == D2hRdOwnNoData, "recall opcode is RdOwnNoData");
+        check(recall.cqid[CqidWidth-1-:2] == CqidRecall, "recall CQID class");
+        check(in_granule(recall.addr, flip_granule), $sformatf(
+              "recall of line %0h outside granule %0d", recall.addr, flip_granule));
+        check(!recalled.exists(recall.addr), $sformatf("line %0h recalled twice", recall.addr));
+        check(!held_in(flip_granule), "recall sent while a miss or eviction holds the granule");
+        foreach (outstanding[i]) begin
+          check(outstanding[i].cqid != recall.cqid, $sformatf(
+                "CQID %0h reused while outstanding", recall.cqid));
+        end
+        recalled[recall.addr] = 1;
+        flip_recalls++;
+        entry.cqid = recall.cqid;
+        entry.addr = recall.addr;
+        entry.due = cycle + longint'($urandom_range(1, go_delay_max));
+        entry.error = 0;
+        if (go_error_next != 0) begin
+          go_error_next--;
+          if (go_error_next == 0) begin
+            entry.error = 1;
+            flip_failed = 1;
+            expect_errors++;
+          end
+        end
+        outstanding.push_back(entry);
+      end
+
+      // Walk requests
+      if (walk_req_valid && walk_req_ready) begin
+        check(flip_active && !flip_to_device, "walk outside a flip to host");
+        check(!flip_walked, "second walk in one flip");
+        check(walk_req.kind == OpWalkFlush, "flip walks flush");
+        check(walk_req.base == granule_base(flip_granule) &&
+              walk_req.last == granule_base(flip_granule) + line_addr_t'(granule_lines() - 1),
+              $sformatf("walk range %0h to %0h", walk_req.base, walk_req.last));
+        check(!held_in(flip_granule), "walk started while a miss or eviction holds the granule");
+        flip_walked = 1;
+        walk_running = 1;
+        walk_due = cycle + longint'($urandom_range(5, 120));
+        // A victim of the granule chosen by another miss leaves after the walk
+        if (walk_victim) begin
+          held_t entry;
+          entry.addr = granule_base(flip_granule) + 3;
+          entry.mshr = 0;
+          entry.release_cycle = walk_due + 80;
+          held.push_back(entry);
+          walk_victim = 0;
+        end
+      end
+
+      // Errors
+      if (err_valid) begin
+        errors_seen++;
+        if (errors_seen <= 5) begin
+          progress($sformatf("error class %0d info %0h go %b", err.cls, err.info, recall_go_valid));
+        end
+        check(err.cls inside {ErrGoError, ErrProtocol}, $sformatf("error class %0d", err.cls));
+      end
+    end
+  end
+
+  // Stimulus helpers
+  task automatic tick(int unsigned count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Background reads on both copies, mostly of granules in play
+  int unsigned hot_granules[$];
+
+  function automatic int unsigned pick_granule();
+    if (hot_granules.size() != 0 && $urandom_range(0, 3) != 0) begin
+      return hot_granules[$urandom_range(0, hot_granules.size() - 1)];
+    end
+    return $urandom_range(0, Granules - 1);
+  endfunction
+
+  bit background = 0;
+  always @(negedge clk) begin
+    if (rst_n && init_done && background) begin
+      pipe_read <= ($urandom_range(0, 99) < background_pct);
+      pipe_granule <= granule_id_t'(pick_granule());
+      lookup_valid <= ($urandom_range(0, 99) < background_pct);
+      lookup_granule <= granule_id_t'(pick_granule());
+      query_valid <= ($urandom_range(0, 9) == 0);
+      query_granule <= granule_id_t'(pick_granule());
+    end else if (!background) begin
+      pipe_read <= 1'b0;
+      lookup_valid <= 1'b0;
+      query_valid <= 1'b0;
+    end
+  end
+
+  task automatic wait_idle();
+    longint unsigned start = cycle;
+    while ((flip_active || flip_req_valid || home_flip_valid) && cycle - start < FlipTimeout) tick();
+    check(!flip_active && !flip_req_valid && !home_flip_valid, "flip engine hangs");
+  endtask
+
+  // Hold a request until the checker has seen it taken
+  task automatic software_flip(int unsigned granule, bit to_device);
+    longint unsigned start = cycle;
+    int unsigned taken = software_taken;
+    flip_req.granule = granule_id_t'(granule);
+    flip_req.to_device = to_device;
+    flip_req_valid = 1'b1;
+    hot_granules.push_back(granule);
+    do tick(); while (software_taken == taken && cycle - start < FlipTimeout);
+    check(software_taken != taken, $sformatf("software flip of granule %0d not taken", granule));
+    if (software_taken == taken) begin
+      progress($sformatf("engine state %0d left %0d busy %h mshr %b evict %b held %0d out %0d",
+                         u_bias.u_flip.state_q, u_bias.u_flip.recall_left_q,
+                         u_bias.u_flip.slot_busy_q, mshr_in_granule, evict_in_granule, held.size(),
+                         outstanding.size()));
+    end
+    flip_req_valid = 1'b0;
+  endtask
+
+  task automatic home_flip(int unsigned granule);
+    longint unsigned start = cycle;
+    int unsigned taken = home_taken;
+    home_flip_granule = granule_id_t'(granule);
+    home_flip_valid = 1'b1;
+    hot_granules.push_back(granule);
+    do tick(); while (home_taken == taken && cycle - start < FlipTimeout);
+    check(home_taken != taken, $sformatf("home flip of granule %0d not taken", granule));
+    home_flip_valid = 1'b0;
+  endtask
+
+  task automatic reset_unit();
+    rst_n <= 1'b0;
+    tick(3);
+    for (int unsigned g = 0; g < Granules; g++) model_device[g] = 0;
+    flip_active = 0;
+    walk_running = 0;
+    recalled.delete();
+    pipe_pending.valid = 0;
+    home_pending[0].valid = 0;
+    home_pending[1].valid = 0;
+    query_pending[0].valid = 0;
+    query_pending[1].valid = 0;
+    rst_n <= 1'b1;
+  endtask
+
+  // Sweep every granule on both copies
+  task automatic sweep_table();
+    background = 0;
+    tick(2);
+    for (int unsigned g = 0; g < Granules; g++) begin
+      pipe_read <= 1'b1;
+      pipe_granule <= granule_id_t'(g);
+      lookup_valid <= 1'b1;
+      lookup_granule <= granule_id_t'((g + 7) % Granules);
+      tick();
+    end
+    pipe_read <= 1'b0;
+    lookup_valid <= 1'b0;
+    tick(4);
+  endtask
+
+  task automatic wait_init();
+    longint unsigned start = cycle;
+    while (!init_done && cycle - start < 4 * Cfg.NumSets) tick();
+    check(init_done, "reset clear ends");
+    check(cycle - start <= Cfg.NumSets + 4, $sformatf(
+          "reset clear took %0d cycles, the tag sequencer takes %0d", cycle - start, Cfg.NumSets));
+  endtask
+
+  initial begin
+    cfg.dm_base = WindowBase;
+    cfg.dm_size = 20'd1;
+    cfg.granule = 3'd0;
+    pipe_pending.valid = 0;
+    home_pending[0].valid = 0;
+    home_pending[1].valid = 0;
+    query_pending[0].valid = 0;
+    query_pending[1].valid = 0;
+    for (int unsigned g = 0; g < Granules; g++) model_device[g] = 0;
+    progress($sformatf("bias unit test: %0d granules, %0d sets, %0d response lanes", Granules,
+                       Cfg.NumSets, RspLanes));
+    tick(3);
+    rst_n <= 1'b1;
+
+    // Table reset and read of both copies
+    progress("table reset and sweep of both copies");
+    wait_init();
+    sweep_table();
+
+    // Flip to device while misses and evictions hold lines of the granule
+    progress("flip to device behind misses and evictions");
+    background = 1;
+    hold_lines(5, 3, 1, 20, 300);
+    hold_lines(5, 2, 0, 50, 200);
+    software_flip(5, 1);
+    wait_idle();
+    check(model_device[5] == 1, "granule 5 in device bias");
+
+    // Flip back to host with held lines and a victim leaving after the walk
+    progress("flip to host behind misses and evictions, victim after the walk");
+    hold_lines(5, 2, 1, 20, 100);
+    hold_lines(5, 2, 0, 20, 250);
+    walk_victim = 1;
+    software_flip(5, 0);
+    wait_idle();
+    check(model_device[5] == 0, "granule 5 back in host bias");
+
+    // Cancel by a caching host read while recalls are out
+    progress("cancel of a flip to device during its recalls");
+    go_delay_max = 200;
+    software_flip(9, 1);
+    while (flip_recalls < 40 && flip_active) tick();
+    home_flip(9);
+    wait_idle();
+    check(model_device[9] == 0, "cancelled granule stays in host bias");
+    go_delay_max = 60;
+
+    // Cancel while the flip still waits for a miss
+    progress("cancel of a flip to device before its recalls");
+    hold_lines(11, 1, 1, 300, 400);
+    software_flip(11, 1);
+    tick(20);
+    home_flip(11);
+    wait_idle();
+    check(model_device[11] == 0 && flip_recalls == 0, "cancel before any recall");
+
+    // Host access forcing a flip to host
+    progress("host access forces a flip to host");
+    software_flip(12, 1);
+    wait_idle();
+    hold_lines(12, 2, 0, 10, 150);
+    home_flip(12);
+    tick(30);
+    home_flip(12);
+    wait_idle();
+    check(model_device[12] == 0 && home_merges != 0, "host access flip ends in host bias");
+
+    // Software flips of several granules in a row, with host flips between
+    progress("software flips of several granules in a row");
+    for (int unsigned i = 0; i < 12; i++) begin
+      automatic int unsigned granule = 40 + 3 * $urandom_range(0, 5);
+      progress($sformatf("flip %0d of granule %0d", i, granule));
+      if ($urandom_range(0, 2) == 0) hold_lines(granule, 2, $urandom_range(0, 1), 5, 120);
+      if (model_device[granule] && $urandom_range(0, 3) == 0) begin
+        home_flip(granule);
+      end else begin
+        software_flip(granule, !model_device[granule] || ($urandom_range(0, 3) == 0));
+      end
+    end
+    wait_idle();
+
+    // A recall answered with GO-Err fails the flip
+    progress("GO-Err on a recall");
+    go_error_next = 17;
+    software_flip(20, 1);
+    wait_idle();
+    check(model_device[20] == 0, "failed flip stays in host bias");
+
+    // A GO for no recall is dropped and logged
+    progress("GO for no recall");
+    go_bogus_next = 1;
+    expect_errors++;
+    tick(10);
+
+    // Largest granule
+    progress("flip to device and back of a 2 MiB granule");
+    cfg.granule = 3'd5;
+    recall_ready_pct = 100;
+    software_flip(1, 1);
+    wait_idle();
+    software_flip(1, 0);
+    wait_idle();
+    cfg.granule = 3'd0;
+    recall_ready_pct = 70;
+
+    // Reset in the middle of a flip, then sweep both copies again
+    progress("reset during a flip to device");
+    software_flip(30, 1);
+    software_flip(31, 1);
+    while (flip_recalls < 100) tick();
+    background = 0;
+    reset_unit();
+    wait_init();
+    sweep_table();
+
+    background = 1;
+    software_flip(30, 1);
+    wait_idle();
+    background = 0;
+    tick(10);
+
+    check(errors_seen == expect_errors, $sformatf("%0d errors logged, %0d expected", errors_seen,
+                                                  expect_errors));
+    progress($sformatf("%0d flips done, %0d cancelled, %0d from the host, %0d merged", flips_done,
+                       flips_cancelled, flips_home, home_merges));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "bias unit test failed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(64'd10 * 64'd3000000);
+    $display("FAIL watchdog: the test did not end");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "bias unit test hung");
+  end
+
+endmodule

@@ -1,0 +1,726 @@
+// Walker and maintenance engine unit test
+
+module tb_au_maint;
+
+  import au_pkg::*;
+
+  // Take the build configuration, with the grid overrides of the runner
+  function automatic au_cfg_t bench_cfg();
+    au_cfg_t cfg;
+    cfg = AuCfgDefault;
+`ifdef AU_TB_SETS
+    cfg.NumSets = `AU_TB_SETS;
+`endif
+`ifdef AU_TB_WAYS
+    cfg.NumWays = `AU_TB_WAYS;
+`endif
+`ifdef AU_TB_EVICTS
+    cfg.NumEvicts = `AU_TB_EVICTS;
+`endif
+    return cfg;
+  endfunction
+
+  localparam au_cfg_t Cfg = bench_cfg();
+  localparam int unsigned Sets = Cfg.NumSets;
+  localparam int unsigned Ways = Cfg.NumWays;
+  localparam int unsigned Evicts = Cfg.NumEvicts;
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned S3Latency = 3;
+  localparam longint unsigned WalkTimeout = 2000000;
+
+  // Lines of the cache come from a region a few cache sizes wide
+  localparam line_addr_t Region = line_addr_t'(64'h1_2340_0000 >> LineOffsetBits);
+  localparam int unsigned RegionLines = 6 * Sets;
+
+  // Bookkeeping
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void progress(string what);
+    $display("[cycle %0d] %s", cycle, what);
+  endfunction
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Ports
+  logic                      flip_walk_valid = 1'b0;
+  walk_req_t                 flip_walk = '0;
+  logic          [      1:0] req_valid;
+  logic          [      1:0] req_ready;
+  walk_req_t     [      1:0] req;
+  logic          [      1:0] done;
+  logic                      walk_busy;
+  logic                      walk_op_valid;
+  logic                      walk_op_ready = 1'b0;
+  pipe_op_t                  walk_op;
+  walk_range_t               walk_range;
+  logic                      result_valid = 1'b0;
+  pipe_result_t              result = '0;
+  logic                      wb_valid = 1'b0;
+  line_addr_t                wb_addr = '0;
+  logic                      release_valid = 1'b0;
+  line_addr_t                release_addr = '0;
+  logic                      cmd_valid = 1'b0;
+  logic                      cmd_ready;
+  maint_cmd_t                cmd = '0;
+  maint_status_t             status;
+  logic                      maint_walk_valid;
+  logic                      maint_walk_ready;
+  walk_req_t                 maint_walk;
+
+  assign req_valid = {maint_walk_valid, flip_walk_valid};
+  assign req = {maint_walk, flip_walk};
+  assign maint_walk_ready = req_ready[1];
+
+  au_walk #(
+      .Cfg(Cfg)
+  ) u_walk (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .req_valid_i    (req_valid),
+      .req_ready_o    (req_ready),
+      .req_i          (req),
+      .done_o         (done),
+      .busy_o         (walk_busy),
+      .walk_op_valid_o(walk_op_valid),
+      .walk_op_ready_i(walk_op_ready),
+      .walk_op_o      (walk_op),
+      .walk_range_o   (walk_range),
+      .result_valid_i (result_valid),
+      .result_i       (result),
+      .wb_valid_i     (wb_valid),
+      .wb_addr_i      (wb_addr),
+      .release_valid_i(release_valid),
+      .release_addr_i (release_addr)
+  );
+
+  au_maint u_maint (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cmd_valid_i     (cmd_valid),
+      .cmd_ready_o     (cmd_ready),
+      .cmd_i           (cmd),
+      .status_o        (status),
+      .walk_req_valid_o(maint_walk_valid),
+      .walk_req_ready_i(maint_walk_ready),
+      .walk_req_o      (maint_walk),
+      .walk_done_i     (done[1])
+  );
+
+  // Cache model, the stand-in for the tag array
+  bit tag_valid[Sets][Ways];
+  line_addr_t tag_line[Sets][Ways];
+  mesi_e tag_state[Sets][Ways];
+  bit tag_device[Sets][Ways];
+
+  function automatic int unsigned set_of(line_addr_t addr);
+    return int'(addr) & (Sets - 1);
+  endfunction
+
+  // Misses in flight, each reserving a way until it installs its line
+  typedef struct {
+    line_addr_t addr;
+    int unsigned way;
+    mesi_e state;
+    longint unsigned release_cycle;
+  } miss_t;
+  miss_t misses[$];
+
+  // Eviction buffer entries, from walk steps or from other traffic
+  typedef struct {
+    line_addr_t addr;
+    bit walk;
+    longint unsigned release_cycle;
+  } evict_t;
+  evict_t evicts[$];
+  int unsigned evict_capacity = Evicts;
+
+  // Walk steps between the arbiter and S3
+  typedef struct {
+    pipe_op_t op;
+    longint unsigned s3_cycle;
+  } step_t;
+  step_t steps[$];
+
+  // What the running walk must do
+  bit walk_active = 0;
+  int unsigned walk_client = 0;
+  walk_req_t walk_expect;
+  bit walk_by_set = 0;
+  int unsigned line_done[line_addr_t];
+  int unsigned set_done[int unsigned];
+  int unsigned walks_done = 0;
+  int unsigned retries = 0;
+  int unsigned handed = 0;
+  int unsigned written_back[line_addr_t];
+
+  // Snapshot of the cache before the walk
+  bit snap_valid[Sets][Ways];
+  line_addr_t snap_line[Sets][Ways];
+  mesi_e snap_state[Sets][Ways];
+
+  // Traffic knobs
+  int unsigned op_ready_pct = 60;
+  int unsigned miss_pct = 0;
+  int unsigned evict_noise_pct = 0;
+
+  function automatic bit in_walk(line_addr_t addr);
+    return addr >= walk_expect.base && addr <= walk_expect.last;
+  endfunction
+
+  function automatic bit set_reserved(int unsigned set);
+    foreach (misses[i]) begin
+      if (set_of(misses[i].addr) == set) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit line_missing(line_addr_t addr);
+    foreach (misses[i]) begin
+      if (misses[i].addr == addr) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit needs_action(int unsigned set, int unsigned way, op_kind_e kind);
+    if (!tag_valid[set][way]) return 0;
+    return (kind == OpWalkFlush) || (tag_state[set][way] == StateM);
+  endfunction
+
+  // Apply the walk to one way, the way S3 does. Returns 0 when the eviction
+  // buffer has no room.
+  function automatic bit act_on_way(int unsigned set, int unsigned way, op_kind_e kind,
+                                    output bit wb, output line_addr_t addr);
+    evict_t entry;
+    wb = 0;
+    addr = tag_line[set][way];
+    if (tag_state[set][way] == StateM || !tag_device[set][way]) begin
+      if (evicts.size() >= evict_capacity) return 0;
+      entry.addr = addr;
+      entry.walk = 1;
+      entry.release_cycle = cycle + ((tag_state[set][way] == StateM) ? longint'($urandom_range(
+          10, 150)) : longint'($urandom_range(1, 4)));
+      evicts.push_back(entry);
+      wb = 1;
+      if (tag_state[set][way] == StateM) written_back[addr]++;
+    end
+    if (kind == OpWalkClean && tag_device[set][way]) begin
+      tag_state[set][way] = StateE;
+    end else begin
+      tag_valid[set][way] = 0;
+      tag_state[set][way] = StateI;
+    end
+    return 1;
+  endfunction
+
+  // Decide one walk step in its S3 cycle
+  task automatic decide(input pipe_op_t op, output outcome_e outcome, output wait_reason_e reason,
+                        output bit wb, output line_addr_t addr);
+    wb = 0;
+    addr = '0;
+    outcome = OutcomeDone;
+    reason = WaitNone;
+    if (!walk_range.by_set) begin
+      int unsigned set = set_of(op.addr);
+      if (line_missing(op.addr)) begin
+        outcome = OutcomeRetry;
+        reason  = WaitLine;
+        return;
+      end
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (tag_valid[set][way] && tag_line[set][way] == op.addr &&
+            needs_action(set, way, op.kind)) begin
+          if (!act_on_way(set, way, op.kind, wb, addr)) begin
+            outcome = OutcomeRetry;
+            reason  = WaitEvict;
+          end
+          return;
+        end
+      end
+    end else begin
+      int unsigned set = int'(op.addr[SetBits-1:0]);
+      int unsigned matching = 0;
+      int unsigned first = 0;
+      if (set_reserved(set)) begin
+        outcome = OutcomeRetry;
+        reason  = WaitMshr;
+        return;
+      end
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (needs_action(set, way, op.kind) && tag_line[set][way] >= walk_range.base &&
+            tag_line[set][way] <= walk_range.last) begin
+          if (matching == 0) first = way;
+          matching++;
+        end
+      end
+      if (matching != 0) begin
+        if (!act_on_way(set, first, op.kind, wb, addr)) begin
+          outcome = OutcomeRetry;
+          reason  = WaitEvict;
+        end else if (matching > 1) begin
+          outcome = OutcomeRetry;
+        end
+      end
+    end
+  endtask
+
+  // Pipeline, eviction buffer and miss stand-ins, driven at the falling edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      walk_op_ready <= 1'b0;
+      result_valid <= 1'b0;
+      wb_valid <= 1'b0;
+      release_valid <= 1'b0;
+      steps.delete();
+      evicts.delete();
+      misses.delete();
+    end else begin
+      walk_op_ready <= ($urandom_range(0, 99) < op_ready_pct);
+
+      // S3 of the step issued three cycles ago
+      result_valid <= 1'b0;
+      wb_valid <= 1'b0;
+      if (steps.size() != 0 && steps[0].s3_cycle == cycle) begin
+        pipe_result_t decision;
+        bit wb;
+        line_addr_t addr;
+        outcome_e outcome;
+        wait_reason_e reason;
+        decide(steps[0].op, outcome, reason, wb, addr);
+        decision = '0;
+        decision.op = steps[0].op;
+        decision.outcome = outcome;
+        decision.reason = reason;
+        result_valid <= 1'b1;
+        result <= decision;
+        wb_valid <= wb;
+        wb_addr <= addr;
+        if (wb) handed++;
+        if (outcome == OutcomeRetry) begin
+          retries++;
+        end else if (walk_range.by_set) begin
+          set_done[int'(steps[0].op.addr[SetBits-1:0])]++;
+        end else begin
+          line_done[steps[0].op.addr]++;
+        end
+        void'(steps.pop_front());
+      end
+
+      // Release one due eviction entry per cycle
+      release_valid <= 1'b0;
+      foreach (evicts[i]) begin
+        if (evicts[i].release_cycle <= cycle) begin
+          release_valid <= 1'b1;
+          release_addr  <= evicts[i].addr;
+          evicts.delete(i);
+          break;
+        end
+      end
+
+      // Misses install their lines
+      for (int i = misses.size() - 1; i >= 0; i--) begin
+        if (misses[i].release_cycle <= cycle) begin
+          automatic int unsigned set = set_of(misses[i].addr);
+          tag_valid[set][misses[i].way] = 1;
+          tag_line[set][misses[i].way] = misses[i].addr;
+          tag_state[set][misses[i].way] = misses[i].state;
+          tag_device[set][misses[i].way] = 0;
+          misses.delete(i);
+        end
+      end
+
+      // Other traffic: new misses outside the walk, and eviction entries
+      if ($urandom_range(0, 99) < miss_pct) new_miss(0);
+      if ($urandom_range(0, 99) < evict_noise_pct && evicts.size() < evict_capacity) begin
+        evict_t entry;
+        entry.addr = Region + line_addr_t'($urandom_range(0, RegionLines - 1));
+        entry.walk = 0;
+        entry.release_cycle = cycle + longint'($urandom_range(30, 300));
+        evicts.push_back(entry);
+      end
+    end
+  end
+
+  // Open a miss on an invalid way, inside the walk or outside it
+  function automatic void new_miss(bit in_range);
+    miss_t miss;
+    int unsigned set;
+    line_addr_t addr;
+    addr = Region + line_addr_t'($urandom_range(0, RegionLines - 1));
+    if (walk_active && (in_walk(addr) != in_range)) return;
+    if (line_missing(addr)) return;
+    set = set_of(addr);
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (tag_valid[set][way] && tag_line[set][way] == addr) return;
+    end
+    foreach (misses[i]) begin
+      if (set_of(misses[i].addr) == set) return;
+    end
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (!tag_valid[set][way]) begin
+        miss.addr = addr;
+        miss.way = way;
+        miss.state = ($urandom_range(0, 1) != 0) ? StateM : StateE;
+        miss.release_cycle = cycle + longint'($urandom_range(20, 400));
+        misses.push_back(miss);
+        return;
+      end
+    end
+  endfunction
+
+  // Check the walker at the rising edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (walk_op_valid && walk_op_ready) begin
+        step_t step;
+        check(walk_active, "walk step outside a walk");
+        check(walk_op.source == SrcWalk && walk_op.kind == walk_expect.kind, $sformatf(
+              "step source %0d kind %0d", walk_op.source, walk_op.kind));
+        if (walk_by_set) begin
+          check(walk_op.addr < line_addr_t'(Sets), $sformatf("set step %0h", walk_op.addr));
+        end else begin
+          check(in_walk(walk_op.addr), $sformatf("line step %0h outside the range", walk_op.addr));
+        end
+        step.op = walk_op;
+        step.s3_cycle = cycle + S3Latency;
+        steps.push_back(step);
+      end
+      if (walk_active && walk_op_valid) begin
+        check(walk_range.base == walk_expect.base && walk_range.last == walk_expect.last &&
+              walk_range.by_set == walk_by_set, "range seen by S3");
+      end
+    end
+  end
+
+  function automatic void start_walk(int unsigned client, walk_req_t request);
+    check(!walk_active, "walk granted while another runs");
+    walk_active = 1;
+    walk_client = client;
+    walk_expect = request;
+    walk_by_set = (request.last - request.base) >= line_addr_t'(Sets - 1);
+    line_done.delete();
+    set_done.delete();
+    written_back.delete();
+    handed = 0;
+    retries = 0;
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        snap_valid[set][way] = tag_valid[set][way];
+        snap_line[set][way]  = tag_line[set][way];
+        snap_state[set][way] = tag_state[set][way];
+      end
+    end
+  endfunction
+
+  // At the end: every step done once, every write-back released, and every
+  // line of the range clean or gone
+  function automatic void end_walk(int unsigned client);
+    int unsigned bad_steps = 0;
+    int unsigned bad_lines = 0;
+    int unsigned lost = 0;
+    check(walk_active && client == walk_client, $sformatf("done for client %0d", client));
+    check(steps.size() == 0, "walk ended with steps in the pipeline");
+    foreach (evicts[i]) begin
+      check(!evicts[i].walk, $sformatf("walk ended before the write-back of %0h", evicts[i].addr));
+    end
+    if (walk_by_set) begin
+      for (int unsigned set = 0; set < Sets; set++) begin
+        if (!set_done.exists(set) || set_done[set] != 1) bad_steps++;
+      end
+      check(set_done.size() == Sets, "set steps outside the cache");
+    end else begin
+      for (line_addr_t addr = walk_expect.base; addr <= walk_expect.last; addr++) begin
+        if (!line_done.exists(addr) || line_done[addr] != 1) bad_steps++;
+        if (addr == walk_expect.last) break;
+      end
+      check(longint'(line_done.size()) == longint'(walk_expect.last - walk_expect.base) + 1,
+            "line steps outside the range");
+    end
+    check(bad_steps == 0, $sformatf("%0d steps not done exactly once", bad_steps));
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        // Lines of the range are clean after a clean and gone after a flush
+        if (tag_valid[set][way] && in_walk(tag_line[set][way]) &&
+            (tag_state[set][way] == StateM || walk_expect.kind == OpWalkFlush)) begin
+          bad_lines++;
+          if (bad_lines <= 3) begin
+            progress($sformatf("line %0h set %0d way %0d state %0d kept", tag_line[set][way], set,
+                               way, tag_state[set][way]));
+          end
+        end
+        // Dirty lines of the range that were there are written back once
+        if (snap_valid[set][way] && in_walk(snap_line[set][way]) && snap_state[set][way] == StateM
+            && (!written_back.exists(snap_line[set][way]) ||
+                written_back[snap_line[set][way]] != 1)) begin
+          lost++;
+        end
+        // Lines outside the range keep their state
+        if (snap_valid[set][way] && !in_walk(snap_line[set][way]) &&
+            (!tag_valid[set][way] || tag_line[set][way] != snap_line[set][way] ||
+             tag_state[set][way] != snap_state[set][way])) begin
+          bad_lines++;
+          if (bad_lines <= 3) begin
+            progress($sformatf("line %0h set %0d way %0d changed outside the range",
+                               snap_line[set][way], set, way));
+          end
+        end
+      end
+    end
+    check(bad_lines == 0, $sformatf("%0d lines in the wrong state after the walk", bad_lines));
+    check(lost == 0, $sformatf("%0d dirty lines not written back exactly once", lost));
+    walk_active = 0;
+    walks_done++;
+  endfunction
+
+  // Fill the cache with lines of the region in random states. Way w of a set
+  // holds the line that lies (w + rotation) mod 2W cache sizes above the region.
+  task automatic fill_cache();
+    while (misses.size() != 0) tick();
+    for (int unsigned set = 0; set < Sets; set++) begin
+      int unsigned rotation = $urandom_range(0, 2 * Ways - 1);
+      for (int unsigned way = 0; way < Ways; way++) begin
+        int unsigned slice = (way + Ways * $urandom_range(0, 1) + rotation) % (2 * Ways);
+        tag_valid[set][way] = ($urandom_range(0, 9) < 8);
+        tag_line[set][way] = Region + line_addr_t'(set) + line_addr_t'(Sets) * line_addr_t'(slice);
+        tag_state[set][way] = tag_valid[set][way] ? mesi_e'($urandom_range(1, 3)) : StateI;
+        tag_device[set][way] = ($urandom_range(0, 1) != 0);
+      end
+    end
+  endtask
+
+  // Stimulus
+  task automatic tick(int unsigned count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_walk();
+    longint unsigned start = cycle;
+    while ((walk_active || walk_busy || status.busy || flip_walk_valid || cmd_valid) &&
+           cycle - start < WalkTimeout) begin
+      tick();
+    end
+    check(!walk_active && !walk_busy, "walk hangs");
+  endtask
+
+  // Walk of the flip client, held until the checker has seen it granted
+  int unsigned flip_grants = 0;
+  task automatic flip_client_walk(op_kind_e kind, line_addr_t base, line_addr_t last);
+    longint unsigned start = cycle;
+    int unsigned grants = flip_grants;
+    walk_req_t request;
+    request.kind = kind;
+    request.base = base;
+    request.last = last;
+    flip_walk = request;
+    flip_walk_valid = 1'b1;
+    do tick(); while (flip_grants == grants && cycle - start < WalkTimeout);
+    check(flip_grants != grants, "flip client walk not granted");
+    flip_walk_valid = 1'b0;
+  endtask
+
+  // Walk ends first, then grants, which may come in the same cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        if (done[c]) end_walk(c);
+      end
+      if (req_valid[0] && req_ready[0]) begin
+        start_walk(0, req[0]);
+        flip_grants++;
+      end else if (req_valid[1] && req_ready[1]) begin
+        start_walk(1, req[1]);
+      end
+      check(!(req_ready[0] && req_ready[1]), "one client granted at a time");
+    end
+  end
+
+  // Maintenance commands and their expected walk
+  int unsigned maint_done_count = 0;
+  int unsigned cmd_taken = 0;
+  int unsigned maint_expected = 0;
+  bit maint_expect_walk = 0;
+  walk_req_t maint_expect;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (status.done) maint_done_count++;
+      if (cmd_valid && cmd_ready) cmd_taken++;
+      if (maint_walk_valid && maint_walk_ready) begin
+        check(maint_expect_walk, "maintenance walk for a command that needs none");
+        check(maint_walk.kind == maint_expect.kind && maint_walk.base == maint_expect.base &&
+              maint_walk.last == maint_expect.last, $sformatf(
+              "maintenance walk kind %0d %0h to %0h, expected kind %0d %0h to %0h",
+              maint_walk.kind, maint_walk.base, maint_walk.last, maint_expect.kind,
+              maint_expect.base, maint_expect.last));
+        maint_expect_walk = 0;
+      end
+    end
+  end
+
+  task automatic maint_command(maint_op_e op, bit whole, line_addr_t base, line_addr_t lines);
+    longint unsigned start = cycle;
+    logic [LineAddrWidth:0] end_line;
+    int unsigned done_before = maint_done_count;
+    int unsigned taken = cmd_taken;
+    cmd.op = op;
+    cmd.whole = whole;
+    cmd.base = base;
+    cmd.lines = lines;
+    end_line = {1'b0, base} + {1'b0, lines} - 1;
+    maint_expect.kind = (op == MaintClean) ? OpWalkClean : OpWalkFlush;
+    maint_expect.base = whole ? '0 : base;
+    maint_expect.last = (whole || end_line[LineAddrWidth]) ? '1 : end_line[LineAddrWidth-1:0];
+    maint_expect_walk = (op != MaintNone) && (whole || lines != '0);
+    cmd_valid = 1'b1;
+    do tick(); while (cmd_taken == taken && cycle - start < WalkTimeout);
+    cmd_valid = 1'b0;
+    check(status.busy, "maintenance busy after the command is taken");
+    while (maint_done_count == done_before && cycle - start < WalkTimeout) tick();
+    check(maint_done_count == done_before + 1, "one done pulse per command");
+    check(!status.busy, "maintenance idle after done");
+    check(!maint_expect_walk, "maintenance command walked");
+  endtask
+
+  // Range shapes of one walk kind through the flip client
+  task automatic range_shapes(op_kind_e kind);
+    line_addr_t base;
+    fill_cache();
+    progress("one line");
+    flip_client_walk(kind, Region + 5, Region + 5);
+    wait_walk();
+    progress("short range across a set wrap");
+    base = Region + line_addr_t'(Sets - 3);
+    flip_client_walk(kind, base, base + 9);
+    wait_walk();
+    progress("one line short of the set count, by line");
+    fill_cache();
+    base = Region + 17;
+    flip_client_walk(kind, base, base + line_addr_t'(Sets - 2));
+    wait_walk();
+    progress("exactly the set count, by set");
+    fill_cache();
+    flip_client_walk(kind, base, base + line_addr_t'(Sets - 1));
+    wait_walk();
+    progress("unaligned range past the set count, by set");
+    fill_cache();
+    flip_client_walk(kind, base + 3, base + line_addr_t'(3 * Sets + 5));
+    wait_walk();
+    progress("range covering every line of the region");
+    fill_cache();
+    flip_client_walk(kind, Region, Region + line_addr_t'(RegionLines - 1));
+    wait_walk();
+  endtask
+
+  initial begin
+    progress($sformatf("walker and maintenance unit test: %0d sets, %0d ways, %0d evictions", Sets,
+                       Ways, Evicts));
+    tick(3);
+    rst_n <= 1'b1;
+    tick(2);
+    check(!walk_busy && !status.busy && cmd_ready, "idle after reset");
+
+    progress("flush walks of every range shape");
+    range_shapes(OpWalkFlush);
+    progress("clean walks of every range shape");
+    range_shapes(OpWalkClean);
+
+    // Walks while misses and evictions come and go, with a small eviction buffer
+    progress("walks under miss and eviction traffic, eviction buffer nearly full");
+    fill_cache();
+    evict_capacity = (Evicts > 4) ? 4 : Evicts;
+    evict_noise_pct = 20;
+    miss_pct = 10;
+    for (int unsigned i = 0; i < 30; i++) new_miss(1);
+    flip_client_walk(OpWalkFlush, Region + 100, Region + 100 + line_addr_t'(Sets / 2));
+    wait_walk();
+    for (int unsigned i = 0; i < 30; i++) new_miss(1);
+    flip_client_walk(OpWalkClean, Region, Region + line_addr_t'(2 * Sets));
+    wait_walk();
+    evict_capacity = Evicts;
+    evict_noise_pct = 0;
+    miss_pct = 0;
+
+    // Maintenance commands of each kind
+    progress("clean by range");
+    fill_cache();
+    maint_command(MaintClean, 0, Region + 40, line_addr_t'(Sets / 4));
+    progress("invalidate by range, dirty lines written back");
+    maint_command(MaintInvalidate, 0, Region + 7, line_addr_t'(3 * Sets));
+    progress("clean and invalidate by range");
+    fill_cache();
+    maint_command(MaintCleanInvalidate, 0, Region + 1, line_addr_t'(Sets + 1));
+    progress("clean of the whole cache");
+    fill_cache();
+    maint_command(MaintClean, 1, '0, '0);
+    progress("invalidate of the whole cache");
+    maint_command(MaintInvalidate, 1, Region, line_addr_t'(5));
+    progress("clean and invalidate of the whole cache under traffic");
+    fill_cache();
+    miss_pct = 10;
+    evict_noise_pct = 10;
+    maint_command(MaintCleanInvalidate, 1, '0, '0);
+    miss_pct = 0;
+    evict_noise_pct = 0;
+    wait_walk();
+    progress("range running past the top of the address space");
+    maint_command(MaintInvalidate, 0, '1 - line_addr_t'(10), line_addr_t'(100));
+    progress("empty range and no operation");
+    maint_command(MaintClean, 0, Region, '0);
+    maint_command(MaintNone, 1, '0, '0);
+
+    // Both clients at once: the flip engine goes first
+    progress("both clients at once");
+    fill_cache();
+    fork
+      maint_command(MaintClean, 0, Region, line_addr_t'(Sets / 8));
+      begin
+        tick(1);
+        flip_client_walk(OpWalkFlush, Region + line_addr_t'(Sets), Region +
+                         line_addr_t'(Sets + Sets / 8));
+      end
+    join
+    wait_walk();
+
+    // Reset in the middle of a walk
+    progress("reset during a walk");
+    fill_cache();
+    flip_client_walk(OpWalkFlush, Region, Region + line_addr_t'(RegionLines - 1));
+    tick(200);
+    rst_n <= 1'b0;
+    tick(2);
+    walk_active = 0;
+    rst_n <= 1'b1;
+    tick(2);
+    check(!walk_busy && !status.busy, "idle after reset in a walk");
+    fill_cache();
+    flip_client_walk(OpWalkClean, Region + 9, Region + 9 + line_addr_t'(Sets / 2));
+    wait_walk();
+
+    progress($sformatf("%0d walks done", walks_done));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "walker and maintenance unit test failed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(64'd10 * 64'd20000000);
+    $display("FAIL watchdog: the test did not end");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "walker and maintenance unit test hung");
+  end
+
+endmodule
