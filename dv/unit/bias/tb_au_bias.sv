@@ -519,6 +519,7 @@ module tb_au_bias;
   int unsigned hot_granules[$];
 
   function automatic int unsigned pick_granule();
+    if (flip_active && $urandom_range(0, 1) == 0) return flip_granule;
     if (hot_granules.size() != 0 && $urandom_range(0, 3) != 0) begin
       return hot_granules[$urandom_range(0, hot_granules.size() - 1)];
     end
