@@ -57,6 +57,7 @@ module au_bias
     output line_addr_t block_mask_o,
     input  logic       mshr_in_granule_i,
     input  logic       evict_in_granule_i,
+    input  logic       home_in_granule_i,
 
     // Walker client
     output logic      walk_req_valid_o,
@@ -148,6 +149,7 @@ module au_bias
       .block_mask_o       (block_mask_o),
       .mshr_in_granule_i  (mshr_in_granule_i),
       .evict_in_granule_i (evict_in_granule_i),
+      .home_in_granule_i  (home_in_granule_i),
       .write_valid_o      (write_valid),
       .write_granule_o    (write_granule),
       .write_device_o     (write_device),

@@ -37,6 +37,7 @@ module au_bias_flip
     output line_addr_t  block_mask_o,
     input  logic        mshr_in_granule_i,
     input  logic        evict_in_granule_i,
+    input  logic        home_in_granule_i,
     output logic        write_valid_o,
     output granule_id_t write_granule_o,
     output logic        write_device_o,
@@ -105,6 +106,7 @@ module au_bias_flip
   logic [LineAddrWidth-1:0] granule_offset;
 
   // Recall issue and GO return
+  logic held;
   logic slot_free_valid;
   logic [RecallSlotWidth-1:0] slot_free_index;
   logic recall_fire;
@@ -131,6 +133,9 @@ module au_bias_flip
   // Granule to line range, the window base being aligned to the largest granule
   assign granule_lines = (LineCountWidth)'(1) << cfg_i.granule;
   assign granule_offset = LineAddrWidth'(granule_q) << (GranuleLineShift + 32'(cfg_i.granule));
+
+  // A miss, an eviction or a host access holds a line of the granule
+  assign held = mshr_in_granule_i || evict_in_granule_i || home_in_granule_i;
 
   // Free recall slot
   au_prio_enc #(
@@ -227,7 +232,7 @@ module au_bias_flip
           drain_d = drain_q - 1'b1;
         end else if (cancel_q) begin
           state_d = FlipEnd;
-        end else if (!mshr_in_granule_i && !evict_in_granule_i) begin
+        end else if (!held) begin
           state_d = to_device_q ? FlipRecall : FlipWalk;
           recall_addr_d = base_q;
         end
@@ -244,7 +249,7 @@ module au_bias_flip
 
       // Victims of the granule chosen by other misses may still be leaving
       FlipSettle: begin
-        if (!mshr_in_granule_i && !evict_in_granule_i) begin
+        if (!held) begin
           state_d = FlipEnd;
         end
       end
@@ -361,7 +366,7 @@ module au_bias_flip
   `AU_ASSERT(granule_range_legal, (state_q == FlipSetup) |-> (cfg_i.granule <= 3'd5))
   `AU_ASSERT(no_recall_after_cancel, cancel_q |-> !recall_valid_o)
   `AU_ASSERT(end_without_recalls, (state_q == FlipEnd) |-> (slot_busy_q == '0))
-  `AU_ASSERT(end_without_misses, write_valid_o |-> !mshr_in_granule_i && !evict_in_granule_i)
+  `AU_ASSERT(end_without_misses, write_valid_o |-> !held)
   `AU_ASSERT(single_report, $onehot0({status_done_q, status_cancelled_q}))
 
 endmodule

@@ -86,6 +86,7 @@ module tb_au_bias;
   line_addr_t                  block_mask;
   logic                        mshr_in_granule = 1'b0;
   logic                        evict_in_granule = 1'b0;
+  logic                        home_in_granule = 1'b0;
   logic                        walk_req_valid;
   logic                        walk_req_ready = 1'b0;
   walk_req_t                   walk_req;
@@ -135,6 +136,7 @@ module tb_au_bias;
       .block_mask_o         (block_mask),
       .mshr_in_granule_i    (mshr_in_granule),
       .evict_in_granule_i   (evict_in_granule),
+      .home_in_granule_i    (home_in_granule),
       .walk_req_valid_o     (walk_req_valid),
       .walk_req_ready_i     (walk_req_ready),
       .walk_req_o           (walk_req),
@@ -186,7 +188,7 @@ module tb_au_bias;
   // Misses and evictions that hold lines, released at their cycle
   typedef struct {
     line_addr_t addr;
-    bit mshr;
+    int unsigned kind;
     longint unsigned release_cycle;
   } held_t;
   held_t held[$];
@@ -198,12 +200,14 @@ module tb_au_bias;
     return 0;
   endfunction
 
-  task automatic hold_lines(int unsigned granule, int unsigned count, bit mshr, int unsigned min_delay,
+  // Kinds of holder: 0 eviction, 1 miss, 2 host access of the home
+  task automatic hold_lines(int unsigned granule, int unsigned count, int unsigned kind,
+                            int unsigned min_delay,
                             int unsigned max_delay);
     for (int unsigned i = 0; i < count; i++) begin
       held_t entry;
       entry.addr = granule_base(granule) + line_addr_t'($urandom_range(0, granule_lines() - 1));
-      entry.mshr = mshr;
+      entry.kind = kind;
       entry.release_cycle = cycle + longint'($urandom_range(min_delay, max_delay));
       held.push_back(entry);
     end
@@ -253,6 +257,7 @@ module tb_au_bias;
       recall_go_valid <= '0;
       mshr_in_granule <= 1'b0;
       evict_in_granule <= 1'b0;
+      home_in_granule <= 1'b0;
     end else begin
       // Release held lines
       for (int i = held.size() - 1; i >= 0; i--) begin
@@ -260,10 +265,14 @@ module tb_au_bias;
       end
       mshr_in_granule <= 1'b0;
       evict_in_granule <= 1'b0;
+      home_in_granule <= 1'b0;
       foreach (held[i]) begin
         if (block_valid && ((held[i].addr & block_mask) == block_base)) begin
-          if (held[i].mshr) mshr_in_granule <= 1'b1;
-          else evict_in_granule <= 1'b1;
+          case (held[i].kind)
+            1: mshr_in_granule <= 1'b1;
+            2: home_in_granule <= 1'b1;
+            default: evict_in_granule <= 1'b1;
+          endcase
         end
       end
 
@@ -492,7 +501,7 @@ module tb_au_bias;
         if (walk_victim) begin
           held_t entry;
           entry.addr = granule_base(flip_granule) + 3;
-          entry.mshr = 0;
+          entry.kind = 0;
           entry.release_cycle = walk_due + 80;
           held.push_back(entry);
           walk_victim = 0;
@@ -650,6 +659,7 @@ module tb_au_bias;
     progress("flip to host behind misses and evictions, victim after the walk");
     hold_lines(5, 2, 1, 20, 100);
     hold_lines(5, 2, 0, 20, 250);
+    hold_lines(5, 1, 2, 20, 150);
     walk_victim = 1;
     software_flip(5, 0);
     wait_idle();
@@ -679,6 +689,7 @@ module tb_au_bias;
     software_flip(12, 1);
     wait_idle();
     hold_lines(12, 2, 0, 10, 150);
+    hold_lines(12, 1, 2, 10, 200);
     home_flip(12);
     tick(30);
     home_flip(12);
@@ -690,7 +701,7 @@ module tb_au_bias;
     for (int unsigned i = 0; i < 12; i++) begin
       automatic int unsigned granule = 40 + 3 * $urandom_range(0, 5);
       progress($sformatf("flip %0d of granule %0d", i, granule));
-      if ($urandom_range(0, 2) == 0) hold_lines(granule, 2, $urandom_range(0, 1), 5, 120);
+      if ($urandom_range(0, 2) == 0) hold_lines(granule, 2, $urandom_range(0, 2), 5, 120);
       if (model_device[granule] && $urandom_range(0, 3) == 0) begin
         home_flip(granule);
       end else begin
