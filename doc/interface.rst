@@ -579,6 +579,103 @@ a completed flip. Software retries a cancelled flip.
 
 Accelerator operations to a blocked granule wait until the flip ends.
 
+Granule g covers the ``1024 << BIAS_GRANULE.SHIFT`` lines that start
+``g << BIAS_GRANULE.SHIFT`` times 64 KiB above the window base. The window
+base is a multiple of 2 MiB, so every granule is an aligned block of lines.
+
+The flip engine runs one flip at a time. A flip requested by a host access
+goes ahead of a software request that waits, and a software request waits
+(``FLIP_STATUS.PENDING``) while any flip runs. A flip runs its whole sequence
+even when the granule already has the bias it asks for. A flip to host bias
+of a host-bias granule then finds no line to write back, and a flip to
+device bias of a device-bias granule sends its recalls again and leaves the
+device's cached lines as they are.
+
+The steps of a flip, as seen at the ports, are these:
+
+#. The granule is blocked. Accelerator operations to it that have not yet
+   been looked up wait from now on.
+#. The flip waits until no miss, eviction, host access of the
+   device-memory home or pipeline operation holds a line of the granule.
+#. A flip to host bias walks the granule. Each dirty line is written to
+   device memory through the cache-path master, and every line of the
+   granule is invalidated. Clean lines are dropped without a message. The
+   flip then waits again until no eviction holds a line of the granule,
+   because a miss to another granule can choose a victim in this one while
+   the walk runs.
+#. A flip to device bias sends one RdOwnNoData for each line of the granule,
+   in ascending address order, with a CQID of class recall. At most 64
+   recalls are outstanding. The GO of a recall carries no data and its
+   granted state is ignored.
+#. The bias is written and the granule is unblocked in the same cycle.
+
+A caching M2S read that cancels a flip to device bias is answered from
+memory at once. Recalls already queued for the D2H request channel when the
+cancel is taken may still be sent, and their GOs are awaited like the
+others.
+
+A recall answered with GO-Err fails the flip. No further recall is sent, the
+GOs of the recalls already sent are awaited, the granule stays in host bias,
+the flip is reported to software as cancelled, and a GO-Err event is logged
+with the first line of the granule as its address and the CQID as its info.
+A GO with a recall CQID that names no outstanding recall is dropped and
+logged as a protocol error.
+
+Only flips requested by software are reported in ``FLIP_STATUS`` and the
+interrupt status. ``FLIP_STATUS.BUSY`` is set while any flip runs.
+
+Cache maintenance
+-----------------
+
+Software cleans or invalidates a range of lines, or the whole cache, through
+the maintenance registers. The command is applied while accelerator and host
+traffic go on.
+
+======================= ============================================================
+Command                 Effect on a line of the range that is in the cache
+======================= ============================================================
+Clean                   A dirty host-memory line is written back with DirtyEvict,
+                        which gives up the line, so it ends invalid. A dirty
+                        device-memory line is written to memory through the
+                        cache-path master and stays in the cache, clean (E).
+                        Clean lines are left as they are.
+Invalidate              Every line leaves the cache. A dirty line is first written
+                        back as by Clean, so no data is lost. A clean host-memory
+                        line is given up as a clean victim would be
+                        (CleanEvictNoData, or CleanEvict for E when
+                        ``CACHE_CTRL.CLEAN_EVICT`` is set). A clean device-memory
+                        line is dropped without a message.
+Clean and invalidate    The same as Invalidate.
+======================= ============================================================
+
+Invalidate never discards modified data. It differs from clean and
+invalidate only in its encoding.
+
+A range runs from ``MAINT_BASE`` for ``MAINT_LINES`` lines. With ``WHOLE``
+set, every line of the cache is in the range. The command is finished, and
+``MAINT_DONE`` is set, when every line of the range that was in the cache
+when the command was taken has been handled and every write-back the
+command started has left the eviction buffer. A DirtyEvict has then been
+answered by its GO and its data sent, and a device-memory write has been
+handed to the cache-path master, which keeps it ordered before any later
+access to the line.
+
+Accesses that meet a running command have these outcomes:
+
+* A write whose B was sent before the command was taken is covered. Its
+  line is written back, and dropped by Invalidate.
+* A write that is outstanding while the command runs may or may not be
+  covered. Its line ends either written back or dirty in the cache with the
+  write's data. No write is lost either way.
+* A line read while an Invalidate runs may be fetched again and stay in the
+  cache after the command.
+* A line with a miss in flight is handled once the miss has installed it.
+
+The maintenance engine and the flip engine share one walker, so one of them
+waits while the other walks. A flip goes first when both are waiting. A
+walk issues at most one pipeline operation every second cycle, so the
+accelerator ports keep at least half of the pipeline.
+
 Memory masters
 --------------
 
@@ -783,8 +880,8 @@ Offset Register       Field   Bits Access Reset Meaning
 A write with ``START`` set is refused while ``PENDING`` is set, when ``OP``
 (as the write leaves it) is 0, or, with ``WHOLE`` clear, when the range is
 empty or runs past 2\ :sup:`52`. A refused write changes no field. The end
-of a command sets the interrupt status bit ``MAINT_DONE``. Invalidate drops
-dirty data.
+of a command sets the interrupt status bit ``MAINT_DONE``. Invalidate writes
+dirty lines back before it drops them (see Cache maintenance).
 
 Error log
 ~~~~~~~~~

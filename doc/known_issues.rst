@@ -22,15 +22,26 @@ Features not built
        and the snoop corner cases (SnpInv against a waiting RdOwn, a snoop
        hitting a DirtyEvict that awaits WritePull) are checked only in the
        protocol model.
-   * - Device-memory home, bias table and flip engine
+   * - Device-memory home
      - Not built. The block returns no M2S credits and sends no S2M
        message. The device-memory window is always empty, so every address
        is host memory.
+   * - Bias table and flip engine at the top level
+     - ``au_bias`` is built and passes its unit test, but it is not yet
+       connected in ``au_dcoh``. Its pipeline side (the S1 bias read,
+       ``WaitGranule`` for blocked granules, the MSHR, eviction and home
+       checks against the blocked granule, and the recall requests and their
+       GOs in the host agent) lives in core units that are being changed for
+       the snoop engine, and waits for them. No top-level test flips a
+       granule yet.
    * - Memory ports
      - Not built. Both memory masters are idle.
-   * - Maintenance engine
-     - Not built. There is no clean or invalidate by range, so tests drain
-       the cache with device-memory-direct reads.
+   * - Maintenance engine at the top level
+     - ``au_walk`` and ``au_maint`` are built and pass their unit test, but
+       they are not yet connected in ``au_dcoh``. The S3 decision for walk
+       steps (see the walker's design document) and the walk write-back
+       report wait for the core units, as above. Tests still drain the cache
+       with device-memory-direct reads.
    * - Register block and error log
      - Not built. Every APB access is answered at once with PSLVERR, and
        ``irq_o`` stays low. Error events from the units are not collected.
@@ -96,3 +107,17 @@ Weaknesses
        re-encodes a word in one cycle, which is its longest path.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.
+   * - Walk steps against a busy set
+     - A set step waits while any way of its set is reserved by an MSHR.
+       Under heavy miss traffic to one set the step can be retried many
+       times. Progress relies on the misses of that set ending, and no test
+       measures the longest wait.
+   * - Flip of a granule that already has the bias asked for
+     - The flip runs its whole sequence. A repeated flip to device bias
+       sends a recall for every line of the granule again, which costs host
+       bandwidth but changes no data.
+   * - Bias unit test stand-ins
+     - The bias bench drives the walker, host agent and the MSHR, eviction
+       and home checks from stand-ins, and the walker bench decides walk
+       steps with a stand-in of the S3 rules. The real pipeline side is not
+       exercised until the units are connected at the top level.

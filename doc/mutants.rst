@@ -67,7 +67,10 @@ mutant and passes on the RTL, and the table is run again. The RTL is never
 changed to make a mutant fail. If the mutant cannot change any output, it is
 proved equivalent with eqy on the mutated cell against the original, the
 proof script is kept beside the table, and the row's status becomes
-``equivalent`` with the reason naming the proof. Only where such a proof
+``equivalent`` with the reason naming the proof. ``dv/mutants/prove.sh ID``
+builds the mutated copy of row ``ID`` under ``build/eqy/ID`` and runs
+``dv/mutants/eqy/ID.eqy`` on it. It exits 0 only when eqy proves every
+partition equivalent. Only where such a proof
 cannot be set up is the row marked ``waived``, with the argument in its
 reason column. At most two rows may be waived.
 

@@ -42,6 +42,11 @@ module tb_au_bias;
     end else begin
       failed++;
       if (failed <= 30) $display("FAIL [cycle %0d] %s", cycle, what);
+      // Stop early, because later checks only repeat the first fault
+      if (failed == 30) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "unit test stopped after %0d failures", failed);
+      end
     end
   endfunction
 

@@ -26,7 +26,7 @@ module tb_au_maint;
   localparam int unsigned Evicts = Cfg.NumEvicts;
   localparam int unsigned SetBits = $clog2(Sets);
   localparam int unsigned S3Latency = 3;
-  localparam longint unsigned WalkTimeout = 2000000;
+  localparam longint unsigned WalkTimeout = 400000;
 
   // Lines of the cache come from a region a few cache sizes wide
   localparam line_addr_t Region = line_addr_t'(64'h1_2340_0000 >> LineOffsetBits);
@@ -43,6 +43,11 @@ module tb_au_maint;
     end else begin
       failed++;
       if (failed <= 30) $display("FAIL [cycle %0d] %s", cycle, what);
+      // Stop early, because later checks only repeat the first fault
+      if (failed == 30) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "unit test stopped after %0d failures", failed);
+      end
     end
   endfunction
 

@@ -1,0 +1,117 @@
+Walker and maintenance engine
+=============================
+
+The walker (``au_walk``) takes a range of lines from one of two clients and
+runs it through the tag pipeline as walk steps. The flip engine is client 0
+and the maintenance engine (``au_maint``) is client 1. Client 0 goes first
+when both wait, and one walk runs at a time.
+
+Walks
+-----
+
+A request names the operation (``OpWalkClean`` or ``OpWalkFlush``) and the
+first and last line of the range. When the range has fewer lines than the
+cache has sets, the walker issues one step per line, with the line's address.
+Otherwise it issues one step per set, with the set number in the low address
+bits, and S3 matches every way of the set against the range on
+``walk_range_o``. A flip walk of a granule is therefore by line for granules
+smaller than the cache's set count and by set otherwise, whichever is
+shorter.
+
+Steps leave on the arbiter's walk source (``walk_op_valid_o``,
+``walk_op_ready_i``, ``walk_op_o``) at most once every ``StepGap`` (2)
+cycles, and at most ``MaxSteps`` (4) are between their issue and their done
+result. The walker reads the S3 result broadcast:
+
+.. list-table:: Step outcomes
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+     - Walker action
+   * - ``OutcomeDone``
+     - The step is finished.
+     - Counts it.
+   * - ``OutcomeRetry``, reason ``WaitNone``
+     - A set step handled one way and more matching ways remain.
+     - Issues the step again at once.
+   * - ``OutcomeRetry``, another reason
+     - A resource is missing or a miss holds the line or set.
+     - Issues the step again after ``RetryGap`` (16) cycles.
+
+A walk ends when every step is done and no write-back it caused is left in
+the eviction buffer. S3 reports each line that a walk step hands to the
+eviction buffer on ``wb_valid_i`` and ``wb_addr_i``. The walker keeps these
+addresses in a CAM of ``NumEvicts`` entries and clears an entry when the
+eviction buffer shows the same address on its release output. An address
+cannot be in the eviction buffer twice, so a release of that address belongs
+to the walk.
+
+S3 decision for walk steps
+--------------------------
+
+The tag pipeline decides a walk step with these rules. They are the contract
+that the unit test's pipeline stand-in follows.
+
+#. A line step whose line has an MSHR, and a set step whose set has a way
+   reserved by an MSHR, retry with ``WaitMshr``.
+#. A line step handles the way that holds its line. A set step handles the
+   first way whose line lies in the range and needs work, and retries with
+   ``WaitNone`` when another such way remains.
+#. A clean step needs work on a modified way. A dirty host-memory line is
+   handed to the eviction buffer as DirtyEvict with a victim read, and the
+   way is invalidated. A dirty device-memory line is handed over as a
+   device write-back, and the way is written E.
+#. A flush step needs work on every valid way. A dirty line is handed over
+   as for clean, a clean host-memory line as a clean victim, and a clean
+   device-memory line is dropped. The way is invalidated.
+#. When the eviction buffer refuses the entry, the step retries with
+   ``WaitEvict`` and nothing is written.
+#. Every handed-over line is reported on the walker's ``wb_valid_i``.
+
+Maintenance engine
+------------------
+
+``au_maint`` takes one command at a time from the register block, turns it
+into a walk request and reports ``busy`` and a one-cycle ``done``.
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Command
+     - Walk
+   * - Clean
+     - ``OpWalkClean``
+   * - Invalidate, clean and invalidate
+     - ``OpWalkFlush``
+   * - Whole cache
+     - Lines 0 to the last line address, so always by set
+   * - Range
+     - ``base`` to ``base + lines - 1``, clipped at the last line address
+
+An empty range and ``MaintNone`` end at once with ``done``, without a walk.
+The register block refuses both, so they are seen only in the unit test.
+``busy`` is high from the cycle after the command is taken, and ``done``
+pulses in the first cycle in which ``busy`` is low again.
+
+Unit test
+---------
+
+``dv/unit/maint/run.sh`` runs ``tb_au_maint`` on the large and small builds
+and on a grid point with 64 sets, 4 ways and 3 eviction entries. The bench
+connects a real ``au_maint`` to client 1 and drives client 0 itself. A
+stand-in for the tag pipeline decides each step three cycles after the
+arbiter takes it, with the rules above, over a cache model filled with lines
+in random states, and models MSHRs that reserve ways and an eviction buffer
+that releases its entries after random delays. At the end of every walk the
+bench checks that every line or set step was done exactly once, that no
+write-back of the walk is still in the eviction buffer, that every line of
+the range is clean (or gone after a flush), that every dirty line of the
+range was written back exactly once, and that every line outside the range
+is unchanged. The walks cover one line, a short range across a set wrap, one
+line short of the set count, exactly the set count, an unaligned range past
+it and a range larger than the cache, with both operations, under miss and
+eviction traffic with a nearly full eviction buffer, each maintenance
+command by range and for the whole cache, a range that runs past the top of
+the address space, empty commands, both clients at once, and a core reset
+during a walk.
