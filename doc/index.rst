@@ -17,6 +17,7 @@ built inside, and how it is verified.
    evict_host
    bias
    maint
+   regs
    model_protocol
    model_pipeline
    verification

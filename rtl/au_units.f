@@ -2,6 +2,7 @@ rtl/data/au_data_pkg.sv
 rtl/port/au_axi_burst_pkg.sv
 rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
+rtl/regs/au_regs_pkg.sv
 rtl/port/au_axi_order.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
@@ -28,3 +29,6 @@ rtl/bias/au_bias_flip.sv
 rtl/bias/au_bias.sv
 rtl/maint/au_walk.sv
 rtl/maint/au_maint.sv
+rtl/regs/au_regs_apb.sv
+rtl/regs/au_regs_errlog.sv
+rtl/regs/au_regs.sv

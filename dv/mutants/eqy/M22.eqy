@@ -1,4 +1,4 @@
-# M21: the default of walk_req_o is all ones instead of all zeros. Every field
+# M22: the default of walk_req_o is all ones instead of all zeros. Every field
 # of walk_req_t is assigned right after the default, so no output can differ.
 
 [gold]
