@@ -200,6 +200,7 @@ module au_dcoh
 
   // Reset sequencing
   logic                              init_done;
+  logic                              tag_init_done;
 
   // Port to arbiter
   logic          [        Ports-1:0] port_op_valid;
@@ -314,6 +315,28 @@ module au_dcoh
 
   // Registers
   csr_cfg_t                          csr;
+
+  // Bias table, walker and maintenance engine
+  logic                              bias_init_done;
+  logic                              bias_err_valid;
+  err_event_t                        bias_err;
+  logic                              flip_req_valid;
+  logic                              flip_req_ready;
+  flip_req_t                         flip_req;
+  flip_status_t                      flip_status;
+  logic                              bias_query_valid;
+  logic                              bias_query_ready;
+  granule_id_t                       bias_query;
+  logic                              bias_answer_valid;
+  logic                              bias_answer_device;
+  logic                              maint_cmd_valid;
+  logic                              maint_cmd_ready;
+  maint_cmd_t                        maint_cmd;
+  maint_status_t                     maint_status;
+  logic          [              1:0] walk_req_valid;
+  logic          [              1:0] walk_req_ready;
+  walk_req_t     [              1:0] walk_req;
+  logic          [              1:0] walk_done;
 
   // Accelerator ports
   for (genvar p = 0; p < Ports; p++) begin : g_port
@@ -432,7 +455,7 @@ module au_dcoh
   ) u_tag_pipe (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .init_done_o         (init_done),
+      .init_done_o         (tag_init_done),
       .issue_valid_i       (issue_valid),
       .issue_i             (issue_op),
       .stage_valid_o       (stage_valid),
@@ -637,7 +660,98 @@ module au_dcoh
       .err_o             (host_err)
   );
 
-  // Units not yet built: device-memory home, bias table, memory ports, maintenance
+  // The core is ready when the tag array and the bias table are both cleared
+  assign init_done = tag_init_done && bias_init_done;
+
+  // Bias table, flip engine, walker and maintenance engine. Their pipeline
+  // side is not connected yet: the pipeline does not read the bias or block
+  // granules, walk steps are not issued, and recalls do not reach the host
+  // agent. A flip or maintenance command is therefore taken and never ends.
+  au_bias #(
+      .Cfg(Cfg)
+  ) u_bias (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (csr),
+      .init_done_o          (bias_init_done),
+      .pipe_read_i          (1'b0),
+      .pipe_granule_i       ('0),
+      .pipe_device_o        (),
+      .pipe_blocked_o       (),
+      .query_valid_i        (bias_query_valid),
+      .query_ready_o        (bias_query_ready),
+      .query_granule_i      (bias_query),
+      .answer_valid_o       (bias_answer_valid),
+      .answer_device_o      (bias_answer_device),
+      .home_lookup_valid_i  (1'b0),
+      .home_lookup_granule_i('0),
+      .home_lookup_valid_o  (),
+      .home_lookup_device_o (),
+      .home_lookup_flip_o   (),
+      .home_flip_valid_i    (1'b0),
+      .home_flip_ready_o    (),
+      .home_flip_granule_i  ('0),
+      .flip_end_valid_o     (),
+      .flip_end_granule_o   (),
+      .flip_req_valid_i     (flip_req_valid),
+      .flip_req_ready_o     (flip_req_ready),
+      .flip_req_i           (flip_req),
+      .flip_status_o        (flip_status),
+      .block_valid_o        (),
+      .block_base_o         (),
+      .block_mask_o         (),
+      .mshr_in_granule_i    (1'b0),
+      .evict_in_granule_i   (1'b0),
+      .home_in_granule_i    (1'b0),
+      .walk_req_valid_o     (walk_req_valid[0]),
+      .walk_req_ready_i     (walk_req_ready[0]),
+      .walk_req_o           (walk_req[0]),
+      .walk_done_i          (walk_done[0]),
+      .recall_valid_o       (),
+      .recall_ready_i       (1'b0),
+      .recall_o             (),
+      .recall_go_valid_i    ('0),
+      .recall_go_i          ('0),
+      .err_valid_o          (bias_err_valid),
+      .err_o                (bias_err)
+  );
+
+  au_maint u_maint (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_valid_i     (maint_cmd_valid),
+      .cmd_ready_o     (maint_cmd_ready),
+      .cmd_i           (maint_cmd),
+      .status_o        (maint_status),
+      .walk_req_valid_o(walk_req_valid[1]),
+      .walk_req_ready_i(walk_req_ready[1]),
+      .walk_req_o      (walk_req[1]),
+      .walk_done_i     (walk_done[1])
+  );
+
+  au_walk #(
+      .Cfg(Cfg)
+  ) u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (walk_req_valid),
+      .req_ready_o    (walk_req_ready),
+      .req_i          (walk_req),
+      .done_o         (walk_done),
+      .busy_o         (),
+      .walk_op_valid_o(),
+      .walk_op_ready_i(1'b0),
+      .walk_op_o      (),
+      .walk_range_o   (),
+      .result_valid_i (result_valid),
+      .result_i       (result),
+      .wb_valid_i     (1'b0),
+      .wb_addr_i      ('0),
+      .release_valid_i(evict_release_valid),
+      .release_addr_i (evict_release_addr)
+  );
+
+  // Units not yet built: device-memory home, memory ports
   assign m2s_req_credit_o = 1'b0;
   assign m2s_rwd_credit_o = 1'b0;
   assign s2m_ndr_valid_o = 1'b0;
@@ -701,10 +815,11 @@ module au_dcoh
     err[ErrSrcEvict] = evict_err;
     err_valid[ErrSrcHost] = host_err_valid;
     err[ErrSrcHost] = host_err;
+    err_valid[ErrSrcBias] = bias_err_valid;
+    err[ErrSrcBias] = bias_err;
   end
 
-  // Register block. The flip and maintenance engines are not built yet, so
-  // their commands are never taken.
+  // Register block
   au_regs #(
       .Cfg(Cfg)
   ) u_regs (
@@ -724,19 +839,19 @@ module au_dcoh
       .prdata_o            (prdata_o),
       .pslverr_o           (pslverr_o),
       .csr_o               (csr),
-      .flip_req_valid_o    (),
-      .flip_req_ready_i    (1'b0),
-      .flip_req_o          (),
-      .flip_status_i       ('0),
-      .bias_query_valid_o  (),
-      .bias_query_ready_i  (1'b0),
-      .bias_query_o        (),
-      .bias_answer_valid_i (1'b0),
-      .bias_answer_device_i(1'b0),
-      .maint_cmd_valid_o   (),
-      .maint_cmd_ready_i   (1'b0),
-      .maint_cmd_o         (),
-      .maint_status_i      ('0),
+      .flip_req_valid_o    (flip_req_valid),
+      .flip_req_ready_i    (flip_req_ready),
+      .flip_req_o          (flip_req),
+      .flip_status_i       (flip_status),
+      .bias_query_valid_o  (bias_query_valid),
+      .bias_query_ready_i  (bias_query_ready),
+      .bias_query_o        (bias_query),
+      .bias_answer_valid_i (bias_answer_valid),
+      .bias_answer_device_i(bias_answer_device),
+      .maint_cmd_valid_o   (maint_cmd_valid),
+      .maint_cmd_ready_i   (maint_cmd_ready),
+      .maint_cmd_o         (maint_cmd),
+      .maint_status_i      (maint_status),
       .err_valid_i         (err_valid),
       .err_i               (err),
       .irq_o               (irq_o)
