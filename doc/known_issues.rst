@@ -27,8 +27,10 @@ Features not built
        message. The device-memory window is always empty, so every address
        is host memory.
    * - Bias table and flip engine at the top level
-     - ``au_bias`` is built and passes its unit test, but it is not yet
-       connected in ``au_dcoh``. Its pipeline side (the S1 bias read,
+     - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` it is
+       connected to the register block and the error log only, so a bias
+       query is answered, but a software flip is taken and never ends. Its
+       pipeline side (the S1 bias read,
        ``WaitGranule`` for blocked granules, the MSHR, eviction and home
        checks against the blocked granule, and the recall requests and their
        GOs in the host agent) lives in core units that are being changed for
@@ -37,8 +39,10 @@ Features not built
    * - Memory ports
      - Not built. Both memory masters are idle.
    * - Maintenance engine at the top level
-     - ``au_walk`` and ``au_maint`` are built and pass their unit test, but
-       they are not yet connected in ``au_dcoh``. The S3 decision for walk
+     - ``au_walk`` and ``au_maint`` are built and pass their unit test. In
+       ``au_dcoh`` the maintenance engine takes commands from the register
+       block, but the walker issues no step, so a command stays busy and
+       never ends. The S3 decision for walk
        steps (see the walker's design document) and the walk write-back
        report wait for the core units, as above. Tests still drain the cache
        with device-memory-direct reads.

@@ -51,7 +51,7 @@ that is missing or open.
 | Part | State |
 |---|---|
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
-| Bias table and flip engine, walker and maintenance engine | Built; unit tests pass; not yet connected at the top level |
+| Bias table and flip engine, walker and maintenance engine | Built; unit tests pass; connected to the registers only, so flips and maintenance commands do not end yet |
 | Snoop engine, device-memory home, memory ports, registers | Not built |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; second caching agent switched off until the snoop engine exists |
