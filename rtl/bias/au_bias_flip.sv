@@ -158,19 +158,21 @@ module au_bias_flip
   end
 
   // Check each GO against its slot
-  always_comb begin
-    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
-      go_known[lane] = recall_go_valid_i[lane] &&
-                       (recall_go_i[lane].cqid[CqidWidth-1-:2] == CqidRecall) &&
-                       (32'(recall_go_i[lane].cqid[CqidIndexWidth-1:0]) < RecallSlots) &&
-                       slot_busy_q[RecallSlotWidth'(recall_go_i[lane].cqid[CqidIndexWidth-1:0])];
-      go_error[lane] = go_known[lane] && (recall_go_i[lane].opcode != H2dGo);
-      go_unexpected[lane] = recall_go_valid_i[lane] && !go_known[lane];
-      err_event_valid[lane] = go_error[lane] || go_unexpected[lane];
-      err_event[lane].cls = go_unexpected[lane] ? ErrProtocol : ErrGoError;
-      err_event[lane].addr = base_q;
-      err_event[lane].info = 16'(recall_go_i[lane].cqid);
-    end
+  for (genvar lane = 0; lane < RspLanes; lane++) begin : g_go
+    cqid_t cqid;
+    logic [CqidIndexWidth-1:0] index;
+
+    assign cqid = recall_go_i[lane].cqid;
+    assign index = cqid[CqidIndexWidth-1:0];
+    assign go_known[lane] = recall_go_valid_i[lane] && (cqid[CqidWidth-1-:2] == CqidRecall) &&
+        ({1'b0, index} < (CqidIndexWidth + 1)'(RecallSlots)) &&
+        slot_busy_q[RecallSlotWidth'(index)];
+    assign go_error[lane] = go_known[lane] && (recall_go_i[lane].opcode != H2dGo);
+    assign go_unexpected[lane] = recall_go_valid_i[lane] && !go_known[lane];
+    assign err_event_valid[lane] = go_error[lane] || go_unexpected[lane];
+    assign err_event[lane].cls = go_unexpected[lane] ? ErrProtocol : ErrGoError;
+    assign err_event[lane].addr = base_q;
+    assign err_event[lane].info = {{(16 - CqidWidth) {1'b0}}, cqid};
   end
 
   always_comb begin
@@ -353,7 +355,11 @@ module au_bias_flip
   );
 
   assign err_valid_o = err_pick_valid;
-  assign err_o = err_event[err_pick];
+  if (ErrInputs > 1) begin : g_err_pick
+    assign err_o = err_event[err_pick];
+  end else begin : g_err_single
+    assign err_o = err_event[0];
+  end
 
   // Assertions
   `AU_ASSERT_INIT(recall_slots_fit, (RecallSlots >= 1) && (RecallSlots <= 2 ** CqidIndexWidth))

@@ -7,3 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bias/au_bias_table.sv" -match "*function
 // configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bias/au_bias_flip.sv" -match "*'cfg_i'*"
 
+
+// With one response lane the error pick has a single input, and its index is
+// not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bias/au_bias_flip.sv" -match "*'err_pick'*"
