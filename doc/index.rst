@@ -18,6 +18,7 @@ built inside, and how it is verified.
    bias
    maint
    regs
+   snoop
    model_protocol
    model_pipeline
    verification

@@ -3,6 +3,7 @@ rtl/port/au_axi_burst_pkg.sv
 rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
 rtl/regs/au_regs_pkg.sv
+rtl/snoop/au_snoop_pkg.sv
 rtl/port/au_axi_order.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
@@ -14,6 +15,7 @@ rtl/arb/au_req_arb.sv
 rtl/tag/au_tag_init.sv
 rtl/tag/au_tag_array.sv
 rtl/tag/au_tag_decide.sv
+rtl/snoop/au_snoop_decide.sv
 rtl/tag/au_tag_pipe.sv
 rtl/data/au_data_queue.sv
 rtl/data/au_data_bank.sv
@@ -32,3 +34,4 @@ rtl/maint/au_maint.sv
 rtl/regs/au_regs_apb.sv
 rtl/regs/au_regs_errlog.sv
 rtl/regs/au_regs.sv
+rtl/snoop/au_snoop.sv

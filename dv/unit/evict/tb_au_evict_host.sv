@@ -56,6 +56,13 @@ module tb_au_evict_host;
   always #5 clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Snoop stage of the eviction buffer
+  logic                         entry_snoop_valid = 1'b0;
+  logic                         entry_snoop_ready;
+  evict_snoop_t                 entry_snoop = '0;
+  logic                         entry_answer_valid;
+  evict_answer_t                entry_answer;
+
   // Eviction buffer ports
   logic                         cfg_clean_evict = 1'b0;
   line_addr_t                   lookup_addr = '0;
@@ -133,34 +140,39 @@ module tb_au_evict_host;
   au_evict #(
       .Cfg(Cfg)
   ) u_evict (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .cfg_clean_evict_i (cfg_clean_evict),
-      .lookup_addr_i     (lookup_addr),
-      .lookup_o          (lookup),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_ready_o     (alloc_ready),
-      .alloc_id_o        (alloc_id),
-      .alloc_i           (alloc),
-      .victim_valid_i    (victim_valid),
-      .victim_i          (victim),
-      .merge_valid_i     (merge_valid),
-      .merge_i           (merge),
-      .req_valid_o       (evict_req_valid),
-      .req_ready_i       (evict_req_ready),
-      .req_o             (evict_req),
-      .go_valid_i        (evict_go_valid),
-      .go_i              (evict_go),
-      .expect_go_o       (evict_expect_go),
-      .data_valid_o      (evict_data_valid),
-      .data_ready_i      (evict_data_ready),
-      .data_o            (evict_data),
-      .write_done_valid_o(write_done_valid),
-      .write_done_o      (write_done),
-      .release_valid_o   (release_valid),
-      .release_addr_o    (release_addr),
-      .err_valid_o       (evict_err_valid),
-      .err_o             (evict_err)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_clean_evict_i   (cfg_clean_evict),
+      .lookup_addr_i       (lookup_addr),
+      .lookup_o            (lookup),
+      .snoop_valid_i       (entry_snoop_valid),
+      .snoop_ready_o       (entry_snoop_ready),
+      .snoop_i             (entry_snoop),
+      .snoop_answer_valid_o(entry_answer_valid),
+      .snoop_answer_o      (entry_answer),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_ready_o       (alloc_ready),
+      .alloc_id_o          (alloc_id),
+      .alloc_i             (alloc),
+      .victim_valid_i      (victim_valid),
+      .victim_i            (victim),
+      .merge_valid_i       (merge_valid),
+      .merge_i             (merge),
+      .req_valid_o         (evict_req_valid),
+      .req_ready_i         (evict_req_ready),
+      .req_o               (evict_req),
+      .go_valid_i          (evict_go_valid),
+      .go_i                (evict_go),
+      .expect_go_o         (evict_expect_go),
+      .data_valid_o        (evict_data_valid),
+      .data_ready_i        (evict_data_ready),
+      .data_o              (evict_data),
+      .write_done_valid_o  (write_done_valid),
+      .write_done_o        (write_done),
+      .release_valid_o     (release_valid),
+      .release_addr_o      (release_addr),
+      .err_valid_o         (evict_err_valid),
+      .err_o               (evict_err)
   );
 
   au_host_agent #(
@@ -209,6 +221,7 @@ module tb_au_evict_host;
       .snoop_req_valid_o (snoop_req_valid),
       .snoop_req_ready_i (snoop_req_ready),
       .snoop_req_o       (snoop_req),
+      .snoop_done_i      (snoop_req_valid && snoop_req_ready),
       .snoop_rsp_valid_i (snoop_rsp_valid),
       .snoop_rsp_ready_o (snoop_rsp_ready),
       .snoop_rsp_i       (snoop_rsp),
@@ -686,6 +699,7 @@ module tb_au_evict_host;
     test_starved_data();
     test_snoop_path();
     test_reserve();
+    test_entry_snoops();
     test_random(400);
     test_reset_mid_traffic();
 
