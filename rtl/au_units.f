@@ -15,6 +15,7 @@ rtl/arb/au_req_arb.sv
 rtl/tag/au_tag_init.sv
 rtl/tag/au_tag_array.sv
 rtl/tag/au_tag_decide.sv
+rtl/maint/au_walk_decide.sv
 rtl/snoop/au_snoop_decide.sv
 rtl/tag/au_tag_pipe.sv
 rtl/data/au_data_queue.sv

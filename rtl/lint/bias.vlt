@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bias/au_bias_flip.sv" -match "*'cfg_i'*"
 // With one response lane the error pick has a single input, and its index is
 // not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bias/au_bias_flip.sv" -match "*'err_pick'*"
+
+// The walk step decision reads the hit flag and the reserved ways of the MSHR
+// lookup, not the rest of it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/maint/au_walk_decide.sv" -match "*'mshr_i'*"

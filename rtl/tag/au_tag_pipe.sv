@@ -76,6 +76,11 @@ module au_tag_pipe
     output mshr_id_t                  mshr_snoop_id_o,
     output line_addr_t                mshr_snoop_addr_o,
 
+    // Walk steps: the range of the running walk and the lines they hand over
+    input  walk_range_t walk_range_i,
+    output logic        walk_wb_valid_o,
+    output line_addr_t  walk_wb_addr_o,
+
     // Write hit completions
     output logic        write_done_valid_o,
     output write_done_t write_done_o,
@@ -180,6 +185,19 @@ module au_tag_pipe
   logic decide_touch;
   way_index_t decide_touch_way;
   logic snoop_s3;
+  pipe_result_t decide_result;
+  logic decide_evict_valid;
+  evict_alloc_t decide_evict;
+  logic decide_array_valid;
+  array_req_t decide_array;
+  logic walk_s3;
+  pipe_result_t walk_result;
+  logic walk_evict_valid;
+  evict_alloc_t walk_evict;
+  logic walk_array_valid;
+  array_req_t walk_array;
+  logic walk_tag_write;
+  way_index_t walk_tag_way;
   logic snoop_tag_write;
   way_index_t snoop_tag_way;
   mesi_e snoop_tag_state;
@@ -305,16 +323,16 @@ module au_tag_pipe
       .evict_alloc_id_i   (evict_alloc_id_i),
       .bank_ready_i       (array_bank_ready_i),
       .result_valid_o     (result_valid_o),
-      .result_o           (result_o),
+      .result_o           (decide_result),
       .mshr_alloc_valid_o (mshr_alloc_valid_o),
       .mshr_alloc_o       (mshr_alloc_o),
       .merge_valid_o      (mshr_merge_valid_o),
       .merge_id_o         (mshr_merge_id_o),
       .merge_o            (mshr_merge_o),
-      .evict_alloc_valid_o(evict_alloc_valid_o),
-      .evict_alloc_o      (evict_alloc_o),
-      .array_req_valid_o  (array_req_valid_o),
-      .array_req_o        (array_req_o),
+      .evict_alloc_valid_o(decide_evict_valid),
+      .evict_alloc_o      (decide_evict),
+      .array_req_valid_o  (decide_array_valid),
+      .array_req_o        (decide_array),
       .write_done_valid_o (write_done_valid_o),
       .write_done_o       (write_done_o),
       .tag_write_o        (decide_tag_write),
@@ -324,6 +342,43 @@ module au_tag_pipe
       .touch_o            (decide_touch),
       .touch_way_o        (decide_touch_way)
   );
+
+  // Walk step decision, apart from the accelerator flows. The accelerator
+  // decision sends no request for a walk step, so its requests are merged here.
+  assign walk_s3 = s3_valid_q && (s3_op_q.source == SrcWalk);
+
+  au_walk_decide #(
+      .Cfg(Cfg)
+  ) u_walk_decide (
+      .valid_i            (walk_s3),
+      .op_i               (s3_op_q),
+      .range_i            (walk_range_i),
+      .mshr_i             (s3_mshr_q),
+      .hit_i              (s3_hit_q),
+      .hit_way_i          (s3_hit_way_q),
+      .error_i            (s3_error_q),
+      .states_i           (s3_states),
+      .poisons_i          (s3_poisons),
+      .tags_i             (s3_tags),
+      .evict_alloc_ready_i(evict_alloc_ready_i),
+      .evict_alloc_id_i   (evict_alloc_id_i),
+      .bank_ready_i       (array_bank_ready_i),
+      .result_o           (walk_result),
+      .evict_alloc_valid_o(walk_evict_valid),
+      .evict_alloc_o      (walk_evict),
+      .array_req_valid_o  (walk_array_valid),
+      .array_req_o        (walk_array),
+      .tag_write_o        (walk_tag_write),
+      .tag_way_o          (walk_tag_way),
+      .wb_valid_o         (walk_wb_valid_o),
+      .wb_addr_o          (walk_wb_addr_o)
+  );
+
+  assign result_o = walk_s3 ? walk_result : decide_result;
+  assign evict_alloc_valid_o = decide_evict_valid || walk_evict_valid;
+  assign evict_alloc_o = walk_s3 ? walk_evict : decide_evict;
+  assign array_req_valid_o = decide_array_valid || walk_array_valid;
+  assign array_req_o = walk_s3 ? walk_array : decide_array;
 
   // Snoop decision, apart from the accelerator flows
   assign snoop_s3 = s3_valid_q && (s3_op_q.source == SrcSnoop);
@@ -388,6 +443,10 @@ module au_tag_pipe
       if (snoop_tag_state == StateI) begin
         s4_entries_d[snoop_tag_way] = '0;
       end
+    end else if (walk_tag_write) begin
+      s4_write_d = 1'b1;
+      s4_ways_d[walk_tag_way] = 1'b1;
+      s4_entries_d[walk_tag_way] = '0;
     end
   end
 
@@ -541,6 +600,9 @@ module au_tag_pipe
   `AU_ASSERT_STABLE_VALID(fill_write_stable, tag_write_valid_i, tag_write_ready_o, tag_write_i)
   `AU_ASSERT(result_every_s3, s3_valid_q |-> result_valid_o)
   `AU_ASSERT(snoop_decides_alone, snoop_tag_write |-> !decide_tag_write)
+  `AU_ASSERT(
+      walk_decides_alone,
+      walk_s3 |-> !decide_tag_write && !snoop_tag_write && !decide_evict_valid && !decide_array_valid)
   `AU_ASSERT_KNOWN(outputs_valid_known, {result_valid_o, mshr_alloc_valid_o, mshr_merge_valid_o,
                                          evict_alloc_valid_o, array_req_valid_o,
                                          write_done_valid_o, tag_write_ready_o, err_valid_o})

@@ -370,6 +370,12 @@ module au_dcoh
   logic          [              1:0] walk_req_ready;
   walk_req_t     [              1:0] walk_req;
   logic          [              1:0] walk_done;
+  logic                              walk_op_valid;
+  logic                              walk_op_ready;
+  pipe_op_t                          walk_op;
+  walk_range_t                       walk_range;
+  logic                              walk_wb_valid;
+  line_addr_t                        walk_wb_addr;
 
   // Accelerator ports
   for (genvar p = 0; p < Ports; p++) begin : g_port
@@ -459,9 +465,9 @@ module au_dcoh
       .host_op_valid_i      (1'b0),
       .host_op_ready_o      (),
       .host_op_i            ('0),
-      .walk_op_valid_i      (1'b0),
-      .walk_op_ready_o      (),
-      .walk_op_i            ('0),
+      .walk_op_valid_i      (walk_op_valid),
+      .walk_op_ready_o      (walk_op_ready),
+      .walk_op_i            (walk_op),
       .scrub_valid_i        (scrub_valid),
       .scrub_ready_o        (scrub_ready),
       .scrub_i              (scrub),
@@ -534,6 +540,9 @@ module au_dcoh
       .mshr_snoop_valid_o  (mshr_snoop_valid),
       .mshr_snoop_id_o     (mshr_snoop_id),
       .mshr_snoop_addr_o   (mshr_snoop_addr),
+      .walk_range_i        (walk_range),
+      .walk_wb_valid_o     (walk_wb_valid),
+      .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid[0]),
       .write_done_o        (write_done[0]),
       .tag_write_valid_i   (tag_write_valid),
@@ -756,10 +765,10 @@ module au_dcoh
   // The core is ready when the tag array and the bias table are both cleared
   assign init_done = tag_init_done && bias_init_done;
 
-  // Bias table, flip engine, walker and maintenance engine. Their pipeline
-  // side is not connected yet: the pipeline does not read the bias or block
-  // granules, walk steps are not issued, and recalls do not reach the host
-  // agent. A flip or maintenance command is therefore taken and never ends.
+  // Bias table, flip engine, walker and maintenance engine. Walk steps run
+  // through the pipeline. The pipeline does not read the bias or block
+  // granules yet, and recalls do not reach the host agent, so a flip to
+  // device bias is taken and never ends.
   au_bias #(
       .Cfg(Cfg)
   ) u_bias (
@@ -832,14 +841,14 @@ module au_dcoh
       .req_i          (walk_req),
       .done_o         (walk_done),
       .busy_o         (),
-      .walk_op_valid_o(),
-      .walk_op_ready_i(1'b0),
-      .walk_op_o      (),
-      .walk_range_o   (),
+      .walk_op_valid_o(walk_op_valid),
+      .walk_op_ready_i(walk_op_ready),
+      .walk_op_o      (walk_op),
+      .walk_range_o   (walk_range),
       .result_valid_i (result_valid),
       .result_i       (result),
-      .wb_valid_i     (1'b0),
-      .wb_addr_i      ('0),
+      .wb_valid_i     (walk_wb_valid),
+      .wb_addr_i      (walk_wb_addr),
       .release_valid_i(evict_release_valid),
       .release_addr_i (evict_release_addr)
   );

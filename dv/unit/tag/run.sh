@@ -35,6 +35,7 @@ sources=(
   "$rtl/tag/au_tag_array.sv"
   "$rtl/tag/au_tag_decide.sv"
   "$rtl/snoop/au_snoop_decide.sv"
+  "$rtl/maint/au_walk_decide.sv"
   "$rtl/tag/au_tag_pipe.sv"
   "$root/dv/unit/tag/tb_au_tag_pipe.sv"
 )

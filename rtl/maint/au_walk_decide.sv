@@ -1,0 +1,163 @@
+// Walk step S3 decision
+
+`include "au_assert.svh"
+
+module au_walk_decide
+  import au_pkg::*;
+#(
+    parameter au_cfg_t Cfg = AuCfgDefault,
+    localparam int unsigned Ways = Cfg.NumWays,
+    localparam int unsigned Banks = Cfg.NumBanks,
+    localparam int unsigned SetBits = $clog2(Cfg.NumSets),
+    localparam int unsigned TagBits = LineAddrWidth - SetBits,
+    localparam int unsigned WayIndexWidth = $clog2(Ways)
+) (
+    // Walk step in S3 and what S1 and S2 found
+    input logic                                          valid_i,
+    input pipe_op_t                                      op_i,
+    input walk_range_t                                   range_i,
+    input mshr_lookup_t                                  mshr_i,
+    input logic                                          hit_i,
+    input logic         [WayIndexWidth-1:0]              hit_way_i,
+    input logic                                          error_i,
+    input mesi_e        [         Ways-1:0]              states_i,
+    input logic         [         Ways-1:0]              poisons_i,
+    input logic         [         Ways-1:0][TagBits-1:0] tags_i,
+
+    // Resources answered in this cycle
+    input logic                  evict_alloc_ready_i,
+    input evict_id_t             evict_alloc_id_i,
+    input logic      [Banks-1:0] bank_ready_i,
+
+    // Decision
+    output pipe_result_t                     result_o,
+    output logic                             evict_alloc_valid_o,
+    output evict_alloc_t                     evict_alloc_o,
+    output logic                             array_req_valid_o,
+    output array_req_t                       array_req_o,
+    output logic                             tag_write_o,
+    output logic         [WayIndexWidth-1:0] tag_way_o,
+    output logic                             wb_valid_o,
+    output line_addr_t                       wb_addr_o
+);
+
+  logic flush;
+  logic [SetBits-1:0] set;
+  logic [Ways-1:0] reserved;
+  logic [Ways-1:0] needs_work;
+  logic [Ways-1:0] set_work;
+  logic set_found;
+  logic [WayIndexWidth-1:0] set_way;
+  logic [Ways-1:0] others;
+  logic found;
+  logic [WayIndexWidth-1:0] way;
+  mesi_e state;
+  line_addr_t line;
+  logic wait_mshr;
+  logic reads_data;
+  logic bank_ok;
+  logic resources_ok;
+  logic act;
+
+  assign flush = (op_i.kind == OpWalkFlush);
+  assign set = op_i.addr[SetBits-1:0];
+  assign reserved = mshr_i.reserved_ways[Ways-1:0];
+  assign bank_ok = bank_ready_i[op_i.addr[$clog2(Banks)-1:0]];
+
+  // Ways that hold a line the walk must handle: modified for a clean, valid
+  // for a flush
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      needs_work[w] = !reserved[w] && (states_i[w] != StateI) && (flush || (states_i[w] == StateM));
+      set_work[w] = needs_work[w] && ({tags_i[w], set} >= range_i.base) &&
+          ({tags_i[w], set} <= range_i.last);
+    end
+  end
+
+  au_prio_enc #(
+      .Width(Ways)
+  ) u_first (
+      .request_i(set_work),
+      .valid_o  (set_found),
+      .index_o  (set_way)
+  );
+
+  always_comb begin
+    others = set_work;
+    others[set_way] = 1'b0;
+  end
+
+  // A line step handles its own line, a set step the first matching way. A
+  // miss in flight on the line, or on any way of the set, makes the step wait.
+  always_comb begin
+    if (range_i.by_set) begin
+      wait_mshr = (reserved != '0);
+      found = set_found;
+      way = set_way;
+    end else begin
+      wait_mshr = mshr_i.hit;
+      found = hit_i && needs_work[hit_way_i];
+      way = hit_way_i;
+    end
+  end
+
+  assign state = states_i[way];
+  assign line = {tags_i[way], set};
+
+  // Dirty lines and E lines read their data, the latter for a CleanEvict
+  assign reads_data = (state == StateM) || (state == StateE);
+  assign resources_ok = evict_alloc_ready_i && (!reads_data || bank_ok);
+  assign act = valid_i && !error_i && !wait_mshr && found && resources_ok;
+
+  // Hand the line to the eviction buffer and invalidate the way
+  always_comb begin
+    evict_alloc_o = '0;
+    evict_alloc_o.addr = line;
+    evict_alloc_o.kind = (state == StateM) ? EvictDirty :
+        (state == StateE) ? EvictClean : EvictCleanNoData;
+    evict_alloc_o.data_from_array = reads_data;
+    evict_alloc_o.poison = poisons_i[way];
+    array_req_o = '0;
+    array_req_o.kind = ArrayVictim;
+    array_req_o.addr = line;
+    array_req_o.way = way_t'(way);
+    array_req_o.poisoned = poisons_i[way];
+    array_req_o.evict = evict_alloc_id_i;
+  end
+
+  assign evict_alloc_valid_o = act;
+  assign array_req_valid_o = act && reads_data;
+  assign tag_write_o = act;
+  assign tag_way_o = way;
+  assign wb_valid_o = act;
+  assign wb_addr_o = line;
+
+  // Outcome: done, again at once for more ways, or again later for a resource
+  always_comb begin
+    result_o = '0;
+    result_o.op = op_i;
+    result_o.op.way = way_t'(way);
+    result_o.outcome = OutcomeDone;
+    result_o.reason = WaitNone;
+    if (error_i) begin
+      result_o.outcome = OutcomeRetry;
+    end else if (wait_mshr) begin
+      result_o.outcome = OutcomeRetry;
+      result_o.reason  = WaitMshr;
+    end else if (found && !evict_alloc_ready_i) begin
+      result_o.outcome = OutcomeRetry;
+      result_o.reason  = WaitEvict;
+    end else if (found && !resources_ok) begin
+      result_o.outcome = OutcomeRetry;
+      result_o.reason  = WaitBank;
+    end else if (range_i.by_set && found && (others != '0)) begin
+      result_o.outcome = OutcomeRetry;
+    end
+  end
+
+  // Assertions
+  `AU_ASSERT_COMB(walk_kind_legal, !valid_i || (op_i.kind inside {OpWalkClean, OpWalkFlush}))
+  `AU_ASSERT_COMB(handled_way_unreserved, !act || !reserved[way])
+  `AU_ASSERT_COMB(victim_read_to_ready_bank, !array_req_valid_o || bank_ok)
+
+endmodule
