@@ -21,24 +21,23 @@ Features not built
        is host memory.
    * - Bias table and flip engine at the top level
      - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` it is
-       connected to the register block and the error log only, so a bias
-       query is answered, but a software flip is taken and never ends. Its
+       connected to the register block, the error log and the walker, so a
+       bias query is answered and a flip to host bias walks its granule, but
+       a flip to device bias is taken and never ends. The rest of its
        pipeline side (the S1 bias read,
        ``WaitGranule`` for blocked granules, the MSHR, eviction and home
        checks against the blocked granule, and the recall requests and their
-       GOs in the host agent) lives in core units that are being changed for
-       the snoop engine, and waits for them. No top-level test flips a
-       granule yet.
+       GOs in the host agent) is not built yet. No top-level test flips a
+       granule.
    * - Memory ports
      - Not built. Both memory masters are idle.
-   * - Maintenance engine at the top level
-     - ``au_walk`` and ``au_maint`` are built and pass their unit test. In
-       ``au_dcoh`` the maintenance engine takes commands from the register
-       block, but the walker issues no step, so a command stays busy and
-       never ends. The S3 decision for walk
-       steps (see the walker's design document) and the walk write-back
-       report wait for the core units, as above. Tests still drain the cache
-       with device-memory-direct reads.
+   * - Device-memory lines in walks
+     - The walk step decision in S3 (``au_walk_decide``) treats every line as
+       host memory: a dirty line leaves as DirtyEvict and every handled line
+       is invalidated. The device-memory write-back through the cache-path
+       master, and a clean that keeps a device-memory line in E, wait for the
+       device-memory home and the memory ports. Until they exist no
+       device-memory line can be cached.
    * - Register block and error log
      - Not built. Every APB access is answered at once with PSLVERR, and
        ``irq_o`` stays low. Error events from the units are not collected.
@@ -111,6 +110,10 @@ Weaknesses
        re-encodes a word in one cycle, which is its longest path.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.
+   * - Walk range compare in S3
+     - A set step compares the line of every way with both ends of the range
+       in S3, after the tag read. This path has not been through synthesis
+       and may have to move to S2, beside the tag compare.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many
@@ -120,11 +123,11 @@ Weaknesses
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host
        bandwidth but changes no data.
-   * - Bias unit test stand-ins
+   * - Bias and walker unit test stand-ins
      - The bias bench drives the walker, host agent and the MSHR, eviction
        and home checks from stand-ins, and the walker bench decides walk
-       steps with a stand-in of the S3 rules. The real pipeline side is not
-       exercised until the units are connected at the top level.
+       steps with a stand-in of the S3 rules. The real S3 rules run only in
+       the top-level maintenance tests.
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as

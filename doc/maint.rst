@@ -50,24 +50,33 @@ to the walk.
 S3 decision for walk steps
 --------------------------
 
-The tag pipeline decides a walk step with these rules. They are the contract
-that the unit test's pipeline stand-in follows.
+``au_walk_decide`` decides walk steps in S3, beside the accelerator decision
+of the tag pipeline, which sends no request for a walk step. It reads the
+walker's ``walk_range_o`` and applies these rules in order:
 
+#. A tag error in the set sends the step back at once, after S4 has written
+   the corrected set.
 #. A line step whose line has an MSHR, and a set step whose set has a way
    reserved by an MSHR, retry with ``WaitMshr``.
 #. A line step handles the way that holds its line. A set step handles the
-   first way whose line lies in the range and needs work, and retries with
-   ``WaitNone`` when another such way remains.
-#. A clean step needs work on a modified way. A dirty host-memory line is
-   handed to the eviction buffer as DirtyEvict with a victim read, and the
-   way is invalidated. A dirty device-memory line is handed over as a
-   device write-back, and the way is written E.
-#. A flush step needs work on every valid way. A dirty line is handed over
-   as for clean, a clean host-memory line as a clean victim, and a clean
-   device-memory line is dropped. The way is invalidated.
-#. When the eviction buffer refuses the entry, the step retries with
-   ``WaitEvict`` and nothing is written.
-#. Every handed-over line is reported on the walker's ``wb_valid_i``.
+   first unreserved way whose line lies in the range and needs work, and
+   retries with ``WaitNone`` while another such way remains.
+#. A clean step needs work on a modified way, a flush step on every valid
+   way.
+#. The handled line goes to the eviction buffer and its way is invalidated.
+   A modified line leaves as DirtyEvict and an E line as CleanEvict, both
+   with a victim read. The eviction buffer sends the E line as
+   CleanEvictNoData unless ``CACHE_CTRL.CLEAN_EVICT`` is set. An S line
+   leaves as CleanEvictNoData.
+#. When the eviction buffer has no entry, or the bank cannot take the
+   victim read, the step retries with ``WaitEvict`` or ``WaitBank`` and
+   nothing is written.
+#. Every handed-over line is reported to the walker on ``walk_wb_valid_o``
+   and ``walk_wb_addr_o`` of the tag pipeline.
+
+Every line is treated as host memory for now. A device-memory line would be
+written back through the cache-path master and, for a clean, kept in E. That
+path waits for the device-memory home (see Known issues).
 
 Maintenance engine
 ------------------
@@ -94,8 +103,8 @@ The register block refuses both, so they are seen only in the unit test.
 ``busy`` is high from the cycle after the command is taken, and ``done``
 pulses in the first cycle in which ``busy`` is low again.
 
-Unit test
----------
+Tests
+-----
 
 ``dv/unit/maint/run.sh`` runs ``tb_au_maint`` on the large and small builds
 and on a grid point with 64 sets, 4 ways and 3 eviction entries. The bench
@@ -115,3 +124,13 @@ eviction traffic with a nearly full eviction buffer, each maintenance
 command by range and for the whole cache, a range that runs past the top of
 the address space, empty commands, both clients at once, and a core reset
 during a walk.
+
+Three top-level tests issue commands through the registers.
+``maint_clean_range`` cleans a range of dirty lines and checks with the host
+model's counters that each was written back once and given up, that the
+host memory image holds the written data, and that dirty lines outside the
+range still hit. ``maint_invalidate_whole`` invalidates the whole cache with
+dirty and clean lines in it and checks the write-backs, the clean evictions
+and that every line misses afterwards. ``maint_traffic`` runs clean,
+clean-and-invalidate and invalidate commands during random traffic on every
+port, and the usual end-of-test checks find any lost write.

@@ -191,6 +191,7 @@
 
 `ifndef AU_TB_SELFTEST
   `include "au_tb_regs_tests.svh"
+  `include "au_tb_maint_tests.svh"
 `endif
 
   // Directed hits and misses on one port
@@ -656,6 +657,7 @@
         bit found = 1'b0;
 `ifndef AU_TB_SELFTEST
         run_regs_test(test_name, found);
+        if (!found) run_maint_test(test_name, found);
 `endif
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
