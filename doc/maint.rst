@@ -110,7 +110,8 @@ Tests
 and on a grid point with 64 sets, 4 ways and 3 eviction entries. The bench
 connects a real ``au_maint`` to client 1 and drives client 0 itself. A
 stand-in for the tag pipeline decides each step three cycles after the
-arbiter takes it, with the rules above, over a cache model filled with lines
+arbiter takes it, with rules like those above (except that a clean keeps a
+device-memory line in E and an E line reads no data), over a cache model filled with lines
 in random states, and models MSHRs that reserve ways and an eviction buffer
 that releases its entries after random delays. At the end of every walk the
 bench checks that every line or set step was done exactly once, that no

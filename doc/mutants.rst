@@ -165,14 +165,17 @@ Results
 
 The table holds the rows of every unit built so far: the common cells, the
 data array, the accelerator port, the MSHR file, the tag pipeline, the
-arbiter, the eviction buffer, the host agent and the register block. The
+arbiter, the eviction buffer, the host agent, the register block, the bias
+table and flip engine, and the walker and maintenance engine. The
 verdicts below are those of ``make mutants`` on the design as it is
 committed. M13 and M14 moved down seven lines with their text unchanged
 when the tag pipeline took the CleanEvict selection, and were run again at
 their new lines. M07 first
 survived and was killed by a new case in the port bench. M11 survived both
 the MSHR bench and a new case in it, and is waived with the reason given in
-the table.
+the table. M22 survives the bias bench because the default it changes is
+overwritten field by field, and ``dv/mutants/prove.sh M22`` proves it
+equivalent.
 
 .. list-table:: Mutants and verdicts
    :header-rows: 1
@@ -308,4 +311,22 @@ the table.
      - ``au_regs.sv`` 569
      - datapath
      - ``const-flip``
+     - killed by check
+   * - M22
+     - bias
+     - ``au_bias_flip.sv`` 321
+     - control
+     - ``const-flip``
+     - equivalent, proved with eqy (``dv/mutants/eqy/M22.eqy``)
+   * - M23
+     - bias
+     - ``au_bias_flip.sv`` 263
+     - datapath
+     - ``plus-minus``
+     - killed by check
+   * - M24
+     - maint
+     - ``au_walk.sv`` 303
+     - control
+     - ``eq-ne``
      - killed by check
