@@ -79,7 +79,7 @@
 
     note("dirty and clean lines across many sets");
     for (int k = 0; k < written; k++) write_line(k % Ports, k % 16, base + longint'(k) * 37);
-    for (int k = 0; k < read; k++) read_line(k % Ports, k % 16, base + 1 + longint'(k) * 41);
+    for (int k = 0; k < read; k++) read_line(k % Ports, k % 16, base + 'h1000 + longint'(k) * 41);
     wait_quiet("fills");
     dirty = count_of("dirty_evict");
     clean = count_of("clean_evict_no_data") + count_of("clean_evict");
@@ -96,7 +96,7 @@
     note("every line misses after the invalidate");
     prior = count_of("rd_shared");
     for (int k = 0; k < written; k++) read_line(k % Ports, k % 16, base + longint'(k) * 37);
-    for (int k = 0; k < read; k++) read_line(k % Ports, k % 16, base + 1 + longint'(k) * 41);
+    for (int k = 0; k < read; k++) read_line(k % Ports, k % 16, base + 'h1000 + longint'(k) * 41);
     wait_quiet("reads after the invalidate");
     expect_delta("rd_shared", prior, written + read);
   endtask
