@@ -191,6 +191,14 @@ Test                             What it checks
 ``perf_read_miss_one_port``      Random-address full-line read misses on port 0 at the build's
                                  round trip (180 cycles large, 112 small); fails below the target
 ``perf_read_miss_all_ports``     The same on every port
+``maint_clean_range``            Dirty lines cleaned by range through the registers: one DirtyEvict
+                                 each, written data in host memory, lines outside the range still
+                                 hit, cleaned lines miss again, ``MAINT_DONE`` set
+``maint_invalidate_whole``       Whole-cache invalidate with 16 dirty and 16 clean lines: one
+                                 DirtyEvict per dirty line, one clean eviction per clean line, and
+                                 every line misses afterwards
+``maint_traffic``                Clean, clean-and-invalidate and invalidate commands while every
+                                 port runs random traffic; no write is lost
 ``ref_model_check``              The reference model's ordering rules alone (behavioral builds)
 ================================ ===================================================================
 
