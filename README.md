@@ -54,7 +54,7 @@ that is missing or open.
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
 | Snoop engine | Built; unit test passes, top-level snoop tests not yet in the lists |
 | Register block | Built; connected at the top level |
-| Bias table and flip engine, walker and maintenance engine | Built; unit tests pass; connected to the registers only, so flips and maintenance commands do not end yet |
+| Bias table and flip engine, walker and maintenance engine | Built; unit tests pass; maintenance commands run at the top level; the pipeline side of flips is not built, so a flip to device bias does not end |
 | Device-memory home, memory ports | Not built |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; the second caching agent is off in the test lists |
