@@ -53,6 +53,22 @@ Features not built
        MSHRs, each with the grid test list. Other points of the grid (more
        MSHRs, two or three ports) are not run.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``err_read_uncorrectable`` (small build)
+     - Marked ``known`` in the small build's list. With the snoop engine and
+       the register tests together, the uncorrectable read hit is logged
+       (record, count and interrupt are right) but the read is not answered
+       SLVERR on the small build. It passes on the large build. The cause is
+       not analysed yet.
+
 Targets not measured
 --------------------
 
