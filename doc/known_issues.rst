@@ -15,27 +15,34 @@ Features not built
 
    * - Feature
      - State
-   * - Device-memory home, bias table and flip engine
+   * - Device-memory home
      - Not built. The block returns no M2S credits and sends no S2M
        message. The device-memory window is always empty, so every address
        is host memory.
+   * - Bias table and flip engine at the top level
+     - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` it is
+       connected to the register block, the error log and the walker, so a
+       bias query is answered and a flip to host bias walks its granule, but
+       a flip to device bias is taken and never ends. The rest of its
+       pipeline side (the S1 bias read,
+       ``WaitGranule`` for blocked granules, the MSHR, eviction and home
+       checks against the blocked granule, and the recall requests and their
+       GOs in the host agent) is not built yet. No top-level test flips a
+       granule.
    * - Memory ports
      - Not built. Both memory masters are idle.
-   * - Maintenance engine
-     - Not built. There is no clean or invalidate by range, so tests drain
-       the cache with device-memory-direct reads.
-   * - Software flips, bias queries and maintenance commands
-     - The register block is built, but the flip, bias query and
-       maintenance ports of ``au_regs`` are left unconnected at the top
-       (ready tied low, status tied idle) until the bias table and the
-       maintenance engine are built. A started flip, query or command
-       therefore stays pending, and the next start is refused with PSLVERR.
-       ``FLIP_DONE``, ``FLIP_CANCELLED`` and ``MAINT_DONE`` are never set.
+   * - Device-memory lines in walks
+     - The walk step decision in S3 (``au_walk_decide``) treats every line as
+       host memory: a dirty line leaves as DirtyEvict and every handled line
+       is invalidated. The device-memory write-back through the cache-path
+       master, and a clean that keeps a device-memory line in E, wait for the
+       device-memory home and the memory ports. Until they exist no
+       device-memory line can be cached.
    * - Error sources of units not built
-     - The error-log inputs of the snoop engine, device-memory home, memory
-       ports and bias table are tied idle, so class 9 (memory errors) is
-       never counted. The device-memory window, interleave and granule
-       registers are written and checked but read by no unit yet.
+     - The error-log inputs of the device-memory home and the memory ports
+       are tied idle, so class 9 (memory errors) is never counted. The
+       device-memory window and interleave registers are read only by the
+       bias table.
    * - Coverage, formal, synthesis and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Parameter grid
@@ -43,6 +50,22 @@ Features not built
        which is outside CI. The grid test list holds seven tests. The
        directed tests of upgrades, streaming and direct accesses, GO-Err,
        poison and credit starvation run on the two shipped builds only.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``err_read_uncorrectable`` (small build)
+     - Marked ``known`` in the small build's list. With the snoop engine and
+       the register tests together, the uncorrectable read hit is logged
+       (record, count and interrupt are right) but the read is not answered
+       SLVERR on the small build. It passes on the large build. The cause is
+       not analysed yet.
 
 Targets not measured
 --------------------
@@ -113,6 +136,24 @@ Weaknesses
        re-encodes a word in one cycle, which is its longest path.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.
+   * - Walk range compare in S3
+     - A set step compares the line of every way with both ends of the range
+       in S3, after the tag read. This path has not been through synthesis
+       and may have to move to S2, beside the tag compare.
+   * - Walk steps against a busy set
+     - A set step waits while any way of its set is reserved by an MSHR.
+       Under heavy miss traffic to one set the step can be retried many
+       times. Progress relies on the misses of that set ending, and no test
+       measures the longest wait.
+   * - Flip of a granule that already has the bias asked for
+     - The flip runs its whole sequence. A repeated flip to device bias
+       sends a recall for every line of the granule again, which costs host
+       bandwidth but changes no data.
+   * - Bias and walker unit test stand-ins
+     - The bias bench drives the walker, host agent and the MSHR, eviction
+       and home checks from stand-ins, and the walker bench decides walk
+       steps with a stand-in of the S3 rules. The real S3 rules run only in
+       the top-level maintenance tests.
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as

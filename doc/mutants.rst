@@ -70,7 +70,10 @@ mutant and passes on the RTL, and the table is run again. The RTL is never
 changed to make a mutant fail. If the mutant cannot change any output, it is
 proved equivalent with eqy on the mutated cell against the original, the
 proof script is kept beside the table, and the row's status becomes
-``equivalent`` with the reason naming the proof. Only where such a proof
+``equivalent`` with the reason naming the proof. ``dv/mutants/prove.sh ID``
+builds the mutated copy of row ``ID`` under ``build/eqy/ID`` and runs
+``dv/mutants/eqy/ID.eqy`` on it. It exits 0 only when eqy proves every
+partition equivalent. Only where such a proof
 cannot be set up is the row marked ``waived``, with the argument in its
 reason column. At most two rows may be waived.
 
@@ -166,18 +169,22 @@ Results
 
 The table holds the rows of every unit built so far: the common cells, the
 data array, the accelerator port, the MSHR file, the tag pipeline, the
-arbiter, the eviction buffer, the host agent, the snoop engine and the
-register block. The verdicts below are those of ``make mutants`` on the
-design as it was committed with each unit's rows. The snoop engine's ports
-moved the lines of M03 to M05, M09 to M11 and M17 to M20 without changing
-their text, so those rows now name the new line numbers; their verdicts come
-from the run before the move and were not run again. M21 and M22 were run
-with ``bash dv/mutants/run.sh snoop``. M13 and M14 moved down seven lines
-with their text unchanged when the tag pipeline took the CleanEvict
-selection, and were run again at their new lines. M07 first
+arbiter, the eviction buffer, the host agent, the snoop engine, the register
+block, the bias table and flip engine, and the walker and maintenance
+engine. The verdicts below are those of ``make mutants`` on the design as it
+was committed with each unit's rows. The snoop engine's ports moved the
+lines of M03 to M05, M09 to M11 and M17 to M20 without changing their text,
+so those rows now name the new line numbers; their verdicts come from the
+run before the move and were not run again. M21 and M22 were run with
+``bash dv/mutants/run.sh snoop``. M13 and M14 moved down seven lines with
+their text unchanged when the tag pipeline took the CleanEvict selection,
+and were run again at their new lines. M24 to M26 were drawn as M22 to M24
+on their own branch and renumbered when the branches were joined. M07 first
 survived and was killed by a new case in the port bench. M11 survived both
 the MSHR bench and a new case in it, and is waived with the reason given in
-the table.
+the table. M24 survives the bias bench because the default it changes is
+overwritten field by field, and ``dv/mutants/prove.sh M24`` proves it
+equivalent.
 
 .. list-table:: Mutants and verdicts
    :header-rows: 1
@@ -325,4 +332,22 @@ the table.
      - ``au_regs.sv`` 569
      - datapath
      - ``const-flip``
+     - killed by check
+   * - M24
+     - bias
+     - ``au_bias_flip.sv`` 321
+     - control
+     - ``const-flip``
+     - equivalent, proved with eqy (``dv/mutants/eqy/M24.eqy``)
+   * - M25
+     - bias
+     - ``au_bias_flip.sv`` 263
+     - datapath
+     - ``plus-minus``
+     - killed by check
+   * - M26
+     - maint
+     - ``au_walk.sv`` 303
+     - control
+     - ``eq-ne``
      - killed by check
