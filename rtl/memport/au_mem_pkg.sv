@@ -26,8 +26,8 @@ package au_mem_pkg;
 
   // Cache-path clients
   typedef enum logic [MemClientWidth-1:0] {
-    MemClientMshr  = 2'd0,
-    MemClientEvict = 2'd1,
+    MemClientMshr   = 2'd0,
+    MemClientEvict  = 2'd1,
     MemClientDirect = 2'd2
   } mem_cache_client_e;
 
@@ -74,10 +74,10 @@ package au_mem_pkg;
 
   // Line offset from the window base, valid inside the window only
   function automatic device_line_t window_offset(line_addr_t addr, csr_cfg_t cfg);
-    logic [WindowSizeWidth-1:0] units;
-    units = WindowSizeWidth'(addr[LineAddrWidth-1:WindowUnitLineBits] -
+    logic [WindowSizeWidth-1:0] unit_count;
+    unit_count = WindowSizeWidth'(addr[LineAddrWidth-1:WindowUnitLineBits] -
                              cfg.dm_base[LineAddrWidth-1:WindowUnitLineBits]);
-    return {units, addr[WindowUnitLineBits-1:0]};
+    return {unit_count, addr[WindowUnitLineBits-1:0]};
   endfunction
 
   // Granule index of a line inside the window
@@ -91,12 +91,14 @@ package au_mem_pkg;
   function automatic logic in_window(line_addr_t addr, csr_cfg_t cfg, int unsigned granules);
     logic [WindowUnitWidth-1:0] base_units;
     logic [WindowUnitWidth-1:0] addr_units;
-    logic [WindowUnitWidth-1:0] units;
+    logic [WindowUnitWidth-1:0] unit_count;
     base_units = cfg.dm_base[LineAddrWidth-1:WindowUnitLineBits];
     addr_units = addr[LineAddrWidth-1:WindowUnitLineBits];
-    units = addr_units - base_units;
-    return (addr_units >= base_units) && (units < WindowUnitWidth'(cfg.dm_size)) &&
-        ({1'b0, granule_index(addr, cfg)} < (GranuleIndexWidth + 1)'(granules));
+    unit_count = addr_units - base_units;
+    return (addr_units >= base_units) && (unit_count < WindowUnitWidth'(cfg.dm_size)) &&
+        ({1'b0, granule_index(
+        addr, cfg
+    )} < (GranuleIndexWidth + 1)'(granules));
   endfunction
 
   function automatic granule_id_t granule_of(line_addr_t addr, csr_cfg_t cfg);
