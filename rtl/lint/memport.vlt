@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/memport/au_mem_master.sv" -match "*ar_he
 // as a plain integer, and each reads the fields it needs
 lint_off -rule UNUSEDSIGNAL -file "*rtl/memport/au_mem_pkg.sv" -match "*cfg*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/memport/au_mem_pkg.sv" -match "*granules*"
+
+// The client counts serve the top level and the testbench
+lint_off -rule UNUSEDPARAM -file "*rtl/memport/au_mem_pkg.sv"
