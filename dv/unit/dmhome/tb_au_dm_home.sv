@@ -1,0 +1,882 @@
+// Device-memory home unit test
+
+module tb_au_dm_home;
+
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+  import au_mem_pkg::*;
+  import au_dm_pkg::*;
+
+  localparam au_cfg_t Cfg = AuCfgDefault;
+`ifdef AU_TB_TRACKERS
+  localparam int unsigned Trackers = `AU_TB_TRACKERS;
+`else
+  localparam int unsigned Trackers = 32;
+`endif
+  localparam longint unsigned BaseLine = 64'h0000_0008_0000_0000 >> 6;
+
+  // Bookkeeping
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL [cycle %0d] %s", cycle, what);
+    end
+  endfunction
+
+  function automatic void progress(string what);
+    $display("[cycle %0d] %s", cycle, what);
+  endfunction
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic init_done = 1'b0;
+  always #5 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Device under test
+  csr_cfg_t     csr = '0;
+  logic         m2s_req_valid = 1'b0;
+  m2s_req_t     m2s_req = '0;
+  logic         m2s_req_credit;
+  logic         m2s_rwd_valid = 1'b0;
+  m2s_rwd_t     m2s_rwd = '0;
+  logic         m2s_rwd_credit;
+  logic         s2m_ndr_valid;
+  s2m_ndr_t     s2m_ndr;
+  logic         s2m_ndr_credit = 1'b0;
+  logic         s2m_drs_valid;
+  s2m_drs_t     s2m_drs;
+  logic         s2m_drs_credit = 1'b0;
+  logic         lookup_valid;
+  granule_id_t  lookup_granule;
+  logic         answer_valid = 1'b0;
+  logic         answer_device = 1'b0;
+  logic [1:0]   answer_flip = '0;
+  logic         flip_valid;
+  granule_id_t  flip_granule;
+  logic         flip_ready = 1'b0;
+  logic         flip_end_valid = 1'b0;
+  granule_id_t  flip_end_granule = '0;
+  logic         host_op_valid;
+  logic         host_op_ready = 1'b0;
+  pipe_op_t     host_op;
+  logic         result_valid = 1'b0;
+  pipe_result_t result = '0;
+  logic         host_line_valid = 1'b0;
+  host_line_t   host_line = '0;
+  line_addr_t   conflict_addr = '0;
+  logic         conflict_hit;
+  logic         release_valid;
+  line_addr_t   release_addr;
+  logic         mem_req_valid;
+  logic         mem_req_ready = 1'b0;
+  mem_req_t     mem_req;
+  logic         mem_rd_rsp_valid = 1'b0;
+  logic         mem_rd_rsp_ready;
+  mem_rd_rsp_t  mem_rd_rsp = '0;
+  logic         mem_wr_rsp_valid = 1'b0;
+  logic         mem_wr_rsp_ready;
+  mem_wr_rsp_t  mem_wr_rsp = '0;
+  logic         err_valid;
+  err_event_t   err;
+
+  au_dm_home #(
+      .Cfg     (Cfg),
+      .Trackers(Trackers)
+  ) u_dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .init_done_i          (init_done),
+      .cfg_i                (csr),
+      .m2s_req_valid_i      (m2s_req_valid),
+      .m2s_req_i            (m2s_req),
+      .m2s_req_credit_o     (m2s_req_credit),
+      .m2s_rwd_valid_i      (m2s_rwd_valid),
+      .m2s_rwd_i            (m2s_rwd),
+      .m2s_rwd_credit_o     (m2s_rwd_credit),
+      .s2m_ndr_valid_o      (s2m_ndr_valid),
+      .s2m_ndr_o            (s2m_ndr),
+      .s2m_ndr_credit_i     (s2m_ndr_credit),
+      .s2m_drs_valid_o      (s2m_drs_valid),
+      .s2m_drs_o            (s2m_drs),
+      .s2m_drs_credit_i     (s2m_drs_credit),
+      .home_lookup_valid_o  (lookup_valid),
+      .home_lookup_granule_o(lookup_granule),
+      .home_lookup_valid_i  (answer_valid),
+      .home_lookup_device_i (answer_device),
+      .home_lookup_flip_i   (answer_flip),
+      .home_flip_valid_o    (flip_valid),
+      .home_flip_granule_o  (flip_granule),
+      .home_flip_ready_i    (flip_ready),
+      .flip_end_valid_i     (flip_end_valid),
+      .flip_end_granule_i   (flip_end_granule),
+      .host_op_valid_o      (host_op_valid),
+      .host_op_ready_i      (host_op_ready),
+      .host_op_o            (host_op),
+      .result_valid_i       (result_valid),
+      .result_i             (result),
+      .host_line_valid_i    (host_line_valid),
+      .host_line_i          (host_line),
+      .lookup_addr_i        (conflict_addr),
+      .lookup_hit_o         (conflict_hit),
+      .release_valid_o      (release_valid),
+      .release_addr_o       (release_addr),
+      .mem_req_valid_o      (mem_req_valid),
+      .mem_req_ready_i      (mem_req_ready),
+      .mem_req_o            (mem_req),
+      .mem_rd_rsp_valid_i   (mem_rd_rsp_valid),
+      .mem_rd_rsp_ready_o   (mem_rd_rsp_ready),
+      .mem_rd_rsp_i         (mem_rd_rsp),
+      .mem_wr_rsp_valid_i   (mem_wr_rsp_valid),
+      .mem_wr_rsp_ready_o   (mem_wr_rsp_ready),
+      .mem_wr_rsp_i         (mem_wr_rsp),
+      .err_valid_o          (err_valid),
+      .err_o                (err)
+  );
+
+  // Knobs
+  int unsigned send_pct = 50;
+  int unsigned ready_pct = 80;
+  int unsigned latency_max = 30;
+  int unsigned flip_time = 40;
+  int unsigned retry_pct = 20;
+  bit          hold_s2m = 1'b0;
+  int unsigned window_units = 8;
+
+  function automatic line_data_t initial_line(longint unsigned line);
+    line_data_t value;
+    for (int word = 0; word < WordsPerLine; word++) begin
+      value[word*64+:64] = (line * 64'hd6e8_feb8_6659_fd93) ^ (64'(word) << 48);
+    end
+    return value;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int word = 0; word < LineBits / 32; word++) value[word*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  // Window rule of the interface specification, written apart from the design
+  function automatic bit expect_inside(longint unsigned line);
+    longint unsigned offset;
+    longint unsigned limit;
+    if (line < BaseLine) return 1'b0;
+    offset = line - BaseLine;
+    limit = longint'(csr.dm_size) << 15;
+    if (offset >= limit) return 1'b0;
+    return (offset >> (10 + int'(csr.granule))) < Cfg.BiasGranules;
+  endfunction
+
+  function automatic int unsigned expect_granule(longint unsigned line);
+    return int'((line - BaseLine) >> (10 + int'(csr.granule)));
+  endfunction
+
+  // Memory, cache and bias models
+  typedef struct {
+    line_data_t data;
+    bit poison;
+  } stored_t;
+  stored_t memory[longint unsigned];
+  stored_t dirty[longint unsigned];
+  longint unsigned held[longint unsigned];
+  bit device_bias[int unsigned];
+  int unsigned flip_state[int unsigned];
+  longint unsigned flip_done_at[int unsigned];
+  longint unsigned error_line = 0;
+
+  function automatic stored_t memory_read(longint unsigned line);
+    if (memory.exists(line)) return memory[line];
+    return '{data: initial_line(line), poison: 1'b0};
+  endfunction
+
+  function automatic void merge(ref stored_t value, input line_data_t data, input line_mask_t mask,
+                                input bit poison);
+    for (int b = 0; b < LineBytes; b++) begin
+      if (mask[b]) value.data[b*8+:8] = data[b*8+:8];
+    end
+    value.poison = (mask == '1) ? poison : (value.poison | poison);
+  endfunction
+
+  // Outstanding M2S requests, by tag
+  typedef struct {
+    bit is_write;
+    bit is_inv;
+    bit caching;
+    longint unsigned line;
+    bit in_window;
+    longint unsigned sent;
+    line_data_t data;
+    line_mask_t mask;
+    bit poison;
+  } request_t;
+  request_t outstanding[int unsigned];
+  bit line_busy[longint unsigned];
+  int unsigned next_tag = 0;
+  int unsigned req_credits = 0;
+  int unsigned rwd_credits = 0;
+  int unsigned req_credits_total = 0;
+  int unsigned rwd_credits_total = 0;
+  int unsigned requests_left = 0;
+  int unsigned sent_count = 0;
+  int unsigned answered_count = 0;
+  int unsigned outside_count = 0;
+  int unsigned error_events = 0;
+  int unsigned flips_started = 0;
+  int unsigned flips_cancelled = 0;
+  int unsigned host_ops = 0;
+  int unsigned retries = 0;
+  int unsigned dirty_supplied = 0;
+  longint unsigned pool[$];
+  int unsigned answered_by_tag[int unsigned];
+  longint unsigned answered_at[int unsigned];
+
+  // Build a request over the pool
+  function automatic request_t make_request(output bit valid);
+    request_t request;
+    longint unsigned line;
+    valid = 1'b0;
+    request = '{default: 0};
+    for (int attempt = 0; attempt < 8 && !valid; attempt++) begin
+      line = pool[$urandom_range(pool.size() - 1)];
+      if (!line_busy.exists(line) || !line_busy[line]) valid = 1'b1;
+    end
+    if (!valid) return request;
+    request.line = line;
+    request.in_window = expect_inside(line);
+    case ($urandom_range(9))
+      0, 1, 2: request.is_write = 1'b1;
+      3: request.is_inv = 1'b1;
+      default: ;
+    endcase
+    request.caching = ($urandom_range(2) == 0);
+    if (request.is_write) begin
+      request.data = random_line();
+      request.mask = ($urandom_range(1) == 0) ? '1 : line_mask_t'({$urandom, $urandom});
+      request.poison = ($urandom_range(15) == 0);
+    end
+    return request;
+  endfunction
+
+  function automatic m2s_snp_type_e snoop_type(request_t request);
+    if (request.caching) return ($urandom_range(1) == 0) ? MemSnpData : MemSnpInv;
+    return ($urandom_range(1) == 0) ? MemSnpCur : MemSnpNone;
+  endfunction
+
+  request_t directed[$];
+  bit refresh_device = 1'b0;
+  int unsigned device_flips = 0;
+
+  function automatic bit granule_idle(int unsigned granule);
+    foreach (outstanding[tag]) begin
+      if (outstanding[tag].in_window && expect_granule(outstanding[tag].line) == granule) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Host: send M2S requests while credits last
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m2s_req_credit) begin
+        req_credits++;
+        req_credits_total++;
+      end
+      if (m2s_rwd_credit) begin
+        rwd_credits++;
+        rwd_credits_total++;
+      end
+      check(req_credits <= Cfg.M2sReqCredits && rwd_credits <= Cfg.M2sRwdCredits,
+            "M2S credits beyond the buffer depth");
+      check(init_done || !(m2s_req_credit || m2s_rwd_credit), "M2S credit before the sequencer ends");
+      m2s_req_valid <= 1'b0;
+      m2s_rwd_valid <= 1'b0;
+
+      // Software flips an idle granule back to device bias now and then
+      if (refresh_device && (cycle % 40 == 0)) begin
+        int unsigned granule;
+        granule = 8;
+        for (int candidate = 0; candidate < 8; candidate++) begin
+          if (granule == 8 && !is_device(candidate) && flip_of(candidate) == 0 &&
+              granule_idle(candidate)) begin
+            granule = candidate;
+          end
+        end
+        if (granule < 8) begin
+          device_bias[granule] = 1'b1;
+          foreach (pool[index]) begin
+            if (expect_granule(pool[index]) == granule && $urandom_range(1) == 0) begin
+              dirty[pool[index]] = '{data: random_line(), poison: ($urandom_range(7) == 0)};
+            end
+          end
+          device_flips++;
+        end
+      end
+      if ((directed.size() > 0 || (requests_left > 0 && $urandom_range(99) < send_pct))) begin
+        request_t request;
+        bit valid;
+        if (directed.size() > 0) begin
+          request = directed[0];
+          valid = !(line_busy.exists(request.line) && line_busy[request.line]);
+        end else begin
+          request = make_request(valid);
+        end
+        if (valid && (request.is_write ? rwd_credits > 0 : req_credits > 0)) begin
+          int unsigned tag;
+          tag = next_tag;
+          next_tag = (next_tag + 1) % 65536;
+          if (directed.size() > 0) void'(directed.pop_front());
+          else requests_left--;
+          request.sent = cycle;
+          outstanding[tag] = request;
+          line_busy[request.line] = 1'b1;
+          sent_count++;
+          if (!request.in_window) outside_count++;
+          if (request.is_write) begin
+            rwd_credits--;
+            m2s_rwd_valid <= 1'b1;
+            m2s_rwd <= '{opcode: (request.mask == '1) ? MemWr : MemWrPtl,
+                         snp_type: snoop_type(request), tag: mem_tag_t'(tag),
+                         addr: line_addr_t'(request.line), poison: request.poison,
+                         mask: request.mask, data: request.data};
+          end else begin
+            req_credits--;
+            m2s_req_valid <= 1'b1;
+            m2s_req <= '{opcode: request.is_inv ? MemInv : MemRd, snp_type: snoop_type(request),
+                         tag: mem_tag_t'(tag), addr: line_addr_t'(request.line)};
+          end
+        end
+      end
+    end
+  end
+
+  // Host: check S2M responses and return their credits
+  // The controller's initial S2M credits, returned after reset
+  int unsigned ndr_credit_owed = 8;
+  int unsigned drs_credit_owed = 8;
+
+  function automatic void finish_request(int unsigned tag);
+    line_busy[outstanding[tag].line] = 1'b0;
+    outstanding.delete(tag);
+    answered_count++;
+    answered_at[tag] = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s2m_drs_valid) begin
+        int unsigned tag;
+        tag = int'(s2m_drs.tag);
+        drs_credit_owed++;
+        check(outstanding.exists(tag) && !outstanding[tag].is_write && !outstanding[tag].is_inv,
+              $sformatf("DRS for tag %0d that has no read outstanding", tag));
+        if (outstanding.exists(tag)) begin
+          request_t request;
+          request = outstanding[tag];
+          if (!request.in_window || (request.line == error_line && !dirty.exists(request.line))) begin
+            check(s2m_drs.poison, $sformatf("DRS of line %h must be poisoned", request.line));
+            if (!request.in_window) check(s2m_drs.data == '0, "DRS outside the window carries zeros");
+          end else begin
+            stored_t expected;
+            if (dirty.exists(request.line)) begin
+              expected = dirty[request.line];
+              dirty_supplied++;
+            end else begin
+              expected = memory_read(request.line);
+            end
+            check(s2m_drs.data == expected.data && s2m_drs.poison == expected.poison,
+                  $sformatf("DRS data of line %h (tag %0d)", request.line, tag));
+          end
+          finish_request(tag);
+        end
+      end
+      if (s2m_ndr_valid) begin
+        int unsigned tag;
+        tag = int'(s2m_ndr.tag);
+        ndr_credit_owed++;
+        check(s2m_ndr.opcode == Cmp, "NDR opcode is Cmp");
+        check(outstanding.exists(tag) && (outstanding[tag].is_write || outstanding[tag].is_inv),
+              $sformatf("NDR for tag %0d that has no write or MemInv outstanding", tag));
+        if (outstanding.exists(tag)) finish_request(tag);
+      end
+      s2m_drs_credit <= 1'b0;
+      s2m_ndr_credit <= 1'b0;
+      if (!hold_s2m && drs_credit_owed > 0) begin
+        s2m_drs_credit <= 1'b1;
+        drs_credit_owed--;
+      end
+      if (!hold_s2m && ndr_credit_owed > 0) begin
+        s2m_ndr_credit <= 1'b1;
+        ndr_credit_owed--;
+      end
+    end
+  end
+
+  // Bias table: lookups answered two cycles later, flips with their own time
+  logic [1:0] lookup_pipe_valid;
+  granule_id_t lookup_pipe_granule[2];
+
+  function automatic bit is_device(int unsigned granule);
+    return device_bias.exists(granule) && device_bias[granule];
+  endfunction
+
+  function automatic int unsigned flip_of(int unsigned granule);
+    return flip_state.exists(granule) ? flip_state[granule] : 0;
+  endfunction
+
+  // Flip a granule to host bias in the model: write back and drop its dirty lines
+  function automatic void flush_granule(int unsigned granule);
+    longint unsigned lines[$];
+    foreach (dirty[line]) begin
+      if (expect_granule(line) == granule) lines.push_back(line);
+    end
+    foreach (lines[index]) begin
+      memory[lines[index]] = dirty[lines[index]];
+      dirty.delete(lines[index]);
+    end
+  endfunction
+
+  function automatic bit granule_held(int unsigned granule);
+    foreach (held[line]) begin
+      if (expect_granule(line) == granule) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_pipe_valid <= '0;
+    end else begin
+      lookup_pipe_valid <= {lookup_pipe_valid[0], lookup_valid};
+      lookup_pipe_granule[0] <= lookup_granule;
+      lookup_pipe_granule[1] <= lookup_pipe_granule[0];
+      answer_valid <= lookup_pipe_valid[0];
+      answer_device <= is_device(int'(lookup_pipe_granule[0]));
+      answer_flip <= 2'(flip_of(int'(lookup_pipe_granule[0])));
+      if (lookup_valid) begin
+        check(int'(lookup_granule) < Cfg.BiasGranules, "lookup granule inside the bias table");
+      end
+
+      // Take a flip request
+      if (flip_valid && flip_ready) begin
+        int unsigned granule;
+        granule = int'(flip_granule);
+        if (flip_of(granule) == 2) begin
+          flip_done_at[granule] = cycle + 1 + $urandom_range(flip_time);
+          flips_cancelled++;
+        end else if (flip_of(granule) == 0) begin
+          flip_state[granule] = 1;
+          flip_done_at[granule] = cycle + 1 + $urandom_range(flip_time, flip_time / 2);
+          flips_started++;
+        end
+      end
+      flip_ready <= ($urandom_range(99) < ready_pct);
+
+      // End one flip a cycle
+      flip_end_valid <= 1'b0;
+      begin
+        bit ended;
+        ended = 1'b0;
+        foreach (flip_done_at[granule]) begin
+          if (!ended && flip_done_at[granule] <= cycle && !granule_held(granule)) begin
+            if (flip_of(granule) == 1) begin
+              flush_granule(granule);
+              device_bias[granule] = 1'b0;
+            end
+            // A cancelled flip to device bias leaves host bias
+            flip_state[granule] = 0;
+            flip_done_at.delete(granule);
+            flip_end_valid <= 1'b1;
+            flip_end_granule <= granule_id_t'(granule);
+            ended = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Tag pipeline: S3 outcome, then the line
+  typedef struct {
+    int unsigned tracker;
+    longint unsigned line;
+    bit is_write;
+    longint unsigned due;
+  } pipe_event_t;
+  pipe_event_t results[$];
+  pipe_event_t lines[$];
+  int unsigned holds_open = 0;
+
+  function automatic int find_tag(longint unsigned line);
+    foreach (outstanding[tag]) begin
+      if (outstanding[tag].line == line) return int'(tag);
+    end
+    return -1;
+  endfunction
+
+  // Expected memory write of each line, taken when the pipeline hands the line over
+  stored_t expect_write[longint unsigned];
+  line_mask_t expect_write_mask[longint unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // The conflict answer reflects lines whose outcome arrived two edges ago
+      if (init_done) begin
+        bit expected;
+        expected = held.exists(longint'(conflict_addr)) &&
+            (held[longint'(conflict_addr)] + 2 <= cycle);
+        check(conflict_hit == expected, $sformatf("conflict lookup of line %h answered %0d",
+                                                  conflict_addr, conflict_hit));
+      end
+
+      if (host_op_valid && host_op_ready) begin
+        host_ops++;
+        check(host_op.source == SrcHost && (host_op.kind == OpHostRead || host_op.kind == OpHostWrite),
+              "host operation source and kind");
+        check(is_device(expect_granule(longint'(host_op.addr))),
+              $sformatf("host operation for line %h of a host-bias granule", host_op.addr));
+        results.push_back('{tracker: int'(host_op.tracker), line: longint'(host_op.addr),
+                            is_write: host_op.kind == OpHostWrite,
+                            due: cycle + 3 + $urandom_range(4)});
+      end
+      host_op_ready <= ($urandom_range(99) < ready_pct);
+
+      result_valid <= 1'b0;
+      if (results.size() > 0 && results[0].due <= cycle) begin
+        pipe_event_t event_entry;
+        event_entry = results.pop_front();
+        result_valid <= 1'b1;
+        result.op.source <= SrcHost;
+        result.op.tracker <= tracker_id_t'(event_entry.tracker);
+        result.op.addr <= line_addr_t'(event_entry.line);
+        if ($urandom_range(99) < retry_pct) begin
+          result.outcome <= OutcomeRetry;
+          retries++;
+        end else begin
+          result.outcome <= OutcomeDone;
+          event_entry.due = cycle + 1 + $urandom_range(6);
+          lines.push_back(event_entry);
+          held[event_entry.line] = cycle;
+          holds_open++;
+        end
+      end
+
+      host_line_valid <= 1'b0;
+      if (lines.size() > 0 && lines[0].due <= cycle) begin
+        pipe_event_t event_entry;
+        host_line_t value;
+        event_entry = lines.pop_front();
+        value = '0;
+        value.tracker = tracker_id_t'(event_entry.tracker);
+        if (dirty.exists(event_entry.line)) begin
+          value.dirty = 1'b1;
+          value.poison = dirty[event_entry.line].poison;
+          value.data = dirty[event_entry.line].data;
+        end else begin
+          value.data = random_line();
+        end
+        // A write drops the cached copy and merges the host bytes over it
+        if (event_entry.is_write) begin
+          int tag;
+          stored_t merged;
+          tag = find_tag(event_entry.line);
+          check(tag >= 0, $sformatf("host write operation for line %h without a write",
+                                    event_entry.line));
+          if (tag >= 0 && value.dirty) begin
+            merged = dirty[event_entry.line];
+            merge(merged, outstanding[tag].data, outstanding[tag].mask, outstanding[tag].poison);
+            expect_write[event_entry.line] = merged;
+            expect_write_mask[event_entry.line] = '1;
+            dirty.delete(event_entry.line);
+          end else if (tag >= 0) begin
+            expect_write[event_entry.line] = '{data: outstanding[tag].data,
+                                               poison: outstanding[tag].poison};
+            expect_write_mask[event_entry.line] = outstanding[tag].mask;
+          end
+        end
+        host_line_valid <= 1'b1;
+        host_line <= value;
+      end
+
+      // Lines held by host accesses
+      if (release_valid) begin
+        check(held.exists(longint'(release_addr)), $sformatf("release of line %h not held",
+                                                              release_addr));
+        held.delete(longint'(release_addr));
+        holds_open--;
+      end
+      if (held.size() > 0 && $urandom_range(1) == 0) begin
+        longint unsigned keys[$];
+        keys.delete();
+        foreach (held[line]) keys.push_back(line);
+        conflict_addr <= line_addr_t'(keys[$urandom_range(keys.size() - 1)]);
+      end else begin
+        conflict_addr <= line_addr_t'(pool[$urandom_range(pool.size() - 1)]);
+      end
+    end
+  end
+
+  // Memory behind the host-path master
+  typedef struct {
+    mem_req_t request;
+    longint unsigned due;
+  } mem_pending_t;
+  mem_pending_t mem_reads[$];
+  mem_pending_t mem_writes[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mem_req_valid && mem_req_ready) begin
+        longint unsigned line;
+        line = longint'(mem_req.addr);
+        check(expect_inside(line) && !is_device(expect_granule(line)) ||
+              held.exists(line), $sformatf("memory access to line %h", line));
+        if (mem_req.write) begin
+          stored_t expected;
+          line_mask_t expected_mask;
+          int tag;
+          tag = find_tag(line);
+          if (expect_write.exists(line)) begin
+            expected = expect_write[line];
+            expected_mask = expect_write_mask[line];
+            expect_write.delete(line);
+          end else if (tag >= 0) begin
+            expected = '{data: outstanding[tag].data, poison: outstanding[tag].poison};
+            expected_mask = outstanding[tag].mask;
+          end
+          check(tag >= 0 && outstanding[tag].is_write, $sformatf("memory write of line %h", line));
+          check(mem_req.mask == expected_mask && mem_req.poison == expected.poison,
+                $sformatf("memory write mask and poison of line %h", line));
+          for (int b = 0; b < LineBytes; b++) begin
+            if (expected_mask[b]) begin
+              check(mem_req.data[b*8+:8] == expected.data[b*8+:8],
+                    $sformatf("memory write byte %0d of line %h", b, line));
+            end
+          end
+          mem_writes.push_back('{request: mem_req, due: cycle + 1 + $urandom_range(latency_max)});
+        end else begin
+          check(!dirty.exists(line), $sformatf("memory read of line %h with a dirty copy", line));
+          mem_reads.push_back('{request: mem_req, due: cycle + 1 + $urandom_range(latency_max)});
+        end
+      end
+      mem_req_ready <= ($urandom_range(99) < ready_pct);
+
+      if (mem_rd_rsp_valid && mem_rd_rsp_ready) mem_rd_rsp_valid <= 1'b0;
+      if ((!mem_rd_rsp_valid || mem_rd_rsp_ready) && mem_reads.size() > 0 &&
+          mem_reads[0].due <= cycle) begin
+        mem_pending_t pending;
+        stored_t value;
+        pending = mem_reads.pop_front();
+        value = memory_read(longint'(pending.request.addr));
+        mem_rd_rsp_valid <= 1'b1;
+        mem_rd_rsp.tag <= pending.request.tag;
+        mem_rd_rsp.error <= (longint'(pending.request.addr) == error_line);
+        mem_rd_rsp.poison <= value.poison;
+        mem_rd_rsp.data <= value.data;
+      end
+
+      if (mem_wr_rsp_valid && mem_wr_rsp_ready) mem_wr_rsp_valid <= 1'b0;
+      if ((!mem_wr_rsp_valid || mem_wr_rsp_ready) && mem_writes.size() > 0 &&
+          mem_writes[0].due <= cycle) begin
+        mem_pending_t pending;
+        stored_t value;
+        pending = mem_writes.pop_front();
+        value = memory_read(longint'(pending.request.addr));
+        merge(value, pending.request.data, pending.request.mask, pending.request.poison);
+        memory[longint'(pending.request.addr)] = value;
+        mem_wr_rsp_valid <= 1'b1;
+        mem_wr_rsp.tag <= pending.request.tag;
+        mem_wr_rsp.error <= 1'b0;
+      end
+    end
+  end
+
+  // Error events
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      error_events++;
+      check(err.cls == ErrProtocol && !expect_inside(longint'(err.addr)),
+            $sformatf("error event for line %h", err.addr));
+    end
+  end
+
+  // Wait until every request has been answered
+  task automatic drain(int unsigned limit);
+    int unsigned waited = 0;
+    while ((requests_left != 0 || directed.size() != 0 || outstanding.num() != 0) &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, $sformatf("drain: %0d requests unanswered", outstanding.num()));
+    foreach (outstanding[tag]) begin
+      if (outstanding.num() < 6) begin
+        progress($sformatf("  unanswered tag %0d line %h write %0d inside %0d", tag,
+                           outstanding[tag].line, outstanding[tag].is_write,
+                           outstanding[tag].in_window));
+      end
+    end
+  endtask
+
+  task automatic run_phase(string name, int unsigned count);
+    progress($sformatf("%s: %0d requests", name, count));
+    requests_left = count;
+    drain(100000);
+  endtask
+
+  function automatic void build_pool(int unsigned granules);
+    pool.delete();
+    for (int granule = 0; granule < granules; granule++) begin
+      for (int line = 0; line < 3; line++) begin
+        pool.push_back(BaseLine + (longint'(granule) << (10 + int'(csr.granule))) + 64'(line * 5));
+      end
+    end
+  endfunction
+
+  function automatic request_t simple(longint unsigned line, bit is_write, bit caching);
+    request_t request;
+    request = '{default: 0};
+    request.line = line;
+    request.in_window = expect_inside(line);
+    request.is_write = is_write;
+    request.caching = caching;
+    request.data = random_line();
+    request.mask = '1;
+    return request;
+  endfunction
+
+  // Make some device-bias granules with dirty lines
+  task automatic make_device_bias(int unsigned first, int unsigned count);
+    for (int granule = first; granule < first + count; granule++) begin
+      device_bias[granule] = 1'b1;
+      foreach (pool[index]) begin
+        if (expect_granule(pool[index]) == granule && $urandom_range(1) == 0) begin
+          dirty[pool[index]] = '{data: random_line(), poison: ($urandom_range(7) == 0)};
+        end
+      end
+    end
+  endtask
+
+  // Sequence of phases
+  initial begin
+    int unsigned answered_before;
+    csr.dm_base = line_addr_t'(BaseLine);
+    csr.dm_size = 20'(window_units);
+    csr.granule = 3'd1;
+    csr.interleave = 4'd2;
+    build_pool(8);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+    init_done <= 1'b1;
+    repeat (40) @(posedge clk);
+    check(req_credits_total == Cfg.M2sReqCredits && rwd_credits_total == Cfg.M2sRwdCredits,
+          $sformatf("initial credits %0d and %0d", req_credits_total, rwd_credits_total));
+
+    // Window edges
+    progress("window: below, first line, last line, past the end");
+    directed.push_back(simple(BaseLine - 1, 1'b0, 1'b0));
+    directed.push_back(simple(BaseLine, 1'b0, 1'b0));
+    directed.push_back(simple(BaseLine + (64'(window_units) << 15) - 1, 1'b1, 1'b0));
+    directed.push_back(simple(BaseLine + (64'(window_units) << 15), 1'b1, 1'b0));
+    directed.push_back(simple(BaseLine + (64'(window_units) << 15), 1'b0, 1'b1));
+    drain(5000);
+    check(error_events == 3, $sformatf("%0d error events for three accesses outside", error_events));
+
+    // Host bias only
+    run_phase("host bias: reads, writes and MemInv", 1500);
+
+    // Device bias with dirty lines, flips and retries
+    make_device_bias(2, 3);
+    refresh_device = 1'b1;
+    run_phase("device bias: SnpCur reads, writes, caching reads that flip", 3000);
+    refresh_device = 1'b0;
+    check(flips_started > 3 && host_ops > 10 && retries > 0 && dirty_supplied > 3,
+          $sformatf("%0d flips, %0d host operations, %0d retries, %0d dirty lines supplied",
+                    flips_started, host_ops, retries, dirty_supplied));
+
+    // A caching read waits for a long flip while other requests flow
+    progress("no blocking: a caching read waits for a slow flip");
+    for (int granule = 0; granule < 6; granule++) begin
+      flush_granule(granule);
+      device_bias[granule] = 1'b0;
+    end
+    make_device_bias(6, 1);
+    flip_time = 6000;
+    answered_before = answered_count;
+    directed.push_back(simple(pool[18], 1'b0, 1'b1));
+    repeat (50) @(posedge clk);
+    requests_left = 200;
+    build_pool(4);
+    repeat (2000) @(posedge clk);
+    check(answered_count - answered_before >= 150, $sformatf(
+          "%0d requests answered while a caching read waited for its flip",
+          answered_count - answered_before));
+    check(outstanding.num() >= 1, "the caching read still waits for its flip");
+    drain(20000);
+    flip_time = 40;
+    build_pool(8);
+
+    // A caching read cancels a flip to device bias
+    progress("cancel: a caching read during a flip to device bias");
+    flip_state[7] = 2;
+    flip_done_at[7] = cycle + 100000;
+    directed.push_back(simple(pool[21], 1'b0, 1'b1));
+    drain(2000);
+    check(flips_cancelled == 1 && !is_device(7), "the flip to device bias was cancelled");
+
+    // S2M credits withheld
+    progress("credits: S2M credits withheld for 3000 cycles");
+    hold_s2m = 1'b1;
+    requests_left = 300;
+    repeat (3000) @(posedge clk);
+    check(outstanding.num() > 0, "requests wait while S2M is starved");
+    hold_s2m = 1'b0;
+    drain(20000);
+
+    // Granule limit of the bias table
+    progress("window: granules past the bias table");
+    csr.granule = 3'd0;
+    csr.dm_size = 20'(Cfg.BiasGranules / 32 + 4);
+    directed.push_back(simple(BaseLine + (64'(Cfg.BiasGranules) << 10) - 1, 1'b0, 1'b0));
+    directed.push_back(simple(BaseLine + (64'(Cfg.BiasGranules) << 10), 1'b0, 1'b0));
+    drain(2000);
+
+    // Heavy random traffic with memory errors
+    csr.granule = 3'd1;
+    csr.dm_size = 20'(window_units);
+    build_pool(8);
+    error_line = pool[4];
+    ready_pct = 40;
+    latency_max = 100;
+    refresh_device = 1'b1;
+    run_phase("random: backpressure, memory errors, all kinds", 3000);
+    refresh_device = 1'b0;
+
+    check(answered_count == sent_count, $sformatf("%0d of %0d requests answered", answered_count,
+                                                 sent_count));
+    check(error_events == outside_count, $sformatf("%0d error events for %0d accesses outside",
+                                                   error_events, outside_count));
+    check(holds_open == 0, $sformatf("%0d lines still held", holds_open));
+    progress($sformatf("%0d requests, %0d outside, %0d flips, %0d cancelled, %0d host operations",
+                       sent_count, outside_count, flips_started, flips_cancelled, host_ops));
+    progress($sformatf("%0d retries, %0d dirty lines supplied, %0d granules set to device bias",
+                       retries, dirty_supplied, device_flips));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "device-memory home unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #(10 * 2_000_000);
+    $display("FAIL cycle limit reached");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "device-memory home unit test hung");
+  end
+
+endmodule
