@@ -2,6 +2,8 @@ rtl/data/au_data_pkg.sv
 rtl/port/au_axi_burst_pkg.sv
 rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
+rtl/memport/au_mem_pkg.sv
+rtl/dmhome/au_dm_pkg.sv
 rtl/port/au_axi_order.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
@@ -23,3 +25,7 @@ rtl/mshr/au_mshr.sv
 rtl/evict/au_evict.sv
 rtl/host/au_host_err_queue.sv
 rtl/host/au_host_agent.sv
+rtl/memport/au_mem_write_table.sv
+rtl/memport/au_mem_master.sv
+rtl/memport/au_mem_port.sv
+rtl/dmhome/au_dm_home.sv

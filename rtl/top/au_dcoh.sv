@@ -632,55 +632,202 @@ module au_dcoh
       .err_o             (host_err)
   );
 
-  // Units not yet built: device-memory home, bias table, memory ports, maintenance, registers
-  assign m2s_req_credit_o = 1'b0;
-  assign m2s_rwd_credit_o = 1'b0;
-  assign s2m_ndr_valid_o = 1'b0;
-  assign s2m_ndr_o = '0;
-  assign s2m_drs_valid_o = 1'b0;
-  assign s2m_drs_o = '0;
+  // Device-memory path: home, memory ports and the bias lookup they need
+  localparam int unsigned CacheClients = au_mem_pkg::MemCacheClients;
 
-  assign m_cache_awvalid_o = 1'b0;
-  assign m_cache_awid_o = '0;
-  assign m_cache_awaddr_o = '0;
-  assign m_cache_awlen_o = '0;
-  assign m_cache_awsize_o = '0;
-  assign m_cache_awburst_o = '0;
-  assign m_cache_awuser_o = 1'b0;
-  assign m_cache_wvalid_o = 1'b0;
-  assign m_cache_wdata_o = '0;
-  assign m_cache_wstrb_o = '0;
-  assign m_cache_wlast_o = 1'b0;
-  assign m_cache_wuser_o = 1'b0;
-  assign m_cache_bready_o = 1'b0;
-  assign m_cache_arvalid_o = 1'b0;
-  assign m_cache_arid_o = '0;
-  assign m_cache_araddr_o = '0;
-  assign m_cache_arlen_o = '0;
-  assign m_cache_arsize_o = '0;
-  assign m_cache_arburst_o = '0;
-  assign m_cache_rready_o = 1'b0;
+  csr_cfg_t                                   csr_cfg;
+  logic                                       bias_lookup_valid;
+  granule_id_t                                bias_lookup_granule;
+  logic                    [             1:0] bias_answer_valid_q;
+  logic                                       home_flip_valid;
+  granule_id_t                                home_flip_granule;
+  logic                                       home_mem_req_valid;
+  logic                                       home_mem_req_ready;
+  au_mem_pkg::mem_req_t                       home_mem_req;
+  logic                                       home_rd_rsp_valid;
+  logic                                       home_rd_rsp_ready;
+  au_mem_pkg::mem_rd_rsp_t                    home_rd_rsp;
+  logic                                       home_wr_rsp_valid;
+  logic                                       home_wr_rsp_ready;
+  au_mem_pkg::mem_wr_rsp_t                    home_wr_rsp;
+  logic                                       home_lookup_hit;
+  logic                                       home_release_valid;
+  line_addr_t                                 home_release_addr;
+  logic                                       home_op_valid;
+  pipe_op_t                                   home_op;
+  logic                                       dm_home_err_valid;
+  err_event_t                                 dm_home_err;
+  logic                                       mem_cache_err_valid;
+  err_event_t                                 mem_cache_err;
+  logic                                       mem_host_err_valid;
+  err_event_t                                 mem_host_err;
+  logic                    [CacheClients-1:0] cache_client_ready;
+  logic                    [CacheClients-1:0] cache_rd_rsp_valid;
+  au_mem_pkg::mem_rd_rsp_t                    cache_rd_rsp;
+  logic                    [CacheClients-1:0] cache_wr_rsp_valid;
+  au_mem_pkg::mem_wr_rsp_t                    cache_wr_rsp;
 
-  assign m_host_awvalid_o = 1'b0;
-  assign m_host_awid_o = '0;
-  assign m_host_awaddr_o = '0;
-  assign m_host_awlen_o = '0;
-  assign m_host_awsize_o = '0;
-  assign m_host_awburst_o = '0;
-  assign m_host_awuser_o = 1'b0;
-  assign m_host_wvalid_o = 1'b0;
-  assign m_host_wdata_o = '0;
-  assign m_host_wstrb_o = '0;
-  assign m_host_wlast_o = 1'b0;
-  assign m_host_wuser_o = 1'b0;
-  assign m_host_bready_o = 1'b0;
-  assign m_host_arvalid_o = 1'b0;
-  assign m_host_arid_o = '0;
-  assign m_host_araddr_o = '0;
-  assign m_host_arlen_o = '0;
-  assign m_host_arsize_o = '0;
-  assign m_host_arburst_o = '0;
-  assign m_host_rready_o = 1'b0;
+  // Hold the window empty until the register block drives it
+  assign csr_cfg = '0;
+
+  // Answer bias lookups with host bias until the bias table is built. Every
+  // granule is in host bias after reset, and nothing can flip it without the
+  // flip engine, so this is the table's own answer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bias_answer_valid_q <= '0;
+    end else begin
+      bias_answer_valid_q <= {bias_answer_valid_q[0], bias_lookup_valid};
+    end
+  end
+
+  au_dm_home #(
+      .Cfg(Cfg)
+  ) u_dm_home (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .init_done_i          (init_done),
+      .cfg_i                (csr_cfg),
+      .m2s_req_valid_i      (m2s_req_valid_i),
+      .m2s_req_i            (m2s_req_i),
+      .m2s_req_credit_o     (m2s_req_credit_o),
+      .m2s_rwd_valid_i      (m2s_rwd_valid_i),
+      .m2s_rwd_i            (m2s_rwd_i),
+      .m2s_rwd_credit_o     (m2s_rwd_credit_o),
+      .s2m_ndr_valid_o      (s2m_ndr_valid_o),
+      .s2m_ndr_o            (s2m_ndr_o),
+      .s2m_ndr_credit_i     (s2m_ndr_credit_i),
+      .s2m_drs_valid_o      (s2m_drs_valid_o),
+      .s2m_drs_o            (s2m_drs_o),
+      .s2m_drs_credit_i     (s2m_drs_credit_i),
+      .home_lookup_valid_o  (bias_lookup_valid),
+      .home_lookup_granule_o(bias_lookup_granule),
+      .home_lookup_valid_i  (bias_answer_valid_q[1]),
+      .home_lookup_device_i (1'b0),
+      .home_lookup_flip_i   (2'd0),
+      .home_flip_valid_o    (home_flip_valid),
+      .home_flip_granule_o  (home_flip_granule),
+      .home_flip_ready_i    (1'b0),
+      .flip_end_valid_i     (1'b0),
+      .flip_end_granule_i   ('0),
+      .host_op_valid_o      (home_op_valid),
+      .host_op_ready_i      (1'b0),
+      .host_op_o            (home_op),
+      .result_valid_i       (result_valid),
+      .result_i             (result),
+      .host_line_valid_i    (1'b0),
+      .host_line_i          ('0),
+      .lookup_addr_i        ('0),
+      .lookup_hit_o         (home_lookup_hit),
+      .release_valid_o      (home_release_valid),
+      .release_addr_o       (home_release_addr),
+      .mem_req_valid_o      (home_mem_req_valid),
+      .mem_req_ready_i      (home_mem_req_ready),
+      .mem_req_o            (home_mem_req),
+      .mem_rd_rsp_valid_i   (home_rd_rsp_valid),
+      .mem_rd_rsp_ready_o   (home_rd_rsp_ready),
+      .mem_rd_rsp_i         (home_rd_rsp),
+      .mem_wr_rsp_valid_i   (home_wr_rsp_valid),
+      .mem_wr_rsp_ready_o   (home_wr_rsp_ready),
+      .mem_wr_rsp_i         (home_wr_rsp),
+      .err_valid_o          (dm_home_err_valid),
+      .err_o                (dm_home_err)
+  );
+
+  // The cache-path clients join with the device-bias fills and write-backs
+  au_mem_port #(
+      .Cfg(Cfg)
+  ) u_mem_port (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (csr_cfg),
+      .cache_req_valid_i   ('0),
+      .cache_req_ready_o   (cache_client_ready),
+      .cache_req_i         ('0),
+      .cache_rd_rsp_valid_o(cache_rd_rsp_valid),
+      .cache_rd_rsp_ready_i('1),
+      .cache_rd_rsp_o      (cache_rd_rsp),
+      .cache_wr_rsp_valid_o(cache_wr_rsp_valid),
+      .cache_wr_rsp_ready_i('1),
+      .cache_wr_rsp_o      (cache_wr_rsp),
+      .host_req_valid_i    (home_mem_req_valid),
+      .host_req_ready_o    (home_mem_req_ready),
+      .host_req_i          (home_mem_req),
+      .host_rd_rsp_valid_o (home_rd_rsp_valid),
+      .host_rd_rsp_ready_i (home_rd_rsp_ready),
+      .host_rd_rsp_o       (home_rd_rsp),
+      .host_wr_rsp_valid_o (home_wr_rsp_valid),
+      .host_wr_rsp_ready_i (home_wr_rsp_ready),
+      .host_wr_rsp_o       (home_wr_rsp),
+      .m_cache_awvalid_o   (m_cache_awvalid_o),
+      .m_cache_awready_i   (m_cache_awready_i),
+      .m_cache_awid_o      (m_cache_awid_o),
+      .m_cache_awaddr_o    (m_cache_awaddr_o),
+      .m_cache_awlen_o     (m_cache_awlen_o),
+      .m_cache_awsize_o    (m_cache_awsize_o),
+      .m_cache_awburst_o   (m_cache_awburst_o),
+      .m_cache_awuser_o    (m_cache_awuser_o),
+      .m_cache_wvalid_o    (m_cache_wvalid_o),
+      .m_cache_wready_i    (m_cache_wready_i),
+      .m_cache_wdata_o     (m_cache_wdata_o),
+      .m_cache_wstrb_o     (m_cache_wstrb_o),
+      .m_cache_wlast_o     (m_cache_wlast_o),
+      .m_cache_wuser_o     (m_cache_wuser_o),
+      .m_cache_bvalid_i    (m_cache_bvalid_i),
+      .m_cache_bready_o    (m_cache_bready_o),
+      .m_cache_bid_i       (m_cache_bid_i),
+      .m_cache_bresp_i     (m_cache_bresp_i),
+      .m_cache_arvalid_o   (m_cache_arvalid_o),
+      .m_cache_arready_i   (m_cache_arready_i),
+      .m_cache_arid_o      (m_cache_arid_o),
+      .m_cache_araddr_o    (m_cache_araddr_o),
+      .m_cache_arlen_o     (m_cache_arlen_o),
+      .m_cache_arsize_o    (m_cache_arsize_o),
+      .m_cache_arburst_o   (m_cache_arburst_o),
+      .m_cache_rvalid_i    (m_cache_rvalid_i),
+      .m_cache_rready_o    (m_cache_rready_o),
+      .m_cache_rid_i       (m_cache_rid_i),
+      .m_cache_rdata_i     (m_cache_rdata_i),
+      .m_cache_rresp_i     (m_cache_rresp_i),
+      .m_cache_rlast_i     (m_cache_rlast_i),
+      .m_cache_ruser_i     (m_cache_ruser_i),
+      .m_host_awvalid_o    (m_host_awvalid_o),
+      .m_host_awready_i    (m_host_awready_i),
+      .m_host_awid_o       (m_host_awid_o),
+      .m_host_awaddr_o     (m_host_awaddr_o),
+      .m_host_awlen_o      (m_host_awlen_o),
+      .m_host_awsize_o     (m_host_awsize_o),
+      .m_host_awburst_o    (m_host_awburst_o),
+      .m_host_awuser_o     (m_host_awuser_o),
+      .m_host_wvalid_o     (m_host_wvalid_o),
+      .m_host_wready_i     (m_host_wready_i),
+      .m_host_wdata_o      (m_host_wdata_o),
+      .m_host_wstrb_o      (m_host_wstrb_o),
+      .m_host_wlast_o      (m_host_wlast_o),
+      .m_host_wuser_o      (m_host_wuser_o),
+      .m_host_bvalid_i     (m_host_bvalid_i),
+      .m_host_bready_o     (m_host_bready_o),
+      .m_host_bid_i        (m_host_bid_i),
+      .m_host_bresp_i      (m_host_bresp_i),
+      .m_host_arvalid_o    (m_host_arvalid_o),
+      .m_host_arready_i    (m_host_arready_i),
+      .m_host_arid_o       (m_host_arid_o),
+      .m_host_araddr_o     (m_host_araddr_o),
+      .m_host_arlen_o      (m_host_arlen_o),
+      .m_host_arsize_o     (m_host_arsize_o),
+      .m_host_arburst_o    (m_host_arburst_o),
+      .m_host_rvalid_i     (m_host_rvalid_i),
+      .m_host_rready_o     (m_host_rready_o),
+      .m_host_rid_i        (m_host_rid_i),
+      .m_host_rdata_i      (m_host_rdata_i),
+      .m_host_rresp_i      (m_host_rresp_i),
+      .m_host_rlast_i      (m_host_rlast_i),
+      .m_host_ruser_i      (m_host_ruser_i),
+      .cache_err_valid_o   (mem_cache_err_valid),
+      .cache_err_o         (mem_cache_err),
+      .host_err_valid_o    (mem_host_err_valid),
+      .host_err_o          (mem_host_err)
+  );
 
   // Registers are not built, so every APB access answers with an error
   assign pready_o = 1'b1;
