@@ -29,12 +29,15 @@ MSHR file           ``au_mshr``            Misses and upgrades, merged operation
 Eviction buffer     ``au_evict``           CleanEvictNoData, CleanEvict, DirtyEvict, ItoMWr
                                            and the streaming write-out
 Host request agent  ``au_host_agent``      D2H and H2D channels, credits, GO and data routing
+Device-memory home  ``au_dm_home``         M2S intake and credits, trackers, bias lookups and
+                                           flip requests, S2M responses
+Memory ports        ``au_mem_port``        Cache-path and host-path AXI4 masters, same-line
+                                           order across both
 =================== ====================== ===================================================
 
-The snoop engine, device-memory home, bias table and flip engine, memory
-ports, maintenance engine and register block are specified in the interface
-specification but not built yet. Their ports on ``au_dcoh`` are tied idle
-(see Known issues).
+The snoop engine, bias table and flip engine, maintenance engine and register
+block are specified in the interface specification but not built yet. Their
+ports on ``au_dcoh`` are tied idle (see Known issues).
 
 Shared definitions live in two packages. ``au_pkg`` holds the build
 configuration (``au_cfg_t`` with the ``AuCfgLarge`` and ``AuCfgSmall``

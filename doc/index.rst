@@ -15,6 +15,8 @@ built inside, and how it is verified.
    data_array
    mshr
    evict_host
+   dm_home
+   mem_port
    model_protocol
    model_pipeline
    verification

@@ -530,12 +530,43 @@ An accelerator access to a host-bias line uses RdCurr, ItoMWr, or RdOwn with
 an immediate DirtyEvict. An access to a device-bias line is served from the
 cache and filled or written back through the cache-path master.
 
+Window and address layout
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window is given by ``DM_BASE`` (aligned to 2 MiB) and ``DM_SIZE`` (in
+units of 2 MiB, zero for an empty window), and the granule size by
+``BIAS_GRANULE.SHIFT`` (64 KiB shifted left by ``SHIFT``). A line address A
+(the physical address shifted right by 6) is in the window when all of
+these hold:
+
+* A is at or above the base line B,
+* the offset O = A - B is below ``DM_SIZE`` x 32,768 lines,
+* the granule number O >> (10 + ``SHIFT``) is below ``BiasGranules``
+  (65,536 on the large build, 16,384 on the small one).
+
+The granule number is the index of the line's bias bit. Both memory masters
+address the card's memory with the window offset, split over two channels.
+With K = 2 + ``DM_INTERLEAVE.SHIFT``, line offset bit K selects the channel
+C, so the channels alternate in blocks of 256 bytes shifted left by
+``SHIFT``. The memory address of the line is
+
+* bit 51: C,
+* bits 50:6: the line offset with bit K removed, that is
+  ((O >> (K + 1)) << K) + (O mod 2\ :sup:`K`),
+* bits 63:52 and 5:0: zero.
+
+For example, with ``SHIFT`` 0 the lines at offsets 0 to 3 are at memory
+addresses 0x0 to 0xC0 of channel 0, and the lines at offsets 4 to 7 at the
+same addresses with bit 51 set.
+
 M2S requests and S2M responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every M2S request gets exactly one S2M response with the request's tag: a
 MemRd gets an S2M DRS with the line (poisoned when memory or the cache has
-an uncorrectable error in it), and a MemWr or MemWrPtl gets an S2M NDR Cmp.
+an uncorrectable error in it), and a MemWr, MemWrPtl or MemInv gets an S2M
+NDR Cmp. A MemRd with no snoop (``MemSnpNone``) is treated as SnpCur, and a
+MemInv changes no data.
 
 =========================================== ==============================================================
 Host access                                 Outcome
@@ -549,7 +580,22 @@ device-bias line                            invalidates its copies of the granul
 MemWr or MemWrPtl to a device-bias line     Looked up in the cache. A cached copy is invalidated, and
                                             dirty bytes the write does not cover are merged with the
                                             host's bytes before the whole line is written to memory.
+                                            The merged line is poisoned when the write is partial and
+                                            either part was poisoned.
+MemInv with SnpData or SnpInv to a          The granule flips to host bias as for a caching MemRd, then
+device-bias line                            NDR Cmp.
+MemInv with SnpCur or no snoop to a         NDR Cmp at once.
+device-bias line
+Any request during a flip to host bias of   Waits until the flip ends, then is decided again.
+its granule
+Any request outside the window              MemRd: DRS with poison set and zero data. Others: NDR Cmp,
+                                            and memory is not written. Logged as class ``PROTOCOL``
+                                            with the line address and the M2S tag as INFO.
 =========================================== ==============================================================
+
+M2S requests that are outstanding at the same time are served in any order,
+also when they are to the same line. A request waiting for a flip does not
+hold up requests to other granules.
 
 A device write-back stays ordered before a later host read of the same line,
 even across the two memory masters.
@@ -586,11 +632,28 @@ The cache-path master (``m_cache_*``) carries device-bias fills, write-backs
 and direct accesses. The host-path master (``m_host_*``) carries M2S traffic.
 Both are AXI4 masters with ``MemDataWidth`` data, 64-bit addresses and 8-bit
 IDs. AWUSER and WUSER carry a poison bit on writes, and RUSER carries one on
-read data. The channel of a device address is its top address bit on both
-masters. A write stays outstanding until its B arrives, and a later read or
-write to the same line on either master waits for it. An SLVERR or DECERR on
-a fill installs the line poisoned, on a host read returns poisoned S2M data,
-and on a write is logged.
+read data. Addresses follow the layout of Window and address layout, the
+same on both masters.
+
+Every transfer is one INCR burst of one whole line, 64-byte aligned, at the
+full data width (one beat at 512 bits, two at 256 bits). WSTRB carries the
+byte mask of a partial write. The IDs of outstanding transfers of one master
+are all different, so the memory may answer them in any order and
+interleave read beats. The cache-path master keeps up to 64 reads
+outstanding, the host-path master up to 32, and the two together up to
+``MemWriteSlots`` writes (32 on the large build, 16 on the small one).
+
+A write stays outstanding until its B arrives. A read or a write of the same
+line on either master is not issued before that B. When the two masters
+receive requests to one line in the same cycle and one of them is a write,
+the cache path goes first. A write does not wait for an earlier read of its
+line. A device write-back therefore stays ordered before a later host read of
+the same line.
+
+An SLVERR or DECERR on any beat of a read installs a fill poisoned and makes
+S2M data poisoned, as RUSER does. An SLVERR or DECERR on a write is logged as
+class ``MEMORY`` from the master's source, with the line address and INFO
+bit 2 set and BRESP in bits 1:0.
 
 Errors
 ------

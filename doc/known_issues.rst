@@ -22,12 +22,26 @@ Features not built
        and the snoop corner cases (SnpInv against a waiting RdOwn, a snoop
        hitting a DirtyEvict that awaits WritePull) are checked only in the
        protocol model.
-   * - Device-memory home, bias table and flip engine
-     - Not built. The block returns no M2S credits and sends no S2M
-       message. The device-memory window is always empty, so every address
-       is host memory.
-   * - Memory ports
-     - Not built. Both memory masters are idle.
+   * - Bias table and flip engine
+     - Not built. The top level answers the device-memory home's bias
+       lookups with host bias, which is the table's state after reset, and
+       no flip can start.
+   * - Device-memory window at the top level
+     - The register block does not drive ``csr_cfg_t`` yet, so the window
+       is empty, every address is host memory, and every M2S request is
+       answered as outside the window (poisoned DRS or NDR Cmp, logged).
+       The host-bias path through the host-path master is tested only in
+       the unit benches of the home and the memory ports.
+   * - Device-bias flows of the home
+     - The home issues ``OpHostRead`` and ``OpHostWrite`` and takes their S3
+       outcome and line, but the tag pipeline has no ``SrcHost`` branch yet,
+       so the home's host operation port is left unconnected in the top
+       level. Until it is, an M2S request to a device-bias granule would wait
+       in its tracker. None can occur while the bias table is missing.
+   * - Cache-path clients
+     - The MSHR file (device-bias fills), the eviction buffer
+       (``EvictDevice`` write-backs) and device-memory-direct accesses are
+       not connected to the cache-path master yet, so it stays idle.
    * - Maintenance engine
      - Not built. There is no clean or invalidate by range, so tests drain
        the cache with device-memory-direct reads.

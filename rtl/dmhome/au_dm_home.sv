@@ -852,10 +852,9 @@ module au_dm_home
 
   always_ff @(posedge clk_i) begin
     if (second_leave) begin
-      err_q.cls <= ErrProtocol;
+      err_q.cls  <= ErrProtocol;
       err_q.addr <= addr_q[second_tracker_q];
-      err_q.info <= (kind_q[second_tracker_q] == TrackWrite) ? ErrInfoOutsideWrite :
-          ErrInfoOutsideRead;
+      err_q.info <= tag_q[second_tracker_q];
     end
   end
 

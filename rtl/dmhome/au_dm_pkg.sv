@@ -53,8 +53,4 @@ package au_dm_pkg;
     line_data_t  data;
   } host_line_t;
 
-  // Error information of an access outside the window
-  localparam logic [15:0] ErrInfoOutsideRead = 16'h0001;
-  localparam logic [15:0] ErrInfoOutsideWrite = 16'h0002;
-
 endpackage

@@ -92,13 +92,13 @@ package au_mem_pkg;
     logic [WindowUnitWidth-1:0] base_units;
     logic [WindowUnitWidth-1:0] addr_units;
     logic [WindowUnitWidth-1:0] unit_count;
+    logic [GranuleIndexWidth:0] granule;
     base_units = cfg.dm_base[LineAddrWidth-1:WindowUnitLineBits];
     addr_units = addr[LineAddrWidth-1:WindowUnitLineBits];
     unit_count = addr_units - base_units;
+    granule = {1'b0, granule_index(addr, cfg)};
     return (addr_units >= base_units) && (unit_count < WindowUnitWidth'(cfg.dm_size)) &&
-        ({1'b0, granule_index(
-        addr, cfg
-    )} < (GranuleIndexWidth + 1)'(granules));
+        (granule < (GranuleIndexWidth + 1)'(granules));
   endfunction
 
   function automatic granule_id_t granule_of(line_addr_t addr, csr_cfg_t cfg);

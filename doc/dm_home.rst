@@ -1,0 +1,128 @@
+Device-memory home
+==================
+
+The device-memory home (``au_dm_home``) is the home agent of the card's
+memory toward the host. It takes M2S requests on both M2S channels, decides
+for each where its line lives, and answers it with exactly one S2M message.
+Requests wait in trackers, one per outstanding request, so a request that
+waits for a flip holds up no other.
+
+Intake
+------
+
+Each M2S channel has a buffer of exactly its credits (``M2sReqCredits`` and
+``M2sRwdCredits`` messages). The credits are returned once the reset
+sequencer has finished, and afterwards one for every message moved from a
+buffer into a tracker. In every cycle the request buffer takes the lowest free
+tracker and the write buffer the highest, so both channels can move one
+message a cycle. Write data goes into the line RAM (``au_ram_1r1w``, one line
+per tracker) and the byte mask stays in flops.
+
+The window test and the granule number are taken at intake from
+``csr_cfg_t``, with the functions of ``au_mem_pkg``. A request outside the
+window goes straight to the issue stages.
+
+Trackers
+--------
+
+``Trackers`` is 32. Every tracker holds the request's kind, snoop type, tag,
+line address, granule, mask, poison and state.
+
+================ ============================================================
+State            Waits for
+================ ============================================================
+``Lookup``       Its turn at the bias lookup (one per cycle, round robin)
+``LookupWait``   The lookup answer, two cycles later
+``Flip``         Its turn at the flip request register
+``FlipSent``     ``home_flip_ready_i``
+``FlipWait``     A flip end of its granule, then ``Lookup`` again
+``Pipe``         Its turn at the host operation register
+``PipeWait``     The S3 outcome of its host operation
+``LineWait``     The line after ``OutcomeDone``
+``Issue``        Its turn at the issue stages
+``Issued``       The issue stages
+``MemWait``      The memory answer
+``Release``      Its turn to show its line on ``release_valid_o``
+================ ============================================================
+
+The lookup answer decides the next step:
+
+================================= =================================== =====================================
+Answer                            Request                             Next
+================================= =================================== =====================================
+Flip to host bias running         Any                                 ``FlipWait``
+Device bias                       MemRd or MemInv, SnpData or SnpInv  ``Flip`` (flip to host bias), then
+                                                                      ``FlipWait``
+Device bias                       MemRd with SnpCur or no snoop,      ``Pipe``
+                                  MemWr, MemWrPtl
+Device bias                       MemInv, SnpCur or no snoop          NDR Cmp at once
+Host bias, flip to device running MemRd or MemInv, SnpData or SnpInv  ``Flip`` (cancels the flip), then
+                                                                      memory at once
+Host bias                         Any other                           Memory (MemRd, MemWr, MemWrPtl) or
+                                                                      NDR Cmp (MemInv)
+================================= =================================== =====================================
+
+A flip end of the tracker's granule that arrives while its lookup is in
+flight makes the answer stale, and the tracker looks up again.
+
+Host operations
+---------------
+
+A tracker in ``Pipe`` sends ``OpHostRead`` (MemRd) or ``OpHostWrite`` (MemWr,
+MemWrPtl) to the arbiter's host source, with ``SrcHost``, the line address,
+``full`` for a whole-line write and its number in ``tracker``. The operation
+is held in a register until ``host_op_ready_i``. The tracker then watches the
+S3 result broadcast for its own ``SrcHost`` result. ``OutcomeRetry`` sends it
+back to ``Pipe``. ``OutcomeDone`` means that S3 has taken the line: for a
+read the cached copy stays as it is, for a write it is invalidated. Exactly
+one ``host_line_t`` follows, no earlier than the next cycle, with ``dirty``
+set and the line when the cached copy was dirty.
+
+=========== ============= ==============================================================
+Request     Line returned  Action
+=========== ============= ==============================================================
+Read        Dirty         DRS with the cached line and its poison
+Read        Not dirty     Memory read through the host-path master
+Write       Dirty         The cached line is written into the line RAM under the inverted
+                          host mask, and the whole merged line goes to memory. It is
+                          poisoned when the host's write is partial and either part was
+                          poisoned, or when a whole-line host write was.
+Write       Not dirty     The host's bytes go to memory under the host's mask
+=========== ============= ==============================================================
+
+From ``OutcomeDone`` until its S2M message is queued, the tracker holds its
+line. ``lookup_hit_o`` answers an S1 lookup for such a line, so accelerator
+operations to it replay, and the flip engine waits for it. The tracker then
+shows the line on ``release_valid_o`` for one cycle (one line per cycle).
+
+Issue stages and responses
+--------------------------
+
+The first issue stage reads the tracker's line from the RAM, and the second
+holds the result until its destination takes it: the host-path client port,
+the DRS queue or the NDR queue (two entries each). Memory read data goes to
+the DRS queue directly, with poison set for RUSER, SLVERR or DECERR, and a
+memory write answer queues an NDR Cmp. The second stage goes ahead of memory
+answers when both want a queue. Each queue sends while the controller has
+granted S2M credits, so a starved S2M channel stops only the requests that
+need it, and memory reads back up into the host-path master.
+
+A request outside the window is answered from the second stage: a DRS with
+poison and zero data for MemRd, an NDR Cmp for the others. It is logged as a
+``PROTOCOL`` event (source 6) with the line address and the M2S tag in INFO.
+
+Verification
+------------
+
+``dv/unit/dmhome/run.sh`` runs ``tb_au_dm_home`` on the large build, the small
+build and a grid point with four trackers. The bench is the host (credits,
+M2S requests, S2M checks), the bias table (lookups two cycles later, flips to
+host bias that take a random time and flush the granule's dirty lines,
+cancels of flips to device bias, and software flips of idle granules back to
+device bias), the tag pipeline (random retries, dirty and clean lines) and
+the memory behind the host-path client. Each request is compared with the
+outcome that the interface specification gives for its window position and
+bias: the data of each DRS, the bytes, mask and poison of each memory write,
+one S2M message per request, the conflict answer for held lines, the error
+events, and that a caching read waiting for a slow flip lets 150 other
+requests finish.
