@@ -42,16 +42,20 @@ are outside it.
 The main path for host-memory lines runs end to end on both builds: an
 accelerator read or write enters an AXI port, passes the arbiter and the tag
 pipeline, hits in the data array or misses through an MSHR and the host
-agent to the protocol channels, and comes back. The snoop engine,
-device-memory home, bias table and flip engine, memory ports, maintenance
-engine and register block are specified in the interface specification but not
-built; their ports are tied idle. The known-issues list in the documents gives everything
-that is missing or open.
+agent to the protocol channels, and comes back. The device-memory home and
+the memory ports are built and pass their unit tests. At the top level they
+answer M2S requests, but the window stays empty until the register block
+drives it, and the device-bias flows wait for the tag pipeline's host-access
+branch and the bias table. The snoop engine, bias table and flip engine,
+maintenance engine and register block are specified in the interface
+specification but not built; their ports are tied idle. The known-issues list
+in the documents gives everything that is missing or open.
 
 | Part | State |
 |---|---|
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
-| Snoop engine, device-memory home, bias table, memory ports, maintenance, registers | Not built |
+| Device-memory home, memory ports | Built; unit tests pass; connected at the top level for the M2S and host-path flows only |
+| Snoop engine, bias table, maintenance, registers | Not built |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; second caching agent switched off until the snoop engine exists |
 
