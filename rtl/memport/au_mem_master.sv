@@ -136,6 +136,9 @@ module au_mem_master
   logic [BeatWidth-1:0] w_beat_q;
   logic w_last_beat;
 
+  // Out of reset
+  logic active_q;
+
   // Read return
   logic r_fire;
   logic [ReadSlotWidth-1:0] r_slot;
@@ -317,9 +320,18 @@ module au_mem_master
     end
   end
 
+  // Take no R or B before the first cycle out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // Take R beats while the response queue has room for the line in flight
-  assign m_rready_o = (RspSumWidth'(rd_rsp_count) + RspSumWidth'(r_done_valid_q)) <
-      RspSumWidth'(RspDepth);
+  assign m_rready_o = active_q && ((RspSumWidth'(rd_rsp_count) + RspSumWidth'(r_done_valid_q)) <
+                                   RspSumWidth'(RspDepth));
   assign r_fire = m_rvalid_i && m_rready_o;
   assign r_slot = ReadSlotWidth'(m_rid_i);
   assign r_error = (m_rresp_i == RespSlvErr) || (m_rresp_i == RespDecErr);
@@ -410,7 +422,7 @@ module au_mem_master
   end
 
   // Take B, release the write table slot and report the write
-  assign m_bready_o = wr_rsp_push_ready;
+  assign m_bready_o = active_q && wr_rsp_push_ready;
   assign b_fire = m_bvalid_i && m_bready_o;
   assign b_slot = WriteSlotWidth'(m_bid_i);
   assign b_error = (m_bresp_i == RespSlvErr) || (m_bresp_i == RespDecErr);
