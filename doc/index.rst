@@ -17,6 +17,7 @@ built inside, and how it is verified.
    evict_host
    dm_home
    mem_port
+   snoop
    model_protocol
    model_pipeline
    verification

@@ -4,6 +4,7 @@ rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
 rtl/memport/au_mem_pkg.sv
 rtl/dmhome/au_dm_pkg.sv
+rtl/snoop/au_snoop_pkg.sv
 rtl/port/au_axi_order.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
@@ -15,6 +16,7 @@ rtl/arb/au_req_arb.sv
 rtl/tag/au_tag_init.sv
 rtl/tag/au_tag_array.sv
 rtl/tag/au_tag_decide.sv
+rtl/snoop/au_snoop_decide.sv
 rtl/tag/au_tag_pipe.sv
 rtl/data/au_data_queue.sv
 rtl/data/au_data_bank.sv
@@ -29,3 +31,4 @@ rtl/memport/au_mem_write_table.sv
 rtl/memport/au_mem_master.sv
 rtl/memport/au_mem_port.sv
 rtl/dmhome/au_dm_home.sv
+rtl/snoop/au_snoop.sv
