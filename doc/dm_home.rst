@@ -90,6 +90,25 @@ Write       Dirty         The cached line is written into the line RAM under the
 Write       Not dirty     The host's bytes go to memory under the host's mask
 =========== ============= ==============================================================
 
+The S3 decision the home expects for its operations is the following. It
+mirrors the snoop decision, with SnpCur for a read and SnpInv for a write,
+except that the line goes to the home instead of the host.
+
+============================================= ==================================================
+S3 finds                                      Outcome
+============================================= ==================================================
+A nonzero syndrome in the set                 ``OutcomeRetry``
+An MSHR or an eviction entry of the line      ``OutcomeRetry``, until the fill or the write-back
+                                              has finished
+A hit in M                                    ``OutcomeDone``. The line is read through the bank's
+                                              snoop slot (``OutcomeRetry`` when the slot is busy)
+                                              and returned with ``dirty`` set. A write also sets
+                                              the way invalid.
+A hit in E or S                               ``OutcomeDone`` and the line returned clean. A write
+                                              sets the way invalid.
+A miss                                        ``OutcomeDone`` and the line returned clean
+============================================= ==================================================
+
 From ``OutcomeDone`` until its S2M message is queued, the tracker holds its
 line. ``lookup_hit_o`` answers an S1 lookup for such a line, so accelerator
 operations to it replay, and the flip engine waits for it. The tracker then
