@@ -31,10 +31,13 @@ Features not built
        so the home's host operation port is left unconnected in the top
        level. Until it is, an M2S request to a device-bias granule would wait
        in its tracker. None can occur while the bias table is missing.
-   * - Cache-path clients
+   * - Cache-path clients and the accelerator-side bias lookup
      - The MSHR file (device-bias fills), the eviction buffer
        (``EvictDevice`` write-backs) and device-memory-direct accesses are
-       not connected to the cache-path master yet, so it stays idle.
+       not connected to the cache-path master yet, so it stays idle. The
+       tag pipeline reads no bias bit yet, so an accelerator access inside
+       the window would be treated as host bias. Both wait for the bias
+       table.
    * - Maintenance engine
      - Not built. There is no clean or invalidate by range, so tests drain
        the cache with device-memory-direct reads.
