@@ -227,6 +227,7 @@ module tb_au_dm_home;
   int unsigned requests_left = 0;
   int unsigned sent_count = 0;
   int unsigned answered_count = 0;
+  int unsigned dropped_count = 0;
   int unsigned outside_count = 0;
   int unsigned error_events = 0;
   int unsigned flips_started = 0;
@@ -762,6 +763,72 @@ module tb_au_dm_home;
     end
   endtask
 
+  // Core reset in mid-traffic: every peer model starts again with the block
+  task automatic core_reset_phase();
+    int unsigned first_credit;
+    progress("core reset: in mid-traffic, with every peer model reset");
+    requests_left = 400;
+    repeat (300) @(posedge clk);
+    check(outstanding.num() > 0, "requests are outstanding when the reset comes");
+    rst_n <= 1'b0;
+    init_done <= 1'b0;
+    @(posedge clk);
+    requests_left = 0;
+    directed.delete();
+    dropped_count += outstanding.num();
+    outstanding.delete();
+    line_busy.delete();
+    req_credits = 0;
+    rwd_credits = 0;
+    req_credits_total = 0;
+    rwd_credits_total = 0;
+    ndr_credit_owed = 8;
+    drs_credit_owed = 8;
+    results.delete();
+    lines.delete();
+    held.delete();
+    holds_open = 0;
+    expect_write.delete();
+    expect_write_mask.delete();
+    mem_reads.delete();
+    mem_writes.delete();
+    device_bias.delete();
+    flip_state.delete();
+    flip_done_at.delete();
+    dirty.delete();
+    m2s_req_valid <= 1'b0;
+    m2s_rwd_valid <= 1'b0;
+    s2m_ndr_credit <= 1'b0;
+    s2m_drs_credit <= 1'b0;
+    answer_valid <= 1'b0;
+    flip_ready <= 1'b0;
+    flip_end_valid <= 1'b0;
+    host_op_ready <= 1'b0;
+    result_valid <= 1'b0;
+    host_line_valid <= 1'b0;
+    mem_req_ready <= 1'b0;
+    mem_rd_rsp_valid <= 1'b0;
+    mem_wr_rsp_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (20) @(posedge clk);
+    check(req_credits_total == 0 && rwd_credits_total == 0, "no M2S credit before the sequencer ends");
+    init_done <= 1'b1;
+    // Send from the first cycle a credit is there
+    send_pct = 100;
+    requests_left = 300;
+    first_credit = 0;
+    while (req_credits_total == 0 && first_credit < 10) begin
+      @(posedge clk);
+      first_credit++;
+    end
+    check(first_credit < 10, "credits return after the sequencer ends");
+    drain(50000);
+    send_pct = 50;
+    check(req_credits_total >= Cfg.M2sReqCredits && rwd_credits_total >= Cfg.M2sRwdCredits,
+          "M2S credits returned after the reset");
+  endtask
+
   // Sequence of phases
   initial begin
     int unsigned answered_before;
@@ -858,8 +925,14 @@ module tb_au_dm_home;
     run_phase("random: backpressure, memory errors, all kinds", 3000);
     refresh_device = 1'b0;
 
-    check(answered_count == sent_count, $sformatf("%0d of %0d requests answered", answered_count,
-                                                 sent_count));
+    ready_pct = 80;
+    latency_max = 30;
+    error_line = 0;
+    core_reset_phase();
+
+    check(answered_count + dropped_count == sent_count, $sformatf(
+          "%0d of %0d requests answered, %0d dropped by the reset", answered_count, sent_count,
+          dropped_count));
     check(error_events == outside_count, $sformatf("%0d error events for %0d accesses outside",
                                                    error_events, outside_count));
     check(holds_open == 0, $sformatf("%0d lines still held", holds_open));

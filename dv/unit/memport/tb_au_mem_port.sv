@@ -303,6 +303,9 @@ module tb_au_mem_port;
   int unsigned reads_taken = 0;
   int unsigned writes_taken = 0;
   int unsigned reads_answered = 0;
+  int unsigned reads_dropped = 0;
+  int unsigned writes_dropped = 0;
+  int unsigned error_writes_dropped = 0;
   int unsigned writes_answered = 0;
   int unsigned error_writes_taken = 0;
   int unsigned error_events = 0;
@@ -817,6 +820,64 @@ module tb_au_mem_port;
     end
   endfunction
 
+  // Core reset in mid-traffic, with the memory slaves reset too
+  task automatic core_reset_phase();
+    progress("core reset: in mid-traffic, with the slaves reset");
+    latency_min = 2;
+    latency_max = 40;
+    ready_pct = 70;
+    rsp_ready_pct = 80;
+    request_pct = 40;
+    write_pct = 50;
+    pool_lines = PoolLines;
+    for (int client = 0; client < Clients; client++) client_on[client] = 1'b1;
+    requests_left = 2000;
+    repeat (400) @(posedge clk);
+    check(reads.num() + write_line.num() > 0, "requests are outstanding when the reset comes");
+    rst_n <= 1'b0;
+    @(posedge clk);
+    requests_left = 0;
+    for (int client = 0; client < Clients; client++) directed[client].delete();
+    reads_dropped += reads.num();
+    writes_dropped += write_line.num();
+    foreach (write_line[k]) begin
+      if (is_error_line(write_line[k])) error_writes_dropped++;
+    end
+    reads.delete();
+    write_line.delete();
+    writes_outstanding.delete();
+    port_writes_open.delete();
+    pending_value.delete();
+    model.delete();
+    memory.delete();
+    for (int m = 0; m < 2; m++) begin
+      read_bursts[m].delete();
+      write_addrs[m].delete();
+      write_lines[m].delete();
+      write_dones[m].delete();
+      beat_count[m] = 0;
+      reads_out[m] = 0;
+      writes_out[m] = 0;
+      for (int id = 0; id < 256; id++) begin
+        read_id_busy[m][id] = 1'b0;
+        write_id_busy[m][id] = 1'b0;
+      end
+    end
+    cache_req_valid <= '0;
+    host_req_valid <= '0;
+    rvalid <= '0;
+    bvalid <= '0;
+    repeat (4) @(posedge clk);
+    // Present requests from the first cycle out of reset
+    request_pct = 100;
+    requests_left = 1500;
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    request_pct = 40;
+    drain(200000);
+    check_image();
+  endtask
+
   // Sequence of phases
   initial begin
     build_pool();
@@ -874,10 +935,14 @@ module tb_au_mem_port;
     limits_directed();
     check_image();
 
+    core_reset_phase();
+
     check(same_line_waits > 0, "some request waited for a write of its line");
-    check(error_events == error_writes_taken, $sformatf(
+    check(error_events + error_writes_dropped >= error_writes_taken &&
+          error_events <= error_writes_taken, $sformatf(
           "%0d error events for %0d writes to error lines", error_events, error_writes_taken));
-    check(reads_answered == reads_taken && writes_answered == writes_taken, $sformatf(
+    check(reads_answered + reads_dropped == reads_taken &&
+          writes_answered + writes_dropped == writes_taken, $sformatf(
           "%0d of %0d reads and %0d of %0d writes answered", reads_answered, reads_taken,
           writes_answered, writes_taken));
     progress($sformatf("%0d reads, %0d writes, %0d same-line waits, %0d error events", reads_taken,
