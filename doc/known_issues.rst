@@ -56,6 +56,26 @@ Features not built
        MSHRs, each with the grid test list. Other points of the grid (more
        MSHRs, two or three ports) are not run.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - Top-level tests of the large build on seed 1 (``directed_read_write``,
+       ``random_all_ports``, ``core_reset``, ``starve_credit`` were run)
+     - Since the snoop engine was merged beside the device-memory path, the
+       write-address check of the first port's reorder RAM fires at the first
+       clock edge with the random initial state of seed 1. The same build
+       passes ``directed_read_write`` with initial-state seeds 2 and 5 and
+       with zero initial state, and the check fires before any transfer, so
+       a state bit that the core reset does not reach is suspected. It is
+       not found yet. Pulling the reset down before the first clock edge in
+       the testbench did not change the result.
+
 Targets not measured
 --------------------
 
