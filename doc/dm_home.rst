@@ -111,7 +111,10 @@ A miss                                        ``OutcomeDone`` and the line retur
 
 From ``OutcomeDone`` until its S2M message is queued, the tracker holds its
 line. ``lookup_hit_o`` answers an S1 lookup for such a line, so accelerator
-operations to it replay, and the flip engine waits for it. The tracker then
+operations to it replay. ``in_granule_o`` tells the flip engine whether a
+held line lies in the granule it has blocked (``block_valid_i``, with the
+granule's lines given as ``(addr & block_mask_i) == block_base_i``), and the
+engine waits for it to fall before its walk and before it sets host bias. The tracker then
 shows the line on ``release_valid_o`` for one cycle (one line per cycle).
 
 Issue stages and responses

@@ -314,13 +314,13 @@ row can be waived.
      - killed by check
    * - M23
      - dmhome
-     - ``au_dm_home.sv`` 502
+     - ``au_dm_home.sv`` 508
      - control
      - ``const-flip``
      - killed by check
    * - M24
      - dmhome
-     - ``au_dm_home.sv`` 541
+     - ``au_dm_home.sv`` 547
      - datapath
      - ``index-plus-one``
      - killed by check

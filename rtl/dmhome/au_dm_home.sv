@@ -61,6 +61,12 @@ module au_dm_home
     output logic       release_valid_o,
     output line_addr_t release_addr_o,
 
+    // Lines held inside the granule the flip engine has blocked
+    input  logic       block_valid_i,
+    input  line_addr_t block_base_i,
+    input  line_addr_t block_mask_i,
+    output logic       in_granule_o,
+
     // Host-path memory client
     output logic        mem_req_valid_o,
     input  logic        mem_req_ready_i,
@@ -640,6 +646,17 @@ module au_dm_home
     for (int index = 0; index < Trackers; index++) begin
       if (holds_line_q[index] && (addr_q[index] == lookup_addr_i)) begin
         lookup_hit_o = 1'b1;
+      end
+    end
+  end
+
+  // Lines held inside the blocked granule
+  always_comb begin
+    in_granule_o = 1'b0;
+    for (int index = 0; index < Trackers; index++) begin
+      if (block_valid_i && holds_line_q[index] &&
+          ((addr_q[index] & block_mask_i) == block_base_i)) begin
+        in_granule_o = 1'b1;
       end
     end
   end
