@@ -71,10 +71,11 @@ Failing tests
        write-address check of the first port's reorder RAM fires at the first
        clock edge with the random initial state of seed 1. The same build
        passes ``directed_read_write`` with initial-state seeds 2 and 5 and
-       with zero initial state, and the check fires before any transfer, so
-       a state bit that the core reset does not reach is suspected. It is
-       not found yet. Pulling the reset down before the first clock edge in
-       the testbench did not change the result.
+       with zero initial state. The check has no reset qualifier and fires
+       at the first clock edge, before any transfer, so it is suspected to
+       see the random initial state there. Pulling the reset down before the
+       first clock edge in the testbench did not change the result, and the
+       cause is not found yet.
 
 Targets not measured
 --------------------
