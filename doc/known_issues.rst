@@ -71,11 +71,13 @@ Failing tests
        write-address check of the first port's reorder RAM fires at the first
        clock edge with the random initial state of seed 1. The same build
        passes ``directed_read_write`` with initial-state seeds 2 and 5 and
-       with zero initial state. The check has no reset qualifier and fires
-       at the first clock edge, before any transfer, so it is suspected to
-       see the random initial state there. Pulling the reset down before the
-       first clock edge in the testbench did not change the result, and the
-       cause is not found yet.
+       with zero initial state. The check has no reset qualifier, and
+       Verilator evaluates it at the first clock edge on the random initial
+       state, before the reset has acted. A copy of the design in which the
+       RAM wrapper's two checks skip the first two clock edges passes
+       ``directed_read_write`` on seed 1. Pulling the reset down before the
+       first clock edge in the testbench did not help. A fix of the RAM
+       wrapper's checks, which every unit uses, is left open.
 
 Targets not measured
 --------------------
