@@ -34,13 +34,18 @@ Snoop engine        ``au_snoop``           Snoop trackers, S3 snoop decision
                                            data
 Register block      ``au_regs``            APB4 slave in its own clock domain, configuration,
                                            command hand-off, error log, interrupt
+Device-memory home  ``au_dm_home``         M2S intake and credits, trackers, bias lookups and
+                                           flip requests, S2M responses
+Memory ports        ``au_mem_port``        Cache-path and host-path AXI4 masters, same-line
+                                           order across both
 =================== ====================== ===================================================
 
-The snoop engine and the register block are described in their own chapters
-(Snoop engine, Register block). The device-memory home, bias table and flip
-engine, memory ports and maintenance engine are specified in the interface
-specification but not built yet. Their ports on ``au_dcoh`` are tied idle
-(see Known issues).
+The snoop engine, the register block, the bias table and flip engine, the
+walker and maintenance engine, the device-memory home and the memory ports
+are described in their own chapters. The device-bias flows of the home and
+the pipeline side of bias flips are specified in the interface
+specification but not built yet, and the ports they need are tied idle in
+``au_dcoh`` (see Known issues).
 
 Shared definitions live in two packages. ``au_pkg`` holds the build
 configuration (``au_cfg_t`` with the ``AuCfgLarge`` and ``AuCfgSmall``

@@ -18,6 +18,8 @@ built inside, and how it is verified.
    bias
    maint
    regs
+   dm_home
+   mem_port
    snoop
    model_protocol
    model_pipeline

@@ -15,10 +15,6 @@ Features not built
 
    * - Feature
      - State
-   * - Device-memory home
-     - Not built. The block returns no M2S credits and sends no S2M
-       message. The device-memory window is always empty, so every address
-       is host memory.
    * - Bias table and flip engine at the top level
      - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` it is
        connected to the register block, the error log and the walker, so a
@@ -29,8 +25,6 @@ Features not built
        checks against the blocked granule, and the recall requests and their
        GOs in the host agent) is not built yet. No top-level test flips a
        granule.
-   * - Memory ports
-     - Not built. Both memory masters are idle.
    * - Device-memory lines in walks
      - The walk step decision in S3 (``au_walk_decide``) treats every line as
        host memory: a dirty line leaves as DirtyEvict and every handled line
@@ -38,11 +32,20 @@ Features not built
        master, and a clean that keeps a device-memory line in E, wait for the
        device-memory home and the memory ports. Until they exist no
        device-memory line can be cached.
-   * - Error sources of units not built
-     - The error-log inputs of the device-memory home and the memory ports
-       are tied idle, so class 9 (memory errors) is never counted. The
-       device-memory window and interleave registers are read only by the
-       bias table.
+   * - Device-bias flows of the home
+     - The home issues ``OpHostRead`` and ``OpHostWrite`` and takes their S3
+       outcome and line, but the tag pipeline has no ``SrcHost`` branch yet,
+       so the home's host operation port is left unconnected in the top
+       level. Until it is, an M2S request to a device-bias granule waits in
+       its tracker. No granule can reach device bias yet, because a flip to
+       device bias never ends (see the bias table above).
+   * - Cache-path clients and the accelerator-side bias lookup
+     - The MSHR file (device-bias fills), the eviction buffer
+       (``EvictDevice`` write-backs) and device-memory-direct accesses are
+       not connected to the cache-path master yet, so it stays idle. The
+       tag pipeline reads no bias bit yet, so an accelerator access inside
+       the window is treated as host bias. Both wait for the pipeline side
+       of the bias table.
    * - Coverage, formal, synthesis and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Parameter grid

@@ -3,6 +3,8 @@ rtl/port/au_axi_burst_pkg.sv
 rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
 rtl/regs/au_regs_pkg.sv
+rtl/memport/au_mem_pkg.sv
+rtl/dmhome/au_dm_pkg.sv
 rtl/snoop/au_snoop_pkg.sv
 rtl/port/au_axi_order.sv
 rtl/port/au_axi_slots.sv
@@ -36,4 +38,8 @@ rtl/maint/au_maint.sv
 rtl/regs/au_regs_apb.sv
 rtl/regs/au_regs_errlog.sv
 rtl/regs/au_regs.sv
+rtl/memport/au_mem_write_table.sv
+rtl/memport/au_mem_master.sv
+rtl/memport/au_mem_port.sv
+rtl/dmhome/au_dm_home.sv
 rtl/snoop/au_snoop.sv

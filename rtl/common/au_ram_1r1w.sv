@@ -39,12 +39,21 @@ module au_ram_1r1w #(
   assign rdata_o = rdata_q;
 
   // Assertions
+`ifndef SYNTHESIS
+  // Hold the checks off at the first clock edge. The wrapper has no reset, and
+  // at that edge its drivers still show their power-up state, because their
+  // asynchronous reset only takes effect on the edge itself.
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge clk_i) checks_on <= 1'b1;
+`endif
+
   `AU_ASSERT_INIT(size_nonzero, (Depth >= 1) && (Width >= 1))
   `AU_ASSERT_CLK(read_address_in_range, read_i |-> !$isunknown(raddr_i)
                                         && ({1'b0, raddr_i} < (AddressWidth + 1)'(Depth)), clk_i,
-                 1'b1)
+                 checks_on)
   `AU_ASSERT_CLK(write_address_in_range, write_i |-> !$isunknown(waddr_i)
                                          && ({1'b0, waddr_i} < (AddressWidth + 1)'(Depth)), clk_i,
-                 1'b1)
+                 checks_on)
 
 endmodule

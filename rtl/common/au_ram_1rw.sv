@@ -37,9 +37,18 @@ module au_ram_1rw #(
   assign rdata_o = rdata_q;
 
   // Assertions
+`ifndef SYNTHESIS
+  // Hold the checks off at the first clock edge. The wrapper has no reset, and
+  // at that edge its drivers still show their power-up state, because their
+  // asynchronous reset only takes effect on the edge itself.
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge clk_i) checks_on <= 1'b1;
+`endif
+
   `AU_ASSERT_INIT(size_nonzero, (Depth >= 1) && (Width >= 1))
-  `AU_ASSERT_CLK(access_known, req_i |-> !$isunknown({write_i, addr_i}), clk_i, 1'b1)
+  `AU_ASSERT_CLK(access_known, req_i |-> !$isunknown({write_i, addr_i}), clk_i, checks_on)
   `AU_ASSERT_CLK(address_in_range, req_i |-> ({1'b0, addr_i} < (AddressWidth + 1)'(Depth)), clk_i,
-                 1'b1)
+                 checks_on)
 
 endmodule

@@ -1,9 +1,9 @@
 `verilator_config
-// The memory masters and the M2S and S2M channels belong to units that are
-// not built yet
+// The home's host operation, release and flip outputs, the pipeline and recall
+// ports of the bias table, and the arbiter's host-access port are left open
+// until the tag pipeline's host-access branch and the pipeline side of the
+// flip engine are built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/au_dcoh.sv"
-// The snoop, host-access and walk ports of the arbiter and host agent, and the
-// pipeline, home, walk-step and recall ports of the bias table and walker, are
-// left open until the snoop engine, the device-memory home and the pipeline
-// side of the flip engine and walker are connected
+// The host-access ports of the arbiter and the pipeline, home and recall ports
+// of the bias table are left open for the same reason
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/au_dcoh.sv"

@@ -45,10 +45,12 @@ pipeline, hits in the data array or misses through an MSHR and the host
 agent to the protocol channels, and comes back. The snoop engine answers
 the host's snoops against the array, the MSHRs and the eviction buffer. The
 APB register block with its error log and interrupt is built and connected.
-The device-memory home, bias table and flip engine, memory ports and
-maintenance engine are specified in the interface specification but not
-built; their ports are tied idle. The known-issues list in the documents gives everything
-that is missing or open.
+The bias table with its flip engine, the walker and the maintenance engine
+are built, and maintenance commands run at the top level. The device-memory
+home and the memory ports are built and answer M2S requests at the top level
+for host-bias granules. The device-bias flows and the pipeline side of bias
+flips are not built yet. The known-issues list in the documents gives
+everything that is missing or open.
 
 | Part | State |
 |---|---|
@@ -56,7 +58,7 @@ that is missing or open.
 | Snoop engine | Built; unit test passes, top-level snoop tests not yet in the lists |
 | Register block: APB4 slave, register map, error log, interrupt | Built; unit test and top-level tests pass on both builds |
 | Bias table and flip engine, walker and maintenance engine | Built; unit tests pass; maintenance commands run at the top level; the pipeline side of flips is not built, so a flip to device bias does not end |
-| Device-memory home, memory ports | Not built |
+| Device-memory home, memory ports | Built; unit tests pass; connected at the top level for the M2S and host-path flows only |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; the second caching agent is off in the test lists |
 
