@@ -94,8 +94,6 @@ Weaknesses
    * - Timing
      - Not measured. The data array's read-modify-write corrects, merges and
        re-encodes a word in one cycle, which is its longest path.
-   * - Module size
-     - ``au_mshr.sv`` is past the size at which a module should be split.
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as

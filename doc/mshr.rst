@@ -45,7 +45,8 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
        or a GO-Err), and ids with operations left. It takes a GO per lane, a
        data delivery and a runner requeue in the same cycle.
    * - Runner
-     - Three stages. A reads the entry's next operation from the merge list,
+     - ``au_mshr_runner``, three stages and the fill path arbitration. A
+       reads the entry's next operation from the merge list,
        B answers a read, answers an error, takes the upgrade step or reads the
        write buffer, and C writes the write data one cycle later.
    * - Finish queue and tag stage

@@ -165,9 +165,11 @@ data array, the accelerator port, the MSHR file, the tag pipeline, the
 arbiter, the eviction buffer, the host agent and the snoop engine. The
 verdicts below are those of ``make mutants`` on the design as it was
 committed with each unit's rows. The snoop engine's ports moved the lines of
-M03 to M05, M09 to M11 and M17 to M20 without changing their text, so those
-rows now name the new line numbers; their verdicts come from the run before
-the move and were not run again. M21 and M22 were run with
+M03 to M05 and M17 to M20 without changing their text, so those rows now name
+the new line numbers; their verdicts come from the run before the move and
+were not run again. The split of the MSHR file moved the lines of M10 and M11
+into ``au_mshr_runner.sv`` and that of M09 within ``au_mshr.sv``, with their
+text unchanged. M21 and M22 were run with
 ``bash dv/mutants/run.sh snoop``. M07 first
 survived and was killed by a new case in the port bench. M11 survived both
 the MSHR bench and a new case in it, and is waived with the reason given in
@@ -232,19 +234,19 @@ the table.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 364
+     - ``au_mshr.sv`` 325
      - control
      - ``const-flip``
      - killed by check
    * - M10
      - mshr
-     - ``au_mshr.sv`` 473
+     - ``au_mshr_runner.sv`` 203
      - datapath
      - ``const-flip``
      - killed by check
    * - M11
      - mshr
-     - ``au_mshr.sv`` 541
+     - ``au_mshr_runner.sv`` 271
      - datapath
      - ``and-or``
      - waived: only adds a cycle, see its reason in the table

@@ -21,6 +21,7 @@ rtl/data/au_data_bank.sv
 rtl/data/au_data_array.sv
 rtl/mshr/au_mshr_id_queue.sv
 rtl/mshr/au_mshr_lookup.sv
+rtl/mshr/au_mshr_runner.sv
 rtl/mshr/au_mshr.sv
 rtl/evict/au_evict.sv
 rtl/host/au_host_err_queue.sv

@@ -11,4 +11,4 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*push_ready_
 
 // Each stage selects the whole entry it works on and reads only the fields
 // that stage needs.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mshr/au_mshr.sv" -match "*_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mshr/au_mshr*.sv" -match "*_entry'*"

@@ -132,52 +132,17 @@ module au_mshr
   // Runner
   logic run_valid;
   index_t run_head;
-  entry_t run_entry;
   logic run_pop;
   logic list_read;
   logic [ListAddrBits-1:0] list_read_addr;
   mshr_op_t list_op;
-  logic b_valid_q;
-  index_t b_id_q;
-  op_index_t b_next_q;
-  logic b_has_op_q;
-  entry_t b_entry;
-  mshr_op_t b_op;
-  op_index_t b_merges_now;
-  logic b_active;
-  logic b_done;
-  logic b_to_c;
-  logic b_fill_request;
-  fill_req_t b_fill;
-  logic b_wbuf;
-  logic b_port_ready;
-  logic b_write_done;
-  write_done_t b_write_done_data;
-  run_event_t b_event;
-  logic c_valid_q;
-  logic c_captured_q;
-  index_t c_id_q;
-  op_index_t c_next_q;
-  port_id_t c_port_q;
-  slot_t c_slot_q;
-  line_data_t c_data_q;
-  line_mask_t c_mask_q;
-  entry_t c_entry;
-  op_index_t c_merges_now;
-  logic c_done;
-  run_event_t c_event;
+  logic data_fill_fire;
   run_event_t run_event;
   index_t run_event_index;
-
-  // Fill path arbitration
-  logic runner_request;
-  fill_req_t runner_fill;
-  logic grant_data;
-  logic data_fill_fire;
-  logic runner_fill_fire;
-  logic locked_q;
-  logic lock_data_q;
-  logic prefer_data_q;
+  logic runner_write_done_valid;
+  write_done_t runner_write_done;
+  logic runner_write_busy;
+  index_t runner_write_id;
 
   // Tag stage
   logic finish_valid;
@@ -211,10 +176,6 @@ module au_mshr
       MissRdOwnNoData: return D2hRdOwnNoData;
       default: return D2hRdCurr;
     endcase
-  endfunction
-
-  function automatic logic owns(mesi_e state);
-    return (state == StateE) || (state == StateM);
   endfunction
 
   // Merge eligibility per entry
@@ -396,206 +357,41 @@ module au_mshr
       .count_o     ()
   );
 
-  // Stage A: read the next operation of the entry at the head
-  assign run_entry = entry_q[run_head];
-  assign run_pop = run_valid && (!b_valid_q || b_done);
-  assign list_read = run_pop && (run_entry.next != '0);
-  assign list_read_addr = {run_head, PositionBits'(run_entry.next - 1'b1)};
+  // Stages A to C and the fill path
+  au_mshr_runner #(
+      .Cfg(Cfg)
+  ) u_runner (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .entry_i           (entry_q),
+      .merge_fire_i      (merge_fire),
+      .merge_index_i     (merge_index),
+      .run_valid_i       (run_valid),
+      .run_head_i        (run_head),
+      .run_pop_o         (run_pop),
+      .list_read_o       (list_read),
+      .list_read_addr_o  (list_read_addr),
+      .list_op_i         (list_op),
+      .data_request_i    (data_request),
+      .data_fill_i       (data_fill),
+      .data_fill_fire_o  (data_fill_fire),
+      .fill_valid_o      (fill_valid_o),
+      .fill_ready_i      (fill_ready_i),
+      .fill_o            (fill_o),
+      .wbuf_read_valid_o (wbuf_read_valid_o),
+      .wbuf_read_port_o  (wbuf_read_port_o),
+      .wbuf_read_slot_o  (wbuf_read_slot_o),
+      .wbuf_read_ready_i (wbuf_read_ready_i),
+      .wbuf_data_i       (wbuf_data_i),
+      .wbuf_mask_i       (wbuf_mask_i),
+      .run_event_o       (run_event),
+      .write_done_valid_o(runner_write_done_valid),
+      .write_done_o      (runner_write_done),
+      .write_busy_o      (runner_write_busy),
+      .write_id_o        (runner_write_id)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_id_q <= '0;
-      b_next_q <= '0;
-      b_has_op_q <= 1'b0;
-    end else if (!b_valid_q || b_done) begin
-      b_valid_q <= run_pop;
-      b_id_q <= run_head;
-      b_next_q <= run_entry.next;
-      b_has_op_q <= (run_entry.next <= run_entry.merges);
-    end
-  end
-
-  // Stage B: answer, read, start a write or take the upgrade step
-  assign b_entry = entry_q[b_id_q];
-  assign b_op = (b_next_q == '0) ? b_entry.primary : list_op;
-  assign b_merges_now = b_entry.merges + op_index_t'(merge_fire && (merge_index == b_id_q));
-  assign b_active = b_valid_q && !c_valid_q;
-
-  always_comb begin
-    b_done = 1'b0;
-    b_to_c = 1'b0;
-    b_fill_request = 1'b0;
-    b_fill = '0;
-    b_wbuf = 1'b0;
-    b_write_done = 1'b0;
-    b_write_done_data = '0;
-    b_event = '0;
-    b_event.id = mshr_id_t'(b_id_q);
-    b_event.next = b_next_q + 1'b1;
-    b_event.requeue = ((b_next_q + 1'b1) <= b_merges_now);
-    b_event.finish = !b_event.requeue;
-
-    b_fill.addr = b_entry.addr;
-    b_fill.way = b_entry.way;
-    b_fill.poison = b_entry.poison;
-    b_fill.port = b_op.port;
-    b_fill.slot = b_op.slot;
-    if (b_entry.error) begin
-      b_fill.kind = FillForward;
-      b_fill.forward = 1'b1;
-      b_fill.error = 1'b1;
-    end else begin
-      b_fill.kind = FillRead;
-    end
-
-    b_write_done_data.port  = b_op.port;
-    b_write_done_data.slot  = b_op.slot;
-    b_write_done_data.error = b_entry.error;
-
-    if (b_active) begin
-      if (!b_has_op_q) begin
-        // Nothing left, unless S3 merged since stage A looked
-        b_done = 1'b1;
-        b_event.valid = 1'b1;
-        b_event.requeue = (b_next_q <= b_merges_now);
-        b_event.finish = !b_event.requeue;
-      end else if (b_op.write && (b_entry.error || b_entry.to_evict)) begin
-        b_done = 1'b1;
-        b_write_done = 1'b1;
-        b_event.valid = 1'b1;
-        b_event.answered = 1'b1;
-      end else if (b_entry.error || !b_op.write) begin
-        b_fill_request = 1'b1;
-        if (runner_fill_fire) begin
-          b_done = 1'b1;
-          b_event.valid = 1'b1;
-          b_event.answered = 1'b1;
-        end
-      end else if (!owns(b_entry.state)) begin
-        // A write under S: write S to the tag array, then upgrade
-        b_done = 1'b1;
-        b_event.valid = 1'b1;
-        b_event.requeue = 1'b0;
-        b_event.finish = 1'b0;
-        b_event.step = 1'b1;
-        b_event.full = b_op.full;
-      end else begin
-        b_wbuf = 1'b1;
-        if (b_port_ready) begin
-          b_done = 1'b1;
-          b_to_c = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Select the port of the write
-  always_comb begin
-    b_port_ready = 1'b0;
-    for (int p = 0; p < Ports; p++) begin
-      if (b_op.port == port_id_t'(p)) begin
-        b_port_ready = wbuf_read_ready_i[p];
-      end
-    end
-  end
-
-  assign wbuf_read_valid_o = b_wbuf;
-  assign wbuf_read_port_o  = b_op.port;
-  assign wbuf_read_slot_o  = b_op.slot;
-
-  // Stage C: take the write data one cycle after the read, then write it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_valid_q <= 1'b0;
-      c_captured_q <= 1'b0;
-      c_id_q <= '0;
-      c_next_q <= '0;
-      c_port_q <= '0;
-      c_slot_q <= '0;
-    end else if (b_to_c) begin
-      c_valid_q <= 1'b1;
-      c_captured_q <= 1'b0;
-      c_id_q <= b_id_q;
-      c_next_q <= b_next_q;
-      c_port_q <= b_op.port;
-      c_slot_q <= b_op.slot;
-    end else if (c_done) begin
-      c_valid_q <= 1'b0;
-      c_captured_q <= 1'b0;
-    end else if (c_valid_q) begin
-      c_captured_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int p = 0; p < Ports; p++) begin
-      if (c_valid_q && !c_captured_q && (c_port_q == port_id_t'(p))) begin
-        c_data_q <= wbuf_data_i[p];
-        c_mask_q <= wbuf_mask_i[p];
-      end
-    end
-  end
-
-  assign c_entry = entry_q[c_id_q];
-  assign c_merges_now = c_entry.merges + op_index_t'(merge_fire && (merge_index == c_id_q));
-  assign c_done = c_valid_q && c_captured_q && runner_fill_fire;
-
-  always_comb begin
-    c_event = '0;
-    c_event.valid = c_done;
-    c_event.id = mshr_id_t'(c_id_q);
-    c_event.answered = 1'b1;
-    c_event.next = c_next_q + 1'b1;
-    c_event.wrote = 1'b1;
-    c_event.full = &c_mask_q;
-    c_event.requeue = ((c_next_q + 1'b1) <= c_merges_now);
-    c_event.finish = !c_event.requeue;
-  end
-
-  assign run_event = c_valid_q ? c_event : b_event;
   assign run_event_index = index_t'(run_event.id);
-
-  always_comb begin
-    runner_fill = b_fill;
-    if (c_valid_q) begin
-      runner_fill = '0;
-      runner_fill.kind = FillWrite;
-      runner_fill.addr = c_entry.addr;
-      runner_fill.way = c_entry.way;
-      runner_fill.poison = c_entry.poison;
-      runner_fill.port = c_port_q;
-      runner_fill.slot = c_slot_q;
-      runner_fill.mask = c_mask_q;
-      runner_fill.data = c_data_q;
-    end
-  end
-
-  assign runner_request = c_valid_q ? c_captured_q : b_fill_request;
-
-  // Fill path: data and runner alternate under contention, and a request
-  // that is not taken keeps the path until it is
-  assign grant_data = locked_q ? lock_data_q : (data_request && (!runner_request || prefer_data_q));
-  assign fill_valid_o = grant_data ? data_request : runner_request;
-  assign fill_o = grant_data ? data_fill : runner_fill;
-  assign data_fill_fire = grant_data && data_request && fill_ready_i;
-  assign runner_fill_fire = !grant_data && runner_request && fill_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      locked_q <= 1'b0;
-      lock_data_q <= 1'b0;
-      prefer_data_q <= 1'b1;
-    end else begin
-      locked_q <= fill_valid_o && !fill_ready_i;
-      lock_data_q <= grant_data;
-      if (data_fill_fire) begin
-        prefer_data_q <= 1'b0;
-      end else if (runner_fill_fire) begin
-        prefer_data_q <= 1'b1;
-      end
-    end
-  end
 
   // Finished entries and upgrade steps wait here for the tag write port
   au_mshr_id_queue #(
@@ -763,7 +559,7 @@ module au_mshr
       err_valid_q <= 1'b0;
     end else begin
       evict_merge_valid_q <= (pop_fire && pop_entry.to_evict) || (go_log_q && cancel_evict_q);
-      write_done_valid_q <= c_done || b_write_done;
+      write_done_valid_q <= runner_write_done_valid;
       release_valid_q <= free_fire;
       go_log_q <= free_fire && t_entry.error;
       err_valid_q <= go_log_q || (data_fire && data_i.poison);
@@ -781,9 +577,7 @@ module au_mshr
     end
     evict_merge_q.poison <= pop_data.poison;
     evict_merge_q.data <= pop_data.data;
-    write_done_q <= c_done ? write_done_t
-'{port: c_port_q, slot: c_slot_q, error: 1'b0}
-    : b_write_done_data;
+    write_done_q <= runner_write_done;
     release_addr_q <= t_entry.addr;
     go_log_event_q.cls <= t_entry.protocol ? ErrProtocol : ErrGoError;
     go_log_event_q.addr <= t_entry.addr;
@@ -817,18 +611,14 @@ module au_mshr
                                    write_done_valid_o, release_valid_o, evict_merge_valid_o,
                                    err_valid_o, alloc_ready_o})
   `AU_ASSERT_STABLE_VALID(req_stable, req_valid_o, req_ready_i, req_o)
-  `AU_ASSERT_STABLE_VALID(fill_stable, fill_valid_o, fill_ready_i, fill_o)
   `AU_ASSERT_STABLE_VALID(tag_write_stable, tag_write_valid_o, tag_write_ready_i, tag_write_o)
-  `AU_ASSERT_STABLE_VALID(wbuf_read_stable, wbuf_read_valid_o, b_port_ready, {wbuf_read_port_o,
-                                                                              wbuf_read_slot_o})
-  `AU_ASSERT(wbuf_port_exists, wbuf_read_valid_o |-> (int'(wbuf_read_port_o) < int'(Ports)))
   `AU_ASSERT(fresh_in_range, fresh_q <= FreshEnd)
   `AU_ASSERT(merge_to_live_entry, merge_fire |-> entry_q[merge_index].valid)
   `AU_ASSERT(snoop_not_with_merge, !(snoop_valid_i && merge_valid_i))
   `AU_ASSERT(no_merge_while_snooped, merge_fire |-> !entry_q[merge_index].snooped)
   `AU_ASSERT(data_expected, data_fire |-> expect_data_o[data_index])
-  `AU_ASSERT(one_runner_event, !(c_valid_q && b_event.valid))
-  `AU_ASSERT(tag_write_after_fills, tag_write_valid_o |-> !(c_valid_q && (c_id_q == t_id_q)))
+  `AU_ASSERT(tag_write_after_fills,
+             tag_write_valid_o |-> !(runner_write_busy && (runner_write_id == t_id_q)))
 
 `ifndef SYNTHESIS
   // A GO only reaches an entry that waits for one, one per entry and cycle

@@ -28,6 +28,7 @@ sources=(
   "$rtl/mshr/au_mshr_pkg.sv"
   "$rtl/mshr/au_mshr_id_queue.sv"
   "$rtl/mshr/au_mshr_lookup.sv"
+  "$rtl/mshr/au_mshr_runner.sv"
   "$rtl/mshr/au_mshr.sv"
   "$root/dv/unit/mshr/tb_au_mshr.sv"
 )

@@ -1035,7 +1035,7 @@ module tb_au_mshr;
   always @(posedge clk) begin
     if (rst_n && dut.merge_fire && dut.run_event.valid && dut.run_event.requeue &&
         dut.run_event_index == dut.merge_index &&
-        (dut.run_event.answered ? dut.run_event.next : dut.b_next_q) >
+        (dut.run_event.answered ? dut.run_event.next : dut.u_runner.b_next_q) >
         dut.entry_q[dut.merge_index].merges) begin
       close_races++;
     end
