@@ -166,5 +166,6 @@ backpressure, and the tag write port gated by the set interlock. A reference
 of each entry's duty checks every action as it happens: exactly one answer per
 operation, operations in merge order, the fill and final tag contents, the
 upgrade sequence, GO-Err answering only unanswered operations, poison, the
-expect bits, and the lookup answer. Each run ends with a reset in mid-traffic
+expect bits, the lookup answer, and that an entry marked by a waiting snoop
+accepts no merge until its upgrade step or its release. Each run ends with a reset in mid-traffic
 and a second traffic phase.

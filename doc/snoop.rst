@@ -225,3 +225,24 @@ per snoop, the error events, and the response latency of snoops without a
 conflict. It runs at full rate, with random backpressure on the arbiter and
 both output ports, with the output ports stalled, and across a reset in
 mid-traffic.
+
+The snoop ports of the other units are tested in those units' own tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit test
+     - Snoop cases
+   * - ``dv/unit/evict/run.sh``
+     - SnpInv and SnpCur against a DirtyEvict awaiting its GO (bogus and real
+       pulls), a retry before the victim data, an ItoMWr, an unsent
+       CleanEvictNoData, a write-out before and after its merge, an entry
+       with its GO and an entry holding another line
+   * - ``dv/unit/data/run.sh``
+     - Random snoop reads against the image in queue order, a snoop read
+       behind a partial write to its row, a write queued after the snoop, a
+       snoop beside three read-modify-writes of its bank (six cycles at
+       most), poison and an uncorrectable word
+   * - ``dv/unit/mshr/run.sh``
+     - Random snoop marks on entries that hold their GO, after which no merge
+       may be accepted until the upgrade step or the release

@@ -62,6 +62,9 @@ module tb_au_mshr;
   logic                     alloc_ready;
   mshr_alloc_t              alloc;
   logic                     merge_valid;
+  logic                     snoop_valid;
+  mshr_id_t                 snoop_id;
+  line_addr_t               snoop_addr;
   mshr_id_t                 merge_id;
   mshr_op_t                 merge;
   logic                     merge_accept;
@@ -109,9 +112,9 @@ module tb_au_mshr;
       .merge_valid_i      (merge_valid),
       .merge_id_i         (merge_id),
       .merge_i            (merge),
-      .snoop_valid_i      (1'b0),
-      .snoop_id_i         ('0),
-      .snoop_addr_i       ('0),
+      .snoop_valid_i      (snoop_valid),
+      .snoop_id_i         (snoop_id),
+      .snoop_addr_i       (snoop_addr),
       .merge_accept_o     (merge_accept),
       .req_valid_o        (req_valid),
       .req_ready_i        (req_ready),
@@ -201,6 +204,7 @@ module tb_au_mshr;
     bit         poison;
     bit         resend_due;
     bit         closing;
+    bit         snooped;
     int         pending_done [$];
   endclass
 
@@ -240,6 +244,7 @@ module tb_au_mshr;
   int poisons_sent = 0;
   int merges_accepted = 0;
   int merges_refused = 0;
+  int snoops_sent = 0;
   int alloc_refused = 0;
   int max_live = 0;
 
@@ -611,6 +616,7 @@ module tb_au_mshr;
             "upgrade step of line %h writes state %0d poison %0b", e.addr, write.state, write.poison
             ));
       e.installed = 1'b1;
+      e.snooped = 1'b0;
       e.resend_due = 1'b1;
       e.current_kind = op.full ? MissRdOwnNoData : MissRdOwn;
       e.requested = 1'b0;
@@ -723,6 +729,19 @@ module tb_au_mshr;
     episode_c e;
     int       way;
     op = s.op;
+    // A snoop that finds the MSHR holding its GO closes it to merges
+    if (s.answer.hit && s.answer.has_go && $urandom_range(0, 3) == 0) begin
+      snoop_valid <= 1'b1;
+      snoop_id <= s.answer.id;
+      snoop_addr <= op.addr;
+      if (episodes.exists(op.addr)) begin
+        episodes[op.addr].snooped = 1'b1;
+        snoops_sent++;
+      end
+      waiting_ops.push_back(op);
+      s.valid = 1'b0;
+      return;
+    end
     if (s.answer.hit) begin
       if (s.answer.can_merge && !s.answer.no_way) begin
         merge_valid <= 1'b1;
@@ -818,6 +837,7 @@ module tb_au_mshr;
       if (merge_accept) begin
         check(e.has_way && e.ops.size() < Merges + 1 && !e.go_error && !e.closing, $sformatf(
               "merge into line %h accepted while it must be refused", s.op.addr));
+        check(!e.snooped, $sformatf("merge into line %h accepted while a snoop waits", s.op.addr));
         e.ops.push_back(s.op);
         merges_accepted++;
       end else begin
@@ -871,6 +891,7 @@ module tb_au_mshr;
     if (!rst_n) begin
       alloc_valid <= 1'b0;
       merge_valid <= 1'b0;
+      snoop_valid <= 1'b0;
       go_valid <= '0;
       data_valid <= 1'b0;
       fill_ready <= 1'b0;
@@ -966,6 +987,9 @@ module tb_au_mshr;
       alloc_valid <= 1'b0;
       merge_valid <= 1'b0;
       merge_id <= mshr_id_t'($urandom_range(0, Cfg.NumMshrs - 1));
+      snoop_valid <= 1'b0;
+      snoop_id <= mshr_id_t'($urandom_range(0, Cfg.NumMshrs - 1));
+      snoop_addr <= line_addr_t'({$urandom, $urandom});
       // S0 picked in the cycle that just ended, so it saw the operation leaving S4
       stage5 = stage4;
       stage4 = stage3;
@@ -1084,9 +1108,9 @@ module tb_au_mshr;
               expect_go == '0 && expect_data == '0,
         $sformatf("%s: the MSHR file is not idle after draining", name));
     $display(
-        "[%0t] %s: %0d operations, %0d MSHRs, %0d merges (%0d refused), %0d upgrades, %0d GO-Err, %0d poisoned fills, peak %0d live",
-        $time, name, ops_done, episodes_done, merges_accepted, merges_refused, upgrades_seen,
-        go_errors_sent, poisons_sent, max_live);
+        "[%0t] %s: %0d operations, %0d MSHRs, %0d merges (%0d refused), %0d snoop marks, %0d upgrades, %0d GO-Err, %0d poisoned fills, peak %0d live",
+        $time, name, ops_done, episodes_done, merges_accepted, merges_refused, snoops_sent,
+        upgrades_seen, go_errors_sent, poisons_sent, max_live);
   endtask
 
   // Reset, then check the outputs are idle and an allocation is taken at once
