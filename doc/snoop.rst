@@ -204,9 +204,11 @@ Assertions
 line exactly when its response forwards one, that no two trackers hold the
 same line (host guarantee 2), and that a tracker that has met neither an
 MSHR nor an eviction entry spends at most ``AgeBound`` (64) cycles on each
-pass from its tracker to the S3 decision. The decision checks that an upgrade without its GO holds its
-line in S, and the bank checks that the snoop slot is never pushed while
-busy and that a snoop read never shares the RAM with another access.
+pass from its tracker to the S3 decision. The tag pipeline checks, in clocked
+assertions that are off in reset, that an upgrade without its GO holds its
+line in S, that a snoop read goes only to a free snoop slot and that the snoop
+in S3 is a snoop kind. The bank checks that the snoop slot is never pushed
+while busy and that a snoop read never shares the RAM with another access.
 
 Unit test
 ---------
