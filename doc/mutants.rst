@@ -169,7 +169,8 @@ M03 to M05 and M17 to M20 without changing their text, so those rows now name
 the new line numbers; their verdicts come from the run before the move and
 were not run again. The split of the MSHR file moved the lines of M10 and M11
 into ``au_mshr_runner.sv`` and that of M09 within ``au_mshr.sv``, with their
-text unchanged. M21 and M22 were run with
+text unchanged, and ``bash dv/mutants/run.sh mshr`` was run again on the split
+file with the same verdicts. M21 and M22 were run with
 ``bash dv/mutants/run.sh snoop``. M07 first
 survived and was killed by a new case in the port bench. M11 survived both
 the MSHR bench and a new case in it, and is waived with the reason given in
