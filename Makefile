@@ -9,7 +9,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
-UNIT_TESTS   := common port data tag mshr evict
+UNIT_TESTS   := common port data tag mshr evict snoop
 
 .PHONY: all ci lint test elab model unit top measure mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TESTS))
 

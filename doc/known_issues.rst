@@ -51,7 +51,7 @@ Targets not measured
    * - Snoop answered within 24 cycles under full port load
      - Not measured at the top level on this branch. The snoop engine's unit
        test measures 7 cycles from the engine's input to the response
-       register without a conflict (``bash dv/unit/snoop/run.sh``), which
+       register without a conflict (``make unit-snoop``), which
        leaves out the host agent's buffer and the set interlock under load.
    * - 450 MHz on ASAP7
      - Not measured. Synthesis and timing are not run yet.
