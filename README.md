@@ -15,10 +15,14 @@ are outside it.
               |  write buffer, per-ID reorder buffer    |
               +-------------------+---------------------+
                                   | line operations
-              +-------------------v---------------------+
-              |  au_req_arb: priority pick, replay      |
-              |  queue, same-set interlock              |
-              +-------------------+---------------------+
+              +-------------------v---------------------+   +-------------+
+              |  au_req_arb: priority pick, replay      |<--| au_snoop    |
+              |  queue, same-set interlock              |   | snoop       |
+              +-------------------+---------------------+   | trackers    |
+                                  |                         +------^------+
+                                  |                                |
+                                  |                          snoops, responses
+                                  |                          (host agent)
                                   |
    +------------+   +-------------v--------------+   +-------------+
    | au_mshr    |<->| au_tag_pipe S1..S4: tags,  |<->| au_evict    |
@@ -31,7 +35,7 @@ are outside it.
       |   +------------------------------------------------+    |
    +--v---------------------------------------------------------v--+
    |  au_host_agent: D2H request lanes, H2D response lanes,        |
-   |  credits, GO and data routing                                 |
+   |  credits, GO and data routing, snoops to and from au_snoop    |
    +---------------------------+-----------------------------------+
                                | D2H / H2D / M2S / S2M channels
                         CXL controller (not part of the block)
