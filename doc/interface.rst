@@ -300,7 +300,9 @@ each channel has one credit pool shared by its lanes.
   most one credit per cycle.
 * After reset every sender holds zero credits. Each receiver returns its
   initial credits (its buffer depth) once it is ready, and afterwards returns
-  one credit for every message it has taken out of its buffer.
+  one credit for every message it has taken out of its buffer. The block
+  returns an H2D request credit only once the snoop has been answered (see
+  Snoops).
 * On a two-lane channel, lane 1 is used only in a cycle in which lane 0 is
   used, and the lane 0 message is the older of the two.
 
