@@ -94,6 +94,13 @@ Weaknesses
    * - Timing
      - Not measured. The data array's read-modify-write corrects, merges and
        re-encodes a word in one cycle, which is its longest path.
+   * - RAM address checks in reset
+     - The address checks of ``au_ram_1r1w`` are not disabled in reset. When
+       the random initial state leaves ``rst_ni`` low at time zero, the flops
+       keep their random values until the first clock edge, and a random read
+       enable can fire the check in the first cycle. This was seen on the
+       MSHR merge list with top-level seed 7 of the random snoop tests, and
+       not with seeds 1 to 5.
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as
