@@ -49,10 +49,11 @@ Targets not measured
    * - Target
      - State
    * - Snoop answered within 24 cycles under full port load
-     - Not measured at the top level on this branch. The snoop engine's unit
-       test measures 7 cycles from the engine's input to the response
-       register without a conflict (``make unit-snoop``), which
-       leaves out the host agent's buffer and the set interlock under load.
+     - Not measured at the top level. The snoop engine's unit test measures
+       at most 11 cycles from the engine's input to the response without a
+       conflict, with up to eight snoops competing for the arbiter, and 7
+       cycles for a single snoop (``make unit-snoop``). It leaves out the
+       host agent's buffer and the set interlock under port load.
    * - 450 MHz on ASAP7
      - Not measured. Synthesis and timing are not run yet.
 
