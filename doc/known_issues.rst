@@ -80,10 +80,11 @@ Targets not measured
    * - Target
      - State
    * - Snoop answered within 24 cycles under full port load
-     - Not measured at the top level on this branch. The snoop engine's unit
-       test measures 7 cycles from the engine's input to the response
-       register without a conflict (``bash dv/unit/snoop/run.sh``), which
-       leaves out the host agent's buffer and the set interlock under load.
+     - Not measured at the top level. The snoop engine's unit test measures
+       at most 11 cycles from the engine's input to the response without a
+       conflict, with up to eight snoops competing for the arbiter, and 7
+       cycles for a single snoop (``make unit-snoop``). It leaves out the
+       host agent's buffer and the set interlock under port load.
    * - 450 MHz on ASAP7
      - Not measured. Synthesis and timing are not run yet.
 
@@ -137,8 +138,6 @@ Weaknesses
    * - Timing
      - Not measured. The data array's read-modify-write corrects, merges and
        re-encodes a word in one cycle, which is its longest path.
-   * - Module size
-     - ``au_mshr.sv`` is past the size at which a module should be split.
    * - Walk range compare in S3
      - A set step compares the line of every way with both ends of the range
        in S3, after the tag read. This path has not been through synthesis

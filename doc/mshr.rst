@@ -45,7 +45,8 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
        or a GO-Err), and ids with operations left. It takes a GO per lane, a
        data delivery and a runner requeue in the same cycle.
    * - Runner
-     - Three stages. A reads the entry's next operation from the merge list,
+     - ``au_mshr_runner``, three stages and the fill path arbitration. A
+       reads the entry's next operation from the merge list,
        B answers a read, answers an error, takes the upgrade step or reads the
        write buffer, and C writes the write data one cycle later.
    * - Finish queue and tag stage
@@ -165,5 +166,6 @@ backpressure, and the tag write port gated by the set interlock. A reference
 of each entry's duty checks every action as it happens: exactly one answer per
 operation, operations in merge order, the fill and final tag contents, the
 upgrade sequence, GO-Err answering only unanswered operations, poison, the
-expect bits, and the lookup answer. Each run ends with a reset in mid-traffic
+expect bits, the lookup answer, and that an entry marked by a waiting snoop
+accepts no merge until its upgrade step or its release. Each run ends with a reset in mid-traffic
 and a second traffic phase.

@@ -175,8 +175,11 @@ engine. The verdicts below are those of ``make mutants`` on the design as it
 was committed with each unit's rows. The snoop engine's ports moved the
 lines of M03 to M05, M09 to M11 and M17 to M20 without changing their text,
 so those rows now name the new line numbers; their verdicts come from the
-run before the move and were not run again. M21 and M22 were run with
-``bash dv/mutants/run.sh snoop``. M13 and M14 moved down seven lines with
+run before the move and were not run again. The split of the MSHR file
+moved the lines of M10 and M11 into ``au_mshr_runner.sv`` and that of M09
+within ``au_mshr.sv``, with their text unchanged, and
+``bash dv/mutants/run.sh mshr`` was run again on the split file with the
+same verdicts. M21 and M22 were run with ``bash dv/mutants/run.sh snoop``. M13 and M14 moved down seven lines with
 their text unchanged when the tag pipeline took the CleanEvict selection,
 and were run again at their new lines. M24 to M26 were drawn as M22 to M24
 on their own branch and renumbered when the branches were joined. M07 first
@@ -249,19 +252,19 @@ further row can be waived.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 364
+     - ``au_mshr.sv`` 325
      - control
      - ``const-flip``
      - killed by check
    * - M10
      - mshr
-     - ``au_mshr.sv`` 473
+     - ``au_mshr_runner.sv`` 203
      - datapath
      - ``const-flip``
      - killed by check
    * - M11
      - mshr
-     - ``au_mshr.sv`` 541
+     - ``au_mshr_runner.sv`` 271
      - datapath
      - ``and-or``
      - waived: only adds a cycle, see its reason in the table

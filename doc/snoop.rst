@@ -204,9 +204,11 @@ Assertions
 line exactly when its response forwards one, that no two trackers hold the
 same line (host guarantee 2), and that a tracker that has met neither an
 MSHR nor an eviction entry spends at most ``AgeBound`` (64) cycles on each
-pass from its tracker to the S3 decision. The decision checks that an upgrade without its GO holds its
-line in S, and the bank checks that the snoop slot is never pushed while
-busy and that a snoop read never shares the RAM with another access.
+pass from its tracker to the S3 decision. The tag pipeline checks, in clocked
+assertions that are off in reset, that an upgrade without its GO holds its
+line in S, that a snoop read goes only to a free snoop slot and that the snoop
+in S3 is a snoop kind. The bank checks that the snoop slot is never pushed
+while busy and that a snoop read never shares the RAM with another access.
 
 Unit test
 ---------
@@ -225,3 +227,24 @@ per snoop, the error events, and the response latency of snoops without a
 conflict. It runs at full rate, with random backpressure on the arbiter and
 both output ports, with the output ports stalled, and across a reset in
 mid-traffic.
+
+The snoop ports of the other units are tested in those units' own tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit test
+     - Snoop cases
+   * - ``dv/unit/evict/run.sh``
+     - SnpInv and SnpCur against a DirtyEvict awaiting its GO (bogus and real
+       pulls), a retry before the victim data, an ItoMWr, an unsent
+       CleanEvictNoData, a write-out before and after its merge, an entry
+       with its GO and an entry holding another line
+   * - ``dv/unit/data/run.sh``
+     - Random snoop reads against the image in queue order, a snoop read
+       behind a partial write to its row, a write queued after the snoop, a
+       snoop beside three read-modify-writes of its bank (six cycles at
+       most), poison and an uncorrectable word
+   * - ``dv/unit/mshr/run.sh``
+     - Random snoop marks on entries that hold their GO, after which no merge
+       may be accepted until the upgrade step or the release

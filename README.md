@@ -15,10 +15,14 @@ are outside it.
               |  write buffer, per-ID reorder buffer    |
               +-------------------+---------------------+
                                   | line operations
-              +-------------------v---------------------+
-              |  au_req_arb: priority pick, replay      |
-              |  queue, same-set interlock              |
-              +-------------------+---------------------+
+              +-------------------v---------------------+   +-------------+
+              |  au_req_arb: priority pick, replay      |<--| au_snoop    |
+              |  queue, same-set interlock              |   | snoop       |
+              +-------------------+---------------------+   | trackers    |
+                                  |                         +------^------+
+                                  |                                |
+                                  |                          snoops, responses
+                                  |                          (host agent)
                                   |
    +------------+   +-------------v--------------+   +-------------+
    | au_mshr    |<->| au_tag_pipe S1..S4: tags,  |<->| au_evict    |
@@ -31,7 +35,7 @@ are outside it.
       |   +------------------------------------------------+    |
    +--v---------------------------------------------------------v--+
    |  au_host_agent: D2H request lanes, H2D response lanes,        |
-   |  credits, GO and data routing                                 |
+   |  credits, GO and data routing, snoops to and from au_snoop    |
    +---------------------------+-----------------------------------+
                                | D2H / H2D / M2S / S2M channels
                         CXL controller (not part of the block)
@@ -132,5 +136,5 @@ after the cache is full, so every fill evicts a victim.
 | Large build, random read misses, one port | 0.90 lines per cycle | 0.98 | `perf_read_miss_one_port`, `make measure` |
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
-| Snoop without conflict under full load | 24 cycles | not measured at the top level; 7 cycles from the snoop engine's input, unloaded | snoop engine unit test, `bash dv/unit/snoop/run.sh` |
+| Snoop without conflict under full load | 24 cycles | not measured at the top level; at most 11 cycles from the snoop engine's input to the response, with up to eight snoops competing and no pipeline load | snoop engine unit test, `make unit-snoop` |
 | Clock on ASAP7 | 450 MHz | not run | |
