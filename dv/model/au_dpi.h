@@ -110,6 +110,12 @@ void au_host_init(unsigned int seed, unsigned int rtt_mean);
  *   peer_write_pct  percent of them that write (50)
  *   peer_cur_pct    percent of reads that use SnpCur, not SnpData (25)
  *   snoop_delay     maximum extra cycles before a snoop is sent (8)
+ *   snoop_any_pct   percent of second-agent transactions that snoop the
+ *                   device although the directory says it holds nothing,
+ *                   as an imprecise snoop filter would (0)
+ *   go_release_pct  percent of requests with data whose line is released
+ *                   to later transactions when the GO is sent, so that a
+ *                   snoop can reach the device between GO and data (0)
  *   verbose         1 prints every message (0)
  */
 int au_host_knob(const char *name, long long value);
@@ -160,7 +166,10 @@ int au_host_errors(void);
  * rd_own_no_data, itom_wr, clean_evict, clean_evict_no_data, dirty_evict,
  * go, go_err, go_pull, go_pull_drop, h2d_data, snoop, snoop_rsp,
  * snoop_data, pull_data, bogus_data, poison_data, peer_read, peer_write,
- * cycles, latency_sum (request to last of GO and data, summed over reads).
+ * cycles, latency_sum (request to last of GO and data, summed over reads),
+ * one counter per snoop response (rsp_i_hit_i, rsp_v_hit_v, rsp_i_hit_se,
+ * rsp_s_hit_se, rsp_s_fwd_m, rsp_i_fwd_m, rsp_v_fwd_v), snoop_unneeded
+ * (snoops sent by snoop_any_pct) and go_released (lines released at the GO).
  * Returns 0 for an unknown name.
  */
 unsigned long long au_host_count(const char *name);
@@ -208,6 +217,13 @@ void au_host_inject_delay(unsigned long long line_addr, unsigned int cycles);
  * Second caching agent
  * ------------------------------------------------------------------------ */
 
+/*
+ * Queue a transaction of the second agent that snoops the device with
+ * snoop_opcode whatever the directory says (SnpInv writes the line, the
+ * others read it).
+ */
+void au_host_peer_snoop(unsigned long long line_addr, int snoop_opcode);
+
 /* Queue a read of the line with SnpData or SnpCur toward the device */
 void au_host_peer_read(unsigned long long line_addr, int snoop_opcode);
 
@@ -225,6 +241,25 @@ void au_host_peer_write(unsigned long long line_addr);
 int au_host_peer_log_pop(unsigned long long *line_addr, svBitVecVal *data,
                          unsigned long long *cycle);
 
+/*
+ * Take the oldest entry of the observation log. Every read of the second
+ * agent adds one, with the line value it saw (forwarded snoop data, or host
+ * memory), and so does every other transaction that snooped the device,
+ * with the forwarded data when there was some (has_data 0 otherwise). start
+ * is the host cycle at which the snoop was sent (the end cycle when none
+ * was), end the host cycle at which the transaction completed. Host cycles
+ * are those of au_host_count("cycles").
+ */
+int au_host_observe_pop(unsigned long long *line_addr, svBitVecVal *data, int *has_data,
+                        int *poison, unsigned long long *start, unsigned long long *end);
+
+/*
+ * 1 while the home has an unfinished transaction of the device on the line
+ * (queued, waiting for its GO, data or pull data) or an eviction of the line
+ * has been sent and has not reached the home.
+ */
+int au_host_line_busy(unsigned long long line_addr);
+
 /* ------------------------------------------------------------------------
  * Channel model interface, called only by au_tb_cxl
  * ------------------------------------------------------------------------ */
@@ -233,6 +268,13 @@ int au_host_peer_log_pop(unsigned long long *line_addr, svBitVecVal *data,
 void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_addr);
 void au_host_d2h_rsp(int opcode, int uqid);
 void au_host_d2h_data(int uqid, int bogus, int poison, const svBitVecVal *data);
+
+/*
+ * A D2H request in the cycle the block sends it, before it waits in the
+ * channel buffer. The home uses it to know which evictions were sent before
+ * a snoop response; without it, a request counts from its delivery.
+ */
+void au_host_d2h_req_sent(int opcode, unsigned long long line_addr);
 
 /* Advance the host by one cycle, after the messages of the cycle */
 void au_host_tick(void);
@@ -301,6 +343,22 @@ void au_ref_core_reset(long long cycle);
 
 /* Whole-line write of the second agent, taken from its log at this cycle */
 void au_ref_peer_write(long long line_addr, const svBitVecVal *data, long long cycle);
+
+/*
+ * A snoop of the second agent sent to the block at this cycle. The line's
+ * writes that the snoop may still see are kept until au_ref_peer_observe
+ * closes it.
+ */
+void au_ref_snoop_open(long long line_addr, long long cycle);
+
+/*
+ * What the second agent saw of a line (an entry of au_host_observe_pop, in
+ * testbench cycles): closes the line's open snoop, and with has_data checks
+ * every byte as a read that began when the snoop was sent (or at cycle when
+ * none was) and ended at cycle. Returns the errors found.
+ */
+int au_ref_peer_observe(long long line_addr, const svBitVecVal *data, int has_data, int poison,
+                        long long cycle);
 
 /* Make a line's value unknown until it is read again (a dropped write-back) */
 void au_ref_forget_line(long long line_addr);

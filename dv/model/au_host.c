@@ -29,6 +29,9 @@ struct line_state {
   int peer_shared;
   int snooped_out;
   int snooped_fwd;
+  int dev_dirty;
+  int evicts_sent;
+  int last_evict_sent;
   struct txn *head;
   struct txn *tail;
 
@@ -73,6 +76,10 @@ struct txn {
   int data_sent;
   int pull_got;
   int poison_fill;
+  int released;
+  int fill_captured;
+  int fill_poison;
+  uint64_t fill_words[AU_LINE_WORDS];
 
   /* snoop of a second-agent transaction */
   int peer_op;
@@ -89,6 +96,7 @@ struct txn {
   int snp_data_got;
   int snp_data_poison;
   int snp_data_bogus;
+  uint64_t snp_sent_at;
   uint64_t snp_words[AU_LINE_WORDS];
 
   struct txn *line_next;
@@ -108,6 +116,15 @@ struct peer_log_entry {
   uint64_t words[AU_LINE_WORDS];
 };
 
+struct observe_entry {
+  uint64_t line;
+  uint64_t start;
+  uint64_t end;
+  int has_data;
+  int poison;
+  uint64_t words[AU_LINE_WORDS];
+};
+
 struct knobs {
   long long rtt;
   long long jitter;
@@ -120,6 +137,8 @@ struct knobs {
   long long peer_cur_pct;
   long long snoop_delay;
   long long verbose;
+  long long snoop_any_pct;
+  long long go_release_pct;
 };
 
 struct counters {
@@ -140,9 +159,12 @@ struct counters {
   unsigned long long peer_write;
   unsigned long long latency_sum;
   unsigned long long latency_count;
+  unsigned long long by_response[8];
+  unsigned long long snoop_unneeded;
+  unsigned long long go_released;
 };
 
-static struct knobs knob = {180, 24, 0, 0, 50, 0, 20, 50, 25, 8, 0};
+static struct knobs knob = {180, 24, 0, 0, 50, 0, 20, 50, 25, 8, 0, 0, 0};
 
 static struct {
   uint64_t now;
@@ -179,6 +201,10 @@ static struct {
   struct peer_log_entry *peer_log;
   unsigned peer_log_head;
   unsigned peer_log_count;
+  struct observe_entry *observe_log;
+  unsigned observe_head;
+  unsigned observe_count;
+  int sent_hooks;
 
   struct counters count;
 } host;
@@ -414,15 +440,27 @@ static void line_append(struct txn *t) {
   }
 }
 
-static void txn_finish(struct txn *t) {
+/* Let the next transaction of the line start */
+static void line_release(struct txn *t) {
   struct line_state *ls = t->ls;
+  if (t->released) {
+    return;
+  }
+  t->released = 1;
   if (ls->head != t) {
-    host_error("internal: finishing a transaction that is not first on its line");
+    host_error("internal: releasing a transaction that is not first on its line");
+    return;
   }
   ls->head = t->line_next;
   if (!ls->head) {
     ls->tail = NULL;
+  } else {
+    activate(ls->head);
   }
+}
+
+static void txn_finish(struct txn *t) {
+  line_release(t);
   if (t->all_prev) {
     t->all_prev->all_next = t->all_next;
   } else {
@@ -443,9 +481,6 @@ static void txn_finish(struct txn *t) {
     }
   }
   free(t);
-  if (ls->head) {
-    activate(ls->head);
-  }
 }
 
 
@@ -500,6 +535,9 @@ static void device_activate(struct txn *t) {
   t->data_time = host.now + data_latency + t->extra_delay;
   t->go_op = AU_H2D_GO;
   t->go_state = AU_STATE_I;
+  if (is_evict(t->opcode) && ls->evicts_sent > 0) {
+    ls->evicts_sent--;
+  }
 
   if (t->go_err) {
     t->go_op = AU_H2D_GO_ERR;
@@ -520,6 +558,7 @@ static void device_activate(struct txn *t) {
         t->go_state = AU_STATE_E;
         ls->dev = DEV_OWNED;
       }
+      ls->dev_dirty = 0;
       ls->snooped_out = 0;
       ls->snooped_fwd = 0;
       break;
@@ -528,6 +567,7 @@ static void device_activate(struct txn *t) {
       t->want_data = 1;
       t->go_state = rng_pct(knob.go_m_pct) ? AU_STATE_M : AU_STATE_E;
       ls->dev = DEV_OWNED;
+      ls->dev_dirty = 1;
       ls->peer_shared = 0;
       ls->snooped_out = 0;
       ls->snooped_fwd = 0;
@@ -536,6 +576,7 @@ static void device_activate(struct txn *t) {
     case AU_D2H_RD_OWN_NO_DATA:
       t->go_state = AU_STATE_E;
       ls->dev = DEV_OWNED;
+      ls->dev_dirty = 1;
       ls->peer_shared = 0;
       ls->snooped_out = 0;
       ls->snooped_fwd = 0;
@@ -601,6 +642,11 @@ static void peer_activate(struct txn *t) {
   } else {
     t->snp_needed = ls->dev == DEV_OWNED;
   }
+  if (!t->snp_needed && rng_pct(knob.snoop_any_pct)) {
+    /* an imprecise snoop filter snoops a line the device may not hold */
+    t->snp_needed = 1;
+    host.count.snoop_unneeded++;
+  }
   t->snp_time = host.now + 1 + rng_below((uint64_t)(knob.snoop_delay > 0 ? knob.snoop_delay + 1 : 1));
   if (t->snp_needed) {
     t->snp_uqid = uqid_alloc(t);
@@ -632,13 +678,46 @@ static void peer_log_push(uint64_t line, const uint64_t *words) {
   host.peer_log_count++;
 }
 
+static int rsp_forwards(int rsp_op);
+
+static void observe_push(struct txn *t, int has_data, int poison, const uint64_t *words) {
+  struct observe_entry *entry;
+  if (!host.observe_log) {
+    host.observe_log = (struct observe_entry *)calloc(PEER_LOG_DEPTH, sizeof(*host.observe_log));
+  }
+  if (host.observe_count == PEER_LOG_DEPTH) {
+    host_error("internal: observation log overflow, pop it with au_host_observe_pop");
+    return;
+  }
+  entry = &host.observe_log[(host.observe_head + host.observe_count) % PEER_LOG_DEPTH];
+  entry->line = t->line;
+  entry->start = t->snp_sent ? t->snp_sent_at : host.now;
+  entry->end = host.now;
+  entry->has_data = has_data;
+  entry->poison = poison;
+  memcpy(entry->words, words, sizeof(entry->words));
+  host.observe_count++;
+}
+
 static void peer_complete(struct txn *t) {
   struct line_state *ls = t->ls;
+  int forwarded = t->snp_needed && t->snp_data_got && rsp_forwards(t->rsp_op);
 
   /* store forwarded dirty data */
   if (t->snp_needed && t->snp_data_got &&
       (t->rsp_op == AU_RSP_S_FWD_M || t->rsp_op == AU_RSP_I_FWD_M)) {
     line_write(ls, t->snp_words, t->snp_data_poison);
+  }
+
+  /* log what the second agent saw, for the reference model */
+  if (t->peer_op == PEER_READ && !forwarded) {
+    uint64_t image[AU_LINE_WORDS];
+    line_read(t->line, image);
+    observe_push(t, 1, ls->has_data && ls->poisoned, image);
+  } else if (forwarded) {
+    observe_push(t, 1, t->snp_data_poison, t->snp_words);
+  } else if (t->snp_sent) {
+    observe_push(t, 0, 0, t->snp_words);
   }
   if (t->snp_uqid >= 0) {
     host.uqid_owner[t->snp_uqid] = NULL;
@@ -712,6 +791,11 @@ void au_host_init(unsigned int seed, unsigned int rtt_mean) {
   host.peer_log = NULL;
   host.peer_log_head = 0;
   host.peer_log_count = 0;
+  free(host.observe_log);
+  host.observe_log = NULL;
+  host.observe_head = 0;
+  host.observe_count = 0;
+  host.sent_hooks = 0;
   memset(&host.count, 0, sizeof(host.count));
   host.recent_count = 0;
   host.recent_next = 0;
@@ -738,6 +822,8 @@ int au_host_knob(const char *name, long long value) {
                {"peer_write_pct", &knob.peer_write_pct},
                {"peer_cur_pct", &knob.peer_cur_pct},
                {"snoop_delay", &knob.snoop_delay},
+               {"snoop_any_pct", &knob.snoop_any_pct},
+               {"go_release_pct", &knob.go_release_pct},
                {"verbose", &knob.verbose}};
   for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
     if (strcmp(name, table[i].name) == 0) {
@@ -757,6 +843,8 @@ void au_host_reset(void) {
       ls->dev = DEV_I;
       ls->snooped_out = 0;
       ls->snooped_fwd = 0;
+      ls->dev_dirty = 0;
+      ls->evicts_sent = 0;
       ls->inject_go_err = 0;
       ls->inject_poison = 0;
       ls->inject_pull_drop = 0;
@@ -813,6 +901,10 @@ int au_host_errors(void) { return host.errors; }
 
 void au_host_error(const char *message) { host_error("%s", message); }
 
+static const char *response_counter_names[] = {"rsp_i_hit_i",  "rsp_v_hit_v", "rsp_i_hit_se",
+                                               "rsp_s_hit_se", "rsp_s_fwd_m", "rsp_i_fwd_m",
+                                               "rsp_v_fwd_v"};
+
 unsigned long long au_host_count(const char *name) {
   static const char *opcode_names[] = {"",           "rd_curr",     "rd_shared",
                                        "rd_own",     "rd_own_no_data", "itom_wr",
@@ -841,6 +933,13 @@ unsigned long long au_host_count(const char *name) {
   if (strcmp(name, "cycles") == 0) return host.now;
   if (strcmp(name, "latency_sum") == 0) return c->latency_sum;
   if (strcmp(name, "latency_count") == 0) return c->latency_count;
+  if (strcmp(name, "snoop_unneeded") == 0) return c->snoop_unneeded;
+  if (strcmp(name, "go_released") == 0) return c->go_released;
+  for (int i = 0; i <= AU_RSP_V_FWD_V; i++) {
+    if (strcmp(name, response_counter_names[i]) == 0) {
+      return c->by_response[i];
+    }
+  }
   return 0;
 }
 
@@ -938,9 +1037,71 @@ int au_host_peer_log_pop(unsigned long long *line_addr, svBitVecVal *data,
   return 1;
 }
 
+int au_host_observe_pop(unsigned long long *line_addr, svBitVecVal *data, int *has_data,
+                        int *poison, unsigned long long *start, unsigned long long *end) {
+  struct observe_entry *entry;
+  if (host.observe_count == 0) {
+    return 0;
+  }
+  entry = &host.observe_log[host.observe_head];
+  *line_addr = entry->line;
+  *has_data = entry->has_data;
+  *poison = entry->poison;
+  *start = entry->start;
+  *end = entry->end;
+  au_words_to_vec(entry->words, data);
+  host.observe_head = (host.observe_head + 1) % PEER_LOG_DEPTH;
+  host.observe_count--;
+  return 1;
+}
+
+void au_host_peer_snoop(unsigned long long line_addr, int snoop_opcode) {
+  if (snoop_opcode < AU_SNP_DATA || snoop_opcode > AU_SNP_CUR) {
+    host_error("au_host_peer_snoop: bad snoop opcode %d", snoop_opcode);
+    return;
+  }
+  if (in_dm_window(line_addr)) {
+    host_error("au_host_peer_snoop: line 0x%llx is device memory", line_addr);
+    return;
+  }
+  peer_start(line_addr, snoop_opcode == AU_SNP_INV ? PEER_WRITE : PEER_READ, snoop_opcode, 1);
+}
+
+int au_host_line_busy(unsigned long long line_addr) {
+  struct line_state *ls = line_find(line_addr, 0);
+  if (!ls) {
+    return 0;
+  }
+  if (ls->evicts_sent > 0) {
+    return 1;
+  }
+  for (struct txn *t = ls->head; t; t = t->line_next) {
+    if (t->kind == TXN_DEVICE) {
+      return 1;
+    }
+  }
+  for (struct txn *t = host.all; t; t = t->all_next) {
+    if (t->kind == TXN_DEVICE && t->released && t->line == line_addr) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
 /* ------------------------------------------------------------------------
  * Messages from the block
  * ------------------------------------------------------------------------ */
+
+void au_host_d2h_req_sent(int opcode, unsigned long long line_addr) {
+  struct line_state *ls;
+  host.sent_hooks = 1;
+  if (!is_evict(opcode)) {
+    return;
+  }
+  ls = line_find(line_addr, 1);
+  ls->evicts_sent++;
+  ls->last_evict_sent = opcode;
+}
 
 void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_addr) {
   struct line_state *ls;
@@ -981,6 +1142,11 @@ void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_add
     peer_start(line_addr, snp_op == AU_SNP_INV ? PEER_WRITE : PEER_READ, snp_op, 1);
   }
 
+  if (!host.sent_hooks && is_evict(opcode)) {
+    ls->evicts_sent++;
+    ls->last_evict_sent = opcode;
+  }
+
   t = txn_new(TXN_DEVICE, line_addr);
   t->opcode = opcode;
   t->cqid = cqid;
@@ -999,6 +1165,39 @@ void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_add
   }
   host.cqid_owner[cqid] = t;
   line_append(t);
+}
+
+/*
+ * Responses the interface specification allows from a line the directory
+ * counts as held: from the eviction sent last while one is pending at the
+ * home, otherwise from the stable state (E or M when not known to be dirty).
+ */
+static int expected_responses(const struct line_state *ls, int snp_op, int *expected) {
+  int cur = snp_op == AU_SNP_CUR;
+  int data = snp_op == AU_SNP_DATA;
+  if (ls->evicts_sent > 0) {
+    switch (ls->last_evict_sent) {
+      case AU_D2H_DIRTY_EVICT:
+        expected[0] = cur ? AU_RSP_V_FWD_V : AU_RSP_I_FWD_M;
+        return 1;
+      case AU_D2H_CLEAN_EVICT:
+        expected[0] = cur ? AU_RSP_V_HIT_V : AU_RSP_I_HIT_SE;
+        return 1;
+      default:
+        expected[0] = AU_RSP_I_HIT_I;
+        return 1;
+    }
+  }
+  if (ls->dev == DEV_S) {
+    expected[0] = cur ? AU_RSP_V_HIT_V : data ? AU_RSP_S_HIT_SE : AU_RSP_I_HIT_SE;
+    return 1;
+  }
+  expected[0] = cur ? AU_RSP_V_FWD_V : data ? AU_RSP_S_FWD_M : AU_RSP_I_FWD_M;
+  if (ls->dev_dirty) {
+    return 1;
+  }
+  expected[1] = cur ? AU_RSP_V_HIT_V : data ? AU_RSP_S_HIT_SE : AU_RSP_I_HIT_SE;
+  return 2;
 }
 
 static int rsp_allowed(int snp_op, int rsp_op) {
@@ -1051,7 +1250,18 @@ void au_host_d2h_rsp(int opcode, int uqid) {
   } else if (ls->dev == DEV_S && rsp_forwards(opcode)) {
     host_error("%s forwards data of line 0x%llx, which the device holds in S",
                rsp_name(opcode), (unsigned long long)t->line);
+  } else if (ls->dev != DEV_I) {
+    int expected[2];
+    int choices = expected_responses(ls, t->snp_op, expected);
+    if (opcode != expected[0] && (choices < 2 || opcode != expected[1])) {
+      host_error("%s to %s of line 0x%llx, which the device holds %s%s; expected %s%s%s",
+                 rsp_name(opcode), snp_name(t->snp_op), (unsigned long long)t->line,
+                 ls->dev == DEV_S ? "in S" : (ls->dev_dirty ? "modified" : "in E or M"),
+                 ls->evicts_sent ? " with an eviction sent" : "", rsp_name(expected[0]),
+                 choices > 1 ? " or " : "", choices > 1 ? rsp_name(expected[1]) : "");
+    }
   }
+  host.count.by_response[opcode & 7]++;
 
   /* update the directory */
   if (opcode == AU_RSP_I_HIT_I || opcode == AU_RSP_I_HIT_SE || opcode == AU_RSP_I_FWD_M) {
@@ -1062,6 +1272,7 @@ void au_host_d2h_rsp(int opcode, int uqid) {
     ls->dev = DEV_I;
   } else if (opcode == AU_RSP_S_HIT_SE || opcode == AU_RSP_S_FWD_M) {
     ls->dev = DEV_S;
+    ls->dev_dirty = 0;
   }
 
   if (rsp_forwards(opcode)) {
@@ -1223,6 +1434,14 @@ int au_host_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid) {
   if (host.cqid_owner[t->cqid] == t) {
     host.cqid_owner[t->cqid] = NULL;
   }
+  if (t->want_data && !t->data_sent && t->go_op == AU_H2D_GO && rng_pct(knob.go_release_pct)) {
+    /* take the fill data now and let later transactions of the line start before it is sent */
+    line_read(t->line, t->fill_words);
+    t->fill_poison = t->poison_fill || (t->ls->has_data && t->ls->poisoned);
+    t->fill_captured = 1;
+    host.count.go_released++;
+    line_release(t);
+  }
   switch (t->go_op) {
     case AU_H2D_GO:
       host.count.go++;
@@ -1249,9 +1468,14 @@ int au_host_h2d_data_pop(int *cqid, int *poison, svBitVecVal *data) {
   if (!t) {
     return 0;
   }
-  line_read(t->line, words);
+  if (t->fill_captured) {
+    memcpy(words, t->fill_words, sizeof(words));
+    *poison = t->fill_poison;
+  } else {
+    line_read(t->line, words);
+    *poison = t->poison_fill || t->ls->poisoned;
+  }
   *cqid = t->cqid;
-  *poison = t->poison_fill || t->ls->poisoned;
   au_words_to_vec(words, data);
   t->data_sent = 1;
   t->data_sent_at = host.now;
@@ -1271,6 +1495,7 @@ int au_host_h2d_req_pop(int *opcode, int *uqid, unsigned long long *line_addr) {
   *uqid = t->snp_uqid;
   *line_addr = t->line;
   t->snp_sent = 1;
+  t->snp_sent_at = host.now;
   host.peer_snooping++;
   host.count.snoop++;
   host_trace("H2D req %s uqid 0x%x line 0x%llx", snp_name(t->snp_op), t->snp_uqid,

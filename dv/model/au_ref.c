@@ -14,6 +14,7 @@
 #define REF_MAX_TICKETS 8192
 #define REF_MAX_REPORTS 20
 #define REF_NEVER UINT64_MAX
+#define REF_MAX_SNOOPS 1024
 
 /* One accelerator write as seen on one line */
 typedef struct ref_write {
@@ -38,6 +39,12 @@ typedef struct ref_line {
   int written;
   struct ref_line *hash_next;
 } ref_line_t;
+
+/* One snoop of the second agent in flight */
+typedef struct ref_snoop {
+  uint64_t line;
+  uint64_t start_cycle;
+} ref_snoop_t;
 
 /* One AXI burst in flight */
 typedef struct ref_burst {
@@ -77,6 +84,9 @@ static struct {
   uint64_t bytes_checked;
   uint64_t read_beats;
   uint64_t write_beats;
+  ref_snoop_t snoops[REF_MAX_SNOOPS];
+  int snoop_count;
+  uint64_t observations;
 } ref;
 
 static void ref_error(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
@@ -190,6 +200,11 @@ static uint64_t ref_oldest_reader(uint64_t line_addr, uint64_t now) {
       if (burst->lines[l] == line_addr && burst->start_cycle < oldest) {
         oldest = burst->start_cycle;
       }
+    }
+  }
+  for (int s = 0; s < ref.snoop_count; s++) {
+    if (ref.snoops[s].line == line_addr && ref.snoops[s].start_cycle < oldest) {
+      oldest = ref.snoops[s].start_cycle;
     }
   }
   return oldest;
@@ -552,6 +567,7 @@ void au_ref_core_reset(long long cycle) {
     }
     line->writes = NULL;
   }
+  ref.snoop_count = 0;
   if (ref.verbose) {
     printf("REF: core reset at cycle %lld, written lines now unknown\n", cycle);
   }
@@ -571,6 +587,56 @@ void au_ref_peer_write(long long line_addr, const svBitVecVal *data, long long c
   record->next = line->writes;
   line->writes = record;
   ref_prune(line, (uint64_t)cycle);
+}
+
+/* A snoop of the second agent sent to the device at this cycle */
+void au_ref_snoop_open(long long line_addr, long long cycle) {
+  if (ref.snoop_count == REF_MAX_SNOOPS) {
+    ref_error("more than %d snoops in flight", REF_MAX_SNOOPS);
+    return;
+  }
+  ref.snoops[ref.snoop_count].line = (uint64_t)line_addr;
+  ref.snoops[ref.snoop_count].start_cycle = (uint64_t)cycle;
+  ref.snoop_count++;
+  ref_line((uint64_t)line_addr)->readers++;
+}
+
+/* What the second agent saw of a line; closes the line's open snoop */
+int au_ref_peer_observe(long long line_addr, const svBitVecVal *data, int has_data, int poison,
+                        long long cycle) {
+  uint64_t before = ref.errors;
+  ref_line_t *line = ref_line((uint64_t)line_addr);
+  uint64_t start_cycle = (uint64_t)cycle;
+  int bad = 0;
+
+  for (int s = 0; s < ref.snoop_count; s++) {
+    if (ref.snoops[s].line == (uint64_t)line_addr) {
+      start_cycle = ref.snoops[s].start_cycle;
+      ref.snoops[s] = ref.snoops[--ref.snoop_count];
+      if (line->readers > 0) {
+        line->readers--;
+      }
+      break;
+    }
+  }
+
+  /* Poisoned data and lines with injected errors carry no checked value */
+  if (has_data && !poison && !line->error_allowed && line->errors_required == 0) {
+    ref.observations++;
+    for (int index = 0; index < REF_LINE_BYTES; index++) {
+      uint8_t value = ref_vec_byte(data, index);
+      ref.bytes_checked++;
+      if (!ref_byte_legal(line, index, value, start_cycle, (uint64_t)cycle) && bad++ < 4) {
+        ref_error("second agent saw byte %llx as %02x between cycles %llu and %llu, expected "
+                  "%02x%s",
+                  (unsigned long long)((uint64_t)line_addr * REF_LINE_BYTES + (uint64_t)index),
+                  value, (unsigned long long)start_cycle, (unsigned long long)cycle,
+                  line->base[index], line->writes ? " or a write in flight" : "");
+      }
+    }
+  }
+  ref_prune(line, (uint64_t)cycle);
+  return (int)(ref.errors - before);
 }
 
 /* Forget a line whose value the host may have discarded */
@@ -635,10 +701,11 @@ void au_ref_init_line(long long line_addr, svBitVecVal *data) {
 
 /* Print the totals of a test */
 void au_ref_summary(void) {
-  printf("REF: %llu reads, %llu writes, %llu read beats, %llu write beats, %llu bytes checked, "
-         "%zu lines, %llu errors\n",
+  printf("REF: %llu reads, %llu writes, %llu read beats, %llu write beats, %llu second-agent "
+         "observations, %llu bytes checked, %zu lines, %llu errors\n",
          (unsigned long long)ref.reads_done, (unsigned long long)ref.writes_done,
          (unsigned long long)ref.read_beats, (unsigned long long)ref.write_beats,
-         (unsigned long long)ref.bytes_checked, ref.line_count, (unsigned long long)ref.errors);
+         (unsigned long long)ref.observations, (unsigned long long)ref.bytes_checked,
+         ref.line_count, (unsigned long long)ref.errors);
   fflush(stdout);
 }

@@ -53,6 +53,8 @@ static void start(unsigned seed, unsigned rtt) {
   au_host_knob("peer_write_pct", 50);
   au_host_knob("peer_cur_pct", 25);
   au_host_knob("snoop_delay", 8);
+  au_host_knob("snoop_any_pct", 0);
+  au_host_knob("go_release_pct", 0);
   au_host_knob("verbose", 0);
   au_host_peer_range(0, 0);
   au_host_dm_window(0, 0);
@@ -546,7 +548,23 @@ static void test_errors_detected(void) {
   CHECK(got && snoop.opcode == AU_SNP_DATA, "no SnpData");
   send_data(snoop.uqid, 0, 0, words);
   au_host_d2h_rsp(AU_RSP_S_HIT_SE, snoop.uqid);
-  CHECK(au_host_errors() == ++expected, "snoop data with a no-data response not flagged");
+  expected += 2;
+  CHECK(au_host_errors() == expected,
+        "snoop data with a no-data response, from a modified line, not flagged twice");
+
+  /* RspIHitI from a line the device holds, with no eviction sent */
+  au_host_knob("grant_s_pct", 0);
+  au_host_d2h_req(0, AU_D2H_RD_SHARED, 9, 0x98);
+  CHECK(wait_answer(9, 1, &go, NULL, 200) && go.state == AU_STATE_E, "not GO-E");
+  au_host_peer_read(0x98, AU_SNP_CUR);
+  got = 0;
+  for (int i = 0; i < 20 && !got; i++) {
+    au_host_tick();
+    got = pop_snoop(&snoop);
+  }
+  CHECK(got && snoop.opcode == AU_SNP_CUR, "no SnpCur of an owned line");
+  au_host_d2h_rsp(AU_RSP_I_HIT_I, snoop.uqid);
+  CHECK(au_host_errors() == ++expected, "RspIHitI from a held line not flagged");
 
   /* the final check reports an unfinished request */
   au_host_d2h_req(0, AU_D2H_RD_SHARED, 7, 0x96);
@@ -595,6 +613,7 @@ struct dev_req {
   int snooped_fwd;
   int invalidated;
   uint64_t words[AU_LINE_WORDS];
+  uint64_t go_shadow[AU_LINE_WORDS];
 };
 
 struct dev_line {
@@ -690,7 +709,8 @@ static void install(struct dev_req *r) {
   struct dev_line *l = &lines[r->line];
   switch (r->opcode) {
     case AU_D2H_RD_CURR:
-      CHECK(same_line(r->words, shadow[r->line]), "RdCurr data stale on line %d", r->line);
+      /* a line released at the GO may be written by the peer before the data arrives */
+      CHECK(same_line(r->words, r->go_shadow), "RdCurr data stale on line %d", r->line);
       break;
     case AU_D2H_RD_SHARED:
       CHECK(same_line(r->words, shadow[r->line]), "RdShared data stale on line %d", r->line);
@@ -723,6 +743,7 @@ static void device_go(const struct go_msg *g) {
   }
   r->got_go = 1;
   r->go_state = g->state;
+  memcpy(r->go_shadow, shadow[r->line], sizeof(r->go_shadow));
   switch (r->opcode) {
     case AU_D2H_CLEAN_EVICT_NO_DATA:
       request_done(r);
@@ -784,13 +805,17 @@ static void answer_snoop(const struct snoop_msg *s) {
   /* pending request on the line */
   if (r) {
     if (r->opcode == AU_D2H_DIRTY_EVICT) {
+      if (s->opcode == AU_SNP_CUR) {
+        respond(s, AU_RSP_V_FWD_V, r->words);
+        return;
+      }
       r->snooped_fwd = 1;
       memcpy(shadow[index], r->words, sizeof(r->words));
       respond(s, AU_RSP_I_FWD_M, r->words);
       return;
     }
     if (r->opcode == AU_D2H_CLEAN_EVICT) {
-      respond(s, AU_RSP_I_HIT_SE, NULL);
+      respond(s, s->opcode == AU_SNP_CUR ? AU_RSP_V_HIT_V : AU_RSP_I_HIT_SE, NULL);
       return;
     }
     if (r->opcode == AU_D2H_ITOM_WR) {
@@ -949,8 +974,19 @@ static void device_step(int issue) {
 
 static void test_random(unsigned seed, int peer, int cycles) {
   int pending;
+  unsigned long long observed = 0;
+  unsigned long long observe_line;
+  unsigned long long observe_start;
+  unsigned long long observe_end;
+  int observe_has_data;
+  int observe_poison;
+  svBitVecVal observe_vec[AU_LINE_VEC_WORDS];
   start(seed, 40);
-  au_host_knob("peer", peer);
+  au_host_knob("peer", peer != 0);
+  if (peer > 1) {
+    au_host_knob("snoop_any_pct", 30);
+    au_host_knob("go_release_pct", 30);
+  }
   au_host_knob("peer_rate", 60);
   au_host_peer_range(0x2000, 0);
   rng_state = seed * 7919ull;
@@ -966,6 +1002,12 @@ static void test_random(unsigned seed, int peer, int cycles) {
   /* traffic, then quiesce */
   for (int c = 0; c < cycles && !test_failed; c++) {
     device_step(1);
+    while (au_host_observe_pop(&observe_line, observe_vec, &observe_has_data, &observe_poison,
+                               &observe_start, &observe_end)) {
+      CHECK(find_line(observe_line) >= 0 && observe_start <= observe_end && !observe_poison,
+            "bad observation of line 0x%llx", observe_line);
+      observed++;
+    }
   }
   au_host_knob("peer", 0);
   for (int c = 0; c < 2000 && au_host_outstanding(); c++) {
@@ -993,7 +1035,14 @@ static void test_random(unsigned seed, int peer, int cycles) {
   printf("  seed %u peer %d: %llu requests, %llu snoops, %llu peer writes, %llu bogus pulls\n",
          seed, peer, au_host_count("d2h_req"), au_host_count("snoop"),
          au_host_count("peer_write"), au_host_count("bogus_data"));
+  if (peer > 1) {
+    printf("  %llu snoops of unheld lines, %llu lines released at the GO, %llu observations\n",
+           au_host_count("snoop_unneeded"), au_host_count("go_released"), observed);
+    CHECK(au_host_count("snoop_unneeded") > 50 && au_host_count("go_released") > 50,
+          "imprecise snoops or early line release did not happen");
+  }
   if (peer) {
+    CHECK(observed > 100, "too few observations");
     CHECK(au_host_count("snoop") > 100, "too few snoops");
   } else {
     CHECK(au_host_count("snoop") == 0, "snoops sent with the second agent off");
@@ -1004,6 +1053,7 @@ static void test_random(unsigned seed, int peer, int cycles) {
 static void test_random_no_peer(void) { test_random(21, 0, 20000); }
 static void test_random_peer_a(void) { test_random(22, 1, 40000); }
 static void test_random_peer_b(void) { test_random(23, 1, 40000); }
+static void test_random_peer_early(void) { test_random(24, 2, 40000); }
 
 /* ------------------------------------------------------------------------ */
 
@@ -1034,6 +1084,7 @@ int main(void) {
   run("errors_detected", test_errors_detected);
   run("reset", test_reset);
   run("random_no_peer", test_random_no_peer);
+  run("random_peer_early", test_random_peer_early);
   run("random_peer_a", test_random_peer_a);
   run("random_peer_b", test_random_peer_b);
   printf("%d passed, %d failed\n", passed, failed);
