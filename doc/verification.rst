@@ -194,21 +194,137 @@ Test                             What it checks
 ``ref_model_check``              The reference model's ordering rules alone (behavioral builds)
 ================================ ===================================================================
 
+The snoop tests below need the second caching agent and run on the design
+builds only. Unless a row says otherwise, each snoop comes from the second
+agent, and the expected response is that of the interface specification
+(section Snoops and the snoop table in section Messages).
+
+================================ ===================================================================
+Test                             What it checks
+================================ ===================================================================
+``random_snoop_one_port``        ``random_one_port`` with the second agent on (see below)
+``random_snoop_all_ports``       ``random_all_ports`` with the second agent on
+``snoop_states``                 SnpData, SnpInv and SnpCur against a line in I, S, E and M. Each
+                                 gets its response from the table, and a later access shows the
+                                 state the snoop left (a read misses in I, a partial write
+                                 upgrades from S, a direct read evicts E with CleanEvictNoData
+                                 and M with DirtyEvict)
+``snoop_pending_miss``           SnpInv ordered ahead of a RdOwn, SnpData and SnpCur ahead of a
+                                 RdShared: each is answered RspIHitI, and the line ends with the
+                                 second agent's data under the accelerator's write
+``snoop_dirty_evict``            SnpData, SnpInv and SnpCur ordered ahead of a DirtyEvict: RspIFwdM
+                                 with the line (then bogus pull data) or RspVFwdV (then the real
+                                 line is pulled)
+``snoop_merged_writes``          A partial write misses with RdOwn and seven partial writes to the
+                                 other words merge. A SnpInv sent right after the GO and data is
+                                 answered RspIFwdM, and the forwarded line holds all eight writes
+``snoop_upgrade``                A read miss granted S with a merged write: SnpInv after the GO is
+                                 answered RspIHitSE and the upgrade completes over the second
+                                 agent's data, SnpCur is answered RspVHitV, and a GO-Err on the
+                                 upgrade leaves the line in S, so that a streaming full-line write
+                                 then upgrades it with RdOwnNoData and sends no ItoMWr
+``snoop_itomwr``                 SnpInv and SnpData ordered ahead of an ItoMWr: RspIHitI, and the
+                                 write-pull carries the written line to memory
+``snoop_bank_queue``             24 rounds of 16 partial write hits and a miss with eight merged
+                                 partial writes in one bank, each followed by SnpCur of a dirty
+                                 line of the same bank: RspVFwdV within 24 cycles
+``snoop_go_err``                 SnpInv ordered ahead of the RdOwn of an S line, then GO-Err:
+                                 RspIHitSE, SLVERR once, and a later read misses
+``snoop_poison``                 SnpData and SnpCur of a dirty poisoned line forward the data with
+                                 poison, and the host memory line becomes poisoned
+``snoop_fill_wait``              The host releases each line at the GO of a RdOwn, before its data,
+                                 and snoops it (SnpData and SnpInv): each snoop waits for the fill
+                                 and the write and forwards the line. The test fails unless a
+                                 snoop did arrive between a GO and its data
+``snoop_cur_dirty``              SnpCur of a dirty line forwards it and leaves it in M, a later
+                                 write hits with no message, and the write-back holds it
+``starve_d2h_req``,              One channel starved for 3,000 cycles while misses, full-line
+``starve_d2h_rsp``,              write misses, hits, snoops of 24 clean and 24 dirty lines and
+``starve_d2h_data``,             dirty evictions are under way. The flows that must go on are
+``starve_h2d_rsp``,              listed below the table. Everything completes after the window
+``starve_h2d_data``
+``core_reset_snoop``             Core reset in random traffic with the second agent snooping, a
+                                 snoop queued from the release on is sent in the cycle after the
+                                 block returns its first H2D request credit and is answered
+                                 RspIHitI, then random traffic with snoops resumes
+``perf_snoop_latency``           Snoop latency at full port load (see Snoop latency below)
+================================ ===================================================================
+
+The starvation tests check the port messages counted during the window:
+
+=================== ==============================================================================
+Starved channel     What must go on
+=================== ==============================================================================
+D2H request         At least 24 snoop responses and 24 D2H data messages (snoop and eviction
+                    data), and the read hits
+D2H response        At most 16 responses (the credits), while requests, fills and the 16
+                    full-line write misses complete
+D2H data            At most 16 data messages, while at least 24 responses without data are sent
+                    and the read misses complete
+H2D response        No GO, while the requests are sent and the snoops are answered
+H2D data            No fill data, while every snoop is answered, the full-line write misses
+                    complete and snoop and eviction data flow
+=================== ==============================================================================
+
+Second caching agent in random tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The random snoop tests set the host knobs ``peer`` 1, ``peer_rate`` 60,
+``snoop_any_pct`` 20, ``go_release_pct`` 30, ``grant_s_pct`` 30 and
+``snoop_delay`` 4. The agent then works on the lines the block used last,
+so its snoops meet misses waiting for their GO, misses between GO and
+data, merges, in-place upgrades, evictions and ItoMWr write-outs. At the
+end each random test prints how many snoops it sent and how many met work
+in flight on their line.
+
+Snoop latency
+~~~~~~~~~~~~~
+
+``perf_snoop_latency`` warms 64 target lines (half read, half written) and
+64 hot lines per port. Every port then issues reads and writes back to
+back with no backpressure: half the reads are hits on the hot lines and
+half are misses to random addresses, and the writes are full and partial
+write hits. After 3,000 cycles the second agent snoops the target lines
+for 20,000 cycles (SnpCur, SnpData and SnpInv, whatever their state).
+
+The harness times every snoop from the cycle the block takes its H2D
+request to the cycle it sends the D2H response. A snoop meets no conflict
+when, from what the testbench sees at the ports, nothing else is in
+flight on its line: no accelerator burst touching the line is outstanding
+when the snoop is sent or answered, the host has no unfinished request of
+the block for the line, and the block sends no request for the line while
+the snoop is open. The test prints the worst and the mean latency of
+those snoops on a ``MEASURED`` line, and fails when the worst exceeds 24
+cycles or fewer than 200 were measured.
+
 The measurements print a line that begins with ``MEASURED``. The
 throughput is counted over 6,000 cycles after a warm-up of as many cycles as
 the cache has lines plus 3,000, so that the cache is full and every fill in
 the window evicts a victim.
 
 The evictions test assumes that lines whose addresses differ by a multiple
-of ``NumSets`` share a set. CleanEvict, snoops with the second caching agent,
-device memory and the APB reset alone are not tested yet.
+of ``NumSets`` share a set. CleanEvict, device memory and the APB reset
+alone are not tested yet.
 
 Planned tests
 -------------
 
 These directed tests are planned for units that are not built yet. Each
 comes from a design-review case or a model counterexample, and each is
-already checked by a Murphi model.
+already checked by a Murphi model. The counterexamples of the protocol
+model that involve a snoop run as these top-level tests:
+
+=========================================================== =========================
+Counterexample (protocol model)                             Test
+=========================================================== =========================
+Design review, finding 3 (snoop does not wait)              ``snoop_fill_wait``,
+                                                            ``snoop_merged_writes``
+Design review, finding 4 (upgrade sent while holding)       ``snoop_upgrade``
+Design review, finding 4, GO-Err variant                    ``snoop_upgrade``
+Design review, finding 7 (ItoMWr forwards its data)         ``snoop_itomwr``
+SnpCur against a dirty line                                 ``snoop_cur_dirty``
+Upgrade fails after an invalidating snoop                   ``snoop_go_err``
+=========================================================== =========================
 
 .. list-table::
    :header-rows: 1
@@ -217,34 +333,12 @@ already checked by a Murphi model.
    * - Test
      - Stimulus and expected outcome
      - Waits for
-   * - SnpInv against a waiting RdOwn
-     - A partial write misses and sends RdOwn. Before its GO, SnpInv to the
-       line arrives. The snoop is answered RspIHitI at once, and the write
-       completes with the data of the later GO.
-     - Snoop engine
-   * - SnpInv after GO with merged writes
-     - A write misses with RdOwn, seven partial writes merge, GO and data
-       arrive, then SnpInv. The forwarded data holds every merged write.
-     - Snoop engine
-   * - Snoop against an in-place upgrade
-     - A read miss is granted S, a write merges, SnpInv arrives while the
-       upgrade waits for its GO. The snoop is answered from S, and the
-       upgrade completes without deadlock.
-     - Snoop engine
-   * - Snoop hitting a DirtyEvict that awaits WritePull
-     - A dirty victim's DirtyEvict waits for its GO. SnpInv is answered
-       RspIFwdM with the data, and the later GO-WritePull is answered with
-       bogus data.
-     - Snoop engine
-   * - SnpInv against a pending ItoMWr
-     - A streaming full-line write sends ItoMWr. SnpInv before its GO is
-       answered RspIHitI, and the WritePull carries the written data.
-     - Snoop engine
-   * - Failed upgrade after an invalidating snoop
-     - An S line sends RdOwn, SnpInv is answered from S, the peer writes the
-       line, and the RdOwn gets GO-Err. The write answers SLVERR and a later
-       read misses and returns the peer's data.
-     - Snoop engine
+   * - CleanEvict answered with a drop
+     - The block evicts an E line with CleanEvict, the host answers
+       GO-WritePullDrop and grants the line to the second agent. The entry
+       is freed on the GO and sends nothing, and no snoop reaches the block
+       before the GO.
+     - Register block (selection of CleanEvict)
    * - Partial write to host-bias device memory, then a host read
      - The accelerator writes 8 bytes of a host-bias line (RdOwn, merge,
        DirtyEvict). The host reads the line through M2S only after the
@@ -297,7 +391,10 @@ Parameter          Default Meaning
 
 As a receiver, the model takes every message into a buffer, hands the buffer
 to the host model in arrival order (lane 0 before lane 1) and returns one
-credit for every message it hands on. Its initial credits are returned four
+credit for every message it hands on. It also reports each D2H request to
+the home in the cycle the block sends it (``au_host_d2h_req_sent``), so that
+the home knows which evictions were sent before a snoop response even while
+the request channel is starved. Its initial credits are returned four
 cycles after ``rst_ni`` is released. As a sender, it counts the credits the
 block returns and sends a GO-type response, H2D data or a snoop only while it
 holds a credit for that channel. In each cycle it sends GO-type responses
@@ -357,6 +454,15 @@ reports as a protocol error:
   response or second data, a response that the snoop type does not allow, a
   hit or forward from a line the device does not hold, or dirty data from a
   line held in S,
+* a response that differs from the one the interface specification gives
+  for the line as the directory holds it. While an eviction of the line
+  that the block sent before the response has not reached the home, the
+  response must be that of the eviction entry (DirtyEvict: RspIFwdM, or
+  RspVFwdV for SnpCur; CleanEvict: RspIHitSE, or RspVHitV; CleanEvictNoData:
+  RspIHitI). Otherwise a line held in S must answer from S, and a line held
+  in E or M may hit or forward, except that a line granted to RdOwn or
+  RdOwnNoData is modified and must forward. A line the directory counts as
+  held therefore never answers RspIHitI without an eviction in flight,
 * pull data that is real after a snoop took the line with data, or bogus
   when the device still held the line,
 * at ``au_host_final_check``, every transaction not finished.
@@ -371,10 +477,26 @@ With ``+peer=1`` the second agent starts, on average, ``peer_rate``
 transactions per 1,000 cycles on lines the device used recently (or on the
 range given by ``+peer_base`` and ``+peer_lines``). A write snoops the device
 with SnpInv when it may hold the line, and then writes a new random line to
-memory. A read uses SnpData, or SnpCur at ``peer_cur_pct``. Each write is
-placed in a log that the reference model reads with
-``au_host_peer_log_pop``. The agent is off by default, and then no snoop is
-ever sent.
+memory. A read uses SnpData, or SnpCur at ``peer_cur_pct``. At
+``snoop_any_pct`` the agent also snoops a line the directory says the
+device does not hold, as an imprecise snoop filter would, so snoops meet
+misses that still wait for their GO. Each write is placed in a log that the
+reference model reads with ``au_host_peer_log_pop``. The agent is off by
+default, and then no snoop is ever sent.
+
+Every read of the agent, and every other transaction that snooped the
+block, also goes into an observation log (``au_host_observe_pop``) with the
+line value the agent saw: the forwarded snoop data, or host memory. The
+harness hands each entry to the reference model (``au_ref_peer_observe``),
+which checks it as a read that began in the cycle the block took the snoop
+and ended when the entry was logged. A lost write-back, a stale forward or
+a write applied twice therefore shows while the test runs, not only in the
+image check at the end. Poisoned data and lines with injected errors are
+not compared.
+
+``au_host_peer_snoop`` queues a transaction of the agent that snoops the
+block whatever the directory holds, which the directed snoop tests use to
+reach a line in a chosen state.
 
 Knobs and injection
 ~~~~~~~~~~~~~~~~~~~
@@ -397,6 +519,12 @@ Knob               Default Meaning
 ``peer_write_pct`` 50      Percent of them that write
 ``peer_cur_pct``   25      Percent of reads that use SnpCur
 ``snoop_delay``    8       Largest extra delay before a snoop is sent
+``snoop_any_pct``  0       Percent of second-agent transactions that snoop a
+                           line the directory says the device does not hold
+``go_release_pct`` 0       Percent of requests with data whose line the home
+                           releases to later transactions when it sends the
+                           GO, so that a snoop can arrive between GO and data
+                           (the data is taken from memory at the GO)
 ``host_verbose``   0       Print every message (knob ``verbose``)
 ================== ======= ================================================
 
@@ -425,9 +553,10 @@ Self-tests
 ``dv/model/run_selftest.sh`` builds the host model with a C driver and runs
 it. Directed tests cover every answer, the lane and line order, the latency
 distribution for each ``go_order``, each injection, snoops, reset, and each
-error above. Three random tests run a device model that follows the
-interface specification against the home on 12 lines, with and without the
-second agent, and check that no peer write lands while the device holds the
+error above. Four random tests run a device model that follows the
+interface specification against the home on 12 lines: without the second
+agent, with it, and with it and 30% of ``snoop_any_pct`` and
+``go_release_pct``. They check that no peer write lands while the device holds the
 line, that every fill returns the current memory value, and that the host
 image equals the expected image at the end.
 
@@ -442,7 +571,7 @@ failure.
 =============================== ============================================
 Run                             Result
 =============================== ============================================
-``dv/model/run_selftest.sh``    13 passed, 0 failed
+``dv/model/run_selftest.sh``    14 passed, 0 failed
 ``dv/tb/host_selftest/run.sh``  9 passed, 0 failed (seeds 1, 2, 3 and 77;
                                 mean round trip 181.4 cycles against 180,
                                 113.2 against 112)

@@ -363,6 +363,9 @@ int au_ref_peer_observe(long long line_addr, const svBitVecVal *data, int has_da
 /* Make a line's value unknown until it is read again (a dropped write-back) */
 void au_ref_forget_line(long long line_addr);
 
+/* 1 while an accepted burst that touches the line has not been answered */
+int au_ref_line_busy(long long line_addr);
+
 /* Bursts accepted and not yet answered */
 int au_ref_outstanding(void);
 

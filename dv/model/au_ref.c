@@ -651,6 +651,22 @@ void au_ref_forget_line(long long line_addr) {
   }
 }
 
+/* 1 while an accepted burst touching the line has not been answered */
+int au_ref_line_busy(long long line_addr) {
+  for (int t = 0; t < REF_MAX_TICKETS; t++) {
+    const ref_burst_t *burst = &ref.bursts[t];
+    if (!burst->busy) {
+      continue;
+    }
+    for (int l = 0; l < burst->line_count; l++) {
+      if (burst->lines[l] == (uint64_t)line_addr) {
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
 /* Bursts not yet answered */
 int au_ref_outstanding(void) { return ref.open_reads + ref.open_writes; }
 

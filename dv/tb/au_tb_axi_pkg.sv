@@ -63,6 +63,18 @@ package au_tb_axi_pkg;
     input bit [511:0] data,
     input longint cycle
   );
+  import "DPI-C" function void au_ref_snoop_open(
+    input longint line_addr,
+    input longint cycle
+  );
+  import "DPI-C" function int au_ref_peer_observe(
+    input longint line_addr,
+    input bit [511:0] data,
+    input int has_data,
+    input int poison,
+    input longint cycle
+  );
+  import "DPI-C" function int au_ref_line_busy(input longint line_addr);
   import "DPI-C" function int au_ref_outstanding();
   import "DPI-C" function int au_ref_errors();
   import "DPI-C" function void au_ref_fail(input string what);

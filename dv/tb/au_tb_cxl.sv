@@ -94,6 +94,10 @@ module au_tb_cxl
     input int cqid,
     input longint unsigned line_addr
   );
+  import "DPI-C" function void au_host_d2h_req_sent(
+    input int opcode,
+    input longint unsigned line_addr
+  );
   import "DPI-C" function void au_host_d2h_rsp(
     input int opcode,
     input int uqid
@@ -214,6 +218,8 @@ module au_tb_cxl
     if ($value$plusargs("peer_write_pct=%d", value)) void'(au_host_knob("peer_write_pct", value));
     if ($value$plusargs("peer_cur_pct=%d", value)) void'(au_host_knob("peer_cur_pct", value));
     if ($value$plusargs("snoop_delay=%d", value)) void'(au_host_knob("snoop_delay", value));
+    if ($value$plusargs("snoop_any_pct=%d", value)) void'(au_host_knob("snoop_any_pct", value));
+    if ($value$plusargs("go_release_pct=%d", value)) void'(au_host_knob("go_release_pct", value));
     if ($value$plusargs("host_verbose=%d", value)) void'(au_host_knob("verbose", value));
     peer_base  = 0;
     peer_lines = 0;
@@ -405,6 +411,7 @@ module au_tb_cxl
           end
           take_credit(req_out, "D2H request");
           req_buffer.push_back(d2h_req_i[lane]);
+          au_host_d2h_req_sent(int'(d2h_req_i[lane].opcode), longint'(d2h_req_i[lane].addr));
         end
       end
       if (d2h_rsp_valid_i) begin

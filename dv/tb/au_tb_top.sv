@@ -17,6 +17,7 @@ module au_tb_top
   localparam int unsigned NumWays = Cfg.NumWays;
   localparam int unsigned NumSets = Cfg.NumSets;
   localparam int unsigned NumMshrs = Cfg.NumMshrs;
+  localparam int unsigned NumBanks = Cfg.NumBanks;
 
 `ifndef AU_TB_SELFTEST
   import "DPI-C" function void au_host_read_line(
@@ -37,6 +38,38 @@ module au_tb_top
   import "DPI-C" function void au_host_write_line(
     input longint unsigned line_addr,
     input bit [511:0] data
+  );
+  import "DPI-C" function void au_host_inject_snoop(
+    input longint unsigned line_addr,
+    input int snoop_opcode
+  );
+  import "DPI-C" function void au_host_inject_delay(
+    input longint unsigned line_addr,
+    input int unsigned cycles
+  );
+  import "DPI-C" function void au_host_peer_snoop(
+    input longint unsigned line_addr,
+    input int snoop_opcode
+  );
+  import "DPI-C" function void au_host_peer_range(
+    input longint unsigned base_line,
+    input longint unsigned lines
+  );
+  import "DPI-C" function void au_host_peer_read(
+    input longint unsigned line_addr,
+    input int snoop_opcode
+  );
+  import "DPI-C" function void au_host_peer_write(input longint unsigned line_addr);
+  import "DPI-C" function void au_host_error(input string message);
+  import "DPI-C" function int au_host_line_poisoned(input longint unsigned line_addr);
+  import "DPI-C" function int au_host_line_busy(input longint unsigned line_addr);
+  import "DPI-C" function int au_host_observe_pop(
+    output longint unsigned line_addr,
+    output bit [511:0] data,
+    output int has_data,
+    output int poison,
+    output longint unsigned start,
+    output longint unsigned finish
   );
 `endif
 
@@ -457,15 +490,144 @@ module au_tb_top
     output longint unsigned cycle
   );
 
-  // Tell the reference model about the second agent's writes
+  // Tell the reference model what the second agent saw and wrote, in that order
+  bit [511:0] peer_last_write[longint unsigned];
   always @(posedge clk) begin
     longint unsigned peer_line;
     longint unsigned peer_cycle;
+    longint unsigned peer_start;
     bit [511:0] peer_data;
+    int has_data;
+    int poison;
+    while (au_host_observe_pop(
+        peer_line, peer_data, has_data, poison, peer_start, peer_cycle
+    ) != 0) begin
+      void'(au_ref_peer_observe(longint'(peer_line), peer_data, has_data, poison,
+                                longint'(cycle_count)));
+    end
     while (au_host_peer_log_pop(
         peer_line, peer_data, peer_cycle
     ) != 0) begin
       au_ref_peer_write(longint'(peer_line), peer_data, longint'(cycle_count));
+      peer_last_write[peer_line] = peer_data;
+    end
+  end
+
+  // Snoop monitor
+  localparam int unsigned UqidCount = 1 << UqidWidth;
+  localparam int unsigned CqidCount = 1 << CqidWidth;
+
+  typedef struct {
+    bit open;
+    longint unsigned line;
+    longint unsigned sent;
+    bit conflict;
+  } snoop_track_t;
+
+  snoop_track_t snoop_track[UqidCount];
+  int unsigned snoop_on_line[longint unsigned];
+  longint unsigned snoop_data_line[int unsigned];
+  int snoop_last_rsp[longint unsigned];
+  bit [511:0] snoop_fwd_data[longint unsigned];
+  bit snoop_fwd_poison[longint unsigned];
+  longint unsigned snoop_measured;
+  longint unsigned snoop_latency_sum;
+  longint unsigned snoop_conflicts;
+  int unsigned snoop_worst;
+  int unsigned snoop_last_latency;
+  longint unsigned snoops_between_go_and_data;
+  longint unsigned release_cycle;
+  longint unsigned first_snoop_credit;
+  longint unsigned first_snoop_sent;
+  longint unsigned request_line[CqidCount];
+  bit request_go[CqidCount];
+  bit request_data[CqidCount];
+  int unsigned request_on_line[longint unsigned];
+
+  function automatic void clear_snoop_stats();
+    snoop_measured = 0;
+    snoop_latency_sum = 0;
+    snoop_conflicts = 0;
+    snoop_worst = 0;
+    snoops_between_go_and_data = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int u = 0; u < UqidCount; u++) snoop_track[u].open = 1'b0;
+      snoop_on_line.delete();
+      snoop_data_line.delete();
+      request_on_line.delete();
+      release_cycle = cycle_count + 1;
+      first_snoop_credit = 0;
+      first_snoop_sent = 0;
+    end else begin
+      // Requests and their fill progress
+      for (int lane = 0; lane < ReqLanes; lane++) begin
+        if (d2h_req_valid[lane]) begin
+          longint unsigned line = longint'(d2h_req[lane].addr);
+          int unsigned cqid = int'(d2h_req[lane].cqid);
+          if (snoop_on_line.exists(line)) snoop_track[snoop_on_line[line]].conflict = 1'b1;
+          if (d2h_req[lane].opcode inside {D2hRdCurr, D2hRdShared, D2hRdOwn}) begin
+            request_line[cqid] = line;
+            request_go[cqid] = 1'b0;
+            request_data[cqid] = 1'b0;
+            request_on_line[line] = cqid;
+          end
+        end
+      end
+      for (int lane = 0; lane < RspLanes; lane++) begin
+        if (h2d_rsp_valid[lane]) request_go[int'(h2d_rsp[lane].cqid)] = 1'b1;
+      end
+      if (h2d_data_valid) request_data[int'(h2d_data.cqid)] = 1'b1;
+
+      // First snoop credit and first snoop after reset
+      if (h2d_req_credit && first_snoop_credit == 0) first_snoop_credit = cycle_count;
+
+      // Snoops sent
+      if (h2d_req_valid) begin
+        longint unsigned line = longint'(h2d_req.addr);
+        int unsigned uqid = int'(h2d_req.uqid);
+        if (first_snoop_sent == 0) first_snoop_sent = cycle_count;
+        if (snoop_on_line.exists(line)) au_host_error("second snoop outstanding on one line");
+        snoop_track[uqid].open = 1'b1;
+        snoop_track[uqid].line = line;
+        snoop_track[uqid].sent = cycle_count;
+        snoop_track[uqid].conflict = au_host_line_busy(line) != 0 || au_ref_line_busy(line) != 0;
+        snoop_on_line[line] = uqid;
+        snoop_data_line[uqid] = line;
+        if (request_on_line.exists(line) && request_go[request_on_line[line]] &&
+            !request_data[request_on_line[line]] &&
+            request_line[request_on_line[line]] == line) begin
+          snoops_between_go_and_data++;
+        end
+        au_ref_snoop_open(longint'(line), longint'(cycle_count));
+      end
+
+      // Snoop data and responses
+      if (d2h_data_valid && snoop_data_line.exists(int'(d2h_data.uqid))) begin
+        longint unsigned line = snoop_data_line[int'(d2h_data.uqid)];
+        snoop_fwd_data[line] = d2h_data.data;
+        snoop_fwd_poison[line] = d2h_data.poison;
+        snoop_data_line.delete(int'(d2h_data.uqid));
+      end
+      if (d2h_rsp_valid && snoop_track[int'(d2h_rsp.uqid)].open) begin
+        int unsigned uqid = int'(d2h_rsp.uqid);
+        longint unsigned line = snoop_track[uqid].line;
+        int unsigned latency = int'(cycle_count - snoop_track[uqid].sent);
+        snoop_last_rsp[line] = int'(d2h_rsp.opcode);
+        snoop_last_latency = latency;
+        if (snoop_track[uqid].conflict || au_ref_line_busy(line) != 0) begin
+          snoop_conflicts++;
+        end else begin
+          snoop_measured++;
+          snoop_latency_sum += latency;
+          if (latency > snoop_worst) snoop_worst = latency;
+        end
+        snoop_track[uqid].open = 1'b0;
+        snoop_on_line.delete(line);
+        if (!(d2h_rsp.opcode inside {RspSFwdM, RspIFwdM, RspVFwdV})) snoop_data_line.delete(uqid);
+      end
     end
   end
 

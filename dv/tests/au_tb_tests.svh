@@ -259,6 +259,19 @@
     random_traffic(port_mask, count, 50);
   endtask
 
+  // Second caching agent at a rate that makes its snoops meet misses, merges and evictions
+  function automatic void peer_on();
+    host_knob("peer", 1);
+    host_knob("peer_rate", 60);
+    host_knob("snoop_any_pct", 20);
+    host_knob("go_release_pct", 30);
+    host_knob("grant_s_pct", 30);
+    host_knob("snoop_delay", 4);
+    note("second caching agent on");
+  endfunction
+
+  `include "au_tb_snoop_tests.svh"
+
   // Secondaries merging into one miss
   task automatic test_merge();
     longint unsigned line_addr = 'h20_0000;
@@ -648,10 +661,44 @@
       "perf_read_miss_all_ports": test_perf_read_miss((1 << Ports) - 1);
       "perf_read_miss_one_port": test_perf_read_miss(1);
       "perf_read_hit_latency": test_perf_read_hit();
+`ifndef AU_TB_SELFTEST
+      "random_snoop_one_port": begin
+        peer_on();
+        test_random(1, 400, 48);
+      end
+      "random_snoop_all_ports": begin
+        peer_on();
+        test_random((1 << Ports) - 1, 300, 96);
+      end
+      "snoop_states": test_snoop_states();
+      "snoop_pending_miss": test_snoop_pending_miss();
+      "snoop_dirty_evict": test_snoop_dirty_evict();
+      "snoop_merged_writes": test_snoop_merged_writes();
+      "snoop_upgrade": test_snoop_upgrade();
+      "snoop_itomwr": test_snoop_itomwr();
+      "snoop_bank_queue": test_snoop_bank_queue();
+      "snoop_go_err": test_snoop_go_err();
+      "snoop_poison": test_snoop_poison();
+      "snoop_fill_wait": test_snoop_fill_wait();
+      "snoop_cur_dirty": test_snoop_cur_dirty();
+      "starve_d2h_req": test_starve_channel("d2h_req");
+      "starve_d2h_rsp": test_starve_channel("d2h_rsp");
+      "starve_d2h_data": test_starve_channel("d2h_data");
+      "starve_h2d_rsp": test_starve_channel("h2d_rsp");
+      "starve_h2d_data": test_starve_channel("h2d_data");
+      "core_reset_snoop": test_core_reset_snoop();
+      "perf_snoop_latency": test_perf_snoop_latency();
+`endif
       default: begin
         $display("TEST %s FAILED: unknown test", test_name);
         $fatal(1, "unknown test");
       end
     endcase
+`ifndef AU_TB_SELFTEST
+    if (test_name == "random_one_port" || test_name == "random_all_ports") begin
+      note($sformatf("%0d snoops, %0d with a conflict, %0d snoops between a GO and its data",
+                     count_of("snoop"), snoop_conflicts, snoops_between_go_and_data));
+    end
+`endif
     finish_test();
   end
