@@ -51,6 +51,7 @@ top:
 
 measure:
 	bash dv/run_top.sh --build large --list measure
+	bash dv/run_top.sh --build small --list measure
 
 # Mutants of the units whose own tests pass
 .PHONY: mutants

@@ -30,6 +30,7 @@ struct line_state {
   int snooped_out;
   int snooped_fwd;
   int dev_dirty;
+  int evict_owed;
   int evicts_sent;
   int last_evict_sent;
   struct txn *head;
@@ -844,6 +845,7 @@ void au_host_reset(void) {
       ls->snooped_out = 0;
       ls->snooped_fwd = 0;
       ls->dev_dirty = 0;
+      ls->evict_owed = 0;
       ls->evicts_sent = 0;
       ls->inject_go_err = 0;
       ls->inject_poison = 0;
@@ -963,6 +965,13 @@ int au_host_final_check(void) {
       }
     } else {
       host.errors++;
+    }
+  }
+  for (size_t i = 0; i < host.table_size; i++) {
+    struct line_state *ls = host.table[i];
+    if (ls && ls->evict_owed) {
+      host_error("line 0x%llx answered a snoop as an eviction entry, but no eviction followed",
+                 (unsigned long long)ls->addr);
     }
   }
   printf("au_host: final check: %d requests, %llu snoops, %d errors\n",
@@ -1096,11 +1105,18 @@ void au_host_d2h_req_sent(int opcode, unsigned long long line_addr) {
   struct line_state *ls;
   host.sent_hooks = 1;
   if (!is_evict(opcode)) {
+    ls = line_find(line_addr, 0);
+    if (ls && ls->evict_owed) {
+      host_error("%s of line 0x%llx sent before the eviction its snoop answer promised",
+                 d2h_name(opcode), line_addr);
+      ls->evict_owed = 0;
+    }
     return;
   }
   ls = line_find(line_addr, 1);
   ls->evicts_sent++;
   ls->last_evict_sent = opcode;
+  ls->evict_owed = 0;
 }
 
 void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_addr) {
@@ -1145,6 +1161,7 @@ void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_add
   if (!host.sent_hooks && is_evict(opcode)) {
     ls->evicts_sent++;
     ls->last_evict_sent = opcode;
+    ls->evict_owed = 0;
   }
 
   t = txn_new(TXN_DEVICE, line_addr);
@@ -1169,13 +1186,19 @@ void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_add
 
 /*
  * Responses the interface specification allows from a line the directory
- * counts as held: from the eviction sent last while one is pending at the
- * home, otherwise from the stable state (E or M when not known to be dirty).
+ * counts as held. While an eviction sent by the block has not reached the
+ * home, the answer is that of the eviction sent last. Otherwise the line
+ * answers from its stable state (E or M when not known to be modified), or
+ * from an eviction entry whose request is not sent yet. An answer that only
+ * such an entry gives sets owed[i]: the eviction must then follow.
  */
-static int expected_responses(const struct line_state *ls, int snp_op, int *expected) {
+static int expected_responses(const struct line_state *ls, int snp_op, int *expected,
+                              int *owed) {
   int cur = snp_op == AU_SNP_CUR;
   int data = snp_op == AU_SNP_DATA;
+  int count = 0;
   if (ls->evicts_sent > 0) {
+    owed[0] = 0;
     switch (ls->last_evict_sent) {
       case AU_D2H_DIRTY_EVICT:
         expected[0] = cur ? AU_RSP_V_FWD_V : AU_RSP_I_FWD_M;
@@ -1188,16 +1211,32 @@ static int expected_responses(const struct line_state *ls, int snp_op, int *expe
         return 1;
     }
   }
+
+  /* stable state */
   if (ls->dev == DEV_S) {
-    expected[0] = cur ? AU_RSP_V_HIT_V : data ? AU_RSP_S_HIT_SE : AU_RSP_I_HIT_SE;
-    return 1;
+    expected[count] = cur ? AU_RSP_V_HIT_V : data ? AU_RSP_S_HIT_SE : AU_RSP_I_HIT_SE;
+    owed[count++] = 0;
+  } else {
+    expected[count] = cur ? AU_RSP_V_FWD_V : data ? AU_RSP_S_FWD_M : AU_RSP_I_FWD_M;
+    owed[count++] = 0;
+    if (!ls->dev_dirty) {
+      expected[count] = cur ? AU_RSP_V_HIT_V : data ? AU_RSP_S_HIT_SE : AU_RSP_I_HIT_SE;
+      owed[count++] = 0;
+    }
   }
-  expected[0] = cur ? AU_RSP_V_FWD_V : data ? AU_RSP_S_FWD_M : AU_RSP_I_FWD_M;
-  if (ls->dev_dirty) {
-    return 1;
+
+  /* eviction entry whose request is not sent yet */
+  if (data) {
+    if (ls->dev == DEV_OWNED) {
+      expected[count] = AU_RSP_I_FWD_M;
+      owed[count++] = 1;
+    }
+    if (!ls->dev_dirty || ls->dev == DEV_S) {
+      expected[count] = AU_RSP_I_HIT_SE;
+      owed[count++] = 1;
+    }
   }
-  expected[1] = cur ? AU_RSP_V_HIT_V : data ? AU_RSP_S_HIT_SE : AU_RSP_I_HIT_SE;
-  return 2;
+  return count;
 }
 
 static int rsp_allowed(int snp_op, int rsp_op) {
@@ -1251,14 +1290,27 @@ void au_host_d2h_rsp(int opcode, int uqid) {
     host_error("%s forwards data of line 0x%llx, which the device holds in S",
                rsp_name(opcode), (unsigned long long)t->line);
   } else if (ls->dev != DEV_I) {
-    int expected[2];
-    int choices = expected_responses(ls, t->snp_op, expected);
-    if (opcode != expected[0] && (choices < 2 || opcode != expected[1])) {
-      host_error("%s to %s of line 0x%llx, which the device holds %s%s; expected %s%s%s",
+    int expected[4];
+    int owed[4];
+    int choices = expected_responses(ls, t->snp_op, expected, owed);
+    int match = -1;
+    for (int i = 0; i < choices; i++) {
+      if (opcode == expected[i]) {
+        match = i;
+      }
+    }
+    if (match < 0) {
+      char text[128] = "";
+      for (int i = 0; i < choices; i++) {
+        strcat(text, i ? " or " : "");
+        strcat(text, rsp_name(expected[i]));
+      }
+      host_error("%s to %s of line 0x%llx, which the device holds %s%s; expected %s",
                  rsp_name(opcode), snp_name(t->snp_op), (unsigned long long)t->line,
                  ls->dev == DEV_S ? "in S" : (ls->dev_dirty ? "modified" : "in E or M"),
-                 ls->evicts_sent ? " with an eviction sent" : "", rsp_name(expected[0]),
-                 choices > 1 ? " or " : "", choices > 1 ? rsp_name(expected[1]) : "");
+                 ls->evicts_sent ? " with an eviction sent" : "", text);
+    } else if (owed[match]) {
+      ls->evict_owed = 1;
     }
   }
   host.count.by_response[opcode & 7]++;

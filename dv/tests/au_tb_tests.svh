@@ -187,6 +187,16 @@
       $fatal(1, "cycle limit");
     end
     if (!rst_n) last_progress = cycle_count;
+`ifndef AU_TB_SELFTEST
+    // Every snoop answered in bounded time
+    foreach (snoop_on_line[line]) begin
+      if (!test_done && cycle_count - snoop_track[snoop_on_line[line]].sent > watchdog_cycles) begin
+        $display("TEST %s FAILED (seed %0d): snoop of line %h unanswered for %0d cycles",
+                 test_name, seed, line, watchdog_cycles);
+        $fatal(1, "snoop watchdog");
+      end
+    end
+`endif
   end
 
   // Directed hits and misses on one port

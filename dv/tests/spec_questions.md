@@ -47,3 +47,21 @@ Expected: the register that selects CleanEvict is not in the interface specifica
 Seen: not run.
 
 Answered in the interface specification: section Builds and parameters (the set is the low bits of the line address), section Errors from the host (reads merged after a failed upgrade write get SLVERR; writes to a poisoned line get OKAY, a full-line write clears the poison). The CleanEvict selection register waits for the register block.
+
+## Question: snoop meeting an eviction whose request has not been sent
+
+Stimulus: a dirty or clean victim is placed in the eviction buffer while the D2H request channel has no credit, and a snoop of the line arrives before the eviction request is sent.
+Expected: the interface specification, section Snoops, gives the answer of a DirtyEvict or CleanEvict "awaiting its GO" and of a CleanEvictNoData "already sent", but not of an entry whose request is still waiting for a credit (in particular a CleanEvictNoData, whose entry is freed only when it is sent).
+Seen: the host model accepts RspIHitI from a line the directory counts as held only while an eviction of it has been sent and has not reached the home. An unsent eviction is expected to answer like the line it holds (or like a sent DirtyEvict or CleanEvict entry). Proposed reading: an entry whose request is not sent answers from the state it holds, and its request is still sent afterwards.
+
+## Question: snoop response waiting for a D2H data credit
+
+Stimulus: SnpInv of a modified line while the D2H data channel has no credit.
+Expected: the interface specification does not say whether RspIFwdM may be sent before its data has a credit, or must wait for it.
+Seen: `starve_d2h_data` accepts either; it requires only that responses without data keep flowing.
+
+## Question: which snoops meet no conflict
+
+Stimulus: `perf_snoop_latency` times snoops while the ports run at full load.
+Expected: the interface specification, section Snoops, bounds the answer of "a snoop that meets no conflict" at 24 cycles but does not define a conflict.
+Seen: the test counts a snoop as free of conflict when nothing is in flight on its own line as seen at the ports (no accelerator burst touching the line, no request of the block for the line at the host or sent while the snoop is open). Work on other lines of the same set or bank counts as load, not as a conflict.
