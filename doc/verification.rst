@@ -461,8 +461,12 @@ reports as a protocol error:
   RspVFwdV for SnpCur; CleanEvict: RspIHitSE, or RspVHitV; CleanEvictNoData:
   RspIHitI). Otherwise a line held in S must answer from S, and a line held
   in E or M may hit or forward, except that a line granted to RdOwn or
-  RdOwnNoData is modified and must forward. A line the directory counts as
-  held therefore never answers RspIHitI without an eviction in flight,
+  RdOwnNoData is modified and must forward. The answer of an eviction entry
+  whose request is not sent yet is also accepted, and when only such an
+  entry gives it (RspIFwdM or RspIHitSE to SnpData), the block must send an
+  eviction of the line before any other request for it, and before the end
+  of the test. A line the directory counts as held therefore never answers
+  RspIHitI without an eviction in flight,
 * pull data that is real after a snoop took the line with data, or bogus
   when the device still held the line,
 * at ``au_host_final_check``, every transaction not finished.
