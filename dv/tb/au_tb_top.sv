@@ -565,8 +565,8 @@ module au_tb_top
       // Requests and their fill progress
       for (int lane = 0; lane < ReqLanes; lane++) begin
         if (d2h_req_valid[lane]) begin
-          longint unsigned line = longint'(d2h_req[lane].addr);
-          int unsigned cqid = int'(d2h_req[lane].cqid);
+          automatic longint unsigned line = longint'(d2h_req[lane].addr);
+          automatic int unsigned cqid = int'(d2h_req[lane].cqid);
           if (snoop_on_line.exists(line)) snoop_track[snoop_on_line[line]].conflict = 1'b1;
           if (d2h_req[lane].opcode inside {D2hRdCurr, D2hRdShared, D2hRdOwn}) begin
             request_line[cqid] = line;
@@ -586,8 +586,8 @@ module au_tb_top
 
       // Snoops sent
       if (h2d_req_valid) begin
-        longint unsigned line = longint'(h2d_req.addr);
-        int unsigned uqid = int'(h2d_req.uqid);
+        automatic longint unsigned line = longint'(h2d_req.addr);
+        automatic int unsigned uqid = int'(h2d_req.uqid);
         if (first_snoop_sent == 0) first_snoop_sent = cycle_count;
         if (snoop_on_line.exists(line)) au_host_error("second snoop outstanding on one line");
         snoop_track[uqid].open = 1'b1;
@@ -606,15 +606,15 @@ module au_tb_top
 
       // Snoop data and responses
       if (d2h_data_valid && snoop_data_line.exists(int'(d2h_data.uqid))) begin
-        longint unsigned line = snoop_data_line[int'(d2h_data.uqid)];
+        automatic longint unsigned line = snoop_data_line[int'(d2h_data.uqid)];
         snoop_fwd_data[line] = d2h_data.data;
         snoop_fwd_poison[line] = d2h_data.poison;
         snoop_data_line.delete(int'(d2h_data.uqid));
       end
       if (d2h_rsp_valid && snoop_track[int'(d2h_rsp.uqid)].open) begin
-        int unsigned uqid = int'(d2h_rsp.uqid);
-        longint unsigned line = snoop_track[uqid].line;
-        int unsigned latency = int'(cycle_count - snoop_track[uqid].sent);
+        automatic int unsigned uqid = int'(d2h_rsp.uqid);
+        automatic longint unsigned line = snoop_track[uqid].line;
+        automatic int unsigned latency = int'(cycle_count - snoop_track[uqid].sent);
         snoop_last_rsp[line] = int'(d2h_rsp.opcode);
         snoop_last_latency = latency;
         if (snoop_track[uqid].conflict || au_ref_line_busy(line) != 0) begin
