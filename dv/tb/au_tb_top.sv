@@ -490,26 +490,51 @@ module au_tb_top
     output longint unsigned cycle
   );
 
-  // Tell the reference model what the second agent saw and wrote, in that order
-  bit [511:0] peer_last_write[longint unsigned];
-  always @(posedge clk) begin
-    longint unsigned peer_line;
-    longint unsigned peer_cycle;
-    longint unsigned peer_start;
-    bit [511:0] peer_data;
+  // Tell the reference model what the second agent saw and wrote, in host order
+  typedef struct {
+    longint unsigned line;
+    longint unsigned cycle;
+    bit [511:0] data;
     int has_data;
     int poison;
+  } peer_event_t;
+
+  bit [511:0] peer_last_write[longint unsigned];
+  peer_event_t peer_seen[$];
+  peer_event_t peer_written[$];
+
+  always @(posedge clk) begin
+    peer_event_t event_entry;
+    longint unsigned peer_start;
     while (au_host_observe_pop(
-        peer_line, peer_data, has_data, poison, peer_start, peer_cycle
+        event_entry.line,
+        event_entry.data,
+        event_entry.has_data,
+        event_entry.poison,
+        peer_start,
+        event_entry.cycle
     ) != 0) begin
-      void'(au_ref_peer_observe(longint'(peer_line), peer_data, has_data, poison,
-                                longint'(cycle_count)));
+      peer_seen.push_back(event_entry);
     end
     while (au_host_peer_log_pop(
-        peer_line, peer_data, peer_cycle
+        event_entry.line, event_entry.data, event_entry.cycle
     ) != 0) begin
-      au_ref_peer_write(longint'(peer_line), peer_data, longint'(cycle_count));
-      peer_last_write[peer_line] = peer_data;
+      peer_written.push_back(event_entry);
+    end
+
+    // A transaction logs what it saw before what it wrote, in the same host cycle
+    while (peer_seen.size() != 0 || peer_written.size() != 0) begin
+      if (peer_written.size() != 0 &&
+          (peer_seen.size() == 0 || peer_written[0].cycle < peer_seen[0].cycle)) begin
+        event_entry = peer_written.pop_front();
+        au_ref_peer_write(longint'(event_entry.line), event_entry.data, longint'(cycle_count));
+        peer_last_write[event_entry.line] = event_entry.data;
+      end else begin
+        event_entry = peer_seen.pop_front();
+        void'(au_ref_peer_observe(longint'(event_entry.line), event_entry.data,
+                                  event_entry.has_data, event_entry.poison,
+                                  longint'(cycle_count)));
+      end
     end
   end
 
