@@ -51,8 +51,10 @@ passes, and a case whose test does not exist yet says so.
        The miss takes no merges meanwhile.
      - Protocol and pipeline models, each also run once with the fix
        removed, which failed. Snoop engine unit test (the snoop waits, marks
-       the miss and is answered only after the wake-up). The top-level test
-       is not yet in the test lists.
+       the miss and is answered only after the wake-up). Top-level tests
+       ``snoop_merged_writes`` (SnpInv after the GO with eight merged
+       partial writes) and ``snoop_fill_wait`` (a snoop between the GO and
+       the data).
    * - 4
      - A read miss gets GO-S, a write has merged, a SnpInv waits for the miss,
        the miss sends RdOwn, and the host cannot answer the RdOwn before the
@@ -63,8 +65,8 @@ passes, and a case whose test does not exist yet says so.
        S while the upgrade waits for its GO.
      - Protocol model deadlock check. Snoop engine unit test (an upgrade
        without its GO is answered from S, and the S write of the upgrade
-       step wakes a waiting snoop). The top-level test is not yet in the test
-       lists.
+       step wakes a waiting snoop). Top-level test ``snoop_upgrade``
+       (SnpInv and SnpCur against the upgrade, and GO-Err on it).
    * - 5
      - GO-Err on an in-place upgrade answers reads that were already answered
        after GO-S a second time, into reorder slots now held by later reads.
@@ -88,8 +90,8 @@ passes, and a case whose test does not exist yet says so.
      - An ItoMWr entry answers every snoop with RspIHitI and keeps its data
        for the WritePull.
      - Protocol model. Eviction buffer unit test (SnpInv against an ItoMWr
-       is a miss, and the pull carries the written data). The top-level test
-       is not yet in the test lists.
+       is a miss, and the pull carries the written data). Top-level test
+       ``snoop_itomwr`` (SnpInv and SnpData against a pending ItoMWr).
    * - 8
      - A snoop waits behind one miss's merged read-modify-writes in a bank
        queue, and 17 bank cycles push a conflict-free snoop to 30 cycles.
@@ -98,8 +100,10 @@ passes, and a case whose test does not exist yet says so.
        only for queued writes to the same line.
      - Data array unit test (a snoop read beside three read-modify-writes of
        other lines of its bank returns within six cycles, and one queued
-       behind a write to its line sees it). The top-level latency
-       measurement at full load is not yet in the test lists.
+       behind a write to its line sees it). Top-level tests
+       ``snoop_bank_queue`` (snoops behind bank queues of read-modify-writes
+       and merged partial writes) and ``perf_snoop_latency`` (full port
+       load).
    * - 9
      - S0 and S2 are too deep for 2.22 ns: pick plus a CAM over about 250
        entries is about 3.1 ns, and SECDED then compare about 2.45 ns.
@@ -173,4 +177,4 @@ passes, and a case whose test does not exist yet says so.
        writes no state, so the line stays invalid.
      - Protocol model. MSHR unit test for the rule that a failed upgrade
        writes no state. Snoop engine unit test for the I written into the
-       upgrade's way. The top-level test is not yet in the test lists.
+       upgrade's way. Top-level test ``snoop_go_err``.

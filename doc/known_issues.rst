@@ -76,10 +76,10 @@ Weaknesses
        the two lines only, no poison, and no GO-Err on device-memory lines.
    * - Model counterexamples as top-level tests
      - The merge that meets an MSHR in the cycle it closes is covered by the
-       MSHR unit test. The snoop counterexamples are checked against the
-       snoop engine in its unit test (the decision and the engine) and in
-       the eviction buffer and data array unit tests, not yet at the top
-       level.
+       MSHR unit test. The CleanEvict answered with GO-WritePullDrop waits
+       for the register block, because CleanEvict cannot be selected. The
+       other snoop counterexamples run as top-level tests (see the
+       verification guide).
    * - Error injection at the top level
      - The top-level tests inject poisoned fills and GO-Err, but no
        uncorrectable data or tag error, because the testbench has no way to
@@ -88,9 +88,18 @@ Weaknesses
        their re-run, are tested in the data array and tag pipeline unit
        tests only.
    * - Credit starvation
-     - ``starve_credit`` starves the D2H request channel only. The other
-       channels can be starved through the channel model's knobs, but no
-       test does so yet.
+     - ``starve_credit`` and the ``starve_<channel>`` tests starve the D2H
+       request, response and data channels and the H2D response and data
+       channels, one at a time. No test starves the H2D request channel, and
+       the S2M channels wait for the device-memory home.
+   * - Random tests and the second caching agent
+     - ``random_one_port`` and ``random_all_ports`` still run with the second
+       agent off, and their snoop variants ``random_snoop_one_port`` and
+       ``random_snoop_all_ports`` run with it on. The random traffic inside
+       ``core_reset`` also runs without it (``core_reset_snoop`` has it on).
+   * - Snoops on grid points
+     - The snoop tests are not in the grid test list, because they have not
+       been run on a grid point.
    * - Timing
      - Not measured. The data array's read-modify-write corrects, merges and
        re-encodes a word in one cycle, which is its longest path.

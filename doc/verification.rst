@@ -134,11 +134,14 @@ policy (which writes a dirty copy back and invalidates it), and compares
 every touched line of the host memory image with the model. It then calls
 the host model's final check.
 
-A core reset marks every written line unknown until it is read again,
-because dirty data in the cache is lost. With the second caching agent
-switched on (``+peer=1``), the harness takes every entry of the host model's
-peer write log in the cycle it appears and records it in the model as a
-whole-line write that took effect in that cycle.
+A core reset marks every line the accelerator wrote unknown until it is
+read again, because dirty data in the cache is lost. With the second caching
+agent switched on (``+peer=1``), the harness takes every entry of the host
+model's peer write log in the cycle it appears and records it in the model
+as a whole-line write that took effect in that cycle. Such a write is in
+host memory, so a core reset keeps it. Entries of the peer write log and of
+the observation log are handed to the model in the order of their host
+cycles.
 
 Watchdog
 ~~~~~~~~

@@ -558,6 +558,26 @@ void au_ref_core_reset(long long cycle) {
     line->readers = 0;
     if (line->written) {
       line->unknown = ~0ull;
+    } else {
+      /* Writes of the second agent are in host memory: keep them, oldest first */
+      for (;;) {
+        ref_write_t *oldest = NULL;
+        for (ref_write_t *write = line->writes; write != NULL; write = write->next) {
+          if (write->ticket < 0 && write->mask != 0 &&
+              (oldest == NULL || write->b_cycle < oldest->b_cycle)) {
+            oldest = write;
+          }
+        }
+        if (oldest == NULL) {
+          break;
+        }
+        for (int index = 0; index < REF_LINE_BYTES; index++) {
+          if (oldest->mask >> index & 1) {
+            line->base[index] = oldest->data[index];
+          }
+        }
+        oldest->mask = 0;
+      }
     }
     ref_write_t *write = line->writes;
     while (write != NULL) {

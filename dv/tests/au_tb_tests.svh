@@ -705,7 +705,7 @@
       end
     endcase
 `ifndef AU_TB_SELFTEST
-    if (test_name == "random_one_port" || test_name == "random_all_ports") begin
+    if (test_name == "random_snoop_one_port" || test_name == "random_snoop_all_ports") begin
       note($sformatf("%0d snoops, %0d with a conflict, %0d snoops between a GO and its data",
                      count_of("snoop"), snoop_conflicts, snoops_between_go_and_data));
     end

@@ -65,3 +65,5 @@ Seen: `starve_d2h_data` accepts either; it requires only that responses without 
 Stimulus: `perf_snoop_latency` times snoops while the ports run at full load.
 Expected: the interface specification, section Snoops, bounds the answer of "a snoop that meets no conflict" at 24 cycles but does not define a conflict.
 Seen: the test counts a snoop as free of conflict when nothing is in flight on its own line as seen at the ports (no accelerator burst touching the line, no request of the block for the line at the host or sent while the snoop is open). Work on other lines of the same set or bank counts as load, not as a conflict.
+
+Answered in the interface specification, section Snoops: an eviction entry whose request is not yet sent answers like an entry awaiting its GO, and its request is still sent; snoop data may be sent before or after its response. The definition of a conflict for the snoop latency target is still open.
