@@ -622,7 +622,9 @@
     longint unsigned pool = 'hde_0000;
     longint unsigned hot = 'he0_0000;
     int pool_lines = 64;
-    int hot_lines = 64;
+    int hot_lines = 256;
+    longint unsigned reads_before;
+    longint unsigned writes_before;
     int warmup = 3000;
     int window = 20000;
     int min_snoops = 200;
@@ -674,11 +676,15 @@
     host_knob("snoop_any_pct", 100);
     host_knob("peer", 1);
     clear_snoop_stats();
+    reads_before = reads_total();
+    writes_before = writes_total();
     clocks(window);
     host_knob("peer", 0);
     feeding = 1'b0;
-    note($sformatf("%0d snoops without conflict, %0d with one, %0d reads answered", snoop_measured,
-                   snoop_conflicts, reads_total()));
+    note($sformatf("port load over the window: %0d reads and %0d writes per 1,000 cycles and port",
+                   (reads_total() - reads_before) * 1000 / longint'(window * Ports),
+                   (writes_total() - writes_before) * 1000 / longint'(window * Ports)));
+    note($sformatf("%0d snoops without conflict, %0d with one", snoop_measured, snoop_conflicts));
     begin
       longint unsigned mean_centi = snoop_measured == 0 ? 0 :
           snoop_latency_sum * 100 / snoop_measured;
