@@ -48,11 +48,6 @@ Targets not measured
 
    * - Target
      - State
-   * - Snoop answered within 24 cycles under full port load
-     - Not measured at the top level on this branch. The snoop engine's unit
-       test measures 7 cycles from the engine's input to the response
-       register without a conflict (``bash dv/unit/snoop/run.sh``), which
-       leaves out the host agent's buffer and the set interlock under load.
    * - 450 MHz on ASAP7
      - Not measured. Synthesis and timing are not run yet.
 
@@ -97,6 +92,12 @@ Weaknesses
        agent off, and their snoop variants ``random_snoop_one_port`` and
        ``random_snoop_all_ports`` run with it on. The random traffic inside
        ``core_reset`` also runs without it (``core_reset_snoop`` has it on).
+   * - Snoop latency conflicts
+     - ``perf_snoop_latency`` counts a snoop as free of conflict from what
+       the ports show on its own line. The interface specification does not
+       define a conflict, and the question is open in the verification
+       questions. Every snoop of the measurement window was free of conflict
+       in the runs so far, so the limit of the definition was not exercised.
    * - Snoops on grid points
      - The snoop tests are not in the grid test list, because they have not
        been run on a grid point.

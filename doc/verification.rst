@@ -284,7 +284,7 @@ Snoop latency
 ~~~~~~~~~~~~~
 
 ``perf_snoop_latency`` warms 64 target lines (half read, half written) and
-64 hot lines per port. Every port then issues reads and writes back to
+256 hot lines per port. Every port then issues reads and writes back to
 back with no backpressure: half the reads are hits on the hot lines and
 half are misses to random addresses, and the writes are full and partial
 write hits. After 3,000 cycles the second agent snoops the target lines
@@ -298,7 +298,9 @@ when the snoop is sent or answered, the host has no unfinished request of
 the block for the line, and the block sends no request for the line while
 the snoop is open. The test prints the worst and the mean latency of
 those snoops on a ``MEASURED`` line, and fails when the worst exceeds 24
-cycles or fewer than 200 were measured.
+cycles or fewer than 200 were measured. It also prints the reads and writes
+the ports completed during the window, which is the load the block took
+while every master kept a request valid.
 
 The measurements print a line that begins with ``MEASURED``. The
 throughput is counted over 6,000 cycles after a warm-up of as many cycles as

@@ -155,6 +155,12 @@
     int ref_errors;
     int host_errors;
     wait_quiet("traffic");
+`ifndef AU_TB_SELFTEST
+    if (count_of("snoop") != 0) begin
+      note($sformatf("%0d snoops: %0d met work in flight on their line, %0d came between a GO and its data",
+                     count_of("snoop"), snoop_conflicts, snoops_between_go_and_data));
+    end
+`endif
     check_counts();
     drain();
     check_counts();
@@ -704,11 +710,5 @@
         $fatal(1, "unknown test");
       end
     endcase
-`ifndef AU_TB_SELFTEST
-    if (test_name == "random_snoop_one_port" || test_name == "random_snoop_all_ports") begin
-      note($sformatf("%0d snoops, %0d with a conflict, %0d snoops between a GO and its data",
-                     count_of("snoop"), snoop_conflicts, snoops_between_go_and_data));
-    end
-`endif
     finish_test();
   end

@@ -98,8 +98,8 @@ tools. It runs four targets:
 | `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test (see Mutants in the documents) |
 
 Outside CI: `make model` runs the Murphi models (it needs the Debian package
-`rumur`), and `make measure` runs the target measurements of the large
-build.
+`rumur`), and `make measure` runs the target measurements of both
+builds.
 
 ## Measured results
 
@@ -113,5 +113,5 @@ after the cache is full, so every fill evicts a victim.
 | Large build, random read misses, one port | 0.90 lines per cycle | 0.98 | `perf_read_miss_one_port`, `make measure` |
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
-| Snoop without conflict under full load | 24 cycles | not measured at the top level; 7 cycles from the snoop engine's input, unloaded | snoop engine unit test, `bash dv/unit/snoop/run.sh` |
+| Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
 | Clock on ASAP7 | 450 MHz | not run | |
