@@ -302,6 +302,19 @@ cycles or fewer than 200 were measured. It also prints the reads and writes
 the ports completed during the window, which is the load the block took
 while every master kept a request valid.
 
+=========== =================== ============ ========== ============================
+Build       Worst (target 24)   Mean         Snoops     Port load (reads and writes
+                                                        per cycle and port)
+=========== =================== ============ ========== ============================
+Large       11 cycles           7.00 cycles  1,984      0.112 and 0.112
+Small       12 cycles           7.02 cycles  1,922      0.438 and 0.438
+=========== =================== ============ ========== ============================
+
+Both figures come from ``perf_snoop_latency`` on seed 1, the test that
+``make measure`` runs for this target.
+On the large build the four ports together keep about 0.9 operations per
+cycle in the single tag pipeline, which takes one per cycle.
+
 The measurements print a line that begins with ``MEASURED``. The
 throughput is counted over 6,000 cycles after a warm-up of as many cycles as
 the cache has lines plus 3,000, so that the cache is full and every fill in
