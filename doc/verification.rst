@@ -600,5 +600,4 @@ Run                             Result
 =============================== ============================================
 
 The device-memory side (M2S requests, S2M responses and a device-memory
-image) is not modelled yet, and neither the host model nor the channel model
-has run against ``au_dcoh``.
+image) is not modelled yet.
