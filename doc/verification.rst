@@ -241,11 +241,12 @@ Test                             What it checks
                                  snoop did arrive between a GO and its data
 ``snoop_cur_dirty``              SnpCur of a dirty line forwards it and leaves it in M, a later
                                  write hits with no message, and the write-back holds it
-``starve_d2h_req``,              One channel starved for 3,000 cycles while misses, full-line
-``starve_d2h_rsp``,              write misses, hits, snoops of 24 clean and 24 dirty lines and
-``starve_d2h_data``,             dirty evictions are under way. The flows that must go on are
-``starve_h2d_rsp``,              listed below the table. Everything completes after the window
-``starve_h2d_data``
+``starve_<channel>``             One channel starved for 3,000 cycles while misses, full-line
+                                 write misses, hits, snoops of 24 clean and 24 dirty lines and
+                                 dirty evictions are under way, for each of ``d2h_req``,
+                                 ``d2h_rsp``, ``d2h_data``, ``h2d_rsp`` and ``h2d_data``. The
+                                 flows that must go on are listed below the table. Everything
+                                 completes after the window
 ``core_reset_snoop``             Core reset in random traffic with the second agent snooping, a
                                  snoop queued from the release on is sent in the cycle after the
                                  block returns its first H2D request credit and is answered
