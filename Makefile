@@ -68,6 +68,7 @@ $(addprefix top-,$(TOP_BUILDS)): top-%:
 
 measure:
 	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build large --list measure
+	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build small --list measure
 
 # Grid test list on every grid point, outside CI
 grid: $(addprefix grid-,$(GRID_POINTS))

@@ -79,12 +79,6 @@ Targets not measured
 
    * - Target
      - State
-   * - Snoop answered within 24 cycles under full port load
-     - Not measured at the top level. The snoop engine's unit test measures
-       at most 11 cycles from the engine's input to the response without a
-       conflict, with up to eight snoops competing for the arbiter, and 7
-       cycles for a single snoop (``make unit-snoop``). It leaves out the
-       host agent's buffer and the set interlock under port load.
    * - 450 MHz on ASAP7
      - Not measured. Synthesis and timing are not run yet.
 
@@ -108,10 +102,10 @@ Weaknesses
        the two lines only, no poison, and no GO-Err on device-memory lines.
    * - Model counterexamples as top-level tests
      - The merge that meets an MSHR in the cycle it closes is covered by the
-       MSHR unit test. The snoop counterexamples are checked against the
-       snoop engine in its unit test (the decision and the engine) and in
-       the eviction buffer and data array unit tests, not yet at the top
-       level.
+       MSHR unit test. The CleanEvict answered with GO-WritePullDrop waits
+       for the register block, because CleanEvict cannot be selected. The
+       other snoop counterexamples run as top-level tests (see the
+       verification guide).
    * - Error injection at the top level
      - Data and tag errors are made at the top level only through the
        testbench backdoor into the RAM models, and only in one set that
@@ -132,9 +126,24 @@ Weaknesses
        come afterwards. An M2S request cannot be answered until the
        device-memory home is built, so none is sent.
    * - Credit starvation
-     - ``starve_credit`` starves the D2H request channel only. The other
-       channels can be starved through the channel model's knobs, but no
-       test does so yet.
+     - ``starve_credit`` and the ``starve_<channel>`` tests starve the D2H
+       request, response and data channels and the H2D response and data
+       channels, one at a time. No test starves the H2D request channel, and
+       the S2M channels wait for the device-memory home.
+   * - Random tests and the second caching agent
+     - ``random_one_port`` and ``random_all_ports`` still run with the second
+       agent off, and their snoop variants ``random_snoop_one_port`` and
+       ``random_snoop_all_ports`` run with it on. The random traffic inside
+       ``core_reset`` also runs without it (``core_reset_snoop`` has it on).
+   * - Snoop latency conflicts
+     - ``perf_snoop_latency`` counts a snoop as free of conflict from what
+       the ports show on its own line. The interface specification does not
+       define a conflict, and the question is open in the verification
+       questions. Every snoop of the measurement window was free of conflict
+       in the runs so far, so the limit of the definition was not exercised.
+   * - Snoops on grid points
+     - The snoop tests are not in the grid test list, because they have not
+       been run on a grid point.
    * - Timing
      - Not measured. The data array's read-modify-write corrects, merges and
        re-encodes a word in one cycle, which is its longest path.

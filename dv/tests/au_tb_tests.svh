@@ -155,6 +155,12 @@
     int ref_errors;
     int host_errors;
     wait_quiet("traffic");
+`ifndef AU_TB_SELFTEST
+    if (count_of("snoop") != 0) begin
+      note($sformatf("%0d snoops: %0d met work in flight on their line, %0d came between a GO and its data",
+                     count_of("snoop"), snoop_conflicts, snoops_between_go_and_data));
+    end
+`endif
     check_counts();
     drain();
     check_counts();
@@ -187,6 +193,16 @@
       $fatal(1, "cycle limit");
     end
     if (!rst_n) last_progress = cycle_count;
+`ifndef AU_TB_SELFTEST
+    // Every snoop answered in bounded time
+    foreach (snoop_on_line[line]) begin
+      if (!test_done && cycle_count - snoop_track[snoop_on_line[line]].sent > watchdog_cycles) begin
+        $display("TEST %s FAILED (seed %0d): snoop of line %h unanswered for %0d cycles",
+                 test_name, seed, line, watchdog_cycles);
+        $fatal(1, "snoop watchdog");
+      end
+    end
+`endif
   end
 
 `ifndef AU_TB_SELFTEST
@@ -263,6 +279,19 @@
     note($sformatf("%0d bursts per port over %0d lines", count, lines));
     random_traffic(port_mask, count, 50);
   endtask
+
+  // Second caching agent at a rate that makes its snoops meet misses, merges and evictions
+  function automatic void peer_on();
+    host_knob("peer", 1);
+    host_knob("peer_rate", 60);
+    host_knob("snoop_any_pct", 20);
+    host_knob("go_release_pct", 30);
+    host_knob("grant_s_pct", 30);
+    host_knob("snoop_delay", 4);
+    note("second caching agent on");
+  endfunction
+
+  `include "au_tb_snoop_tests.svh"
 
   // Secondaries merging into one miss
   task automatic test_merge();
@@ -653,6 +682,34 @@
       "perf_read_miss_all_ports": test_perf_read_miss((1 << Ports) - 1);
       "perf_read_miss_one_port": test_perf_read_miss(1);
       "perf_read_hit_latency": test_perf_read_hit();
+`ifndef AU_TB_SELFTEST
+      "random_snoop_one_port": begin
+        peer_on();
+        test_random(1, 400, 48);
+      end
+      "random_snoop_all_ports": begin
+        peer_on();
+        test_random((1 << Ports) - 1, 300, 96);
+      end
+      "snoop_states": test_snoop_states();
+      "snoop_pending_miss": test_snoop_pending_miss();
+      "snoop_dirty_evict": test_snoop_dirty_evict();
+      "snoop_merged_writes": test_snoop_merged_writes();
+      "snoop_upgrade": test_snoop_upgrade();
+      "snoop_itomwr": test_snoop_itomwr();
+      "snoop_bank_queue": test_snoop_bank_queue();
+      "snoop_go_err": test_snoop_go_err();
+      "snoop_poison": test_snoop_poison();
+      "snoop_fill_wait": test_snoop_fill_wait();
+      "snoop_cur_dirty": test_snoop_cur_dirty();
+      "starve_d2h_req": test_starve_channel("d2h_req");
+      "starve_d2h_rsp": test_starve_channel("d2h_rsp");
+      "starve_d2h_data": test_starve_channel("d2h_data");
+      "starve_h2d_rsp": test_starve_channel("h2d_rsp");
+      "starve_h2d_data": test_starve_channel("h2d_data");
+      "core_reset_snoop": test_core_reset_snoop();
+      "perf_snoop_latency": test_perf_snoop_latency();
+`endif
       default: begin
         bit found = 1'b0;
 `ifndef AU_TB_SELFTEST

@@ -120,9 +120,9 @@ compiled once and an unchanged build relinks in seconds. Run alone, a
 runner uses `JOBS` jobs, by default every core.
 
 Outside CI: `make model` runs the Murphi models (it needs the Debian package
-`rumur`), `make measure` runs the target measurements of the large
-build, and `make grid` runs the grid test list on every point of the
-parameter grid.
+`rumur`), `make measure` runs the target measurements of both builds,
+and `make grid` runs the grid test list on every point of the parameter
+grid.
 
 ## Measured results
 
@@ -136,5 +136,5 @@ after the cache is full, so every fill evicts a victim.
 | Large build, random read misses, one port | 0.90 lines per cycle | 0.98 | `perf_read_miss_one_port`, `make measure` |
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
-| Snoop without conflict under full load | 24 cycles | not measured at the top level; at most 11 cycles from the snoop engine's input to the response, with up to eight snoops competing and no pipeline load | snoop engine unit test, `make unit-snoop` |
+| Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
 | Clock on ASAP7 | 450 MHz | not run | |
