@@ -49,9 +49,12 @@ tb_sources=(
   "$root/dv/tb/au_tb_axi_if.sv"
   "$root/dv/tb/au_tb_axi_pkg.sv"
   "$root/dv/tb/au_tb_axi_monitor.sv"
+  "$root/dv/tb/au_tb_dm_pkg.sv"
   "$root/dv/tb/au_tb_axi_mem.sv"
+  "$root/dv/tb/au_tb_mem_slave.sv"
+  "$root/dv/tb/au_tb_m2s.sv"
 )
-c_sources=("$root/dv/model/au_ref.c")
+c_sources=("$root/dv/model/au_ref.c" "$root/dv/model/au_dm.c")
 defines=()
 rtl_args=()
 
@@ -86,7 +89,9 @@ case "$build" in
     ;;
 esac
 case "$build" in
-  selftest*) ;;
+  selftest*)
+    tb_sources+=("$root/dv/tb/au_tb_dm_standin.sv")
+    ;;
   *)
     tb_sources+=("$root/dv/tb/au_tb_cxl.sv")
     for file in "$root"/dv/model/au_host*.c; do

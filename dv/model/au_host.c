@@ -144,6 +144,15 @@ struct counters {
 
 static struct knobs knob = {180, 24, 0, 0, 50, 0, 20, 50, 25, 8, 0};
 
+/* Device-memory side of the host (au_dm.c), absent from the host self-test */
+extern void au_dm_d2h_req(int opcode, int cqid, unsigned long long line) __attribute__((weak));
+extern void au_dm_pull_data(int uqid, int bogus, int poison, const uint64_t *words)
+    __attribute__((weak));
+extern int au_dm_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid)
+    __attribute__((weak));
+extern int au_dm_h2d_data_pop(int *cqid, int *poison, svBitVecVal *data) __attribute__((weak));
+extern int au_dm_outstanding(void) __attribute__((weak));
+
 static struct {
   uint64_t now;
   uint64_t rng;
@@ -344,6 +353,19 @@ static struct txn *fifo_pop(struct fifo *f) {
   f->head = (f->head + 1) % FIFO_DEPTH;
   f->count--;
   return t;
+}
+
+/* Owner of the UQIDs that the device-memory side holds */
+static struct txn dm_uqid_owner;
+
+static int uqid_alloc(struct txn *t);
+
+int au_host_uqid_take(void) { return uqid_alloc(&dm_uqid_owner); }
+
+void au_host_uqid_give(int uqid) {
+  if (uqid >= 0 && uqid < UQID_SPACE && host.uqid_owner[uqid] == &dm_uqid_owner) {
+    host.uqid_owner[uqid] = NULL;
+  }
 }
 
 static int uqid_alloc(struct txn *t) {
@@ -800,7 +822,7 @@ int au_host_line_poisoned(unsigned long long line_addr) {
 }
 
 int au_host_outstanding(void) {
-  int pending = host.device_txns;
+  int pending = host.device_txns + (au_dm_outstanding ? au_dm_outstanding() : 0);
   for (struct txn *t = host.all; t; t = t->all_next) {
     if (t->kind == TXN_PEER && t->active && t->snp_needed) {
       pending++;
@@ -958,6 +980,11 @@ void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_add
     host_error("D2H request CQID 0x%x out of range", cqid);
     return;
   }
+  /* device-memory lines are served through M2S by the device-memory side */
+  if (in_dm_window(line_addr) && au_dm_d2h_req) {
+    au_dm_d2h_req(opcode, cqid, line_addr);
+    return;
+  }
   if (host.cqid_owner[cqid]) {
     host_error("%s reuses CQID 0x%x, whose %s has not had its GO", d2h_name(opcode), cqid,
                d2h_name(host.cqid_owner[cqid]->opcode));
@@ -1095,6 +1122,11 @@ void au_host_d2h_data(int uqid, int bogus, int poison, const svBitVecVal *data) 
     host_error("D2H data for UQID 0x%x, which nothing waits for", uqid);
     return;
   }
+  if (t == &dm_uqid_owner) {
+    host.count.pull_data++;
+    au_dm_pull_data(uqid, bogus, poison, words);
+    return;
+  }
 
   /* snoop data */
   if (t->kind == TXN_PEER) {
@@ -1212,7 +1244,7 @@ void au_host_tick(void) {
 int au_host_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid) {
   struct txn *t = fifo_pop(&host.rsp_fifo);
   if (!t) {
-    return 0;
+    return au_dm_h2d_rsp_pop ? au_dm_h2d_rsp_pop(opcode, state, cqid, uqid) : 0;
   }
   *opcode = t->go_op;
   *state = t->go_state;
@@ -1247,7 +1279,7 @@ int au_host_h2d_data_pop(int *cqid, int *poison, svBitVecVal *data) {
   uint64_t words[AU_LINE_WORDS];
   struct txn *t = fifo_pop(&host.data_fifo);
   if (!t) {
-    return 0;
+    return au_dm_h2d_data_pop ? au_dm_h2d_data_pop(cqid, poison, data) : 0;
   }
   line_read(t->line, words);
   *cqid = t->cqid;

@@ -642,3 +642,95 @@ void au_ref_summary(void) {
          (unsigned long long)ref.bytes_checked, ref.line_count, (unsigned long long)ref.errors);
   fflush(stdout);
 }
+
+/* ------------------------------------------------------------------------
+ * Host accesses to device memory: whole lines, byte i of the line in byte i
+ * ------------------------------------------------------------------------ */
+
+#define REF_HOST_PORT 8
+
+static void ref_words_to_bytes(const uint64_t *words, uint8_t *bytes) {
+  for (int index = 0; index < REF_LINE_BYTES; index++) {
+    bytes[index] = (uint8_t)(words[index / 8] >> (8 * (index % 8)));
+  }
+}
+
+/* A host read of a line starts; the ticket is not counted as an accelerator burst */
+int au_ref_host_read_begin(long long line_addr, long long cycle) {
+  int ticket = ref_open(0, REF_HOST_PORT, 0, (uint64_t)line_addr * REF_LINE_BYTES, 0, 6, 1, 0,
+                        (uint64_t)cycle);
+  if (ticket >= 0) {
+    ref.open_reads--;
+  }
+  return ticket;
+}
+
+/* The host read returns its data; returns the errors found */
+int au_ref_host_read_end(int ticket, const uint64_t *words, int poison, long long cycle) {
+  uint64_t before = ref.errors;
+  uint8_t bytes[REF_LINE_BYTES];
+  if (ticket < 0 || ticket >= REF_MAX_TICKETS || !ref.bursts[ticket].busy) {
+    ref_error("host read data for unknown ticket %d", ticket);
+    return 1;
+  }
+  ref_burst_t *burst = &ref.bursts[ticket];
+  ref_line_t *line = ref_line(burst->lines[0]);
+  ref_words_to_bytes(words, bytes);
+  if (!poison) {
+    for (int index = 0; index < REF_LINE_BYTES; index++) {
+      ref.bytes_checked++;
+      if (!ref_byte_legal(line, index, bytes[index], burst->start_cycle, (uint64_t)cycle)) {
+        ref_error("host read of line %llx: byte %d is %02x, expected %02x%s",
+                  (unsigned long long)line->addr, index, bytes[index], line->base[index],
+                  line->writes ? " or a write in flight" : "");
+      } else {
+        ref_settle(line, index, bytes[index], burst->start_cycle);
+      }
+    }
+  }
+  line->readers--;
+  burst->busy = 0;
+  ref_prune(line, (uint64_t)cycle);
+  return (int)(ref.errors - before);
+}
+
+/* A host write of the bytes under mask is taken */
+int au_ref_host_write_begin(long long line_addr, const uint64_t *words, uint64_t mask,
+                            long long cycle) {
+  uint8_t bytes[REF_LINE_BYTES];
+  int ticket = ref_open(1, REF_HOST_PORT, 0, (uint64_t)line_addr * REF_LINE_BYTES, 0, 6, 1, 0,
+                        (uint64_t)cycle);
+  if (ticket < 0) {
+    return ticket;
+  }
+  ref.open_writes--;
+  ref_line_t *line = ref_line((uint64_t)line_addr);
+  ref_write_t *write = ref_find_write(line, ticket);
+  ref_words_to_bytes(words, bytes);
+  for (int index = 0; index < REF_LINE_BYTES; index++) {
+    if ((mask >> index) & 1u) {
+      write->data[index] = bytes[index];
+    }
+  }
+  write->mask = mask;
+  return ticket;
+}
+
+/* The host write has completed; a write that memory refused is dropped */
+void au_ref_host_write_end(int ticket, int performed, long long cycle) {
+  if (ticket < 0 || ticket >= REF_MAX_TICKETS || !ref.bursts[ticket].busy) {
+    ref_error("host write completion for unknown ticket %d", ticket);
+    return;
+  }
+  ref_burst_t *burst = &ref.bursts[ticket];
+  ref_line_t *line = ref_line(burst->lines[0]);
+  ref_write_t *write = ref_find_write(line, ticket);
+  if (write != NULL) {
+    write->b_cycle = (uint64_t)cycle;
+    if (!performed) {
+      write->mask = 0;
+    }
+  }
+  burst->busy = 0;
+  ref_prune(line, (uint64_t)cycle);
+}

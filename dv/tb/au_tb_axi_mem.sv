@@ -2,6 +2,7 @@
 
 module au_tb_axi_mem
   import au_tb_axi_pkg::*;
+  import au_tb_dm_pkg::*;
 #(
     parameter int unsigned DataBytes = 64,
     parameter int unsigned Store = 0,
@@ -37,6 +38,10 @@ module au_tb_axi_mem
 
   function automatic bit [511:0] line(longint unsigned line_addr);
     bit [511:0] value;
+    if (Store == 0 && au_dm_in_window(longint'(line_addr)) != 0) begin
+      au_dm_image_line(longint'(line_addr), value);
+      return value;
+    end
     if (!mem_store.exists(key(line_addr))) begin
       au_ref_init_line(longint'(line_addr), value);
       mem_store[key(line_addr)] = value;
@@ -64,7 +69,11 @@ module au_tb_axi_mem
           int index = int'((addr + longint'(i)) % LineBytes);
           if (strb[lane]) value[8*index+:8] = data[8*lane+:8];
         end
-        mem_store[key(addr/LineBytes)] = value;
+        if (Store == 0 && au_dm_in_window(longint'(addr / LineBytes)) != 0) begin
+          au_dm_image_write(longint'(addr / LineBytes), value);
+        end else begin
+          mem_store[key(addr/LineBytes)] = value;
+        end
       end
 
       // Keep B of one ID in order

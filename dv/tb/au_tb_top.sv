@@ -4,6 +4,7 @@ module au_tb_top
   import au_pkg::*;
   import au_cxl_pkg::*;
   import au_tb_axi_pkg::*;
+  import au_tb_dm_pkg::*;
 #(
     parameter au_cfg_t Cfg = au_tb_cfg_pkg::TbCfg
 );
@@ -97,9 +98,62 @@ module au_tb_top
     );
   end
 
+  // Host-path memory behind a behavioral device-memory home
+  logic m2s_req_valid;
+  m2s_req_t m2s_req;
+  logic m2s_req_credit;
+  logic m2s_rwd_valid;
+  m2s_rwd_t m2s_rwd;
+  logic m2s_rwd_credit;
+  logic s2m_ndr_valid;
+  s2m_ndr_t s2m_ndr;
+  logic s2m_ndr_credit;
+  logic s2m_drs_valid;
+  s2m_drs_t s2m_drs;
+  logic s2m_drs_credit;
+
+  au_tb_axi_if host_bus (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
+  au_tb_dm_standin #(
+      .Cfg(Cfg)
+  ) u_dm_standin (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .m2s_req_valid_i(m2s_req_valid),
+      .m2s_req_i(m2s_req),
+      .m2s_req_credit_o(m2s_req_credit),
+      .m2s_rwd_valid_i(m2s_rwd_valid),
+      .m2s_rwd_i(m2s_rwd),
+      .m2s_rwd_credit_o(m2s_rwd_credit),
+      .s2m_ndr_valid_o(s2m_ndr_valid),
+      .s2m_ndr_o(s2m_ndr),
+      .s2m_ndr_credit_i(s2m_ndr_credit),
+      .s2m_drs_valid_o(s2m_drs_valid),
+      .s2m_drs_o(s2m_drs),
+      .s2m_drs_credit_i(s2m_drs_credit),
+      .bus(host_bus)
+  );
+
+  au_tb_mem_slave #(
+      .DataBytes(MemData / 8),
+      .Master(1),
+      .Seed(64'h72)
+  ) u_host_mem (
+      .bus   (host_bus),
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
   function automatic bit [511:0] image_line(longint unsigned line_addr);
     bit [511:0] value;
     longint key = longint'(line_addr);
+    if (au_dm_in_window(longint'(line_addr)) != 0) begin
+      au_dm_image_line(longint'(line_addr), value);
+      return value;
+    end
     if (mem_store.exists(key)) return mem_store[key];
     au_ref_init_line(longint'(line_addr), value);
     return value;
@@ -113,11 +167,11 @@ module au_tb_top
   endfunction
 
   function automatic int host_busy();
-    return 0;
+    return au_dm_outstanding();
   endfunction
 
   function automatic int host_final();
-    return 0;
+    return au_dm_final_check();
   endfunction
 `else
   // Device under test
@@ -238,7 +292,13 @@ module au_tb_top
       .rst_ni(rst_n)
   );
 
-  // APB stays idle
+  // Configuration port, driven by the register tasks
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [11:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
@@ -380,12 +440,12 @@ module au_tb_top
       .m_host_ruser_i(host_bus.ruser),
       .pclk_i(pclk),
       .presetn_i(presetn),
-      .psel_i(1'b0),
-      .penable_i(1'b0),
-      .pwrite_i(1'b0),
-      .paddr_i(12'h000),
-      .pwdata_i(32'h0),
-      .pstrb_i(4'h0),
+      .psel_i(apb_psel),
+      .penable_i(apb_penable),
+      .pwrite_i(apb_pwrite),
+      .paddr_i(apb_paddr),
+      .pwdata_i(apb_pwdata),
+      .pstrb_i(apb_pstrb),
       .pprot_i(3'h0),
       .pready_o(pready),
       .prdata_o(prdata),
@@ -393,19 +453,19 @@ module au_tb_top
       .irq_o(irq)
   );
 
-  // Device memory behind both memory masters
-  au_tb_axi_mem #(
+  // Device memory behind both memory masters, one image
+  au_tb_mem_slave #(
       .DataBytes(MemData / 8),
-      .Store(1),
+      .Master(0),
       .Seed(64'h71)
   ) u_cache_mem (
       .bus   (cache_bus),
       .clk_i (clk),
       .rst_ni(rst_n)
   );
-  au_tb_axi_mem #(
+  au_tb_mem_slave #(
       .DataBytes(MemData / 8),
-      .Store(1),
+      .Master(1),
       .Seed(64'h72)
   ) u_host_mem (
       .bus   (host_bus),
@@ -437,18 +497,18 @@ module au_tb_top
       .h2d_data_valid_o(h2d_data_valid),
       .h2d_data_o(h2d_data),
       .h2d_data_credit_i(h2d_data_credit),
-      .m2s_req_valid_o(m2s_req_valid),
-      .m2s_req_o(m2s_req),
-      .m2s_req_credit_i(m2s_req_credit),
-      .m2s_rwd_valid_o(m2s_rwd_valid),
-      .m2s_rwd_o(m2s_rwd),
-      .m2s_rwd_credit_i(m2s_rwd_credit),
-      .s2m_ndr_valid_i(s2m_ndr_valid),
-      .s2m_ndr_i(s2m_ndr),
-      .s2m_ndr_credit_o(s2m_ndr_credit),
-      .s2m_drs_valid_i(s2m_drs_valid),
-      .s2m_drs_i(s2m_drs),
-      .s2m_drs_credit_o(s2m_drs_credit)
+      .m2s_req_valid_o(),
+      .m2s_req_o(),
+      .m2s_req_credit_i(1'b0),
+      .m2s_rwd_valid_o(),
+      .m2s_rwd_o(),
+      .m2s_rwd_credit_i(1'b0),
+      .s2m_ndr_valid_i(1'b0),
+      .s2m_ndr_i('0),
+      .s2m_ndr_credit_o(),
+      .s2m_drs_valid_i(1'b0),
+      .s2m_drs_i('0),
+      .s2m_drs_credit_o()
   );
 
   import "DPI-C" function int au_host_peer_log_pop(
@@ -471,7 +531,8 @@ module au_tb_top
 
   function automatic bit [511:0] image_line(longint unsigned line_addr);
     bit [511:0] value;
-    au_host_read_line(line_addr, value);
+    if (au_dm_in_window(longint'(line_addr)) != 0) au_dm_image_line(longint'(line_addr), value);
+    else au_host_read_line(line_addr, value);
     return value;
   endfunction
 
@@ -488,14 +549,35 @@ module au_tb_top
   endfunction
 
   function automatic int host_final();
-    return au_host_final_check();
+    return au_host_final_check() + au_dm_final_check();
   endfunction
 `endif
+
+  // CXL.mem channels of the host
+  au_tb_m2s #(
+      .Cfg(Cfg)
+  ) u_m2s (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .m2s_req_valid_o(m2s_req_valid),
+      .m2s_req_o(m2s_req),
+      .m2s_req_credit_i(m2s_req_credit),
+      .m2s_rwd_valid_o(m2s_rwd_valid),
+      .m2s_rwd_o(m2s_rwd),
+      .m2s_rwd_credit_i(m2s_rwd_credit),
+      .s2m_ndr_valid_i(s2m_ndr_valid),
+      .s2m_ndr_i(s2m_ndr),
+      .s2m_ndr_credit_o(s2m_ndr_credit),
+      .s2m_drs_valid_i(s2m_drs_valid),
+      .s2m_drs_i(s2m_drs),
+      .s2m_drs_credit_o(s2m_drs_credit)
+  );
 
   // Test sequences
   localparam bit LargeBuild = Cfg == AuCfgLarge;
   localparam bit SmallBuild = Cfg == AuCfgSmall;
 
   `include "au_tb_tests.svh"
+  `include "au_tb_dm_tests.svh"
 
 endmodule

@@ -154,6 +154,7 @@
   task automatic finish_test();
     int ref_errors;
     int host_errors;
+    dm_flush_host();
     wait_quiet("traffic");
     check_counts();
     drain();
@@ -649,8 +650,12 @@
       "perf_read_miss_one_port": test_perf_read_miss(1);
       "perf_read_hit_latency": test_perf_read_hit();
       default: begin
-        $display("TEST %s FAILED: unknown test", test_name);
-        $fatal(1, "unknown test");
+        if (dm_test_exists(test_name)) begin
+          dm_run_test(test_name);
+        end else begin
+          $display("TEST %s FAILED: unknown test", test_name);
+          $fatal(1, "unknown test");
+        end
       end
     endcase
     finish_test();

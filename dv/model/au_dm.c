@@ -1,0 +1,1457 @@
+/* Device-memory side of the host and the device-memory image */
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "au_dpi.h"
+
+#define DM_TAGS 65536
+#define DM_FIFO 8192
+#define DM_TICKETS 4096
+#define DM_MAX_GRANULES 65536
+
+/* Host hooks, absent in the behavioral builds */
+extern int au_host_uqid_take(void) __attribute__((weak));
+extern void au_host_uqid_give(int uqid) __attribute__((weak));
+extern void au_host_dm_window(unsigned long long base_line, unsigned long long lines)
+    __attribute__((weak));
+
+enum cpu_state { CPU_I = 0, CPU_S = 1, CPU_E = 2, CPU_M = 3 };
+
+enum dm_kind {
+  DM_CPU_READ = 0,
+  DM_CPU_INV = 1,
+  DM_CPU_WRITE = 2,
+  DM_CPU_STORE = 3,
+  DM_CPU_EVICT = 4,
+  DM_DEVICE = 5
+};
+
+enum dm_phase { PH_WAIT = 0, PH_M2S = 1, PH_GO = 2, PH_PULL = 3, PH_DONE = 4 };
+
+enum bias_state { BIAS_HOST = 0, BIAS_DEVICE = 1, BIAS_TO_HOST = 2, BIAS_TO_DEVICE = 3 };
+
+struct dm_line;
+static struct dm_line *dm_line_find(uint64_t addr, int create);
+
+struct dm_txn {
+  int kind;
+  int phase;
+  uint64_t line;
+  struct dm_line *dl;
+  uint64_t seq;
+  uint64_t created;
+
+  /* CPU request */
+  int snp;
+  uint64_t mask;
+  uint64_t words[AU_LINE_WORDS];
+  int poison;
+
+  /* device request */
+  int opcode;
+  int cqid;
+  int uqid;
+  int go_op;
+  int go_state;
+  int want_data;
+  uint64_t go_time;
+  uint64_t data_time;
+  int go_queued;
+  int data_queued;
+  int go_sent;
+  int data_sent;
+  int pull_got;
+
+  /* M2S request in flight */
+  int m2s_rwd;
+  int m2s_opcode;
+  int m2s_snp;
+  int tag;
+  int m2s_queued;
+  int m2s_sent;
+  uint64_t m2s_sent_at;
+  int ref_ticket;
+  int recall_write;
+
+  struct dm_txn *next;
+};
+
+struct dm_line {
+  uint64_t addr;
+  int cpu;
+  int cpu_poison;
+  uint64_t cpu_words[AU_LINE_WORDS];
+  int block_owns;
+  struct dm_txn *active;
+  struct dm_txn *cpu_head;
+  struct dm_txn *cpu_tail;
+  struct dm_txn *dev_head;
+  struct dm_txn *dev_tail;
+  int poison_allowed;
+  struct dm_line *hash_next;
+};
+
+struct mem_line {
+  uint64_t key;
+  int poison;
+  int write_pending;
+  uint64_t words[AU_LINE_WORDS];
+  struct mem_line *hash_next;
+};
+
+struct mem_inject {
+  uint64_t host_line;
+  int master;
+  int write;
+  int resp;
+  struct mem_inject *next;
+};
+
+struct mem_ticket {
+  int busy;
+  int master;
+  int write;
+  int line_count;
+  uint64_t keys[64];
+};
+
+struct fifo {
+  struct dm_txn *slot[DM_FIFO];
+  unsigned head;
+  unsigned count;
+};
+
+static struct {
+  long long cpu_rate;
+  long long cpu_base;
+  long long cpu_lines;
+  long long cpu_max;
+  long long rd_data;
+  long long rd_inv;
+  long long rd_cur;
+  long long mem_inv;
+  long long write_full;
+  long long write_partial;
+  long long store;
+  long long evict;
+  long long home_delay;
+  long long mem_err_pct;
+  long long verbose;
+} knob = {0, 0, 0, 8, 20, 15, 15, 5, 10, 10, 15, 10, 16, 0, 0};
+
+static struct {
+  uint64_t now;
+  uint64_t rng;
+  uint64_t seq;
+  int errors;
+
+  /* window */
+  int configured;
+  uint64_t base;
+  uint64_t lines;
+  int interleave_shift;
+  int granule_shift;
+
+  /* tables */
+  struct dm_line *lines_hash[4096];
+  struct mem_line *mem_hash[4096];
+  struct dm_txn *tag_owner[DM_TAGS];
+  unsigned tag_next;
+  struct dm_txn *cqid_owner[4096];
+  struct dm_txn *uqid_owner[4096];
+  struct mem_inject *injects;
+  struct mem_ticket tickets[DM_TICKETS];
+  int cpu_txns;
+  int dev_txns;
+  int m2s_out;
+
+  struct fifo req_fifo;
+  struct fifo rwd_fifo;
+  struct fifo rsp_fifo;
+  struct fifo data_fifo;
+
+  /* bias per granule, as known to the testbench */
+  unsigned char bias[DM_MAX_GRANULES];
+  unsigned char cancel_seen[DM_MAX_GRANULES];
+
+  /* counters */
+  unsigned long long count_m2s_req;
+  unsigned long long count_m2s_rwd;
+  unsigned long long count_ndr;
+  unsigned long long count_drs;
+  unsigned long long count_drs_poison;
+  unsigned long long count_cache_rd;
+  unsigned long long count_cache_wr;
+  unsigned long long count_host_rd;
+  unsigned long long count_host_wr;
+  unsigned long long count_mem_err;
+  unsigned long long count_cpu_hit;
+  unsigned long long count_dev_req;
+  unsigned long long count_recall;
+  unsigned long long count_poison_wr;
+} dm;
+
+/* Reference model entry points (au_ref.c) */
+int au_ref_host_read_begin(long long line_addr, long long cycle);
+int au_ref_host_read_end(int ticket, const uint64_t *words, int poison, long long cycle);
+int au_ref_host_write_begin(long long line_addr, const uint64_t *words, uint64_t mask,
+                            long long cycle);
+void au_ref_host_write_end(int ticket, int performed, long long cycle);
+void au_ref_forget_line(long long line_addr);
+
+/* ------------------------------------------------------------------------ */
+
+static void dm_error(const char *format, ...) __attribute__((format(printf, 1, 2)));
+
+static void dm_error(const char *format, ...) {
+  va_list args;
+  dm.errors++;
+  printf("au_dm: ERROR at cycle %llu: ", (unsigned long long)dm.now);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+  fflush(stdout);
+}
+
+static void dm_trace(const char *format, ...) __attribute__((format(printf, 1, 2)));
+
+static void dm_trace(const char *format, ...) {
+  va_list args;
+  if (!knob.verbose) {
+    return;
+  }
+  printf("au_dm: %llu: ", (unsigned long long)dm.now);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+}
+
+static uint64_t rng_next(void) {
+  dm.rng += 0x9E3779B97F4A7C15ull;
+  return au_splitmix64(dm.rng);
+}
+
+static uint64_t rng_below(uint64_t bound) { return bound ? rng_next() % bound : 0; }
+
+static void fifo_push(struct fifo *f, struct dm_txn *t) {
+  if (f->count == DM_FIFO) {
+    dm_error("internal: queue overflow");
+    return;
+  }
+  f->slot[(f->head + f->count) % DM_FIFO] = t;
+  f->count++;
+}
+
+static struct dm_txn *fifo_pop(struct fifo *f) {
+  struct dm_txn *t;
+  if (f->count == 0) {
+    return NULL;
+  }
+  t = f->slot[f->head];
+  f->head = (f->head + 1) % DM_FIFO;
+  f->count--;
+  return t;
+}
+
+/* ------------------------------------------------------------------------
+ * Window, address map and bias
+ * ------------------------------------------------------------------------ */
+
+int au_dm_in_window(long long host_line) {
+  uint64_t line = (uint64_t)host_line;
+  return dm.configured && line >= dm.base && line - dm.base < dm.lines;
+}
+
+static uint64_t granule_of(uint64_t host_line) {
+  return (host_line - dm.base) >> (dm.granule_shift - 6);
+}
+
+/*
+ * Host line to memory-master line. The offset in the window has its
+ * interleave bit taken out and put in AXI address bit 63 as the channel.
+ */
+long long au_dm_map(long long host_line) {
+  uint64_t offset = ((uint64_t)host_line - dm.base) << 6;
+  unsigned shift = (unsigned)dm.interleave_shift;
+  uint64_t channel = (offset >> shift) & 1u;
+  uint64_t low = offset & ((1ull << shift) - 1);
+  uint64_t high = (offset >> (shift + 1)) << shift;
+  return (long long)(((channel << 63) | high | low) >> 6);
+}
+
+/* Memory-master line back to a host line; returns -1 outside the window */
+static long long dm_unmap(uint64_t mem_line) {
+  uint64_t addr = mem_line << 6;
+  unsigned shift = (unsigned)dm.interleave_shift;
+  uint64_t channel = addr >> 63;
+  uint64_t rest = addr & ~(1ull << 63);
+  uint64_t low = rest & ((1ull << shift) - 1);
+  uint64_t high = rest >> shift;
+  uint64_t offset = (high << (shift + 1)) | (channel << shift) | low;
+  if (!dm.configured || (offset >> 6) >= dm.lines) {
+    return -1;
+  }
+  return (long long)(dm.base + (offset >> 6));
+}
+
+void au_dm_config(unsigned long long base_line, unsigned long long lines, int interleave_shift,
+                  int granule_shift) {
+  dm.configured = lines != 0;
+  dm.base = base_line;
+  dm.lines = lines;
+  dm.interleave_shift = interleave_shift;
+  dm.granule_shift = granule_shift;
+  memset(dm.bias, BIAS_HOST, sizeof(dm.bias));
+  if (lines >> (granule_shift - 6) > DM_MAX_GRANULES) {
+    dm_error("window of %llu lines has more than %d granules", lines, DM_MAX_GRANULES);
+  }
+  if (au_host_dm_window) {
+    au_host_dm_window(base_line, lines);
+  }
+  printf("au_dm: window at line 0x%llx, %llu lines, interleave %d bytes, granule %d bytes\n",
+         base_line, lines, 1 << interleave_shift, 1 << granule_shift);
+}
+
+/* Bias events the test observes through the registers */
+void au_dm_bias_set(long long granule, int state) {
+  if (granule >= 0 && granule < DM_MAX_GRANULES) {
+    dm.bias[granule] = (unsigned char)state;
+  }
+}
+
+int au_dm_bias_get(long long granule) {
+  return (granule >= 0 && granule < DM_MAX_GRANULES) ? dm.bias[granule] : BIAS_HOST;
+}
+
+long long au_dm_granule(long long host_line) { return (long long)granule_of((uint64_t)host_line); }
+
+int au_dm_cancel_seen(long long granule) {
+  return (granule >= 0 && granule < DM_MAX_GRANULES) ? dm.cancel_seen[granule] : 0;
+}
+
+static int bias_of_line(uint64_t host_line) {
+  uint64_t granule = granule_of(host_line);
+  return granule < DM_MAX_GRANULES ? dm.bias[granule] : BIAS_HOST;
+}
+
+/* ------------------------------------------------------------------------
+ * Flat device-memory image behind both memory masters
+ * ------------------------------------------------------------------------ */
+
+static struct mem_line *mem_find(uint64_t key, int create) {
+  unsigned slot = (unsigned)(au_splitmix64(key) & 4095u);
+  struct mem_line *m = dm.mem_hash[slot];
+  long long host_line;
+  while (m) {
+    if (m->key == key) {
+      return m;
+    }
+    m = m->hash_next;
+  }
+  if (!create) {
+    return NULL;
+  }
+  m = (struct mem_line *)calloc(1, sizeof(*m));
+  m->key = key;
+  host_line = dm_unmap(key);
+  for (unsigned i = 0; i < AU_LINE_WORDS; i++) {
+    m->words[i] = host_line >= 0 ? au_mem_init_word((uint64_t)host_line, i) : 0;
+  }
+  m->hash_next = dm.mem_hash[slot];
+  dm.mem_hash[slot] = m;
+  return m;
+}
+
+/* Image of a host line of the window, for the end-of-test check */
+void au_dm_image_line(long long host_line, svBitVecVal *data) {
+  struct mem_line *m = mem_find((uint64_t)au_dm_map(host_line), 1);
+  au_words_to_vec(m->words, data);
+}
+
+/* Whole-line write of the behavioral accelerator memory of the self-test builds */
+void au_dm_image_write(long long host_line, const svBitVecVal *data) {
+  struct mem_line *m = mem_find((uint64_t)au_dm_map(host_line), 1);
+  au_vec_to_words(data, m->words);
+  m->poison = 0;
+}
+
+int au_dm_image_poisoned(long long host_line) {
+  struct mem_line *m = mem_find((uint64_t)au_dm_map(host_line), 0);
+  return m ? m->poison : 0;
+}
+
+/* Memory-master read of one line (SystemVerilog: output bit [511:0]) */
+void au_dm_mem_read(long long mem_line, svBitVecVal *data, int *poison) {
+  struct mem_line *m = mem_find((uint64_t)mem_line, 1);
+  au_words_to_vec(m->words, data);
+  *poison = m->poison;
+}
+
+/* Memory-master write of the bytes of one line under mask */
+void au_dm_mem_write(int master, long long mem_line, const svBitVecVal *data, long long mask,
+                     int poison) {
+  struct mem_line *m = mem_find((uint64_t)mem_line, 1);
+  uint64_t words[AU_LINE_WORDS];
+  long long host_line = dm_unmap((uint64_t)mem_line);
+  au_vec_to_words(data, words);
+  for (unsigned byte = 0; byte < 64; byte++) {
+    if (((uint64_t)mask >> byte) & 1u) {
+      unsigned word = byte / 8;
+      unsigned shift = 8 * (byte % 8);
+      m->words[word] = (m->words[word] & ~(0xFFull << shift)) | (words[word] & (0xFFull << shift));
+    }
+  }
+  if (poison) {
+    struct dm_line *dl = NULL;
+    dm.count_poison_wr++;
+    if (host_line >= 0) {
+      dl = dm_line_find((uint64_t)host_line, 0);
+    }
+    if (!dl || !dl->poison_allowed) {
+      dm_error("%s master writes line 0x%llx with poison, but no error was injected on it",
+               master ? "host-path" : "cache-path", (unsigned long long)host_line);
+    }
+  }
+  m->poison = poison;
+  dm_trace("%s write mem line 0x%llx mask %016llx poison %d", master ? "host" : "cache",
+           (unsigned long long)mem_line, (unsigned long long)mask, poison);
+}
+
+/* Pick the injected response of one memory-master request */
+static int mem_inject_take(uint64_t host_line, int master, int write) {
+  struct mem_inject **link = &dm.injects;
+  while (*link) {
+    struct mem_inject *inj = *link;
+    if (inj->host_line == host_line && (inj->master < 0 || inj->master == master) &&
+        inj->write == write) {
+      int resp = inj->resp;
+      *link = inj->next;
+      free(inj);
+      return resp;
+    }
+    link = &inj->next;
+  }
+  return 0;
+}
+
+void au_dm_inject_mem_error(long long host_line, int master, int write, int resp) {
+  struct mem_inject *inj = (struct mem_inject *)calloc(1, sizeof(*inj));
+  inj->host_line = (uint64_t)host_line;
+  inj->master = master;
+  inj->write = write;
+  inj->resp = resp;
+  inj->next = dm.injects;
+  dm.injects = inj;
+}
+
+/* Start address of one beat, as AXI4 defines it */
+static uint64_t beat_addr(uint64_t addr, int len, int size, int burst, int beat) {
+  uint64_t bytes = 1ull << size;
+  uint64_t aligned = addr & ~(bytes - 1);
+  if (burst == 0 || beat == 0) {
+    return addr;
+  }
+  if (burst == 2) {
+    uint64_t wrap = bytes * (uint64_t)(len + 1);
+    uint64_t lower = addr & ~(wrap - 1);
+    return lower + ((aligned - lower + (uint64_t)beat * bytes) % wrap);
+  }
+  return aligned + (uint64_t)beat * bytes;
+}
+
+/*
+ * An AR or AW taken by a memory slave. Checks the AXI burst rules, the
+ * window, the bias and the ordering rule of the memory masters, and picks
+ * the burst's response. Returns a ticket for au_dm_mem_release.
+ */
+int au_dm_mem_request(int master, int write, long long addr, int len, int size, int burst,
+                      int user, int bus_bytes, long long cycle, int *resp) {
+  const char *name = master ? "host-path" : "cache-path";
+  const char *dir = write ? "write" : "read";
+  int ticket = -1;
+  struct mem_ticket *tk;
+  uint64_t first = (uint64_t)addr;
+  uint64_t last;
+  int chosen = 0;
+
+  dm.now = (uint64_t)cycle;
+  *resp = 0;
+  for (int i = 0; i < DM_TICKETS; i++) {
+    if (!dm.tickets[i].busy) {
+      ticket = i;
+      break;
+    }
+  }
+  if (ticket < 0) {
+    dm_error("more than %d memory bursts in flight", DM_TICKETS);
+    return -1;
+  }
+  tk = &dm.tickets[ticket];
+  memset(tk, 0, sizeof(*tk));
+  tk->busy = 1;
+  tk->master = master;
+  tk->write = write;
+
+  /* burst rules */
+  if (burst == 3) {
+    dm_error("%s %s at 0x%llx uses the reserved burst type", name, dir, (unsigned long long)addr);
+  }
+  if ((1 << size) > bus_bytes) {
+    dm_error("%s %s at 0x%llx: size %d wider than the bus", name, dir, (unsigned long long)addr,
+             size);
+  }
+  if (burst == 1) {
+    last = beat_addr(first, len, size, burst, len);
+    if ((first >> 12) != (last >> 12)) {
+      dm_error("%s %s at 0x%llx, %d beats, crosses a 4 KiB boundary", name, dir,
+               (unsigned long long)addr, len + 1);
+    }
+  }
+  /* lines of the burst */
+  for (int beat = 0; beat <= len; beat++) {
+    uint64_t key = beat_addr(first, len, size, burst, beat) >> 6;
+    int seen = 0;
+    for (int l = 0; l < tk->line_count; l++) {
+      seen |= tk->keys[l] == key;
+    }
+    if (!seen && tk->line_count < 64) {
+      tk->keys[tk->line_count++] = key;
+    }
+  }
+
+  for (int l = 0; l < tk->line_count; l++) {
+    uint64_t key = tk->keys[l];
+    long long host_line = dm_unmap(key);
+    struct mem_line *m = mem_find(key, 1);
+    int bias;
+    if (host_line < 0) {
+      dm_error("%s %s at memory line 0x%llx maps outside the device-memory window", name, dir,
+               (unsigned long long)key);
+      continue;
+    }
+
+    /* a write stays outstanding until its B, and later requests to the line wait for it */
+    if (m->write_pending) {
+      dm_error("%s %s of line 0x%llx (memory line 0x%llx) while a write to it waits for its B",
+               name, dir, (unsigned long long)host_line, (unsigned long long)key);
+    }
+    if (write) {
+      m->write_pending = 1;
+    }
+
+    /* the cache path serves device-bias lines only */
+    bias = bias_of_line((uint64_t)host_line);
+    if (!master && bias == BIAS_HOST) {
+      dm_error("cache-path %s of line 0x%llx in a host-bias granule", dir,
+               (unsigned long long)host_line);
+    }
+
+    if (!chosen) {
+      int inj = mem_inject_take((uint64_t)host_line, master, write);
+      if (!inj && knob.mem_err_pct && (long long)rng_below(1000) < knob.mem_err_pct) {
+        inj = 2;
+      }
+      if (inj) {
+        struct dm_line *dl;
+        chosen = 1;
+        *resp = inj;
+        dm.count_mem_err++;
+        dl = dm_line_find((uint64_t)host_line, 1);
+        dl->poison_allowed = 1;
+        printf("au_dm: %s %s of line 0x%llx answered %s\n", name, dir,
+               (unsigned long long)host_line, inj == 3 ? "DECERR" : "SLVERR");
+      }
+    }
+    if (write) {
+      if (master) {
+        dm.count_host_wr++;
+      } else {
+        dm.count_cache_wr++;
+      }
+    } else {
+      if (master) {
+        dm.count_host_rd++;
+      } else {
+        dm.count_cache_rd++;
+      }
+    }
+  }
+  dm_trace("%s %s addr 0x%llx len %d size %d user %d resp %d", name, dir,
+           (unsigned long long)addr, len + 1, size, user, *resp);
+  return ticket;
+}
+
+/* Last R beat or B handshake of a memory burst */
+void au_dm_mem_release(int ticket, long long cycle) {
+  struct mem_ticket *tk;
+  dm.now = (uint64_t)cycle;
+  if (ticket < 0 || ticket >= DM_TICKETS || !dm.tickets[ticket].busy) {
+    dm_error("internal: release of memory ticket %d", ticket);
+    return;
+  }
+  tk = &dm.tickets[ticket];
+  if (tk->write) {
+    for (int l = 0; l < tk->line_count; l++) {
+      struct mem_line *m = mem_find(tk->keys[l], 1);
+      m->write_pending = 0;
+    }
+  }
+  tk->busy = 0;
+}
+
+/* A write answered with an error did not reach memory */
+void au_dm_mem_write_failed(long long mem_line) {
+  long long host_line = dm_unmap((uint64_t)mem_line);
+  if (host_line >= 0) {
+    au_ref_forget_line(host_line);
+  }
+}
+
+/* ------------------------------------------------------------------------
+ * Lines of the host side
+ * ------------------------------------------------------------------------ */
+
+static struct dm_line *dm_line_find(uint64_t addr, int create) {
+  unsigned slot = (unsigned)(au_splitmix64(addr ^ 0x5A5Au) & 4095u);
+  struct dm_line *dl = dm.lines_hash[slot];
+  while (dl) {
+    if (dl->addr == addr) {
+      return dl;
+    }
+    dl = dl->hash_next;
+  }
+  if (!create) {
+    return NULL;
+  }
+  dl = (struct dm_line *)calloc(1, sizeof(*dl));
+  dl->addr = addr;
+  dl->hash_next = dm.lines_hash[slot];
+  dm.lines_hash[slot] = dl;
+  return dl;
+}
+
+static void words_to_vec32(const uint64_t *words, svBitVecVal *vec) { au_words_to_vec(words, vec); }
+
+static void random_words(uint64_t *words) {
+  for (unsigned i = 0; i < AU_LINE_WORDS; i++) {
+    words[i] = rng_next();
+  }
+}
+
+static void merge_words(uint64_t *dst, const uint64_t *src, uint64_t mask) {
+  for (unsigned byte = 0; byte < 64; byte++) {
+    if ((mask >> byte) & 1u) {
+      unsigned word = byte / 8;
+      unsigned shift = 8 * (byte % 8);
+      dst[word] = (dst[word] & ~(0xFFull << shift)) | (src[word] & (0xFFull << shift));
+    }
+  }
+}
+
+static struct dm_txn *txn_new(int kind, uint64_t line) {
+  struct dm_txn *t = (struct dm_txn *)calloc(1, sizeof(*t));
+  t->kind = kind;
+  t->line = line;
+  t->dl = dm_line_find(line, 1);
+  t->seq = dm.seq++;
+  t->created = dm.now;
+  t->cqid = -1;
+  t->uqid = -1;
+  t->tag = -1;
+  t->ref_ticket = -1;
+  if (kind == DM_DEVICE) {
+    dm.dev_txns++;
+    if (!t->dl->dev_tail) {
+      t->dl->dev_head = t;
+    } else {
+      t->dl->dev_tail->next = t;
+    }
+    t->dl->dev_tail = t;
+  } else {
+    dm.cpu_txns++;
+    if (!t->dl->cpu_tail) {
+      t->dl->cpu_head = t;
+    } else {
+      t->dl->cpu_tail->next = t;
+    }
+    t->dl->cpu_tail = t;
+  }
+  return t;
+}
+
+static void txn_free(struct dm_txn *t) {
+  struct dm_line *dl = t->dl;
+  if (dl->active == t) {
+    dl->active = NULL;
+  }
+  if (t->kind == DM_DEVICE) {
+    dm.dev_txns--;
+    if (dl->dev_head == t) {
+      dl->dev_head = t->next;
+      if (!dl->dev_head) {
+        dl->dev_tail = NULL;
+      }
+    }
+    if (t->cqid >= 0 && dm.cqid_owner[t->cqid] == t) {
+      dm.cqid_owner[t->cqid] = NULL;
+    }
+  } else {
+    dm.cpu_txns--;
+    if (dl->cpu_head == t) {
+      dl->cpu_head = t->next;
+      if (!dl->cpu_head) {
+        dl->cpu_tail = NULL;
+      }
+    }
+  }
+  free(t);
+}
+
+/* Send one M2S request for a transaction and wait for its S2M */
+static void m2s_send(struct dm_txn *t, int rwd, int opcode, int snp) {
+  unsigned n;
+  for (n = 0; n < DM_TAGS; n++) {
+    unsigned tag = (dm.tag_next + n) % DM_TAGS;
+    if (!dm.tag_owner[tag]) {
+      t->tag = (int)tag;
+      dm.tag_owner[tag] = t;
+      dm.tag_next = (tag + 1) % DM_TAGS;
+      break;
+    }
+  }
+  if (n == DM_TAGS) {
+    dm_error("internal: no free M2S tag");
+    return;
+  }
+  t->m2s_rwd = rwd;
+  t->m2s_opcode = opcode;
+  t->m2s_snp = snp;
+  t->m2s_queued = 1;
+  t->m2s_sent = 0;
+  t->phase = PH_M2S;
+  dm.m2s_out++;
+  fifo_push(rwd ? &dm.rwd_fifo : &dm.req_fifo, t);
+}
+
+static uint64_t home_delay(void) { return 1 + rng_below((uint64_t)(knob.home_delay > 0 ? knob.home_delay : 1)); }
+
+/* Queue the GO and data of a device request whose data is known */
+static void device_answer(struct dm_txn *t) {
+  t->phase = PH_GO;
+  t->go_time = dm.now + home_delay();
+  t->data_time = dm.now + home_delay();
+}
+
+/* The reference model keeps the lines of the window; data outside it is not specified */
+static int ref_read_begin(uint64_t line) {
+  return au_dm_in_window((long long)line) ? au_ref_host_read_begin((long long)line, (long long)dm.now)
+                                          : -1;
+}
+
+static int ref_write_begin(uint64_t line, const uint64_t *words, uint64_t mask) {
+  return au_dm_in_window((long long)line)
+             ? au_ref_host_write_begin((long long)line, words, mask, (long long)dm.now)
+             : -1;
+}
+
+/* Start the transaction at the head of a line */
+static void cpu_start(struct dm_txn *t) {
+  struct dm_line *dl = t->dl;
+  switch (t->kind) {
+    case DM_CPU_READ:
+      /* hit in the CPU's own cache: any copy, or an owned one for SnpInv */
+      if ((dl->cpu != CPU_I && t->snp != 3) || dl->cpu == CPU_M || dl->cpu == CPU_E) {
+        int ticket = au_ref_host_read_begin((long long)t->line, (long long)dm.now);
+        au_ref_host_read_end(ticket, dl->cpu_words, dl->cpu_poison, (long long)dm.now);
+        dm.count_cpu_hit++;
+        t->phase = PH_DONE;
+      } else {
+        if (t->snp == 3) {
+          dl->cpu = CPU_I;
+        }
+        t->ref_ticket = ref_read_begin(t->line);
+        m2s_send(t, 0, 0, t->snp);
+      }
+      break;
+
+    case DM_CPU_INV:
+      if (dl->cpu != CPU_I) {
+        t->phase = PH_DONE;
+      } else {
+        m2s_send(t, 0, 1, 3);
+      }
+      break;
+
+    case DM_CPU_WRITE:
+      /* a non-caching write drops the CPU's own copy first */
+      if (dl->cpu == CPU_M) {
+        uint64_t merged[AU_LINE_WORDS];
+        memcpy(merged, dl->cpu_words, sizeof(merged));
+        merge_words(merged, t->words, t->mask);
+        memcpy(t->words, merged, sizeof(merged));
+        t->poison = dl->cpu_poison && t->mask != ~0ull;
+        t->mask = ~0ull;
+      }
+      dl->cpu = CPU_I;
+      t->ref_ticket = ref_write_begin(t->line, t->words, t->mask);
+      m2s_send(t, 1, t->mask == ~0ull ? 0 : 1, 0);
+      break;
+
+    case DM_CPU_STORE:
+      if (dl->cpu == CPU_E || dl->cpu == CPU_M) {
+        int ticket;
+        merge_words(dl->cpu_words, t->words, t->mask);
+        dl->cpu = CPU_M;
+        if (t->mask == ~0ull) {
+          dl->cpu_poison = 0;
+        }
+        ticket = au_ref_host_write_begin((long long)t->line, t->words, t->mask, (long long)dm.now);
+        au_ref_host_write_end(ticket, 1, (long long)dm.now);
+        t->phase = PH_DONE;
+      } else {
+        /* take ownership first */
+        dl->cpu = CPU_I;
+        t->ref_ticket = ref_read_begin(t->line);
+        m2s_send(t, 0, 0, 3);
+      }
+      break;
+
+    case DM_CPU_EVICT:
+      if (dl->cpu == CPU_M) {
+        memcpy(t->words, dl->cpu_words, sizeof(t->words));
+        t->poison = dl->cpu_poison;
+        t->mask = ~0ull;
+        if (t->poison) {
+          dl->poison_allowed = 1;
+        }
+        dl->cpu = CPU_I;
+        m2s_send(t, 1, 0, 0);
+      } else {
+        dl->cpu = CPU_I;
+        t->phase = PH_DONE;
+      }
+      break;
+
+    default:
+      break;
+  }
+}
+
+static void device_start(struct dm_txn *t) {
+  struct dm_line *dl = t->dl;
+  int bias = bias_of_line(t->line);
+
+  switch (t->opcode) {
+    case AU_D2H_RD_CURR:
+    case AU_D2H_RD_OWN:
+      if (bias == BIAS_DEVICE) {
+        dm_error("%s of line 0x%llx in a device-bias granule", t->opcode == AU_D2H_RD_CURR ? "RdCurr" : "RdOwn",
+                 (unsigned long long)t->line);
+      }
+      t->want_data = 1;
+      t->go_op = AU_H2D_GO;
+      t->go_state = t->opcode == AU_D2H_RD_CURR ? AU_STATE_I
+                                                : (rng_below(2) ? AU_STATE_M : AU_STATE_E);
+      if (dl->cpu == CPU_M) {
+        memcpy(t->words, dl->cpu_words, sizeof(t->words));
+        t->poison = dl->cpu_poison;
+        if (t->opcode == AU_D2H_RD_OWN) {
+          dl->cpu = CPU_I;
+          dl->block_owns = 1;
+        }
+        device_answer(t);
+      } else {
+        if (t->opcode == AU_D2H_RD_OWN) {
+          dl->cpu = CPU_I;
+          dl->block_owns = 1;
+        }
+        m2s_send(t, 0, 0, 0);
+      }
+      break;
+
+    case AU_D2H_RD_OWN_NO_DATA:
+      dm.count_recall++;
+      if (bias != BIAS_TO_DEVICE) {
+        dm_error("RdOwnNoData of line 0x%llx while no flip to device bias runs on its granule",
+                 (unsigned long long)t->line);
+      }
+      t->go_op = AU_H2D_GO;
+      t->go_state = AU_STATE_E;
+      if (dl->cpu == CPU_M) {
+        memcpy(t->words, dl->cpu_words, sizeof(t->words));
+        t->poison = dl->cpu_poison;
+        t->mask = ~0ull;
+        t->recall_write = 1;
+        dl->cpu = CPU_I;
+        m2s_send(t, 1, 0, 0);
+      } else {
+        dl->cpu = CPU_I;
+        device_answer(t);
+      }
+      break;
+
+    case AU_D2H_ITOM_WR:
+    case AU_D2H_DIRTY_EVICT:
+      if (bias == BIAS_DEVICE) {
+        dm_error("%s of line 0x%llx in a device-bias granule",
+                 t->opcode == AU_D2H_ITOM_WR ? "ItoMWr" : "DirtyEvict", (unsigned long long)t->line);
+      }
+      if (t->opcode == AU_D2H_DIRTY_EVICT && !dl->block_owns) {
+        dm_error("DirtyEvict of device-memory line 0x%llx, which the block does not own",
+                 (unsigned long long)t->line);
+      }
+      if (t->opcode == AU_D2H_ITOM_WR) {
+        dl->cpu = CPU_I;
+      }
+      t->go_op = AU_H2D_GO_WRITE_PULL;
+      t->go_state = AU_STATE_I;
+      t->uqid = au_host_uqid_take ? au_host_uqid_take() : 0;
+      if (t->uqid >= 0 && t->uqid < 4096) {
+        dm.uqid_owner[t->uqid] = t;
+      }
+      t->phase = PH_GO;
+      t->go_time = dm.now + home_delay();
+      break;
+
+    default:
+      dm_error("opcode %d for device-memory line 0x%llx, which the block must not send",
+               t->opcode, (unsigned long long)t->line);
+      t->phase = PH_DONE;
+      break;
+  }
+}
+
+/* Pick the next transaction of a line: device requests first while the block owns it */
+static void line_schedule(struct dm_line *dl) {
+  struct dm_txn *next = NULL;
+  if (dl->active) {
+    return;
+  }
+  if (dl->block_owns) {
+    next = dl->dev_head;
+  } else if (dl->dev_head && dl->cpu_head) {
+    next = dl->dev_head->seq < dl->cpu_head->seq ? dl->dev_head : dl->cpu_head;
+  } else {
+    next = dl->dev_head ? dl->dev_head : dl->cpu_head;
+  }
+  if (!next) {
+    return;
+  }
+  dl->active = next;
+  if (next->kind == DM_DEVICE) {
+    device_start(next);
+  } else {
+    cpu_start(next);
+  }
+}
+
+static void txn_done(struct dm_txn *t) {
+  struct dm_line *dl = t->dl;
+  txn_free(t);
+  line_schedule(dl);
+}
+
+/* ------------------------------------------------------------------------
+ * Setup
+ * ------------------------------------------------------------------------ */
+
+static void drop_all(void) {
+  for (unsigned slot = 0; slot < 4096; slot++) {
+    for (struct dm_line *dl = dm.lines_hash[slot]; dl; dl = dl->hash_next) {
+      struct dm_txn *t = dl->dev_head;
+      while (t) {
+        struct dm_txn *next = t->next;
+        free(t);
+        t = next;
+      }
+      t = dl->cpu_head;
+      while (t) {
+        struct dm_txn *next = t->next;
+        if (t->kind == DM_CPU_WRITE || t->kind == DM_CPU_EVICT) {
+          au_ref_forget_line((long long)t->line);
+        }
+        free(t);
+        t = next;
+      }
+      dl->dev_head = dl->dev_tail = dl->cpu_head = dl->cpu_tail = dl->active = NULL;
+      dl->block_owns = 0;
+    }
+  }
+  memset(dm.tag_owner, 0, sizeof(dm.tag_owner));
+  memset(dm.cqid_owner, 0, sizeof(dm.cqid_owner));
+  memset(dm.uqid_owner, 0, sizeof(dm.uqid_owner));
+  memset(dm.tickets, 0, sizeof(dm.tickets));
+  dm.req_fifo.count = dm.rwd_fifo.count = dm.rsp_fifo.count = dm.data_fifo.count = 0;
+  dm.cpu_txns = dm.dev_txns = dm.m2s_out = 0;
+  for (unsigned slot = 0; slot < 4096; slot++) {
+    for (struct mem_line *m = dm.mem_hash[slot]; m; m = m->hash_next) {
+      m->write_pending = 0;
+    }
+  }
+}
+
+void au_dm_init(unsigned int seed) {
+  drop_all();
+  dm.rng = au_splitmix64(0xD3A0ull ^ ((uint64_t)seed << 24));
+  dm.errors = 0;
+  memset(dm.bias, BIAS_HOST, sizeof(dm.bias));
+}
+
+/* Core reset: M2S and device requests in flight are lost, every granule is host bias */
+void au_dm_reset(void) {
+  drop_all();
+  memset(dm.bias, BIAS_HOST, sizeof(dm.bias));
+}
+
+int au_dm_knob(const char *name, long long value) {
+  static const struct {
+    const char *name;
+    long long *field;
+  } table[] = {{"cpu_rate", &knob.cpu_rate},     {"cpu_base", &knob.cpu_base},
+               {"cpu_lines", &knob.cpu_lines},   {"cpu_max", &knob.cpu_max},
+               {"cpu_rd_data", &knob.rd_data},   {"cpu_rd_inv", &knob.rd_inv},
+               {"cpu_rd_cur", &knob.rd_cur},     {"cpu_mem_inv", &knob.mem_inv},
+               {"cpu_wr_full", &knob.write_full}, {"cpu_wr_partial", &knob.write_partial},
+               {"cpu_store", &knob.store},       {"cpu_evict", &knob.evict},
+               {"home_delay", &knob.home_delay}, {"mem_err_pm", &knob.mem_err_pct},
+               {"dm_verbose", &knob.verbose}};
+  for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
+    if (strcmp(name, table[i].name) == 0) {
+      *table[i].field = value;
+      return 0;
+    }
+  }
+  dm_error("unknown knob %s", name);
+  return -1;
+}
+
+/* ------------------------------------------------------------------------
+ * CPU accesses
+ * ------------------------------------------------------------------------ */
+
+static void cpu_enqueue(struct dm_txn *t) { line_schedule(t->dl); }
+
+/* Read of a window line with snoop type snp (MemSnp encoding: 1 data, 2 cur, 3 inv) */
+void au_dm_cpu_read(long long line, int snp) {
+  struct dm_txn *t = txn_new(DM_CPU_READ, (uint64_t)line);
+  t->snp = snp;
+  cpu_enqueue(t);
+}
+
+void au_dm_cpu_inv(long long line) { cpu_enqueue(txn_new(DM_CPU_INV, (uint64_t)line)); }
+
+/* Non-caching write of random bytes under mask (MemWr for a full mask, else MemWrPtl) */
+void au_dm_cpu_write(long long line, long long mask) {
+  struct dm_txn *t = txn_new(DM_CPU_WRITE, (uint64_t)line);
+  random_words(t->words);
+  t->mask = (uint64_t)mask;
+  cpu_enqueue(t);
+}
+
+/* Store into the CPU's own copy, taking ownership with a SnpInv read first */
+void au_dm_cpu_store(long long line, long long mask) {
+  struct dm_txn *t = txn_new(DM_CPU_STORE, (uint64_t)line);
+  random_words(t->words);
+  t->mask = (uint64_t)mask;
+  cpu_enqueue(t);
+}
+
+void au_dm_cpu_evict(long long line) { cpu_enqueue(txn_new(DM_CPU_EVICT, (uint64_t)line)); }
+
+/* Write back and drop every line the CPU caches */
+void au_dm_cpu_flush(void) {
+  for (unsigned slot = 0; slot < 4096; slot++) {
+    for (struct dm_line *dl = dm.lines_hash[slot]; dl; dl = dl->hash_next) {
+      if (dl->cpu != CPU_I || dl->cpu_head) {
+        au_dm_cpu_evict((long long)dl->addr);
+      }
+    }
+  }
+}
+
+int au_dm_cpu_state(long long line) {
+  struct dm_line *dl = dm_line_find((uint64_t)line, 0);
+  return dl ? dl->cpu : CPU_I;
+}
+
+/* A read of the line may return poison from now on */
+void au_dm_allow_poison(long long line) { dm_line_find((uint64_t)line, 1)->poison_allowed = 1; }
+
+static void cpu_generate(void) {
+  long long total = knob.rd_data + knob.rd_inv + knob.rd_cur + knob.mem_inv + knob.write_full +
+                    knob.write_partial + knob.store + knob.evict;
+  long long roll;
+  uint64_t line;
+  struct dm_line *dl;
+  if (!knob.cpu_rate || !knob.cpu_lines || dm.cpu_txns >= knob.cpu_max || total <= 0 ||
+      (long long)rng_below(1000) >= knob.cpu_rate) {
+    return;
+  }
+  line = (uint64_t)knob.cpu_base + rng_below((uint64_t)knob.cpu_lines);
+  if (!au_dm_in_window((long long)line)) {
+    return;
+  }
+  dl = dm_line_find(line, 1);
+  if (dl->cpu_head || dl->block_owns) {
+    return;
+  }
+  roll = (long long)rng_below((uint64_t)total);
+  if ((roll -= knob.rd_data) < 0) {
+    au_dm_cpu_read((long long)line, 1);
+  } else if ((roll -= knob.rd_inv) < 0) {
+    au_dm_cpu_read((long long)line, 3);
+  } else if ((roll -= knob.rd_cur) < 0) {
+    au_dm_cpu_read((long long)line, 2);
+  } else if ((roll -= knob.mem_inv) < 0) {
+    if (dl->cpu == CPU_I) {
+      au_dm_cpu_inv((long long)line);
+    }
+  } else if ((roll -= knob.write_full) < 0) {
+    au_dm_cpu_write((long long)line, -1);
+  } else if ((roll -= knob.write_partial) < 0) {
+    au_dm_cpu_write((long long)line, (long long)(rng_next() | 1u) & 0x7FFFFFFFFFFFFFFFll);
+  } else if ((roll -= knob.store) < 0) {
+    au_dm_cpu_store((long long)line, (long long)(rng_next() | 1u));
+  } else {
+    au_dm_cpu_evict((long long)line);
+  }
+}
+
+/* ------------------------------------------------------------------------
+ * Requests of the block to device-memory lines (called by the host model)
+ * ------------------------------------------------------------------------ */
+
+void au_dm_d2h_req(int opcode, int cqid, unsigned long long line) {
+  struct dm_txn *t;
+  dm.count_dev_req++;
+  dm_trace("D2H req opcode %d cqid 0x%x line 0x%llx", opcode, cqid, line);
+  if (cqid >= 0 && cqid < 4096 && dm.cqid_owner[cqid]) {
+    dm_error("D2H request reuses CQID 0x%x of an unfinished device-memory request", cqid);
+  }
+  t = txn_new(DM_DEVICE, line);
+  t->opcode = opcode;
+  t->cqid = cqid;
+  if (cqid >= 0 && cqid < 4096) {
+    dm.cqid_owner[cqid] = t;
+  }
+  line_schedule(t->dl);
+}
+
+/* Pull data for a GO-WritePull of a device-memory line */
+void au_dm_pull_data(int uqid, int bogus, int poison, const uint64_t *words) {
+  struct dm_txn *t = (uqid >= 0 && uqid < 4096) ? dm.uqid_owner[uqid] : NULL;
+  if (!t || t->phase != PH_PULL) {
+    dm_error("pull data for UQID 0x%x, which no device-memory write-pull waits for", uqid);
+    return;
+  }
+  dm.uqid_owner[uqid] = NULL;
+  if (au_host_uqid_give) {
+    au_host_uqid_give(uqid);
+  }
+  if (bogus) {
+    dm_error("bogus pull data for device-memory line 0x%llx", (unsigned long long)t->line);
+  }
+  if (poison) {
+    t->dl->poison_allowed = 1;
+  }
+  memcpy(t->words, words, sizeof(t->words));
+  t->poison = poison;
+  t->mask = ~0ull;
+  t->pull_got = 1;
+  m2s_send(t, 1, 0, 0);
+}
+
+int au_dm_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid) {
+  struct dm_txn *t = fifo_pop(&dm.rsp_fifo);
+  if (!t) {
+    return 0;
+  }
+  *opcode = t->go_op;
+  *state = t->go_state;
+  *cqid = t->cqid;
+  *uqid = t->uqid < 0 ? 0 : t->uqid;
+  t->go_sent = 1;
+  if (t->cqid >= 0 && dm.cqid_owner[t->cqid] == t && !t->want_data) {
+    dm.cqid_owner[t->cqid] = NULL;
+  }
+  dm_trace("H2D rsp op %d state %d cqid 0x%x line 0x%llx", *opcode, *state, *cqid,
+           (unsigned long long)t->line);
+  if (t->go_op == AU_H2D_GO_WRITE_PULL) {
+    t->phase = PH_PULL;
+  } else if (!t->want_data || t->data_sent) {
+    txn_done(t);
+  }
+  return 1;
+}
+
+int au_dm_h2d_data_pop(int *cqid, int *poison, svBitVecVal *data) {
+  struct dm_txn *t = fifo_pop(&dm.data_fifo);
+  if (!t) {
+    return 0;
+  }
+  *cqid = t->cqid;
+  *poison = t->poison;
+  words_to_vec32(t->words, data);
+  t->data_sent = 1;
+  if (t->go_sent) {
+    txn_done(t);
+  }
+  return 1;
+}
+
+/* ------------------------------------------------------------------------
+ * M2S and S2M (called by the channel model)
+ * ------------------------------------------------------------------------ */
+
+int au_dm_m2s_req_pop(int *opcode, int *snp, int *tag, long long *line) {
+  struct dm_txn *t = fifo_pop(&dm.req_fifo);
+  if (!t) {
+    return 0;
+  }
+  *opcode = t->m2s_opcode;
+  *snp = t->m2s_snp;
+  *tag = t->tag;
+  *line = (long long)t->line;
+  t->m2s_sent = 1;
+  t->m2s_sent_at = dm.now;
+  dm.count_m2s_req++;
+  dm_trace("M2S req %s snp %d tag 0x%x line 0x%llx", t->m2s_opcode ? "MemInv" : "MemRd",
+           t->m2s_snp, t->tag, (unsigned long long)t->line);
+
+  /* a caching read turns the granule to host bias or cancels a flip to device bias */
+  if (t->m2s_opcode == 0 && (t->m2s_snp == 1 || t->m2s_snp == 3) &&
+      au_dm_in_window((long long)t->line)) {
+    uint64_t granule = granule_of(t->line);
+    if (granule < DM_MAX_GRANULES) {
+      if (dm.bias[granule] == BIAS_DEVICE) {
+        dm.bias[granule] = BIAS_TO_HOST;
+      } else if (dm.bias[granule] == BIAS_TO_DEVICE) {
+        dm.cancel_seen[granule] = 1;
+      }
+    }
+  }
+  return 1;
+}
+
+int au_dm_m2s_rwd_pop(int *opcode, int *snp, int *tag, long long *line, int *poison,
+                      long long *mask, svBitVecVal *data) {
+  struct dm_txn *t = fifo_pop(&dm.rwd_fifo);
+  if (!t) {
+    return 0;
+  }
+  *opcode = t->m2s_opcode;
+  *snp = t->m2s_snp;
+  *tag = t->tag;
+  *line = (long long)t->line;
+  *poison = t->poison;
+  *mask = (long long)t->mask;
+  words_to_vec32(t->words, data);
+  t->m2s_sent = 1;
+  t->m2s_sent_at = dm.now;
+  dm.count_m2s_rwd++;
+  dm_trace("M2S rwd %s tag 0x%x line 0x%llx mask %016llx", t->m2s_opcode ? "MemWrPtl" : "MemWr",
+           t->tag, (unsigned long long)t->line, (unsigned long long)t->mask);
+  return 1;
+}
+
+static struct dm_txn *s2m_owner(int tag, const char *what) {
+  struct dm_txn *t = (tag >= 0 && tag < DM_TAGS) ? dm.tag_owner[tag] : NULL;
+  if (!t || !t->m2s_sent) {
+    dm_error("S2M %s with tag 0x%x, which no M2S request waits for", what, tag);
+    return NULL;
+  }
+  dm.tag_owner[tag] = NULL;
+  dm.m2s_out--;
+  return t;
+}
+
+void au_dm_s2m_ndr(int opcode, int tag) {
+  struct dm_txn *t;
+  dm.count_ndr++;
+  dm_trace("S2M NDR %d tag 0x%x", opcode, tag);
+  t = s2m_owner(tag, "NDR");
+  if (!t) {
+    return;
+  }
+  if (!t->m2s_rwd && t->m2s_opcode == 0) {
+    dm_error("S2M NDR answers MemRd of line 0x%llx (tag 0x%x), which needs a DRS",
+             (unsigned long long)t->line, tag);
+  }
+  if (t->m2s_rwd && opcode != 0) {
+    dm_error("S2M NDR opcode %d answers a write of line 0x%llx, expected Cmp", opcode,
+             (unsigned long long)t->line);
+  }
+  if (t->ref_ticket >= 0) {
+    au_ref_host_write_end(t->ref_ticket, 1, (long long)dm.now);
+    t->ref_ticket = -1;
+  }
+  if (t->kind == DM_DEVICE) {
+    if (t->opcode == AU_D2H_DIRTY_EVICT) {
+      t->dl->block_owns = 0;
+    }
+    if (t->recall_write) {
+      t->recall_write = 0;
+      device_answer(t);
+      return;
+    }
+    txn_done(t);
+    return;
+  }
+  txn_done(t);
+}
+
+void au_dm_s2m_drs(int tag, int poison, const svBitVecVal *data) {
+  struct dm_txn *t;
+  uint64_t words[AU_LINE_WORDS];
+  dm.count_drs++;
+  if (poison) {
+    dm.count_drs_poison++;
+  }
+  au_vec_to_words(data, words);
+  dm_trace("S2M DRS tag 0x%x poison %d word0 %016llx", tag, poison, (unsigned long long)words[0]);
+  t = s2m_owner(tag, "DRS");
+  if (!t) {
+    return;
+  }
+  if (t->m2s_rwd || t->m2s_opcode != 0) {
+    dm_error("S2M DRS answers a request without data of line 0x%llx (tag 0x%x)",
+             (unsigned long long)t->line, tag);
+    txn_done(t);
+    return;
+  }
+  if (poison && !t->dl->poison_allowed) {
+    dm_error("S2M DRS of line 0x%llx carries poison, but no error was injected on it",
+             (unsigned long long)t->line);
+  }
+
+  /* a caching read has made the granule host bias by the time its data returns */
+  if ((t->m2s_snp == 1 || t->m2s_snp == 3) && au_dm_in_window((long long)t->line)) {
+    uint64_t granule = granule_of(t->line);
+    if (granule < DM_MAX_GRANULES && dm.bias[granule] == BIAS_TO_HOST) {
+      dm.bias[granule] = BIAS_HOST;
+    }
+  }
+
+  if (t->kind == DM_DEVICE) {
+    memcpy(t->words, words, sizeof(words));
+    t->poison = poison;
+    device_answer(t);
+    return;
+  }
+
+  if (t->ref_ticket >= 0) {
+    au_ref_host_read_end(t->ref_ticket, words, poison, (long long)dm.now);
+    t->ref_ticket = -1;
+  }
+  if (t->kind == DM_CPU_READ && (t->snp == 1 || t->snp == 3)) {
+    struct dm_line *dl = t->dl;
+    memcpy(dl->cpu_words, words, sizeof(words));
+    dl->cpu_poison = poison;
+    dl->cpu = t->snp == 3 ? CPU_E : CPU_S;
+  } else if (t->kind == DM_CPU_STORE) {
+    struct dm_line *dl = t->dl;
+    int ticket;
+    memcpy(dl->cpu_words, words, sizeof(words));
+    dl->cpu_poison = poison;
+    merge_words(dl->cpu_words, t->words, t->mask);
+    if (t->mask == ~0ull) {
+      dl->cpu_poison = 0;
+    }
+    dl->cpu = CPU_M;
+    ticket = au_ref_host_write_begin((long long)t->line, t->words, t->mask, (long long)dm.now);
+    au_ref_host_write_end(ticket, 1, (long long)dm.now);
+  }
+  txn_done(t);
+}
+
+/* Advance the host side by one cycle */
+void au_dm_tick(long long cycle) {
+  dm.now = (uint64_t)cycle;
+  cpu_generate();
+
+  /* finish transactions that needed no message, and queue due answers */
+  for (unsigned slot = 0; slot < 4096; slot++) {
+    for (struct dm_line *dl = dm.lines_hash[slot]; dl; dl = dl->hash_next) {
+      struct dm_txn *t = dl->active;
+      if (!t) {
+        if (dl->cpu_head || dl->dev_head) {
+          line_schedule(dl);
+        }
+        continue;
+      }
+      if (t->phase == PH_DONE) {
+        txn_done(t);
+        continue;
+      }
+      if (t->kind == DM_DEVICE && t->phase == PH_GO) {
+        if (!t->go_queued && dm.now >= t->go_time) {
+          t->go_queued = 1;
+          fifo_push(&dm.rsp_fifo, t);
+        }
+        if (t->want_data && !t->data_queued && dm.now >= t->data_time) {
+          t->data_queued = 1;
+          fifo_push(&dm.data_fifo, t);
+        }
+      }
+    }
+  }
+}
+
+/* ------------------------------------------------------------------------
+ * Status
+ * ------------------------------------------------------------------------ */
+
+int au_dm_outstanding(void) { return dm.cpu_txns + dm.dev_txns; }
+
+int au_dm_errors(void) { return dm.errors; }
+
+unsigned long long au_dm_count(const char *name) {
+  if (strcmp(name, "m2s_req") == 0) return dm.count_m2s_req;
+  if (strcmp(name, "m2s_rwd") == 0) return dm.count_m2s_rwd;
+  if (strcmp(name, "s2m_ndr") == 0) return dm.count_ndr;
+  if (strcmp(name, "s2m_drs") == 0) return dm.count_drs;
+  if (strcmp(name, "drs_poison") == 0) return dm.count_drs_poison;
+  if (strcmp(name, "cache_rd") == 0) return dm.count_cache_rd;
+  if (strcmp(name, "cache_wr") == 0) return dm.count_cache_wr;
+  if (strcmp(name, "host_rd") == 0) return dm.count_host_rd;
+  if (strcmp(name, "host_wr") == 0) return dm.count_host_wr;
+  if (strcmp(name, "mem_err") == 0) return dm.count_mem_err;
+  if (strcmp(name, "cpu_hit") == 0) return dm.count_cpu_hit;
+  if (strcmp(name, "dev_req") == 0) return dm.count_dev_req;
+  if (strcmp(name, "recall") == 0) return dm.count_recall;
+  if (strcmp(name, "poison_wr") == 0) return dm.count_poison_wr;
+  return 0;
+}
+
+int au_dm_final_check(void) {
+  int reported = 0;
+  for (unsigned slot = 0; slot < 4096; slot++) {
+    for (struct dm_line *dl = dm.lines_hash[slot]; dl; dl = dl->hash_next) {
+      struct dm_txn *t = dl->active;
+      if (t && reported++ < 16) {
+        dm_error("unfinished %s of line 0x%llx (phase %d, M2S tag %d %s)",
+                 t->kind == DM_DEVICE ? "device request" : "CPU access",
+                 (unsigned long long)t->line, t->phase, t->tag,
+                 t->m2s_sent ? "sent" : "not sent");
+      }
+      if (dl->block_owns) {
+        dm_error("line 0x%llx is still owned by the block after its RdOwn", (unsigned long long)dl->addr);
+      }
+    }
+  }
+  for (int i = 0; i < DM_TICKETS; i++) {
+    if (dm.tickets[i].busy) {
+      dm_error("memory burst %d of the %s master not finished", i,
+               dm.tickets[i].master ? "host-path" : "cache-path");
+      break;
+    }
+  }
+  printf("au_dm: final check: %llu M2S requests, %llu with data, %llu NDR, %llu DRS, %d errors\n",
+         dm.count_m2s_req, dm.count_m2s_rwd, dm.count_ndr, dm.count_drs, dm.errors);
+  return dm.errors;
+}

@@ -1,0 +1,276 @@
+// CXL.mem channel model: M2S requests out, S2M responses in
+
+`include "au_assert.svh"
+
+module au_tb_m2s
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+  import au_tb_dm_pkg::*;
+#(
+    parameter au_cfg_t Cfg = AuCfgDefault,
+
+    // credits this model grants the block
+    parameter int unsigned S2mNdrCredits = 16,
+    parameter int unsigned S2mDrsCredits = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // M2S request
+    output logic     m2s_req_valid_o,
+    output m2s_req_t m2s_req_o,
+    input  logic     m2s_req_credit_i,
+
+    // M2S request with data
+    output logic     m2s_rwd_valid_o,
+    output m2s_rwd_t m2s_rwd_o,
+    input  logic     m2s_rwd_credit_i,
+
+    // S2M no-data response
+    input  logic     s2m_ndr_valid_i,
+    input  s2m_ndr_t s2m_ndr_i,
+    output logic     s2m_ndr_credit_o,
+
+    // S2M data response
+    input  logic     s2m_drs_valid_i,
+    input  s2m_drs_t s2m_drs_i,
+    output logic     s2m_drs_credit_o
+);
+
+
+  // Channel indices for the starvation and delay knobs
+  localparam int NumChans = 4;
+  localparam int ChanReq = 0;
+  localparam int ChanRwd = 1;
+  localparam int ChanNdr = 2;
+  localparam int ChanDrs = 3;
+  localparam int unsigned CreditStartDelay = 4;
+
+  string chan_names[NumChans] = '{"m2s_req", "m2s_rwd", "s2m_ndr", "s2m_drs"};
+  string knob_names[15] = '{
+      "cpu_rate",
+      "cpu_base",
+      "cpu_lines",
+      "cpu_max",
+      "cpu_rd_data",
+      "cpu_rd_inv",
+      "cpu_rd_cur",
+      "cpu_mem_inv",
+      "cpu_wr_full",
+      "cpu_wr_partial",
+      "cpu_store",
+      "cpu_evict",
+      "home_delay",
+      "mem_err_pm",
+      "dm_verbose"
+  };
+
+  longint unsigned starve_start[NumChans];
+  longint unsigned starve_cycles[NumChans];
+  int unsigned delay_pct[NumChans];
+  int unsigned rng_state;
+
+  // Credits held for the block's receivers, and the S2M receive side
+  int unsigned req_credits;
+  int unsigned rwd_credits;
+  s2m_ndr_t ndr_buffer[$];
+  s2m_drs_t drs_buffer[$];
+  int unsigned ndr_out;
+  int unsigned drs_out;
+  int unsigned ndr_due;
+  int unsigned drs_due;
+  int unsigned ready_wait;
+  int unsigned errors;
+
+  initial begin
+    int unsigned seed;
+    longint value;
+    string text;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    au_dm_init(seed);
+    rng_state = seed * 32'h85EB_CA6B + 32'h2545_F491;
+    foreach (knob_names[k]) begin
+      if ($value$plusargs({knob_names[k], "=%d"}, value)) void'(au_dm_knob(knob_names[k], value));
+    end
+    for (int c = 0; c < NumChans; c++) begin
+      starve_start[c] = 0;
+      starve_cycles[c] = 0;
+      delay_pct[c] = 0;
+      if ($value$plusargs({"starve_", chan_names[c], "=%s"}, text)) begin
+        if ($sscanf(text, "%d:%d", starve_start[c], starve_cycles[c]) != 2) begin
+          channel_error({"bad +starve_", chan_names[c], ", expected <start>:<cycles>"});
+        end
+      end
+      void'($value$plusargs({"delay_", chan_names[c], "=%d"}, delay_pct[c]));
+    end
+  end
+
+  function automatic void channel_error(string what);
+    errors++;
+    au_tb_axi_pkg::au_ref_fail({"M2S channel model: ", what});
+  endfunction
+
+  // Knob access for tests
+  function automatic void set_starve(string name, longint unsigned start_cycle,
+                                     longint unsigned cycles);
+    for (int c = 0; c < NumChans; c++) begin
+      if (chan_names[c] == name) begin
+        starve_start[c]  = start_cycle;
+        starve_cycles[c] = cycles;
+        return;
+      end
+    end
+    channel_error({"unknown channel ", name});
+  endfunction
+
+  function automatic void set_delay(string name, int unsigned pct);
+    for (int c = 0; c < NumChans; c++) begin
+      if (chan_names[c] == name) begin
+        delay_pct[c] = pct;
+        return;
+      end
+    end
+    channel_error({"unknown channel ", name});
+  endfunction
+
+  function automatic bit roll(int unsigned pct);
+    rng_state = rng_state * 32'd1664525 + 32'd1013904223;
+    return ((rng_state >> 8) % 100) < pct;
+  endfunction
+
+  // A channel may move this cycle unless starved or delayed
+  function automatic bit chan_open(int c);
+    longint unsigned now = au_tb_axi_pkg::cycle_count;
+    if (starve_cycles[c] != 0 && now >= starve_start[c] && now - starve_start[c] < starve_cycles[c]) begin
+      return 1'b0;
+    end
+    if (delay_pct[c] != 0 && roll(delay_pct[c])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m2s_req_valid_o <= 1'b0;
+      m2s_req_o <= '0;
+      m2s_rwd_valid_o <= 1'b0;
+      m2s_rwd_o <= '0;
+      s2m_ndr_credit_o <= 1'b0;
+      s2m_drs_credit_o <= 1'b0;
+      req_credits <= 0;
+      rwd_credits <= 0;
+      ndr_buffer.delete();
+      drs_buffer.delete();
+      ndr_out <= 0;
+      drs_out <= 0;
+      ndr_due <= S2mNdrCredits;
+      drs_due <= S2mDrsCredits;
+      ready_wait <= CreditStartDelay;
+      au_dm_reset();
+    end else begin
+      automatic int unsigned req_held = req_credits + 32'(m2s_req_credit_i);
+      automatic int unsigned rwd_held = rwd_credits + 32'(m2s_rwd_credit_i);
+      automatic int unsigned ndr_o = ndr_out;
+      automatic int unsigned drs_o = drs_out;
+      automatic int unsigned ndr_d = ndr_due;
+      automatic int unsigned drs_d = drs_due;
+      int opcode;
+      int snp;
+      int tag;
+      int poison;
+      longint line_addr;
+      longint mask;
+      bit [LineBits-1:0] data;
+
+      // Count the credits the block returns
+      if (req_held > Cfg.M2sReqCredits) channel_error("block returned too many M2S request credits");
+      if (rwd_held > Cfg.M2sRwdCredits) begin
+        channel_error("block returned too many M2S request-with-data credits");
+      end
+
+      // Take the block's responses
+      if (s2m_ndr_valid_i) begin
+        if (ndr_o == 0) channel_error("S2M NDR sent without a credit");
+        else ndr_o--;
+        ndr_buffer.push_back(s2m_ndr_i);
+      end
+      if (s2m_drs_valid_i) begin
+        if (drs_o == 0) channel_error("S2M DRS sent without a credit");
+        else drs_o--;
+        drs_buffer.push_back(s2m_drs_i);
+      end
+      if (chan_open(ChanNdr) && ndr_buffer.size() != 0) begin
+        automatic s2m_ndr_t msg = ndr_buffer.pop_front();
+        au_dm_s2m_ndr(int'(msg.opcode), int'(msg.tag));
+        ndr_d++;
+      end
+      if (chan_open(ChanDrs) && drs_buffer.size() != 0) begin
+        automatic s2m_drs_t msg = drs_buffer.pop_front();
+        au_dm_s2m_drs(int'(msg.tag), int'(msg.poison), msg.data);
+        drs_d++;
+      end
+
+      // Return S2M credits once ready
+      s2m_ndr_credit_o <= 1'b0;
+      s2m_drs_credit_o <= 1'b0;
+      if (ready_wait != 0) begin
+        ready_wait <= ready_wait - 1;
+      end else begin
+        if (ndr_d != 0) begin
+          s2m_ndr_credit_o <= 1'b1;
+          ndr_d--;
+          ndr_o++;
+        end
+        if (drs_d != 0) begin
+          s2m_drs_credit_o <= 1'b1;
+          drs_d--;
+          drs_o++;
+        end
+      end
+
+      // Advance the host side
+      au_dm_tick(longint'(au_tb_axi_pkg::cycle_count));
+
+      // Send at most one message per channel
+      m2s_req_valid_o <= 1'b0;
+      if (req_held != 0 && chan_open(ChanReq) && au_dm_m2s_req_pop(
+              opcode, snp, tag, line_addr
+          ) != 0) begin
+        m2s_req_valid_o <= 1'b1;
+        m2s_req_o.opcode <= m2s_req_opcode_e'(opcode);
+        m2s_req_o.snp_type <= m2s_snp_type_e'(snp);
+        m2s_req_o.tag <= mem_tag_t'(tag);
+        m2s_req_o.addr <= line_addr_t'(line_addr);
+        req_held--;
+      end
+      m2s_rwd_valid_o <= 1'b0;
+      if (rwd_held != 0 && chan_open(ChanRwd) && au_dm_m2s_rwd_pop(
+              opcode, snp, tag, line_addr, poison, mask, data
+          ) != 0) begin
+        m2s_rwd_valid_o <= 1'b1;
+        m2s_rwd_o.opcode <= m2s_rwd_opcode_e'(opcode);
+        m2s_rwd_o.snp_type <= m2s_snp_type_e'(snp);
+        m2s_rwd_o.tag <= mem_tag_t'(tag);
+        m2s_rwd_o.addr <= line_addr_t'(line_addr);
+        m2s_rwd_o.poison <= poison[0];
+        m2s_rwd_o.mask <= line_mask_t'(mask);
+        m2s_rwd_o.data <= data;
+        rwd_held--;
+      end
+
+      req_credits <= req_held;
+      rwd_credits <= rwd_held;
+      ndr_out <= ndr_o;
+      drs_out <= drs_o;
+      ndr_due <= ndr_d;
+      drs_due <= drs_d;
+    end
+  end
+
+  // Channel rules
+  `AU_ASSERT_KNOWN(S2mValidKnown_A, {s2m_ndr_valid_i, s2m_drs_valid_i})
+  `AU_ASSERT_KNOWN(M2sCreditsKnown_A, {m2s_req_credit_i, m2s_rwd_credit_i})
+  `AU_ASSERT(NdrPayloadKnown_A, !s2m_ndr_valid_i || !$isunknown(s2m_ndr_i))
+  `AU_ASSERT(DrsTagKnown_A, !s2m_drs_valid_i || !$isunknown({s2m_drs_i.tag, s2m_drs_i.poison}))
+
+endmodule

@@ -1,0 +1,465 @@
+// Device-memory test sequences, included in the harness after the main tests
+
+  // Window of the device-memory tests: eight granules of 64 KiB, 4 KiB interleave
+  localparam longint unsigned DmBase = 64'h400_0000;
+  localparam int DmGranuleShift = 16;
+  localparam int DmInterleaveShift = 12;
+  localparam longint unsigned DmGranuleLines = 64'd1 << (DmGranuleShift - 6);
+  localparam int DmGranules = 8;
+  localparam longint unsigned DmLines = DmGranuleLines * DmGranules;
+
+  longint unsigned dm_flip_timeout = 200000;
+
+  function automatic longint unsigned dm_line(int granule, int index);
+    return DmBase + longint'(granule) * DmGranuleLines + longint'(index);
+  endfunction
+
+  function automatic longint unsigned dm_count(string name);
+    return au_dm_count(name);
+  endfunction
+
+  function automatic void dm_expect_delta(string name, longint unsigned prior, longint unsigned delta);
+    longint unsigned now = au_dm_count(name);
+    check(now - prior == delta, $sformatf("device-memory counter %s moved by %0d, expected %0d",
+                                          name, now - prior, delta));
+  endfunction
+
+  // APB accesses in the pclk domain
+  task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                            output bit error);
+`ifdef AU_TB_SELFTEST
+    au_ref_fail({test_name, ": the self-test builds have no register block"});
+    rdata = '0;
+    error = 1'b1;
+`else
+    int waited = 0;
+    @(negedge pclk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = wdata;
+    apb_pstrb = 4'hf;
+    @(negedge pclk);
+    apb_penable = 1'b1;
+    do begin
+      @(posedge pclk);
+      waited++;
+    end while (pready !== 1'b1 && waited < 100000);
+    rdata = prdata;
+    error = pslverr === 1'b1 || pready !== 1'b1;
+    @(negedge pclk);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    if (pready !== 1'b1) au_ref_fail($sformatf("%s: APB access to %03x never completed", test_name, addr));
+`endif
+  endtask
+
+  task automatic reg_write(bit [11:0] addr, bit [31:0] value);
+    bit [31:0] rdata;
+    bit error;
+    apb_access(1'b1, addr, value, rdata, error);
+    check(!error, $sformatf("APB write of %08x to %03x answered PSLVERR", value, addr));
+  endtask
+
+  task automatic reg_read(bit [11:0] addr, output bit [31:0] value);
+    bit error;
+    apb_access(1'b0, addr, '0, value, error);
+    check(!error, $sformatf("APB read of %03x answered PSLVERR", addr));
+  endtask
+
+  // Register layout of the register block, filled in from its header
+  bit regs_known = 1'b0;
+
+  function automatic bit regs_ready();
+    if (!regs_known) au_ref_fail({test_name, ": the register block and its map are not in this build"});
+    return regs_known;
+  endfunction
+
+  // Program the device-memory window and tell the host models
+  task automatic dm_window();
+`ifndef AU_TB_SELFTEST
+    if (!regs_ready()) return;
+`endif
+    au_dm_config(DmBase, DmLines, DmInterleaveShift, DmGranuleShift);
+    note($sformatf("device-memory window at line %h, %0d granules of %0d lines", DmBase, DmGranules,
+                   DmGranuleLines));
+  endtask
+
+  // Start a software flip of one granule
+  task automatic dm_flip_start(int granule, bit to_device);
+    if (!regs_ready()) return;
+    au_dm_bias_set(granule, to_device ? BiasToDevice : BiasToHost);
+    note($sformatf("software flip of granule %0d to %s bias", granule, to_device ? "device" : "host"));
+  endtask
+
+  // Wait until the flip of a granule has ended; returns whether it was cancelled
+  task automatic dm_flip_wait(int granule, output bit cancelled);
+    cancelled = 1'b0;
+    if (!regs_ready()) return;
+  endtask
+
+  task automatic dm_flip(int granule, bit to_device);
+    bit cancelled;
+    dm_flip_start(granule, to_device);
+    dm_flip_wait(granule, cancelled);
+    check(!cancelled, $sformatf("flip of granule %0d was cancelled", granule));
+  endtask
+
+  // Wait until the host side has no access of the CPU or the block open
+  task automatic dm_wait_host(string what);
+    longint unsigned start = cycle_count;
+    while (au_dm_outstanding() != 0 && cycle_count - start < watchdog_cycles) @(posedge clk);
+    check(au_dm_outstanding() == 0, {what, ": host accesses to device memory did not finish"});
+  endtask
+
+  // Flush the CPU caches before the end-of-test drain
+  task automatic dm_flush_host();
+    void'(au_dm_knob("cpu_rate", 0));
+    au_dm_cpu_flush();
+    wait_quiet("CPU cache flush");
+  endtask
+
+  // Random accelerator traffic over host memory and a range of the window
+  task automatic dm_mixed_traffic(int port_mask, int count, longint unsigned dm_first,
+                                  int unsigned dm_lines, int unsigned dm_pct);
+    for (int i = 0; i < count; i++) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (port_mask[p]) begin
+          if (test_rng.percent(dm_pct)) begin
+            gen.base_line = dm_first;
+            gen.lines = dm_lines;
+          end else begin
+            gen.base_line = 'h10_0000;
+            gen.lines = 96;
+          end
+          masters[p].push(gen.make(test_rng.percent(50)));
+        end
+      end
+    end
+  endtask
+
+  // CPU traffic of every kind on the window, without the accelerator
+  task automatic test_dm_host_traffic();
+    dm_window();
+    void'(au_dm_knob("cpu_base", longint'(DmBase)));
+    void'(au_dm_knob("cpu_lines", 96));
+    void'(au_dm_knob("cpu_rate", 300));
+    gen.id_count = 16;
+    gen.max_len = 8;
+    set_backpressure(70, 70);
+    note("CPU reads of every snoop type, MemInv, full and partial writes on the window");
+    random_traffic((1 << Ports) - 1, 60, 50);
+    clocks(30000);
+    note($sformatf("%0d M2S requests, %0d with data, %0d CPU cache hits", dm_count("m2s_req"),
+                   dm_count("m2s_rwd"), dm_count("cpu_hit")));
+    check(dm_count("m2s_req") > 100 && dm_count("m2s_rwd") > 50, "too few M2S requests were sent");
+  endtask
+
+  // Random mixed traffic with software flips both ways and host accesses that force flips
+  task automatic test_dm_random_mixed();
+    dm_window();
+    gen.id_count = 16;
+    gen.max_len = 8;
+    set_backpressure(80, 80);
+    dm_flip(0, 1'b1);
+    dm_flip(1, 1'b1);
+    void'(au_dm_knob("cpu_base", longint'(dm_line(0, 0))));
+    void'(au_dm_knob("cpu_lines", 4 * DmGranuleLines));
+    void'(au_dm_knob("cpu_rate", 60));
+    void'(au_dm_knob("cpu_rd_data", 5));
+    void'(au_dm_knob("cpu_rd_inv", 3));
+    note("accelerator and CPU traffic over host memory and four granules");
+    for (int round = 0; round < 4; round++) begin
+      for (int g = 0; g < 4; g++) begin
+        dm_mixed_traffic((1 << Ports) - 1, 30, dm_line(g, 0), 24, 60);
+      end
+      clocks(3000);
+      dm_flip(2 + round % 2, 1'b1);
+      dm_mixed_traffic((1 << Ports) - 1, 30, dm_line(2, 0), 48, 70);
+      clocks(2000);
+      dm_flip(round % 2, 1'b0);
+    end
+  endtask
+
+  // A flip in each direction while accelerator writes into the granule are in flight
+  task automatic test_dm_flip_writes_in_flight();
+    int granule = 1;
+    dm_window();
+    dm_flip(granule, 1'b1);
+    gen.id_count = 16;
+    gen.max_len = 4;
+    gen.streaming_pct = 10;
+    gen.direct_pct = 5;
+    set_backpressure(100, 90);
+    for (int direction = 0; direction < 2; direction++) begin
+      bit to_device = direction != 0;
+      int written = 0;
+      gen.base_line = dm_line(granule, 0);
+      gen.lines = 32;
+      for (int i = 0; i < 24; i++) begin
+        for (int p = 0; p < Ports; p++) masters[p].push(gen.make(1'b1));
+      end
+      while (writes_accepted[0] < 4) @(posedge clk);
+      note($sformatf("flip to %s bias with writes in flight", to_device ? "device" : "host"));
+      dm_flip(granule, to_device);
+      for (int p = 0; p < Ports; p++) written += writes_accepted[p] - writes_done[p];
+      note($sformatf("%0d writes still open when the flip ended", written));
+      wait_quiet("writes around the flip");
+    end
+  endtask
+
+  // A caching host read cancels a flip to device bias (design review cases 13 and 14)
+  task automatic test_dm_flip_cancel(bit fill_trackers);
+    int granule = 2;
+    bit cancelled;
+    longint unsigned prior;
+    longint unsigned started;
+    longint unsigned target = dm_line(granule, 5);
+    dm_window();
+    if (fill_trackers) begin
+      // One dirty CPU line, so that its recall needs a write-back through M2S
+      au_dm_cpu_store(longint'(dm_line(granule, 700)), -1);
+      dm_wait_host("CPU store");
+    end
+    void'(au_dm_knob("home_delay", 400));
+    prior = dm_count("recall");
+    dm_flip_start(granule, 1'b1);
+    started = cycle_count;
+    while (dm_count("recall") == prior && cycle_count - started < dm_flip_timeout) @(posedge clk);
+    note("recalls under way, caching host reads arrive");
+    if (fill_trackers) begin
+      for (int i = 0; i < 2 * int'(Cfg.M2sReqCredits); i++) begin
+        au_dm_cpu_read(longint'(dm_line(granule, 100 + i)), DmSnpData);
+      end
+    end else begin
+      au_dm_cpu_read(longint'(target), DmSnpData);
+    end
+    dm_wait_host("caching reads during the flip");
+    check(au_dm_cancel_seen(granule) != 0, "no caching read reached the block during the flip");
+    dm_flip_wait(granule, cancelled);
+    check(cancelled, "a caching host read did not cancel the flip to device bias");
+    au_dm_bias_set(granule, BiasHost);
+    void'(au_dm_knob("home_delay", 16));
+
+    note("the granule stays in host bias");
+    prior = count_of("rd_curr");
+    read_line(0, 1, target, CacheWriteBack);
+    wait_quiet("read of the granule");
+    expect_delta("rd_curr", prior, 1);
+  endtask
+
+  // Accelerator partial write to a host-bias line, then a host read of it (design review case 12)
+  task automatic test_dm_host_bias_partial_write();
+    longint unsigned target = dm_line(3, 9);
+    longint unsigned own = count_of("rd_own");
+    longint unsigned evicts = count_of("dirty_evict");
+    dm_window();
+    set_backpressure(100, 100);
+    write_line(0, 1, target, CacheWriteBack, 1'b0);
+    while (writes_done[0] == 0) @(posedge clk);
+    note("write answered, host reads the line at once");
+    au_dm_cpu_read(longint'(target), DmSnpData);
+    au_dm_cpu_read(longint'(target + 1), DmSnpCur);
+    wait_quiet("host read after the partial write");
+    expect_delta("rd_own", own, 1);
+    expect_delta("dirty_evict", evicts, 1);
+  endtask
+
+  // Device write-back of a line, then a host read of it through the other master
+  task automatic test_dm_writeback_host_read();
+    int granule = 4;
+    longint unsigned writes;
+    dm_window();
+    dm_flip(granule, 1'b1);
+`ifndef AU_TB_SELFTEST
+    u_cache_mem.min_latency = 150;
+    u_cache_mem.max_latency = 300;
+`endif
+    for (int i = 0; i < 8; i++) write_line(i % Ports, i, dm_line(granule, i), CacheWriteBack);
+    wait_quiet("dirty device-bias lines");
+    writes = dm_count("cache_wr");
+
+    note("direct read writes a line back, a non-caching host read follows");
+    read_line(0, 9, dm_line(granule, 0), CacheDirect);
+    while (dm_count("cache_wr") == writes) @(posedge clk);
+    au_dm_cpu_read(longint'(dm_line(granule, 0)), DmSnpCur);
+    wait_quiet("write-back and host read");
+
+    note("a caching host read flips the granule and reads the written-back lines");
+    au_dm_cpu_read(longint'(dm_line(granule, 1)), DmSnpData);
+    for (int i = 2; i < 8; i++) au_dm_cpu_read(longint'(dm_line(granule, i)), DmSnpCur);
+    wait_quiet("flip to host bias");
+    check(dm_count("cache_wr") - writes >= 8, "the flip did not write back every dirty line");
+`ifndef AU_TB_SELFTEST
+    u_cache_mem.min_latency = 4;
+    u_cache_mem.max_latency = 60;
+`endif
+  endtask
+
+  // A host read of a dirty device-bias granule completes while D2H requests are starved
+  task automatic test_dm_flip_d2h_starved();
+    int granule = 5;
+    longint unsigned window = 30000;
+    longint unsigned start;
+    dm_window();
+    dm_flip(granule, 1'b1);
+    for (int i = 0; i < 16; i++) write_line(i % Ports, i, dm_line(granule, 3 * i), CacheWriteBack, i % 2 == 0);
+    wait_quiet("dirty device-bias lines");
+`ifndef AU_TB_SELFTEST
+    u_cxl.set_starve("d2h_req", u_cxl.cycles(), window);
+`endif
+    start = cycle_count;
+    note($sformatf("D2H requests starved for %0d cycles, caching host read of the granule", window));
+    au_dm_cpu_read(longint'(dm_line(granule, 3)), DmSnpInv);
+    dm_wait_host("host read during the starvation");
+    note($sformatf("host read done after %0d cycles", cycle_count - start));
+    check(cycle_count - start < window, "the host read waited for the starved D2H request channel");
+  endtask
+
+  // Memory errors on a fill, on a host read and on a write
+  task automatic test_dm_mem_error();
+    int granule = 6;
+    longint unsigned fill = dm_line(granule, 1);
+    longint unsigned host_read = dm_line(3, 2);
+    longint unsigned victim = dm_line(granule, 3);
+    longint unsigned decerr = dm_line(granule, 4);
+    dm_window();
+    dm_flip(granule, 1'b1);
+
+    note("SLVERR on a fill");
+    au_dm_inject_mem_error(longint'(fill), MasterCache, 0, 2);
+    au_ref_expect_error(longint'(fill), 1, 1);
+    read_line(0, 1, fill, CacheWriteBack);
+    wait_quiet("failed fill");
+
+    note("SLVERR on a host read");
+    au_dm_inject_mem_error(longint'(host_read), MasterHost, 0, 2);
+    begin
+      longint unsigned poisoned = dm_count("drs_poison");
+      au_dm_cpu_read(longint'(host_read), DmSnpCur);
+      dm_wait_host("failed host read");
+      dm_expect_delta("drs_poison", poisoned, 1);
+    end
+
+    note("SLVERR and DECERR on write-backs");
+    write_line(0, 2, victim, CacheWriteBack);
+    write_line(0, 3, decerr, CacheWriteBack);
+    wait_quiet("dirty lines");
+    au_dm_inject_mem_error(longint'(victim), MasterCache, 1, 2);
+    au_dm_inject_mem_error(longint'(decerr), MasterCache, 1, 3);
+    read_line(0, 4, victim, CacheDirect);
+    read_line(0, 5, decerr, CacheDirect);
+    wait_quiet("failed write-backs");
+    check(dm_count("mem_err") >= 4, "not every injected memory error was used");
+  endtask
+
+  // A host request outside the window
+  task automatic test_dm_outside_window();
+    longint unsigned outside = DmBase + DmLines + 5;
+    longint unsigned reads = dm_count("host_rd") + dm_count("cache_rd");
+    longint unsigned writes = dm_count("host_wr") + dm_count("cache_wr");
+    dm_window();
+    note("MemRd and MemWr below and above the window");
+    au_dm_allow_poison(longint'(outside));
+    au_dm_allow_poison(longint'(DmBase - 1));
+    au_dm_cpu_read(longint'(outside), DmSnpCur);
+    au_dm_cpu_read(longint'(DmBase - 1), DmSnpData);
+    au_dm_cpu_write(longint'(outside + 1), -1);
+    au_dm_cpu_write(longint'(DmBase - 2), 64'hff);
+    dm_wait_host("requests outside the window");
+    check(dm_count("host_rd") + dm_count("cache_rd") == reads, "a request outside the window reached memory");
+    check(dm_count("host_wr") + dm_count("cache_wr") == writes, "a write outside the window reached memory");
+  endtask
+
+  // Core reset in the middle of a flip, and an M2S request in the first cycle after it
+  task automatic test_dm_core_reset_flip();
+    int granule = 7;
+    longint unsigned prior;
+    longint unsigned released;
+    longint unsigned first_credit;
+    dm_window();
+    void'(au_dm_knob("home_delay", 300));
+    prior = dm_count("recall");
+    dm_flip_start(granule, 1'b1);
+    while (dm_count("recall") < prior + 4 && cycle_count < max_cycles) @(posedge clk);
+    note("core reset during the flip to device bias");
+    core_reset(16);
+    released = cycle_count;
+    clear_stats();
+    void'(au_dm_knob("home_delay", 16));
+    au_dm_cpu_read(longint'(dm_line(granule, 8)), DmSnpCur);
+    first_credit = 0;
+    while (au_dm_outstanding() != 0 && cycle_count - released < 20000) begin
+      @(posedge clk);
+`ifndef AU_TB_SELFTEST
+      if (first_credit == 0 && m2s_req_credit) first_credit = cycle_count;
+`endif
+    end
+    note($sformatf("first M2S credit %0d cycles after the release", first_credit - released));
+    check(au_dm_outstanding() == 0, "the M2S request after reset was not answered");
+    check(first_credit - released >= longint'(NumSets), "an M2S credit came before the reset sequence ended");
+    dm_window();
+    begin
+      longint unsigned reads = count_of("rd_curr");
+      read_line(0, 1, dm_line(granule, 9), CacheWriteBack);
+      wait_quiet("read after reset");
+      expect_delta("rd_curr", reads, 1);
+    end
+  endtask
+
+  // M2S write-back starved during a flip to device bias (design review case 2)
+  task automatic test_dm_flip_rwd_starved();
+    int granule = 3;
+    longint unsigned dirty = dm_line(granule, 17);
+    longint unsigned window = 6000;
+    longint unsigned start;
+    longint unsigned recalls;
+    bit cancelled;
+    dm_window();
+    au_dm_cpu_store(longint'(dirty), -1);
+    dm_wait_host("CPU store");
+    recalls = dm_count("recall");
+    u_m2s.set_starve("m2s_rwd", cycle_count, window);
+    start = cycle_count;
+    note($sformatf("M2S request-with-data starved for %0d cycles during a flip to device bias", window));
+    dm_flip_start(granule, 1'b1);
+    dm_flip_wait(granule, cancelled);
+    check(!cancelled, "the flip was cancelled");
+    check(cycle_count - start >= window, "the flip ended before the host's write-back was answered");
+    au_dm_bias_set(granule, BiasDevice);
+    dm_expect_delta("recall", recalls, DmGranuleLines);
+
+    note("accelerator reads the recalled line from device memory");
+    read_line(0, 1, dirty, CacheWriteBack);
+    read_line(0, 2, dirty + 1, CacheWriteBack);
+  endtask
+
+  function automatic bit dm_test_exists(string name);
+    case (name)
+      "dm_host_traffic", "dm_random_mixed", "dm_flip_writes_in_flight", "dm_flip_cancel",
+          "dm_flip_cancel_trackers", "dm_host_bias_partial_write", "dm_writeback_host_read",
+          "dm_flip_d2h_starved", "dm_mem_error", "dm_outside_window", "dm_core_reset_flip",
+          "dm_flip_rwd_starved":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic dm_run_test(string name);
+    case (name)
+      "dm_host_traffic": test_dm_host_traffic();
+      "dm_random_mixed": test_dm_random_mixed();
+      "dm_flip_writes_in_flight": test_dm_flip_writes_in_flight();
+      "dm_flip_cancel": test_dm_flip_cancel(1'b0);
+      "dm_flip_cancel_trackers": test_dm_flip_cancel(1'b1);
+      "dm_host_bias_partial_write": test_dm_host_bias_partial_write();
+      "dm_writeback_host_read": test_dm_writeback_host_read();
+      "dm_flip_d2h_starved": test_dm_flip_d2h_starved();
+      "dm_mem_error": test_dm_mem_error();
+      "dm_outside_window": test_dm_outside_window();
+      "dm_core_reset_flip": test_dm_core_reset_flip();
+      "dm_flip_rwd_starved": test_dm_flip_rwd_starved();
+      default: ;
+    endcase
+  endtask
