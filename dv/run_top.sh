@@ -121,7 +121,7 @@ echo "=== top_$build: compile C models"
 objects=()
 for file in "${c_sources[@]}"; do
   object="$out/$(basename "${file%.c}").o"
-  if ! gcc -O2 -g -Wall -fPIC -I"$vlt_include" -I"$root/dv/model" -c "$file" -o "$object"; then
+  if ! gcc -O2 -g -Wall -fPIC -I"$vlt_include" -I"$root/dv/model" -I"$root/sw" -c "$file" -o "$object"; then
     echo "=== top_$build: C BUILD FAILED ($file)"
     echo "0 passed, ${#tests[@]} failed"
     exit 1
@@ -130,6 +130,8 @@ for file in "${c_sources[@]}"; do
 done
 
 echo "=== top_$build: verilate and build (log in $out/build.log)"
+# Relink every time, because make does not see changed C model objects
+rm -f "$out/obj/au_tb_top"
 if ! verilator --binary --timing --assert -j "$jobs" \
     --x-initial unique --x-assign unique \
     -Wno-fatal -Wno-lint -Wno-style \

@@ -5,6 +5,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "au_dcoh_regs.h"
 #include "au_dpi.h"
 
 #define DM_TAGS 65536
@@ -1454,4 +1455,45 @@ int au_dm_final_check(void) {
   printf("au_dm: final check: %llu M2S requests, %llu with data, %llu NDR, %llu DRS, %d errors\n",
          dm.count_m2s_req, dm.count_m2s_rwd, dm.count_ndr, dm.count_drs, dm.errors);
   return dm.errors;
+}
+
+/* Register offsets and fields of the register header, by name */
+long long au_regs_const(const char *name) {
+#define REG_CONST(x) {#x, (long long)(x)}
+  static const struct {
+    const char *name;
+    long long value;
+  } table[] = {REG_CONST(AU_DM_BASE_LO_OFFSET),
+               REG_CONST(AU_DM_BASE_LO_BASE_SHIFT),
+               REG_CONST(AU_DM_BASE_HI_OFFSET),
+               REG_CONST(AU_DM_SIZE_OFFSET),
+               REG_CONST(AU_DM_INTERLEAVE_OFFSET),
+               REG_CONST(AU_BIAS_GRANULE_OFFSET),
+               REG_CONST(AU_FLIP_REQ_OFFSET),
+               REG_CONST(AU_FLIP_REQ_GRANULE_SHIFT),
+               REG_CONST(AU_FLIP_REQ_TO_DEVICE_SHIFT),
+               REG_CONST(AU_FLIP_REQ_START_SHIFT),
+               REG_CONST(AU_FLIP_STATUS_OFFSET),
+               REG_CONST(AU_FLIP_STATUS_PENDING_SHIFT),
+               REG_CONST(AU_FLIP_STATUS_BUSY_SHIFT),
+               REG_CONST(AU_FLIP_STATUS_LAST_CANCELLED_SHIFT),
+               REG_CONST(AU_FLIP_STATUS_LAST_GRANULE_SHIFT),
+               REG_CONST(AU_FLIP_STATUS_LAST_GRANULE_MASK),
+               REG_CONST(AU_BIAS_QUERY_OFFSET),
+               REG_CONST(AU_BIAS_QUERY_VALID_SHIFT),
+               REG_CONST(AU_BIAS_QUERY_DEVICE_SHIFT),
+               REG_CONST(AU_IRQ_STATUS_OFFSET),
+               REG_CONST(AU_IRQ_STATUS_FLIP_DONE_SHIFT),
+               REG_CONST(AU_IRQ_STATUS_FLIP_CANCELLED_SHIFT),
+               REG_CONST(AU_ERR_STATUS_OFFSET),
+               REG_CONST(AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_MEMORY)),
+               REG_CONST(AU_ERR_CLASS_MEMORY)};
+#undef REG_CONST
+  for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
+    if (strcmp(name, table[i].name) == 0) {
+      return table[i].value;
+    }
+  }
+  dm_error("register constant %s is not in the register header", name);
+  return 0;
 }

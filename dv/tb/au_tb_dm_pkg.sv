@@ -117,6 +117,9 @@ package au_tb_dm_pkg;
   import "DPI-C" function int au_dm_cpu_state(input longint line_addr);
   import "DPI-C" function void au_dm_allow_poison(input longint line_addr);
 
+  // Register header constants by name
+  import "DPI-C" function longint au_regs_const(input string name);
+
   // Status
   import "DPI-C" function int au_dm_outstanding();
   import "DPI-C" function int au_dm_errors();

@@ -188,7 +188,8 @@ module au_tb_m2s
         channel_error("block returned too many M2S request-with-data credits");
       end
 
-      // Take the block's responses
+      // Take the block's responses, which count as progress for the watchdog
+      if (s2m_ndr_valid_i || s2m_drs_valid_i) au_tb_axi_pkg::last_progress = au_tb_axi_pkg::cycle_count;
       if (s2m_ndr_valid_i) begin
         if (ndr_o == 0) channel_error("S2M NDR sent without a credit");
         else ndr_o--;

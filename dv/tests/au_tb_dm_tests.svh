@@ -1,12 +1,11 @@
 // Device-memory test sequences, included in the harness after the main tests
 
-  // Window of the device-memory tests: eight granules of 64 KiB, 4 KiB interleave
+  // Window of the device-memory tests: 2 MiB at 4 GiB, granules of 64 KiB, 4 KiB interleave
   localparam longint unsigned DmBase = 64'h400_0000;
   localparam int DmGranuleShift = 16;
   localparam int DmInterleaveShift = 12;
   localparam longint unsigned DmGranuleLines = 64'd1 << (DmGranuleShift - 6);
-  localparam int DmGranules = 8;
-  localparam longint unsigned DmLines = DmGranuleLines * DmGranules;
+  localparam longint unsigned DmLines = 64'd1 << (21 - 6);
 
   longint unsigned dm_flip_timeout = 200000;
 
@@ -68,35 +67,66 @@
     check(!error, $sformatf("APB read of %03x answered PSLVERR", addr));
   endtask
 
-  // Register layout of the register block, filled in from its header
-  bit regs_known = 1'b0;
-
-  function automatic bit regs_ready();
-    if (!regs_known) au_ref_fail({test_name, ": the register block and its map are not in this build"});
-    return regs_known;
+  function automatic bit [31:0] reg_const(string name);
+    return 32'(au_regs_const(name));
   endfunction
 
   // Program the device-memory window and tell the host models
   task automatic dm_window();
 `ifndef AU_TB_SELFTEST
-    if (!regs_ready()) return;
+    longint unsigned base = DmBase << 6;
+    reg_write(12'(reg_const("AU_BIAS_GRANULE_OFFSET")), 32'(DmGranuleShift - 16));
+    reg_write(12'(reg_const("AU_DM_INTERLEAVE_OFFSET")), 32'(DmInterleaveShift - 8));
+    reg_write(12'(reg_const("AU_DM_BASE_LO_OFFSET")), 32'(base) & 32'hffe0_0000);
+    reg_write(12'(reg_const("AU_DM_BASE_HI_OFFSET")), 32'(base >> 32));
+    reg_write(12'(reg_const("AU_DM_SIZE_OFFSET")), 32'((DmLines << 6) >> 21));
 `endif
     au_dm_config(DmBase, DmLines, DmInterleaveShift, DmGranuleShift);
-    note($sformatf("device-memory window at line %h, %0d granules of %0d lines", DmBase, DmGranules,
-                   DmGranuleLines));
+    note($sformatf("device-memory window at line %h, %0d granules of %0d lines", DmBase,
+                   DmLines / DmGranuleLines, DmGranuleLines));
   endtask
+
+  bit dm_flip_to_device[int];
 
   // Start a software flip of one granule
   task automatic dm_flip_start(int granule, bit to_device);
-    if (!regs_ready()) return;
+    bit [31:0] request = 32'(granule) << reg_const("AU_FLIP_REQ_GRANULE_SHIFT");
+    request |= 32'(to_device) << reg_const("AU_FLIP_REQ_TO_DEVICE_SHIFT");
+    request |= 32'h1 << reg_const("AU_FLIP_REQ_START_SHIFT");
+    dm_flip_to_device[granule] = to_device;
     au_dm_bias_set(granule, to_device ? BiasToDevice : BiasToHost);
     note($sformatf("software flip of granule %0d to %s bias", granule, to_device ? "device" : "host"));
+    reg_write(12'(reg_const("AU_FLIP_REQ_OFFSET")), request);
   endtask
 
-  // Wait until the flip of a granule has ended; returns whether it was cancelled
+  // Wait until the flip of a granule is reported; returns whether it was cancelled
   task automatic dm_flip_wait(int granule, output bit cancelled);
+    bit [31:0] done_bit = 32'h1 << reg_const("AU_IRQ_STATUS_FLIP_DONE_SHIFT");
+    bit [31:0] cancel_bit = 32'h1 << reg_const("AU_IRQ_STATUS_FLIP_CANCELLED_SHIFT");
+    bit [31:0] status;
+    bit [31:0] flip;
+    longint unsigned start = cycle_count;
     cancelled = 1'b0;
-    if (!regs_ready()) return;
+    do begin
+      clocks(20);
+      reg_read(12'(reg_const("AU_IRQ_STATUS_OFFSET")), status);
+    end while ((status & (done_bit | cancel_bit)) == 0 && cycle_count - start < dm_flip_timeout);
+    if ((status & (done_bit | cancel_bit)) == 0) begin
+      au_ref_fail($sformatf("%s: flip of granule %0d not reported within %0d cycles", test_name,
+                            granule, dm_flip_timeout));
+      return;
+    end
+    reg_read(12'(reg_const("AU_FLIP_STATUS_OFFSET")), flip);
+    reg_write(12'(reg_const("AU_IRQ_STATUS_OFFSET")), status & (done_bit | cancel_bit));
+    cancelled = flip[reg_const("AU_FLIP_STATUS_LAST_CANCELLED_SHIFT")];
+    check((status & cancel_bit) != 0 == cancelled, "FLIP_STATUS and IRQ_STATUS disagree on the cancel");
+    check(32'(granule) == (flip >> reg_const("AU_FLIP_STATUS_LAST_GRANULE_SHIFT")) &
+                             reg_const("AU_FLIP_STATUS_LAST_GRANULE_MASK"),
+          $sformatf("flip reported for granule %0d, expected %0d",
+                    (flip >> reg_const("AU_FLIP_STATUS_LAST_GRANULE_SHIFT")) & 32'hffff, granule));
+    au_dm_bias_set(granule, dm_flip_to_device[granule] && !cancelled ? BiasDevice : BiasHost);
+    note($sformatf("flip of granule %0d %s after %0d cycles", granule,
+                   cancelled ? "cancelled" : "done", cycle_count - start));
   endtask
 
   task automatic dm_flip(int granule, bit to_device);
