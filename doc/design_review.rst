@@ -39,8 +39,8 @@ passes, and a case whose test does not exist yet says so.
      - critical
      - Host guarantee 7: the GO for a D2H request to a device-memory line
        follows the S2M responses to the host's earlier M2S requests to it.
-     - Protocol model (device-memory configuration). The top-level test waits
-       for the bias table and device-memory home.
+     - Protocol model (device-memory configuration). Top-level test
+       ``dm_flip_rwd_starved``, a known failure (see Known issues).
    * - 3
      - W1 misses with RdOwn and W2, W3 merge. After GO and data, a SnpInv runs
        ahead of the merged writes and forwards the line without them, and W2
@@ -124,8 +124,8 @@ passes, and a case whose test does not exist yet says so.
      - Host guarantee 8: after granting ownership of a device-memory line to
        the block, the host sends no M2S request to it until the block's
        eviction of it has completed.
-     - Protocol model (device-memory configuration). The top-level test waits
-       for the device-memory home.
+     - Protocol model (device-memory configuration). Top-level test
+       ``dm_host_bias_partial_write``, a known failure (see Known issues).
    * - 13
      - During a flip to device bias, the recall GO of line L is overtaken by
        a caching M2S read of L, which the still host-bias granule serves.
@@ -135,8 +135,8 @@ passes, and a case whose test does not exist yet says so.
      - A caching M2S read to a granule whose flip to device bias is running
        cancels the flip. The granule stays in host bias and the read is
        served.
-     - Protocol model (device-memory configuration). The top-level test waits
-       for the bias table.
+     - Protocol model (device-memory configuration). Top-level test
+       ``dm_flip_cancel``, a known failure (see Known issues).
    * - 14
      - Host reads that wait for a flip to device bias take every M2S tracker.
        The host's write-back of the last recalled line then finds no tracker,
@@ -144,8 +144,8 @@ passes, and a case whose test does not exist yet says so.
      - critical
      - The cancel rule of case 13: a host read never waits for a flip to
        device bias.
-     - Protocol model (device-memory configuration). The top-level test waits
-       for the bias table.
+     - Protocol model (device-memory configuration). Top-level test
+       ``dm_flip_cancel_trackers``, a known failure (see Known issues).
    * - 15
      - A partial write hit reads a word with a double-bit error, merges one
        byte and stores it with fresh check bits. The word then checks as good

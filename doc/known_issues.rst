@@ -46,6 +46,22 @@ Features not built
        MSHRs, each with the grid test list. Other points of the grid (more
        MSHRs, two or three ports) are not run.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Builds
+     - Reason
+   * - Every device-memory test (``dm_*``)
+     - large, small
+     - The device-memory home, the bias table and flip engine and the
+       memory ports are not part of this build, so the block returns no
+       M2S credit and every test hangs at its first host access or flip.
+
 Targets not measured
 --------------------
 

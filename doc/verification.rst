@@ -74,6 +74,14 @@ File                                     Contents
                                          driver, DPI imports of the reference model
 ``dv/tb/au_tb_axi_monitor.sv``           AXI rule checks and the feed of the scoreboard
 ``dv/tb/au_tb_axi_mem.sv``               Behavioral AXI memory with random latency
+``dv/tb/au_tb_mem_slave.sv``             Memory controller slave behind each memory master
+``dv/tb/au_tb_m2s.sv``                   CXL.mem channel model (M2S out, S2M in)
+``dv/tb/au_tb_dm_standin.sv``            Behavioral device-memory home of the self-test
+                                         builds
+``dv/tb/au_tb_dm_pkg.sv``                DPI imports of the device-memory model
+``dv/model/au_dm.c``                     Device-memory image, the host's CPU and its
+                                         device-memory home, bias tracking
+``dv/tests/au_tb_dm_tests.svh``          Device-memory test sequences
 ``dv/model/au_ref.c``                    Reference model and scoreboard
 ``dv/tests/au_tb_tests.svh``             Test sequences, included in the harness
 ``dv/tests/au_ref_check.c``              Unit checks of the reference model
@@ -200,8 +208,9 @@ the cache has lines plus 3,000, so that the cache is full and every fill in
 the window evicts a victim.
 
 The evictions test assumes that lines whose addresses differ by a multiple
-of ``NumSets`` share a set. CleanEvict, snoops with the second caching agent,
-device memory and the APB reset alone are not tested yet.
+of ``NumSets`` share a set. CleanEvict, snoops with the second caching agent
+and the APB reset alone are not tested yet. The device-memory tests are
+listed with the device-memory side of the testbench.
 
 Planned tests
 -------------
@@ -245,26 +254,6 @@ already checked by a Murphi model.
        line, and the RdOwn gets GO-Err. The write answers SLVERR and a later
        read misses and returns the peer's data.
      - Snoop engine
-   * - Partial write to host-bias device memory, then a host read
-     - The accelerator writes 8 bytes of a host-bias line (RdOwn, merge,
-       DirtyEvict). The host reads the line through M2S only after the
-       DirtyEvict completes, and gets the written bytes.
-     - Device-memory home
-   * - Caching host read during a flip to device bias
-     - A flip to device bias is running. A caching M2S read to the granule
-       cancels it, is answered at once, and the granule stays in host bias.
-       Software sees the cancel.
-     - Bias table and flip engine
-   * - Host reads filling every tracker during a flip
-     - As many caching M2S reads as there are trackers arrive during a flip
-       to device bias, with one dirty line still in a CPU cache. Every read
-       completes, because the first one cancels the flip.
-     - Bias table and flip engine
-   * - M2S write-back starved during a flip
-     - The host's write-back of a recalled line is credit-starved on M2S
-       during a flip to device bias. The flip ends only after the write, and
-       a later accelerator read sees the written data.
-     - Bias table and flip engine
 
 Host side of the testbench
 --------------------------
@@ -311,9 +300,9 @@ for the channel. Concurrent assertions check that valid and credit signals
 are known and that the lane rule holds.
 
 While ``rst_ni`` is low, every output is cleared, all credits are dropped and
-``au_host_reset`` is called. You do not need to call it yourself. The M2S
-outputs are tied off, and ``+m2s=1`` is reported as an error until the
-device-memory side is built.
+``au_host_reset`` is called. You do not need to call it yourself. The M2S and
+S2M ports of ``au_tb_cxl`` are left unconnected in the harness, because
+``au_tb_m2s`` drives those channels.
 
 Host home agent
 ~~~~~~~~~~~~~~~
@@ -448,6 +437,208 @@ Run                             Result
                                 113.2 against 112)
 =============================== ============================================
 
-The device-memory side (M2S requests, S2M responses and a device-memory
-image) is not modelled yet, and neither the host model nor the channel model
-has run against ``au_dcoh``.
+Device-memory side of the testbench
+-----------------------------------
+
+The device-memory side stands in for the card's two memory controllers and
+for the host's use of device memory. It is a C model (``dv/model/au_dm.c``)
+reached over DPI, with three SystemVerilog modules around it. The model owns
+one flat device-memory image, a CPU with its own cache of window lines, the
+host's home for the block's D2H requests to window lines, and the bias that
+the testbench expects for every granule.
+
+Memory slaves
+~~~~~~~~~~~~~
+
+``au_tb_mem_slave`` sits behind each memory master (``m_cache_*`` and
+``m_host_*``). Both read and write the same image, keyed by the memory-master
+line address. An untouched image line holds the initial pattern of the host
+line that maps to it, so the reference model needs no copy of the image. The
+mapping is the one given in the questions to the specification (offset in
+the window, interleave bit moved to address bit 51, the top bit of the
+physical address).
+
+Each slave takes AW, W and AR with random ready (``ready_pct``, 70), answers
+after a random latency (``min_latency`` to ``max_latency``, 4 to 60 cycles),
+keeps B and R in order per ID and streams one read burst at a time. A write is
+applied to the image once all its beats have arrived. RUSER carries the
+image's poison bit of the line, and AWUSER or WUSER set the poison bit of the
+lines a write touches. The knobs are plusargs with the prefix ``mem_cache_``
+or ``mem_host_`` (for example ``+mem_cache_max_latency=300``), or fields of
+``u_cache_mem`` and ``u_host_mem``.
+
+The slaves fail the test on:
+
+* a valid or payload that is unknown, or that changes before its ready,
+* WLAST on the wrong beat, the reserved burst type, a size wider than the
+  bus, or an INCR burst that crosses 4 KiB,
+* an address that does not map into the window,
+* a read or write of a line while a write to it, on either master, has been
+  taken and its B has not (the memory masters' ordering rule),
+* a cache-path read of a granule that the testbench knows to be in host bias,
+* a write with poison to a line on which no error was injected and to which
+  no poisoned data was given.
+
+``au_dm_inject_mem_error(line, master, write, resp)`` makes the next read or
+write of a window line on one master (``MasterCache``, ``MasterHost`` or
+``MasterAny``) answer SLVERR (2) or DECERR (3). A failed write leaves the
+image unchanged, and the reference model forgets the line. The knob
+``mem_err_pm`` answers that many accesses per 1,000 with SLVERR at random. It
+is 0 in every test.
+
+CXL.mem channel model
+~~~~~~~~~~~~~~~~~~~~~
+
+``au_tb_m2s`` sends M2S requests and requests with data while it holds a
+credit for the channel, at most one message per channel per cycle, and
+receives S2M NDR and DRS into buffers. It returns 16 credits on each S2M
+channel four cycles after reset, and one for each message it hands on. It
+reports a message sent without a credit and more credits returned than the
+block's ``M2sReqCredits`` or ``M2sRwdCredits``. An S2M message counts as
+progress for the watchdog. The channels ``m2s_req``, ``m2s_rwd``,
+``s2m_ndr`` and ``s2m_drs`` take the plusargs
+``+starve_<channel>=<start>:<cycles>`` and ``+delay_<channel>=<percent>``, or
+the functions ``u_m2s.set_starve`` and ``u_m2s.set_delay``. Cycles are those
+of the testbench cycle counter.
+
+Host use of device memory
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model handles the requests to one window line one at a time, oldest
+first, and the block's D2H requests to a line in the order they arrive. That
+serialization gives host guarantees 7 and 8 of the interface specification:
+the GO of a D2H request to a window line follows the S2M responses of every
+earlier M2S request to the line, at most one M2S write per line is open, and
+after a RdOwn no M2S request goes to the line until the block's DirtyEvict has
+been written back. The host never snoops window lines on H2D (guarantee 5):
+the host model passes every D2H request to a window line to this model, and
+the second caching agent and its injection refuse window lines.
+
+========================= ============================================================
+Request of the block      Answer of the host
+========================= ============================================================
+RdCurr                    Data from the CPU's dirty copy, or a MemRd. GO-I and data.
+RdOwn                     As RdCurr, the CPU copy is dropped, GO-E or GO-M. The line
+                          then waits for the block's DirtyEvict.
+RdOwnNoData (recall)      A dirty CPU copy is written back by MemWr, and GO-E follows
+                          its NDR. Accepted only while a flip to device bias runs.
+ItoMWr, DirtyEvict        GO-WritePull, then the pulled line is written by MemWr.
+Any other opcode          Reported as an error.
+========================= ============================================================
+
+The CPU starts, on average, ``cpu_rate`` accesses per 1,000 cycles on lines
+from ``cpu_base`` (``cpu_lines`` of them), with at most ``cpu_max`` open. It
+chooses by weight among:
+
+=================== ======= ===========================================================
+Knob                Default Access
+=================== ======= ===========================================================
+``cpu_rd_data``     20      MemRd with MemSnpData, the line is cached in S
+``cpu_rd_inv``      15      MemRd with MemSnpInv, the line is cached in E
+``cpu_rd_cur``      15      MemRd with MemSnpCur, nothing is cached
+``cpu_mem_inv``     5       MemInv with MemSnpInv to a line the CPU does not cache
+``cpu_wr_full``     10      MemWr of a random line (a dirty CPU copy is merged first)
+``cpu_wr_partial``  10      MemWrPtl of random bytes
+``cpu_store``       15      Store into the CPU's copy, after a MemSnpInv read if needed
+``cpu_evict``       10      Drop the copy, with a MemWr when it is dirty
+=================== ======= ===========================================================
+
+A read that finds its line in the CPU cache sends nothing. The knob
+``home_delay`` (16) bounds the random delay of each GO and data of the home,
+and ``dm_verbose`` prints every message. Every knob is a plusarg of the same
+name or is set with ``au_dm_knob``. Tests also call the CPU directly:
+``au_dm_cpu_read``, ``au_dm_cpu_write``, ``au_dm_cpu_store``,
+``au_dm_cpu_inv``, ``au_dm_cpu_evict`` and ``au_dm_cpu_flush``.
+
+Every S2M response must carry the tag of an open M2S request, DRS must answer
+a MemRd and NDR (Cmp for a write) anything else, and each request gets exactly
+one. The final check reports every request or D2H transaction still open and
+every memory burst not finished. At the end of every test the CPU writes back
+and drops its cache before the drain.
+
+Reference model and bias
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CPU's accesses enter the reference model as whole-line reads and writes
+of their own (``au_ref_host_read_begin`` and ``au_ref_host_write_begin`` and
+their ends). A write through M2S is taken when it is queued and complete at
+its NDR. A store into the CPU's copy and a read that hits it take effect in
+one cycle. A MemRd is checked byte by byte under the same ordering rules as
+an accelerator read, so DRS data is compared with every accelerator write and
+CPU write that may be seen. A poisoned DRS is accepted only on a line with an
+injected error. The image check at the end reads window lines from the
+device-memory image, and every line written by the CPU is also read back by
+the drain through an accelerator port.
+
+The model keeps the bias of every granule as the testbench knows it: host
+after reset, in flux from the start of a software flip until the flip is
+reported in ``IRQ_STATUS``, and in flux from a caching MemRd to a
+device-bias granule until its DRS. It fails a D2H request other than a recall
+to a granule in device bias, a recall outside a flip to device bias, and a
+cache-path read of a granule in host bias.
+
+Registers
+~~~~~~~~~
+
+The tests program the window, the interleave and the granule size, start
+flips and read the error log only through APB, with the offsets and fields of
+``sw/au_dcoh_regs.h``, which ``au_dm.c`` includes and hands to the tests by
+name (``au_regs_const``). A flip is started by a write of ``FLIP_REQ`` and is
+complete when ``IRQ_STATUS`` shows ``FLIP_DONE`` or ``FLIP_CANCELLED``; the
+test then checks ``FLIP_STATUS.LAST_GRANULE`` and clears the status bits. The
+window of every device-memory test is 2 MiB at address 4 GiB, with 64 KiB
+granules and a 4 KiB interleave.
+
+In the self-test builds, ``au_tb_dm_standin`` takes the place of the block's
+device-memory side: it performs every M2S request at memory through the
+host-path slave, one at a time, as for a host-bias granule, and the
+accelerator ports' behavioral memory reads and writes window lines in the
+device-memory image.
+
+Device-memory tests
+~~~~~~~~~~~~~~~~~~~
+
+================================ ===================================================================
+Test                             What it checks
+================================ ===================================================================
+``dm_host_traffic``              30,000 cycles of random CPU accesses of every kind on 96 host-bias
+                                 window lines, with accelerator traffic on host memory. Also runs in
+                                 the self-test builds.
+``dm_random_mixed``              Accelerator traffic over host memory and four granules, CPU traffic
+                                 on the same granules (its caching reads force flips to host bias),
+                                 and eight software flips, each granule alternating between biases
+``dm_flip_writes_in_flight``     A flip to host bias and one to device bias, each started while 96
+                                 accelerator writes into the granule are queued or open
+``dm_flip_cancel``               A caching MemRd during a flip to device bias whose recalls are slow
+                                 cancels it, is answered before the flip ends, and a later
+                                 accelerator read of the granule sends RdCurr (host bias). Design
+                                 review case 13.
+``dm_flip_cancel_trackers``      The same with twice as many caching MemRd as M2S request credits and
+                                 a dirty CPU line in the granule. Design review case 14.
+``dm_host_bias_partial_write``   A partial accelerator write to a host-bias line (one RdOwn, one
+                                 DirtyEvict), then a CPU read of it as soon as B is seen. Design
+                                 review case 12.
+``dm_writeback_host_read``       A direct read writes a dirty device-bias line back through a slow
+                                 cache path, and a MemRd with MemSnpCur of the line follows. Then a
+                                 caching MemRd flips the granule and seven lines written back by the
+                                 flip are read through the host path.
+``dm_flip_d2h_starved``          D2H requests starved for 12,000 cycles, a caching MemRd of a
+                                 device-bias granule with 16 dirty lines completes within them
+``dm_mem_error``                 SLVERR on a fill (the read gets SLVERR), on a host read (the DRS
+                                 is poisoned), SLVERR and DECERR on two write-backs (logged in
+                                 ``ERR_COUNT9``)
+``dm_outside_window``            MemRd and MemWr just below and above the window: one S2M each, no
+                                 memory access
+``dm_core_reset_flip``           Core reset during a flip to device bias, a MemRd queued from the
+                                 release on: its first credit comes no earlier than ``NumSets``
+                                 cycles later, it is answered, and the granule is in host bias
+``dm_flip_rwd_starved``          M2S requests with data starved for 6,000 cycles during a flip to
+                                 device bias of a granule with a dirty CPU line. The flip ends only
+                                 after the starvation, recalls every line of the granule once, and
+                                 a later accelerator read returns the CPU's data. Design review
+                                 case 2.
+================================ ===================================================================
+
+The counterexamples of the device-memory protocol model (``Protocol model``
+in the documents) are the design review cases 2, 12, 13 and 14, and each has
+the directed test named above.

@@ -274,27 +274,30 @@ static uint64_t granule_of(uint64_t host_line) {
 
 /*
  * Host line to memory-master line. The offset in the window has its
- * interleave bit taken out and put in AXI address bit 63 as the channel.
+ * interleave bit taken out and put in the top physical address bit (51) as
+ * the channel.
  */
+#define DM_CHANNEL_BIT 51
+
 long long au_dm_map(long long host_line) {
   uint64_t offset = ((uint64_t)host_line - dm.base) << 6;
   unsigned shift = (unsigned)dm.interleave_shift;
   uint64_t channel = (offset >> shift) & 1u;
   uint64_t low = offset & ((1ull << shift) - 1);
   uint64_t high = (offset >> (shift + 1)) << shift;
-  return (long long)(((channel << 63) | high | low) >> 6);
+  return (long long)(((channel << DM_CHANNEL_BIT) | high | low) >> 6);
 }
 
 /* Memory-master line back to a host line; returns -1 outside the window */
 static long long dm_unmap(uint64_t mem_line) {
   uint64_t addr = mem_line << 6;
   unsigned shift = (unsigned)dm.interleave_shift;
-  uint64_t channel = addr >> 63;
-  uint64_t rest = addr & ~(1ull << 63);
+  uint64_t channel = (addr >> DM_CHANNEL_BIT) & 1u;
+  uint64_t rest = addr & ((1ull << DM_CHANNEL_BIT) - 1);
   uint64_t low = rest & ((1ull << shift) - 1);
   uint64_t high = rest >> shift;
   uint64_t offset = (high << (shift + 1)) | (channel << shift) | low;
-  if (!dm.configured || (offset >> 6) >= dm.lines) {
+  if (!dm.configured || (mem_line >> (DM_CHANNEL_BIT + 1 - 6)) != 0 || (offset >> 6) >= dm.lines) {
     return -1;
   }
   return (long long)(dm.base + (offset >> 6));
@@ -545,9 +548,9 @@ int au_dm_mem_request(int master, int write, long long addr, int len, int size, 
       m->write_pending = 1;
     }
 
-    /* the cache path serves device-bias lines only */
+    /* the cache path fills device-bias lines only; a posted write-back may trail a flip */
     bias = bias_of_line((uint64_t)host_line);
-    if (!master && bias == BIAS_HOST) {
+    if (!master && !write && bias == BIAS_HOST) {
       dm_error("cache-path %s of line 0x%llx in a host-bias granule", dir,
                (unsigned long long)host_line);
     }
@@ -1003,10 +1006,19 @@ void au_dm_init(unsigned int seed) {
   memset(dm.bias, BIAS_HOST, sizeof(dm.bias));
 }
 
-/* Core reset: M2S and device requests in flight are lost, every granule is host bias */
+/*
+ * Core reset: M2S and device requests in flight are lost, and the registers
+ * return to their reset values, so the window is empty until it is set again.
+ */
 void au_dm_reset(void) {
   drop_all();
   memset(dm.bias, BIAS_HOST, sizeof(dm.bias));
+  if (dm.configured) {
+    dm.configured = 0;
+    if (au_host_dm_window) {
+      au_host_dm_window(0, 0);
+    }
+  }
 }
 
 int au_dm_knob(const char *name, long long value) {

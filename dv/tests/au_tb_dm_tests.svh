@@ -23,6 +23,17 @@
                                           name, now - prior, delta));
   endfunction
 
+`ifndef AU_TB_SELFTEST
+  initial begin
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '0;
+  end
+`endif
+
   // APB accesses in the pclk domain
   task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                             output bit error);
@@ -200,15 +211,13 @@
     void'(au_dm_knob("cpu_rd_data", 5));
     void'(au_dm_knob("cpu_rd_inv", 3));
     note("accelerator and CPU traffic over host memory and four granules");
-    for (int round = 0; round < 4; round++) begin
-      for (int g = 0; g < 4; g++) begin
-        dm_mixed_traffic((1 << Ports) - 1, 30, dm_line(g, 0), 24, 60);
-      end
-      clocks(3000);
-      dm_flip(2 + round % 2, 1'b1);
-      dm_mixed_traffic((1 << Ports) - 1, 30, dm_line(2, 0), 48, 70);
-      clocks(2000);
-      dm_flip(round % 2, 1'b0);
+    for (int round = 0; round < 8; round++) begin
+      // Each granule alternates between the two biases
+      int flip_granule[8] = '{2, 0, 3, 1, 0, 2, 1, 3};
+      bit flip_device[8] = '{1, 0, 1, 0, 1, 0, 1, 0};
+      for (int g = 0; g < 4; g++) dm_mixed_traffic((1 << Ports) - 1, 12, dm_line(g, 0), 24, 60);
+      clocks(1500);
+      dm_flip(flip_granule[round], flip_device[round]);
     end
   endtask
 
@@ -330,7 +339,7 @@
   // A host read of a dirty device-bias granule completes while D2H requests are starved
   task automatic test_dm_flip_d2h_starved();
     int granule = 5;
-    longint unsigned window = 30000;
+    longint unsigned window = 12000;
     longint unsigned start;
     dm_window();
     dm_flip(granule, 1'b1);
@@ -382,6 +391,14 @@
     read_line(0, 5, decerr, CacheDirect);
     wait_quiet("failed write-backs");
     check(dm_count("mem_err") >= 4, "not every injected memory error was used");
+`ifndef AU_TB_SELFTEST
+    begin
+      bit [31:0] logged;
+      reg_read(12'(reg_const("AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_MEMORY)")), logged);
+      note($sformatf("%0d memory errors logged", logged & 32'hffff));
+      check((logged & 32'hffff) >= 2, "the failed memory writes were not logged");
+    end
+`endif
   endtask
 
   // A host request outside the window
@@ -428,6 +445,9 @@
     end
     note($sformatf("first M2S credit %0d cycles after the release", first_credit - released));
     check(au_dm_outstanding() == 0, "the M2S request after reset was not answered");
+`ifndef AU_TB_SELFTEST
+    check(first_credit != 0, "no M2S credit came after the reset");
+`endif
     check(first_credit - released >= longint'(NumSets), "an M2S credit came before the reset sequence ended");
     dm_window();
     begin

@@ -47,3 +47,39 @@ Expected: the register that selects CleanEvict is not in the interface specifica
 Seen: not run.
 
 Answered in the interface specification: section Builds and parameters (the set is the low bits of the line address), section Errors from the host (reads merged after a failed upgrade write get SLVERR; writes to a poisoned line get OKAY, a full-line write clears the poison). The CleanEvict selection register waits for the register block.
+
+## Question: device physical address on the memory masters
+
+Stimulus: any device-memory access that reaches a memory master.
+Expected: the interface specification, section Device memory, says a window address is decoded into a device physical address with two-way channel interleave at a programmable granularity, and section Memory masters says the channel is the top address bit on both masters. It does not say which bit is the top bit, nor whether the interleave bit is removed from the address within a channel.
+Seen: the testbench reads the offset in the window as the device physical address, takes the channel from the bit selected by `DM_INTERLEAVE`, removes that bit, and puts the channel in bit 51, the top bit of the 52-bit physical address. Its memory image and the end-of-test image check use this mapping, so another mapping shows as image and ordering errors.
+
+## Question: MemInv
+
+Stimulus: the host sends MemInv (with MemSnpInv) to a window line that it does not cache.
+Expected: `au_cxl_pkg` defines MemInv, but the interface specification, section M2S requests and S2M responses, gives outcomes only for MemRd, MemWr and MemWrPtl.
+Seen: the testbench expects exactly one S2M NDR of any opcode and no change of data.
+
+## Question: snoop type of the host's own M2S requests
+
+Stimulus: the host serves a RdCurr, a RdOwn, an ItoMWr or a DirtyEvict of the block to a host-bias window line through M2S.
+Expected: the interface specification does not say which snoop type the host uses for these MemRd and MemWr requests.
+Seen: the testbench host uses MemSnpNone for them, and for every non-caching write of its CPU.
+
+## Question: M2S request outside the window
+
+Stimulus: MemRd or MemWr to a line below or above the device-memory window, or sent in the first cycle after a core reset, when the window registers are back at their reset values.
+Expected: the interface specification, section M2S requests and S2M responses, says every M2S request gets exactly one S2M response, but not what a request outside the window does.
+Seen: the testbench requires exactly one S2M response of the matching kind (DRS for MemRd, NDR for a write) and no memory-master access. It accepts any DRS data, poisoned or not.
+
+## Question: host guarantee 8 and the recall of a flip to device bias
+
+Stimulus: during a flip to device bias the block sends RdOwnNoData for a line and the host answers GO-E, which grants ownership.
+Expected: host guarantee 8 forbids M2S requests to a line whose ownership the host has granted until the block's eviction of it has completed, but a recalled line is never evicted by a host message.
+Seen: the testbench host applies guarantee 8 only to RdOwn, which the block always follows with DirtyEvict. After a recall it sends M2S requests to the line freely.
+
+## Question: cache-path write-backs after a flip to host bias is reported
+
+Stimulus: software flips a granule with dirty lines to host bias and polls `IRQ_STATUS.FLIP_DONE`.
+Expected: the interface specification, section Bias flips, says the flip writes back the dirty lines and then sets host bias, but not whether the write-backs have had their B when the flip is reported.
+Seen: the testbench fails a cache-path read of a host-bias granule at any time, but accepts cache-path writes to it after the flip was reported, because a posted write-back stays ordered by the memory masters' write table.
