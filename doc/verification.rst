@@ -584,7 +584,7 @@ The tests program the window, the interleave and the granule size, start
 flips and read the error log only through APB, with the offsets and fields of
 ``sw/au_dcoh_regs.h``, which ``au_dm.c`` includes and hands to the tests by
 name (``au_regs_const``). A flip is started by a write of ``FLIP_REQ`` and is
-complete when ``IRQ_STATUS`` shows ``FLIP_DONE`` or ``FLIP_CANCELLED``; the
+complete when ``IRQ_STATUS`` shows ``FLIP_DONE`` or ``FLIP_CANCELLED``. The
 test then checks ``FLIP_STATUS.LAST_GRANULE`` and clears the status bits. The
 window of every device-memory test is 2 MiB at address 4 GiB, with 64 KiB
 granules and a 4 KiB interleave.
@@ -624,9 +624,9 @@ Test                             What it checks
                                  flip are read through the host path.
 ``dm_flip_d2h_starved``          D2H requests starved for 12,000 cycles, a caching MemRd of a
                                  device-bias granule with 16 dirty lines completes within them
-``dm_mem_error``                 SLVERR on a fill (the read gets SLVERR), on a host read (the DRS
-                                 is poisoned), SLVERR and DECERR on two write-backs (logged in
-                                 ``ERR_COUNT9``)
+``dm_mem_error``                 SLVERR and RUSER poison on a fill (the read gets SLVERR), SLVERR on
+                                 a host read (the DRS is poisoned), SLVERR and DECERR on two
+                                 write-backs (logged in ``ERR_COUNT9``)
 ``dm_outside_window``            MemRd and MemWr just below and above the window: one S2M each, no
                                  memory access
 ``dm_core_reset_flip``           Core reset during a flip to device bias, a MemRd queued from the
@@ -639,6 +639,5 @@ Test                             What it checks
                                  case 2.
 ================================ ===================================================================
 
-The counterexamples of the device-memory protocol model (``Protocol model``
-in the documents) are the design review cases 2, 12, 13 and 14, and each has
-the directed test named above.
+The counterexamples of the device-memory protocol model are design review
+cases 2, 12, 13 and 14, and each has the directed test named above.

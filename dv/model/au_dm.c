@@ -325,6 +325,9 @@ void au_dm_config(unsigned long long base_line, unsigned long long lines, int in
 void au_dm_bias_set(long long granule, int state) {
   if (granule >= 0 && granule < DM_MAX_GRANULES) {
     dm.bias[granule] = (unsigned char)state;
+    if (state == BIAS_TO_DEVICE) {
+      dm.cancel_seen[granule] = 0;
+    }
   }
 }
 
@@ -382,6 +385,13 @@ void au_dm_image_write(long long host_line, const svBitVecVal *data) {
   struct mem_line *m = mem_find((uint64_t)au_dm_map(host_line), 1);
   au_vec_to_words(data, m->words);
   m->poison = 0;
+}
+
+/* Mark a line of the image poisoned, so that RUSER carries poison when it is read */
+void au_dm_image_set_poison(long long host_line) {
+  struct mem_line *m = mem_find((uint64_t)au_dm_map(host_line), 1);
+  m->poison = 1;
+  dm_line_find((uint64_t)host_line, 1)->poison_allowed = 1;
 }
 
 int au_dm_image_poisoned(long long host_line) {

@@ -28,6 +28,7 @@ package au_tb_dm_pkg;
     input longint host_line,
     input bit [511:0] data
   );
+  import "DPI-C" function void au_dm_image_set_poison(input longint host_line);
   import "DPI-C" function int au_dm_image_poisoned(input longint host_line);
   import "DPI-C" function int au_dm_mem_request(
     input int master,

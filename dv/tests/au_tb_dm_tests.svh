@@ -135,6 +135,10 @@
                              reg_const("AU_FLIP_STATUS_LAST_GRANULE_MASK"),
           $sformatf("flip reported for granule %0d, expected %0d",
                     (flip >> reg_const("AU_FLIP_STATUS_LAST_GRANULE_SHIFT")) & 32'hffff, granule));
+    if (cancelled) begin
+      check(dm_flip_to_device[granule], "a flip to host bias was reported cancelled");
+      check(au_dm_cancel_seen(granule) != 0, "a flip was cancelled without a caching host read");
+    end
     au_dm_bias_set(granule, dm_flip_to_device[granule] && !cancelled ? BiasDevice : BiasHost);
     note($sformatf("flip of granule %0d %s after %0d cycles", granule,
                    cancelled ? "cancelled" : "done", cycle_count - start));
@@ -145,6 +149,15 @@
     dm_flip_start(granule, to_device);
     dm_flip_wait(granule, cancelled);
     check(!cancelled, $sformatf("flip of granule %0d was cancelled", granule));
+  endtask
+
+  // Flip while the CPU may cancel it, and request a cancelled flip again
+  task automatic dm_flip_retry(int granule, bit to_device);
+    bit cancelled = 1'b1;
+    for (int attempt = 0; attempt < 4 && cancelled; attempt++) begin
+      dm_flip_start(granule, to_device);
+      dm_flip_wait(granule, cancelled);
+    end
   endtask
 
   // Wait until the host side has no access of the CPU or the block open
@@ -217,7 +230,7 @@
       bit flip_device[8] = '{1, 0, 1, 0, 1, 0, 1, 0};
       for (int g = 0; g < 4; g++) dm_mixed_traffic((1 << Ports) - 1, 12, dm_line(g, 0), 24, 60);
       clocks(1500);
-      dm_flip(flip_granule[round], flip_device[round]);
+      dm_flip_retry(flip_granule[round], flip_device[round]);
     end
   endtask
 
@@ -371,6 +384,12 @@
     au_ref_expect_error(longint'(fill), 1, 1);
     read_line(0, 1, fill, CacheWriteBack);
     wait_quiet("failed fill");
+
+    note("poison in RUSER on a fill");
+    au_dm_image_set_poison(longint'(dm_line(granule, 2)));
+    au_ref_expect_error(longint'(dm_line(granule, 2)), 1, 1);
+    read_line(0, 6, dm_line(granule, 2), CacheWriteBack);
+    wait_quiet("poisoned fill");
 
     note("SLVERR on a host read");
     au_dm_inject_mem_error(longint'(host_read), MasterHost, 0, 2);
