@@ -136,7 +136,7 @@ module au_tb_dm_standin
         Idle: begin
           if (jobs.size() != 0) begin
             automatic longint unsigned addr;
-            job = jobs.pop_front();
+            job  = jobs.pop_front();
             addr = longint'(au_dm_map(longint'(job.addr))) << 6;
             beat <= 0;
             error <= 1'b0;

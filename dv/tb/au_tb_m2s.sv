@@ -183,13 +183,15 @@ module au_tb_m2s
       bit [LineBits-1:0] data;
 
       // Count the credits the block returns
-      if (req_held > Cfg.M2sReqCredits) channel_error("block returned too many M2S request credits");
+      if (req_held > Cfg.M2sReqCredits)
+        channel_error("block returned too many M2S request credits");
       if (rwd_held > Cfg.M2sRwdCredits) begin
         channel_error("block returned too many M2S request-with-data credits");
       end
 
       // Take the block's responses, which count as progress for the watchdog
-      if (s2m_ndr_valid_i || s2m_drs_valid_i) au_tb_axi_pkg::last_progress = au_tb_axi_pkg::cycle_count;
+      if (s2m_ndr_valid_i || s2m_drs_valid_i)
+        au_tb_axi_pkg::last_progress = au_tb_axi_pkg::cycle_count;
       if (s2m_ndr_valid_i) begin
         if (ndr_o == 0) channel_error("S2M NDR sent without a credit");
         else ndr_o--;
@@ -234,7 +236,9 @@ module au_tb_m2s
 
       // Send at most one message per channel
       m2s_req_valid_o <= 1'b0;
-      if (req_held != 0 && chan_open(ChanReq) && au_dm_m2s_req_pop(
+      if (req_held != 0 && chan_open(
+              ChanReq
+          ) && au_dm_m2s_req_pop(
               opcode, snp, tag, line_addr
           ) != 0) begin
         m2s_req_valid_o <= 1'b1;
@@ -245,7 +249,9 @@ module au_tb_m2s
         req_held--;
       end
       m2s_rwd_valid_o <= 1'b0;
-      if (rwd_held != 0 && chan_open(ChanRwd) && au_dm_m2s_rwd_pop(
+      if (rwd_held != 0 && chan_open(
+              ChanRwd
+          ) && au_dm_m2s_rwd_pop(
               opcode, snp, tag, line_addr, poison, mask, data
           ) != 0) begin
         m2s_rwd_valid_o <= 1'b1;

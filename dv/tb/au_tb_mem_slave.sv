@@ -90,8 +90,10 @@ module au_tb_mem_slave
         bit [511:0] line_data = '0;
         bit [63:0] mask = '0;
         if (last != (beat == job.len)) begin
-          slave_error($sformatf("WLAST %0d on beat %0d of a %0d-beat write at %h", last, beat,
-                                job.len + 1, job.addr));
+          slave_error(
+              $sformatf(
+              "WLAST %0d on beat %0d of a %0d-beat write at %h", last, beat, job.len + 1, job.addr
+              ));
         end
         for (int i = 0; i < count; i++) begin
           int lane = int'((addr + longint'(i)) % DataBytes);
@@ -179,9 +181,18 @@ module au_tb_mem_slave
         job.size = int'(bus.awsize);
         job.burst = int'(bus.awburst);
         job.user = int'(bus.awuser);
-        job.ticket = au_dm_mem_request(Master, 1, longint'(bus.awaddr), job.len, job.size,
-                                       job.burst, job.user, DataBytes, longint'(cycle_count),
-                                       job.resp);
+        job.ticket = au_dm_mem_request(
+          Master,
+          1,
+          longint'(bus.awaddr),
+          job.len,
+          job.size,
+          job.burst,
+          job.user,
+          DataBytes,
+          longint'(cycle_count),
+          job.resp
+        );
         aw_jobs.push_back(job);
       end
       if (bus.wvalid && bus.wready) begin
@@ -198,8 +209,18 @@ module au_tb_mem_slave
         job.size = int'(bus.arsize);
         job.burst = int'(bus.arburst);
         job.user = 0;
-        job.ticket = au_dm_mem_request(Master, 0, longint'(bus.araddr), job.len, job.size,
-                                       job.burst, 0, DataBytes, longint'(cycle_count), job.resp);
+        job.ticket = au_dm_mem_request(
+          Master,
+          0,
+          longint'(bus.araddr),
+          job.len,
+          job.size,
+          job.burst,
+          0,
+          DataBytes,
+          longint'(cycle_count),
+          job.resp
+        );
         read_jobs.push_back(job);
         read_due.push_back(cycle_count + latency());
       end
@@ -271,16 +292,18 @@ module au_tb_mem_slave
 
   // AXI rules of the master
   `AU_ASSERT_KNOWN(ValidKnown_A, {bus.awvalid, bus.wvalid, bus.arvalid, bus.bready, bus.rready})
-  `AU_ASSERT_STABLE_VALID(AwStable_A, bus.awvalid, bus.awready,
-                          {bus.awid, bus.awaddr, bus.awlen, bus.awsize, bus.awburst, bus.awuser})
-  `AU_ASSERT_STABLE_VALID(WStable_A, bus.wvalid, bus.wready,
-                          {bus.wdata[8*DataBytes-1:0], bus.wstrb[DataBytes-1:0], bus.wlast, bus.wuser})
-  `AU_ASSERT_STABLE_VALID(ArStable_A, bus.arvalid, bus.arready,
-                          {bus.arid, bus.araddr, bus.arlen, bus.arsize, bus.arburst})
-  `AU_ASSERT(AwPayloadKnown_A, !bus.awvalid || !$isunknown(
-             {bus.awid, bus.awaddr, bus.awlen, bus.awsize, bus.awburst, bus.awuser}))
-  `AU_ASSERT(WPayloadKnown_A, !bus.wvalid || !$isunknown({bus.wstrb[DataBytes-1:0], bus.wlast, bus.wuser}))
-  `AU_ASSERT(ArPayloadKnown_A, !bus.arvalid || !$isunknown(
-             {bus.arid, bus.araddr, bus.arlen, bus.arsize, bus.arburst}))
+  `AU_ASSERT_STABLE_VALID(AwStable_A, bus.awvalid, bus.awready, {
+                          bus.awid, bus.awaddr, bus.awlen, bus.awsize, bus.awburst, bus.awuser})
+  `AU_ASSERT_STABLE_VALID(WStable_A, bus.wvalid, bus.wready, {bus.wdata[8*DataBytes-1:0],
+                                                              bus.wstrb[DataBytes-1:0], bus.wlast,
+                                                              bus.wuser})
+  `AU_ASSERT_STABLE_VALID(ArStable_A, bus.arvalid, bus.arready, {bus.arid, bus.araddr, bus.arlen,
+                                                                 bus.arsize, bus.arburst})
+  `AU_ASSERT(AwPayloadKnown_A, !bus.awvalid || !$isunknown
+             ({bus.awid, bus.awaddr, bus.awlen, bus.awsize, bus.awburst, bus.awuser}))
+  `AU_ASSERT(WPayloadKnown_A, !bus.wvalid || !$isunknown
+             ({bus.wstrb[DataBytes-1:0], bus.wlast, bus.wuser}))
+  `AU_ASSERT(ArPayloadKnown_A, !bus.arvalid || !$isunknown
+             ({bus.arid, bus.araddr, bus.arlen, bus.arsize, bus.arburst}))
 
 endmodule
