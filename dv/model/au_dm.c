@@ -1246,8 +1246,8 @@ int au_dm_m2s_req_pop(int *opcode, int *snp, int *tag, long long *line) {
   dm_trace("M2S req %s snp %d tag 0x%x line 0x%llx", t->m2s_opcode ? "MemInv" : "MemRd",
            t->m2s_snp, t->tag, (unsigned long long)t->line);
 
-  /* a caching read turns the granule to host bias or cancels a flip to device bias */
-  if (t->m2s_opcode == 0 && (t->m2s_snp == 1 || t->m2s_snp == 3) &&
+  /* a caching read or MemInv turns the granule to host bias or cancels a flip to device bias */
+  if ((t->m2s_snp == 1 || t->m2s_snp == 3) &&
       au_dm_in_window((long long)t->line)) {
     uint64_t granule = granule_of(t->line);
     if (granule < DM_MAX_GRANULES) {
@@ -1305,9 +1305,15 @@ void au_dm_s2m_ndr(int opcode, int tag) {
     dm_error("S2M NDR answers MemRd of line 0x%llx (tag 0x%x), which needs a DRS",
              (unsigned long long)t->line, tag);
   }
-  if (t->m2s_rwd && opcode != 0) {
-    dm_error("S2M NDR opcode %d answers a write of line 0x%llx, expected Cmp", opcode,
-             (unsigned long long)t->line);
+  if (opcode != 0) {
+    dm_error("S2M NDR opcode %d answers %s of line 0x%llx, expected Cmp", opcode,
+             t->m2s_rwd ? "a write" : "MemInv", (unsigned long long)t->line);
+  }
+  if (!t->m2s_rwd && (t->m2s_snp == 1 || t->m2s_snp == 3) && au_dm_in_window((long long)t->line)) {
+    uint64_t granule = granule_of(t->line);
+    if (granule < DM_MAX_GRANULES && dm.bias[granule] == BIAS_TO_HOST) {
+      dm.bias[granule] = BIAS_HOST;
+    }
   }
   if (t->ref_ticket >= 0) {
     au_ref_host_write_end(t->ref_ticket, 1, (long long)dm.now);
@@ -1347,7 +1353,17 @@ void au_dm_s2m_drs(int tag, int poison, const svBitVecVal *data) {
     txn_done(t);
     return;
   }
-  if (poison && !t->dl->poison_allowed) {
+  if (!au_dm_in_window((long long)t->line)) {
+    /* outside the window: poison and zero data */
+    int zero = 1;
+    for (unsigned i = 0; i < AU_LINE_WORDS; i++) {
+      zero &= words[i] == 0;
+    }
+    if (!poison || !zero) {
+      dm_error("S2M DRS of line 0x%llx outside the window has poison %d and %s data", 
+               (unsigned long long)t->line, poison, zero ? "zero" : "nonzero");
+    }
+  } else if (poison && !t->dl->poison_allowed) {
     dm_error("S2M DRS of line 0x%llx carries poison, but no error was injected on it",
              (unsigned long long)t->line);
   }
@@ -1509,6 +1525,7 @@ long long au_regs_const(const char *name) {
                REG_CONST(AU_IRQ_STATUS_FLIP_CANCELLED_SHIFT),
                REG_CONST(AU_ERR_STATUS_OFFSET),
                REG_CONST(AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_MEMORY)),
+               REG_CONST(AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_PROTOCOL)),
                REG_CONST(AU_ERR_CLASS_MEMORY)};
 #undef REG_CONST
   for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {

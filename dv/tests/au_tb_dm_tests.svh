@@ -427,8 +427,6 @@
     longint unsigned writes = dm_count("host_wr") + dm_count("cache_wr");
     dm_window();
     note("MemRd and MemWr below and above the window");
-    au_dm_allow_poison(longint'(outside));
-    au_dm_allow_poison(longint'(DmBase - 1));
     au_dm_cpu_read(longint'(outside), DmSnpCur);
     au_dm_cpu_read(longint'(DmBase - 1), DmSnpData);
     au_dm_cpu_write(longint'(outside + 1), -1);
@@ -436,6 +434,14 @@
     dm_wait_host("requests outside the window");
     check(dm_count("host_rd") + dm_count("cache_rd") == reads, "a request outside the window reached memory");
     check(dm_count("host_wr") + dm_count("cache_wr") == writes, "a write outside the window reached memory");
+`ifndef AU_TB_SELFTEST
+    begin
+      bit [31:0] logged;
+      reg_read(12'(reg_const("AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_PROTOCOL)")), logged);
+      note($sformatf("%0d protocol errors logged", logged & 32'hffff));
+      check((logged & 32'hffff) >= 4, "the requests outside the window were not logged");
+    end
+`endif
   endtask
 
   // Core reset in the middle of a flip, and an M2S request in the first cycle after it
