@@ -454,9 +454,8 @@ Memory slaves
 ``m_host_*``). Both read and write the same image, keyed by the memory-master
 line address. An untouched image line holds the initial pattern of the host
 line that maps to it, so the reference model needs no copy of the image. The
-mapping is the one given in the questions to the specification (offset in
-the window, interleave bit moved to address bit 51, the top bit of the
-physical address).
+mapping is the address layout of the interface specification (section
+Window and address layout).
 
 Each slave takes AW, W and AR with random ready (``ready_pct``, 70), answers
 after a random latency (``min_latency`` to ``max_latency``, 4 to 60 cycles),
@@ -551,8 +550,8 @@ name or is set with ``au_dm_knob``. Tests also call the CPU directly:
 ``au_dm_cpu_inv``, ``au_dm_cpu_evict`` and ``au_dm_cpu_flush``.
 
 Every S2M response must carry the tag of an open M2S request, DRS must answer
-a MemRd and NDR (Cmp for a write) anything else, and each request gets exactly
-one. The final check reports every request or D2H transaction still open and
+a MemRd and NDR Cmp anything else, and each request gets exactly one. A DRS
+for a line outside the window must be poisoned and hold zeros. The final check reports every request or D2H transaction still open and
 every memory burst not finished. At the end of every test the CPU writes back
 and drops its cache before the drain.
 

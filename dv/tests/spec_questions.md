@@ -83,3 +83,5 @@ Seen: the testbench host applies guarantee 8 only to RdOwn, which the block alwa
 Stimulus: software flips a granule with dirty lines to host bias and polls `IRQ_STATUS.FLIP_DONE`.
 Expected: the interface specification, section Bias flips, says the flip writes back the dirty lines and then sets host bias, but not whether the write-backs have had their B when the flip is reported.
 Seen: the testbench fails a cache-path read of a host-bias granule at any time, but accepts cache-path writes to it after the flip was reported, because a posted write-back stays ordered by the memory masters' write table.
+
+Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged). The questions on guarantee 8 for recalls and on write-backs that trail a flip to host bias are open.
