@@ -626,8 +626,8 @@ Test                             What it checks
 ``dm_mem_error``                 SLVERR and RUSER poison on a fill (the read gets SLVERR), SLVERR on
                                  a host read (the DRS is poisoned), SLVERR and DECERR on two
                                  write-backs (logged in ``ERR_COUNT9``)
-``dm_outside_window``            MemRd and MemWr just below and above the window: one S2M each, no
-                                 memory access
+``dm_outside_window``            MemRd and MemWr just below and above the window: a poisoned DRS of
+                                 zeros or NDR Cmp, no memory access, four ``PROTOCOL`` events
 ``dm_core_reset_flip``           Core reset during a flip to device bias, a MemRd queued from the
                                  release on: its first credit comes no earlier than ``NumSets``
                                  cycles later, it is answered, and the granule is in host bias
