@@ -574,7 +574,10 @@ after reset, in flux from the start of a software flip until the flip is
 reported in ``IRQ_STATUS``, and in flux from a caching MemRd to a
 device-bias granule until its DRS. It fails a D2H request other than a recall
 to a granule in device bias, a recall outside a flip to device bias, and a
-cache-path read of a granule in host bias.
+cache-path read of a granule in host bias. When a flip to device bias is
+reported done and no caching host request was sent during it, the CPU must
+cache no line of the granule. A cancelled flip must have met a caching host
+request.
 
 Registers
 ~~~~~~~~~

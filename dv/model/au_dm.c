@@ -1097,6 +1097,20 @@ void au_dm_cpu_flush(void) {
   }
 }
 
+/* Lines of a granule that the CPU caches */
+int au_dm_cpu_copies(long long granule) {
+  int copies = 0;
+  for (unsigned slot = 0; slot < 4096; slot++) {
+    for (struct dm_line *dl = dm.lines_hash[slot]; dl; dl = dl->hash_next) {
+      if (dl->cpu != CPU_I && au_dm_in_window((long long)dl->addr) &&
+          granule_of(dl->addr) == (uint64_t)granule) {
+        copies++;
+      }
+    }
+  }
+  return copies;
+}
+
 int au_dm_cpu_state(long long line) {
   struct dm_line *dl = dm_line_find((uint64_t)line, 0);
   return dl ? dl->cpu : CPU_I;

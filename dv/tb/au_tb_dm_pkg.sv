@@ -116,6 +116,7 @@ package au_tb_dm_pkg;
   import "DPI-C" function void au_dm_cpu_evict(input longint line_addr);
   import "DPI-C" function void au_dm_cpu_flush();
   import "DPI-C" function int au_dm_cpu_state(input longint line_addr);
+  import "DPI-C" function int au_dm_cpu_copies(input longint granule);
   import "DPI-C" function void au_dm_allow_poison(input longint line_addr);
 
   // Register header constants by name

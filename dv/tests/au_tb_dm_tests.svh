@@ -139,6 +139,11 @@
       check(dm_flip_to_device[granule], "a flip to host bias was reported cancelled");
       check(au_dm_cancel_seen(granule) != 0, "a flip was cancelled without a caching host read");
     end
+    if (dm_flip_to_device[granule] && !cancelled && au_dm_cancel_seen(granule) == 0) begin
+      check(au_dm_cpu_copies(granule) == 0, $sformatf(
+            "the CPU still caches %0d lines of granule %0d after its flip to device bias",
+            au_dm_cpu_copies(granule), granule));
+    end
     au_dm_bias_set(granule, dm_flip_to_device[granule] && !cancelled ? BiasDevice : BiasHost);
     note($sformatf("flip of granule %0d %s after %0d cycles", granule,
                    cancelled ? "cancelled" : "done", cycle_count - start));
