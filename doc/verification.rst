@@ -85,6 +85,7 @@ File                                     Contents
 ``dv/model/au_ref.c``                    Reference model and scoreboard
 ``dv/tests/au_tb_tests.svh``             Test sequences, included in the harness
 ``dv/tests/au_ref_check.c``              Unit checks of the reference model
+``dv/tests/au_dm_check.c``               Unit checks of the device-memory model's own checks
 ``dv/tests/cases/list_<build>.txt``      Test list of each build
 ``dv/tests/spec_questions.md``           Questions to the specification and their answers
 ======================================== ==================================================
@@ -640,6 +641,13 @@ Test                             What it checks
                                  a later accelerator read returns the CPU's data. Design review
                                  case 2.
 ================================ ===================================================================
+
+The behavioral builds also run ``dm_model_check`` (``dv/tests/au_dm_check.c``),
+which feeds the device-memory model wrong answers and requires each of its
+checks to fire: the address layout, a read of a line whose write waits for
+its B, a cache-path read of a host-bias granule, an address outside the
+window, unexpected poison, an NDR for a MemRd, a second DRS, a wrong DRS byte
+(reported by the reference model), and a CPU write held back by guarantee 8.
 
 The counterexamples of the device-memory protocol model are design review
 cases 2, 12, 13 and 14, and each has the directed test named above.

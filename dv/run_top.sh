@@ -165,6 +165,16 @@ case "$build" in
       echo "=== top_$build: ref_model_check FAILED (log $out/ref_model_check.log)"
       failed=$((failed + 1))
     fi
+    echo "=== top_$build: dm_model_check"
+    if gcc -O2 -Wall -I"$vlt_include" -I"$root/dv/model" -I"$root/sw" "$root/dv/tests/au_dm_check.c" \
+        "$root/dv/model/au_dm.c" "$root/dv/model/au_ref.c" -o "$out/au_dm_check" &&
+        "$out/au_dm_check" >"$out/dm_model_check.log" 2>&1; then
+      tail -n 1 "$out/dm_model_check.log"
+      passed=$((passed + 1))
+    else
+      echo "=== top_$build: dm_model_check FAILED (log $out/dm_model_check.log)"
+      failed=$((failed + 1))
+    fi
     ;;
 esac
 for line in "${tests[@]}"; do

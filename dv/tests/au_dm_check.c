@@ -1,0 +1,160 @@
+/* Unit checks of the device-memory model's own checks */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "au_dpi.h"
+
+/* Entry points of au_dm.c used here */
+void au_dm_init(unsigned int seed);
+void au_dm_config(unsigned long long base_line, unsigned long long lines, int interleave_shift,
+                  int granule_shift);
+long long au_dm_map(long long host_line);
+void au_dm_bias_set(long long granule, int state);
+int au_dm_mem_request(int master, int write, long long addr, int len, int size, int burst,
+                      int user, int bus_bytes, long long cycle, int *resp);
+void au_dm_mem_release(int ticket, long long cycle);
+void au_dm_mem_write(int master, long long mem_line, const svBitVecVal *data, long long mask,
+                     int poison);
+void au_dm_mem_read(long long mem_line, svBitVecVal *data, int *poison);
+void au_dm_image_line(long long host_line, svBitVecVal *data);
+void au_dm_tick(long long cycle);
+void au_dm_cpu_read(long long line, int snp);
+void au_dm_cpu_write(long long line, long long mask);
+int au_dm_m2s_req_pop(int *opcode, int *snp, int *tag, long long *line);
+int au_dm_m2s_rwd_pop(int *opcode, int *snp, int *tag, long long *line, int *poison,
+                      long long *mask, svBitVecVal *data);
+void au_dm_s2m_ndr(int opcode, int tag);
+void au_dm_s2m_drs(int tag, int poison, const svBitVecVal *data);
+void au_dm_d2h_req(int opcode, int cqid, unsigned long long line);
+int au_dm_outstanding(void);
+int au_dm_errors(void);
+
+static int failures;
+static int checks;
+
+static void expect(int condition, const char *what) {
+  checks++;
+  if (!condition) {
+    failures++;
+    printf("FAIL: %s\n", what);
+  } else {
+    printf("ok: %s\n", what);
+  }
+}
+
+/* Errors the model reported while running one step */
+static int errors_of(int before) { return au_dm_errors() - before; }
+
+#define BASE 0x4000000ull
+#define LINES 32768ull
+
+int main(void) {
+  svBitVecVal vec[AU_LINE_VEC_WORDS];
+  svBitVecVal image[AU_LINE_VEC_WORDS];
+  int resp;
+  int before;
+  int ticket;
+  int opcode;
+  int snp;
+  int tag;
+  int poison;
+  long long line;
+  long long mask;
+  int ok = 1;
+
+  printf("device-memory model checks\n");
+  au_ref_init(1, 64, 0);
+  au_dm_init(1);
+  au_dm_config(BASE, LINES, 12, 16);
+
+  /* Address layout: channel in bit 51, interleave bit removed */
+  expect(au_dm_map(BASE) == 0, "first line of the window maps to memory line 0");
+  expect(au_dm_map(BASE + 64) == (long long)(1ull << 45), "line 64 is line 0 of channel 1");
+  expect(au_dm_map(BASE + 128) == 64, "line 128 is line 64 of channel 0");
+  for (unsigned long long k = 0; k < LINES; k += 37) {
+    for (unsigned long long j = 0; j < k; j += 997) {
+      ok &= au_dm_map((long long)(BASE + j)) != au_dm_map((long long)(BASE + k));
+    }
+  }
+  expect(ok, "the mapping gives different memory lines to different window lines");
+
+  /* The image starts with the initial pattern of the host line */
+  au_dm_image_line((long long)(BASE + 70), image);
+  au_ref_init_line((long long)(BASE + 70), vec);
+  expect(memcmp(image, vec, sizeof(vec)) == 0, "untouched image line holds its initial pattern");
+
+  /* Ordering of the memory masters */
+  au_dm_bias_set(0, 1);
+  before = au_dm_errors();
+  ticket = au_dm_mem_request(0, 1, au_dm_map(BASE + 1) << 6, 0, 6, 1, 0, 64, 10, &resp);
+  au_dm_mem_request(1, 0, au_dm_map(BASE + 1) << 6, 0, 6, 1, 0, 64, 11, &resp);
+  expect(errors_of(before) == 1, "a host-path read while a cache-path write waits for B fails");
+  au_dm_mem_release(ticket, 12);
+  before = au_dm_errors();
+  au_dm_mem_request(1, 0, au_dm_map(BASE + 1) << 6, 0, 6, 1, 0, 64, 13, &resp);
+  expect(errors_of(before) == 0, "a read after the B passes");
+
+  /* Bias of the cache path */
+  before = au_dm_errors();
+  au_dm_mem_request(0, 0, au_dm_map(BASE + 2000) << 6, 0, 6, 1, 0, 64, 14, &resp);
+  expect(errors_of(before) == 1, "a cache-path read of a host-bias granule fails");
+  before = au_dm_errors();
+  au_dm_mem_request(0, 0, (long long)(1ull << 52), 0, 6, 1, 0, 64, 15, &resp);
+  expect(errors_of(before) == 1, "an address outside the window fails");
+  before = au_dm_errors();
+  au_dm_mem_request(0, 0, au_dm_map(BASE + 3) << 6, 3, 6, 1, 0, 64, 16, &resp);
+  expect(errors_of(before) == 0, "a four-line read of a device-bias granule passes");
+
+  /* Poison written without an injected error */
+  before = au_dm_errors();
+  memset(vec, 0, sizeof(vec));
+  au_dm_mem_write(0, au_dm_map(BASE + 5), vec, -1, 1);
+  expect(errors_of(before) == 1, "a poisoned write without an injected error fails");
+
+  /* One S2M response per M2S request */
+  au_dm_cpu_read((long long)(BASE + 9), 2);
+  au_dm_tick(20);
+  expect(au_dm_m2s_req_pop(&opcode, &snp, &tag, &line) == 1 && line == (long long)(BASE + 9),
+         "a CPU read sends MemRd");
+  before = au_dm_errors();
+  au_dm_s2m_ndr(0, tag);
+  expect(errors_of(before) == 1, "NDR to a MemRd fails");
+  au_dm_cpu_read((long long)(BASE + 10), 2);
+  au_dm_tick(21);
+  au_dm_m2s_req_pop(&opcode, &snp, &tag, &line);
+  au_ref_init_line((long long)(BASE + 10), vec);
+  before = au_dm_errors();
+  au_dm_s2m_drs(tag, 0, vec);
+  expect(errors_of(before) == 0 && au_ref_errors() == 0, "the right DRS passes");
+  before = au_dm_errors();
+  au_dm_s2m_drs(tag, 0, vec);
+  expect(errors_of(before) == 1, "a second DRS for the same tag fails");
+
+  /* A wrong DRS value reaches the reference model */
+  au_dm_cpu_read((long long)(BASE + 11), 2);
+  au_dm_tick(22);
+  au_dm_m2s_req_pop(&opcode, &snp, &tag, &line);
+  au_ref_init_line((long long)(BASE + 11), vec);
+  vec[0] ^= 1;
+  au_dm_s2m_drs(tag, 0, vec);
+  expect(au_ref_errors() > 0, "a DRS with a wrong byte is reported by the reference model");
+
+  /* Host guarantee 8: no M2S request while the block owns the line */
+  au_dm_bias_set(0, 0);
+  au_dm_d2h_req(AU_D2H_RD_OWN, 5, BASE + 20);
+  au_dm_tick(30);
+  expect(au_dm_m2s_req_pop(&opcode, &snp, &tag, &line) == 1, "RdOwn is served by a MemRd");
+  au_ref_init_line((long long)(BASE + 20), vec);
+  au_dm_s2m_drs(tag, 0, vec);
+  au_dm_cpu_write((long long)(BASE + 20), -1);
+  for (int cycle = 31; cycle < 200; cycle++) {
+    au_dm_tick(cycle);
+  }
+  expect(au_dm_m2s_rwd_pop(&opcode, &snp, &tag, &line, &poison, &mask, vec) == 0,
+         "a CPU write waits while the block owns the line");
+  expect(au_dm_outstanding() > 0, "the RdOwn and the write are still open");
+
+  printf("%d checks, %d failed\n", checks, failures);
+  return failures != 0;
+}
