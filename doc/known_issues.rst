@@ -58,9 +58,13 @@ Failing tests
      - Reason
    * - Every device-memory test (``dm_*``)
      - large, small
-     - The device-memory home, the bias table and flip engine and the
-       memory ports are not part of this build, so the block returns no
-       M2S credit and every test hangs at its first host access or flip.
+     - The register block, the device-memory home, the bias table and flip
+       engine and the memory ports are not part of this build. Every APB
+       access is answered PSLVERR, so the window cannot be set, and the
+       block returns no M2S credit, so each test fails at its first register
+       write and hangs at its first host access. Run on the large build
+       (``dm_outside_window``, ``dm_host_traffic``,
+       ``dm_host_bias_partial_write``), which failed this way.
 
 Targets not measured
 --------------------
