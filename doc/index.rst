@@ -15,6 +15,10 @@ built inside, and how it is verified.
    data_array
    mshr
    evict_host
+   bias
+   maint
+   regs
+   snoop
    model_protocol
    model_pipeline
    verification

@@ -15,22 +15,29 @@ Features not built
 
    * - Feature
      - State
-   * - Snoop engine
-     - Not built. The host agent returns its H2D request credits and buffers
-       snoops, but nothing answers them, so the host must not snoop the
-       block. The testbench's second caching agent is off for this reason,
-       and the snoop corner cases (SnpInv against a waiting RdOwn, a snoop
-       hitting a DirtyEvict that awaits WritePull) are checked only in the
-       protocol model.
-   * - Device-memory home, bias table and flip engine
+   * - Device-memory home
      - Not built. The block returns no M2S credits and sends no S2M
        message. The device-memory window is always empty, so every address
        is host memory.
+   * - Bias table and flip engine at the top level
+     - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` it is
+       connected to the register block, the error log and the walker, so a
+       bias query is answered and a flip to host bias walks its granule, but
+       a flip to device bias is taken and never ends. The rest of its
+       pipeline side (the S1 bias read,
+       ``WaitGranule`` for blocked granules, the MSHR, eviction and home
+       checks against the blocked granule, and the recall requests and their
+       GOs in the host agent) is not built yet. No top-level test flips a
+       granule.
    * - Memory ports
      - Not built. Both memory masters are idle.
-   * - Maintenance engine
-     - Not built. There is no clean or invalidate by range, so tests drain
-       the cache with device-memory-direct reads.
+   * - Device-memory lines in walks
+     - The walk step decision in S3 (``au_walk_decide``) treats every line as
+       host memory: a dirty line leaves as DirtyEvict and every handled line
+       is invalidated. The device-memory write-back through the cache-path
+       master, and a clean that keeps a device-memory line in E, wait for the
+       device-memory home and the memory ports. Until they exist no
+       device-memory line can be cached.
    * - Register block and error log
      - Not built. Every APB access is answered at once with PSLVERR, and
        ``irq_o`` stays low. Error events from the units are not collected.
@@ -76,7 +83,10 @@ Targets not measured
    * - Target
      - State
    * - Snoop answered within 24 cycles under full port load
-     - Not measured, because the snoop engine is not built.
+     - Not measured at the top level on this branch. The snoop engine's unit
+       test measures 7 cycles from the engine's input to the response
+       register without a conflict (``bash dv/unit/snoop/run.sh``), which
+       leaves out the host agent's buffer and the set interlock under load.
    * - 450 MHz on ASAP7
      - Not measured. Synthesis and timing are not run yet.
 
@@ -93,13 +103,17 @@ Weaknesses
      - At the size that finishes within five minutes, the replay admission
        rule and the snoop read's wait for queued writes never come into
        play, and upgrades and the S state are left out. The top-level replay
-       test covers admission. The snoop rule waits for the snoop engine.
+       test covers admission. The snoop slot's wait for queued writes is
+       covered by the data array unit test.
    * - Protocol model size
      - One merged operation per miss, the second caching agent on one of
        the two lines only, no poison, and no GO-Err on device-memory lines.
    * - Model counterexamples as top-level tests
      - The merge that meets an MSHR in the cycle it closes is covered by the
-       MSHR unit test. The snoop counterexamples wait for the snoop engine.
+       MSHR unit test. The snoop counterexamples are checked against the
+       snoop engine in its unit test (the decision and the engine) and in
+       the eviction buffer and data array unit tests, not yet at the top
+       level.
    * - Error injection at the top level
      - The top-level tests inject poisoned fills and GO-Err, but no
        uncorrectable data or tag error, because the testbench has no way to
@@ -116,3 +130,33 @@ Weaknesses
        re-encodes a word in one cycle, which is its longest path.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.
+   * - Walk range compare in S3
+     - A set step compares the line of every way with both ends of the range
+       in S3, after the tag read. This path has not been through synthesis
+       and may have to move to S2, beside the tag compare.
+   * - Walk steps against a busy set
+     - A set step waits while any way of its set is reserved by an MSHR.
+       Under heavy miss traffic to one set the step can be retried many
+       times. Progress relies on the misses of that set ending, and no test
+       measures the longest wait.
+   * - Flip of a granule that already has the bias asked for
+     - The flip runs its whole sequence. A repeated flip to device bias
+       sends a recall for every line of the granule again, which costs host
+       bandwidth but changes no data.
+   * - Bias and walker unit test stand-ins
+     - The bias bench drives the walker, host agent and the MSHR, eviction
+       and home checks from stand-ins, and the walker bench decides walk
+       steps with a stand-in of the S3 rules. The real S3 rules run only in
+       the top-level maintenance tests.
+   * - Snoop retries
+     - A snoop that must run again (busy snoop slot, busy snoop stage of the
+       eviction buffer, victim data not yet read) is picked again as soon as
+       its set is free, with no back-off. While the eviction buffer's snoop
+       stage waits for its data port, which waits for a D2H data credit, such
+       a snoop takes one pipeline slot every five cycles.
+   * - Snoop in the conflict table
+     - The S1 lookups do not compare with the lines of active snoops. An
+       accelerator operation to a snooped line is kept in order by the set
+       interlock while the snoop is in S1 to S4, by the MSHR that refuses
+       merges while a snoop waits for it, and by the snoop slot in the bank
+       afterwards.

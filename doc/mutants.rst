@@ -67,7 +67,10 @@ mutant and passes on the RTL, and the table is run again. The RTL is never
 changed to make a mutant fail. If the mutant cannot change any output, it is
 proved equivalent with eqy on the mutated cell against the original, the
 proof script is kept beside the table, and the row's status becomes
-``equivalent`` with the reason naming the proof. Only where such a proof
+``equivalent`` with the reason naming the proof. ``dv/mutants/prove.sh ID``
+builds the mutated copy of row ``ID`` under ``build/eqy/ID`` and runs
+``dv/mutants/eqy/ID.eqy`` on it. It exits 0 only when eqy proves every
+partition equivalent. Only where such a proof
 cannot be set up is the row marked ``waived``, with the argument in its
 reason column. At most two rows may be waived.
 
@@ -162,11 +165,17 @@ Results
 
 The table holds the rows of every unit built so far: the common cells, the
 data array, the accelerator port, the MSHR file, the tag pipeline, the
-arbiter, the eviction buffer and the host agent. The verdicts below are
-those of ``make mutants`` on the design as it is committed. M07 first
+arbiter, the eviction buffer, the host agent, the register block, the bias
+table and flip engine, and the walker and maintenance engine. The
+verdicts below are those of ``make mutants`` on the design as it is
+committed. M13 and M14 moved down seven lines with their text unchanged
+when the tag pipeline took the CleanEvict selection, and were run again at
+their new lines. M07 first
 survived and was killed by a new case in the port bench. M11 survived both
 the MSHR bench and a new case in it, and is waived with the reason given in
-the table.
+the table. M22 survives the bias bench because the default it changes is
+overwritten field by field, and ``dv/mutants/prove.sh M22`` proves it
+equivalent.
 
 .. list-table:: Mutants and verdicts
    :header-rows: 1
@@ -191,19 +200,19 @@ the table.
      - killed by check
    * - M03
      - data
-     - ``au_data_bank.sv`` 198
+     - ``au_data_bank.sv`` 285
      - control
      - ``const-flip``
      - killed by assertion
    * - M04
      - data
-     - ``au_data_queue.sv`` 34
+     - ``au_data_queue.sv`` 35
      - control
      - ``plus-minus``
      - killed by assertion
    * - M05
      - data
-     - ``au_data_bank.sv`` 278
+     - ``au_data_bank.sv`` 365
      - datapath
      - ``and-or``
      - killed by check
@@ -227,19 +236,19 @@ the table.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 358
+     - ``au_mshr.sv`` 364
      - control
      - ``const-flip``
      - killed by check
    * - M10
      - mshr
-     - ``au_mshr.sv`` 467
+     - ``au_mshr.sv`` 473
      - datapath
      - ``const-flip``
      - killed by check
    * - M11
      - mshr
-     - ``au_mshr.sv`` 535
+     - ``au_mshr.sv`` 541
      - datapath
      - ``and-or``
      - waived: only adds a cycle, see its reason in the table
@@ -251,13 +260,13 @@ the table.
      - killed by check
    * - M13
      - tag
-     - ``au_tag_decide.sv`` 217
+     - ``au_tag_decide.sv`` 224
      - datapath
      - ``eq-ne``
      - killed by assertion
    * - M14
      - tag
-     - ``au_tag_decide.sv`` 209
+     - ``au_tag_decide.sv`` 216
      - datapath
      - ``const-flip``
      - killed by check
@@ -275,25 +284,49 @@ the table.
      - killed by assertion
    * - M17
      - evict
-     - ``au_evict.sv`` 482
+     - ``au_evict.sv`` 582
      - control
      - ``index-plus-one``
      - killed by assertion
    * - M18
      - evict
-     - ``au_evict.sv`` 450
+     - ``au_evict.sv`` 544
      - datapath
      - ``const-flip``
      - killed by assertion
    * - M19
      - host
-     - ``au_host_agent.sv`` 199
+     - ``au_host_agent.sv`` 203
      - control
      - ``index-plus-one``
      - killed by check
    * - M20
      - host
-     - ``au_host_agent.sv`` 167
+     - ``au_host_agent.sv`` 171
      - datapath
      - ``gt-ge``
      - killed by assertion
+   * - M21
+     - regs
+     - ``au_regs.sv`` 569
+     - datapath
+     - ``const-flip``
+     - killed by check
+   * - M22
+     - bias
+     - ``au_bias_flip.sv`` 321
+     - control
+     - ``const-flip``
+     - equivalent, proved with eqy (``dv/mutants/eqy/M22.eqy``)
+   * - M23
+     - bias
+     - ``au_bias_flip.sv`` 263
+     - datapath
+     - ``plus-minus``
+     - killed by check
+   * - M24
+     - maint
+     - ``au_walk.sv`` 303
+     - control
+     - ``eq-ne``
+     - killed by check

@@ -90,7 +90,11 @@ An accelerator operation is decided by the first rule that applies:
    on the way.
 #. A write-back miss picks a victim among the unreserved ways (an invalid
    way first, then pseudo-LRU), evicts a valid victim and allocates an MSHR
-   on the way. With no unreserved way it replays (``WaitMshr``).
+   on the way. With no unreserved way it replays (``WaitMshr``). An M
+   victim is a DirtyEvict and an E victim a CleanEvict while
+   ``cfg_clean_evict_i`` is set (register ``CACHE_CTRL.CLEAN_EVICT``), and
+   both read their data from the array. Every other clean victim is a
+   CleanEvictNoData and reads no data.
 #. A streaming or direct miss allocates an MSHR without a way (RdCurr for a
    read), an ItoMWr eviction entry for a full write, or both an MSHR and a
    write-out eviction entry for a partial write.
@@ -107,8 +111,9 @@ a partial write leaves it set.
 A scrub request poisons the named way when it holds a modified copy of the
 line and invalidates it when the copy is clean. It is dropped when the way no
 longer holds the line, is reserved, or the line has an MSHR or eviction entry.
-Snoops, host accesses and walk steps are looked up and reported as done; their
-own decisions are added with the snoop engine, device-memory home and walker.
+A snoop is decided by ``au_snoop_decide`` in its own branch, described with the
+snoop engine. Host accesses and walk steps are looked up and reported as done;
+their own decisions are added with the device-memory home and walker.
 
 Tag errors
 ----------

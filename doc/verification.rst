@@ -200,6 +200,14 @@ Test                             What it checks
 ``perf_read_miss_one_port``      Random-address full-line read misses on port 0 at the build's
                                  round trip (180 cycles large, 112 small); fails below the target
 ``perf_read_miss_all_ports``     The same on every port
+``maint_clean_range``            Dirty lines cleaned by range through the registers: one DirtyEvict
+                                 each, written data in host memory, lines outside the range still
+                                 hit, cleaned lines miss again, ``MAINT_DONE`` set
+``maint_invalidate_whole``       Whole-cache invalidate with 16 dirty and 16 clean lines: one
+                                 DirtyEvict per dirty line, one clean eviction per clean line, and
+                                 every line misses afterwards
+``maint_traffic``                Clean, clean-and-invalidate and invalidate commands while every
+                                 port runs random traffic; no write is lost
 ``ref_model_check``              The reference model's ordering rules alone (behavioral builds)
 ================================ ===================================================================
 
@@ -586,7 +594,7 @@ Registers
 The tests program the window, the interleave and the granule size, start
 flips and read the error log only through APB, with the offsets and fields of
 ``sw/au_dcoh_regs.h``, which ``au_dm.c`` includes and hands to the tests by
-name (``au_regs_const``). A flip is started by a write of ``FLIP_REQ`` and is
+name (``au_dm_reg_const``). A flip is started by a write of ``FLIP_REQ`` and is
 complete when ``IRQ_STATUS`` shows ``FLIP_DONE`` or ``FLIP_CANCELLED``. The
 test then checks ``FLIP_STATUS.LAST_GRANULE`` and clears the status bits. The
 window of every device-memory test is 2 MiB at address 4 GiB, with 64 KiB

@@ -97,6 +97,7 @@ case "$build" in
     for file in "$root"/dv/model/au_host*.c; do
       c_sources+=("$file")
     done
+    c_sources+=("$root/dv/tests/au_regs_dpi.c")
     ;;
 esac
 tb_sources+=("$root/dv/tb/au_tb_top.sv")

@@ -2,6 +2,8 @@ rtl/data/au_data_pkg.sv
 rtl/port/au_axi_burst_pkg.sv
 rtl/mshr/au_mshr_pkg.sv
 rtl/evict/au_evict_pkg.sv
+rtl/regs/au_regs_pkg.sv
+rtl/snoop/au_snoop_pkg.sv
 rtl/port/au_axi_order.sv
 rtl/port/au_axi_rd_req.sv
 rtl/port/au_axi_rob.sv
@@ -13,6 +15,8 @@ rtl/arb/au_req_arb.sv
 rtl/tag/au_tag_init.sv
 rtl/tag/au_tag_array.sv
 rtl/tag/au_tag_decide.sv
+rtl/maint/au_walk_decide.sv
+rtl/snoop/au_snoop_decide.sv
 rtl/tag/au_tag_pipe.sv
 rtl/data/au_data_queue.sv
 rtl/data/au_data_bank.sv
@@ -23,3 +27,12 @@ rtl/mshr/au_mshr.sv
 rtl/evict/au_evict.sv
 rtl/host/au_host_err_queue.sv
 rtl/host/au_host_agent.sv
+rtl/bias/au_bias_table.sv
+rtl/bias/au_bias_flip.sv
+rtl/bias/au_bias.sv
+rtl/maint/au_walk.sv
+rtl/maint/au_maint.sv
+rtl/regs/au_regs_apb.sv
+rtl/regs/au_regs_errlog.sv
+rtl/regs/au_regs.sv
+rtl/snoop/au_snoop.sv

@@ -1510,7 +1510,7 @@ int au_dm_final_check(void) {
 }
 
 /* Register offsets and fields of the register header, by name */
-long long au_regs_const(const char *name) {
+long long au_dm_reg_const(const char *name) {
 #define REG_CONST(x) {#x, (long long)(x)}
   static const struct {
     const char *name;

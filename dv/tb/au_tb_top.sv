@@ -292,13 +292,13 @@ module au_tb_top
       .rst_ni(rst_n)
   );
 
-  // Configuration port, driven by the register tasks
-  logic apb_psel;
-  logic apb_penable;
-  logic apb_pwrite;
-  logic [11:0] apb_paddr;
-  logic [31:0] apb_pwdata;
-  logic [3:0] apb_pstrb;
+  // Configuration port, driven by the register tests
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [11:0] apb_paddr = '0;
+  logic [31:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = '0;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;

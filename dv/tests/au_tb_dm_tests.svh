@@ -23,74 +23,37 @@
                                           name, now - prior, delta));
   endfunction
 
-`ifndef AU_TB_SELFTEST
-  initial begin
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
-    apb_pwrite = 1'b0;
-    apb_paddr = '0;
-    apb_pwdata = '0;
-    apb_pstrb = '0;
-  end
-`endif
-
-  // APB accesses in the pclk domain
-  task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
-                            output bit error);
+  // Register accesses through the APB master of the register tests
+  task automatic dm_reg_write(bit [31:0] offset, bit [31:0] value);
 `ifdef AU_TB_SELFTEST
     au_ref_fail({test_name, ": the self-test builds have no register block"});
-    rdata = '0;
-    error = 1'b1;
 `else
-    int waited = 0;
-    @(negedge pclk);
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = write;
-    apb_paddr = addr;
-    apb_pwdata = wdata;
-    apb_pstrb = 4'hf;
-    @(negedge pclk);
-    apb_penable = 1'b1;
-    do begin
-      @(posedge pclk);
-      waited++;
-    end while (pready !== 1'b1 && waited < 100000);
-    rdata = prdata;
-    error = pslverr === 1'b1 || pready !== 1'b1;
-    @(negedge pclk);
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
-    if (pready !== 1'b1) au_ref_fail($sformatf("%s: APB access to %03x never completed", test_name, addr));
+    apb_write(int'(offset), value);
 `endif
   endtask
 
-  task automatic reg_write(bit [11:0] addr, bit [31:0] value);
-    bit [31:0] rdata;
-    bit error;
-    apb_access(1'b1, addr, value, rdata, error);
-    check(!error, $sformatf("APB write of %08x to %03x answered PSLVERR", value, addr));
+  task automatic dm_reg_read(bit [31:0] offset, output bit [31:0] value);
+`ifdef AU_TB_SELFTEST
+    au_ref_fail({test_name, ": the self-test builds have no register block"});
+    value = '0;
+`else
+    apb_read(int'(offset), value);
+`endif
   endtask
 
-  task automatic reg_read(bit [11:0] addr, output bit [31:0] value);
-    bit error;
-    apb_access(1'b0, addr, '0, value, error);
-    check(!error, $sformatf("APB read of %03x answered PSLVERR", addr));
-  endtask
-
-  function automatic bit [31:0] reg_const(string name);
-    return 32'(au_regs_const(name));
+  function automatic bit [31:0] dm_reg(string name);
+    return 32'(au_dm_reg_const(name));
   endfunction
 
   // Program the device-memory window and tell the host models
   task automatic dm_window();
 `ifndef AU_TB_SELFTEST
     longint unsigned base = DmBase << 6;
-    reg_write(12'(reg_const("AU_BIAS_GRANULE_OFFSET")), 32'(DmGranuleShift - 16));
-    reg_write(12'(reg_const("AU_DM_INTERLEAVE_OFFSET")), 32'(DmInterleaveShift - 8));
-    reg_write(12'(reg_const("AU_DM_BASE_LO_OFFSET")), 32'(base) & 32'hffe0_0000);
-    reg_write(12'(reg_const("AU_DM_BASE_HI_OFFSET")), 32'(base >> 32));
-    reg_write(12'(reg_const("AU_DM_SIZE_OFFSET")), 32'((DmLines << 6) >> 21));
+    dm_reg_write(dm_reg("AU_BIAS_GRANULE_OFFSET"), 32'(DmGranuleShift - 16));
+    dm_reg_write(dm_reg("AU_DM_INTERLEAVE_OFFSET"), 32'(DmInterleaveShift - 8));
+    dm_reg_write(dm_reg("AU_DM_BASE_LO_OFFSET"), 32'(base) & 32'hffe0_0000);
+    dm_reg_write(dm_reg("AU_DM_BASE_HI_OFFSET"), 32'(base >> 32));
+    dm_reg_write(dm_reg("AU_DM_SIZE_OFFSET"), 32'((DmLines << 6) >> 21));
 `endif
     au_dm_config(DmBase, DmLines, DmInterleaveShift, DmGranuleShift);
     note($sformatf("device-memory window at line %h, %0d granules of %0d lines", DmBase,
@@ -101,40 +64,40 @@
 
   // Start a software flip of one granule
   task automatic dm_flip_start(int granule, bit to_device);
-    bit [31:0] request = 32'(granule) << reg_const("AU_FLIP_REQ_GRANULE_SHIFT");
-    request |= 32'(to_device) << reg_const("AU_FLIP_REQ_TO_DEVICE_SHIFT");
-    request |= 32'h1 << reg_const("AU_FLIP_REQ_START_SHIFT");
+    bit [31:0] request = 32'(granule) << dm_reg("AU_FLIP_REQ_GRANULE_SHIFT");
+    request |= 32'(to_device) << dm_reg("AU_FLIP_REQ_TO_DEVICE_SHIFT");
+    request |= 32'h1 << dm_reg("AU_FLIP_REQ_START_SHIFT");
     dm_flip_to_device[granule] = to_device;
     au_dm_bias_set(granule, to_device ? BiasToDevice : BiasToHost);
     note($sformatf("software flip of granule %0d to %s bias", granule, to_device ? "device" : "host"));
-    reg_write(12'(reg_const("AU_FLIP_REQ_OFFSET")), request);
+    dm_reg_write(dm_reg("AU_FLIP_REQ_OFFSET"), request);
   endtask
 
   // Wait until the flip of a granule is reported; returns whether it was cancelled
   task automatic dm_flip_wait(int granule, output bit cancelled);
-    bit [31:0] done_bit = 32'h1 << reg_const("AU_IRQ_STATUS_FLIP_DONE_SHIFT");
-    bit [31:0] cancel_bit = 32'h1 << reg_const("AU_IRQ_STATUS_FLIP_CANCELLED_SHIFT");
+    bit [31:0] done_bit = 32'h1 << dm_reg("AU_IRQ_STATUS_FLIP_DONE_SHIFT");
+    bit [31:0] cancel_bit = 32'h1 << dm_reg("AU_IRQ_STATUS_FLIP_CANCELLED_SHIFT");
     bit [31:0] status;
     bit [31:0] flip;
     longint unsigned start = cycle_count;
     cancelled = 1'b0;
     do begin
       clocks(20);
-      reg_read(12'(reg_const("AU_IRQ_STATUS_OFFSET")), status);
+      dm_reg_read(dm_reg("AU_IRQ_STATUS_OFFSET"), status);
     end while ((status & (done_bit | cancel_bit)) == 0 && cycle_count - start < dm_flip_timeout);
     if ((status & (done_bit | cancel_bit)) == 0) begin
       au_ref_fail($sformatf("%s: flip of granule %0d not reported within %0d cycles", test_name,
                             granule, dm_flip_timeout));
       return;
     end
-    reg_read(12'(reg_const("AU_FLIP_STATUS_OFFSET")), flip);
-    reg_write(12'(reg_const("AU_IRQ_STATUS_OFFSET")), status & (done_bit | cancel_bit));
-    cancelled = flip[reg_const("AU_FLIP_STATUS_LAST_CANCELLED_SHIFT")];
+    dm_reg_read(dm_reg("AU_FLIP_STATUS_OFFSET"), flip);
+    dm_reg_write(dm_reg("AU_IRQ_STATUS_OFFSET"), status & (done_bit | cancel_bit));
+    cancelled = flip[dm_reg("AU_FLIP_STATUS_LAST_CANCELLED_SHIFT")];
     check((status & cancel_bit) != 0 == cancelled, "FLIP_STATUS and IRQ_STATUS disagree on the cancel");
-    check(32'(granule) == (flip >> reg_const("AU_FLIP_STATUS_LAST_GRANULE_SHIFT")) &
-                             reg_const("AU_FLIP_STATUS_LAST_GRANULE_MASK"),
+    check(32'(granule) == (flip >> dm_reg("AU_FLIP_STATUS_LAST_GRANULE_SHIFT")) &
+                             dm_reg("AU_FLIP_STATUS_LAST_GRANULE_MASK"),
           $sformatf("flip reported for granule %0d, expected %0d",
-                    (flip >> reg_const("AU_FLIP_STATUS_LAST_GRANULE_SHIFT")) & 32'hffff, granule));
+                    (flip >> dm_reg("AU_FLIP_STATUS_LAST_GRANULE_SHIFT")) & 32'hffff, granule));
     if (cancelled) begin
       check(dm_flip_to_device[granule], "a flip to host bias was reported cancelled");
       check(au_dm_cancel_seen(granule) != 0, "a flip was cancelled without a caching host read");
@@ -418,7 +381,7 @@
 `ifndef AU_TB_SELFTEST
     begin
       bit [31:0] logged;
-      reg_read(12'(reg_const("AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_MEMORY)")), logged);
+      dm_reg_read(dm_reg("AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_MEMORY)"), logged);
       note($sformatf("%0d memory errors logged", logged & 32'hffff));
       check((logged & 32'hffff) >= 2, "the failed memory writes were not logged");
     end
@@ -442,7 +405,7 @@
 `ifndef AU_TB_SELFTEST
     begin
       bit [31:0] logged;
-      reg_read(12'(reg_const("AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_PROTOCOL)")), logged);
+      dm_reg_read(dm_reg("AU_ERR_COUNT_OFFSET(AU_ERR_CLASS_PROTOCOL)"), logged);
       note($sformatf("%0d protocol errors logged", logged & 32'hffff));
       check((logged & 32'hffff) >= 4, "the requests outside the window were not logged");
     end

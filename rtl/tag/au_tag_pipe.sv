@@ -13,6 +13,9 @@ module au_tag_pipe
     input  logic rst_ni,
     output logic init_done_o,
 
+    // CleanEvict selected for clean victims in E
+    input logic cfg_clean_evict_i,
+
     // Issue from the arbiter
     input logic     issue_valid_i,
     input pipe_op_t issue_i,
@@ -62,6 +65,24 @@ module au_tag_pipe
     output logic                   array_req_valid_o,
     output array_req_t             array_req_o,
     input  logic       [Banks-1:0] array_bank_ready_i,
+
+    // Snoop decisions and their requests
+    output logic                      snoop_result_valid_o,
+    output snoop_result_t             snoop_result_o,
+    output logic                      array_snoop_valid_o,
+    output array_snoop_t              array_snoop_o,
+    input  logic          [Banks-1:0] array_snoop_ready_i,
+    output logic                      evict_snoop_valid_o,
+    output evict_snoop_t              evict_snoop_o,
+    input  logic                      evict_snoop_ready_i,
+    output logic                      mshr_snoop_valid_o,
+    output mshr_id_t                  mshr_snoop_id_o,
+    output line_addr_t                mshr_snoop_addr_o,
+
+    // Walk steps: the range of the running walk and the lines they hand over
+    input  walk_range_t walk_range_i,
+    output logic        walk_wb_valid_o,
+    output line_addr_t  walk_wb_addr_o,
 
     // Write hit completions
     output logic        write_done_valid_o,
@@ -166,6 +187,24 @@ module au_tag_pipe
   logic decide_tag_poison;
   logic decide_touch;
   way_index_t decide_touch_way;
+  logic snoop_s3;
+  pipe_result_t decide_result;
+  logic decide_evict_valid;
+  evict_alloc_t decide_evict;
+  logic decide_array_valid;
+  array_req_t decide_array;
+  logic walk_s3;
+  pipe_result_t walk_result;
+  logic walk_evict_valid;
+  evict_alloc_t walk_evict;
+  logic walk_array_valid;
+  array_req_t walk_array;
+  logic walk_tag_write;
+  way_index_t walk_tag_way;
+  logic snoop_tag_write;
+  way_index_t snoop_tag_way;
+  mesi_e snoop_tag_state;
+  logic snoop_tag_poison;
   logic s4_write_d;
   logic [Ways-1:0] s4_ways_d;
   tag_entry_t [Ways-1:0] s4_entries_d;
@@ -267,6 +306,7 @@ module au_tag_pipe
   au_tag_decide #(
       .Cfg(Cfg)
   ) u_decide (
+      .cfg_clean_evict_i  (cfg_clean_evict_i),
       .valid_i            (s3_valid_q),
       .op_i               (s3_op_q),
       .mshr_i             (s3_mshr_q),
@@ -287,16 +327,16 @@ module au_tag_pipe
       .evict_alloc_id_i   (evict_alloc_id_i),
       .bank_ready_i       (array_bank_ready_i),
       .result_valid_o     (result_valid_o),
-      .result_o           (result_o),
+      .result_o           (decide_result),
       .mshr_alloc_valid_o (mshr_alloc_valid_o),
       .mshr_alloc_o       (mshr_alloc_o),
       .merge_valid_o      (mshr_merge_valid_o),
       .merge_id_o         (mshr_merge_id_o),
       .merge_o            (mshr_merge_o),
-      .evict_alloc_valid_o(evict_alloc_valid_o),
-      .evict_alloc_o      (evict_alloc_o),
-      .array_req_valid_o  (array_req_valid_o),
-      .array_req_o        (array_req_o),
+      .evict_alloc_valid_o(decide_evict_valid),
+      .evict_alloc_o      (decide_evict),
+      .array_req_valid_o  (decide_array_valid),
+      .array_req_o        (decide_array),
       .write_done_valid_o (write_done_valid_o),
       .write_done_o       (write_done_o),
       .tag_write_o        (decide_tag_write),
@@ -306,6 +346,77 @@ module au_tag_pipe
       .touch_o            (decide_touch),
       .touch_way_o        (decide_touch_way)
   );
+
+  // Walk step decision, apart from the accelerator flows. The accelerator
+  // decision sends no request for a walk step, so its requests are merged here.
+  assign walk_s3 = s3_valid_q && (s3_op_q.source == SrcWalk);
+
+  au_walk_decide #(
+      .Cfg(Cfg)
+  ) u_walk_decide (
+      .valid_i            (walk_s3),
+      .op_i               (s3_op_q),
+      .range_i            (walk_range_i),
+      .mshr_i             (s3_mshr_q),
+      .hit_i              (s3_hit_q),
+      .hit_way_i          (s3_hit_way_q),
+      .error_i            (s3_error_q),
+      .states_i           (s3_states),
+      .poisons_i          (s3_poisons),
+      .tags_i             (s3_tags),
+      .evict_alloc_ready_i(evict_alloc_ready_i),
+      .evict_alloc_id_i   (evict_alloc_id_i),
+      .bank_ready_i       (array_bank_ready_i),
+      .result_o           (walk_result),
+      .evict_alloc_valid_o(walk_evict_valid),
+      .evict_alloc_o      (walk_evict),
+      .array_req_valid_o  (walk_array_valid),
+      .array_req_o        (walk_array),
+      .tag_write_o        (walk_tag_write),
+      .tag_way_o          (walk_tag_way),
+      .wb_valid_o         (walk_wb_valid_o),
+      .wb_addr_o          (walk_wb_addr_o)
+  );
+
+  assign result_o = walk_s3 ? walk_result : decide_result;
+  assign evict_alloc_valid_o = decide_evict_valid || walk_evict_valid;
+  assign evict_alloc_o = walk_s3 ? walk_evict : decide_evict;
+  assign array_req_valid_o = decide_array_valid || walk_array_valid;
+  assign array_req_o = walk_s3 ? walk_array : decide_array;
+
+  // Snoop decision, apart from the accelerator flows
+  assign snoop_s3 = s3_valid_q && (s3_op_q.source == SrcSnoop);
+
+  au_snoop_decide #(
+      .Cfg(Cfg)
+  ) u_snoop_decide (
+      .valid_i            (snoop_s3),
+      .op_i               (s3_op_q),
+      .mshr_i             (s3_mshr_q),
+      .evict_i            (s3_evict_q),
+      .hit_i              (s3_hit_q),
+      .hit_way_i          (s3_hit_way_q),
+      .error_i            (s3_error_q),
+      .states_i           (s3_states),
+      .poisons_i          (s3_poisons),
+      .tags_i             (s3_tags),
+      .bank_snoop_ready_i (array_snoop_ready_i),
+      .evict_snoop_ready_i(evict_snoop_ready_i),
+      .result_valid_o     (snoop_result_valid_o),
+      .result_o           (snoop_result_o),
+      .array_snoop_valid_o(array_snoop_valid_o),
+      .array_snoop_o      (array_snoop_o),
+      .evict_snoop_valid_o(evict_snoop_valid_o),
+      .evict_snoop_o      (evict_snoop_o),
+      .mshr_snoop_valid_o (mshr_snoop_valid_o),
+      .tag_write_o        (snoop_tag_write),
+      .tag_way_o          (snoop_tag_way),
+      .tag_state_o        (snoop_tag_state),
+      .tag_poison_o       (snoop_tag_poison)
+  );
+
+  assign mshr_snoop_id_o   = s3_mshr_q.id;
+  assign mshr_snoop_addr_o = s3_op_q.addr;
 
   // Plan the S4 write: the corrected set after an error, else the decision
   always_comb begin
@@ -328,6 +439,18 @@ module au_tag_pipe
       if (decide_tag_state == StateI) begin
         s4_entries_d[decide_tag_way] = '0;
       end
+    end else if (snoop_tag_write) begin
+      s4_write_d = 1'b1;
+      s4_ways_d[snoop_tag_way] = 1'b1;
+      s4_entries_d[snoop_tag_way].state = snoop_tag_state;
+      s4_entries_d[snoop_tag_way].poison = snoop_tag_poison;
+      if (snoop_tag_state == StateI) begin
+        s4_entries_d[snoop_tag_way] = '0;
+      end
+    end else if (walk_tag_write) begin
+      s4_write_d = 1'b1;
+      s4_ways_d[walk_tag_way] = 1'b1;
+      s4_entries_d[walk_tag_way] = '0;
     end
   end
 
@@ -480,6 +603,10 @@ module au_tag_pipe
   `AU_ASSERT(fill_write_not_during_s4, tag_write_ready_o |-> !s4_write_q)
   `AU_ASSERT_STABLE_VALID(fill_write_stable, tag_write_valid_i, tag_write_ready_o, tag_write_i)
   `AU_ASSERT(result_every_s3, s3_valid_q |-> result_valid_o)
+  `AU_ASSERT(snoop_decides_alone, snoop_tag_write |-> !decide_tag_write)
+  `AU_ASSERT(
+      walk_decides_alone,
+      walk_s3 |-> !decide_tag_write && !snoop_tag_write && !decide_evict_valid && !decide_array_valid)
   `AU_ASSERT_KNOWN(outputs_valid_known, {result_valid_o, mshr_alloc_valid_o, mshr_merge_valid_o,
                                          evict_alloc_valid_o, array_req_valid_o,
                                          write_done_valid_o, tag_write_ready_o, err_valid_o})

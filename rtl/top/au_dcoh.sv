@@ -200,6 +200,7 @@ module au_dcoh
 
   // Reset sequencing
   logic                              init_done;
+  logic                              tag_init_done;
 
   // Port to arbiter
   logic          [        Ports-1:0] port_op_valid;
@@ -298,6 +299,37 @@ module au_dcoh
   logic                              victim_valid;
   victim_data_t                      victim;
 
+  // Snoop engine
+  logic                              snoop_req_valid;
+  logic                              snoop_req_ready;
+  h2d_req_t                          snoop_req;
+  logic                              snoop_done;
+  logic                              snoop_rsp_valid;
+  logic                              snoop_rsp_ready;
+  d2h_rsp_t                          snoop_rsp;
+  logic                              snoop_data_valid;
+  logic                              snoop_data_ready;
+  d2h_data_t                         snoop_data;
+  logic                              snoop_op_valid;
+  logic                              snoop_op_ready;
+  pipe_op_t                          snoop_op;
+  logic                              snoop_result_valid;
+  snoop_result_t                     snoop_result;
+  logic                              array_snoop_valid;
+  array_snoop_t                      array_snoop;
+  logic          [ Cfg.NumBanks-1:0] array_snoop_ready;
+  logic                              snoop_return_valid;
+  logic                              snoop_return_ready;
+  snoop_return_t                     snoop_return;
+  logic                              evict_snoop_valid;
+  logic                              evict_snoop_ready;
+  evict_snoop_t                      evict_snoop;
+  logic                              evict_answer_valid;
+  evict_answer_t                     evict_answer;
+  logic                              mshr_snoop_valid;
+  mshr_id_t                          mshr_snoop_id;
+  line_addr_t                        mshr_snoop_addr;
+
   // Error events
   logic                              tag_err_valid;
   err_event_t                        tag_err;
@@ -309,6 +341,41 @@ module au_dcoh
   err_event_t                        evict_err;
   logic                              host_err_valid;
   err_event_t                        host_err;
+  logic                              snoop_err_valid;
+  err_event_t                        snoop_err;
+  logic          [   ErrSources-1:0] err_valid;
+  err_event_t    [   ErrSources-1:0] err;
+
+  // Registers
+  csr_cfg_t                          csr;
+
+  // Bias table, walker and maintenance engine
+  logic                              bias_init_done;
+  logic                              bias_err_valid;
+  err_event_t                        bias_err;
+  logic                              flip_req_valid;
+  logic                              flip_req_ready;
+  flip_req_t                         flip_req;
+  flip_status_t                      flip_status;
+  logic                              bias_query_valid;
+  logic                              bias_query_ready;
+  granule_id_t                       bias_query;
+  logic                              bias_answer_valid;
+  logic                              bias_answer_device;
+  logic                              maint_cmd_valid;
+  logic                              maint_cmd_ready;
+  maint_cmd_t                        maint_cmd;
+  maint_status_t                     maint_status;
+  logic          [              1:0] walk_req_valid;
+  logic          [              1:0] walk_req_ready;
+  walk_req_t     [              1:0] walk_req;
+  logic          [              1:0] walk_done;
+  logic                              walk_op_valid;
+  logic                              walk_op_ready;
+  pipe_op_t                          walk_op;
+  walk_range_t                       walk_range;
+  logic                              walk_wb_valid;
+  line_addr_t                        walk_wb_addr;
 
   // Accelerator ports
   for (genvar p = 0; p < Ports; p++) begin : g_port
@@ -392,15 +459,15 @@ module au_dcoh
       .port_op_valid_i      (port_op_valid),
       .port_op_ready_o      (port_op_ready),
       .port_op_i            (port_op),
-      .snoop_op_valid_i     (1'b0),
-      .snoop_op_ready_o     (),
-      .snoop_op_i           ('0),
+      .snoop_op_valid_i     (snoop_op_valid),
+      .snoop_op_ready_o     (snoop_op_ready),
+      .snoop_op_i           (snoop_op),
       .host_op_valid_i      (1'b0),
       .host_op_ready_o      (),
       .host_op_i            ('0),
-      .walk_op_valid_i      (1'b0),
-      .walk_op_ready_o      (),
-      .walk_op_i            ('0),
+      .walk_op_valid_i      (walk_op_valid),
+      .walk_op_ready_o      (walk_op_ready),
+      .walk_op_i            (walk_op),
       .scrub_valid_i        (scrub_valid),
       .scrub_ready_o        (scrub_ready),
       .scrub_i              (scrub),
@@ -427,7 +494,8 @@ module au_dcoh
   ) u_tag_pipe (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .init_done_o         (init_done),
+      .init_done_o         (tag_init_done),
+      .cfg_clean_evict_i   (csr.clean_evict),
       .issue_valid_i       (issue_valid),
       .issue_i             (issue_op),
       .stage_valid_o       (stage_valid),
@@ -462,6 +530,20 @@ module au_dcoh
       .array_req_valid_o   (array_req_valid),
       .array_req_o         (array_req),
       .array_bank_ready_i  (array_bank_ready),
+      .snoop_result_valid_o(snoop_result_valid),
+      .snoop_result_o      (snoop_result),
+      .array_snoop_valid_o (array_snoop_valid),
+      .array_snoop_o       (array_snoop),
+      .array_snoop_ready_i (array_snoop_ready),
+      .evict_snoop_valid_o (evict_snoop_valid),
+      .evict_snoop_o       (evict_snoop),
+      .evict_snoop_ready_i (evict_snoop_ready),
+      .mshr_snoop_valid_o  (mshr_snoop_valid),
+      .mshr_snoop_id_o     (mshr_snoop_id),
+      .mshr_snoop_addr_o   (mshr_snoop_addr),
+      .walk_range_i        (walk_range),
+      .walk_wb_valid_o     (walk_wb_valid),
+      .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid[0]),
       .write_done_o        (write_done[0]),
       .tag_write_valid_i   (tag_write_valid),
@@ -475,23 +557,29 @@ module au_dcoh
   au_data_array #(
       .Cfg(Cfg)
   ) u_data_array (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .req_valid_i        (array_req_valid),
-      .req_i              (array_req),
-      .bank_ready_o       (array_bank_ready),
-      .fill_valid_i       (fill_valid),
-      .fill_ready_o       (fill_ready),
-      .fill_i             (fill),
-      .read_return_valid_o(read_return_valid),
-      .read_return_o      (read_return),
-      .victim_valid_o     (victim_valid),
-      .victim_o           (victim),
-      .scrub_valid_o      (scrub_valid),
-      .scrub_ready_i      (scrub_ready),
-      .scrub_o            (scrub),
-      .err_valid_o        (array_err_valid),
-      .err_o              (array_err)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_valid_i         (array_req_valid),
+      .req_i               (array_req),
+      .bank_ready_o        (array_bank_ready),
+      .fill_valid_i        (fill_valid),
+      .fill_ready_o        (fill_ready),
+      .fill_i              (fill),
+      .snoop_valid_i       (array_snoop_valid),
+      .snoop_i             (array_snoop),
+      .snoop_ready_o       (array_snoop_ready),
+      .snoop_return_valid_o(snoop_return_valid),
+      .snoop_return_ready_i(snoop_return_ready),
+      .snoop_return_o      (snoop_return),
+      .read_return_valid_o (read_return_valid),
+      .read_return_o       (read_return),
+      .victim_valid_o      (victim_valid),
+      .victim_o            (victim),
+      .scrub_valid_o       (scrub_valid),
+      .scrub_ready_i       (scrub_ready),
+      .scrub_o             (scrub),
+      .err_valid_o         (array_err_valid),
+      .err_o               (array_err)
   );
 
   // MSHR file
@@ -509,6 +597,9 @@ module au_dcoh
       .merge_id_i         (mshr_merge_id),
       .merge_i            (mshr_merge),
       .merge_accept_o     (mshr_merge_accept),
+      .snoop_valid_i      (mshr_snoop_valid),
+      .snoop_id_i         (mshr_snoop_id),
+      .snoop_addr_i       (mshr_snoop_addr),
       .req_valid_o        (mshr_req_valid),
       .req_ready_i        (mshr_req_ready),
       .req_o              (mshr_req),
@@ -545,34 +636,39 @@ module au_dcoh
   au_evict #(
       .Cfg(Cfg)
   ) u_evict (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_clean_evict_i (1'b0),
-      .lookup_addr_i     (evict_lookup_addr),
-      .lookup_o          (evict_lookup),
-      .alloc_valid_i     (evict_alloc_valid),
-      .alloc_ready_o     (evict_alloc_ready),
-      .alloc_id_o        (evict_alloc_id),
-      .alloc_i           (evict_alloc),
-      .victim_valid_i    (victim_valid),
-      .victim_i          (victim),
-      .merge_valid_i     (evict_merge_valid),
-      .merge_i           (evict_merge),
-      .req_valid_o       (evict_req_valid),
-      .req_ready_i       (evict_req_ready),
-      .req_o             (evict_req),
-      .go_valid_i        (evict_go_valid),
-      .go_i              (evict_go),
-      .expect_go_o       (evict_expect_go),
-      .data_valid_o      (evict_data_valid),
-      .data_ready_i      (evict_data_ready),
-      .data_o            (evict_data),
-      .write_done_valid_o(write_done_valid[2]),
-      .write_done_o      (write_done[2]),
-      .release_valid_o   (evict_release_valid),
-      .release_addr_o    (evict_release_addr),
-      .err_valid_o       (evict_err_valid),
-      .err_o             (evict_err)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_clean_evict_i   (csr.clean_evict),
+      .lookup_addr_i       (evict_lookup_addr),
+      .lookup_o            (evict_lookup),
+      .alloc_valid_i       (evict_alloc_valid),
+      .alloc_ready_o       (evict_alloc_ready),
+      .alloc_id_o          (evict_alloc_id),
+      .alloc_i             (evict_alloc),
+      .snoop_valid_i       (evict_snoop_valid),
+      .snoop_ready_o       (evict_snoop_ready),
+      .snoop_i             (evict_snoop),
+      .snoop_answer_valid_o(evict_answer_valid),
+      .snoop_answer_o      (evict_answer),
+      .victim_valid_i      (victim_valid),
+      .victim_i            (victim),
+      .merge_valid_i       (evict_merge_valid),
+      .merge_i             (evict_merge),
+      .req_valid_o         (evict_req_valid),
+      .req_ready_i         (evict_req_ready),
+      .req_o               (evict_req),
+      .go_valid_i          (evict_go_valid),
+      .go_i                (evict_go),
+      .expect_go_o         (evict_expect_go),
+      .data_valid_o        (evict_data_valid),
+      .data_ready_i        (evict_data_ready),
+      .data_o              (evict_data),
+      .write_done_valid_o  (write_done_valid[2]),
+      .write_done_o        (write_done[2]),
+      .release_valid_o     (evict_release_valid),
+      .release_addr_o      (evict_release_addr),
+      .err_valid_o         (evict_err_valid),
+      .err_o               (evict_err)
   );
 
   // Host request agent
@@ -619,20 +715,146 @@ module au_dcoh
       .evict_data_valid_i(evict_data_valid),
       .evict_data_ready_o(evict_data_ready),
       .evict_data_i      (evict_data),
-      .snoop_req_valid_o (),
-      .snoop_req_ready_i (1'b0),
-      .snoop_req_o       (),
-      .snoop_rsp_valid_i (1'b0),
-      .snoop_rsp_ready_o (),
-      .snoop_rsp_i       ('0),
-      .snoop_data_valid_i(1'b0),
-      .snoop_data_ready_o(),
-      .snoop_data_i      ('0),
+      .snoop_req_valid_o (snoop_req_valid),
+      .snoop_req_ready_i (snoop_req_ready),
+      .snoop_req_o       (snoop_req),
+      .snoop_done_i      (snoop_done),
+      .snoop_rsp_valid_i (snoop_rsp_valid),
+      .snoop_rsp_ready_o (snoop_rsp_ready),
+      .snoop_rsp_i       (snoop_rsp),
+      .snoop_data_valid_i(snoop_data_valid),
+      .snoop_data_ready_o(snoop_data_ready),
+      .snoop_data_i      (snoop_data),
       .err_valid_o       (host_err_valid),
       .err_o             (host_err)
   );
 
-  // Units not yet built: device-memory home, bias table, memory ports, maintenance, registers
+  // Snoop engine
+  au_snoop #(
+      .Cfg(Cfg)
+  ) u_snoop (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_valid_i         (snoop_req_valid),
+      .req_ready_o         (snoop_req_ready),
+      .req_i               (snoop_req),
+      .done_o              (snoop_done),
+      .rsp_valid_o         (snoop_rsp_valid),
+      .rsp_ready_i         (snoop_rsp_ready),
+      .rsp_o               (snoop_rsp),
+      .data_valid_o        (snoop_data_valid),
+      .data_ready_i        (snoop_data_ready),
+      .data_o              (snoop_data),
+      .op_valid_o          (snoop_op_valid),
+      .op_ready_i          (snoop_op_ready),
+      .op_o                (snoop_op),
+      .result_valid_i      (snoop_result_valid),
+      .result_i            (snoop_result),
+      .tag_write_valid_i   (tag_write_valid && tag_write_ready),
+      .tag_write_addr_i    (tag_write.addr),
+      .mshr_release_valid_i(mshr_release_valid),
+      .mshr_release_addr_i (mshr_release_addr),
+      .evict_answer_valid_i(evict_answer_valid),
+      .evict_answer_i      (evict_answer),
+      .array_valid_i       (snoop_return_valid),
+      .array_ready_o       (snoop_return_ready),
+      .array_i             (snoop_return),
+      .err_valid_o         (snoop_err_valid),
+      .err_o               (snoop_err)
+  );
+
+  // The core is ready when the tag array and the bias table are both cleared
+  assign init_done = tag_init_done && bias_init_done;
+
+  // Bias table, flip engine, walker and maintenance engine. Walk steps run
+  // through the pipeline. The pipeline does not read the bias or block
+  // granules yet, and recalls do not reach the host agent, so a flip to
+  // device bias is taken and never ends.
+  au_bias #(
+      .Cfg(Cfg)
+  ) u_bias (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (csr),
+      .init_done_o          (bias_init_done),
+      .pipe_read_i          (1'b0),
+      .pipe_granule_i       ('0),
+      .pipe_device_o        (),
+      .pipe_blocked_o       (),
+      .query_valid_i        (bias_query_valid),
+      .query_ready_o        (bias_query_ready),
+      .query_granule_i      (bias_query),
+      .answer_valid_o       (bias_answer_valid),
+      .answer_device_o      (bias_answer_device),
+      .home_lookup_valid_i  (1'b0),
+      .home_lookup_granule_i('0),
+      .home_lookup_valid_o  (),
+      .home_lookup_device_o (),
+      .home_lookup_flip_o   (),
+      .home_flip_valid_i    (1'b0),
+      .home_flip_ready_o    (),
+      .home_flip_granule_i  ('0),
+      .flip_end_valid_o     (),
+      .flip_end_granule_o   (),
+      .flip_req_valid_i     (flip_req_valid),
+      .flip_req_ready_o     (flip_req_ready),
+      .flip_req_i           (flip_req),
+      .flip_status_o        (flip_status),
+      .block_valid_o        (),
+      .block_base_o         (),
+      .block_mask_o         (),
+      .mshr_in_granule_i    (1'b0),
+      .evict_in_granule_i   (1'b0),
+      .home_in_granule_i    (1'b0),
+      .walk_req_valid_o     (walk_req_valid[0]),
+      .walk_req_ready_i     (walk_req_ready[0]),
+      .walk_req_o           (walk_req[0]),
+      .walk_done_i          (walk_done[0]),
+      .recall_valid_o       (),
+      .recall_ready_i       (1'b0),
+      .recall_o             (),
+      .recall_go_valid_i    ('0),
+      .recall_go_i          ('0),
+      .err_valid_o          (bias_err_valid),
+      .err_o                (bias_err)
+  );
+
+  au_maint u_maint (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_valid_i     (maint_cmd_valid),
+      .cmd_ready_o     (maint_cmd_ready),
+      .cmd_i           (maint_cmd),
+      .status_o        (maint_status),
+      .walk_req_valid_o(walk_req_valid[1]),
+      .walk_req_ready_i(walk_req_ready[1]),
+      .walk_req_o      (walk_req[1]),
+      .walk_done_i     (walk_done[1])
+  );
+
+  au_walk #(
+      .Cfg(Cfg)
+  ) u_walk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (walk_req_valid),
+      .req_ready_o    (walk_req_ready),
+      .req_i          (walk_req),
+      .done_o         (walk_done),
+      .busy_o         (),
+      .walk_op_valid_o(walk_op_valid),
+      .walk_op_ready_i(walk_op_ready),
+      .walk_op_o      (walk_op),
+      .walk_range_o   (walk_range),
+      .result_valid_i (result_valid),
+      .result_i       (result),
+      .wb_valid_i     (walk_wb_valid),
+      .wb_addr_i      (walk_wb_addr),
+      .release_valid_i(evict_release_valid),
+      .release_addr_i (evict_release_addr)
+  );
+
+  // Units not yet built: device-memory home, memory ports
   assign m2s_req_credit_o = 1'b0;
   assign m2s_rwd_credit_o = 1'b0;
   assign s2m_ndr_valid_o = 1'b0;
@@ -682,10 +904,62 @@ module au_dcoh
   assign m_host_arburst_o = '0;
   assign m_host_rready_o = 1'b0;
 
-  // Registers are not built, so every APB access answers with an error
-  assign pready_o = 1'b1;
-  assign prdata_o = '0;
-  assign pslverr_o = 1'b1;
-  assign irq_o = 1'b0;
+  // Error events by source. Units not built yet leave their inputs idle.
+  always_comb begin
+    err_valid = '0;
+    err = '0;
+    err_valid[ErrSrcTag] = tag_err_valid;
+    err[ErrSrcTag] = tag_err;
+    err_valid[ErrSrcArray] = array_err_valid;
+    err[ErrSrcArray] = array_err;
+    err_valid[ErrSrcMshr] = mshr_err_valid;
+    err[ErrSrcMshr] = mshr_err;
+    err_valid[ErrSrcEvict] = evict_err_valid;
+    err[ErrSrcEvict] = evict_err;
+    err_valid[ErrSrcHost] = host_err_valid;
+    err[ErrSrcHost] = host_err;
+    err_valid[ErrSrcSnoop] = snoop_err_valid;
+    err[ErrSrcSnoop] = snoop_err;
+    err_valid[ErrSrcBias] = bias_err_valid;
+    err[ErrSrcBias] = bias_err;
+  end
+
+  // Register block
+  au_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .init_done_i         (init_done),
+      .pclk_i              (pclk_i),
+      .presetn_i           (presetn_i),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .pready_o            (pready_o),
+      .prdata_o            (prdata_o),
+      .pslverr_o           (pslverr_o),
+      .csr_o               (csr),
+      .flip_req_valid_o    (flip_req_valid),
+      .flip_req_ready_i    (flip_req_ready),
+      .flip_req_o          (flip_req),
+      .flip_status_i       (flip_status),
+      .bias_query_valid_o  (bias_query_valid),
+      .bias_query_ready_i  (bias_query_ready),
+      .bias_query_o        (bias_query),
+      .bias_answer_valid_i (bias_answer_valid),
+      .bias_answer_device_i(bias_answer_device),
+      .maint_cmd_valid_o   (maint_cmd_valid),
+      .maint_cmd_ready_i   (maint_cmd_ready),
+      .maint_cmd_o         (maint_cmd),
+      .maint_status_i      (maint_status),
+      .err_valid_i         (err_valid),
+      .err_i               (err),
+      .irq_o               (irq_o)
+  );
 
 endmodule
