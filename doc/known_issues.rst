@@ -65,13 +65,24 @@ Failing tests
      - Reason
    * - Every device-memory test (``dm_*``)
      - large, small
-     - The register block, the device-memory home, the bias table and flip
-       engine and the memory ports are not part of this build. Every APB
-       access is answered PSLVERR, so the window cannot be set, and the
-       block returns no M2S credit, so each test fails at its first register
-       write and hangs at its first host access. Run on the large build
-       (``dm_outside_window``, ``dm_host_traffic``,
-       ``dm_host_bias_partial_write``), which failed this way.
+     - The device-memory home and the memory ports are not part of this
+       build, because their branch could not yet be merged with the bias
+       table's at the top level. The block returns no M2S credit, so each
+       test hangs at its first host access. The window registers are
+       written without error. Run with ``+max_cycles=60000`` on the small
+       build (``dm_outside_window``, ``dm_host_bias_partial_write``,
+       ``dm_flip_writes_in_flight``, ``dm_host_traffic``) and on the large
+       build (``dm_outside_window``, ``dm_host_bias_partial_write``,
+       ``dm_flip_writes_in_flight``, ``dm_flip_rwd_starved``), which all
+       failed this way.
+   * - Device-memory tests that flip to device bias
+     - large, small
+     - The flip engine does not send its recalls yet, so a software flip to
+       device bias is taken and never reported. ``dm_flip_writes_in_flight``
+       waits for it until its cycle limit. This also stops
+       ``dm_random_mixed``, ``dm_flip_cancel``, ``dm_flip_cancel_trackers``,
+       ``dm_writeback_host_read``, ``dm_flip_d2h_starved``,
+       ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``.
 
 Targets not measured
 --------------------
@@ -113,7 +124,9 @@ Weaknesses
        MSHR unit test. The snoop counterexamples are checked against the
        snoop engine in its unit test (the decision and the engine) and in
        the eviction buffer and data array unit tests, not yet at the top
-       level.
+       level. The device-memory counterexamples (design review cases 2, 12,
+       13 and 14) have top-level tests, which are known failures for the
+       reasons under Failing tests.
    * - Error injection at the top level
      - The top-level tests inject poisoned fills and GO-Err, but no
        uncorrectable data or tag error, because the testbench has no way to
