@@ -63,6 +63,13 @@ Failing tests
    * - Test
      - Builds
      - Reason
+   * - ``err_read_uncorrectable``
+     - small
+     - Marked ``known`` in the small build's list. With the snoop engine and
+       the register tests together, the uncorrectable read hit is logged
+       (record, count and interrupt are right) but the read is not answered
+       SLVERR on the small build. It passes on the large build. The cause is
+       not analysed yet.
    * - Every device-memory test (``dm_*``)
      - large, small
      - The device-memory home and the memory ports are not part of this
