@@ -81,7 +81,9 @@ Failing tests
        ``dm_flip_writes_in_flight``, ``dm_host_traffic``) and on the large
        build (``dm_outside_window``, ``dm_host_bias_partial_write``,
        ``dm_flip_writes_in_flight``, ``dm_flip_rwd_starved``), which all
-       failed this way.
+       failed this way. ``dm_outside_window`` and
+       ``dm_flip_writes_in_flight`` failed the same way again on the small
+       build after the latest merge of the bias table.
    * - Device-memory tests that flip to device bias
      - large, small
      - The flip engine does not send its recalls yet, so a software flip to
