@@ -59,16 +59,40 @@ Failing tests
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 15 55
 
    * - Test
+     - Builds
      - Reason
-   * - ``err_read_uncorrectable`` (small build)
+   * - ``err_read_uncorrectable``
+     - small
      - Marked ``known`` in the small build's list. With the snoop engine and
        the register tests together, the uncorrectable read hit is logged
        (record, count and interrupt are right) but the read is not answered
        SLVERR on the small build. It passes on the large build. The cause is
        not analysed yet.
+   * - Every device-memory test (``dm_*``)
+     - large, small
+     - The device-memory home and the memory ports are not part of this
+       build, because their branch could not yet be merged with the bias
+       table's at the top level. The block returns no M2S credit, so each
+       test hangs at its first host access. The window registers are
+       written without error. Run with ``+max_cycles=60000`` on the small
+       build (``dm_outside_window``, ``dm_host_bias_partial_write``,
+       ``dm_flip_writes_in_flight``, ``dm_host_traffic``) and on the large
+       build (``dm_outside_window``, ``dm_host_bias_partial_write``,
+       ``dm_flip_writes_in_flight``, ``dm_flip_rwd_starved``), which all
+       failed this way. ``dm_outside_window`` and
+       ``dm_flip_writes_in_flight`` failed the same way again on the small
+       build after the latest merge of the bias table.
+   * - Device-memory tests that flip to device bias
+     - large, small
+     - The flip engine does not send its recalls yet, so a software flip to
+       device bias is taken and never reported. ``dm_flip_writes_in_flight``
+       waits for it until its cycle limit. This also stops
+       ``dm_random_mixed``, ``dm_flip_cancel``, ``dm_flip_cancel_trackers``,
+       ``dm_writeback_host_read``, ``dm_flip_d2h_starved``,
+       ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``.
 
 Targets not measured
 --------------------
@@ -102,10 +126,11 @@ Weaknesses
        the two lines only, no poison, and no GO-Err on device-memory lines.
    * - Model counterexamples as top-level tests
      - The merge that meets an MSHR in the cycle it closes is covered by the
-       MSHR unit test. The CleanEvict answered with GO-WritePullDrop waits
-       for the register block, because CleanEvict cannot be selected. The
-       other snoop counterexamples run as top-level tests (see the
-       verification guide).
+       MSHR unit test. The CleanEvict answered with GO-WritePullDrop has no
+       top-level test yet. The other snoop counterexamples run as top-level
+       tests (see the verification guide). The device-memory counterexamples
+       (design review cases 2, 12, 13 and 14) have top-level tests, which are
+       known failures for the reasons under Failing tests.
    * - Error injection at the top level
      - Data and tag errors are made at the top level only through the
        testbench backdoor into the RAM models, and only in one set that

@@ -280,6 +280,14 @@ File                                     Contents
                                          driver, DPI imports of the reference model
 ``dv/tb/au_tb_axi_monitor.sv``           AXI rule checks and the feed of the scoreboard
 ``dv/tb/au_tb_axi_mem.sv``               Behavioral AXI memory with random latency
+``dv/tb/au_tb_mem_slave.sv``             Memory controller slave behind each memory master
+``dv/tb/au_tb_m2s.sv``                   CXL.mem channel model (M2S out, S2M in)
+``dv/tb/au_tb_dm_standin.sv``            Behavioral device-memory home of the self-test
+                                         builds
+``dv/tb/au_tb_dm_pkg.sv``                DPI imports of the device-memory model
+``dv/model/au_dm.c``                     Device-memory image, the host's CPU and its
+                                         device-memory home, bias tracking
+``dv/tests/au_tb_dm_tests.svh``          Device-memory test sequences
 ``dv/model/au_ref.c``                    Reference model and scoreboard
 ``dv/tests/au_tb_tests.svh``             Test sequences, included in the harness
 ``dv/tests/au_ref_check.c``              Unit checks of the reference model
@@ -287,6 +295,7 @@ File                                     Contents
                                          testbench backdoor
 ``dv/tests/au_regs_dpi.c``               Register map for the tests, taken from the
                                          software header ``sw/au_dcoh_regs.h``
+``dv/tests/au_dm_check.c``               Unit checks of the device-memory model's own checks
 ``dv/tests/cases/list_<build>.txt``      Test list of each build
 ``dv/tests/spec_questions.md``           Questions to the specification and their answers
 ======================================== ==================================================
@@ -636,10 +645,11 @@ APB cycle while the reset sequencer runs after power-up.
 Planned tests
 -------------
 
-These directed tests are planned for units that are not built yet. Each
-comes from a design-review case or a model counterexample, and each is
-already checked by a Murphi model. The counterexamples of the protocol
-model that involve a snoop run as these top-level tests:
+Each directed test below comes from a design-review case or a model
+counterexample, and each is already checked by a Murphi model. The
+counterexamples of the protocol model that involve a snoop run as these
+top-level tests. Those of the device-memory model run as the ``dm_`` tests
+listed with the device-memory side of the testbench.
 
 =========================================================== =========================
 Counterexample (protocol model)                             Test
@@ -666,26 +676,6 @@ Upgrade fails after an invalidating snoop                   ``snoop_go_err``
        is freed on the GO and sends nothing, and no snoop reaches the block
        before the GO.
      - Register block (selection of CleanEvict)
-   * - Partial write to host-bias device memory, then a host read
-     - The accelerator writes 8 bytes of a host-bias line (RdOwn, merge,
-       DirtyEvict). The host reads the line through M2S only after the
-       DirtyEvict completes, and gets the written bytes.
-     - Device-memory home
-   * - Caching host read during a flip to device bias
-     - A flip to device bias is running. A caching M2S read to the granule
-       cancels it, is answered at once, and the granule stays in host bias.
-       Software sees the cancel.
-     - Bias table and flip engine
-   * - Host reads filling every tracker during a flip
-     - As many caching M2S reads as there are trackers arrive during a flip
-       to device bias, with one dirty line still in a CPU cache. Every read
-       completes, because the first one cancels the flip.
-     - Bias table and flip engine
-   * - M2S write-back starved during a flip
-     - The host's write-back of a recalled line is credit-starved on M2S
-       during a flip to device bias. The flip ends only after the write, and
-       a later accelerator read sees the written data.
-     - Bias table and flip engine
 
 Host side of the testbench
 --------------------------
@@ -735,9 +725,9 @@ for the channel. Concurrent assertions check that valid and credit signals
 are known and that the lane rule holds.
 
 While ``rst_ni`` is low, every output is cleared, all credits are dropped and
-``au_host_reset`` is called. You do not need to call it yourself. The M2S
-outputs are tied off, and ``+m2s=1`` is reported as an error until the
-device-memory side is built.
+``au_host_reset`` is called. You do not need to call it yourself. The M2S and
+S2M ports of ``au_tb_cxl`` are left unconnected in the harness, because
+``au_tb_m2s`` drives those channels.
 
 Host home agent
 ~~~~~~~~~~~~~~~

@@ -50,9 +50,12 @@ tb_sources=(
   "$root/dv/tb/au_tb_axi_if.sv"
   "$root/dv/tb/au_tb_axi_pkg.sv"
   "$root/dv/tb/au_tb_axi_monitor.sv"
+  "$root/dv/tb/au_tb_dm_pkg.sv"
   "$root/dv/tb/au_tb_axi_mem.sv"
+  "$root/dv/tb/au_tb_mem_slave.sv"
+  "$root/dv/tb/au_tb_m2s.sv"
 )
-c_sources=("$root/dv/model/au_ref.c")
+c_sources=("$root/dv/model/au_ref.c" "$root/dv/model/au_dm.c")
 defines=()
 rtl_args=()
 
@@ -87,7 +90,9 @@ case "$build" in
     ;;
 esac
 case "$build" in
-  selftest*) ;;
+  selftest*)
+    tb_sources+=("$root/dv/tb/au_tb_dm_standin.sv")
+    ;;
   *)
     tb_sources+=("$root/dv/tb/au_tb_cxl.sv")
     for file in "$root"/dv/model/au_host*.c; do
@@ -134,7 +139,7 @@ for file in "${c_sources[@]}"; do
 done
 
 echo "=== top_$build: verilate and build (log in $out/build.log)"
-# Relink every time, because the link does not depend on the C model objects
+# Relink every time, because make does not see changed C model objects
 rm -f "$out/obj/au_tb_top"
 if ! au_build_sim "$out/obj" au_tb_top "$out/build.log" \
   "${defines[@]}" +incdir+"$rtl/include" +incdir+"$root/dv/tests" \
@@ -161,6 +166,16 @@ case "$build" in
       passed=$((passed + 1))
     else
       echo "=== top_$build: ref_model_check FAILED (log $out/ref_model_check.log)"
+      failed=$((failed + 1))
+    fi
+    echo "=== top_$build: dm_model_check"
+    if gcc -O2 -Wall -I"$vlt_include" -I"$root/dv/model" -I"$root/sw" "$root/dv/tests/au_dm_check.c" \
+        "$root/dv/model/au_dm.c" "$root/dv/model/au_ref.c" -o "$out/au_dm_check" &&
+        "$out/au_dm_check" >"$out/dm_model_check.log" 2>&1; then
+      tail -n 1 "$out/dm_model_check.log"
+      passed=$((passed + 1))
+    else
+      echo "=== top_$build: dm_model_check FAILED (log $out/dm_model_check.log)"
       failed=$((failed + 1))
     fi
     ;;

@@ -154,6 +154,7 @@
   task automatic finish_test();
     int ref_errors;
     int host_errors;
+    dm_flush_host();
     wait_quiet("traffic");
 `ifndef AU_TB_SELFTEST
     if (count_of("snoop") != 0) begin
@@ -716,6 +717,10 @@
         run_regs_test(test_name, found);
         if (!found) run_maint_test(test_name, found);
 `endif
+        if (!found && dm_test_exists(test_name)) begin
+          dm_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");
