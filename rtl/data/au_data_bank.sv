@@ -160,8 +160,9 @@ module au_data_bank
   end
 
   au_ram_1rw #(
-      .Depth(Rows),
-      .Width(RowBits)
+      .Depth         (Rows),
+      .Width         (RowBits),
+      .MaskGroupWidth(CodeWordBits)
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (ram_req),

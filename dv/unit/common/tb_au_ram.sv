@@ -114,9 +114,11 @@ module ram_bench #(
     assign request = write || read;
     assign address = write ? write_address : read_address;
 
+    // Bit masks are drawn at random, so every bit is its own mask group
     au_ram_1rw #(
-        .Depth(Depth),
-        .Width(Width)
+        .Depth         (Depth),
+        .Width         (Width),
+        .MaskGroupWidth(1)
     ) u_dut (
         .clk_i  (clk_i),
         .req_i  (request),
