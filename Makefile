@@ -11,7 +11,7 @@ YOSYS     ?= yosys
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 UNIT_TESTS   := common port data tag mshr evict
 
-.PHONY: all ci lint test elab model unit top measure mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TESTS))
+.PHONY: all ci lint test elab model unit top measure mutants synth clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS)) $(addprefix unit-,$(UNIT_TESTS))
 
 all: ci
 
@@ -56,6 +56,27 @@ measure:
 .PHONY: mutants
 mutants:
 	bash dv/mutants/run.sh
+
+# Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
+SYNTH_BUILDS ?= large small
+NUM_CORES    ?= 3
+SYNTH_DIR     = $(abspath $(BUILD_DIR)/synth)
+SYNTH_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(NUM_CORES)
+
+synth: $(addprefix synth-,$(SYNTH_BUILDS))
+
+# Run one build, or one unit of it with UNIT=<module>
+synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@echo "synth: $* $(if $(UNIT),unit $(UNIT),whole block)"
+	TMPDIR=/tmp $(SYNTH_FLOW) AU_BUILD=$* AU_TOP=$(or $(UNIT),au_dcoh) \
+	  FLOW_VARIANT=$*$(if $(UNIT),_$(UNIT)) synth
+	@echo "synth: timing $* $(UNIT)"
+	TMPDIR=/tmp $(SYNTH_FLOW) AU_BUILD=$* AU_TOP=$(or $(UNIT),au_dcoh) \
+	  FLOW_VARIANT=$*$(if $(UNIT),_$(UNIT)) RUN_SCRIPT=$(abspath syn/timing.tcl) \
+	  RUN_LOG_NAME_STEM=au_timing run
+	python3 syn/report.py $(SYNTH_DIR) $*$(if $(UNIT),_$(UNIT))
 
 # Protocol and pipeline models, outside CI
 model:

@@ -1,0 +1,189 @@
+#!/usr/bin/env python3
+# Synthesis and timing summary
+
+import re
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+NICKNAME = "aurochs_dcoh"
+MACRO_PREFIXES = ("fakeram", "fakeregfile")
+
+
+def fail(message):
+    print(f"report: FAILED: {message}")
+    sys.exit(1)
+
+
+def read_lines(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return path.read_text().splitlines()
+
+
+# Read cells, area and macros from the Yosys statistics of the top
+STAT_SKIPPED = (
+    r"^Found gzip magic in file `\S+', decompressing using zlib\.$",
+    r"^\d+\. Printing statistics\.$",
+    r"^\+-+Local Count, excluding submodules\.$",
+    r"^\|\s+\+-Local Area, excluding submodules\.$",
+    r"^\|\s+\|$",
+    r"^\d+\s+-\s+[a-z ]+$",
+    r"^of which used for sequential elements: [\d.]+ \([\d.]+%\)$",
+)
+
+
+def read_stat(path):
+    cells = None
+    area = None
+    types = {}
+    tops = 0
+    for line in read_lines(path):
+        text = line.strip()
+        if not text:
+            continue
+        if re.match(r"^=== \S+ ===$", text):
+            tops += 1
+            continue
+        if any(re.match(pattern, text) for pattern in STAT_SKIPPED):
+            continue
+        match = re.match(r"^(\d+)\s+\S+\s+cells$", text)
+        if match:
+            cells = int(match.group(1))
+            continue
+        match = re.match(r"^Chip area for (?:top )?module '\\?\S+': ([\d.]+)$", text)
+        if match:
+            area = float(match.group(1))
+            continue
+        match = re.match(r"^(\d+)\s+\S+\s+(\S+)$", text)
+        if match:
+            types[match.group(2)] = int(match.group(1))
+            continue
+        fail(f"unparsed line in {path}: {line}")
+    if tops != 1 or cells is None or area is None:
+        fail(f"no single top with cells and area in {path}")
+    if sum(types.values()) != cells:
+        fail(f"cell types in {path} do not add up to {cells}")
+    macros = {name: count for name, count in types.items() if name.startswith(MACRO_PREFIXES)}
+    return cells, area, macros
+
+
+# Map every module instance path to its module, from the module names that
+# the slang front end gives (module$top.path)
+def read_hierarchy(path):
+    if not path.is_file():
+        fail(f"missing netlist {path}")
+    modules = {}
+    with path.open() as rtlil:
+        for line in rtlil:
+            if not line.startswith("module \\au_"):
+                continue
+            name = line.split()[1][1:]
+            if "$" in name:
+                module, instance = name.split("$", 1)
+                modules[instance.split(".", 1)[1]] = module
+            else:
+                modules[""] = name
+    if "" not in modules:
+        fail(f"no top module in {path}")
+    return modules
+
+
+# Name the unit and the innermost module of an endpoint
+def locate(endpoint, modules):
+    if "/" not in endpoint:
+        return "ports", "ports"
+    instance = endpoint.rsplit("/", 1)[0].lstrip("\\")
+    parts = instance.split(".")
+    unit = modules[""]
+    inner = modules[""]
+    for count in range(1, len(parts)):
+        prefix = ".".join(parts[:count])
+        if prefix in modules:
+            if unit == modules[""]:
+                unit = modules[prefix]
+            inner = modules[prefix]
+    return unit, inner
+
+
+# Read start point, end point and slack of every endpoint. A point is a pin
+# or port followed by its cell, or by input or output for a port.
+def read_paths(path):
+    paths = []
+    header = False
+    for line in read_lines(path):
+        text = line.strip()
+        if not text or set(text) <= {"-"}:
+            continue
+        if re.match(r"^Startpoint\s+Endpoint\s+Slack$", text):
+            header = True
+            continue
+        match = re.match(r"^(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?[\d.]+)$", text)
+        if not match or not header:
+            fail(f"unparsed line in {path}: {line}")
+        start, _, end, _, slack = match.groups()
+        paths.append((start, end, float(slack)))
+    if not paths:
+        fail(f"no paths in {path}")
+    return paths
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: report.py WORK_HOME VARIANT")
+        sys.exit(2)
+    work = Path(sys.argv[1])
+    variant = sys.argv[2]
+    reports = work / "reports" / PLATFORM / NICKNAME / variant
+    results = work / "results" / PLATFORM / NICKNAME / variant
+    print(f"report: {variant}")
+
+    cells, area, macros = read_stat(reports / "synth_stat.txt")
+    modules = read_hierarchy(results / "1_1_yosys_canonicalize.rtlil")
+    paths = read_paths(reports / "au_paths.rpt")
+    register_paths = read_paths(reports / "au_register_paths.rpt")
+    read_lines(reports / "au_unit_paths.rpt")
+
+    # Totals
+    macro_count = sum(macros.values())
+    print(f"cells: {cells} (of which {macro_count} macros)")
+    print(f"area: {area:.1f} um2")
+    for name in sorted(macros):
+        print(f"macro: {name} x {macros[name]}")
+
+    # Group the endpoints by unit, once for all paths and once for the
+    # paths between registers
+    units = {}
+    for kind, kind_paths in (("all", paths), ("registers", register_paths)):
+        for start, end, slack in kind_paths:
+            unit, inner = locate(end, modules)
+            entry = units.setdefault(unit, {})
+            group = entry.setdefault(kind, {"count": 0, "failing": 0, "worst": None})
+            group["count"] += 1
+            if slack < 0:
+                group["failing"] += 1
+            if group["worst"] is None or slack < group["worst"][2]:
+                group["worst"] = (start, end, slack, inner)
+
+    for kind, kind_paths, label in (("all", paths, "worst slack"),
+                                    ("registers", register_paths,
+                                     "worst slack between registers")):
+        worst = min(path[2] for path in kind_paths)
+        failing = sum(1 for path in kind_paths if path[2] < 0)
+        print(f"{label}: {worst:.1f} ps, {failing} of {len(kind_paths)} endpoints failing")
+
+    # Print each unit, worst first
+    for unit in sorted(units, key=lambda name: units[name]["all"]["worst"][2]):
+        for kind, label in (("all", "all paths"), ("registers", "between registers")):
+            if kind not in units[unit]:
+                continue
+            group = units[unit][kind]
+            start, end, slack, inner = group["worst"]
+            print(f"unit {unit}, {label}: {group['count']} endpoints, {group['failing']} failing, "
+                  f"worst {slack:.1f} ps")
+            print(f"  {start} -> {end} ({inner})")
+    print(f"report: full paths in {reports}")
+
+
+if __name__ == "__main__":
+    main()
