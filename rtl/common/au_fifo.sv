@@ -23,7 +23,7 @@ module au_fifo #(
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
   localparam logic [PointerWidth-1:0] LastPointer = PointerWidth'(Depth - 1);
 
-  T storage_q[Depth];
+  T [Depth-1:0] storage_q;
   logic [PointerWidth-1:0] write_pointer_d, write_pointer_q;
   logic [PointerWidth-1:0] read_pointer_d, read_pointer_q;
   logic [CountWidth-1:0] count_d, count_q;
