@@ -6,6 +6,11 @@ load_design 1_synth.odb 1_synth.sdc
 # Time data pins only, because resets are unbuffered before placement
 set sta_recovery_removal_checks_enabled 0
 
+# Buffer the nets that exceed the library's slew, load or fanout limits, as
+# the flow does after floorplan. Synthesis leaves, for example, one gate
+# driving the write mask pins of every macro column.
+repair_design -pre_placement
+
 set corner WC
 set reports $::env(REPORTS_DIR)
 puts "timing: corner $corner, reports in $reports"
