@@ -19,5 +19,6 @@ built inside, and how it is verified.
    model_pipeline
    verification
    mutants
+   synthesis
    design_review
    known_issues

@@ -38,8 +38,12 @@ Features not built
        uses CleanEvictNoData.
    * - APB reset test
      - Waits for the register block.
-   * - Coverage, formal, synthesis and layout
+   * - Coverage, formal and layout
      - Not run. These targets join when every unit runs at the top level.
+   * - Synthesis of the whole block
+     - ``make synth`` did not finish for either build on a shared machine
+       (see Synthesis and timing). The units were synthesized one by one at
+       the full large size instead.
    * - Parameter grid
      - Two grid points run in ``make test``: 4 ways, 64 sets, one 256-bit
        port and 8 MSHRs, and 16 ways, 128 sets, four 512-bit ports and 16
@@ -58,7 +62,12 @@ Targets not measured
    * - Snoop answered within 24 cycles under full port load
      - Not measured, because the snoop engine is not built.
    * - 450 MHz on ASAP7
-     - Not measured. Synthesis and timing are not run yet.
+     - Measured per unit only, before placement and without wire delay
+       (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
+       pipeline and eviction buffer meet it between their own registers.
+       The arbiter and the port fail on paths from their input ports
+       against the port budget of the constraint file. The data array, the
+       MSHR file and the host agent have no figure yet.
 
 Weaknesses
 ----------
@@ -91,8 +100,17 @@ Weaknesses
      - ``starve_credit`` starves the D2H request channel only. The other
        channels can be starved through the channel model's knobs, but no
        test does so yet.
-   * - Timing
-     - Not measured. The data array's read-modify-write corrects, merges and
-       re-encodes a word in one cycle, which is its longest path.
+   * - Timing of the arbiter's pick
+     - ``au_req_arb`` from ``fill_pending_addr_i`` and ``stage_addr_i`` to
+       ``issue_o``: best slack -356 ps against the unit's port budget
+       (``make synth-large UNIT=au_req_arb``). Not yet timed in the block.
+   * - Timing of the reorder buffer's release
+     - ``au_axi_port`` from ``read_return_i`` to ``au_axi_order``
+       (``head_o``, ``next_q``) and the slot state of ``au_axi_rob``: best
+       slack -216 ps against the unit's port budget
+       (``make synth-large UNIT=au_axi_port``). Not yet timed in the block.
+   * - Timing of the data array
+     - Not measured. The read-modify-write corrects, merges and re-encodes
+       a word in one cycle, which is expected to be its longest path.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.

@@ -1,0 +1,219 @@
+Synthesis and timing
+====================
+
+The block is synthesized with the stock OpenROAD flow on the ASAP7 PDK and
+timed at the slow corner before placement. One flow configuration
+(``syn/config.mk``) and one constraint file (``syn/au_dcoh.sdc``) serve every
+build and every unit. The configuration reads the sources from the build's
+file list, defines ``AU_ASAP7_MACROS`` so that the RAM wrappers map their
+arrays to the platform's macros, and uses the slang front end.
+
+Running it
+----------
+
+The flow must be installed and ``FLOW_HOME`` must point to its ``flow``
+folder. Synthesis runs outside CI.
+
+.. code-block:: sh
+
+   make synth                          # large and small builds, whole block
+   make synth-small                    # one build
+   make synth-large UNIT=au_tag_pipe   # one unit of a build at its full size
+   make synth NUM_CORES=8              # more threads for ABC (3 by default)
+
+Each run writes the flow's folders under ``build/synth/`` (``logs``,
+``reports``, ``results``) in a variant named after the build, or after the
+build and the unit. It runs Yosys through the flow, then
+``syn/timing.tcl`` in OpenROAD on the synthesized netlist, then
+``syn/report.py``, which prints the summary. The summary fails when a report
+is missing or holds a line it cannot parse.
+
+A unit run takes the unit's module as the top (``DESIGN_NAME``) with its
+default configuration, which is the large build unless the build defines
+``AU_BUILD_SMALL``. Every port of the unit is then timed against the port
+delays of the constraint file, so a unit's port paths are a budget, not a
+result of the whole block.
+
+What the summary prints
+-----------------------
+
+============================ ===================================================
+Line                         Content
+============================ ===================================================
+``cells``                    Cells of the synthesized netlist, macros included
+``area``                     Cell area in square micrometres, macros included
+``macro``                    Each RAM macro and how many instances it has
+``worst slack``              Worst setup slack over every endpoint, and how many
+                             endpoints fail
+unit table                   For each unit (the ``au_`` module instantiated by
+                             the top), its endpoints, failing endpoints, worst
+                             slack and worst path, with the innermost ``au_``
+                             module of the endpoint
+============================ ===================================================
+
+Endpoints are register and macro data pins and output ports. The full path
+of each unit's worst endpoint is in ``reports/.../au_unit_paths.rpt``, the
+40 worst paths are in ``au_worst_paths.rpt``, and every endpoint's worst path
+is listed in ``au_paths.rpt``.
+
+Constraints
+-----------
+
+================= ============================================================
+Item              Value
+================= ============================================================
+Core clock        ``clk_i``, 450 MHz (2,222 ps)
+APB clock         ``pclk_i``, 100 MHz (10,000 ps), when the top has the port
+Input delay       30% of the port's clock period (maximum), 5% (minimum)
+Output delay      30% of the period (maximum), minus 5% (minimum)
+Input drive       ``BUFx2_ASAP7_75t_R``
+Output load       4 fF
+Corner            Slow (``WC``) for setup
+================= ============================================================
+
+APB ports are those whose names begin with ``p``. Every other port belongs to
+the core clock.
+
+Timing exceptions
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Exception
+     - Reason
+   * - Paths between ``core_clk`` and ``apb_clk`` have a maximum delay of
+       one core period
+     - The clocks are asynchronous. Every crossing bit enters an ``au_sync``
+       chain, and the data bundled with a request or acknowledge is held
+       stable until the synchronized handshake is seen two core cycles
+       later. One period bounds the skew between the bundle and its
+       handshake.
+   * - Hold is not checked between ``core_clk`` and ``apb_clk``
+     - The clocks have no phase relation, so a hold check between them has
+       no meaning. The synchronizers resolve the sampling.
+   * - Recovery and removal checks are not reported before placement
+     - The resets are unbuffered until placement, so their timing is not
+       meaningful in the synthesized netlist. Only data pins are timed.
+
+RAM macros
+----------
+
+``au_ram_1rw`` and ``au_ram_1r1w`` keep their behavioural models in
+simulation. In synthesis with ``AU_ASAP7_MACROS`` defined, an array over
+4,096 bits is built from macros, and smaller arrays stay in flops. The
+wrapper picks the macro that tiles the array in the least area, counting a
+2 µm halo around every macro.
+
+The one-port macros (``fakeram*``) have no write mask. The one-port wrapper
+therefore takes ``MaskGroupWidth``, the number of bits that always share one
+mask value, and gives every group its own macro columns with their own
+enables. An assertion checks in simulation that every group's mask is all
+ones or all zeros. These macros also drive their output on a write, so the
+wrapper keeps the last read data in a register to hold it until the next
+read, as the behavioural model does. The one-read one-write wrapper uses the
+register files (``fakeregfile*``), which have a bit write mask and hold their
+output between reads.
+
+Timing before placement
+-----------------------
+
+The synthesized netlist has no buffer trees, so a net such as the write mask
+of a tag RAM row drives hundreds of macro pins from one gate and shows tens
+of nanoseconds of delay. ``syn/timing.tcl`` therefore runs ``repair_design
+-pre_placement`` on the netlist in memory before it times it, which buffers
+nets by fanout and load as the flow does later. The cell counts and areas
+below are those of the synthesized netlist, without these buffers. Wires
+have no parasitics yet, so every figure is optimistic by the wire delay
+that placement will add.
+
+Results
+-------
+
+These runs were made with ``make synth-large UNIT=<module>``, one unit at a
+time at the full large size, because the whole large block did not get
+through Yosys in an hour on a shared machine (see below). Slack is the
+worst setup slack at the slow corner. The first slack column counts every
+path, including those from and to the unit's ports, which are judged
+against the port delays of the constraint file and not against the real
+drivers in the block. The second counts only paths between registers and
+macros inside the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 12 18 14 14
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Macros
+     - Slack, all paths (ps)
+     - Slack, register to register (ps)
+   * - ``au_req_arb``
+     - 19,130
+     - 2,590
+     - none
+     - -356
+     - +862
+   * - ``au_tag_pipe``
+     - 45,292
+     - 62,122
+     - 208 ``fakeregfile_128x64``
+     - +283
+     - +860
+   * - ``au_axi_port`` (one port)
+     - 112,471
+     - 21,713
+     - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
+     - -216
+     - +682
+   * - ``au_evict``
+     - 45,408
+     - 7,719
+     - 24 ``fakeregfile_32x46``
+     - +280
+     - +1,250
+
+The whole large block (``make synth-large``) was started first. Yosys ran
+for 50 minutes, with at most 2.9 GB resident, and had not finished the
+coarse memory passes when it was stopped, so it has no figure. The small
+build (``make synth-small``) got through the coarse passes in about an
+hour, but technology mapping in ABC had not finished after 80 minutes on a
+netlist of 44 MB, so it has no figure either. Runs of the data array, the
+MSHR file and the host agent were under way when these results were
+written down, and are listed as missing in Known issues.
+
+Failing paths
+-------------
+
+Every unit run so far meets 450 MHz between its own registers. Two units
+fail only on paths that start at one of their input ports, where the
+constraint file assumes that 30% of the cycle is spent outside the unit.
+Whether they fail in the block depends on how late their drivers are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Unit and path
+     - Best slack
+     - Logic and proposed fix
+   * - ``au_req_arb``: ``fill_pending_addr_i`` and ``stage_addr_i`` to
+       ``issue_o``
+     - -356 ps against the port budget
+     - The same-set interlock compares the set of every source with the
+       operations in S1 to S4 and the pending fill tag write, and the
+       result steers the pick and a wide issue multiplexer behind a buffer
+       tree. About 1.25 ns lies inside the unit. If the block run shows it
+       failing, the match for each source can be computed a cycle early
+       and kept in a flop, leaving only the pick in S0.
+   * - ``au_axi_port``: ``read_return_i`` to the reorder buffer's per-ID
+       order (``au_axi_order`` ``head_o``, ``next_q``, ``tail_valid_q``)
+       and slot state
+     - -216 ps against the port budget, 2,407 endpoints
+     - A returning slot index decides the release in ``au_axi_rob``, and
+       ``au_axi_order`` then selects ``next_q`` of the released entry
+       (192 to 1, eight bits) and decodes it into the new head. About
+       1.7 ns lies inside the unit. Registering the release before it
+       reaches the order list removes the multiplexer from the path.

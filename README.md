@@ -77,7 +77,7 @@ that is missing or open.
 | `rtl/` | RTL, one module per file, with the file lists `au_large.f` and `au_small.f` |
 | `dv/` | Testbench, C reference and host models, unit tests, Murphi models, mutants, test cases |
 | `doc/` | Interface specification, design documents, verification guide, review, known issues |
-| `syn/` | Elaboration checks |
+| `syn/` | Elaboration checks, flow configuration, constraints, timing and summary scripts |
 
 ## Running
 
@@ -92,8 +92,11 @@ tools. It runs four targets:
 | `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test (see Mutants in the documents) |
 
 Outside CI: `make model` runs the Murphi models (it needs the Debian package
-`rumur`), and `make measure` runs the target measurements of the large
-build.
+`rumur`), `make measure` runs the target measurements of the large
+build, and `make synth` synthesizes both builds with the OpenROAD flow on
+ASAP7 and times them (it needs `FLOW_HOME`; `make synth-large
+UNIT=<module>` runs one unit at full size, see Synthesis and timing in the
+documents).
 
 ## Measured results
 
