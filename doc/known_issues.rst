@@ -64,10 +64,11 @@ Targets not measured
    * - 450 MHz on ASAP7
      - Measured per unit only, before placement and without wire delay
        (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
-       pipeline and eviction buffer meet it between their own registers.
-       The arbiter and the port fail on paths from their input ports
-       against the port budget of the constraint file. The data array, the
-       MSHR file and the host agent have no figure yet.
+       pipeline, eviction buffer, host agent and one data bank meet it
+       between their own registers. The arbiter and the port fail on paths
+       from their input ports against the port budget of the constraint
+       file. The whole data array and the MSHR file have no figure, because
+       their synthesis had not finished.
 
 Weaknesses
 ----------
@@ -109,8 +110,10 @@ Weaknesses
        (``head_o``, ``next_q``) and the slot state of ``au_axi_rob``: best
        slack -216 ps against the unit's port budget
        (``make synth-large UNIT=au_axi_port``). Not yet timed in the block.
-   * - Timing of the data array
-     - Not measured. The read-modify-write corrects, merges and re-encodes
-       a word in one cycle, which is expected to be its longest path.
+   * - Timing of the data array and the MSHR file
+     - One data bank, which holds the one-cycle read-modify-write, has
+       670 ps of slack (``make synth-large UNIT=au_data_bank``). The whole
+       data array and the MSHR file were not timed, because ABC had not
+       finished on them.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.

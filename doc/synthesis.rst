@@ -174,20 +174,40 @@ macros inside the unit.
      - 24 ``fakeregfile_32x46``
      - +280
      - +1,250
+   * - ``au_host_agent``
+     - 63,852
+     - 8,407
+     - none
+     - +403
+     - +893
+   * - ``au_data_bank`` (one of eight banks of ``au_data_array``)
+     - 33,218
+     - 111,574
+     - 32 ``fakeram7_2048x39``
+     - +670
+     - +670
 
 The whole large block (``make synth-large``) was started first. Yosys ran
 for 50 minutes, with at most 2.9 GB resident, and had not finished the
 coarse memory passes when it was stopped, so it has no figure. The small
 build (``make synth-small``) got through the coarse passes in about an
 hour, but technology mapping in ABC had not finished after 80 minutes on a
-netlist of 44 MB, so it has no figure either. Runs of the data array, the
-MSHR file and the host agent were under way when these results were
-written down, and are listed as missing in Known issues.
+netlist of 44 MB, so it has no figure either. The whole data array and the
+MSHR file were still in ABC when these results were written down (the
+data array's netlist is 26 MB and the MSHR file's 27 MB), so one data bank
+was synthesized in place of the data array, and the MSHR file has no
+figure. Both are listed in Known issues.
+
+The data bank holds the read-modify-write (SECDED correction, byte merge
+and re-encoding in one cycle), which was expected to be the longest path
+of the data array. Its worst path runs from the RAM wrapper's read-hold
+select through the correction to the error event register, with 670 ps to
+spare.
 
 Failing paths
 -------------
 
-Every unit run so far meets 450 MHz between its own registers. Two units
+Every unit run meets 450 MHz between its own registers. Two units
 fail only on paths that start at one of their input ports, where the
 constraint file assumes that 30% of the cycle is spent outside the unit.
 Whether they fail in the block depends on how late their drivers are.
