@@ -133,7 +133,7 @@ Results
 
 These runs were made with ``make synth-large UNIT=<module>``, one unit at a
 time at the full large size, because the whole large block did not get
-through Yosys in an hour on a shared machine (see below). Slack is the
+through Yosys within an hour (see below). Slack is the
 worst setup slack at the slow corner. The first slack column counts every
 path, including those from and to the unit's ports, which are judged
 against the port delays of the constraint file and not against the real
@@ -190,9 +190,10 @@ macros inside the unit.
 The whole large block (``make synth-large``) was started first. Yosys ran
 for 50 minutes, with at most 2.9 GB resident, and had not finished the
 coarse memory passes when it was stopped, so it has no figure. The small
-build (``make synth-small``) got through the coarse passes in about an
-hour, but technology mapping in ABC had not finished after 80 minutes on a
-netlist of 44 MB, so it has no figure either. The whole data array and the
+build (``make synth-small``) got through the coarse passes in 26 minutes,
+but technology mapping in ABC had not finished after 80 minutes on a
+netlist of 44 MB, so it has no figure either. Every run shared eight cores
+with other work at a load of about 30, and got a quarter of a core. The whole data array and the
 MSHR file were still in ABC when these results were written down (the
 data array's netlist is 26 MB and the MSHR file's 27 MB), so one data bank
 was synthesized in place of the data array, and the MSHR file has no
