@@ -37,24 +37,31 @@ result of the whole block.
 What the summary prints
 -----------------------
 
-============================ ===================================================
-Line                         Content
-============================ ===================================================
-``cells``                    Cells of the synthesized netlist, macros included
-``area``                     Cell area in square micrometres, macros included
-``macro``                    Each RAM macro and how many instances it has
-``worst slack``              Worst setup slack over every endpoint, and how many
-                             endpoints fail
-unit table                   For each unit (the ``au_`` module instantiated by
-                             the top), its endpoints, failing endpoints, worst
-                             slack and worst path, with the innermost ``au_``
-                             module of the endpoint
-============================ ===================================================
+================================= ==============================================
+Line                              Content
+================================= ==============================================
+``cells``                         Cells of the synthesized netlist, macros
+                                  included
+``area``                          Cell area in square micrometres, macros
+                                  included
+``macro``                         Each RAM macro and how many instances it has
+``worst slack``                   Worst setup slack over every endpoint, and
+                                  how many endpoints fail
+``worst slack between registers`` The same over paths that start and end at a
+                                  register or macro
+``unit``                          For each unit (the ``au_`` module
+                                  instantiated by the top), its endpoints,
+                                  failing endpoints, worst slack and worst
+                                  path, over all paths and between registers,
+                                  with the innermost ``au_`` module of the
+                                  endpoint
+================================= ==============================================
 
 Endpoints are register and macro data pins and output ports. The full path
 of each unit's worst endpoint is in ``reports/.../au_unit_paths.rpt``, the
 40 worst paths are in ``au_worst_paths.rpt``, and every endpoint's worst path
-is listed in ``au_paths.rpt``.
+is listed in ``au_paths.rpt`` (all paths) and ``au_register_paths.rpt``
+(between registers).
 
 Constraints
 -----------
