@@ -25,7 +25,7 @@ TOP_BUILDS   := large small selftest grid_4_64_1_256_8 grid_16_128_4_512_16
 GRID_POINTS := grid_4_64_1_256_8 grid_16_128_4_512_16 grid_16_64_4_512_192 \
 	grid_8_64_2_256_32 grid_4_128_3_512_64 grid_8_32_4_256_8 grid_16_64_1_512_192
 
-.PHONY: all ci lint test elab model unit top measure mutants clean
+.PHONY: all ci lint test elab model unit top measure mutants synth clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 .PHONY: $(addprefix unit-,$(UNIT_BENCHES)) $(addprefix top-,$(TOP_BUILDS))
 .PHONY: grid $(addprefix grid-,$(GRID_POINTS))
@@ -80,6 +80,27 @@ $(addprefix grid-,$(GRID_POINTS)): grid-%:
 .PHONY: mutants
 mutants:
 	+BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
+
+# Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
+SYNTH_BUILDS ?= large small
+NUM_CORES    ?= 3
+SYNTH_DIR     = $(abspath $(BUILD_DIR)/synth)
+SYNTH_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(NUM_CORES)
+
+synth: $(addprefix synth-,$(SYNTH_BUILDS))
+
+# Run one build, or one unit of it with UNIT=<module>
+synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@echo "synth: $* $(if $(UNIT),unit $(UNIT),whole block)"
+	TMPDIR=/tmp $(SYNTH_FLOW) AU_BUILD=$* AU_TOP=$(or $(UNIT),au_dcoh) \
+	  FLOW_VARIANT=$*$(if $(UNIT),_$(UNIT)) synth
+	@echo "synth: timing $* $(UNIT)"
+	TMPDIR=/tmp $(SYNTH_FLOW) AU_BUILD=$* AU_TOP=$(or $(UNIT),au_dcoh) \
+	  FLOW_VARIANT=$*$(if $(UNIT),_$(UNIT)) RUN_SCRIPT=$(abspath syn/timing.tcl) \
+	  RUN_LOG_NAME_STEM=au_timing run
+	python3 syn/report.py $(SYNTH_DIR) $*$(if $(UNIT),_$(UNIT))
 
 # Protocol and pipeline models, outside CI
 model:

@@ -25,5 +25,6 @@ built inside, and how it is verified.
    model_pipeline
    verification
    mutants
+   synthesis
    design_review
    known_issues

@@ -46,8 +46,12 @@ Features not built
        tag pipeline reads no bias bit yet, so an accelerator access inside
        the window is treated as host bias. Both wait for the pipeline side
        of the bias table.
-   * - Coverage, formal, synthesis and layout
+   * - Coverage, formal and layout
      - Not run. These targets join when every unit runs at the top level.
+   * - Synthesis of the whole block
+     - ``make synth`` did not finish for either build on a shared machine
+       (see Synthesis and timing). The units were synthesized one by one at
+       the full large size instead.
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds seven tests. The
@@ -104,7 +108,13 @@ Targets not measured
    * - Target
      - State
    * - 450 MHz on ASAP7
-     - Not measured. Synthesis and timing are not run yet.
+     - Measured per unit only, before placement and without wire delay
+       (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
+       pipeline, eviction buffer, host agent and one data bank meet it
+       between their own registers. The arbiter and the port fail on paths
+       from their input ports against the port budget of the constraint
+       file. The whole data array and the MSHR file have no figure, because
+       their synthesis had not finished.
 
 Weaknesses
 ----------
@@ -169,9 +179,6 @@ Weaknesses
    * - Snoops on grid points
      - The snoop tests are not in the grid test list, because they have not
        been run on a grid point.
-   * - Timing
-     - Not measured. The data array's read-modify-write corrects, merges and
-       re-encodes a word in one cycle, which is its longest path.
    * - Walk range compare in S3
      - A set step compares the line of every way with both ends of the range
        in S3, after the tag read. This path has not been through synthesis
@@ -227,3 +234,17 @@ Weaknesses
        ``make ci`` takes about 3,400 CPU seconds. The times were
        measured on a shared machine under a load average of 25 to 37, never
        on an idle one.
+   * - Timing of the arbiter's pick
+     - ``au_req_arb`` from ``fill_pending_addr_i`` and ``stage_addr_i`` to
+       ``issue_o``: best slack -356 ps against the unit's port budget
+       (``make synth-large UNIT=au_req_arb``). Not yet timed in the block.
+   * - Timing of the reorder buffer's release
+     - ``au_axi_port`` from ``read_return_i`` to ``au_axi_order``
+       (``head_o``, ``next_q``) and the slot state of ``au_axi_rob``: best
+       slack -216 ps against the unit's port budget
+       (``make synth-large UNIT=au_axi_port``). Not yet timed in the block.
+   * - Timing of the data array and the MSHR file
+     - One data bank, which holds the one-cycle read-modify-write, has
+       670 ps of slack (``make synth-large UNIT=au_data_bank``). The whole
+       data array and the MSHR file were not timed, because ABC had not
+       finished on them.

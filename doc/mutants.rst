@@ -173,7 +173,8 @@ arbiter, the eviction buffer, the host agent, the snoop engine, the register
 block, the bias table and flip engine, and the walker and maintenance
 engine. The verdicts below are those of ``make mutants`` on the design as it
 was committed with each unit's rows. The snoop engine's ports moved the
-lines of M03 to M05, M09 to M11 and M17 to M20 without changing their text,
+lines of M03 to M05, M09 to M11 and M17 to M20 without changing their text
+(and a RAM parameter in the data bank moved M03 and M05 once more),
 so those rows now name the new line numbers; their verdicts come from the
 run before the move and were not run again. The split of the MSHR file
 moved the lines of M10 and M11 into ``au_mshr_runner.sv`` and that of M09
@@ -216,7 +217,7 @@ further row can be waived.
      - killed by check
    * - M03
      - data
-     - ``au_data_bank.sv`` 285
+     - ``au_data_bank.sv`` 286
      - control
      - ``const-flip``
      - killed by assertion
@@ -228,7 +229,7 @@ further row can be waived.
      - killed by assertion
    * - M05
      - data
-     - ``au_data_bank.sv`` 365
+     - ``au_data_bank.sv`` 366
      - datapath
      - ``and-or``
      - killed by check

@@ -95,7 +95,7 @@ everything that is missing or open.
 | `rtl/` | RTL, one module per file, with the file lists `au_large.f` and `au_small.f` |
 | `dv/` | Testbench, C reference and host models, unit tests, Murphi models, mutants, test cases |
 | `doc/` | Interface specification, design documents, verification guide, review, known issues |
-| `syn/` | Elaboration checks |
+| `syn/` | Elaboration checks, flow configuration, constraints, timing and summary scripts |
 | `sw/` | Register header for software |
 
 ## Running
@@ -121,8 +121,10 @@ runner uses `JOBS` jobs, by default every core.
 
 Outside CI: `make model` runs the Murphi models (it needs the Debian package
 `rumur`), `make measure` runs the target measurements of both builds,
-and `make grid` runs the grid test list on every point of the parameter
-grid.
+`make grid` runs the grid test list on every point of the parameter grid,
+and `make synth` synthesizes both builds with the OpenROAD flow on ASAP7
+and times them (it needs `FLOW_HOME`; `make synth-large UNIT=<module>` runs
+one unit at full size, see Synthesis and timing in the documents).
 
 ## Measured results
 
@@ -137,4 +139,4 @@ after the cache is full, so every fill evicts a victim.
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
-| Clock on ASAP7 | 450 MHz | not run | |
+| Clock on ASAP7, slow corner, before placement | 450 MHz | met between registers in every unit synthesized (port, arbiter, tag pipeline, one data bank, eviction buffer, host agent); port paths of the arbiter (-356 ps) and port (-216 ps) fail their unit budgets; MSHR file, whole data array and whole block not finished | `make synth`, `make synth-large UNIT=<module>` |
