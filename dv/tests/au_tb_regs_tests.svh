@@ -12,7 +12,6 @@
     output int kind
   );
   import "DPI-C" function longint au_regs_const(input string name);
-  import "DPI-C" function int au_host_line_poisoned(input longint unsigned line_addr);
 
   localparam int RegKindRw = 0;
   localparam int RegKindRo = 1;

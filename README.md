@@ -15,30 +15,33 @@ are outside it.
               |  write buffer, per-ID reorder buffer    |
               +-------------------+---------------------+
                                   | line operations
-              +-------------------v---------------------+   +-------------+
-              |  au_req_arb: priority pick, replay      |<--| au_snoop    |
-              |  queue, same-set interlock              |   | snoop       |
-              +-------------------+---------------------+   | trackers    |
-                                  |                         +------^------+
-                                  |                                |
-                                  |                          snoops, responses
-                                  |                          (host agent)
-                                  |
-   +------------+   +-------------v--------------+   +-------------+
-   | au_mshr    |<->| au_tag_pipe S1..S4: tags,  |<->| au_evict    |
-   | 192 misses |   | MESI, PLRU, SECDED, decide |   | 32 victims  |
-   +--+------+--+   +-------------+--------------+   +--+-------+--+
-      |      |                    |                     |       |
-      |   +--v--------------------v---------------------v--+    |
-      |   |  au_data_array: 8 banks, SECDED per word,      |    |
-      |   |  byte-masked read-modify-write, bank queues    |    |
-      |   +------------------------------------------------+    |
-   +--v---------------------------------------------------------v--+
-   |  au_host_agent: D2H request lanes, H2D response lanes,        |
-   |  credits, GO and data routing, snoops to and from au_snoop    |
-   +---------------------------+-----------------------------------+
-                               | D2H / H2D / M2S / S2M channels
-                        CXL controller (not part of the block)
+  +-----------+   +---------------v---------------------+   +------------+
+  | au_snoop  |-->|  au_req_arb: snoops, host accesses, |<--| au_dm_home |<-- M2S
+  | trackers  |   |  walk steps, replay queue, ports    |   | trackers   |--> S2M
+  +-----^-----+   +---------------+---------------------+   +--+------^--+
+        |         +-----------+   |   +------------------+     |      |
+        |         | au_walk   |---+   | au_bias: table,  |<----+      |
+        |         | au_maint  |<------| flip engine      |            |
+        |         +-----------+       +------------------+            |
+        |                         |                                   |
+   +----+-------+   +-------------v--------------+   +-------------+  |
+   | au_mshr    |<->| au_tag_pipe S1..S4: tags,  |<->| au_evict    |  |
+   | 192 misses |   | MESI, PLRU, SECDED, decide |   | 32 victims  |  |
+   +--+------+--+   +-------------+--------------+   +--+-------+--+  |
+      |      |                    |                     |       |     |
+      |   +--v--------------------v---------------------v--+    |     |
+      |   |  au_data_array: 8 banks, SECDED per word,      |    |     |
+      |   |  snoop slot, read-modify-write, bank queues    |    |     |
+      |   +------------------------------------------------+    |     |
+   +--v---------------------------------------------------------v--+  |
+   |  au_host_agent: D2H request lanes, H2D response lanes,        |  |
+   |  credits, GO and data routing, snoops to and from au_snoop    |  |
+   +---------------------------+-----------------------------------+  |
+                               | D2H / H2D channels                   |
+                        CXL controller (not part of the block)        |
+                                                                      |
+   au_regs: APB4, registers, error log, irq    au_mem_port: cache-path and
+                                               host-path AXI4 masters <-+
 ```
 
 ## Status
@@ -46,25 +49,28 @@ are outside it.
 The main path for host-memory lines runs end to end on both builds: an
 accelerator read or write enters an AXI port, passes the arbiter and the tag
 pipeline, hits in the data array or misses through an MSHR and the host
-agent to the protocol channels, and comes back. The snoop engine answers
-the host's snoops against the array, the MSHRs and the eviction buffer. The
-APB register block with its error log and interrupt is built and connected.
-The bias table with its flip engine, the walker and the maintenance engine
-are built, and maintenance commands run at the top level. The device-memory
-home and the memory ports are built and answer M2S requests at the top level
-for host-bias granules. The device-bias flows and the pipeline side of bias
-flips are not built yet. The known-issues list in the documents gives
-everything that is missing or open.
+agent to the protocol channels, and comes back. The snoop engine answers the
+host's snoops against the array, the MSHRs and the eviction buffer, and the
+top-level snoop tests run with the testbench's second caching agent on. The APB register block with its error log and interrupt is built and
+connected. The walker and the maintenance engine clean and invalidate by
+range and for the whole cache at the top level. The device-memory home and
+the memory ports answer M2S requests at the top level. The bias table and
+flip engine are built and connected to the registers, the walker and the
+home, but the pipeline side of bias flips and the device-bias flows are not
+built yet, so no granule can reach device bias and the device-memory tests
+are known failures. The known-issues list in the documents gives everything
+that is missing or open.
 
 | Part | State |
 |---|---|
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
-| Snoop engine | Built; unit test passes, top-level snoop tests not yet in the lists |
+| Snoop engine | Built; unit test and top-level snoop tests pass on both builds |
 | Register block: APB4 slave, register map, error log, interrupt | Built; unit test and top-level tests pass on both builds |
-| Bias table and flip engine, walker and maintenance engine | Built; unit tests pass; maintenance commands run at the top level; the pipeline side of flips is not built, so a flip to device bias does not end |
-| Device-memory home, memory ports | Built; unit tests pass; connected at the top level for the M2S and host-path flows only |
+| Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; device-memory lines are walked as host memory |
+| Bias table and flip engine | Built; unit test passes; the pipeline side (S1 bias read, blocked granules, recalls) is not built, so a flip to device bias does not end |
+| Device-memory home, memory ports | Built; unit tests pass; at the top level the M2S path and the host-path master run, the device-bias flows and the cache-path clients are not connected |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
-| Top-level testbench: C host home agent and reference model over DPI, channel model, AXI masters | Built; the second caching agent is off in the test lists |
+| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters and memory slaves | Built; the device-memory tests are in the lists as known failures |
 
 ## Features
 
@@ -85,6 +91,11 @@ everything that is missing or open.
 - APB4 register block in its own clock domain, with an error log that keeps
   the first error and a saturating counter per class, and one interrupt.
   The register header for software is `sw/au_dcoh_regs.h`.
+- Clean, invalidate and clean-and-invalidate by range or for the whole
+  cache, walked through the pipeline while traffic goes on.
+- A device-memory home with a tracker per M2S credit, window decode with
+  two-way channel interleave, and two AXI4 memory masters that keep a write
+  ahead of a later access to the same line across both.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
   8 eviction entries, four data banks.
 
