@@ -279,7 +279,10 @@ The random snoop tests set the host knobs ``peer`` 1, ``peer_rate`` 60,
 so its snoops meet misses waiting for their GO, misses between GO and
 data, merges, in-place upgrades, evictions and ItoMWr write-outs. At the
 end each random test prints how many snoops it sent and how many met work
-in flight on their line.
+in flight on their line. On seed 1, 277 of the 312 snoops of
+``random_snoop_one_port`` met work in flight on the large build and 189 of
+226 on the small build, and 7 and 8 of them came between a GO and its
+data.
 
 Snoop latency
 ~~~~~~~~~~~~~
