@@ -43,7 +43,8 @@ Features not built
    * - Synthesis of the whole block
      - ``make synth`` did not finish for either build on a shared machine
        (see Synthesis and timing). The units were synthesized one by one at
-       the full large size instead.
+       the full large size instead, except the MSHR file, which did not
+       finish either.
    * - Parameter grid
      - Two grid points run in ``make test``: 4 ways, 64 sets, one 256-bit
        port and 8 MSHRs, and 16 ways, 128 sets, four 512-bit ports and 16
@@ -64,11 +65,11 @@ Targets not measured
    * - 450 MHz on ASAP7
      - Measured per unit only, before placement and without wire delay
        (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
-       pipeline, eviction buffer, host agent and one data bank meet it
-       between their own registers. The arbiter and the port fail on paths
-       from their input ports against the port budget of the constraint
-       file. The whole data array and the MSHR file have no figure, because
-       their synthesis had not finished.
+       pipeline, data array, eviction buffer and host agent meet it between
+       their own registers. The arbiter and the port fail on paths from
+       their input ports against the port budget of the constraint file.
+       The MSHR file has no figure, because its synthesis had not
+       finished.
 
 Weaknesses
 ----------
@@ -110,10 +111,8 @@ Weaknesses
        (``head_o``, ``next_q``) and the slot state of ``au_axi_rob``: best
        slack -216 ps against the unit's port budget
        (``make synth-large UNIT=au_axi_port``). Not yet timed in the block.
-   * - Timing of the data array and the MSHR file
-     - One data bank, which holds the one-cycle read-modify-write, has
-       670 ps of slack (``make synth-large UNIT=au_data_bank``). The whole
-       data array and the MSHR file were not timed, because ABC had not
-       finished on them.
+   * - Timing of the MSHR file
+     - Not measured. ABC had not finished on the MSHR file
+       (``make synth-large UNIT=au_mshr``) when it was stopped.
    * - Module size
      - ``au_mshr.sv`` is past the size at which a module should be split.

@@ -187,6 +187,12 @@ macros inside the unit.
      - none
      - +403
      - +893
+   * - ``au_data_array``
+     - 236,427
+     - 891,400
+     - 256 ``fakeram7_2048x39``
+     - +538
+     - +579
    * - ``au_data_bank`` (one of eight banks of ``au_data_array``)
      - 33,218
      - 111,574
@@ -200,17 +206,15 @@ coarse memory passes when it was stopped, so it has no figure. The small
 build (``make synth-small``) got through the coarse passes in 26 minutes,
 but technology mapping in ABC had not finished after 80 minutes on a
 netlist of 44 MB, so it has no figure either. Every run shared eight cores
-with other work at a load of about 30, and got a quarter of a core. The whole data array and the
-MSHR file were still in ABC when these results were written down (the
-data array's netlist is 26 MB and the MSHR file's 27 MB), so one data bank
-was synthesized in place of the data array, and the MSHR file has no
-figure. Both are listed in Known issues.
+with other work at a load of about 30, and got a quarter of a core. The data array took 64 minutes in Yosys (2.4 GB peak). The MSHR file was
+stopped in ABC after 20 minutes on a 27 MB netlist, so it has no figure and
+is listed in Known issues.
 
 The data bank holds the read-modify-write (SECDED correction, byte merge
 and re-encoding in one cycle), which was expected to be the longest path
-of the data array. Its worst path runs from the RAM wrapper's read-hold
-select through the correction to the error event register, with 670 ps to
-spare.
+of the data array. The worst path of the data array runs from the RAM
+wrapper's row select of the last read through the correction to a bank's
+error event register, with 579 ps to spare.
 
 Failing paths
 -------------

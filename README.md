@@ -111,4 +111,4 @@ after the cache is full, so every fill evicts a victim.
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
 | Snoop without conflict under full load | 24 cycles | not measured (no snoop engine) | |
-| Clock on ASAP7, slow corner, before placement | 450 MHz | met between registers in every unit synthesized (port, arbiter, tag pipeline, one data bank, eviction buffer, host agent); port paths of the arbiter (-356 ps) and port (-216 ps) fail their unit budgets; MSHR file, whole data array and whole block not finished | `make synth`, `make synth-large UNIT=<module>` |
+| Clock on ASAP7, slow corner, before placement | 450 MHz | met between registers in every unit synthesized (port, arbiter, tag pipeline, data array, eviction buffer, host agent); port paths of the arbiter (-356 ps) and port (-216 ps) fail their unit budgets; MSHR file and whole block not finished | `make synth`, `make synth-large UNIT=<module>` |
