@@ -8,7 +8,8 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/*" -match "*rst_ni*"
 // by the code cells themselves.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/au_secded_pkg.sv" -match "*AU_SECDED_POISON*"
 
-// The macro table is read by the synthesis branch of the RAM wrappers, and a
-// macro shape is passed whole although only its width is needed
+// The macro tables are read only by the RAM wrappers when they are
+// synthesized for ASAP7, which lint does not elaborate, and a macro shape is
+// passed whole although only its width is needed
 lint_off -rule UNUSEDPARAM -file "*rtl/common/au_ram_macro_pkg.sv" -match "*FlopMaxBits*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/au_ram_macro_pkg.sv" -match "*shape*"
