@@ -69,27 +69,12 @@ Failing tests
    * - Test
      - Builds
      - Reason
-   * - ``err_read_uncorrectable``
-     - small
-     - Marked ``known`` in the small build's list. With the snoop engine and
-       the register tests together, the uncorrectable read hit is logged
-       (record, count and interrupt are right) but the read is not answered
-       SLVERR on the small build. It passes on the large build. The cause is
-       not analysed yet.
-   * - Every device-memory test (``dm_*``)
+   * - ``dm_host_bias_partial_write``
      - large, small
-     - The device-memory home and the memory ports are not part of this
-       build, because their branch could not yet be merged with the bias
-       table's at the top level. The block returns no M2S credit, so each
-       test hangs at its first host access. The window registers are
-       written without error. Run with ``+max_cycles=60000`` on the small
-       build (``dm_outside_window``, ``dm_host_bias_partial_write``,
-       ``dm_flip_writes_in_flight``, ``dm_host_traffic``) and on the large
-       build (``dm_outside_window``, ``dm_host_bias_partial_write``,
-       ``dm_flip_writes_in_flight``, ``dm_flip_rwd_starved``), which all
-       failed this way. ``dm_outside_window`` and
-       ``dm_flip_writes_in_flight`` failed the same way again on the small
-       build after the latest merge of the bias table.
+     - The accelerator's partial write to a host-bias device-memory line is
+       answered, but the host's M2S read of the line that follows gets no
+       S2M response before the cycle limit. The cause is not analysed yet.
+       The host-bias read path itself passes in ``dm_host_traffic``.
    * - Device-memory tests that flip to device bias
      - large, small
      - The flip engine does not send its recalls yet, so a software flip to
@@ -97,7 +82,9 @@ Failing tests
        waits for it until its cycle limit. This also stops
        ``dm_random_mixed``, ``dm_flip_cancel``, ``dm_flip_cancel_trackers``,
        ``dm_writeback_host_read``, ``dm_flip_d2h_starved``,
-       ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``.
+       ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``,
+       which either wait for the watchdog or run to the cycle limit of
+       400,000 cycles.
 
 Targets not measured
 --------------------
@@ -171,6 +158,15 @@ Weaknesses
        agent off, and their snoop variants ``random_snoop_one_port`` and
        ``random_snoop_all_ports`` run with it on. The random traffic inside
        ``core_reset`` also runs without it (``core_reset_snoop`` has it on).
+   * - Second caching agent switched on by plusarg in the older tests
+     - With ``+peer=1`` added to the tests written before the snoop engine,
+       the directed tests fail their message-count checks, which assume no
+       second agent, and some random runs failed the final memory-image
+       check on a line the second agent wrote while the cache was being
+       drained. Both were seen while the snoop engine was written and are
+       thought to be testbench effects, but neither was analysed, so a data
+       error is not ruled out. The ``random_snoop_*`` tests, which the
+       lists run, do not show it.
    * - Snoop latency conflicts
      - ``perf_snoop_latency`` counts a snoop as free of conflict from what
        the ports show on its own line. The interface specification does not

@@ -1,85 +1,15 @@
 #!/usr/bin/env bash
-# Build and run the memory port unit test on both builds and a grid point
-set -u
+# Memory port unit test
+source "$(dirname "$0")/../bench.sh"
 
-root=$(cd "$(dirname "$0")/../../.." && pwd)
-seed=${SEED:-1}
-jobs=${JOBS:-4}
-builds=${*:-"large small slots4"}
+bench_add rtl/pkg/au_pkg.sv rtl/common/au_fifo.sv rtl/common/au_prio_enc.sv \
+  rtl/common/au_rr_arb.sv rtl/common/au_ram_1r1w.sv rtl/memport/au_mem_pkg.sv \
+  rtl/memport/au_mem_write_table.sv rtl/memport/au_mem_master.sv \
+  rtl/memport/au_mem_port.sv dv/unit/memport/tb_au_mem_port.sv
 
-# Take the RTL and build trees from the environment, relative to the repository
-rtl=${RTL_ROOT:-rtl}
-case "$rtl" in
-  /*) ;;
-  *) rtl="$root/$rtl" ;;
-esac
-build_root=${BUILD_DIR:-build}
-case "$build_root" in
-  /*) ;;
-  *) build_root="$root/$build_root" ;;
-esac
-build="$build_root/memport"
+bench_config large tb_au_mem_port
+bench_config small tb_au_mem_port +define+AU_BUILD_SMALL
+bench_config slots4 tb_au_mem_port +define+AU_BUILD_SMALL +define+AU_TB_WRITE_SLOTS=4 \
+  +define+AU_TB_READ_SLOTS=4
 
-sources=(
-  "$rtl/pkg/au_pkg.sv"
-  "$rtl/common/au_fifo.sv"
-  "$rtl/common/au_prio_enc.sv"
-  "$rtl/common/au_rr_arb.sv"
-  "$rtl/common/au_ram_1r1w.sv"
-  "$rtl/memport/au_mem_pkg.sv"
-  "$rtl/memport/au_mem_write_table.sv"
-  "$rtl/memport/au_mem_master.sv"
-  "$rtl/memport/au_mem_port.sv"
-  "$root/dv/unit/memport/tb_au_mem_port.sv"
-)
-
-mkdir -p "$build"
-build_failed=0
-test_failed=0
-
-for size in $builds; do
-  # The grid point shrinks the write table and the read slots
-  case "$size" in
-    large) defines=() ;;
-    small) defines=(+define+AU_BUILD_SMALL) ;;
-    slots4) defines=(+define+AU_BUILD_SMALL +define+AU_TB_WRITE_SLOTS=4 +define+AU_TB_READ_SLOTS=4) ;;
-    *) echo "unknown build $size"; exit 2 ;;
-  esac
-  bench="tb_au_mem_port_$size"
-
-  echo "=== $bench: build"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-initial unique --x-assign unique -j "$jobs" \
-      "${defines[@]}" -I"$rtl/include" \
-      --top-module tb_au_mem_port --Mdir "$build/$bench" -o "$bench" \
-      "${sources[@]}" >"$build/$bench.build.log" 2>&1; then
-    echo "=== $bench: BUILD FAILED (see $build/$bench.build.log)"
-    tail -20 "$build/$bench.build.log"
-    build_failed=1
-    continue
-  fi
-
-  echo "=== $bench: run (seed $seed)"
-  "$build/$bench/$bench" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
-    2>&1 | tee "$build/$bench.log"
-  rc=${PIPESTATUS[0]}
-  if [ "$rc" -ne 0 ] || grep -q "%Error" "$build/$bench.log" ||
-      ! tail -n 5 "$build/$bench.log" | grep -q "^[0-9]* passed, 0 failed"; then
-    echo "=== $bench: FAILED (exit $rc)"
-    test_failed=1
-  else
-    echo "=== $bench: passed"
-  fi
-done
-
-# Tell a build failure (exit 2) from a test failure (exit 1)
-if [ "$build_failed" -ne 0 ]; then
-  echo "memory port unit tests: BUILD FAILURES"
-  exit 2
-fi
-if [ "$test_failed" -ne 0 ]; then
-  echo "memory port unit tests: FAILURES"
-  exit 1
-fi
-echo "memory port unit tests: all passed"
-exit 0
+bench_run memport "$@"
