@@ -34,6 +34,10 @@ Snoop engine        ``au_snoop``           Snoop trackers, S3 snoop decision
                                            data
 Register block      ``au_regs``            APB4 slave in its own clock domain, configuration,
                                            command hand-off, error log, interrupt
+Walker and          ``au_walk``,           Walk steps by line or by set through the pipeline,
+maintenance         ``au_maint``           clean and invalidate by range and whole cache
+Bias table          ``au_bias``            Bias bit per granule in two table copies, blocked
+                                           granule, flip sequences in both directions
 Device-memory home  ``au_dm_home``         M2S intake and credits, trackers, bias lookups and
                                            flip requests, S2M responses
 Memory ports        ``au_mem_port``        Cache-path and host-path AXI4 masters, same-line
