@@ -206,16 +206,11 @@ Weaknesses
        interlock while the snoop is in S1 to S4, by the MSHR that refuses
        merges while a snoop waits for it, and by the snoop slot in the bank
        afterwards.
-   * - Grid point ``grid_16_64_1_512_192``
-     - Every test of the grid list fails in its first clock cycle on seed 1
-       (first failing test: ``directed_read_write``), when the
-       write-address assertion of the reorder RAM of port 0
-       (``au_ram_1r1w``) fires before any traffic. The same build passes
-       ``directed_read_write`` on seeds 2 to 6 and with zero start values,
-       so the failure depends only on the random start values. The likely
-       cause, not yet confirmed, is that the RAM wrapper's assertions are
-       not gated by reset and sample the data array's result registers
-       before the first reset edge. The point stays in ``make grid``.
+   * - Grid points outside CI
+     - ``make grid`` was run on every point before the snoop engine, the
+       register block and the device-memory units were merged. On the
+       merged design only the two points of ``make test`` and
+       ``grid_16_64_1_512_192`` were run again.
    * - Yosys crash in ``make elab``
      - One run of ``make elab`` crashed in Yosys on the large build, with a
        segmentation fault in ``opt_clean`` at an address just below the

@@ -175,10 +175,15 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 1
      - 512 bit
      - 192
-     - 0 passed, 7 failed (see the known-issues list)
+     - 7 passed, 0 failed
 
-Because of the last point, ``make grid`` exits non-zero. A point is added
-to the grid in ``GRID_POINTS`` in the Makefile.
+The last point first failed every test in its first clock cycle on seed 1,
+because the RAM wrappers' address checks judged their drivers' power-up
+state at the first clock edge. The checks are now held off at that edge,
+and the point was run again on the merged design and passed. The other four
+points outside ``make test`` were run before the snoop engine and the later
+units were merged, and not again since. A point is added to the grid in
+``GRID_POINTS`` in the Makefile.
 
 Run times
 ~~~~~~~~~
