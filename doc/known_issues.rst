@@ -223,9 +223,11 @@ Weaknesses
        seconds, nearly all of it compiling. That is at least 5 minutes on 8
        idle cores and 18 minutes on 2 cores, so the aim of ten minutes for
        lint, test and elab is not met on a 2-core machine. With the mutants
-       ``make ci`` takes about 3,400 CPU seconds. The times were
-       measured on a shared machine under a load average of 25 to 37, never
-       on an idle one.
+       ``make ci`` takes about 3,400 CPU seconds. Those times were
+       measured on a shared machine under a load average of 25 to 37. A
+       later run of ``.ci/run`` on the merged design, from a fresh clone on
+       8 cores under a load average of about 8, took 21 minutes for lint,
+       test, elab and the 30 mutants.
    * - Timing of the arbiter's pick
      - ``au_req_arb`` from ``fill_pending_addr_i`` and ``stage_addr_i`` to
        ``issue_o``: best slack -356 ps against the unit's port budget

@@ -167,32 +167,31 @@ A test runner that a mutant can use must:
 Results
 -------
 
-The table holds the rows of every unit built so far: the common cells, the
-data array, the accelerator port, the MSHR file, the tag pipeline, the
-arbiter, the eviction buffer, the host agent, the snoop engine, the register
-block, the bias table and flip engine, and the walker and maintenance
-engine. The verdicts below are those of ``make mutants`` on the design as it
-was committed with each unit's rows. The snoop engine's ports moved the
-lines of M03 to M05, M09 to M11 and M17 to M20 without changing their text
-(and a RAM parameter in the data bank moved M03 and M05 once more),
-so those rows now name the new line numbers; their verdicts come from the
-run before the move and were not run again. The split of the MSHR file
-moved the lines of M10 and M11 into ``au_mshr_runner.sv`` and that of M09
-within ``au_mshr.sv``, with their text unchanged, and
-``bash dv/mutants/run.sh mshr`` was run again on the split file with the
-same verdicts. M21 and M22 were run with ``bash dv/mutants/run.sh snoop``. M13 and M14 moved down seven lines with
-their text unchanged when the tag pipeline took the CleanEvict selection,
-and were run again at their new lines. M24 to M26 were drawn as M22 to M24
-on their own branch and renumbered when the branches were joined. M07 first
-survived and was killed by a new case in the port bench. M11 survived both
-the MSHR bench and a new case in it, and is waived with the reason given in
-the table. M24 survives the bias bench because the default it changes is
-overwritten field by field, and ``dv/mutants/prove.sh M24`` proves it
-equivalent. M27 to M30 were drawn as M21 to M24 on their own branch and
-renumbered when the branches were joined. M27 reads past the end of an
-array, which no simulation can tell apart, and its equivalence proof fails
-only because Yosys reads the bit as undefined, so it is waived too. No
-further row can be waived.
+The table holds the 30 rows of every unit: the common cells, the data
+array, the accelerator port, the MSHR file, the tag pipeline, the arbiter,
+the eviction buffer, the host agent, the snoop engine, the register block,
+the bias table and flip engine, the walker and maintenance engine, the
+device-memory home and the memory ports. The verdicts below are those of
+``make mutants`` on the design as it is committed, run by ``.ci/run``: 27
+rows killed, two waived and one proved equivalent.
+
+Rows keep their text when the lines around them move, and then name the new
+line number. This happened to M03 to M05, M09 to M11 and M17 to M20 when the
+snoop engine was added, to M09 to M11 again when the MSHR file was split
+(M10 and M11 now lie in ``au_mshr_runner.sv``), to M13 and M14 when the tag
+pipeline took the CleanEvict selection, and to M03 and M05 once more for a
+RAM parameter of the data bank. M24 to M26 were drawn as M22 to M24 and
+M27 to M30 as M21 to M24 on branches of their own, and were renumbered when
+the branches were joined.
+
+M07 first survived and was killed by a new case in the port bench. M11
+survived both the MSHR bench and a new case in it, and is waived with the
+reason given in the table. M24 survives the bias bench because the default
+it changes is overwritten field by field, and ``dv/mutants/prove.sh M24``
+proves it equivalent. M27 reads past the end of an array, which no
+simulation can tell apart, and its equivalence proof fails only because
+Yosys reads the bit as undefined, so it is waived too. No further row can
+be waived.
 
 .. list-table:: Mutants and verdicts
    :header-rows: 1
