@@ -269,6 +269,7 @@ package au_pkg;
     logic       upgrade;
     logic       to_evict;
     evict_id_t  evict;
+    logic       device;  // device-bias line, filled from memory
     mshr_op_t   op;
   } mshr_alloc_t;
 
