@@ -160,9 +160,12 @@ module au_regs_apb
   `AU_ASSERT_CLK(apb_request_known, psel_i |-> !$isunknown({pwrite_i, paddr_i}), pclk_i, presetn_i)
   `AU_ASSERT_CLK(apb_ready_in_access, pready_o |-> (psel_i && penable_i), pclk_i, presetn_i)
   `AU_ASSERT_CLK(apb_ready_one_cycle, pready_o |=> !pready_o, pclk_i, presetn_i)
+  // The synchronized core reset is unknown until the first APB clock edge, so
+  // the crossing checks are also held off by the core reset itself.
   `AU_ASSERT_CLK(crossing_payload_stable, (req_q && $past(req_q)) |-> $stable(req_data_q), pclk_i,
-                 core_rst_n)
-  `AU_ASSERT_CLK(request_falls_after_ack, (req_q && !req_d) |-> ack_sync, pclk_i, core_rst_n)
+                 rst_ni && core_rst_n)
+  `AU_ASSERT_CLK(request_falls_after_ack, (req_q && !req_d) |-> ack_sync, pclk_i,
+                 rst_ni && core_rst_n)
   `AU_ASSERT_CLK(state_known, !$isunknown(state_q), pclk_i, presetn_i)
 
 endmodule
