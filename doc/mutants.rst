@@ -14,6 +14,10 @@ pass, and the table is committed before they are run. Later draws only add
 rows. A row leaves the table only when its mutant does not build or its line
 no longer holds the old text. An edit that moves a drawn line without changing its
 text keeps the row, and the row's line number is updated to follow it.
+When rows have left, ``python3 dv/mutants/draw.py UNIT --top-up`` draws the
+rows that the unit lacks of its share, class by class, in the same seeded
+order, skipping the lines that rows already hold. The new rows take the next
+free numbers.
 
 Running the mutants
 -------------------

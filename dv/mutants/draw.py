@@ -313,6 +313,9 @@ def main():
     parser.add_argument("unit")
     parser.add_argument("--list", action="store_true",
                         help="print the classified candidate lines and draw nothing")
+    parser.add_argument("--top-up", action="store_true",
+                        help="draw only the rows that the unit lacks of its share, after rows "
+                             "left the table")
     arguments = parser.parse_args()
 
     units = read_units()
@@ -330,12 +333,21 @@ def main():
         return
 
     comments, rows = read_table()
-    if any(row["unit"] == arguments.unit for row in rows):
+    own = [row for row in rows if row["unit"] == arguments.unit]
+    if own and not arguments.top_up:
         sys.exit(f"draw: {arguments.unit} already has rows, and a unit is drawn once")
 
-    # Draw each class in its own shuffled order
+    # Draw each class in its own shuffled order. A top-up draws the rows missing
+    # from each class and skips the lines that rows already hold.
     share = int(unit["share"])
     wanted = {"control": int(unit["control"]), "datapath": share - int(unit["control"])}
+    held = set()
+    for row in own:
+        wanted[row["class"]] -= 1
+        held.add((row["file"], int(row["line"])))
+    wanted = {line_class: max(0, count) for line_class, count in wanted.items()}
+    if not any(wanted.values()):
+        sys.exit(f"draw: {arguments.unit} has its whole share")
     drawn = []
     for line_class in ("control", "datapath"):
         entries = [f"{index}\t{relative}:{number}"
@@ -348,6 +360,8 @@ def main():
             if taken == wanted[line_class]:
                 break
             relative, number, text, _ = listing[int(entry.split("\t")[0]) - 1]
+            if (relative, number) in held:
+                continue
             fault = mutate(unit["seed"], f"{relative}:{number}", text)
             if fault is None:
                 print(f"draw: {relative}:{number} takes no operator, next line")
