@@ -21,6 +21,14 @@ package au_tb_pkg;
     $display("[%0t] %s", $time, what);
   endfunction
 
+  // Stop a run that has not ended by the given time
+  task automatic watchdog(longint unsigned limit);
+    #(limit);
+    $display("FAIL watchdog: no end after %0d time units", limit);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  endtask
+
   // Print the closing line and stop
   function automatic void finish();
     $display("%0d passed, %0d failed", passed, failed);

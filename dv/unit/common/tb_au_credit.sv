@@ -46,6 +46,9 @@ module tb_au_credit;
     finish();
   end
 
+  // Stop the run at about ten times its length
+  initial watchdog(600_000);
+
 endmodule
 
 // A sender and a receiver joined into one channel with a buffer model

@@ -52,6 +52,9 @@ module tb_au_fifo;
     finish();
   end
 
+  // Stop the run at about ten times its length
+  initial watchdog(500_000);
+
 endmodule
 
 module fifo_bench #(

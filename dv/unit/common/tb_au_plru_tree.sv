@@ -18,6 +18,9 @@ module tb_au_plru_tree;
     finish();
   end
 
+  // Stop the run at about ten times its length
+  initial watchdog(100_000);
+
 endmodule
 
 // Node n has children 2n+1 (lower ways) and 2n+2 (upper ways). A set bit

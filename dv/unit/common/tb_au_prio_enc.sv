@@ -20,6 +20,9 @@ module tb_au_prio_enc;
     finish();
   end
 
+  // Stop the run at about ten times its length
+  initial watchdog(100_000);
+
 endmodule
 
 module prio_enc_bench #(

@@ -65,6 +65,9 @@ module tb_au_ram;
     finish();
   end
 
+  // Stop the run at about ten times its length
+  initial watchdog(1_200_000);
+
 endmodule
 
 module ram_bench #(

@@ -51,6 +51,9 @@ module tb_au_rr_arb;
     finish();
   end
 
+  // Stop the run at about ten times its length
+  initial watchdog(600_000);
+
 endmodule
 
 module arb_bench #(

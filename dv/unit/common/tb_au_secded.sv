@@ -56,6 +56,9 @@ module tb_au_secded;
     finish();
   end
 
+  // Stop the run at about ten times its length
+  initial watchdog(500_000);
+
 endmodule
 
 module secded_bench #(

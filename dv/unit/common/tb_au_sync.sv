@@ -46,6 +46,9 @@ module tb_au_sync;
     finish();
   end
 
+  // Stop the run at about ten times its length
+  initial watchdog(300_000);
+
 endmodule
 
 module sync_bench #(
