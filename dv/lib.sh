@@ -92,6 +92,39 @@ au_since() {
   echo $(($(date +%s) - $1))
 }
 
+# Run a command and write the CPU seconds (user and system, its children
+# included) that it used to a file
+#   au_timed FILE COMMAND [ARGUMENTS...]
+au_timed() {
+  local file=$1
+  shift
+  local TIMEFORMAT='%U %S'
+  { time "$@" 2>&4; } 4>&2 2>"$file"
+}
+
+# Read the CPU seconds written by au_timed, rounded to whole seconds
+au_cpu() {
+  awk '{ printf "%d", $1 + $2 + 0.5 }' "$1" 2>/dev/null || echo 0
+}
+
+# Name the cause of a failed build from its log: a full disk or a compiler
+# killed by the system (most often for memory) is not a fault of the design
+au_build_cause() {
+  local log=$1
+  local folder=$2
+  local free
+  free=$(df -Pk "$folder" 2>/dev/null | awk 'NR == 2 { print $4 }')
+  if grep -q -i "no space left on device" "$log" || [ "${free:-1048576}" -lt 65536 ]; then
+    echo "disk full"
+  elif grep -q -E "Killed signal terminated program|internal compiler error: Killed|Killed$" "$log"; then
+    echo "compiler killed"
+  elif grep -q "%Error" "$log"; then
+    echo "Verilator error"
+  else
+    echo "C++ compile error"
+  fi
+}
+
 # Run one top-level test and leave its verdict in OUT/NAME.SEED.result
 #   au_top_test SIMULATION OUT LABEL NAME SEED [MARK]
 # A test marked known is one that fails on the design as it stands; it still
@@ -109,8 +142,8 @@ au_top_test() {
   rm -f "$out/$name.$seed.result"
   echo "=== $label: $name (seed $seed)"
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-1200}" "$simulation" +test="$name" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" ${PLUSARGS:-} >"$log" 2>&1
+  au_timed "$out/$name.$seed.cpu" timeout "${TEST_TIMEOUT:-1200}" "$simulation" +test="$name" \
+    +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" ${PLUSARGS:-} >"$log" 2>&1
   rc=$?
   grep -E 'MEASURED|REF ERROR|HOST|FAILED|PASSED|Assertion|assertion' "$log" | head -20 | au_print
   if [ "$rc" -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
@@ -123,6 +156,7 @@ au_top_test() {
     verdict=failed
     echo "=== $label: $name FAILED (exit $rc, log $log)"
   fi
-  echo "=== $label: $name (seed $seed) $verdict in $(au_since "$started") s"
+  echo "=== $label: $name (seed $seed) $verdict in $(au_since "$started") s," \
+    "$(au_cpu "$out/$name.$seed.cpu") CPU s"
   echo "$verdict" >"$out/$name.$seed.result"
 }

@@ -141,15 +141,15 @@ done
 echo "=== top_$build: verilate and build (log in $out/build.log)"
 # Relink every time, because make does not see changed C model objects
 rm -f "$out/obj/au_tb_top"
-if ! au_build_sim "$out/obj" au_tb_top "$out/build.log" \
+if ! au_timed "$out/build.cpu" au_build_sim "$out/obj" au_tb_top "$out/build.log" \
   "${defines[@]}" +incdir+"$rtl/include" +incdir+"$root/dv/tests" \
   "${rtl_args[@]}" "${tb_sources[@]}" "${objects[@]}"; then
-  echo "=== top_$build: BUILD FAILED"
+  echo "=== top_$build: BUILD FAILED, $(au_build_cause "$out/build.log" "$out")"
   grep -E '%Error' "$out/build.log" | head -20 | au_print
   echo "0 passed, ${#tests[@]} failed"
   exit 1
 fi
-echo "=== top_$build: built in $(au_since "$started") s"
+echo "=== top_$build: built in $(au_since "$started") s, $(au_cpu "$out/build.cpu") CPU s"
 
 passed=0
 failed=0
@@ -213,6 +213,9 @@ for line in "${tests[@]}"; do
       ;;
   esac
 done
+
+# Drop the objects once every test has run, keeping the logs
+[ -n "${DROP_OBJECTS:-}" ] && rm -rf "$out/obj"
 
 echo "=== top_$build: ${#tests[@]} tests in $(au_since "$started") s"
 [ "$known" -gt 0 ] && echo "=== top_$build: $known known failures"

@@ -126,8 +126,9 @@ run_one() {
 
   # The row's test command is split into words on purpose
   # shellcheck disable=SC2086
-  (cd "$root" && RTL_ROOT="$dir/rtl" BUILD_DIR="$dir/build" BENCH_FAIL_FAST=1 \
-    timeout -k 10 "$limit" bash ${row_test[$id]}) >"$dir/test.log" 2>&1
+  (cd "$root" && RTL_ROOT="$dir/rtl" BUILD_DIR="$dir/build" BENCH_FAIL_FAST=1 BENCH_SERIAL=1 \
+    DROP_OBJECTS=1 au_timed "$dir/test.cpu" timeout -k 10 "$limit" bash ${row_test[$id]}) \
+    >"$dir/test.log" 2>&1
   rc=$?
 
   case "$rc" in
@@ -141,13 +142,33 @@ run_one() {
         verdict="killed by check"
       fi
       ;;
-    2) verdict="does not build" ;;
+    2) verdict="does not build ($(build_cause "$dir"))" ;;
     124 | 137) verdict="survived (wall-clock limit)" ;;
     *) verdict="error (exit $rc)" ;;
   esac
   echo "$verdict" >"$dir/result"
   echo "mutants: $id ${row_unit[$id]} $file:$line ${row_operator[$id]}: $verdict" \
-    "($(($(date +%s) - started)) s)"
+    "($(($(date +%s) - started)) s, $(au_cpu "$dir/test.cpu") CPU s)"
+
+  # Keep the logs and the mutated RTL, and drop the build objects
+  find "$dir/build" -type f ! -name '*.log' ! -name '*.result' -delete 2>/dev/null
+  find "$dir/build" -depth -type d -empty -delete 2>/dev/null
+}
+
+# Name the cause of a mutant's failed build from its build logs
+build_cause() {
+  local dir=$1
+  local log cause
+  cause=$(grep -o -m 1 -E "BUILD FAILED, [^(]*" "$dir/test.log" | sed 's/BUILD FAILED, //; s/ *$//')
+  if [ -z "$cause" ]; then
+    for log in "$dir"/build/*/*.build.log; do
+      [ -f "$log" ] || continue
+      grep -q -E "%Error|[Ee]rror" "$log" || continue
+      cause=$(au_build_cause "$log" "$dir")
+      break
+    done
+  fi
+  echo "${cause:-cause not found}"
 }
 
 if [ -n "$one" ]; then
@@ -188,6 +209,10 @@ for id in "${ids[@]}"; do
           echo "mutants: $id survives; add a test or prove it equivalent"
           ;;
       esac
+      ;;
+    "does not build (disk full)" | "does not build (compiler killed)")
+      failed=$((failed + 1))
+      echo "mutants: $id $verdict; free disk or memory and run it again"
       ;;
     *)
       failed=$((failed + 1))

@@ -9,14 +9,24 @@ declare -A bench_options
 
 # Add source files. A path under rtl/ follows RTL_ROOT, and a pattern is
 # expanded there. A file named twice keeps its first place.
+#
+# RTL files are named relative to the parent of the RTL folder, where the
+# builds run. The generated C++ of a mutant's copy then differs from that of
+# the product only in the mutated module, so the object cache serves the rest.
 bench_add() {
-  local item pattern file known
+  local item file known
+  local files=()
   for item in "$@"; do
     case "$item" in
-      rtl/*) pattern="$au_rtl/${item#rtl/}" ;;
-      *) pattern="$au_root/$item" ;;
+      rtl/*)
+        files=()
+        for file in "$au_rtl"/${item#rtl/}; do
+          files+=("rtl/${file#"$au_rtl"/}")
+        done
+        ;;
+      *) files=("$au_root"/$item) ;;
     esac
-    for file in $pattern; do
+    for file in "${files[@]}"; do
       for known in "${bench_sources[@]}"; do
         [ "$known" = "$file" ] && continue 2
       done
@@ -42,42 +52,91 @@ bench_one() {
   local top=$3
   shift 3
   local label="${out##*/} $name"
-  local started built rc verdict
+  local started built cause rc verdict
   started=$(date +%s)
   rm -f "$out/$name.result"
+  cd "$(dirname "$au_rtl")" || return
 
   # A mutant needs only one failing configuration
-  if [ -n "${BENCH_FAIL_FAST:-}" ] && [ -e "$out/failed" ]; then
+  if bench_stopped "$out"; then
     echo "=== $label: skipped, another configuration failed"
     echo "skipped" >"$out/$name.result"
     return
   fi
 
   echo "=== $label: build"
-  if ! au_build_sim "$out/$name" "$top" "$out/$name.build.log" -I"$au_rtl/include" "$@"; then
-    echo "=== $label: BUILD FAILED (see $out/$name.build.log)"
+  if ! au_timed "$out/$name.build.cpu" au_build_sim "$out/$name" "$top" "$out/$name.build.log" \
+    -Irtl/include "$@"; then
+    cause=$(au_build_cause "$out/$name.build.log" "$out")
+    echo "=== $label: BUILD FAILED, $cause (see $out/$name.build.log)"
     tail -20 "$out/$name.build.log" | au_print
-    echo "build failed" >"$out/$name.result"
+    echo "build failed ($cause)" >"$out/$name.result"
     touch "$out/failed"
     return
   fi
-  built=$(au_since "$started")
+  built="build $(au_since "$started") s, $(au_cpu "$out/$name.build.cpu") CPU s"
+  if bench_stopped "$out"; then
+    echo "=== $label: built, not run, another configuration failed"
+    echo "skipped" >"$out/$name.result"
+    bench_drop "$out" "$name"
+    return
+  fi
 
+  # Under BENCH_FAIL_FAST, stop the simulation as soon as another one fails
   echo "=== $label: run (seed $au_seed)"
   started=$(date +%s)
-  "$out/$name/$top" +verilator+rand+reset+2 +verilator+seed+"$au_seed" +seed="$au_seed" \
-    >"$out/$name.run.log" 2>&1
+  au_timed "$out/$name.run.cpu" bench_simulate "$out" "$name" "$top"
   rc=$?
   au_print <"$out/$name.run.log"
   if [ "$rc" -eq 0 ] && ! grep -q "%Error" "$out/$name.run.log" &&
     tail -n 5 "$out/$name.run.log" | grep -qE "^[0-9]+ passed, 0 failed"; then
     verdict=passed
+  elif [ "$rc" -eq 143 ] && bench_stopped "$out"; then
+    verdict=skipped
+    echo "=== $label: stopped, another configuration failed"
   else
     verdict=failed
   fi
-  echo "=== $label: $verdict (exit $rc, build $built s, run $(au_since "$started") s)"
+  echo "=== $label: $verdict (exit $rc, $built, run $(au_since "$started") s," \
+    "$(au_cpu "$out/$name.run.cpu") CPU s)"
   echo "$verdict" >"$out/$name.result"
-  [ "$verdict" = passed ] || touch "$out/failed"
+  [ "$verdict" = passed ] || [ "$verdict" = skipped ] || touch "$out/failed"
+  bench_drop "$out" "$name"
+}
+
+# True when fail-fast is on and a configuration has failed
+bench_stopped() {
+  [ -n "${BENCH_FAIL_FAST:-}" ] && [ -e "$1/failed" ]
+}
+
+# Run one simulation, polling for the failure of another under BENCH_FAIL_FAST
+bench_simulate() {
+  local out=$1
+  local name=$2
+  local top=$3
+  local pid
+  set -- "$out/$name/$top" +verilator+rand+reset+2 +verilator+seed+"$au_seed" +seed="$au_seed"
+  if [ -z "${BENCH_FAIL_FAST:-}" ]; then
+    "$@" >"$out/$name.run.log" 2>&1
+    return
+  fi
+  "$@" >"$out/$name.run.log" 2>&1 &
+  pid=$!
+  while kill -0 "$pid" 2>/dev/null; do
+    if [ -e "$out/failed" ]; then
+      kill "$pid" 2>/dev/null
+      break
+    fi
+    sleep 0.2
+  done
+  wait "$pid"
+}
+
+# Remove the object folder of a configuration once it has run, keeping its
+# logs, when DROP_OBJECTS is set
+bench_drop() {
+  [ -n "${DROP_OBJECTS:-}" ] && rm -rf "${1:?}/${2:?}"
+  return 0
 }
 
 # Build and run the named configurations, or all of them, in parallel.
@@ -87,7 +146,7 @@ bench_run() {
   shift
   local names=("$@")
   local out="$au_build/$unit"
-  local name count passed failed skipped build_failed result
+  local name count passed failed skipped build_failed result job
   [ "${#names[@]}" -eq 0 ] && names=("${bench_names[@]}")
   for name in "${names[@]}"; do
     if [ -z "${bench_top[$name]:-}" ]; then
@@ -106,8 +165,17 @@ bench_run() {
     au_job "$out/jobs/$(printf '%03d' "$count").job" "${BASH_SOURCE[0]}" bench_one "$out" "$name" \
       "${bench_top[$name]}" "${bench_sources[@]}" ${bench_options[$name]}
   done
-  echo "=== $unit: ${#names[@]} configurations (${names[*]})"
-  au_run_jobs "$out/jobs"
+  # Under BENCH_SERIAL the configurations run one after another in the order
+  # given, so that with BENCH_FAIL_FAST the first failure saves the rest
+  if [ -n "${BENCH_SERIAL:-}" ]; then
+    echo "=== $unit: ${#names[@]} configurations, one after another (${names[*]})"
+    for job in "$out"/jobs/*.job; do
+      bash "$job"
+    done
+  else
+    echo "=== $unit: ${#names[@]} configurations (${names[*]})"
+    au_run_jobs "$out/jobs"
+  fi
 
   # Count the verdicts
   passed=0
@@ -119,9 +187,10 @@ bench_run() {
     case "$result" in
       passed) passed=$((passed + 1)) ;;
       skipped) skipped=$((skipped + 1)) ;;
-      "build failed")
+      "build failed"*)
         failed=$((failed + 1))
         build_failed=1
+        echo "=== $unit $name: $result"
         ;;
       *)
         failed=$((failed + 1))
