@@ -919,4 +919,13 @@ module tb_au_data_array;
     $finish;
   end
 
+  // Stop the run at about ten times its length
+  localparam longint unsigned WatchdogCycles = 400_000;
+  initial begin
+    #(ClockPeriod * WatchdogCycles);
+    $display("FAIL watchdog: no end after %0d cycles", WatchdogCycles);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
 endmodule

@@ -977,11 +977,13 @@ module tb_au_dm_home;
     $finish;
   end
 
+  // Stop the run at about ten times its length
+  localparam longint unsigned WatchdogCycles = 1_000_000;
   initial begin
-    #(10 * 2_000_000);
-    $display("FAIL cycle limit reached");
+    #(64'd10 * WatchdogCycles);
+    $display("FAIL watchdog: no end after %0d cycles", WatchdogCycles);
     $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "device-memory home unit test hung");
+    $fatal(1, "watchdog");
   end
 
 endmodule

@@ -708,11 +708,13 @@ module tb_au_evict_host;
     $finish;
   end
 
+  // Stop the run at about ten times its length
+  localparam longint unsigned WatchdogCycles = 200_000;
   initial begin
-    #50ms;
-    $display("FAIL: simulation timed out");
+    #(64'd10 * WatchdogCycles);
+    $display("FAIL watchdog: no end after %0d cycles", WatchdogCycles);
     $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "unit test timed out");
+    $fatal(1, "watchdog");
   end
 
 endmodule

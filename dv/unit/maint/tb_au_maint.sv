@@ -720,12 +720,13 @@ module tb_au_maint;
     $finish;
   end
 
-  // Cycle watchdog
+  // Stop the run at about ten times its length
+  localparam longint unsigned WatchdogCycles = 4_000_000;
   initial begin
-    #(64'd10 * 64'd20000000);
-    $display("FAIL watchdog: the test did not end");
+    #(64'd10 * WatchdogCycles);
+    $display("FAIL watchdog: no end after %0d cycles", WatchdogCycles);
     $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "walker and maintenance unit test hung");
+    $fatal(1, "watchdog");
   end
 
 endmodule

@@ -149,7 +149,7 @@ module tb_au_regs;
   );
 
   // Watchdog
-  longint unsigned max_cycles = 2_000_000;
+  longint unsigned max_cycles = 400_000;
   always @(posedge clk) begin
     if (cycle > max_cycles) begin
       $display("FAIL watchdog: cycle limit %0d reached", max_cycles);

@@ -856,4 +856,13 @@ module tb_au_snoop;
     $finish;
   end
 
+  // Stop the run at about ten times its length
+  localparam longint unsigned WatchdogCycles = 150_000;
+  initial begin
+    #(64'd10 * WatchdogCycles);
+    $display("FAIL watchdog: no end after %0d cycles", WatchdogCycles);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
 endmodule

@@ -1558,12 +1558,13 @@ module tb_au_tag_pipe;
     $finish;
   end
 
-  // Give up on a hang
+  // Stop the run at about ten times its length
+  localparam longint unsigned WatchdogCycles = 400_000;
   initial begin
-    #(ClockPeriod * 400000);
-    $display("FAIL: simulation timeout");
+    #(ClockPeriod * WatchdogCycles);
+    $display("FAIL watchdog: no end after %0d cycles", WatchdogCycles);
     $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
+    $fatal(1, "watchdog");
   end
 
 endmodule
