@@ -45,14 +45,26 @@ bench_config() {
   bench_options[$name]="$*"
 }
 
-# Build and run one configuration, and leave its verdict in OUT/NAME.result
+# Run every configuration once per set of plusargs given here, instead of
+# once, for example at two clock ratios
+bench_runs=()
+bench_plusargs() {
+  bench_runs=("$@")
+}
+
+# Build and run one configuration, and leave its verdict in OUT/NAME.result.
+# RUNS holds the plusargs of each run, separated by semicolons.
+#   bench_one OUT NAME TOP RUNS [VERILATOR ARGUMENTS...]
 bench_one() {
   local out=$1
   local name=$2
   local top=$3
-  shift 3
+  local runs=()
+  IFS=';' read -r -a runs <<<"$4"
+  shift 4
+  [ "${#runs[@]}" -eq 0 ] && runs=("")
   local label="${out##*/} $name"
-  local started built cause rc verdict
+  local started built cause rc verdict index log plusargs
   started=$(date +%s)
   rm -f "$out/$name.result"
   cd "$(dirname "$au_rtl")" || return
@@ -83,22 +95,30 @@ bench_one() {
   fi
 
   # Under BENCH_FAIL_FAST, stop the simulation as soon as another one fails
-  echo "=== $label: run (seed $au_seed)"
-  started=$(date +%s)
-  au_timed "$out/$name.run.cpu" bench_simulate "$out" "$name" "$top"
-  rc=$?
-  au_print <"$out/$name.run.log"
-  if [ "$rc" -eq 0 ] && ! grep -q "%Error" "$out/$name.run.log" &&
-    tail -n 5 "$out/$name.run.log" | grep -qE "^[0-9]+ passed, 0 failed"; then
-    verdict=passed
-  elif [ "$rc" -eq 143 ] && bench_stopped "$out"; then
-    verdict=skipped
-    echo "=== $label: stopped, another configuration failed"
-  else
-    verdict=failed
-  fi
-  echo "=== $label: $verdict (exit $rc, $built, run $(au_since "$started") s," \
-    "$(au_cpu "$out/$name.run.cpu") CPU s)"
+  verdict=passed
+  for index in "${!runs[@]}"; do
+    plusargs=${runs[$index]}
+    log="$out/$name.run.log"
+    [ "${#runs[@]}" -gt 1 ] && log="$out/$name.run$((index + 1)).log"
+    echo "=== $label: run (seed $au_seed${plusargs:+, $plusargs})"
+    started=$(date +%s)
+    # shellcheck disable=SC2086
+    au_timed "$log.cpu" bench_simulate "$out" "$log" "$out/$name/$top" $plusargs
+    rc=$?
+    au_print <"$log"
+    if [ "$rc" -eq 0 ] && ! grep -q "%Error" "$log" &&
+      tail -n 5 "$log" | grep -qE "^[0-9]+ passed, 0 failed"; then
+      verdict=passed
+    elif [ "$rc" -eq 143 ] && bench_stopped "$out"; then
+      verdict=skipped
+      echo "=== $label: stopped, another configuration failed"
+    else
+      verdict=failed
+    fi
+    echo "=== $label: $verdict (exit $rc, $built, run $(au_since "$started") s," \
+      "$(au_cpu "$log.cpu") CPU s)"
+    [ "$verdict" = passed ] || break
+  done
   echo "$verdict" >"$out/$name.result"
   [ "$verdict" = passed ] || [ "$verdict" = skipped ] || touch "$out/failed"
   bench_drop "$out" "$name"
@@ -110,17 +130,19 @@ bench_stopped() {
 }
 
 # Run one simulation, polling for the failure of another under BENCH_FAIL_FAST
+#   bench_simulate OUT LOG SIMULATION [PLUSARGS...]
 bench_simulate() {
   local out=$1
-  local name=$2
-  local top=$3
+  local log=$2
+  local simulation=$3
   local pid
-  set -- "$out/$name/$top" +verilator+rand+reset+2 +verilator+seed+"$au_seed" +seed="$au_seed"
+  shift 3
+  set -- "$simulation" +verilator+rand+reset+2 +verilator+seed+"$au_seed" +seed="$au_seed" "$@"
   if [ -z "${BENCH_FAIL_FAST:-}" ]; then
-    "$@" >"$out/$name.run.log" 2>&1
+    "$@" >"$log" 2>&1
     return
   fi
-  "$@" >"$out/$name.run.log" 2>&1 &
+  "$@" >"$log" 2>&1 &
   pid=$!
   while kill -0 "$pid" 2>/dev/null; do
     if [ -e "$out/failed" ]; then
@@ -163,7 +185,8 @@ bench_run() {
     count=$((count + 1))
     # shellcheck disable=SC2086
     au_job "$out/jobs/$(printf '%03d' "$count").job" "${BASH_SOURCE[0]}" bench_one "$out" "$name" \
-      "${bench_top[$name]}" "${bench_sources[@]}" ${bench_options[$name]}
+      "${bench_top[$name]}" "$(IFS=';' && echo "${bench_runs[*]}")" "${bench_sources[@]}" \
+      ${bench_options[$name]}
   done
   # Under BENCH_SERIAL the configurations run one after another in the order
   # given, so that with BENCH_FAIL_FAST the first failure saves the rest
