@@ -16,9 +16,12 @@ YOSYS     ?= yosys
 
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 
-# Unit benches are found by their folder, and top-level builds are listed here
-UNIT_BENCHES := $(sort $(patsubst dv/unit/%/run.sh,%,$(wildcard dv/unit/*/run.sh)))
-TOP_BUILDS   := large small selftest grid_4_64_1_256_8 grid_16_128_4_512_16
+# Unit benches are found by their folder, and top-level builds are listed
+# here. Both lists start with the longest, so that a run ends on short jobs.
+UNIT_FOUND   := $(patsubst dv/unit/%/run.sh,%,$(wildcard dv/unit/*/run.sh))
+UNIT_ORDER   := snoop tag mshr data evict port dmhome memport bias maint regs common
+UNIT_BENCHES := $(filter $(UNIT_FOUND),$(UNIT_ORDER)) $(sort $(filter-out $(UNIT_ORDER),$(UNIT_FOUND)))
+TOP_BUILDS   := large small grid_16_128_4_512_16 grid_4_64_1_256_8 selftest
 
 # Grid points, named grid_WAYS_SETS_PORTS_WIDTH_MSHRS, that make grid runs
 # outside CI. The first two also run in make test.
@@ -76,9 +79,11 @@ grid: $(addprefix grid-,$(GRID_POINTS))
 $(addprefix grid-,$(GRID_POINTS)): grid-%:
 	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build $* --list grid
 
-# Mutants of the units whose own tests pass
+# Mutants of the units whose own tests pass. They start once the unit
+# benches have passed, so that every mutant's test is known to pass on the
+# design, and most of each mutant's build comes from the object cache.
 .PHONY: mutants
-mutants:
+mutants: unit
 	+BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
 
 # Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
