@@ -45,6 +45,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall --assert -Irtl/include $(LINT_WAIVERS) -f rtl/au_$*.f --top-module au_dcoh
 	@echo "lint: slang $*"
 	$(SLANG) --std 1800-2017 -Wextra -f rtl/au_$*.f --top au_dcoh
+	@echo "lint-$*: 1 passed, 0 failed"
 
 # Elaborate each shipped build in Yosys and check for latches, loops and bad drivers.
 # The stack limit is lifted because Yosys once overflowed the default 8 MiB
@@ -55,6 +56,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: yosys $*"
 	ulimit -s unlimited; TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/au_$*.f --top au_dcoh; tcl syn/elab_check.tcl"
+	@echo "elab-$*: 1 passed, 0 failed"
 
 # Self-checking unit and top-level tests, the longer top-level builds first
 test: top unit

@@ -83,8 +83,26 @@ au_build_sim() {
       --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style \
       --top-module "$top" --Mdir "$folder" -o "$top" "$@" &&
-      au_make -s --no-print-directory -C "$folder" -f "V$top.mk" OBJCACHE="$au_objcache" OPT_FAST="$au_opt"
+      au_sequence_rules "$folder" >"$folder/au_sequence.mk" &&
+      au_make -s --no-print-directory -C "$folder" -f "V$top.mk" -f au_sequence.mk \
+        OBJCACHE="$au_objcache" OPT_FAST="$au_opt"
   } >"$log" 2>&1
+}
+
+# Compile the generated files that hold a large initial-block coroutine at
+# -O0. The top-level harness includes every test sequence in one initial
+# block, which Verilator turns into a single function of about 90,000 lines:
+# gcc needs more than eight CPU minutes for it at -O1 and under one at -O0, and the
+# sequence itself takes a small share of the simulation.
+au_sequence_rules() {
+  local file object
+  for file in "$1"/*.cpp; do
+    [ "$(stat -c %s "$file")" -gt 4000000 ] || continue
+    grep -q -E '^VlCoroutine .*___eval_initial__' "$file" || continue
+    object=$(basename "${file%.cpp}").o
+    printf '%s: override OPT_FAST := -O0\n' "$object"
+    printf '%s: override VK_PCH_I_FAST :=\n' "$object"
+  done
 }
 
 # Seconds since a start time taken with date +%s

@@ -132,7 +132,7 @@ for file in "${c_sources[@]}"; do
   object="$out/$(basename "${file%.c}").o"
   if ! gcc -O2 -g -Wall -fPIC -I"$vlt_include" -I"$root/dv/model" -I"$root/sw" -c "$file" -o "$object"; then
     echo "=== top_$build: C BUILD FAILED ($file)"
-    echo "0 passed, ${#tests[@]} failed"
+    echo "top_$build: 0 passed, ${#tests[@]} failed"
     exit 1
   fi
   objects+=("$object")
@@ -146,7 +146,7 @@ if ! au_timed "$out/build.cpu" au_build_sim "$out/obj" au_tb_top "$out/build.log
   "${rtl_args[@]}" "${tb_sources[@]}" "${objects[@]}"; then
   echo "=== top_$build: BUILD FAILED, $(au_build_cause "$out/build.log" "$out")"
   grep -E '%Error' "$out/build.log" | head -20 | au_print
-  echo "0 passed, ${#tests[@]} failed"
+  echo "top_$build: 0 passed, ${#tests[@]} failed"
   exit 1
 fi
 echo "=== top_$build: built in $(au_since "$started") s, $(au_cpu "$out/build.cpu") CPU s"
@@ -219,5 +219,5 @@ done
 
 echo "=== top_$build: ${#tests[@]} tests in $(au_since "$started") s"
 [ "$known" -gt 0 ] && echo "=== top_$build: $known known failures"
-echo "$passed passed, $failed failed"
+echo "top_$build: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

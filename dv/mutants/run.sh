@@ -8,7 +8,7 @@ table="$root/dv/mutants/mutants.tsv"
 units_file="$root/dv/mutants/units.tsv"
 build_root=$au_build
 out="$build_root/mutants"
-limit=${MUTANT_TIMEOUT:-1800}
+limit=${MUTANT_TIMEOUT:-900}
 max_waived=2
 
 # Every mutant build shares the object cache of the main build
@@ -226,7 +226,7 @@ if [ "$waived_total" -gt "$max_waived" ]; then
   echo "mutants: $waived_total rows are waived, more than the $max_waived allowed"
   status=1
 fi
-echo "$passed passed, $failed failed, $waived waived or equivalent"
+echo "mutants: $passed passed, $failed failed, $waived waived or equivalent"
 if [ "$failed" -ne 0 ]; then
   status=1
 fi
