@@ -28,12 +28,17 @@ For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
 ``build/mutants/<id>/rtl``, checks that the line still holds the old text,
 writes the new text in its place and runs the row's test against the copy,
 with ``RTL_ROOT`` pointing at the copy and ``BUILD_DIR`` at
-``build/mutants/<id>/build``. Every mutant is a job of the calling make, so
-as many run at once as ``make -j`` allows, and they share the object cache
-of the main build. A unit bench stops at its first failing configuration
-under a mutant, because one failure kills it. The test output is kept in
-``build/mutants/<id>/test.log``. The script prints one line per mutant and
-ends with ``N passed, N failed``, where a pass is a killed mutant.
+``build/mutants/<id>/build``. ``make mutants`` first runs ``make unit``, so
+every test is known to pass on the design and the object cache is filled.
+Every mutant is a job of the calling make, so as many run at once as
+``make -j`` allows, and they share the object cache of the main build. A
+unit bench builds and runs its configurations one after another under a
+mutant and stops at the first that fails, because one failure kills it. The
+test output is kept in ``build/mutants/<id>/test.log`` with the build and
+run logs of each configuration, and the build objects are removed once the
+verdict is written. The script prints one line per mutant with its wall and
+CPU seconds, and ends with ``mutants: N passed, N failed, N waived or
+equivalent``, where a pass is a killed mutant.
 
 .. list-table:: Verdicts
    :header-rows: 1
@@ -42,16 +47,21 @@ ends with ``N passed, N failed``, where a pass is a killed mutant.
      - Verdict
      - Counts as
    * - Exit 1 (a check, an assertion or the cycle watchdog failed)
-     - killed by assertion
+     - killed by check, killed by assertion or killed by watchdog
      - passed
    * - Exit 0
      - survived
      - failed
-   * - Wall-clock limit reached (``MUTANT_TIMEOUT``, 1,800 s by default)
+   * - Wall-clock limit reached (``MUTANT_TIMEOUT``, 900 s by default)
      - survived
      - failed
-   * - Exit 2 (the test did not build)
-     - does not build, so the row is removed
+   * - Exit 2 (the test did not build because of the mutant)
+     - does not build (Verilator error or C++ compile error), so the row
+       is removed
+     - failed
+   * - Exit 2 (the build ran out of disk or its compiler was killed)
+     - does not build (disk full or compiler killed), so the run is
+       repeated with more disk or memory and the row stays
      - failed
    * - Line differs from the old text
      - line gone, so the row is removed

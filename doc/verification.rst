@@ -71,8 +71,11 @@ once and keep the cores busy.
   mutant as a job of its own. The runners take their compile jobs and test
   processes from the job server of that make, so ``make -j N`` bounds the
   whole run at N jobs, and ``make`` alone uses every core. ``.ci/run`` runs
-  ``make -j $(nproc) ci``, which fits a 2-core machine as well as an 8-core
-  one.
+  ``make -k -j N ci`` with N set to ``JOBS`` or, by default, the number of
+  cores, so it fits a 2-core machine as well as an 8-core one.
+* The top-level builds and the unit benches are started longest first
+  (``TOP_BUILDS`` and ``UNIT_ORDER`` in the Makefile), so that a run ends
+  on short jobs.
 * A top-level build is verilated and compiled once, and its tests run in
   parallel against it. A unit bench builds and runs its configurations in
   parallel. Each configuration sets other parameters, so each needs its
@@ -80,13 +83,28 @@ once and keep the cores busy.
 * The generated C++ is compiled with ``-O1`` instead of the Verilator
   default ``-Os`` (``VERILATOR_OPT`` overrides it). See Run times below for
   what each level costs.
+* The harness includes every test sequence in one initial block, which
+  Verilator turns into a single function of about 90,000 lines. gcc needs
+  more than eight CPU minutes for that file at ``-O1`` and under one minute
+  at ``-O0``, so ``dv/lib.sh`` compiles a generated file over 4 MB that
+  holds such a function at ``-O0``. The design itself stays at ``-O1``.
 * Objects are compiled through ``ccache`` when it is installed, with the
   cache in ``build/ccache``. The Verilator runtime is then compiled once per
   run, and a build whose sources have not changed (``make measure`` or
   ``make grid`` after ``make test``) is relinked in seconds, because
-  Verilator also skips verilation when its inputs are unchanged.
-* A mutant shares the object cache of the main build, and its test stops
-  at the first configuration that fails, because one failure kills it.
+  Verilator also skips verilation when its inputs are unchanged. A unit
+  bench names its RTL files relative to the parent of the RTL folder, so a
+  mutant's build differs from the product's only in the mutated module and
+  takes the rest from the cache.
+* ``make mutants`` starts after ``make unit``, which fills the cache and
+  shows that every mutant's test passes on the design. A mutant's bench
+  builds and runs its configurations one after another and stops at the
+  first that fails, because one failure kills the mutant. The build
+  objects of a mutant are removed once its verdict is written, and its logs
+  are kept.
+* With ``DROP_OBJECTS=1`` (set by ``.ci/run``), every unit bench
+  configuration and top-level build removes its objects once its tests have
+  run, because nothing rebuilds them in CI. The object cache stays.
 
 Run from a shell, a runner uses ``JOBS`` jobs, by default every core.
 
@@ -101,7 +119,20 @@ the bench works as a mutant test unchanged. ``make unit`` finds the bench by
 its folder. Each configuration is built in ``build/<unit>/<name>/`` and
 passes when it exits 0, prints no ``%Error`` and ends with ``N passed, 0
 failed``. The runner exits 2 when a build failed and 1 when a test failed,
-and closes with ``<unit>: N passed, N failed``.
+and closes with ``<unit>: N passed, N failed``. A failed build is reported
+with its cause (Verilator error, C++ compile error, disk full or compiler
+killed). ``bench_plusargs`` makes every configuration run once per set of
+plusargs instead of once, as the register bench does at two clock ratios.
+
+Every bench has a global cycle watchdog of about ten times the length of
+its longest configuration. It prints a line containing ``watchdog`` and ends
+the run with ``$fatal``, which the mutant runner counts as a kill. A bench
+that grows longer raises its own limit.
+
+Under ``BENCH_FAIL_FAST=1`` the runner skips every configuration not yet
+started once one has failed, and stops the simulations already running.
+``BENCH_SERIAL=1`` runs the configurations one after another in their
+declared order. The mutant runner sets both.
 
 A top-level build joins ``make test`` when it is added to ``TOP_BUILDS`` in
 the Makefile, and it runs ``dv/tests/cases/list_<build>.txt``.
