@@ -86,7 +86,7 @@ $(addprefix grid-,$(GRID_POINTS)): grid-%:
 # design, and most of each mutant's build comes from the object cache.
 .PHONY: mutants
 mutants: unit
-	+BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
+	+UNIT_ORDER="$(UNIT_ORDER)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
 
 # Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
 SYNTH_BUILDS ?= large small

@@ -180,8 +180,23 @@ fi
 echo "mutants: ${#ids[@]} rows of ${units[*]}, $limit s limit each"
 rm -rf "$out/jobs"
 mkdir -p "$out/jobs"
+# Start the rows expected to run longest first: the waived and equivalent
+# rows run their whole test, and the others follow the bench order of
+# UNIT_ORDER, which the Makefile passes
 for id in "${ids[@]}"; do
-  printf 'bash %q --one %q %q\n' "$root/dv/mutants/run.sh" "$id" "${row_unit[$id]}" >"$out/jobs/$id.job"
+  rank=50
+  bench=${row_test[$id]#dv/unit/}
+  bench=${bench%%/*}
+  position=10
+  for name in ${UNIT_ORDER:-}; do
+    [ "$name" = "$bench" ] && rank=$position
+    position=$((position + 1))
+  done
+  case "${row_status[$id]}" in
+    waived | equivalent) rank=$((rank - 10)) ;;
+  esac
+  printf 'bash %q --one %q %q\n' "$root/dv/mutants/run.sh" "$id" "${row_unit[$id]}" \
+    >"$out/jobs/$(printf %02d "$rank")-$id.job"
 done
 au_run_jobs "$out/jobs"
 
