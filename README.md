@@ -119,7 +119,7 @@ tools. It runs four targets:
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | Unit tests, and top-level tests on both builds and two grid points, directed and random on fixed seeds, assertions on |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
-| `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test (see Mutants in the documents) |
+| `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test after `make unit` has passed (see Mutants in the documents) |
 
 `make` runs every target above as its own job and gives each runner its
 job slots, so `make ci` keeps every core busy and `make -j 2 ci` caps the
@@ -128,7 +128,8 @@ its configurations in parallel, and each top-level build is compiled once
 and runs its tests in parallel. Objects are compiled through `ccache` when
 it is installed (`.ci/run` installs it), so the Verilator runtime is
 compiled once and an unchanged build relinks in seconds. Run alone, a
-runner uses `JOBS` jobs, by default every core.
+runner uses `JOBS` jobs, by default every core, and `JOBS` also sets the
+job slots of `.ci/run`.
 
 Outside CI: `make model` runs the Murphi models (it needs the Debian package
 `rumur`), `make measure` runs the target measurements of both builds,
