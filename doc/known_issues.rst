@@ -218,16 +218,22 @@ Weaknesses
        recipe now lifts the stack limit. That this was the cause is not
        confirmed.
    * - CI time
-     - ``make test`` compiles 27 Verilator builds (22 unit bench
-       configurations and 5 top-level builds) and takes about 2,200 CPU
-       seconds, nearly all of it compiling. That is at least 5 minutes on 8
-       idle cores and 18 minutes on 2 cores, so the aim of ten minutes for
-       lint, test and elab is not met on a 2-core machine. With the mutants
-       ``make ci`` takes about 3,400 CPU seconds. Those times were
-       measured on a shared machine under a load average of 25 to 37. A
-       later run of ``.ci/run`` on the merged design, from a fresh clone on
-       8 cores under a load average of about 8, took 21 minutes for lint,
-       test, elab and the 30 mutants.
+     - The aim of ten minutes for ``make ci`` on 8 cores is not met. The
+       last ``.ci/run``, from a fresh clone with ``JOBS=4`` on the 8-core
+       development machine under a load average of 19 to 26 from other
+       work, took 4,005 s (67 minutes) of wall time and 5,563 CPU seconds,
+       with a peak build folder of 1,556 MiB (see CI run in the
+       verification guide). That is at least 12 minutes on 8 idle cores and
+       47 minutes on 2, inside the CI limit of 120 minutes. The 11 known
+       failures of each full-size build run to their cycle limit and took
+       794 CPU seconds on the large build alone. In that run the small
+       top-level build was stopped by a signal from outside the run while
+       it linked, so it is not in the times. Its tests were run afterwards
+       from the object cache (50 passed, 11 known failures), and its build
+       will add about 250 CPU seconds and its tests about as much as the
+       large build's. The same run failed lint on both builds with one
+       warning (an unused bit of ``alloc_i`` in ``au_mshr``) from a change
+       to the MSHR file, and passed every other check.
    * - Timing of the arbiter's pick
      - ``au_req_arb`` from ``fill_pending_addr_i`` and ``stage_addr_i`` to
        ``issue_o``: best slack -356 ps against the unit's port budget

@@ -183,7 +183,13 @@ the eviction buffer, the host agent, the snoop engine, the register block,
 the bias table and flip engine, the walker and maintenance engine, the
 device-memory home and the memory ports. The verdicts below are those of
 ``make mutants`` on the design as it is committed, run by ``.ci/run``: 27
-rows killed, two waived and one proved equivalent.
+rows killed, two waived and one proved equivalent. The stage took 1,083
+CPU seconds, 15 to 273 s of wall time per mutant (see CI run in the
+verification guide). M19 once ran past the wall-clock limit. It failed the
+eviction bench's large configuration within a minute, but another
+configuration already running looped with no cycle watchdog. Every bench now has a cycle watchdog and a
+mutant's configurations run one after another, so M19 is killed by check
+in the first configuration.
 
 Rows keep their text when the lines around them move, and then name the new
 line number. This happened to M03 to M05, M09 to M11 and M17 to M20 when the
@@ -247,7 +253,7 @@ be waived.
      - ``au_axi_rd_req.sv`` 123
      - control
      - ``drop-not``
-     - killed by assertion
+     - killed by check
    * - M07
      - port
      - ``au_axi_rob.sv`` 157
@@ -367,7 +373,7 @@ be waived.
      - ``au_walk.sv`` 303
      - control
      - ``eq-ne``
-     - killed by check
+     - killed by watchdog
    * - M27
      - memport
      - ``au_mem_port.sv`` 171

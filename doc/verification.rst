@@ -224,10 +224,10 @@ other build and test streams ran on it, so every time is longer than on an
 idle machine, and the load average is given with each. CPU seconds (user
 and system time of every process of a run) depend much less on the load
 than wall time and are the better guide for a machine of another size.
-Almost all of the CPU time is compilation. Simulation is under 5% of it,
-so no random test was shortened: the longest is the MSHR bench of the
-large build (14 s of CPU at ``-Os``), and no top-level test runs longer
-than 16 s.
+Almost all of the CPU time is compilation, so no random test was
+shortened. The longest passing top-level test takes about 20 CPU seconds
+(``perf_read_miss_one_port`` on the large build), and the longest unit
+bench run 11 (the snoop bench on the small build).
 
 .. list-table:: One build, in CPU seconds
    :header-rows: 1
@@ -240,6 +240,11 @@ than 16 s.
      - 114
      - 36
      - 12.5
+   * - Generated file holding the harness's test sequences, large
+       top-level build (7 MB)
+     - not run
+     - more than 490 (stopped unfinished)
+     - 49
    * - Tag pipeline bench, large build, built and run alone with
        ``JOBS=1``, cold object cache
      - 195
@@ -259,47 +264,65 @@ than 16 s.
      - 2.72
 
 ``-O0`` compiles about a quarter faster again but runs the tests four to
-eight times slower, so ``-O1`` is the default. The measured figures of
-``make measure`` (cycles, not seconds) are the same at every level.
+eight times slower, so ``-O1`` is the default. The one exception is the
+file that holds the harness's test sequences, where ``-O0`` saves more
+than seven CPU minutes per top-level build. With it at ``-O0``,
+``random_all_ports`` on the small build took 0.49 CPU seconds, and 0.51
+on a build of a nearby revision with every file at ``-O1``. The
+measured figures of ``make measure`` (cycles, not seconds) are the same at
+every level.
 
-.. list-table:: Whole runs
+CI run
+~~~~~~
+
+``.ci/run`` prints the wall and CPU seconds of every build, configuration,
+test and mutant, and ends with the wall and CPU time of ``make ci`` and
+the peak size of the build folder. The run below was made from a fresh
+clone with an empty ``HOME`` and ``CI=true``, with ``JOBS=4`` on the 8-core
+development machine under a load average of 19 to 26 from other work, so
+each process got about a third of a core and the wall times are about three
+times what 4 idle cores would give.
+
+.. list-table:: Where the CPU time of make ci goes
    :header-rows: 1
 
-   * - Run
-     - Before
-     - Now
-   * - ``make test``
-     - Not run as one. Its largest parts, one after another in their old
-       runners: top-level large 377 s (build 335 s), small 140 s, tag
-       pipeline bench 1,121 s, data array 186 s, common cells 163 s, port
-       65 s (load 7 to 25)
-     - 2,096 s with ``make -j 3`` (load 25 to 37), 2,185 CPU seconds from a
-       cold object cache. The tests of the large build were repeated in a
-       second run, below
-   * - A top-level build whose sources did not change
-     - As long as the first build
-     - 5 to 7 s (``make measure`` or ``make grid`` after ``make test``)
-   * - Tests of the large build
-     - 41 s one after another (load 7 to 12)
-     - 124 s for all 17 in parallel under ``make -j 3`` (load 31)
-   * - ``make mutants``
-     - Not run as one. Every mutant built and ran each configuration of its
-       test one after another, each build compiling the Verilator runtime
-     - 1,288 s with ``make -j 2`` (load 17 to 25), 1,077 CPU seconds with
-       the object cache of ``make test``, 12 to 341 s per mutant, verdicts
-       unchanged (19 killed, M11 waived)
-   * - ``make lint`` and ``make elab``
-     - Not measured
-     - Lint 78 s with ``make -j 1``, of which Verilator on the large build
-       58 s. Elaboration of the large build 205 to 220 s (about 70 CPU
-       seconds), of the small build 51 s (load 17 to 25)
+   * - Part
+     - CPU seconds
+     - Notes
+   * - Top-level builds
+     - 1,071
+     - large 461, grid_16_128_4_512_16 296, grid_4_64_1_256_8 236,
+       selftest 78. The small build was stopped from outside in this run
+       and is not counted (its build is about as large as a grid point's)
+   * - Top-level tests
+     - 958
+     - 794 of them in the 11 known failures of the large build, which run
+       to their cycle limit or watchdog (``dm_random_mixed`` 112 s alone).
+       The 52 passing tests of the large build took 155 s
+   * - Unit bench builds
+     - 2,173
+     - 35 configurations: evict 418, data 313, maint 248, tag 206,
+       mshr 197, snoop 176, common 141, memport 135, regs 119, dmhome 113,
+       port 77, bias 30 (the last builds take part of their objects from
+       the cache)
+   * - Unit bench runs
+     - 50
+     - snoop 24 and mshr 14, every other bench under 5
+   * - Mutants
+     - 1,083
+     - 30 mutants, 15 to 273 s of wall time each, about 12 minutes for
+       the whole stage. The waived M27 is the longest in CPU (131 s),
+       because it runs the whole memory port bench
+   * - Whole ``make ci``
+     - 5,563
+     - 5,165 user and 398 system seconds in 4,005 s of wall time. Lint
+       and elaboration make up most of the 228 s not listed above. Peak
+       size of the build folder 1,556 MiB, object cache included
 
-At 2,185 CPU seconds, ``make test`` needs at least 5 minutes on 8 idle
-cores and 18 minutes on 2. With lint, elab and the mutants, ``make ci``
-comes to about 3,400 CPU seconds, so at least 7 minutes on 8 cores and 28
-minutes on 2, well inside the CI limit of 120 minutes. The aim of ten
-minutes for lint, test and elab is not met on 2 cores (see the known-issues
-list). None of these figures was taken on an idle machine.
+Compilation is nearly all of the CPU time, and the generated C++ of the
+unit benches is now the largest share, because each configuration is its
+own Verilator build. Simulation is about a tenth, most of it in the known
+failures that run to their cycle limit.
 
 Environment
 -----------
