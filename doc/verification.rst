@@ -281,7 +281,9 @@ the peak size of the build folder. The run below was made from a fresh
 clone with an empty ``HOME`` and ``CI=true``, with ``JOBS=4`` on the 8-core
 development machine under a load average of 19 to 26 from other work, so
 each process got about a third of a core and the wall times are about three
-times what 4 idle cores would give.
+times what 4 idle cores would give. It closed with ``148 passed, 2
+failed``: lint failed on both builds (see the known-issues list), the small
+top-level build was stopped from outside, and every other check passed.
 
 .. list-table:: Where the CPU time of make ci goes
    :header-rows: 1
@@ -301,7 +303,7 @@ times what 4 idle cores would give.
        The 52 passing tests of the large build took 155 s
    * - Unit bench builds
      - 2,173
-     - 35 configurations: evict 418, data 313, maint 248, tag 206,
+     - 39 configurations: evict 418, data 313, maint 248, tag 206,
        mshr 197, snoop 176, common 141, memport 135, regs 119, dmhome 113,
        port 77, bias 30 (the last builds take part of their objects from
        the cache)
