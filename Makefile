@@ -19,7 +19,7 @@ LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 # Unit benches are found by their folder, and top-level builds are listed
 # here. Both lists start with the longest, so that a run ends on short jobs.
 UNIT_FOUND   := $(patsubst dv/unit/%/run.sh,%,$(wildcard dv/unit/*/run.sh))
-UNIT_ORDER   := snoop tag mshr data evict port dmhome memport bias maint regs common
+UNIT_ORDER   := evict data maint tag mshr snoop common memport regs dmhome port bias
 UNIT_BENCHES := $(filter $(UNIT_FOUND),$(UNIT_ORDER)) $(sort $(filter-out $(UNIT_ORDER),$(UNIT_FOUND)))
 TOP_BUILDS   := large small grid_16_128_4_512_16 grid_4_64_1_256_8 selftest
 
