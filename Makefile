@@ -16,9 +16,12 @@ YOSYS     ?= yosys
 
 LINT_WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 
-# Unit benches are found by their folder, and top-level builds are listed here
-UNIT_BENCHES := $(sort $(patsubst dv/unit/%/run.sh,%,$(wildcard dv/unit/*/run.sh)))
-TOP_BUILDS   := large small selftest grid_4_64_1_256_8 grid_16_128_4_512_16
+# Unit benches are found by their folder, and top-level builds are listed
+# here. Both lists start with the longest, so that a run ends on short jobs.
+UNIT_FOUND   := $(patsubst dv/unit/%/run.sh,%,$(wildcard dv/unit/*/run.sh))
+UNIT_ORDER   := evict data maint tag mshr snoop common memport regs dmhome port bias
+UNIT_BENCHES := $(filter $(UNIT_FOUND),$(UNIT_ORDER)) $(sort $(filter-out $(UNIT_ORDER),$(UNIT_FOUND)))
+TOP_BUILDS   := large small grid_16_128_4_512_16 grid_4_64_1_256_8 selftest
 
 # Grid points, named grid_WAYS_SETS_PORTS_WIDTH_MSHRS, that make grid runs
 # outside CI. The first two also run in make test.
@@ -42,6 +45,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall --assert -Irtl/include $(LINT_WAIVERS) -f rtl/au_$*.f --top-module au_dcoh
 	@echo "lint: slang $*"
 	$(SLANG) --std 1800-2017 -Wextra -f rtl/au_$*.f --top au_dcoh
+	@echo "lint-$*: 1 passed, 0 failed"
 
 # Elaborate each shipped build in Yosys and check for latches, loops and bad drivers.
 # The stack limit is lifted because Yosys once overflowed the default 8 MiB
@@ -52,6 +56,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@echo "elab: yosys $*"
 	ulimit -s unlimited; TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/au_$*.f --top au_dcoh; tcl syn/elab_check.tcl"
+	@echo "elab-$*: 1 passed, 0 failed"
 
 # Self-checking unit and top-level tests, the longer top-level builds first
 test: top unit
@@ -76,10 +81,12 @@ grid: $(addprefix grid-,$(GRID_POINTS))
 $(addprefix grid-,$(GRID_POINTS)): grid-%:
 	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build $* --list grid
 
-# Mutants of the units whose own tests pass
+# Mutants of the units whose own tests pass. They start once the unit
+# benches have passed, so that every mutant's test is known to pass on the
+# design, and most of each mutant's build comes from the object cache.
 .PHONY: mutants
-mutants:
-	+BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
+mutants: unit
+	+UNIT_ORDER="$(UNIT_ORDER)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
 
 # Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
 SYNTH_BUILDS ?= large small

@@ -32,12 +32,17 @@ For each row, ``dv/mutants/run.sh`` copies ``rtl/`` to
 ``build/mutants/<id>/rtl``, checks that the line still holds the old text,
 writes the new text in its place and runs the row's test against the copy,
 with ``RTL_ROOT`` pointing at the copy and ``BUILD_DIR`` at
-``build/mutants/<id>/build``. Every mutant is a job of the calling make, so
-as many run at once as ``make -j`` allows, and they share the object cache
-of the main build. A unit bench stops at its first failing configuration
-under a mutant, because one failure kills it. The test output is kept in
-``build/mutants/<id>/test.log``. The script prints one line per mutant and
-ends with ``N passed, N failed``, where a pass is a killed mutant.
+``build/mutants/<id>/build``. ``make mutants`` first runs ``make unit``, so
+every test is known to pass on the design and the object cache is filled.
+Every mutant is a job of the calling make, so as many run at once as
+``make -j`` allows, and they share the object cache of the main build. A
+unit bench builds and runs its configurations one after another under a
+mutant and stops at the first that fails, because one failure kills it. The
+test output is kept in ``build/mutants/<id>/test.log`` with the build and
+run logs of each configuration, and the build objects are removed once the
+verdict is written. The script prints one line per mutant with its wall and
+CPU seconds, and ends with ``mutants: N passed, N failed, N waived or
+equivalent``, where a pass is a killed mutant.
 
 .. list-table:: Verdicts
    :header-rows: 1
@@ -46,16 +51,21 @@ ends with ``N passed, N failed``, where a pass is a killed mutant.
      - Verdict
      - Counts as
    * - Exit 1 (a check, an assertion or the cycle watchdog failed)
-     - killed by assertion
+     - killed by check, killed by assertion or killed by watchdog
      - passed
    * - Exit 0
      - survived
      - failed
-   * - Wall-clock limit reached (``MUTANT_TIMEOUT``, 1,800 s by default)
+   * - Wall-clock limit reached (``MUTANT_TIMEOUT``, 900 s by default)
      - survived
      - failed
-   * - Exit 2 (the test did not build)
-     - does not build, so the row is removed
+   * - Exit 2 (the test did not build because of the mutant)
+     - does not build (Verilator error or C++ compile error), so the row
+       is removed
+     - failed
+   * - Exit 2 (the build ran out of disk or its compiler was killed)
+     - does not build (disk full or compiler killed), so the run is
+       repeated with more disk or memory and the row stays
      - failed
    * - Line differs from the old text
      - line gone, so the row is removed
@@ -177,7 +187,13 @@ the eviction buffer, the host agent, the snoop engine, the register block,
 the bias table and flip engine, the walker and maintenance engine, the
 device-memory home and the memory ports. The verdicts below are those of
 ``make mutants`` on the design as it is committed, run by ``.ci/run``: 27
-rows killed, two waived and one proved equivalent.
+rows killed, two waived and one proved equivalent. The stage took 1,083
+CPU seconds, 15 to 273 s of wall time per mutant (see CI run in the
+verification guide). M19 once ran past the wall-clock limit. It failed the
+eviction bench's large configuration within a minute, but another
+configuration already running looped with no cycle watchdog. Every bench now has a cycle watchdog and a
+mutant's configurations run one after another, so M19 is killed by check
+in the first configuration.
 
 Rows keep their text when the lines around them move, and then name the new
 line number. This happened to M03 to M05, M09 to M11 and M17 to M20 when the
@@ -241,7 +257,7 @@ be waived.
      - ``au_axi_rd_req.sv`` 123
      - control
      - ``drop-not``
-     - killed by assertion
+     - killed by check
    * - M07
      - port
      - ``au_axi_rob.sv`` 157
@@ -361,7 +377,7 @@ be waived.
      - ``au_walk.sv`` 303
      - control
      - ``eq-ne``
-     - killed by check
+     - killed by watchdog
    * - M27
      - memport
      - ``au_mem_port.sv`` 171

@@ -71,8 +71,11 @@ once and keep the cores busy.
   mutant as a job of its own. The runners take their compile jobs and test
   processes from the job server of that make, so ``make -j N`` bounds the
   whole run at N jobs, and ``make`` alone uses every core. ``.ci/run`` runs
-  ``make -j $(nproc) ci``, which fits a 2-core machine as well as an 8-core
-  one.
+  ``make -k -j N ci`` with N set to ``JOBS`` or, by default, the number of
+  cores, so it fits a 2-core machine as well as an 8-core one.
+* The top-level builds and the unit benches are started longest first
+  (``TOP_BUILDS`` and ``UNIT_ORDER`` in the Makefile), so that a run ends
+  on short jobs.
 * A top-level build is verilated and compiled once, and its tests run in
   parallel against it. A unit bench builds and runs its configurations in
   parallel. Each configuration sets other parameters, so each needs its
@@ -80,13 +83,28 @@ once and keep the cores busy.
 * The generated C++ is compiled with ``-O1`` instead of the Verilator
   default ``-Os`` (``VERILATOR_OPT`` overrides it). See Run times below for
   what each level costs.
+* The harness includes every test sequence in one initial block, which
+  Verilator turns into a single function of about 90,000 lines. gcc needs
+  more than eight CPU minutes for that file at ``-O1`` and under one minute
+  at ``-O0``, so ``dv/lib.sh`` compiles a generated file over 4 MB that
+  holds such a function at ``-O0``. The design itself stays at ``-O1``.
 * Objects are compiled through ``ccache`` when it is installed, with the
   cache in ``build/ccache``. The Verilator runtime is then compiled once per
   run, and a build whose sources have not changed (``make measure`` or
   ``make grid`` after ``make test``) is relinked in seconds, because
-  Verilator also skips verilation when its inputs are unchanged.
-* A mutant shares the object cache of the main build, and its test stops
-  at the first configuration that fails, because one failure kills it.
+  Verilator also skips verilation when its inputs are unchanged. A unit
+  bench names its RTL files relative to the parent of the RTL folder, so a
+  mutant's build differs from the product's only in the mutated module and
+  takes the rest from the cache.
+* ``make mutants`` starts after ``make unit``, which fills the cache and
+  shows that every mutant's test passes on the design. A mutant's bench
+  builds and runs its configurations one after another and stops at the
+  first that fails, because one failure kills the mutant. The build
+  objects of a mutant are removed once its verdict is written, and its logs
+  are kept.
+* With ``DROP_OBJECTS=1`` (set by ``.ci/run``), every unit bench
+  configuration and top-level build removes its objects once its tests have
+  run, because nothing rebuilds them in CI. The object cache stays.
 
 Run from a shell, a runner uses ``JOBS`` jobs, by default every core.
 
@@ -101,7 +119,20 @@ the bench works as a mutant test unchanged. ``make unit`` finds the bench by
 its folder. Each configuration is built in ``build/<unit>/<name>/`` and
 passes when it exits 0, prints no ``%Error`` and ends with ``N passed, 0
 failed``. The runner exits 2 when a build failed and 1 when a test failed,
-and closes with ``<unit>: N passed, N failed``.
+and closes with ``<unit>: N passed, N failed``. A failed build is reported
+with its cause (Verilator error, C++ compile error, disk full or compiler
+killed). ``bench_plusargs`` makes every configuration run once per set of
+plusargs instead of once, as the register bench does at two clock ratios.
+
+Every bench has a global cycle watchdog of about ten times the length of
+its longest configuration. It prints a line containing ``watchdog`` and ends
+the run with ``$fatal``, which the mutant runner counts as a kill. A bench
+that grows longer raises its own limit.
+
+Under ``BENCH_FAIL_FAST=1`` the runner skips every configuration not yet
+started once one has failed, and stops the simulations already running.
+``BENCH_SERIAL=1`` runs the configurations one after another in their
+declared order. The mutant runner sets both.
 
 A top-level build joins ``make test`` when it is added to ``TOP_BUILDS`` in
 the Makefile, and it runs ``dv/tests/cases/list_<build>.txt``.
@@ -193,10 +224,10 @@ other build and test streams ran on it, so every time is longer than on an
 idle machine, and the load average is given with each. CPU seconds (user
 and system time of every process of a run) depend much less on the load
 than wall time and are the better guide for a machine of another size.
-Almost all of the CPU time is compilation. Simulation is under 5% of it,
-so no random test was shortened: the longest is the MSHR bench of the
-large build (14 s of CPU at ``-Os``), and no top-level test runs longer
-than 16 s.
+Almost all of the CPU time is compilation, so no random test was
+shortened. The longest passing top-level test takes about 20 CPU seconds
+(``perf_read_miss_one_port`` on the large build), and the longest unit
+bench run 11 (the snoop bench on the small build).
 
 .. list-table:: One build, in CPU seconds
    :header-rows: 1
@@ -209,6 +240,11 @@ than 16 s.
      - 114
      - 36
      - 12.5
+   * - Generated file holding the harness's test sequences, large
+       top-level build (7 MB)
+     - not run
+     - more than 490 (stopped unfinished)
+     - 49
    * - Tag pipeline bench, large build, built and run alone with
        ``JOBS=1``, cold object cache
      - 195
@@ -228,47 +264,67 @@ than 16 s.
      - 2.72
 
 ``-O0`` compiles about a quarter faster again but runs the tests four to
-eight times slower, so ``-O1`` is the default. The measured figures of
-``make measure`` (cycles, not seconds) are the same at every level.
+eight times slower, so ``-O1`` is the default. The one exception is the
+file that holds the harness's test sequences, where ``-O0`` saves more
+than seven CPU minutes per top-level build. With it at ``-O0``,
+``random_all_ports`` on the small build took 0.49 CPU seconds, and 0.51
+on a build of a nearby revision with every file at ``-O1``. The
+measured figures of ``make measure`` (cycles, not seconds) are the same at
+every level.
 
-.. list-table:: Whole runs
+CI run
+~~~~~~
+
+``.ci/run`` prints the wall and CPU seconds of every build, configuration,
+test and mutant, and ends with the wall and CPU time of ``make ci`` and
+the peak size of the build folder. The run below was made from a fresh
+clone with an empty ``HOME`` and ``CI=true``, with ``JOBS=4`` on the 8-core
+development machine under a load average of 19 to 26 from other work, so
+each process got about a third of a core and the wall times are about three
+times what 4 idle cores would give. It closed with ``148 passed, 2
+failed``: lint failed on both builds (see the known-issues list), the small
+top-level build was stopped from outside, and every other check passed.
+
+.. list-table:: Where the CPU time of make ci goes
    :header-rows: 1
 
-   * - Run
-     - Before
-     - Now
-   * - ``make test``
-     - Not run as one. Its largest parts, one after another in their old
-       runners: top-level large 377 s (build 335 s), small 140 s, tag
-       pipeline bench 1,121 s, data array 186 s, common cells 163 s, port
-       65 s (load 7 to 25)
-     - 2,096 s with ``make -j 3`` (load 25 to 37), 2,185 CPU seconds from a
-       cold object cache. The tests of the large build were repeated in a
-       second run, below
-   * - A top-level build whose sources did not change
-     - As long as the first build
-     - 5 to 7 s (``make measure`` or ``make grid`` after ``make test``)
-   * - Tests of the large build
-     - 41 s one after another (load 7 to 12)
-     - 124 s for all 17 in parallel under ``make -j 3`` (load 31)
-   * - ``make mutants``
-     - Not run as one. Every mutant built and ran each configuration of its
-       test one after another, each build compiling the Verilator runtime
-     - 1,288 s with ``make -j 2`` (load 17 to 25), 1,077 CPU seconds with
-       the object cache of ``make test``, 12 to 341 s per mutant, verdicts
-       unchanged (19 killed, M11 waived)
-   * - ``make lint`` and ``make elab``
-     - Not measured
-     - Lint 78 s with ``make -j 1``, of which Verilator on the large build
-       58 s. Elaboration of the large build 205 to 220 s (about 70 CPU
-       seconds), of the small build 51 s (load 17 to 25)
+   * - Part
+     - CPU seconds
+     - Notes
+   * - Top-level builds
+     - 1,071
+     - large 461, grid_16_128_4_512_16 296, grid_4_64_1_256_8 236,
+       selftest 78. The small build was stopped from outside in this run
+       and is not counted (its build is about as large as a grid point's)
+   * - Top-level tests
+     - 958
+     - 794 of them in the 11 known failures of the large build, which run
+       to their cycle limit or watchdog (``dm_random_mixed`` 112 s alone).
+       The 52 passing tests of the large build took 155 s
+   * - Unit bench builds
+     - 2,173
+     - 39 configurations: evict 418, data 313, maint 248, tag 206,
+       mshr 197, snoop 176, common 141, memport 135, regs 119, dmhome 113,
+       port 77, bias 30 (the last builds take part of their objects from
+       the cache)
+   * - Unit bench runs
+     - 50
+     - snoop 24 and mshr 14, every other bench under 5
+   * - Mutants
+     - 1,083
+     - 30 mutants, 15 to 273 s of wall time each, about 12 minutes for
+       the whole stage. The waived M27 is the longest in CPU (131 s),
+       because it runs the whole memory port bench
+   * - Whole ``make ci``
+     - 5,563
+     - 5,165 user and 398 system seconds in 4,005 s of wall time. Lint
+       and elaboration make up most of the 228 s not listed above. Peak
+       size of the build folder 1,556 MiB, object cache included
 
-At 2,185 CPU seconds, ``make test`` needs at least 5 minutes on 8 idle
-cores and 18 minutes on 2. With lint, elab and the mutants, ``make ci``
-comes to about 3,400 CPU seconds, so at least 7 minutes on 8 cores and 28
-minutes on 2, well inside the CI limit of 120 minutes. The aim of ten
-minutes for lint, test and elab is not met on 2 cores (see the known-issues
-list). None of these figures was taken on an idle machine.
+Compilation is nearly all of the CPU time, and the generated C++ of the
+unit benches is now the largest share, because each configuration is its
+own Verilator build. Simulation is about a tenth, most of it in the known
+failures that run to their cycle limit.
 
 Environment
 -----------

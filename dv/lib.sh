@@ -83,13 +83,64 @@ au_build_sim() {
       --x-initial unique --x-assign unique \
       -Wno-fatal -Wno-lint -Wno-style \
       --top-module "$top" --Mdir "$folder" -o "$top" "$@" &&
-      au_make -s --no-print-directory -C "$folder" -f "V$top.mk" OBJCACHE="$au_objcache" OPT_FAST="$au_opt"
+      au_sequence_rules "$folder" >"$folder/au_sequence.mk" &&
+      au_make -s --no-print-directory -C "$folder" -f "V$top.mk" -f au_sequence.mk \
+        OBJCACHE="$au_objcache" OPT_FAST="$au_opt"
   } >"$log" 2>&1
+}
+
+# Compile the generated files that hold a large initial-block coroutine at
+# -O0. The top-level harness includes every test sequence in one initial
+# block, which Verilator turns into a single function of about 90,000 lines:
+# gcc needs more than eight CPU minutes for it at -O1 and under one at -O0, and the
+# sequence itself takes a small share of the simulation.
+au_sequence_rules() {
+  local file object
+  for file in "$1"/*.cpp; do
+    [ "$(stat -c %s "$file")" -gt 4000000 ] || continue
+    grep -q -E '^VlCoroutine .*___eval_initial__' "$file" || continue
+    object=$(basename "${file%.cpp}").o
+    printf '%s: override OPT_FAST := -O0\n' "$object"
+    printf '%s: override VK_PCH_I_FAST :=\n' "$object"
+  done
 }
 
 # Seconds since a start time taken with date +%s
 au_since() {
   echo $(($(date +%s) - $1))
+}
+
+# Run a command and write the CPU seconds (user and system, its children
+# included) that it used to a file
+#   au_timed FILE COMMAND [ARGUMENTS...]
+au_timed() {
+  local file=$1
+  shift
+  local TIMEFORMAT='%U %S'
+  { time "$@" 2>&4; } 4>&2 2>"$file"
+}
+
+# Read the CPU seconds written by au_timed, rounded to whole seconds
+au_cpu() {
+  awk '{ printf "%d", $1 + $2 + 0.5 }' "$1" 2>/dev/null || echo 0
+}
+
+# Name the cause of a failed build from its log: a full disk or a compiler
+# killed by the system (most often for memory) is not a fault of the design
+au_build_cause() {
+  local log=$1
+  local folder=$2
+  local free
+  free=$(df -Pk "$folder" 2>/dev/null | awk 'NR == 2 { print $4 }')
+  if grep -q -i "no space left on device" "$log" || [ "${free:-1048576}" -lt 65536 ]; then
+    echo "disk full"
+  elif grep -q -E "Killed signal terminated program|internal compiler error: Killed|Killed$" "$log"; then
+    echo "compiler killed"
+  elif grep -q "%Error" "$log"; then
+    echo "Verilator error"
+  else
+    echo "C++ compile error"
+  fi
 }
 
 # Run one top-level test and leave its verdict in OUT/NAME.SEED.result
@@ -109,8 +160,8 @@ au_top_test() {
   rm -f "$out/$name.$seed.result"
   echo "=== $label: $name (seed $seed)"
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-1200}" "$simulation" +test="$name" +seed="$seed" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" ${PLUSARGS:-} >"$log" 2>&1
+  au_timed "$out/$name.$seed.cpu" timeout "${TEST_TIMEOUT:-1200}" "$simulation" +test="$name" \
+    +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" ${PLUSARGS:-} >"$log" 2>&1
   rc=$?
   grep -E 'MEASURED|REF ERROR|HOST|FAILED|PASSED|Assertion|assertion' "$log" | head -20 | au_print
   if [ "$rc" -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
@@ -123,6 +174,7 @@ au_top_test() {
     verdict=failed
     echo "=== $label: $name FAILED (exit $rc, log $log)"
   fi
-  echo "=== $label: $name (seed $seed) $verdict in $(au_since "$started") s"
+  echo "=== $label: $name (seed $seed) $verdict in $(au_since "$started") s," \
+    "$(au_cpu "$out/$name.$seed.cpu") CPU s"
   echo "$verdict" >"$out/$name.$seed.result"
 }
