@@ -28,6 +28,7 @@ rtl/mshr/au_mshr_id_queue.sv
 rtl/mshr/au_mshr_lookup.sv
 rtl/mshr/au_mshr_runner.sv
 rtl/mshr/au_mshr.sv
+rtl/evict/au_evict_memory.sv
 rtl/evict/au_evict.sv
 rtl/host/au_host_err_queue.sv
 rtl/host/au_host_agent.sv

@@ -49,6 +49,20 @@ module au_evict
     input  logic                     data_ready_i,
     output d2h_data_t                data_o,
 
+    // Device-memory writes through the cache-path memory master
+    output logic                    mem_req_valid_o,
+    input  logic                    mem_req_ready_i,
+    output au_mem_pkg::mem_req_t    mem_req_o,
+    input  logic                    mem_rsp_valid_i,
+    output logic                    mem_rsp_ready_o,
+    input  au_mem_pkg::mem_wr_rsp_t mem_rsp_i,
+
+    // Granule under a bias flip
+    input  logic       block_valid_i,
+    input  line_addr_t block_base_i,
+    input  line_addr_t block_mask_i,
+    output logic       in_granule_o,
+
     // Completions
     output logic        write_done_valid_o,
     output write_done_t write_done_o,
@@ -136,6 +150,21 @@ module au_evict
   logic answer_poison_q;
   logic answer_from_victim_q;
 
+  // Device-memory writes
+  logic [Entries-1:0] memory_due;
+  logic [Entries-1:0] entry_from_victim;
+  logic [Entries-1:0] entry_poison;
+  logic memory_port_free;
+  logic memory_read;
+  index_t memory_read_index;
+  logic memory_taken;
+  index_t memory_taken_index;
+  logic memory_done;
+  index_t memory_done_index;
+  logic memory_error;
+  logic [Entries-1:0] granule_match;
+  logic in_granule_q;
+
   // Release
   logic [Entries-1:0] done;
   logic done_valid;
@@ -194,8 +223,10 @@ module au_evict
                                                                            alloc_i.kind;
   assign alloc_writes_data = !alloc_i.data_from_array && (alloc_i.kind != EvictCleanNoData);
 
-  // The write-data RAM takes a pending merge first
-  assign alloc_ready_o = (free_count_q > CountWidth'(Cfg.EvictDmReserve)) &&
+  // The write-data RAM takes a pending merge first. The last entries are
+  // kept for device-memory writes, so a flip never waits behind host evictions.
+  assign alloc_ready_o = ((alloc_i.kind == EvictDevice) ? (free_count_q != '0) :
+                          (free_count_q > CountWidth'(Cfg.EvictDmReserve))) &&
                          !(merge_valid_q && alloc_writes_data);
   assign alloc_id_o = evict_id_t'(free_index);
   assign alloc_fire = alloc_valid_i && alloc_ready_o;
@@ -319,7 +350,8 @@ module au_evict
     snoop_outcome = EvictSnoopRetry;
     if (!snoop_match) begin
       snoop_outcome = EvictSnoopRetry;
-    end else if (entry_q[snoop_index].kind == EvictItoMWr || entry_q[snoop_index].go || entry_q[snoop_index].snooped ||
+    end else if (entry_q[snoop_index].kind == EvictItoMWr || entry_q[snoop_index].kind == EvictDevice ||
+                 entry_q[snoop_index].go || entry_q[snoop_index].snooped ||
                  entry_q[snoop_index].finished) begin
       snoop_outcome = EvictSnoopMiss;
     end else if (entry_q[snoop_index].kind == EvictCleanNoData || entry_q[snoop_index].kind == EvictClean) begin
@@ -389,7 +421,8 @@ module au_evict
   );
 
   assign data_accept = data_valid_q && data_ready_i;
-  assign send_load   = (|send_candidate) && (!data_valid_q || data_ready_i) && !snoop_read;
+  assign send_load   = (|send_candidate) && (!data_valid_q || data_ready_i) && !snoop_read &&
+                       !memory_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -421,8 +454,8 @@ module au_evict
       .waddr_i(victim_index),
       .wdata_i(victim_i.data),
       .wmask_i('1),
-      .read_i (send_load || snoop_read),
-      .raddr_i(snoop_read ? snoop_index : send_pick),
+      .read_i (send_load || snoop_read || memory_read),
+      .raddr_i(snoop_read ? snoop_index : (memory_read ? memory_read_index : send_pick)),
       .rdata_o(victim_rdata)
   );
 
@@ -446,10 +479,67 @@ module au_evict
       .waddr_i(merge_valid_q ? merge_index_q : free_index),
       .wdata_i(merge_valid_q ? merge_data_q : alloc_i.data),
       .wmask_i(write_mask),
-      .read_i (send_load || snoop_read),
-      .raddr_i(snoop_read ? snoop_index : send_pick),
+      .read_i (send_load || snoop_read || memory_read),
+      .raddr_i(snoop_read ? snoop_index : (memory_read ? memory_read_index : send_pick)),
       .rdata_o(write_rdata)
   );
+
+  // Device-memory writes share the RAM read port behind snoops
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      memory_due[i] = valid_q[i] && entry_q[i].memory_due && !entry_q[i].data_wait;
+      entry_from_victim[i] = entry_q[i].from_victim;
+      entry_poison[i] = entry_q[i].poison;
+    end
+  end
+
+  assign memory_port_free = snoop_port_free && !snoop_read;
+
+  au_evict_memory #(
+      .Cfg(Cfg)
+  ) u_memory (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .due_i          (memory_due),
+      .from_victim_i  (entry_from_victim),
+      .poison_i       (entry_poison),
+      .addr_i         (addr_q),
+      .mask_i         (mask_q),
+      .port_free_i    (memory_port_free),
+      .send_waiting_i (|send_candidate),
+      .read_o         (memory_read),
+      .read_index_o   (memory_read_index),
+      .victim_rdata_i (victim_rdata),
+      .write_rdata_i  (write_rdata),
+      .mem_req_valid_o(mem_req_valid_o),
+      .mem_req_ready_i(mem_req_ready_i),
+      .mem_req_o      (mem_req_o),
+      .mem_rsp_valid_i(mem_rsp_valid_i),
+      .mem_rsp_ready_o(mem_rsp_ready_o),
+      .mem_rsp_i      (mem_rsp_i),
+      .taken_o        (memory_taken),
+      .taken_index_o  (memory_taken_index),
+      .done_o         (memory_done),
+      .done_index_o   (memory_done_index),
+      .done_error_o   (memory_error)
+  );
+
+  // Compare with the blocked granule, registered for the flip engine
+  always_comb begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      granule_match[i] = valid_q[i] && ((addr_q[i] & block_mask_i) == block_base_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_granule_q <= 1'b0;
+    end else begin
+      in_granule_q <= block_valid_i && (|granule_match);
+    end
+  end
+
+  assign in_granule_o  = in_granule_q;
 
   assign data_valid_o  = data_valid_q;
   assign data_o.uqid   = data_uqid_q;
@@ -478,7 +568,8 @@ module au_evict
       write_done_valid_q <= 1'b0;
     end else begin
       release_valid_q <= done_valid;
-      write_done_valid_q <= done_valid && (entry_q[done_index].kind == EvictItoMWr);
+      write_done_valid_q <= done_valid && ((entry_q[done_index].kind == EvictItoMWr) ||
+          (entry_q[done_index].kind == EvictDevice && !entry_q[done_index].from_victim));
     end
   end
 
@@ -505,7 +596,7 @@ module au_evict
     if (alloc_fire) begin
       valid_d[free_index] = 1'b1;
       entry_d[free_index].kind = alloc_kind;
-      entry_d[free_index].req_wait = (alloc_kind != EvictWriteOut);
+      entry_d[free_index].req_wait = (alloc_kind != EvictWriteOut) && (alloc_kind != EvictDevice);
       entry_d[free_index].req_sent = 1'b0;
       entry_d[free_index].data_wait = alloc_i.data_from_array || (alloc_kind == EvictWriteOut);
       entry_d[free_index].from_victim = alloc_i.data_from_array;
@@ -515,6 +606,8 @@ module au_evict
       entry_d[free_index].poison = alloc_i.poison;
       entry_d[free_index].go = 1'b0;
       entry_d[free_index].snooped = 1'b0;
+      entry_d[free_index].memory_due = (alloc_kind == EvictDevice);
+      entry_d[free_index].memory_busy = 1'b0;
       entry_d[free_index].uqid = '0;
       entry_d[free_index].port = alloc_i.port;
       entry_d[free_index].slot = alloc_i.slot;
@@ -577,6 +670,17 @@ module au_evict
       entry_d[data_id_q].finished = 1'b1;
     end
 
+    // Write device memory, and end on the write response
+    if (memory_taken) begin
+      entry_d[memory_taken_index].memory_due  = 1'b0;
+      entry_d[memory_taken_index].memory_busy = 1'b1;
+    end
+    if (memory_done) begin
+      entry_d[memory_done_index].memory_busy = 1'b0;
+      entry_d[memory_done_index].finished = 1'b1;
+      entry_d[memory_done_index].failed = memory_error;
+    end
+
     // Free the released entry
     if (done_valid) begin
       valid_d[done_index] = 1'b0;
@@ -609,7 +713,7 @@ module au_evict
   always_ff @(posedge clk_i) begin
     if (alloc_fire) begin
       addr_q[free_index] <= alloc_i.addr;
-      mask_q[free_index] <= alloc_i.mask;
+      mask_q[free_index] <= alloc_i.data_from_array ? '1 : alloc_i.mask;
     end
   end
 
@@ -642,7 +746,19 @@ module au_evict
   `AU_ASSERT_ONEHOT0(lookup_one_entry, lookup_match_all)
   `AU_ASSERT(alloc_has_free, alloc_fire |-> free_valid)
   `AU_ASSERT(alloc_new_line, alloc_fire |-> !(|alloc_match_all))
-  `AU_ASSERT(alloc_kind_supported, alloc_fire |-> (alloc_i.kind != EvictDevice))
+  `AU_ASSERT(
+      device_data_source,
+      (alloc_fire && alloc_i.kind == EvictDevice) |-> (alloc_i.data_from_array || alloc_writes_data))
+  `AU_ASSERT(device_no_request, req_valid_o |-> (entry_q[req_id_q].kind != EvictDevice))
+  `AU_ASSERT(device_no_snoop,
+             (snoop_valid_q && snoop_match) |-> (entry_q[snoop_index].kind != EvictDevice))
+  `AU_ASSERT(
+      device_no_snoop_data,
+      (snoop_done && entry_q[snoop_index].kind == EvictDevice) |-> (snoop_outcome != EvictSnoopDirty))
+  `AU_ASSERT(memory_write_to_busy_entry,
+             memory_done |-> (valid_q[memory_done_index] && entry_q[memory_done_index].memory_busy))
+  `AU_ASSERT(memory_write_before_release,
+             done_valid |-> !(entry_q[done_index].memory_due || entry_q[done_index].memory_busy))
   `AU_ASSERT(free_count_matches, free_count_q == CountWidth'($countones(~valid_q)))
   `AU_ASSERT(victim_to_waiting_entry, victim_valid_i |-> victim_waiting)
   `AU_ASSERT(merge_to_write_out, merge_valid_i |-> merge_waiting)

@@ -20,6 +20,8 @@ package au_evict_pkg;
     logic        poison;
     logic        go;
     logic        snooped;
+    logic        memory_due;
+    logic        memory_busy;
     uqid_t       uqid;
     port_id_t    port;
     slot_t       slot;

@@ -44,6 +44,13 @@ module au_host_agent
     output logic     evict_req_ready_o,
     input  d2h_req_t evict_req_i,
 
+    // Recalls of a flip to device bias, and their GOs
+    input  logic                    recall_valid_i,
+    output logic                    recall_ready_o,
+    input  d2h_req_t                recall_i,
+    output logic     [RspLanes-1:0] recall_go_valid_o,
+    output h2d_rsp_t [RspLanes-1:0] recall_go_o,
+
     // Responses and data toward the MSHR file
     output logic       [    RspLanes-1:0] mshr_go_valid_o,
     output mshr_go_t   [    RspLanes-1:0] mshr_go_o,
@@ -104,6 +111,14 @@ module au_host_agent
   logic evict_clean;
   logic evict_send;
   logic mshr_send;
+  logic recall_send;
+  logic recall_first_q;
+  logic first_valid;
+  logic second_valid;
+  logic first_send;
+  logic second_send;
+  d2h_req_t first_message;
+  d2h_req_t second_message;
   d2h_req_t evict_message;
 
   // CleanEvictNoData tags and outstanding count
@@ -127,6 +142,7 @@ module au_host_agent
   logic [RspLanes-1:0] rsp_to_mshr;
   logic [RspLanes-1:0] rsp_to_evict;
   logic [RspLanes-1:0] rsp_to_clean;
+  logic [RspLanes-1:0] rsp_to_recall;
 
   // H2D data buffer
   logic data_push_ready;
@@ -166,21 +182,51 @@ module au_host_agent
   assign evict_clean = (evict_req_i.opcode == D2hCleanEvictNoData);
   assign evict_send = evict_req_valid_i && (req_credits != '0) &&
                       !(evict_clean && clean_next_busy_q);
+
+  // MSHR requests and recalls take turns behind the eviction
+  assign first_valid = recall_first_q ? recall_valid_i : mshr_req_valid_i;
+  assign second_valid = recall_first_q ? mshr_req_valid_i : recall_valid_i;
+  assign first_message = recall_first_q ? recall_i : mshr_req_i;
+  assign second_message = recall_first_q ? mshr_req_i : recall_i;
+
+  // The second of the pair goes in the first one's place when that one is idle
   if (ReqLanes > 1) begin : g_two_lanes
-    assign mshr_send = mshr_req_valid_i &&
-                       (evict_send ? (req_credits > TxCountWidth'(1)) : (req_credits != '0));
+    logic room_one;
+    logic room_two;
+    assign room_one = evict_send ? (req_credits > TxCountWidth'(1)) : (req_credits != '0);
+    assign room_two = !evict_send && (req_credits > TxCountWidth'(1));
+    assign first_send = first_valid && room_one;
+    assign second_send = second_valid && (first_valid ? room_two : room_one);
   end else begin : g_one_lane
-    assign mshr_send = mshr_req_valid_i && !evict_send && (req_credits != '0);
+    assign first_send  = first_valid && !evict_send && (req_credits != '0);
+    assign second_send = second_valid && !first_valid && !evict_send && (req_credits != '0);
   end
+
+  assign mshr_send = recall_first_q ? second_send : first_send;
+  assign recall_send = recall_first_q ? first_send : second_send;
   assign evict_req_ready_o = evict_send;
-  assign mshr_req_ready_o  = mshr_send;
+  assign mshr_req_ready_o = mshr_send;
+  assign recall_ready_o = recall_send;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recall_first_q <= 1'b0;
+    end else if (recall_send) begin
+      recall_first_q <= 1'b0;
+    end else if (mshr_send) begin
+      recall_first_q <= 1'b1;
+    end
+  end
 
   always_comb begin
     req_consume = '0;
     if (evict_send) begin
       req_consume = req_consume + 1'b1;
     end
-    if (mshr_send) begin
+    if (first_send) begin
+      req_consume = req_consume + 1'b1;
+    end
+    if (second_send) begin
       req_consume = req_consume + 1'b1;
     end
   end
@@ -196,11 +242,19 @@ module au_host_agent
   always_comb begin
     d2h_req_valid_o = '0;
     d2h_req_o = '0;
-    d2h_req_valid_o[0] = evict_send || mshr_send;
-    d2h_req_o[0] = evict_send ? evict_message : mshr_req_i;
+    d2h_req_valid_o[0] = evict_send || first_send || second_send;
+    if (evict_send) begin
+      d2h_req_o[0] = evict_message;
+    end else if (first_send) begin
+      d2h_req_o[0] = first_message;
+    end else begin
+      d2h_req_o[0] = second_message;
+    end
     if (ReqLanes > 1) begin
-      d2h_req_valid_o[ReqLanes-1] = evict_send && mshr_send;
-      d2h_req_o[ReqLanes-1] = mshr_req_i;
+      d2h_req_valid_o[ReqLanes-1] = (evict_send && (first_send || second_send)) ||
+                                    (first_send && second_send);
+      d2h_req_o[ReqLanes-1] = (evict_send && !first_send) ? second_message :
+                              (evict_send ? first_message : second_message);
     end
   end
 
@@ -318,6 +372,11 @@ module au_host_agent
           ((rsp_q[lane].opcode == H2dGo && rsp_q[lane].state == StateI) ||
            rsp_q[lane].opcode == H2dGoErr);
       clean_taken[lane] = rsp_to_clean[lane];
+
+      // Every recall response goes to the flip engine, which checks its slot
+      rsp_to_recall[lane] = rsp_valid_q[lane] && (cls == CqidRecall) && !duplicate;
+      recall_go_valid_o[lane] = rsp_to_recall[lane];
+      recall_go_o[lane] = rsp_q[lane];
       clean_taken_index[lane] = index;
 
       mshr_go_valid_o[lane] = rsp_to_mshr[lane];
@@ -330,7 +389,7 @@ module au_host_agent
       evict_go_o[lane].uqid = rsp_q[lane].uqid;
 
       err_event_valid[lane] = rsp_valid_q[lane] &&
-          !(rsp_to_mshr[lane] || rsp_to_evict[lane] || rsp_to_clean[lane]);
+          !(rsp_to_mshr[lane] || rsp_to_evict[lane] || rsp_to_clean[lane] || rsp_to_recall[lane]);
       err_event[lane].cls = ErrProtocol;
       err_event[lane].addr = '0;
       err_event[lane].info = 16'(rsp_q[lane].cqid);
@@ -496,6 +555,11 @@ module au_host_agent
   `AU_ASSERT(evict_req_owner,
              evict_req_valid_i |-> (evict_req_i.cqid[CqidWidth-1-:2] == CqidEvict || evict_clean))
   `AU_ASSERT(mshr_req_owner, mshr_req_valid_i |-> (mshr_req_i.cqid[CqidWidth-1-:2] == CqidMshr))
+  `AU_ASSERT(
+      recall_req_owner,
+      recall_valid_i |-> ((recall_i.cqid[CqidWidth-1-:2] == CqidRecall) && (recall_i.opcode == D2hRdOwnNoData)))
+  `AU_ASSERT(request_lanes_fit, (32'(evict_send) + 32'(first_send) + 32'(second_send)) <= ReqLanes)
+  `AU_ASSERT(recall_go_alone, (rsp_to_recall & (rsp_to_mshr | rsp_to_evict | rsp_to_clean)) == '0)
   `AU_ASSERT_STABLE_VALID(mshr_req_stable, mshr_req_valid_i, mshr_req_ready_o, mshr_req_i)
   `AU_ASSERT_STABLE_VALID(evict_req_stable, evict_req_valid_i, evict_req_ready_o, evict_req_i)
   `AU_ASSERT_STABLE_VALID(mshr_data_stable, mshr_data_valid_o, mshr_data_ready_i, mshr_data_o)

@@ -63,6 +63,20 @@ module au_mshr
     input  logic       tag_write_ready_i,
     output tag_write_t tag_write_o,
 
+    // Device-bias fills through the cache-path memory master
+    output logic                    mem_req_valid_o,
+    input  logic                    mem_req_ready_i,
+    output au_mem_pkg::mem_req_t    mem_req_o,
+    input  logic                    mem_rsp_valid_i,
+    output logic                    mem_rsp_ready_o,
+    input  au_mem_pkg::mem_rd_rsp_t mem_rsp_i,
+
+    // Granule under a bias flip
+    input  logic       block_valid_i,
+    input  line_addr_t block_base_i,
+    input  line_addr_t block_mask_i,
+    output logic       in_granule_o,
+
     // Eviction buffer, ports, arbiter and error log
     output logic         evict_merge_valid_o,
     output evict_merge_t evict_merge_o,
@@ -79,7 +93,7 @@ module au_mshr
   localparam int unsigned ListDepth = Entries << PositionBits;
   localparam int unsigned ListAddrBits = IdBits + PositionBits;
   localparam int unsigned FreshBits = $clog2(Entries + 1);
-  localparam int unsigned RunPushes = Lanes + 2;
+  localparam int unsigned RunPushes = Lanes + 3;
   localparam op_index_t MergeLimit = op_index_t'(Cfg.MshrMerges);
   localparam logic [FreshBits-1:0] FreshEnd = FreshBits'(Entries);
 
@@ -117,6 +131,21 @@ module au_mshr
   index_t data_index;
   logic data_fire;
   logic data_fifo_ready;
+
+  // Device-bias fills
+  logic memory_valid;
+  index_t memory_index;
+  entry_t memory_entry;
+  logic memory_grant;
+  logic memory_pop;
+  index_t memory_rsp_index;
+  logic memory_fire;
+  logic prefer_memory_q;
+  logic push_valid;
+  mshr_data_t push_data;
+  index_t push_index;
+  logic [Entries-1:0] granule_match;
+  logic in_granule_q;
 
   // Data waiting for the fill path
   logic pop_valid;
@@ -258,7 +287,7 @@ module au_mshr
   ) u_send_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i({t_step_done, alloc_fire}),
+      .push_valid_i({t_step_done, alloc_fire && !alloc_i.device}),
       .push_id_i   ({t_id_q, alloc_index}),
       .pop_valid_o (send_valid),
       .pop_ready_i (req_ready_i),
@@ -272,6 +301,35 @@ module au_mshr
   assign req_o.cqid = {CqidMshr, CqidIndexWidth'(send_index)};
   assign req_o.addr = send_entry.addr;
   assign send_fire = send_valid && req_ready_i;
+
+  // Device-bias misses read memory in allocation order. A full-line write
+  // needs no read and takes its grant when it reaches the head.
+  au_mshr_id_queue #(
+      .Depth  (Entries),
+      .Pushes (1),
+      .IdWidth(IdBits)
+  ) u_memory_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(alloc_fire && alloc_i.device),
+      .push_id_i   (alloc_index),
+      .pop_valid_o (memory_valid),
+      .pop_ready_i (memory_pop),
+      .pop_id_o    (memory_index),
+      .count_o     ()
+  );
+
+  assign memory_entry = entry_q[memory_index];
+  assign memory_grant = memory_valid && !expects_data(memory_entry.kind);
+  assign mem_req_valid_o = memory_valid && expects_data(memory_entry.kind);
+  assign memory_pop = memory_grant || (mem_req_valid_o && mem_req_ready_i);
+
+  always_comb begin
+    mem_req_o = '0;
+    mem_req_o.write = 1'b0;
+    mem_req_o.addr = memory_entry.addr;
+    mem_req_o.tag = au_mem_pkg::mem_client_tag_t'(memory_index);
+  end
 
   // Check each GO against its request
   for (genvar l = 0; l < Lanes; l++) begin : g_go
@@ -288,11 +346,37 @@ module au_mshr
     )) && !(pop_fire && (pop_index == go_index[l]));
   end
 
-  // H2D data waits here for the fill path. A GO-Err log in this cycle holds
-  // the data off, so that the poison log below never meets another event.
+  // H2D data and memory data wait here for the fill path. A GO-Err log in
+  // this cycle holds both off, so that the poison log below never meets
+  // another event. The two sources take turns when both wait.
   assign data_index = index_t'(data_i.id);
-  assign data_ready_o = data_fifo_ready && !go_log_q;
+  assign memory_rsp_index = index_t'(mem_rsp_i.tag);
+  assign data_ready_o = data_fifo_ready && !go_log_q && !(mem_rsp_valid_i && prefer_memory_q);
   assign data_fire = data_valid_i && data_ready_o;
+  assign mem_rsp_ready_o = data_fifo_ready && !go_log_q && !(data_valid_i && !prefer_memory_q);
+  assign memory_fire = mem_rsp_valid_i && mem_rsp_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_memory_q <= 1'b0;
+    end else if (data_fire) begin
+      prefer_memory_q <= 1'b1;
+    end else if (memory_fire) begin
+      prefer_memory_q <= 1'b0;
+    end
+  end
+
+  // A memory error installs the line poisoned, as poisoned H2D data does
+  assign push_valid = data_fire || memory_fire;
+  assign push_index = memory_fire ? memory_rsp_index : data_index;
+  always_comb begin
+    push_data = data_i;
+    if (memory_fire) begin
+      push_data.id = mshr_id_t'(memory_rsp_index);
+      push_data.poison = mem_rsp_i.error || mem_rsp_i.poison;
+      push_data.data = mem_rsp_i.data;
+    end
+  end
 
   au_fifo #(
       .T    (mshr_data_t),
@@ -301,9 +385,9 @@ module au_mshr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(data_valid_i && !go_log_q),
+      .push_valid_i(push_valid),
       .push_ready_o(data_fifo_ready),
-      .push_data_i (data_i),
+      .push_data_i (push_data),
       .pop_valid_o (pop_valid),
       .pop_ready_i (pop_fire),
       .pop_data_o  (pop_data),
@@ -347,14 +431,16 @@ module au_mshr
       .Pushes (RunPushes),
       .IdWidth(IdBits)
   ) u_run_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i({run_event.valid && run_event.requeue, pop_fire && pop_go, go_push}),
-      .push_id_i   ({run_event_index, pop_index, go_index}),
-      .pop_valid_o (run_valid),
-      .pop_ready_i (run_pop),
-      .pop_id_o    (run_head),
-      .count_o     ()
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i({
+        memory_grant, run_event.valid && run_event.requeue, pop_fire && pop_go, go_push
+      }),
+      .push_id_i({memory_index, run_event_index, pop_index, go_index}),
+      .pop_valid_o(run_valid),
+      .pop_ready_i(run_pop),
+      .pop_id_o(run_head),
+      .count_o()
   );
 
   // Stages A to C and the fill path
@@ -460,6 +546,7 @@ module au_mshr
         entry_d[i].primary = alloc_i.op;
         entry_d[i].state = alloc_i.upgrade ? StateS : StateI;
         entry_d[i].installed = alloc_i.upgrade;
+        entry_d[i].device = alloc_i.device;
       end
 
       if (merge_fire && (merge_index == index_t'(i))) begin
@@ -487,6 +574,18 @@ module au_mshr
 
       if (data_fire && (data_index == index_t'(i))) begin
         entry_d[i].data = 1'b1;
+      end
+
+      // A device-bias line is granted E with its data, or at once for a
+      // full-line write. A direct read is granted I and installs nothing.
+      if (mem_req_valid_o && mem_req_ready_i && (memory_index == index_t'(i))) begin
+        entry_d[i].sent = 1'b1;
+      end
+      if ((memory_fire && (memory_rsp_index == index_t'(i))) ||
+          (memory_grant && (memory_index == index_t'(i)))) begin
+        entry_d[i].data = 1'b1;
+        entry_d[i].go = 1'b1;
+        entry_d[i].state = (entry_q[i].kind == MissRdCurr) ? StateI : StateE;
       end
 
       if (pop_fire && (pop_index == index_t'(i))) begin
@@ -533,11 +632,28 @@ module au_mshr
       end
     end
 
-    assign expect_go_o[i] = entry_q[i].valid && entry_q[i].sent && !entry_q[i].go;
-    assign expect_data_o[i] = entry_q[i].valid && entry_q[i].sent && expects_data(
+    assign expect_go_o[i] = entry_q[i].valid && !entry_q[i].device && entry_q[i].sent &&
+        !entry_q[i].go;
+    assign expect_data_o[i] = entry_q[i].valid && !entry_q[i].device && entry_q[i].sent &&
+        expects_data(
         entry_q[i].kind
     ) && !entry_q[i].data && !entry_q[i].error;
+
+    // Compare with the blocked granule
+    assign granule_match[i] = entry_q[i].valid &&
+        ((entry_q[i].addr & block_mask_i) == block_base_i);
   end
+
+  // Register the granule check for the flip engine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_granule_q <= 1'b0;
+    end else begin
+      in_granule_q <= block_valid_i && (|granule_match);
+    end
+  end
+
+  assign in_granule_o = in_granule_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -562,7 +678,7 @@ module au_mshr
       write_done_valid_q <= runner_write_done_valid;
       release_valid_q <= free_fire;
       go_log_q <= free_fire && t_entry.error;
-      err_valid_q <= go_log_q || (data_fire && data_i.poison);
+      err_valid_q <= go_log_q || (push_valid && push_data.poison);
     end
   end
 
@@ -588,8 +704,8 @@ module au_mshr
       err_q <= go_log_event_q;
     end else begin
       err_q.cls  <= ErrPoisonedFill;
-      err_q.addr <= entry_q[data_index].addr;
-      err_q.info <= 16'(data_index);
+      err_q.addr <= entry_q[push_index].addr;
+      err_q.info <= 16'(push_index);
     end
   end
 
@@ -617,6 +733,16 @@ module au_mshr
   `AU_ASSERT(snoop_not_with_merge, !(snoop_valid_i && merge_valid_i))
   `AU_ASSERT(no_merge_while_snooped, merge_fire |-> !entry_q[merge_index].snooped)
   `AU_ASSERT(data_expected, data_fire |-> expect_data_o[data_index])
+  `AU_ASSERT_STABLE_VALID(mem_req_stable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
+  `AU_ASSERT(no_host_request_for_device, req_valid_o |-> !send_entry.device)
+  `AU_ASSERT(device_alloc_plain,
+             (alloc_fire && alloc_i.device) |-> !(alloc_i.upgrade || alloc_i.to_evict))
+  `AU_ASSERT(
+      memory_read_answered_once,
+      memory_fire |-> (entry_q[memory_rsp_index].valid && entry_q[memory_rsp_index].device && entry_q[memory_rsp_index].sent && !entry_q[memory_rsp_index].data))
+  `AU_ASSERT(memory_read_answered_before_free,
+             free_fire |-> !(t_entry.device && t_entry.sent && !t_entry.data))
+  `AU_ASSERT(memory_queue_device, memory_valid |-> (memory_entry.valid && memory_entry.device))
   `AU_ASSERT(tag_write_after_fills,
              tag_write_valid_o |-> !(runner_write_busy && (runner_write_id == t_id_q)))
 

@@ -36,6 +36,7 @@ package au_mshr_pkg;
     logic       step;
     logic       step_full;
     logic       snooped;
+    logic       device;
   } entry_t;
 
   // What the runner did to one entry in this cycle

@@ -4,6 +4,9 @@ module tb_au_evict_host;
 
   import au_pkg::*;
   import au_cxl_pkg::*;
+  import au_mem_pkg::mem_req_t;
+  import au_mem_pkg::mem_wr_rsp_t;
+  import au_mem_pkg::mem_client_tag_t;
 
   // Take the build configuration, with the grid overrides of the runner
   function automatic au_cfg_t bench_cfg();
@@ -91,6 +94,25 @@ module tb_au_evict_host;
   logic                         evict_err_valid;
   err_event_t                   evict_err;
 
+  // Device-memory writes and the granule check
+  logic                         mem_req_valid;
+  logic                         mem_req_ready = 1'b0;
+  mem_req_t                     mem_req;
+  logic                         mem_rsp_valid = 1'b0;
+  logic                         mem_rsp_ready;
+  mem_wr_rsp_t                  mem_rsp = '0;
+  logic                         block_valid = 1'b0;
+  line_addr_t                   block_base = '0;
+  line_addr_t                   block_mask = '0;
+  logic                         in_granule;
+
+  // Recalls of the flip engine
+  logic                         recall_valid = 1'b0;
+  logic                         recall_ready;
+  d2h_req_t                     recall = '0;
+  logic          [RspLanes-1:0] recall_go_valid;
+  h2d_rsp_t      [RspLanes-1:0] recall_go;
+
   // Channels
   logic          [ReqLanes-1:0] d2h_req_valid;
   d2h_req_t      [ReqLanes-1:0] d2h_req;
@@ -167,6 +189,16 @@ module tb_au_evict_host;
       .data_valid_o        (evict_data_valid),
       .data_ready_i        (evict_data_ready),
       .data_o              (evict_data),
+      .mem_req_valid_o     (mem_req_valid),
+      .mem_req_ready_i     (mem_req_ready),
+      .mem_req_o           (mem_req),
+      .mem_rsp_valid_i     (mem_rsp_valid),
+      .mem_rsp_ready_o     (mem_rsp_ready),
+      .mem_rsp_i           (mem_rsp),
+      .block_valid_i       (block_valid),
+      .block_base_i        (block_base),
+      .block_mask_i        (block_mask),
+      .in_granule_o        (in_granule),
       .write_done_valid_o  (write_done_valid),
       .write_done_o        (write_done),
       .release_valid_o     (release_valid),
@@ -205,6 +237,11 @@ module tb_au_evict_host;
       .evict_req_valid_i (evict_req_valid),
       .evict_req_ready_o (evict_req_ready),
       .evict_req_i       (evict_req),
+      .recall_valid_i    (recall_valid),
+      .recall_ready_o    (recall_ready),
+      .recall_i          (recall),
+      .recall_go_valid_o (recall_go_valid),
+      .recall_go_o       (recall_go),
       .mshr_go_valid_o   (mshr_go_valid),
       .mshr_go_o         (mshr_go),
       .mshr_data_valid_o (mshr_data_valid),
@@ -274,6 +311,9 @@ module tb_au_evict_host;
   write_done_t done_log[$];
   err_event_t err_log[$];
   int unsigned evict_go_count = 0;
+  mem_req_t mem_log[$];
+  h2d_rsp_t recall_go_log[$];
+  int recall_go_lane_log[$];
 
   // Feed credits to the block, one per lane per cycle
   always @(posedge clk) begin
@@ -358,6 +398,14 @@ module tb_au_evict_host;
         if (evict_go_valid[lane]) evict_go_count++;
       end
       if (mshr_data_valid && mshr_data_ready) mshr_data_log.push_back(mshr_data);
+      for (int lane = 0; lane < RspLanes; lane++) begin
+        if (recall_go_valid[lane]) begin
+          recall_go_log.push_back(recall_go[lane]);
+          recall_go_lane_log.push_back(lane);
+        end
+      end
+      if (mem_req_valid && mem_req_ready) mem_log.push_back(mem_req);
+      check(mem_rsp_ready, "memory write response refused");
       if (snoop_req_valid && snoop_req_ready) snoop_log.push_back(snoop_req);
       if (write_done_valid) done_log.push_back(write_done);
       if (evict_err_valid) err_log.push_back(evict_err);
@@ -367,6 +415,7 @@ module tb_au_evict_host;
 
   // Count the overlaps the random traffic reaches
   int unsigned both_request_lanes = 0;
+  int unsigned evict_req_offered = 0;
   int unsigned both_response_lanes = 0;
   int unsigned victim_beside_merge = 0;
   int unsigned alloc_refused = 0;
@@ -374,6 +423,7 @@ module tb_au_evict_host;
   always @(negedge clk) begin
     if (rst_n) begin
       if (ReqLanes > 1 && &d2h_req_valid) both_request_lanes++;
+      if (evict_req_valid) evict_req_offered++;
       if (RspLanes > 1 && &h2d_rsp_valid) both_response_lanes++;
       if (victim_valid && merge_valid) victim_beside_merge++;
       if (alloc_valid && !alloc_ready) alloc_refused++;
@@ -653,6 +703,9 @@ module tb_au_evict_host;
     check(mshr_data_log.size() == 0, $sformatf("%s: stray MSHR data", what));
     check(shadow_id.num() == 0, $sformatf("%s: %0d entries still held", what, shadow_id.num()));
     check(evict_expect_go == '0, $sformatf("%s: entries still expect a GO", what));
+    check(mem_log.size() == 0, $sformatf("%s: %0d stray memory writes", what, mem_log.size()));
+    check(recall_go_log.size() == 0, $sformatf("%s: stray recall GOs", what));
+    check(!mem_req_valid, $sformatf("%s: a memory write is still offered", what));
   endtask
 
   function automatic void expect_err(err_class_e cls, string what);
@@ -702,6 +755,11 @@ module tb_au_evict_host;
     test_entry_snoops();
     test_random(400);
     test_reset_mid_traffic();
+    test_device_victim();
+    test_device_direct_write();
+    test_device_reserve();
+    test_device_granule();
+    test_recalls();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");

@@ -557,9 +557,8 @@ task automatic test_unexpected();
   credits_before = h2d_rsp_credit_total;
   send_rsp(go_message(H2dGo, mshr_cqid(3), '0, StateS));
   send_rsp(go_message(H2dGoWritePull, evict_cqid(evict_id_t'(Evicts - 1)), 12'h001, StateI));
-  send_rsp(go_message(H2dGo, {CqidRecall, 10'd5}, '0, StateI));
   send_rsp(go_message(H2dGo, {CqidMshr, 10'h3ff}, '0, StateS));
-  sent = 4;
+  sent = 3;
   mshr_expect_go[3] = 1'b1;
   send_rsp(go_message(H2dGoWritePull, mshr_cqid(3), 12'h002, StateI));
   sent++;
@@ -1387,6 +1386,13 @@ task automatic reset_everything();
   mshr_go_log.delete();
   mshr_go_lane_log.delete();
   mshr_data_log.delete();
+  recall_valid = 1'b0;
+  recall_go_log.delete();
+  recall_go_lane_log.delete();
+  mem_req_ready = 1'b0;
+  mem_rsp_valid = 1'b0;
+  mem_log.delete();
+  block_valid = 1'b0;
   release_log.delete();
   done_log.delete();
   err_log.delete();
@@ -1455,4 +1461,337 @@ task automatic test_reset_mid_traffic();
   expect_err(ErrProtocol, "GO-I counted from before the reset");
   expect_credits_spent("reset");
   expect_quiet("reset");
+endtask
+
+// Device-memory writes
+task automatic wait_mem(int n, string what);
+  int waited = 0;
+  while (mem_log.size() < n && waited < Timeout) begin
+    next_cycle();
+    waited++;
+  end
+  check(mem_log.size() >= n, {"memory write never sent: ", what});
+endtask
+
+task automatic send_mem_rsp(evict_id_t id, bit error);
+  mem_rsp_valid = 1'b1;
+  mem_rsp.client = au_mem_pkg::MemClientEvict;
+  mem_rsp.tag = mem_client_tag_t'(id);
+  mem_rsp.error = error;
+  next_cycle();
+  mem_rsp_valid = 1'b0;
+endtask
+
+function automatic bit masked_equal(line_data_t a, line_data_t b, line_mask_t mask);
+  for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
+    if (mask[byte_index] && (a[byte_index*8+:8] != b[byte_index*8+:8])) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+task automatic take_mem(evict_alloc_t request, evict_id_t id, line_data_t data, line_mask_t mask,
+                        bit poison, string what);
+  mem_req_t seen;
+  wait_mem(1, what);
+  seen = mem_log.pop_front();
+  check(seen.write && seen.addr == request.addr, $sformatf(
+        "%s: memory write %0b to line %0h", what, seen.write, seen.addr));
+  check(seen.tag == mem_client_tag_t'(id), $sformatf("%s: memory tag %0d", what, seen.tag));
+  check(seen.mask == mask, $sformatf("%s: byte mask %h, expected %h", what, seen.mask, mask));
+  check(masked_equal(seen.data, data, mask), {what, ": wrong memory data"});
+  check(seen.poison == poison, $sformatf("%s: poison %0b", what, seen.poison));
+endtask
+
+task automatic test_device_victim();
+  evict_alloc_t request;
+  evict_id_t id;
+  line_data_t line;
+  int offered_before = evict_req_offered;
+  progress("a dirty device-bias victim is written to memory and freed on the write response");
+  mem_req_ready = 1'b1;
+  request = make_alloc(EvictDevice, random_addr(), 1'b1);
+  do_alloc(request, id);
+  wait_cycles(10);
+  check(mem_log.size() == 0, "memory write before the victim data");
+  line = random_line();
+  send_victim(id, 1'b0, line);
+  take_mem(request, id, line, '1, 1'b0, "device victim");
+  wait_cycles(20);
+  check(release_log.size() == 0, "device victim released before its write response");
+  send_mem_rsp(id, 1'b0);
+  take_release(request.addr, "device victim");
+
+  // A poisoned victim goes to memory poisoned, and a write error ends the entry all the same
+  request = make_alloc(EvictDevice, random_addr(), 1'b1);
+  do_alloc(request, id);
+  line = random_line();
+  send_victim(id, 1'b1, line);
+  take_mem(request, id, line, '1, 1'b1, "poisoned device victim");
+  wait_err(1, "poisoned device victim");
+  expect_err(ErrVictimPoisoned, "poisoned device victim");
+  send_mem_rsp(id, 1'b1);
+  take_release(request.addr, "device victim with a write error");
+
+  // The memory port holds the write off
+  mem_req_ready = 1'b0;
+  request = make_alloc(EvictDevice, random_addr(), 1'b1);
+  do_alloc(request, id);
+  line = random_line();
+  send_victim(id, 1'b0, line);
+  wait_cycles(10);
+  check(mem_req_valid && mem_req.addr == request.addr, "held memory write not offered");
+  mem_req_ready = 1'b1;
+  take_mem(request, id, line, '1, 1'b0, "held device victim");
+  send_mem_rsp(id, 1'b0);
+  take_release(request.addr, "held device victim");
+  check(evict_req_offered == offered_before, "device victim offered a D2H request");
+  expect_credits_spent("device victims");
+  expect_quiet("device victims");
+endtask
+
+task automatic test_device_direct_write();
+  evict_alloc_t request;
+  evict_id_t id;
+  write_done_t done;
+  int offered_before = evict_req_offered;
+  progress("a device-memory-direct write goes out with its byte mask and is answered after B");
+  mem_req_ready = 1'b1;
+  for (int n = 0; n < 2; n++) begin
+    request = make_alloc(EvictDevice, random_addr(), 1'b0);
+    do_alloc(request, id);
+    take_mem(request, id, request.data, request.mask, 1'b0, "direct write");
+    wait_cycles(15);
+    check(done_log.size() == 0 && release_log.size() == 0,
+          "direct write answered before its write response");
+    send_mem_rsp(id, n == 1);
+    wait_done(1, "direct write");
+    done = done_log.pop_front();
+    check(done.port == request.port && done.slot == request.slot,
+          "direct write answers the wrong slot");
+    check(done.error == (n == 1), $sformatf("direct write answered with error %0b", done.error));
+    take_release(request.addr, "direct write");
+  end
+
+  // Two writes, the second a full line, answered out of order
+  begin
+    evict_alloc_t second;
+    evict_id_t second_id;
+    request = make_alloc(EvictDevice, random_addr(), 1'b0);
+    second = make_alloc(EvictDevice, random_addr(), 1'b0);
+    second.mask = '1;
+    do_alloc(request, id);
+    do_alloc(second, second_id);
+    take_mem(request, id, request.data, request.mask, 1'b0, "first of two writes");
+    take_mem(second, second_id, second.data, '1, 1'b0, "second of two writes");
+    send_mem_rsp(second_id, 1'b0);
+    take_release(second.addr, "second of two writes");
+    wait_done(1, "second of two writes");
+    done = done_log.pop_front();
+    check(done.slot == second.slot, "out-of-order write response answers the wrong write");
+    send_mem_rsp(id, 1'b0);
+    take_release(request.addr, "first of two writes");
+    wait_done(1, "first of two writes");
+    done = done_log.pop_front();
+    check(done.slot == request.slot, "write response answers the wrong write");
+  end
+  check(evict_req_offered == offered_before, "direct write offered a D2H request");
+  expect_credits_spent("direct writes");
+  expect_quiet("direct writes");
+endtask
+
+task automatic test_device_reserve();
+  int limit = Evicts - Cfg.EvictDmReserve;
+  evict_alloc_t host_request[];
+  evict_id_t host_ids[];
+  evict_alloc_t device_request[];
+  evict_id_t device_ids[];
+  req_seen_t seen;
+  progress($sformatf("device-memory writes use the last %0d entries", Cfg.EvictDmReserve));
+  host_request = new[limit];
+  host_ids = new[limit];
+  device_request = new[Cfg.EvictDmReserve];
+  device_ids = new[Cfg.EvictDmReserve];
+  for (int n = 0; n < limit; n++) begin
+    host_request[n] = make_alloc(EvictDirty, random_addr(), 1'b1);
+    do_alloc(host_request[n], host_ids[n]);
+  end
+  for (int n = 0; n < int'(Cfg.EvictDmReserve); n++) begin
+    device_request[n] = make_alloc(EvictDevice, random_addr(), 1'b1);
+    do_alloc(device_request[n], device_ids[n]);
+  end
+  alloc_valid = 1'b1;
+  alloc = make_alloc(EvictDevice, random_addr(), 1'b1);
+  repeat (5) begin
+    @(negedge clk);
+    check(!alloc_ready, "device write accepted into a full buffer");
+  end
+  next_cycle();
+  alloc_valid   = 1'b0;
+
+  // Drain the device writes, then the host evictions
+  mem_req_ready = 1'b1;
+  for (int n = 0; n < int'(Cfg.EvictDmReserve); n++) begin
+    line_data_t line = random_line();
+    send_victim(device_ids[n], 1'b0, line);
+    take_mem(device_request[n], device_ids[n], line, '1, 1'b0, "reserved device write");
+    send_mem_rsp(device_ids[n], 1'b0);
+    take_release(device_request[n].addr, "reserved device write");
+  end
+  for (int n = 0; n < limit; n++) send_victim(host_ids[n], 1'b0, random_line());
+  req_credit_budget = limit;
+  wait_req(limit, "full buffer");
+  while (req_log.size() > 0) begin
+    seen = req_log.pop_front();
+    send_rsp(go_message(H2dGoWritePullDrop, seen.req.cqid, '0, StateI));
+  end
+  wait_release(limit, "full buffer");
+  release_log.delete();
+  expect_credits_spent("device reserve");
+  expect_quiet("device reserve");
+endtask
+
+task automatic test_device_granule();
+  evict_alloc_t request;
+  evict_id_t id;
+  line_addr_t granule_mask;
+  progress("the granule check sees the entries of the blocked granule");
+  mem_req_ready = 1'b1;
+  granule_mask = line_addr_t'('1) << 10;
+  request = make_alloc(EvictDevice, random_addr(), 1'b1);
+  do_alloc(request, id);
+  block_mask  = granule_mask;
+  block_base  = request.addr & granule_mask;
+  block_valid = 1'b1;
+  wait_cycles(2);
+  check(in_granule, "entry of the blocked granule not seen");
+  block_base = (request.addr ^ (line_addr_t'(1) << 12)) & granule_mask;
+  wait_cycles(2);
+  check(!in_granule, "entry of another granule seen");
+  block_base  = request.addr & granule_mask;
+  block_valid = 1'b0;
+  wait_cycles(2);
+  check(!in_granule, "granule check raised without a block");
+  block_valid = 1'b1;
+  wait_cycles(2);
+  check(in_granule, "entry of the blocked granule not seen again");
+  send_victim(id, 1'b0, random_line());
+  wait_mem(1, "granule victim");
+  void'(mem_log.pop_front());
+  check(in_granule, "entry not seen while its write is outstanding");
+  send_mem_rsp(id, 1'b0);
+  take_release(request.addr, "granule victim");
+  wait_cycles(2);
+  check(!in_granule, "released entry still seen");
+  block_valid = 1'b0;
+  expect_quiet("granule check");
+endtask
+
+task automatic send_recall(int slot, line_addr_t addr);
+  int waited = 0;
+  recall_valid  = 1'b1;
+  recall.opcode = D2hRdOwnNoData;
+  recall.cqid   = {CqidRecall, CqidIndexWidth'(slot)};
+  recall.addr   = addr;
+  @(negedge clk);
+  while (!recall_ready && waited < Timeout) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(recall_ready, "recall never sent");
+  next_cycle();
+  recall_valid = 1'b0;
+endtask
+
+task automatic test_recalls();
+  req_seen_t seen;
+  line_addr_t addr;
+  h2d_rsp_t go;
+  int credits_before;
+  int unsigned evict_gos_before;
+  int mshr_sent = 0;
+  int recall_sent = 0;
+  progress("recalls share the D2H request lanes, and their GOs go to the flip engine");
+
+  // A recall waits for a credit and goes out unchanged
+  addr = random_addr();
+  recall_valid = 1'b1;
+  recall.opcode = D2hRdOwnNoData;
+  recall.cqid = {CqidRecall, 10'd5};
+  recall.addr = addr;
+  wait_cycles(10);
+  check(req_log.size() == 0, "recall sent without a credit");
+  recall_valid = 1'b0;
+  req_credit_budget = 1;
+  send_recall(5, addr);
+  take_req(D2hRdOwnNoData, addr, CqidRecall, seen);
+  check(seen.req.cqid == {CqidRecall, 10'd5}, "recall CQID changed");
+
+  // Every recall response reaches the flip engine on its lane, and nothing else
+  credits_before = h2d_rsp_credit_total;
+  evict_gos_before = evict_go_count;
+  go = go_message(H2dGo, {CqidRecall, 10'd5}, '0, StateI);
+  send_rsp(go);
+  go = go_message(H2dGoErr, {CqidRecall, 10'd63}, '0, StateI);
+  send_rsp(go);
+  wait_cycles(4);
+  check(recall_go_log.size() == 2, $sformatf("%0d recall GOs delivered of 2", recall_go_log.size()
+        ));
+  if (recall_go_log.size() == 2) begin
+    check(recall_go_log[0].cqid == {CqidRecall, 10'd5} && recall_go_log[0].opcode == H2dGo,
+          "recall GO delivered changed");
+    check(recall_go_log[1] == go && recall_go_lane_log[1] == 0, "recall GO-Err delivered changed");
+  end
+  recall_go_log.delete();
+  recall_go_lane_log.delete();
+  check(mshr_go_log.size() == 0 && evict_go_count == evict_gos_before,
+        "recall GO reached another owner");
+  check(err_log.size() == 0, "recall GO logged as unexpected");
+  if (RspLanes > 1) begin
+    go = go_message(H2dGo, {CqidRecall, 10'd7}, '0, StateI);
+    send_rsp_pair(go_message(H2dGo, mshr_cqid(1), '0, StateS), go);
+    wait_cycles(4);
+    check(recall_go_log.size() == 1 && recall_go_lane_log[0] == 1,
+          "recall GO on lane 1 not delivered");
+    wait_err(1, "GO to an idle MSHR beside a recall GO");
+    expect_err(ErrProtocol, "GO to an idle MSHR beside a recall GO");
+    recall_go_log.delete();
+    recall_go_lane_log.delete();
+    send_rsp_pair(go, go);
+    wait_cycles(4);
+    check(recall_go_log.size() == 1 && recall_go_lane_log[0] == 0, "duplicate recall GO delivered");
+    wait_err(1, "duplicate recall GO");
+    expect_err(ErrProtocol, "duplicate recall GO");
+    recall_go_log.delete();
+    recall_go_lane_log.delete();
+  end
+  wait_cycles(10);
+  check(h2d_rsp_credit_total - credits_before == ((RspLanes > 1) ? 6 : 2),
+        "recall responses not credited");
+
+  // MSHR requests and recalls take turns
+  req_credit_budget = 8;
+  fork
+    for (int n = 0; n < 4; n++) begin
+      send_mshr_req(D2hRdShared, n, random_addr());
+      mshr_sent++;
+    end
+    for (int n = 0; n < 4; n++) begin
+      send_recall(n, random_addr());
+      recall_sent++;
+    end
+  join
+  wait_req(8, "MSHR requests and recalls");
+  check(mshr_sent == 4 && recall_sent == 4, "MSHR requests or recalls not all sent");
+  for (int n = 0; n < 8; n++) begin
+    cqid_class_e cls = cqid_class_e'(req_log[n].req.cqid[CqidWidth-1-:2]);
+    check(cls == ((n % 2 == 0) ? CqidMshr : CqidRecall), $sformatf(
+          "request %0d of the mixed stream has class %0d", n, cls));
+    if (ReqLanes > 1) begin
+      check(req_log[n].lane == n % 2, $sformatf(
+            "request %0d of the mixed stream on lane %0d", n, req_log[n].lane));
+    end
+  end
+  req_log.delete();
+  expect_credits_spent("recalls");
+  expect_quiet("recalls");
 endtask

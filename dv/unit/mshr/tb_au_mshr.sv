@@ -4,6 +4,9 @@ module tb_au_mshr;
 
   import au_pkg::*;
   import au_cxl_pkg::*;
+  import au_mem_pkg::mem_req_t;
+  import au_mem_pkg::mem_rd_rsp_t;
+  import au_mem_pkg::mem_client_tag_t;
 
 `ifdef AU_TB_MSHR_TINY
   localparam au_cfg_t Cfg = '{
@@ -98,6 +101,16 @@ module tb_au_mshr;
   line_addr_t               release_addr;
   logic                     err_valid;
   err_event_t               err;
+  logic                     mem_req_valid;
+  logic                     mem_req_ready;
+  mem_req_t                 mem_req;
+  logic                     mem_rsp_valid;
+  logic                     mem_rsp_ready;
+  mem_rd_rsp_t              mem_rsp;
+  logic                     block_valid;
+  line_addr_t               block_base;
+  line_addr_t               block_mask;
+  logic                     in_granule;
 
   au_mshr #(
       .Cfg(Cfg)
@@ -144,6 +157,16 @@ module tb_au_mshr;
       .write_done_o       (write_done),
       .release_valid_o    (release_valid),
       .release_addr_o     (release_addr),
+      .mem_req_valid_o    (mem_req_valid),
+      .mem_req_ready_i    (mem_req_ready),
+      .mem_req_o          (mem_req),
+      .mem_rsp_valid_i    (mem_rsp_valid),
+      .mem_rsp_ready_o    (mem_rsp_ready),
+      .mem_rsp_i          (mem_rsp),
+      .block_valid_i      (block_valid),
+      .block_base_i       (block_base),
+      .block_mask_i       (block_mask),
+      .in_granule_o       (in_granule),
       .err_valid_o        (err_valid),
       .err_o              (err)
   );
@@ -183,8 +206,8 @@ module tb_au_mshr;
     bit         upgrade;
     bit         to_evict;
     int         evict;
-    int         id                = -1;
-    op_c        ops          [$];
+    int         id                 = -1;
+    op_c        ops           [$];
     int         next_op;
     miss_kind_e current_kind;
     int         requests;
@@ -205,7 +228,19 @@ module tb_au_mshr;
     bit         resend_due;
     bit         closing;
     bit         snooped;
-    int         pending_done [$];
+    bit         device;
+    bit         mem_requested;
+    longint     born;
+    int         pending_done  [$];
+  endclass
+
+  // Memory read of a device-bias miss and its answer
+  class mem_txn_c;
+    int         id;
+    longint     time_due;
+    bit         error;
+    bit         poison;
+    line_data_t value;
   endclass
 
   // Host transaction: one request and its answers
@@ -247,6 +282,15 @@ module tb_au_mshr;
   int snoops_sent = 0;
   int alloc_refused = 0;
   int max_live = 0;
+  mem_txn_c mem_txns[$];
+  bit mem_driven;
+  int device_episodes = 0;
+  int device_reads = 0;
+  int device_grants = 0;
+  int device_errors = 0;
+  int granule_checks = 0;
+  int granule_hits = 0;
+  logic [1:0] granule_history[$];
 
   // Pipeline model stages: S1 looks up, S2 holds the answer, S3 merges or allocates
   typedef struct {
@@ -407,6 +451,19 @@ module tb_au_mshr;
     stage5.valid = 1'b0;
     mirror_stages();
     data_driven = 1'b0;
+    mem_txns.delete();
+    mem_driven = 1'b0;
+    granule_history.delete();
+  endfunction
+
+  // A device-bias full-line write is granted inside the MSHR file with no
+  // message, so the reference takes the grant at its first visible effect
+  function automatic void settle_device_grant(episode_c e);
+    if (e == null || !e.device || e.go_seen || e.current_kind != MissRdOwnNoData) return;
+    e.go_seen = 1'b1;
+    e.go_state = StateE;
+    e.owned = 1'b1;
+    device_grants++;
   endfunction
 
   // Check the lookup answer against the reference before this edge's events
@@ -441,6 +498,7 @@ module tb_au_mshr;
     check(int'(answer.id) == e.id, $sformatf(
           "lookup of line %h gives id %0d, expected %0d", addr, answer.id, e.id));
     check(answer.no_way == !e.has_way, $sformatf("lookup of line %h: no_way wrong", addr));
+    if (answer.has_go) settle_device_grant(e);
     check(answer.has_go == e.go_seen, $sformatf(
           "lookup of line %h: has_go %0b, expected %0b", addr, answer.has_go, e.go_seen));
     if (answer.can_merge) begin
@@ -488,6 +546,7 @@ module tb_au_mshr;
     op_c      op;
     e = episode_of(request.addr, "fill request");
     if (e == null) return;
+    settle_device_grant(e);
     check(!e.closing, $sformatf("fill request after the final tag write of line %h", e.addr));
     op = next_op(e);
     case (request.kind)
@@ -586,6 +645,7 @@ module tb_au_mshr;
     op = write_owner[key];
     e  = episode_of(op.addr, "write_done");
     if (e == null) return;
+    settle_device_grant(e);
     foreach (e.pending_done[i]) begin
       if (e.pending_done[i] == key) begin
         check(!done.error, $sformatf("write of line %h answered with an error", e.addr));
@@ -608,6 +668,7 @@ module tb_au_mshr;
     op_c      op;
     e = episode_of(write.addr, "tag write");
     if (e == null) return;
+    settle_device_grant(e);
     op = next_op(e);
     check(e.has_way && int'(write.way) == e.way && ready_to_run(e) && !e.closing, $sformatf(
           "tag write of line %h not due", e.addr));
@@ -654,6 +715,7 @@ module tb_au_mshr;
     episode_c e;
     e = episode_of(addr, "release");
     if (e == null) return;
+    settle_device_grant(e);
     check(next_op(e) == null && e.pending_done.size() == 0, $sformatf(
           "release of line %h with work left", addr));
     if (e.has_way && !(e.go_error && e.installed)) begin
@@ -677,6 +739,7 @@ module tb_au_mshr;
     if (e == null) return;
     id = int'(request.cqid[CqidIndexWidth-1:0]);
     check(request.cqid[CqidWidth-1-:2] == CqidMshr, "request CQID class is not MSHR");
+    check(!e.device, $sformatf("D2H request for device-bias line %h", e.addr));
     if (e.id < 0) e.id = id;
     check(id == e.id, $sformatf("request of line %h uses id %0d, expected %0d", e.addr, id, e.id));
     check(!e.requested && (e.resend_due || e.requests == 0), $sformatf(
@@ -730,7 +793,11 @@ module tb_au_mshr;
     int       way;
     op = s.op;
     // A snoop that finds the MSHR holding its GO closes it to merges
-    if (s.answer.hit && s.answer.has_go && $urandom_range(0, 3) == 0) begin
+    if (s.answer.hit && s.answer.has_go && $urandom_range(
+            0, 3
+        ) == 0 && !(episodes.exists(
+            op.addr
+        ) && episodes[op.addr].device)) begin
       snoop_valid <= 1'b1;
       snoop_id <= s.answer.id;
       snoop_addr <= op.addr;
@@ -787,6 +854,7 @@ module tb_au_mshr;
       end
       e.way = way;
     end
+    e.device = !e.upgrade && !e.to_evict && ($urandom_range(0, 99) < 30);
     e.ops.push_back(op);
     e.current_kind = e.kind;
     e.installed = e.upgrade;
@@ -803,6 +871,7 @@ module tb_au_mshr;
     alloc.way <= way_t'(e.has_way ? e.way : 0);
     alloc.upgrade <= e.upgrade;
     alloc.to_evict <= e.to_evict;
+    alloc.device <= e.device;
     alloc.evict <= evict_id_t'(e.to_evict ? e.evict : 0);
     alloc.op.write <= op.write;
     alloc.op.full <= op.full;
@@ -818,6 +887,8 @@ module tb_au_mshr;
     if (s.allocating) begin
       if (alloc_ready) begin
         episodes[s.op.addr] = s.episode;
+        s.episode.born = cycle;
+        if (s.episode.device) device_episodes++;
         if (episodes.size() > max_live) max_live = episodes.size();
       end else begin
         alloc_refused++;
@@ -899,6 +970,9 @@ module tb_au_mshr;
       wbuf_read_ready <= '0;
       tag_ready_draw <= 1'b0;
       lookup_addr <= '0;
+      mem_req_ready <= 1'b0;
+      mem_rsp_valid <= 1'b0;
+      block_valid <= 1'b0;
     end else begin
       cycle++;
 
@@ -967,6 +1041,95 @@ module tb_au_mshr;
         data_driven = 1'b0;
       end
       if (req_valid && req_ready) check_request(req);
+
+      // Memory reads of device-bias misses, and their answers
+      if (mem_req_valid && mem_req_ready) begin
+        automatic episode_c e = episode_of(mem_req.addr, "memory read");
+        automatic int id = int'(mem_req.tag);
+        if (e != null) begin
+          check(e.device && !e.mem_requested && !mem_req.write && needs_data(e.current_kind),
+                $sformatf("memory read of line %h not due", e.addr));
+          if (e.id < 0) e.id = id;
+          check(id == e.id, $sformatf("memory read of line %h uses tag %0d", e.addr, id));
+          by_id[id] = e;
+          e.mem_requested = 1'b1;
+          begin
+            automatic mem_txn_c txn = new;
+            txn.id = id;
+            txn.time_due = cycle + $urandom_range(2, 2 * Mshrs);
+            txn.error = ($urandom_range(0, 99) < 4);
+            txn.poison = ($urandom_range(0, 99) < 4);
+            txn.value = random_line();
+            mem_txns.push_back(txn);
+            device_reads++;
+            if (txn.error || txn.poison) device_errors++;
+          end
+        end
+      end
+      if (mem_rsp_valid && mem_rsp_ready) begin
+        automatic int id = int'(mem_rsp.tag);
+        check(by_id.exists(id
+              ) && by_id[id].device && by_id[id].mem_requested && !by_id[id].data_seen, $sformatf(
+              "memory data to entry %0d not due", id));
+        if (by_id.exists(id)) begin
+          automatic episode_c e = by_id[id];
+          e.go_seen = 1'b1;
+          e.go_state = (e.current_kind == MissRdCurr) ? StateI : StateE;
+          e.owned = (e.current_kind != MissRdCurr);
+          e.data_seen = 1'b1;
+          e.data_value = mem_rsp.data;
+          e.data_poison = mem_rsp.error || mem_rsp.poison;
+        end
+        mem_driven = 1'b0;
+      end
+      if (!mem_driven) begin
+        mem_rsp_valid <= 1'b0;
+        for (int i = 0; i < mem_txns.size(); i++) begin
+          if (!mem_driven && mem_txns[i].time_due <= cycle && $urandom_range(0, 2) != 0) begin
+            mem_rsp_valid <= 1'b1;
+            mem_rsp.client <= '0;
+            mem_rsp.tag <= mem_client_tag_t'(mem_txns[i].id);
+            mem_rsp.error <= mem_txns[i].error;
+            mem_rsp.poison <= mem_txns[i].poison;
+            mem_rsp.data <= mem_txns[i].value;
+            mem_txns.delete(i);
+            mem_driven = 1'b1;
+          end
+        end
+      end
+
+      // Granule check. An entry counts as held from two cycles after its
+      // allocation until its final tag write, and as free once released.
+      begin
+        automatic bit sure = 1'b0;
+        automatic bit maybe = 1'b0;
+        foreach (episodes[addr]) begin
+          if (block_valid && ((addr & block_mask) == block_base)) begin
+            maybe = 1'b1;
+            if (episodes[addr].born + 2 <= cycle && !episodes[addr].closing) sure = 1'b1;
+          end
+        end
+        granule_history.push_back(sure ? 2'd2 : (maybe ? 2'd1 : 2'd0));
+        if (granule_history.size() > 4) void'(granule_history.pop_front());
+        if (granule_history.size() == 4 && (granule_history.min() == granule_history.max())
+            && granule_history[0] != 2'd1) begin
+          automatic bit held = (granule_history[0] == 2'd2);
+          check(in_granule == held, $sformatf(
+                "in_granule is %0b for base %h mask %h, expected %0b",
+                in_granule, block_base, block_mask, held));
+          granule_checks++;
+          if (held) granule_hits++;
+        end
+      end
+      if (cycle % 97 == 0) begin
+        automatic int shift = $urandom_range(SetBits - 2, SetBits + 3);
+        automatic line_addr_t pick = line_addr_t'({$urandom(), $urandom()});
+        foreach (episodes[addr]) if ($urandom_range(0, 3) == 0) pick = addr;
+        block_valid <= ($urandom_range(0, 99) < 75);
+        block_mask  <= line_addr_t'('1) << shift;
+        block_base  <= pick & (line_addr_t'('1) << shift);
+        granule_history.delete();
+      end
 
       // Write buffer reads taken at this edge answer in the next cycle
       for (int p = 0; p < Ports; p++) begin
@@ -1049,6 +1212,7 @@ module tb_au_mshr;
       fill_ready <= ($urandom_range(0, 99) < 75);
       req_ready <= ($urandom_range(0, 99) < 80);
       tag_ready_draw <= ($urandom_range(0, 99) < 70);
+      mem_req_ready <= ($urandom_range(0, 99) < 70);
       for (int p = 0; p < Ports; p++) wbuf_read_ready[p] <= ($urandom_range(0, 99) < 75);
     end
   end
@@ -1105,12 +1269,16 @@ module tb_au_mshr;
     repeat (4) @(posedge clk);
     check(
         alloc_ready && !req_valid && !fill_valid && !tag_write_valid && !wbuf_read_valid &&
-              expect_go == '0 && expect_data == '0,
+              !mem_req_valid && expect_go == '0 && expect_data == '0,
         $sformatf("%s: the MSHR file is not idle after draining", name));
     $display(
         "[%0t] %s: %0d operations, %0d MSHRs, %0d merges (%0d refused), %0d snoop marks, %0d upgrades, %0d GO-Err, %0d poisoned fills, peak %0d live",
         $time, name, ops_done, episodes_done, merges_accepted, merges_refused, snoops_sent,
         upgrades_seen, go_errors_sent, poisons_sent, max_live);
+    $display(
+        "[%0t] %s: %0d device-bias misses, %0d memory reads (%0d with error or poison), %0d grants without a read, %0d granule checks (%0d held)",
+        $time, name, device_episodes, device_reads, device_errors, device_grants, granule_checks,
+        granule_hits);
   endtask
 
   // Reset, then check the outputs are idle and an allocation is taken at once
@@ -1122,6 +1290,7 @@ module tb_au_mshr;
     rst_n = 1'b1;
     check(
         alloc_ready && !req_valid && !fill_valid && !tag_write_valid && !release_valid &&
+              !mem_req_valid && !in_granule &&
               !write_done_valid && !evict_merge_valid && expect_go == '0 && expect_data == '0,
         $sformatf("%s: outputs not idle after reset", name));
   endtask
@@ -1144,6 +1313,10 @@ module tb_au_mshr;
           "a traffic class never occurred");
     check(max_live >= int'(Mshrs) / 2, $sformatf("only %0d MSHRs were ever live", max_live));
     check(alloc_refused > 0, "the MSHR file never ran full");
+    check(device_reads > 0 && device_grants > 0 && device_errors > 0,
+          "a device-bias fill class never occurred");
+    check(granule_hits > 0 && granule_checks > granule_hits,
+          "the granule check never saw both answers");
     $display("[%0t] %0d merges met their entry in the runner's closing cycle", $time, close_races);
 `ifdef AU_TB_MSHR_TINY
     check(close_races > 0, "no merge met its entry in the runner's closing cycle");
