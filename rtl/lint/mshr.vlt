@@ -12,3 +12,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*push_ready_
 // Each stage selects the whole entry it works on and reads only the fields
 // that stage needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mshr/au_mshr*.sv" -match "*_entry'*"
+
+// The memory port offers a read response only to the client named in it, so
+// the client field is not read again.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mshr/au_mshr.sv" -match "*mem_rsp_i*"

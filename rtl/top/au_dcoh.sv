@@ -3,6 +3,9 @@
 module au_dcoh
   import au_pkg::*;
   import au_cxl_pkg::*;
+  import au_mem_pkg::mem_req_t;
+  import au_mem_pkg::mem_rd_rsp_t;
+  import au_mem_pkg::mem_wr_rsp_t;
 #(
     parameter au_cfg_t Cfg = AuCfgDefault,
     localparam int unsigned Ports = Cfg.NumPorts,
@@ -288,6 +291,30 @@ module au_dcoh
   logic                              evict_data_ready;
   d2h_data_t                         evict_data;
   logic          [Cfg.NumEvicts-1:0] evict_expect_go;
+
+  // Cache-path memory clients, granule checks and recalls
+  logic                              mshr_mem_req_valid;
+  logic                              mshr_mem_req_ready;
+  mem_req_t                          mshr_mem_req;
+  logic                              mshr_mem_rsp_valid;
+  logic                              mshr_mem_rsp_ready;
+  logic                              evict_mem_req_valid;
+  logic                              evict_mem_req_ready;
+  mem_req_t                          evict_mem_req;
+  logic                              evict_mem_rsp_valid;
+  logic                              evict_mem_rsp_ready;
+  mem_rd_rsp_t                       cache_rd_rsp;
+  mem_wr_rsp_t                       cache_wr_rsp;
+  logic                              block_valid;
+  line_addr_t                        block_base;
+  line_addr_t                        block_mask;
+  logic                              mshr_in_granule;
+  logic                              evict_in_granule;
+  logic                              recall_valid;
+  logic                              recall_ready;
+  d2h_req_t                          recall;
+  logic          [     RspLanes-1:0] recall_go_valid;
+  h2d_rsp_t      [     RspLanes-1:0] recall_go;
 
   // Data array
   logic                              array_req_valid;
@@ -628,6 +655,16 @@ module au_dcoh
       .write_done_o       (write_done[1]),
       .release_valid_o    (mshr_release_valid),
       .release_addr_o     (mshr_release_addr),
+      .mem_req_valid_o    (mshr_mem_req_valid),
+      .mem_req_ready_i    (mshr_mem_req_ready),
+      .mem_req_o          (mshr_mem_req),
+      .mem_rsp_valid_i    (mshr_mem_rsp_valid),
+      .mem_rsp_ready_o    (mshr_mem_rsp_ready),
+      .mem_rsp_i          (cache_rd_rsp),
+      .block_valid_i      (block_valid),
+      .block_base_i       (block_base),
+      .block_mask_i       (block_mask),
+      .in_granule_o       (mshr_in_granule),
       .err_valid_o        (mshr_err_valid),
       .err_o              (mshr_err)
   );
@@ -663,6 +700,16 @@ module au_dcoh
       .data_valid_o        (evict_data_valid),
       .data_ready_i        (evict_data_ready),
       .data_o              (evict_data),
+      .mem_req_valid_o     (evict_mem_req_valid),
+      .mem_req_ready_i     (evict_mem_req_ready),
+      .mem_req_o           (evict_mem_req),
+      .mem_rsp_valid_i     (evict_mem_rsp_valid),
+      .mem_rsp_ready_o     (evict_mem_rsp_ready),
+      .mem_rsp_i           (cache_wr_rsp),
+      .block_valid_i       (block_valid),
+      .block_base_i        (block_base),
+      .block_mask_i        (block_mask),
+      .in_granule_o        (evict_in_granule),
       .write_done_valid_o  (write_done_valid[2]),
       .write_done_o        (write_done[2]),
       .release_valid_o     (evict_release_valid),
@@ -702,6 +749,11 @@ module au_dcoh
       .evict_req_valid_i (evict_req_valid),
       .evict_req_ready_o (evict_req_ready),
       .evict_req_i       (evict_req),
+      .recall_valid_i    (recall_valid),
+      .recall_ready_o    (recall_ready),
+      .recall_i          (recall),
+      .recall_go_valid_o (recall_go_valid),
+      .recall_go_o       (recall_go),
       .mshr_go_valid_o   (mshr_go_valid),
       .mshr_go_o         (mshr_go),
       .mshr_data_valid_o (mshr_data_valid),
@@ -774,9 +826,6 @@ module au_dcoh
   logic                                       home_flip_ready;
   logic                                       flip_end_valid;
   granule_id_t                                flip_end_granule;
-  logic                                       block_valid;
-  line_addr_t                                 block_base;
-  line_addr_t                                 block_mask;
   logic                                       home_in_granule;
   logic                                       home_flip_valid;
   granule_id_t                                home_flip_granule;
@@ -800,19 +849,19 @@ module au_dcoh
   err_event_t                                 mem_cache_err;
   logic                                       mem_host_err_valid;
   err_event_t                                 mem_host_err;
+  logic                    [CacheClients-1:0] cache_req_valid;
+  au_mem_pkg::mem_req_t    [CacheClients-1:0] cache_req;
   logic                    [CacheClients-1:0] cache_client_ready;
   logic                    [CacheClients-1:0] cache_rd_rsp_valid;
-  au_mem_pkg::mem_rd_rsp_t                    cache_rd_rsp;
+  logic                    [CacheClients-1:0] cache_rd_rsp_ready;
   logic                    [CacheClients-1:0] cache_wr_rsp_valid;
-  au_mem_pkg::mem_wr_rsp_t                    cache_wr_rsp;
+  logic                    [CacheClients-1:0] cache_wr_rsp_ready;
 
   // The core is ready when the tag array and the bias table are both cleared
   assign init_done = tag_init_done && bias_init_done;
 
   // Bias table, flip engine, walker and maintenance engine. Walk steps run
-  // through the pipeline. The pipeline does not read the bias or block
-  // granules yet, and recalls do not reach the host agent, so a flip to
-  // device bias is taken and never ends.
+  // through the pipeline, which reads the bias of every operation in S1.
   au_bias #(
       .Cfg(Cfg)
   ) u_bias (
@@ -846,18 +895,18 @@ module au_dcoh
       .block_valid_o        (block_valid),
       .block_base_o         (block_base),
       .block_mask_o         (block_mask),
-      .mshr_in_granule_i    (1'b0),
-      .evict_in_granule_i   (1'b0),
+      .mshr_in_granule_i    (mshr_in_granule),
+      .evict_in_granule_i   (evict_in_granule),
       .home_in_granule_i    (home_in_granule),
       .walk_req_valid_o     (walk_req_valid[0]),
       .walk_req_ready_i     (walk_req_ready[0]),
       .walk_req_o           (walk_req[0]),
       .walk_done_i          (walk_done[0]),
-      .recall_valid_o       (),
-      .recall_ready_i       (1'b0),
-      .recall_o             (),
-      .recall_go_valid_i    ('0),
-      .recall_go_i          ('0),
+      .recall_valid_o       (recall_valid),
+      .recall_ready_i       (recall_ready),
+      .recall_o             (recall),
+      .recall_go_valid_i    (recall_go_valid),
+      .recall_go_i          (recall_go),
       .err_valid_o          (bias_err_valid),
       .err_o                (bias_err)
   );
@@ -955,21 +1004,40 @@ module au_dcoh
       .err_o                (dm_home_err)
   );
 
-  // The cache-path clients join with the device-bias fills and write-backs
+  // Join the cache-path clients. Device-memory-direct reads and writes use
+  // the MSHR and eviction clients, so the direct client stays idle.
+  always_comb begin
+    cache_req_valid = '0;
+    cache_req = '0;
+    cache_rd_rsp_ready = '1;
+    cache_wr_rsp_ready = '1;
+    cache_req_valid[au_mem_pkg::MemClientMshr] = mshr_mem_req_valid;
+    cache_req[au_mem_pkg::MemClientMshr] = mshr_mem_req;
+    cache_rd_rsp_ready[au_mem_pkg::MemClientMshr] = mshr_mem_rsp_ready;
+    cache_req_valid[au_mem_pkg::MemClientEvict] = evict_mem_req_valid;
+    cache_req[au_mem_pkg::MemClientEvict] = evict_mem_req;
+    cache_wr_rsp_ready[au_mem_pkg::MemClientEvict] = evict_mem_rsp_ready;
+  end
+
+  assign mshr_mem_req_ready  = cache_client_ready[au_mem_pkg::MemClientMshr];
+  assign mshr_mem_rsp_valid  = cache_rd_rsp_valid[au_mem_pkg::MemClientMshr];
+  assign evict_mem_req_ready = cache_client_ready[au_mem_pkg::MemClientEvict];
+  assign evict_mem_rsp_valid = cache_wr_rsp_valid[au_mem_pkg::MemClientEvict];
+
   au_mem_port #(
       .Cfg(Cfg)
   ) u_mem_port (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cfg_i               (csr),
-      .cache_req_valid_i   ('0),
+      .cache_req_valid_i   (cache_req_valid),
       .cache_req_ready_o   (cache_client_ready),
-      .cache_req_i         ('0),
+      .cache_req_i         (cache_req),
       .cache_rd_rsp_valid_o(cache_rd_rsp_valid),
-      .cache_rd_rsp_ready_i('1),
+      .cache_rd_rsp_ready_i(cache_rd_rsp_ready),
       .cache_rd_rsp_o      (cache_rd_rsp),
       .cache_wr_rsp_valid_o(cache_wr_rsp_valid),
-      .cache_wr_rsp_ready_i('1),
+      .cache_wr_rsp_ready_i(cache_wr_rsp_ready),
       .cache_wr_rsp_o      (cache_wr_rsp),
       .host_req_valid_i    (home_mem_req_valid),
       .host_req_ready_o    (home_mem_req_ready),
