@@ -1,10 +1,11 @@
 Eviction buffer and host agent
 ==============================
 
-The eviction buffer (``au_evict``) holds every line that leaves the cache
-toward the host: victims of allocating misses, lines written back before a
-device-memory-direct access, and the non-allocating writes ItoMWr and the
-partial write-out. The host request agent (``au_host_agent``) owns the
+The eviction buffer (``au_evict``) holds every line that leaves the cache:
+victims of allocating misses, lines written back before a
+device-memory-direct access, the non-allocating writes ItoMWr and the
+partial write-out, and every write of a device-bias line, which goes to
+device memory through the cache-path memory master instead of the host. The host request agent (``au_host_agent``) owns the
 protocol channels on the host side. It sends the D2H requests of the MSHR file
 and the eviction buffer, keeps the credits of every channel, and routes the
 H2D responses and data back to their owners by CQID.
@@ -26,9 +27,13 @@ the rest. In the cycle in which a merge is written, an allocation that carries
 data is refused.
 
 A free entry is found with a priority encoder over the free flags, and its
-number is offered on ``alloc_id_o`` in the same cycle. ``alloc_ready_o`` is
-high while more than ``Cfg.EvictDmReserve`` entries are free, so the last
-entries stay free for device-memory write-backs.
+number is offered on ``alloc_id_o`` in the same cycle. For every kind but
+``EvictDevice``, ``alloc_ready_o`` is high while more than
+``Cfg.EvictDmReserve`` entries are free. An ``EvictDevice`` allocation is
+taken while any entry is free, so the last entries stay free for
+device-memory writes and a flip never waits behind host evictions.
+``alloc_ready_o`` therefore depends on ``alloc_i.kind``, which the tag
+pipeline drives whether or not it allocates.
 
 The buffer answers the S1 lookup combinationally with ``hit`` and the entry
 number. A line is found from the cycle after its allocation until the cycle
@@ -67,6 +72,12 @@ Entry life
      - As DirtyEvict. The poison bit of the fill is kept. A merge with
        ``cancel`` set (the read for ownership got GO-Err) ends the entry
        without a request, and the MSHR file answers the write.
+   * - ``EvictDevice``
+     - None. A line write on the cache-path memory master
+     - ``victim_i`` for a dirty device-bias victim, or the allocation's data
+       and byte mask for a device-memory-direct or streaming write
+     - Ended by the write response. A write from a port is then answered on
+       ``write_done``, with ``error`` when memory answered SLVERR or DECERR.
 
 The request is sent as soon as the entry is allocated (for a write-out, as
 soon as its merge is written), with CQID ``{CqidEvict, entry}``. The request
@@ -119,6 +130,35 @@ Events are collected in a queue of four and leave one per cycle. Events that
 find the queue full are dropped. This happens only when GO-Errs or bad GOs
 arrive on every lane for several cycles in a row.
 
+Device-memory writes
+~~~~~~~~~~~~~~~~~~~~
+
+An ``EvictDevice`` entry sends no host message. Once its data is in, its
+line is read from the victim or write RAM and sent on ``mem_req_o`` as a
+write with WSTRB from the entry's byte mask (all ones for a victim), the
+entry's poison bit, and the entry number as tag. The read shares the RAM read
+port behind the snoop stage, and it takes turns with pulled D2H data when
+both wait, so neither stalls the other for long. The line is held in an
+output register until the memory port takes it, and one write can leave
+every second cycle.
+
+The entry stays valid, and its line keeps answering the lookup, until the
+write response (B) arrives. The memory port's outstanding-write table holds
+the write from the cycle it is taken until the same B, so there is no cycle
+in which neither holds the line, and a host read of the line through the
+device-memory home finds either the entry or the table and is ordered after
+the write. The entry is then released like any other, and a walk that waits
+for it sees ``release_valid_o`` only after the B.
+
+A write error is logged by the memory port as a ``MEMORY`` event, not by the
+buffer. A poisoned victim is logged as ``ErrVictimPoisoned`` and written
+with AWUSER and WUSER set.
+
+While ``block_valid_i`` is high, ``in_granule_o`` is high when a valid entry
+of any kind holds a line with ``(addr & block_mask_i) == block_base_i``. The
+compare runs on the entry flops and is registered, one cycle behind the
+entries.
+
 Snoop hits
 ~~~~~~~~~~
 
@@ -130,7 +170,9 @@ CleanEvict sets the entry's ``snooped`` flag, and a later GO-WritePull is then
 answered with the ``bogus`` bit set. A snoop that finds a DirtyEvict whose
 victim data has not arrived retries from its tracker entry, as the pipeline
 model requires. The outcomes are listed with the snoop engine (Snoop engine,
-Snoops and eviction entries).
+Snoops and eviction entries). The host never snoops a device-memory line, so
+no snoop meets an ``EvictDevice`` entry. An assertion checks this, and the
+entry would answer as a miss, never with its data.
 
 Host agent
 ----------
@@ -138,11 +180,17 @@ Host agent
 D2H requests
 ~~~~~~~~~~~~
 
-``evict_req_ready_o`` and ``mshr_req_ready_o`` are high only in a cycle in
-which the request is placed on the channel. The eviction request goes first
-and takes lane 0. On the large build, with two credits, the MSHR request goes
-on lane 1 in the same cycle. With one credit, or on the small build, the MSHR
-request waits.
+The agent sends the requests of three clients: the eviction buffer, the MSHR
+file and the flip engine's recalls (RdOwnNoData with CQID class
+``CqidRecall``). ``evict_req_ready_o``, ``mshr_req_ready_o`` and
+``recall_ready_o`` are high only in a cycle in which the request is placed on
+the channel. The eviction request goes first and takes lane 0. The MSHR
+request and the recall follow in turn: the one that was not sent last goes
+first when both wait. Each takes the next lane while a credit and a lane are
+left, so on the large build two of the three can go in one cycle, and on the
+small build one. The recalls only ever go to lines of a granule that no MSHR
+or eviction entry holds, so their order against the other requests does not
+matter to the host.
 
 The agent numbers CleanEvictNoData requests itself. It replaces their CQID
 with ``{CqidCleanNoData, n}``, where ``n`` counts these requests modulo 1,024,
@@ -184,8 +232,10 @@ every GO without a ready.
      - The tag is busy, and the opcode is GO with state I or GO-Err
      - The tag's busy flag
    * - ``CqidRecall``
-     - Never
-     -
+     - Always, with any opcode
+     - ``recall_go_*`` on the same lane, unchanged. The flip engine checks
+       the slot and logs a GO for no recall (Bias table and flip engine,
+       Recalls).
 
 Two responses with the same CQID in one cycle are treated as a duplicate:
 lane 0 is routed and lane 1 is dropped. Every response that is not accepted
@@ -211,7 +261,8 @@ Unit test
 
 ``dv/unit/evict/run.sh`` builds the two units together and runs them against a scripted host on the channels, a
 pipeline driver for allocations, victim and merge drivers, a model of the MSHR
-file's expectations, and a snoop engine driver. It runs the large and the small build and
+file's expectations, a snoop engine driver, a memory master that takes and
+answers device-memory writes, and a flip engine stand-in that sends recalls. It runs the large and the small build and
 two grid points: 4 entries with two request lanes and one response lane, and
 12 entries with one request lane and two response lanes. You can name the
 builds to run as arguments (``large``, ``small``, ``evicts4``,
@@ -241,7 +292,7 @@ script exits with 2 when a build fails and 1 when a test fails.
      - Eviction and MSHR request in one cycle (eviction on lane 0), GOs on
        both lanes, two pulls finished in one cycle
    * - Unexpected messages
-     - GO to a free owner, to a recall, out of range, a wrong kind and a
+     - GO to a free owner, out of range, a wrong kind and a
        duplicate in one cycle; data for no MSHR; a malformed snoop. Each is
        dropped, logged and credited
    * - Starved channels
@@ -257,6 +308,25 @@ script exits with 2 when a build fails and 1 when a test fails.
    * - Reset
      - Core reset in mid-traffic, an allocation in the first cycle after it,
        credits and CleanEvictNoData numbering restarted
+   * - Device victims
+     - No D2H request, no write before the victim data, the memory write's
+       line, mask, tag and poison (with ``ErrVictimPoisoned``), the entry
+       held until the write response, also after a write error, and a write
+       held off by the memory port
+   * - Device-memory-direct writes
+     - The write with its byte mask, ``write_done`` only after the write
+       response and with its error, and two writes answered out of order
+   * - Device reserve
+     - ``EvictDevice`` allocations take the reserved entries, and none is
+       taken when every entry is busy
+   * - Granule check
+     - ``in_granule_o`` for the blocked granule, another granule, no block,
+       an entry whose write is outstanding and a released entry
+   * - Recalls
+     - A recall waits for a credit and goes out unchanged, recall GOs and
+       GO-Errs reach the flip engine on their lane without a log, a duplicate
+       on lane 1 is dropped and logged, every response is credited, and MSHR
+       requests and recalls alternate (on both lanes of the large build)
 
 The bench also checks on every cycle that no D2H message is sent without a
 credit, that lane 1 is used only beside lane 0, and that the lookup matches a

@@ -765,6 +765,15 @@ interleave read beats. The cache-path master keeps up to 64 reads
 outstanding, the host-path master up to 32, and the two together up to
 ``MemWriteSlots`` writes (32 on the large build, 16 on the small one).
 
+An accelerator access to a device-bias line that misses reaches memory on
+the cache-path master as one line read (a fill, or for a streaming or direct
+read a read whose data goes only to that read), and a write that leaves the
+cache (a dirty victim, a walk, or a streaming or direct write with its byte
+mask in WSTRB) as one line write. The B of a streaming or direct write is
+sent to the accelerator only after memory's B for it. A fill answered with
+SLVERR, DECERR or RUSER installs the line poisoned, and a read that takes
+its data gets SLVERR.
+
 A write stays outstanding until its B arrives. A read or a write of the same
 line on either master is not issued before that B. When the two masters
 receive requests to one line in the same cycle and one of them is a write,

@@ -19,6 +19,28 @@ holds it until ``req_ready_o``. The cache path has three clients
 one. Each master picks one client per cycle in round robin among those whose
 request can go now.
 
+.. list-table:: Cache-path clients in the top level
+   :header-rows: 1
+
+   * - Client
+     - Driven by
+     - Requests
+   * - ``MemClientMshr``
+     - MSHR file
+     - Line reads of device-bias misses, including device-memory-direct and
+       streaming reads, tagged with the MSHR id
+   * - ``MemClientEvict``
+     - Eviction buffer
+     - Byte-masked line writes of ``EvictDevice`` entries (dirty device-bias
+       victims, and device-memory-direct and streaming writes), tagged with
+       the entry number
+   * - ``MemClientDirect``
+     - Nobody
+     - Tied off. Direct accesses use the two clients above, so that a direct
+       read and a direct write are ordered against fills and write-backs of
+       the same line by the MSHR file and the eviction buffer as every other
+       access is.
+
 .. list-table:: ``mem_req_t``
    :header-rows: 1
 

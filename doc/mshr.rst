@@ -38,8 +38,12 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
    * - Send queue
      - Ids whose request must go out, in allocation order. An upgrade step
        puts its id back here.
+   * - Memory queue
+     - Ids of device-bias misses, in allocation order, waiting for their
+       read on the cache-path memory master or for their grant.
    * - Data FIFO
-     - Two H2D data messages waiting for the fill path.
+     - Two lines waiting for the fill path, from H2D data or from the memory
+       master. The two sources take turns when both are waiting.
    * - Run queue
      - Ids whose GO and data have both arrived (or GO alone for RdOwnNoData,
        or a GO-Err), and ids with operations left. It takes a GO per lane, a
@@ -104,6 +108,52 @@ a miss. The new data is written with ``FillLine`` without a forward, and the
 remaining operations run from the write on. While the entry waits for the new
 GO, ``has_go`` is low.
 
+Device-bias lines
+-----------------
+
+An allocation with ``device`` set belongs to a line of a device-bias granule.
+Its id goes to the memory queue instead of the send queue, so the entry sends
+no D2H request, and ``expect_go_o`` and ``expect_data_o`` stay low for it.
+The head of the memory queue is served as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Memory read
+     - Granted state
+   * - ``MissRdShared``, ``MissRdOwn``
+     - Line read on ``mem_req_o`` with the entry id as tag
+     - E when the data is taken
+   * - ``MissRdOwnNoData``
+     - None
+     - E at once, when the id leaves the queue
+   * - ``MissRdCurr`` (no way)
+     - Line read as above
+     - I when the data is taken, and nothing is installed
+
+The memory data enters the data FIFO like H2D data, and the grant is
+recorded in the same cycle, so from then on the entry runs exactly as a host
+miss that has its GO and data: ``FillLine`` with the forward to a primary
+read, the merged operations in order, and the final tag write. A read miss
+ends in E, or in M once a merged write has been applied. ``MissRdCurr``
+forwards the line to its read with ``FillForward`` and writes no tag.
+Device-bias lines are never granted S, so an entry for one never takes the
+upgrade step, and ``upgrade`` and ``to_evict`` must be low with ``device``.
+
+A read answered with ``error`` (SLVERR or DECERR) or ``poison`` installs the
+line poisoned and logs ``ErrPoisonedFill``, as poisoned H2D data does. A
+forwarded read then gets ``error``.
+
+Granule check
+~~~~~~~~~~~~~
+
+While ``block_valid_i`` is high, ``in_granule_o`` is high when a valid entry
+holds a line with ``(addr & block_mask_i) == block_base_i``. The compare runs
+on the entry flops and is registered, so ``in_granule_o`` follows an
+allocation or a release one cycle after the entry changes. The flip engine
+drains for longer than that before it looks.
+
 Errors and poison
 -----------------
 
@@ -152,6 +202,12 @@ Interface notes
        ``release_valid_o`` pulses in the next cycle.
    * - ``write_done_o``, ``evict_merge_o``, ``err_o``
      - Registered, one per cycle, no ready.
+   * - ``mem_req_valid_o``
+     - A line read, held unchanged until ``mem_req_ready_i``.
+   * - ``mem_rsp_ready_o``
+     - Low while the data FIFO is full, in the cycle after a GO-Err entry
+       is freed, and when H2D data has its turn. The memory port keeps the
+       response at the head of its queue meanwhile.
 
 Unit test
 ---------
@@ -162,10 +218,19 @@ ports, two GO lanes), and prints ``N passed, N failed`` for each. The
 testbench models the tag pipeline's lookups, allocations and merges with the
 set interlock, a host that answers GO and data in random order after random
 delays with random GO-Err and poison, a fill path and write buffers with random
-backpressure, and the tag write port gated by the set interlock. A reference
+backpressure, the tag write port gated by the set interlock, and a memory
+master that answers device-bias reads out of order after random delays with
+random errors and poison. About a third of the allocations that may be
+device-bias lines are. A reference
 of each entry's duty checks every action as it happens: exactly one answer per
 operation, operations in merge order, the fill and final tag contents, the
 upgrade sequence, GO-Err answering only unanswered operations, poison, the
 expect bits, the lookup answer, and that an entry marked by a waiting snoop
-accepts no merge until its upgrade step or its release. Each run ends with a reset in mid-traffic
-and a second traffic phase.
+accepts no merge until its upgrade step or its release. For device-bias
+lines it checks that no D2H request is sent, that exactly one memory read
+goes out per entry that needs one and is answered once, and that the fill
+and tag write follow the grant described above. A full-line write to a
+device-bias line is granted without a message, so the reference accepts the
+grant at its first visible effect. The granule check is compared against the
+reference whenever the answer has been steady for four cycles. Each run ends
+with a reset in mid-traffic and a second traffic phase.
