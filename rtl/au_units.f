@@ -18,6 +18,7 @@ rtl/arb/au_req_arb.sv
 rtl/tag/au_tag_init.sv
 rtl/tag/au_tag_array.sv
 rtl/tag/au_tag_decide.sv
+rtl/tag/au_home_decide.sv
 rtl/maint/au_walk_decide.sv
 rtl/snoop/au_snoop_decide.sv
 rtl/tag/au_tag_pipe.sv

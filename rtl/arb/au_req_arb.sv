@@ -54,7 +54,12 @@ module au_req_arb
     input logic       mshr_release_valid_i,
     input line_addr_t mshr_release_addr_i,
     input logic       evict_release_valid_i,
-    input line_addr_t evict_release_addr_i
+    input line_addr_t evict_release_addr_i,
+    input logic       home_release_valid_i,
+    input line_addr_t home_release_addr_i,
+
+    // End of a bias flip
+    input logic flip_end_valid_i
 );
 
   localparam int unsigned SetBits = $clog2(Cfg.NumSets);
@@ -112,6 +117,9 @@ module au_req_arb
       .mshr_release_addr_i  (mshr_release_addr_i),
       .evict_release_valid_i(evict_release_valid_i),
       .evict_release_addr_i (evict_release_addr_i),
+      .home_release_valid_i (home_release_valid_i),
+      .home_release_addr_i  (home_release_addr_i),
+      .flip_end_valid_i     (flip_end_valid_i),
       .pick_valid_o         (replay_valid),
       .pick_op_o            (replay_op),
       .pick_take_i          (replay_take),

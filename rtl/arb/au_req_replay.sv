@@ -34,6 +34,11 @@ module au_req_replay
     input line_addr_t mshr_release_addr_i,
     input logic       evict_release_valid_i,
     input line_addr_t evict_release_addr_i,
+    input logic       home_release_valid_i,
+    input line_addr_t home_release_addr_i,
+
+    // End of a bias flip, which wakes every granule wait
+    input logic flip_end_valid_i,
 
     // Pick toward the arbiter
     output logic                      pick_valid_o,
@@ -64,10 +69,12 @@ module au_req_replay
   // Releases seen by the operations in S1, S2 and S3
   logic [2:0] seen_line_d, seen_line_q;
   logic [2:0] seen_any_d, seen_any_q;
+  logic [2:0] seen_flip_d, seen_flip_q;
 
   logic release_any;
   logic result_seen_line;
   logic result_seen_any;
+  logic result_seen_flip;
   logic result_accel;
   logic result_push;
   logic result_return;
@@ -88,7 +95,8 @@ module au_req_replay
 
   function automatic logic release_matches(line_addr_t addr);
     return (mshr_release_valid_i && (mshr_release_addr_i == addr)) ||
-        (evict_release_valid_i && (evict_release_addr_i == addr));
+        (evict_release_valid_i && (evict_release_addr_i == addr)) ||
+        (home_release_valid_i && (home_release_addr_i == addr));
   endfunction
 
   function automatic logic same_set(line_addr_t left, line_addr_t right);
@@ -101,15 +109,18 @@ module au_req_replay
   always_comb begin
     seen_line_d[0] = issue_valid_i && release_matches(issue_addr_i);
     seen_any_d[0]  = issue_valid_i && release_any;
+    seen_flip_d[0] = issue_valid_i && flip_end_valid_i;
     for (int stage = 1; stage < 3; stage++) begin
       seen_line_d[stage] = stage_valid_i[stage-1] &&
           (seen_line_q[stage-1] || release_matches(stage_addr_i[stage-1]));
       seen_any_d[stage] = stage_valid_i[stage-1] && (seen_any_q[stage-1] || release_any);
+      seen_flip_d[stage] = stage_valid_i[stage-1] && (seen_flip_q[stage-1] || flip_end_valid_i);
     end
   end
 
   assign result_seen_line = seen_line_q[2] || release_matches(result_i.op.addr);
   assign result_seen_any = seen_any_q[2] || release_any;
+  assign result_seen_flip = seen_flip_q[2] || flip_end_valid_i;
 
   // Classify the S3 result
   assign result_accel = result_valid_i &&
@@ -127,7 +138,7 @@ module au_req_replay
     case (result_i.reason)
       WaitLine: result_ready = result_seen_line;
       WaitMshr, WaitEvict, WaitBank: result_ready = result_seen_any;
-      WaitGranule: result_ready = 1'b0;
+      WaitGranule: result_ready = result_seen_flip;
       default: result_ready = 1'b1;
     endcase
   end
@@ -212,7 +223,8 @@ module au_req_replay
         case (reason_q[slot])
           WaitLine: ready_d[slot] = release_matches(op_q[slot].addr);
           WaitMshr, WaitEvict: ready_d[slot] = release_any || backstop_tick;
-          WaitBank, WaitGranule: ready_d[slot] = release_any || bank_tick;
+          WaitBank: ready_d[slot] = release_any || bank_tick;
+          WaitGranule: ready_d[slot] = flip_end_valid_i;
           default: ready_d[slot] = 1'b1;
         endcase
       end
@@ -279,6 +291,7 @@ module au_req_replay
       retry_timer_q <= '0;
       seen_line_q <= '0;
       seen_any_q <= '0;
+      seen_flip_q <= '0;
     end else begin
       valid_q <= valid_d;
       busy_q <= busy_d;
@@ -291,6 +304,7 @@ module au_req_replay
       retry_timer_q <= retry_timer_q + 1'b1;
       seen_line_q <= seen_line_d;
       seen_any_q <= seen_any_d;
+      seen_flip_q <= seen_flip_d;
     end
   end
 
@@ -307,6 +321,8 @@ module au_req_replay
   `AU_ASSERT(blockers_valid, $countones(blocker_q) == 0 || (valid_q != '0))
   `AU_ASSERT_ONEHOT0(pick_onehot, oldest)
   `AU_COVER(queue_full, valid_q == '1)
+  `AU_COVER(granule_wait_woken_in_flight,
+            result_return && (result_i.reason == WaitGranule) && result_seen_flip)
   `AU_COVER(line_wait_woken_in_flight,
             result_return && (result_i.reason == WaitLine) && result_seen_line)
 

@@ -23,6 +23,7 @@ module au_walk_decide
     input mesi_e        [         Ways-1:0]              states_i,
     input logic         [         Ways-1:0]              poisons_i,
     input logic         [         Ways-1:0][TagBits-1:0] tags_i,
+    input logic         [         Ways-1:0]              way_window_i,
 
     // Resources answered in this cycle
     input logic                  evict_alloc_ready_i,
@@ -37,6 +38,7 @@ module au_walk_decide
     output array_req_t                       array_req_o,
     output logic                             tag_write_o,
     output logic         [WayIndexWidth-1:0] tag_way_o,
+    output mesi_e                            tag_state_o,
     output logic                             wb_valid_o,
     output line_addr_t                       wb_addr_o
 );
@@ -52,6 +54,8 @@ module au_walk_decide
   logic found;
   logic [WayIndexWidth-1:0] way;
   mesi_e state;
+  logic device;
+  logic leaves;
   line_addr_t line;
   logic wait_mshr;
   logic reads_data;
@@ -102,19 +106,25 @@ module au_walk_decide
   end
 
   assign state = states_i[way];
+  assign device = way_window_i[way];
   assign line = {tags_i[way], set};
 
-  // Dirty lines and E lines read their data, the latter for a CleanEvict
-  assign reads_data = (state == StateM) || (state == StateE);
-  assign resources_ok = evict_alloc_ready_i && (!reads_data || bank_ok);
+  // Dirty lines and E lines read their data, the latter for a CleanEvict. A
+  // line of the window is a device-bias line: only a dirty one leaves, to
+  // memory, and a clean one is dropped without a message.
+  assign leaves = !device || (state == StateM);
+  assign reads_data = (state == StateM) || ((state == StateE) && !device);
+  assign resources_ok = (!leaves || evict_alloc_ready_i) && (!reads_data || bank_ok);
   assign act = valid_i && !error_i && !wait_mshr && found && resources_ok;
 
-  // Hand the line to the eviction buffer and invalidate the way
+  // Hand the line to the eviction buffer and invalidate the way. A clean
+  // keeps a device-bias line in E, as its copy in memory is now current.
   always_comb begin
     evict_alloc_o = '0;
     evict_alloc_o.addr = line;
-    evict_alloc_o.kind = (state == StateM) ? EvictDirty :
+    evict_alloc_o.kind = device ? EvictDevice : (state == StateM) ? EvictDirty :
         (state == StateE) ? EvictClean : EvictCleanNoData;
+    evict_alloc_o.mask = '1;
     evict_alloc_o.data_from_array = reads_data;
     evict_alloc_o.poison = poisons_i[way];
     array_req_o = '0;
@@ -125,11 +135,12 @@ module au_walk_decide
     array_req_o.evict = evict_alloc_id_i;
   end
 
-  assign evict_alloc_valid_o = act;
+  assign evict_alloc_valid_o = act && leaves;
   assign array_req_valid_o = act && reads_data;
   assign tag_write_o = act;
   assign tag_way_o = way;
-  assign wb_valid_o = act;
+  assign tag_state_o = (device && !flush) ? StateE : StateI;
+  assign wb_valid_o = act && leaves;
   assign wb_addr_o = line;
 
   // Outcome: done, again at once for more ways, or again later for a resource
@@ -144,7 +155,7 @@ module au_walk_decide
     end else if (wait_mshr) begin
       result_o.outcome = OutcomeRetry;
       result_o.reason  = WaitMshr;
-    end else if (found && !evict_alloc_ready_i) begin
+    end else if (found && leaves && !evict_alloc_ready_i) begin
       result_o.outcome = OutcomeRetry;
       result_o.reason  = WaitEvict;
     end else if (found && !resources_ok) begin
@@ -159,5 +170,8 @@ module au_walk_decide
   `AU_ASSERT_COMB(walk_kind_legal, !valid_i || (op_i.kind inside {OpWalkClean, OpWalkFlush}))
   `AU_ASSERT_COMB(handled_way_unreserved, !act || !reserved[way])
   `AU_ASSERT_COMB(victim_read_to_ready_bank, !array_req_valid_o || bank_ok)
+  `AU_ASSERT_COMB(device_line_no_host_message,
+                  !evict_alloc_valid_o || !device || (evict_alloc_o.kind == EvictDevice))
+  `AU_ASSERT_COMB(device_clean_only_dirty, !act || !device || flush || (state == StateM))
 
 endmodule

@@ -269,7 +269,7 @@ package au_pkg;
     logic       upgrade;
     logic       to_evict;
     evict_id_t  evict;
-    logic       device;  // device-bias line, filled from memory
+    logic       device;    // device-bias line, filled from memory
     mshr_op_t   op;
   } mshr_alloc_t;
 
@@ -415,7 +415,10 @@ package au_pkg;
     mesi_e         state;
   } snoop_result_t;
 
-  // Snoop read through a bank's snoop slot, and its line
+  // Snoop read through a bank's snoop slot, and its line. A read of the
+  // device-memory home sets the top tracker bit, which no snoop tracker uses.
+  localparam int unsigned SlotHomeBit = TrackerIdWidth - 1;
+
   typedef struct packed {
     line_addr_t  addr;
     way_t        way;

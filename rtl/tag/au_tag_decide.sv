@@ -32,6 +32,14 @@ module au_tag_decide
     input line_data_t                                     wdata_i,
     input line_mask_t                                     wmask_i,
 
+    // Device memory: the line's window and bias, the ways' window, and the
+    // home's hold on the line
+    input logic            window_i,
+    input logic            device_i,
+    input logic            blocked_i,
+    input logic [Ways-1:0] way_window_i,
+    input logic            home_hit_i,
+
     // Resources answered in this cycle
     input logic                  mshr_alloc_ready_i,
     input logic                  merge_accept_i,
@@ -66,6 +74,8 @@ module au_tag_decide
   logic accel;
   logic scrub;
   logic write;
+  logic device;
+  policy_e policy;
   logic direct;
   logic bank_ok;
   logic [Ways-1:0] reserved;
@@ -78,6 +88,8 @@ module au_tag_decide
   logic [WayIndexWidth-1:0] victim_way;
   mesi_e victim_state;
   logic victim_reads;
+  logic victim_device;
+  logic victim_leaves;
   mesi_e hit_state;
   logic hit_poison;
   logic merge_allowed;
@@ -104,7 +116,12 @@ module au_tag_decide
   assign accel = (op_i.source == SrcPort) || (op_i.source == SrcReplay);
   assign scrub = (op_i.source == SrcScrub);
   assign write = (op_i.kind == OpWrite);
-  assign direct = (op_i.policy == PolicyDirect);
+  assign device = window_i && device_i;
+
+  // A host-bias line of the window is never allocated
+  assign policy = (window_i && !device_i && (op_i.policy == PolicyWriteBack)) ?
+      PolicyStreaming : op_i.policy;
+  assign direct = (policy == PolicyDirect);
   assign reserved = mshr_i.reserved_ways[Ways-1:0];
   assign bank_ok = bank_ready_i[op_i.addr[$clog2(Banks)-1:0]];
   assign hit_state = states_i[hit_way_i];
@@ -144,8 +161,12 @@ module au_tag_decide
   assign victim_way = invalid_found ? invalid_way : plru_way;
   assign victim_state = states_i[victim_way];
 
-  // Only dirty victims, and E victims sent as CleanEvict, read their data
-  assign victim_reads = (victim_state == StateM) || ((victim_state == StateE) && cfg_clean_evict_i);
+  // Only dirty victims, and E victims sent as CleanEvict, read their data. A
+  // victim in the window is a device-bias line, dropped silently when clean.
+  assign victim_device = way_window_i[victim_way];
+  assign victim_reads = (victim_state == StateM) ||
+      ((victim_state == StateE) && cfg_clean_evict_i && !victim_device);
+  assign victim_leaves = (victim_state == StateM) || ((victim_state != StateI) && !victim_device);
 
   // Decide in the priority order of the flows
   always_comb begin
@@ -168,6 +189,7 @@ module au_tag_decide
     touch_way_o = hit_way_i;
 
     plan_mshr.addr = op_i.addr;
+    plan_mshr.device = device;
     plan_mshr.op.write = write;
     plan_mshr.op.full = op_i.full;
     plan_mshr.op.port = op_i.port;
@@ -194,8 +216,14 @@ module au_tag_decide
         tag_poison_o = (states_i[scrub_way] == StateM);
       end
     end else if (!accel) begin
-      // Snoops, host accesses and walk steps only look up for now
+      // Snoops, host accesses and walk steps are decided apart
       plan_done = 1'b1;
+    end else if (window_i && blocked_i) begin
+      plan_done   = 1'b0;
+      plan_reason = WaitGranule;
+    end else if (home_hit_i) begin
+      plan_done   = 1'b0;
+      plan_reason = WaitLine;
     end else if (op_i.source == SrcPort && replay_hit_i) begin
       plan_done   = 1'b0;
       plan_reason = WaitLine;
@@ -212,13 +240,16 @@ module au_tag_decide
       plan_reason = merge_accept_i && merge_allowed ? WaitNone : WaitLine;
     end else if (hit_i) begin
       if (direct) begin
-        // Write the line back first, then run again as a miss
-        need_evict = 1'b1;
+        // Write the line back first, then run again as a miss. A clean
+        // device-bias line is dropped and the operation runs again at once.
+        need_evict = !device || (hit_state == StateM);
         need_bank = (hit_state == StateM);
         plan_done = 1'b0;
-        plan_reason = WaitLine;
+        plan_reason = need_evict ? WaitLine : WaitRetry;
         plan_evict.addr = op_i.addr;
-        plan_evict.kind = (hit_state == StateM) ? EvictDirty : EvictCleanNoData;
+        plan_evict.kind = device ? EvictDevice : (hit_state == StateM) ? EvictDirty :
+            EvictCleanNoData;
+        plan_evict.mask = '1;
         plan_evict.data_from_array = (hit_state == StateM);
         plan_evict.poison = hit_poison;
         plan_array = (hit_state == StateM);
@@ -253,17 +284,18 @@ module au_tag_decide
         plan_mshr.upgrade = 1'b1;
         plan_touch = 1'b1;
       end
-    end else if (op_i.policy == PolicyWriteBack) begin
+    end else if (policy == PolicyWriteBack) begin
       // Allocate a way and evict its line
       need_mshr = 1'b1;
-      need_evict = victim_found && (victim_state != StateI);
+      need_evict = victim_found && victim_leaves;
       need_bank = victim_found && victim_reads;
       plan_mshr.kind = !write ? MissRdShared : op_i.full ? MissRdOwnNoData : MissRdOwn;
       plan_mshr.has_way = 1'b1;
       plan_mshr.way = way_t'(victim_way);
       plan_evict.addr = {tags_i[victim_way], op_i.addr[SetBits-1:0]};
-      plan_evict.kind = (victim_state == StateM) ? EvictDirty :
+      plan_evict.kind = victim_device ? EvictDevice : (victim_state == StateM) ? EvictDirty :
           victim_reads ? EvictClean : EvictCleanNoData;
+      plan_evict.mask = '1;
       plan_evict.data_from_array = victim_reads;
       plan_evict.poison = poisons_i[victim_way];
       plan_evict.port = '0;
@@ -284,6 +316,13 @@ module au_tag_decide
       // Non-allocating read
       need_mshr = 1'b1;
       plan_mshr.kind = MissRdCurr;
+    end else if (device) begin
+      // Non-allocating device-bias write, byte-strobed at memory
+      need_evict = 1'b1;
+      plan_evict.addr = op_i.addr;
+      plan_evict.kind = EvictDevice;
+      plan_evict.mask = wmask_i;
+      plan_evict.data = wdata_i;
     end else if (op_i.full) begin
       // Non-allocating full write
       need_evict = 1'b1;
@@ -318,8 +357,9 @@ module au_tag_decide
   end
 
   // A miss with no unreserved way waits for an MSHR to finish
-  assign no_victim = accel && !error_i && !(op_i.source == SrcPort && replay_hit_i) &&
-      !evict_i.hit && !mshr_i.hit && !hit_i && (op_i.policy == PolicyWriteBack) && !victim_found;
+  assign no_victim = accel && !error_i && !(window_i && blocked_i) && !home_hit_i &&
+      !(op_i.source == SrcPort && replay_hit_i) && !evict_i.hit && !mshr_i.hit && !hit_i &&
+      (policy == PolicyWriteBack) && !victim_found;
 
   assign resources_ok = (missing_reason == WaitNone) && !no_victim;
 
@@ -370,5 +410,14 @@ module au_tag_decide
       merge_alone,
       !merge_valid_o || !(mshr_alloc_valid_o || evict_alloc_valid_o || array_req_valid_o))
   `AU_ASSERT_COMB(array_to_ready_bank, !array_req_valid_o || bank_ok)
+  `AU_ASSERT_COMB(host_bias_not_allocated,
+                  !mshr_alloc_valid_o || !accel || !window_i || device_i || !mshr_alloc_o.has_way)
+  `AU_ASSERT_COMB(device_miss_marked,
+                  !mshr_alloc_valid_o || !accel || (mshr_alloc_o.device == device))
+  `AU_ASSERT_COMB(
+      device_miss_no_request,
+      !mshr_alloc_valid_o || !mshr_alloc_o.device || (!mshr_alloc_o.upgrade && !mshr_alloc_o.to_evict))
+  `AU_ASSERT_COMB(device_line_never_shared,
+                  !valid_i || !accel || error_i || !device || !hit_i || (hit_state != StateS))
 
 endmodule

@@ -13,8 +13,8 @@ module au_tag_pipe
     input  logic rst_ni,
     output logic init_done_o,
 
-    // CleanEvict selected for clean victims in E
-    input logic cfg_clean_evict_i,
+    // Clean victim choice, device-memory window and granule size
+    input csr_cfg_t cfg_i,
 
     // Issue from the arbiter
     input logic     issue_valid_i,
@@ -34,6 +34,14 @@ module au_tag_pipe
     input  evict_lookup_t evict_lookup_i,
     output line_addr_t    replay_lookup_addr_o,
     input  logic          replay_lookup_hit_i,
+    output line_addr_t    home_lookup_addr_o,
+    input  logic          home_lookup_hit_i,
+
+    // Bias read in S1, answered in S2
+    output logic        bias_read_o,
+    output granule_id_t bias_granule_o,
+    input  logic        bias_device_i,
+    input  logic        bias_blocked_i,
 
     // Write buffer read in S1, data in S2
     output logic                   wbuf_read_valid_o,
@@ -78,6 +86,14 @@ module au_tag_pipe
     output logic                      mshr_snoop_valid_o,
     output mshr_id_t                  mshr_snoop_id_o,
     output line_addr_t                mshr_snoop_addr_o,
+
+    // Lines of host accesses toward the device-memory home: a dirty line
+    // comes back through the snoop slot, a clean outcome goes at once
+    input  logic                  home_slot_valid_i,
+    output logic                  home_slot_ready_o,
+    input  snoop_return_t         home_slot_i,
+    output logic                  host_line_valid_o,
+    output au_dm_pkg::host_line_t host_line_o,
 
     // Walk steps: the range of the running walk and the lines they hand over
     input  walk_range_t walk_range_i,
@@ -126,12 +142,19 @@ module au_tag_pipe
   mshr_lookup_t s2_mshr_q;
   evict_lookup_t s2_evict_q;
   logic s2_replay_hit_q;
+  logic s2_window_q;
+  logic s2_home_hit_q;
 
   logic s3_valid_q;
   pipe_op_t s3_op_q;
   mshr_lookup_t s3_mshr_q;
   evict_lookup_t s3_evict_q;
   logic s3_replay_hit_q;
+  logic s3_window_q;
+  logic s3_device_q;
+  logic s3_blocked_q;
+  logic s3_home_hit_q;
+  logic [Ways-1:0] s3_way_window_q;
   logic s3_hit_q;
   way_index_t s3_hit_way_q;
   tag_entry_t [Ways-1:0] s3_entries_q;
@@ -174,6 +197,7 @@ module au_tag_pipe
   logic [Ways-1:0] error_ways;
   logic hit_found;
   way_index_t hit_way;
+  logic [Ways-1:0] way_window;
   logic error_found;
   way_index_t error_way;
 
@@ -201,6 +225,18 @@ module au_tag_pipe
   array_req_t walk_array;
   logic walk_tag_write;
   way_index_t walk_tag_way;
+  mesi_e walk_tag_state;
+  logic home_s3;
+  pipe_result_t home_result;
+  logic home_array_snoop_valid;
+  array_snoop_t home_array_snoop;
+  logic snoop_array_snoop_valid;
+  array_snoop_t snoop_array_snoop;
+  logic home_clean_line;
+  logic home_tag_write;
+  way_index_t home_tag_way;
+  logic clean_line_q;
+  tracker_id_t clean_tracker_q;
   logic snoop_tag_write;
   way_index_t snoop_tag_way;
   mesi_e snoop_tag_state;
@@ -234,10 +270,13 @@ module au_tag_pipe
     s1_valid_q && (s1_op_q.source == SrcPort)
   };
 
-  // S1: read the set and present the lookups
+  // S1: read the set and the bias, and present the lookups
   assign mshr_lookup_addr_o = s1_op_q.addr;
   assign evict_lookup_addr_o = s1_op_q.addr;
   assign replay_lookup_addr_o = s1_op_q.addr;
+  assign home_lookup_addr_o = s1_op_q.addr;
+  assign bias_read_o = s1_valid_q;
+  assign bias_granule_o = au_mem_pkg::granule_of(s1_op_q.addr, cfg_i);
   assign wbuf_read_valid_o = s1_valid_q && accel_source(
       s1_op_q.source
   ) && (s1_op_q.kind == OpWrite);
@@ -278,6 +317,15 @@ module au_tag_pipe
     end
   end
 
+  // Find the ways whose lines lie in the device-memory window. Raw tags do,
+  // as a tag error cancels the decision anyway.
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      way_window[way] = au_mem_pkg::in_window({raw_entries[way].tag, set_of(s2_op_q.addr)}, cfg_i,
+                                              Cfg.BiasGranules);
+    end
+  end
+
   au_prio_enc #(
       .Width(Ways)
   ) u_hit_enc (
@@ -306,7 +354,7 @@ module au_tag_pipe
   au_tag_decide #(
       .Cfg(Cfg)
   ) u_decide (
-      .cfg_clean_evict_i  (cfg_clean_evict_i),
+      .cfg_clean_evict_i  (cfg_i.clean_evict),
       .valid_i            (s3_valid_q),
       .op_i               (s3_op_q),
       .mshr_i             (s3_mshr_q),
@@ -321,6 +369,11 @@ module au_tag_pipe
       .plru_i             (s3_plru_q),
       .wdata_i            (s3_wdata_q),
       .wmask_i            (s3_wmask_q),
+      .window_i           (s3_window_q),
+      .device_i           (s3_device_q),
+      .blocked_i          (s3_blocked_q),
+      .way_window_i       (s3_way_window_q),
+      .home_hit_i         (s3_home_hit_q),
       .mshr_alloc_ready_i (mshr_alloc_ready_i),
       .merge_accept_i     (mshr_merge_accept_i),
       .evict_alloc_ready_i(evict_alloc_ready_i),
@@ -364,6 +417,7 @@ module au_tag_pipe
       .states_i           (s3_states),
       .poisons_i          (s3_poisons),
       .tags_i             (s3_tags),
+      .way_window_i       (s3_way_window_q),
       .evict_alloc_ready_i(evict_alloc_ready_i),
       .evict_alloc_id_i   (evict_alloc_id_i),
       .bank_ready_i       (array_bank_ready_i),
@@ -374,11 +428,44 @@ module au_tag_pipe
       .array_req_o        (walk_array),
       .tag_write_o        (walk_tag_write),
       .tag_way_o          (walk_tag_way),
+      .tag_state_o        (walk_tag_state),
       .wb_valid_o         (walk_wb_valid_o),
       .wb_addr_o          (walk_wb_addr_o)
   );
 
-  assign result_o = walk_s3 ? walk_result : decide_result;
+  // Host access decision, apart from the accelerator flows
+  assign home_s3 = s3_valid_q && (s3_op_q.source == SrcHost);
+
+  au_home_decide #(
+      .Cfg(Cfg)
+  ) u_home_decide (
+      .valid_i            (home_s3),
+      .op_i               (s3_op_q),
+      .mshr_hit_i         (s3_mshr_q.hit),
+      .evict_hit_i        (s3_evict_q.hit),
+      .hit_i              (s3_hit_q),
+      .hit_way_i          (s3_hit_way_q),
+      .error_i            (s3_error_q),
+      .states_i           (s3_states),
+      .poisons_i          (s3_poisons),
+      .bank_snoop_ready_i (array_snoop_ready_i),
+      .result_o           (home_result),
+      .array_snoop_valid_o(home_array_snoop_valid),
+      .array_snoop_o      (home_array_snoop),
+      .clean_line_o       (home_clean_line),
+      .tag_write_o        (home_tag_write),
+      .tag_way_o          (home_tag_way)
+  );
+
+  always_comb begin
+    result_o = decide_result;
+    if (walk_s3) begin
+      result_o = walk_result;
+    end else if (home_s3) begin
+      result_o = home_result;
+    end
+  end
+
   assign evict_alloc_valid_o = decide_evict_valid || walk_evict_valid;
   assign evict_alloc_o = walk_s3 ? walk_evict : decide_evict;
   assign array_req_valid_o = decide_array_valid || walk_array_valid;
@@ -404,8 +491,8 @@ module au_tag_pipe
       .evict_snoop_ready_i(evict_snoop_ready_i),
       .result_valid_o     (snoop_result_valid_o),
       .result_o           (snoop_result_o),
-      .array_snoop_valid_o(array_snoop_valid_o),
-      .array_snoop_o      (array_snoop_o),
+      .array_snoop_valid_o(snoop_array_snoop_valid),
+      .array_snoop_o      (snoop_array_snoop),
       .evict_snoop_valid_o(evict_snoop_valid_o),
       .evict_snoop_o      (evict_snoop_o),
       .mshr_snoop_valid_o (mshr_snoop_valid_o),
@@ -415,8 +502,27 @@ module au_tag_pipe
       .tag_poison_o       (snoop_tag_poison)
   );
 
-  assign mshr_snoop_id_o   = s3_mshr_q.id;
+  assign mshr_snoop_id_o = s3_mshr_q.id;
   assign mshr_snoop_addr_o = s3_op_q.addr;
+  assign array_snoop_valid_o = snoop_array_snoop_valid || home_array_snoop_valid;
+  assign array_snoop_o = home_s3 ? home_array_snoop : snoop_array_snoop;
+
+  // Return one line per finished host access. A clean outcome goes out in the
+  // next cycle and holds off a dirty line from the snoop slot.
+  assign home_slot_ready_o = !clean_line_q;
+  assign host_line_valid_o = clean_line_q || home_slot_valid_i;
+  always_comb begin
+    host_line_o = '0;
+    if (clean_line_q) begin
+      host_line_o.tracker = clean_tracker_q;
+    end else begin
+      host_line_o.tracker = home_slot_i.tracker;
+      host_line_o.tracker[SlotHomeBit] = 1'b0;
+      host_line_o.dirty = 1'b1;
+      host_line_o.poison = home_slot_i.poisoned || home_slot_i.uncorrectable;
+      host_line_o.data = home_slot_i.data;
+    end
+  end
 
   // Plan the S4 write: the corrected set after an error, else the decision
   always_comb begin
@@ -447,10 +553,17 @@ module au_tag_pipe
       if (snoop_tag_state == StateI) begin
         s4_entries_d[snoop_tag_way] = '0;
       end
+    end else if (home_tag_write) begin
+      s4_write_d = 1'b1;
+      s4_ways_d[home_tag_way] = 1'b1;
+      s4_entries_d[home_tag_way] = '0;
     end else if (walk_tag_write) begin
       s4_write_d = 1'b1;
       s4_ways_d[walk_tag_way] = 1'b1;
-      s4_entries_d[walk_tag_way] = '0;
+      s4_entries_d[walk_tag_way].state = walk_tag_state;
+      if (walk_tag_state == StateI) begin
+        s4_entries_d[walk_tag_way] = '0;
+      end
     end
   end
 
@@ -515,19 +628,21 @@ module au_tag_pipe
   // Control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
-      s4_write_q <= 1'b0;
-      s4_touch_q <= 1'b0;
+      s1_valid_q   <= 1'b0;
+      s2_valid_q   <= 1'b0;
+      s3_valid_q   <= 1'b0;
+      s4_valid_q   <= 1'b0;
+      s4_write_q   <= 1'b0;
+      s4_touch_q   <= 1'b0;
+      clean_line_q <= 1'b0;
     end else begin
-      s1_valid_q <= issue_valid_i;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q;
-      s4_write_q <= s4_write_d;
-      s4_touch_q <= decide_touch;
+      s1_valid_q   <= issue_valid_i;
+      s2_valid_q   <= s1_valid_q;
+      s3_valid_q   <= s2_valid_q;
+      s4_valid_q   <= s3_valid_q;
+      s4_write_q   <= s4_write_d;
+      s4_touch_q   <= decide_touch;
+      clean_line_q <= home_clean_line;
     end
   end
 
@@ -539,10 +654,18 @@ module au_tag_pipe
       s2_mshr_q <= '0;
       s2_evict_q <= '0;
       s2_replay_hit_q <= 1'b0;
+      s2_window_q <= 1'b0;
+      s2_home_hit_q <= 1'b0;
       s3_op_q <= '0;
       s3_mshr_q <= '0;
       s3_evict_q <= '0;
       s3_replay_hit_q <= 1'b0;
+      s3_window_q <= 1'b0;
+      s3_device_q <= 1'b0;
+      s3_blocked_q <= 1'b0;
+      s3_home_hit_q <= 1'b0;
+      s3_way_window_q <= '0;
+      clean_tracker_q <= '0;
       s3_hit_q <= 1'b0;
       s3_hit_way_q <= '0;
       s3_error_q <= 1'b0;
@@ -560,10 +683,18 @@ module au_tag_pipe
       s2_mshr_q <= mshr_lookup_i;
       s2_evict_q <= evict_lookup_i;
       s2_replay_hit_q <= replay_lookup_hit_i;
+      s2_window_q <= au_mem_pkg::in_window(s1_op_q.addr, cfg_i, Cfg.BiasGranules);
+      s2_home_hit_q <= home_lookup_hit_i;
       s3_op_q <= s2_op_q;
       s3_mshr_q <= s2_mshr_q;
       s3_evict_q <= s2_evict_q;
       s3_replay_hit_q <= s2_replay_hit_q;
+      s3_window_q <= s2_window_q;
+      s3_device_q <= bias_device_i;
+      s3_blocked_q <= bias_blocked_i;
+      s3_home_hit_q <= s2_home_hit_q;
+      s3_way_window_q <= way_window;
+      clean_tracker_q <= s3_op_q.tracker;
       s3_hit_q <= hit_found;
       s3_hit_way_q <= hit_way;
       s3_error_q <= error_found;
@@ -588,6 +719,31 @@ module au_tag_pipe
     s4_plru_q <= s3_plru_q;
   end
 
+  // Lines owed to the home, one per finished host access, for the checks below
+`ifndef SYNTHESIS
+  logic [MaxTrackers-1:0] lines_owed_q;
+  logic home_done;
+
+  assign home_done = home_s3 && (home_result.outcome == OutcomeDone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_owed_q <= '0;
+    end else begin
+      if (host_line_valid_o) begin
+        lines_owed_q[host_line_o.tracker] <= 1'b0;
+      end
+      if (home_done) begin
+        lines_owed_q[s3_op_q.tracker] <= 1'b1;
+      end
+    end
+  end
+
+  `AU_ASSERT(home_done_owes_line, home_done |-> (home_clean_line || home_array_snoop_valid))
+  `AU_ASSERT(home_line_owed_once, home_done |-> !lines_owed_q[s3_op_q.tracker])
+  `AU_ASSERT(host_line_was_owed, host_line_valid_o |-> lines_owed_q[host_line_o.tracker])
+`endif
+
   // Assertions
   `AU_ASSERT_INIT(ways_in_range, (Ways >= 2) && (Ways <= MaxWays))
   `AU_ASSERT_INIT(banks_divide_sets, (Banks >= 1) && (Cfg.NumSets % Banks == 0))
@@ -611,6 +767,20 @@ module au_tag_pipe
       upgrade_held_in_s,
       (snoop_s3 && !s3_error_q && s3_mshr_q.hit && !s3_mshr_q.has_go && !s3_mshr_q.no_way && (s3_states[s3_mshr_q.way[WayIndexWidth-1:0]] != StateI) && (s3_tags[s3_mshr_q.way[WayIndexWidth-1:0]] == tag_of(
       s3_op_q.addr))) |-> (s3_states[s3_mshr_q.way[WayIndexWidth-1:0]] == StateS))
+  `AU_ASSERT(
+      home_decides_alone,
+      home_s3 |-> !decide_tag_write && !snoop_tag_write && !decide_evict_valid && !decide_array_valid && !walk_tag_write && !mshr_alloc_valid_o && !mshr_merge_valid_o)
+  `AU_ASSERT(one_slot_reader, !(snoop_array_snoop_valid && home_array_snoop_valid))
+  `AU_ASSERT(home_slot_tagged, home_slot_valid_i |-> home_slot_i.tracker[SlotHomeBit])
+  `AU_ASSERT(host_bias_never_allocated, (mshr_alloc_valid_o && accel_source(s3_op_q.source
+                                        ) && s3_window_q && !s3_device_q) |-> !mshr_alloc_o.has_way)
+  `AU_ASSERT(
+      device_line_no_request,
+      (mshr_alloc_valid_o && mshr_alloc_o.device) |-> (!mshr_alloc_o.upgrade && !mshr_alloc_o.to_evict))
+  `AU_ASSERT(
+      window_line_no_host_eviction,
+      (evict_alloc_valid_o && (evict_alloc_o.kind inside {EvictCleanNoData, EvictClean, EvictDirty})) |-> !au_mem_pkg::in_window(
+      evict_alloc_o.addr, cfg_i, Cfg.BiasGranules))
   `AU_ASSERT(
       walk_decides_alone,
       walk_s3 |-> !decide_tag_write && !snoop_tag_write && !decide_evict_valid && !decide_array_valid)

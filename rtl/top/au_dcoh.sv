@@ -3,6 +3,7 @@
 module au_dcoh
   import au_pkg::*;
   import au_cxl_pkg::*;
+  import au_dm_pkg::host_line_t;
 #(
     parameter au_cfg_t Cfg = AuCfgDefault,
     localparam int unsigned Ports = Cfg.NumPorts,
@@ -377,6 +378,26 @@ module au_dcoh
   logic                              walk_wb_valid;
   line_addr_t                        walk_wb_addr;
 
+  // Pipeline side of device memory
+  logic                              bias_pipe_read;
+  granule_id_t                       bias_pipe_granule;
+  logic                              bias_pipe_device;
+  logic                              bias_pipe_blocked;
+  logic                              flip_end_valid;
+  granule_id_t                       flip_end_granule;
+  logic                              home_op_valid;
+  logic                              home_op_ready;
+  pipe_op_t                          home_op;
+  line_addr_t                        home_lookup_addr;
+  logic                              home_lookup_hit;
+  logic                              home_release_valid;
+  line_addr_t                        home_release_addr;
+  logic                              home_slot_valid;
+  logic                              home_slot_ready;
+  logic                              snoop_array_ready;
+  logic                              host_line_valid;
+  host_line_t                        host_line;
+
   // Accelerator ports
   for (genvar p = 0; p < Ports; p++) begin : g_port
     logic                   port_read_return_valid;
@@ -462,9 +483,9 @@ module au_dcoh
       .snoop_op_valid_i     (snoop_op_valid),
       .snoop_op_ready_o     (snoop_op_ready),
       .snoop_op_i           (snoop_op),
-      .host_op_valid_i      (1'b0),
-      .host_op_ready_o      (),
-      .host_op_i            ('0),
+      .host_op_valid_i      (home_op_valid),
+      .host_op_ready_o      (home_op_ready),
+      .host_op_i            (home_op),
       .walk_op_valid_i      (walk_op_valid),
       .walk_op_ready_o      (walk_op_ready),
       .walk_op_i            (walk_op),
@@ -485,7 +506,10 @@ module au_dcoh
       .mshr_release_valid_i (mshr_release_valid),
       .mshr_release_addr_i  (mshr_release_addr),
       .evict_release_valid_i(evict_release_valid),
-      .evict_release_addr_i (evict_release_addr)
+      .evict_release_addr_i (evict_release_addr),
+      .home_release_valid_i (home_release_valid),
+      .home_release_addr_i  (home_release_addr),
+      .flip_end_valid_i     (flip_end_valid)
   );
 
   // Tag pipeline
@@ -495,7 +519,7 @@ module au_dcoh
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .init_done_o         (tag_init_done),
-      .cfg_clean_evict_i   (csr.clean_evict),
+      .cfg_i               (csr),
       .issue_valid_i       (issue_valid),
       .issue_i             (issue_op),
       .stage_valid_o       (stage_valid),
@@ -509,6 +533,12 @@ module au_dcoh
       .evict_lookup_i      (evict_lookup),
       .replay_lookup_addr_o(replay_lookup_addr),
       .replay_lookup_hit_i (replay_lookup_hit),
+      .home_lookup_addr_o  (home_lookup_addr),
+      .home_lookup_hit_i   (home_lookup_hit),
+      .bias_read_o         (bias_pipe_read),
+      .bias_granule_o      (bias_pipe_granule),
+      .bias_device_i       (bias_pipe_device),
+      .bias_blocked_i      (bias_pipe_blocked),
       .wbuf_read_valid_o   (pipe_wbuf_read),
       .wbuf_read_port_o    (pipe_wbuf_port),
       .wbuf_read_slot_o    (pipe_wbuf_slot),
@@ -541,6 +571,11 @@ module au_dcoh
       .mshr_snoop_valid_o  (mshr_snoop_valid),
       .mshr_snoop_id_o     (mshr_snoop_id),
       .mshr_snoop_addr_o   (mshr_snoop_addr),
+      .home_slot_valid_i   (home_slot_valid),
+      .home_slot_ready_o   (home_slot_ready),
+      .home_slot_i         (snoop_return),
+      .host_line_valid_o   (host_line_valid),
+      .host_line_o         (host_line),
       .walk_range_i        (walk_range),
       .walk_wb_valid_o     (walk_wb_valid),
       .walk_wb_addr_o      (walk_wb_addr),
@@ -729,6 +764,11 @@ module au_dcoh
       .err_o             (host_err)
   );
 
+  // Snoop slot lines go to the snoop engine, or to the home by the top tracker bit
+  assign home_slot_valid = snoop_return_valid && snoop_return.tracker[SlotHomeBit];
+  assign snoop_return_ready = snoop_return.tracker[SlotHomeBit] ? home_slot_ready :
+      snoop_array_ready;
+
   // Snoop engine
   au_snoop #(
       .Cfg(Cfg)
@@ -756,8 +796,8 @@ module au_dcoh
       .mshr_release_addr_i (mshr_release_addr),
       .evict_answer_valid_i(evict_answer_valid),
       .evict_answer_i      (evict_answer),
-      .array_valid_i       (snoop_return_valid),
-      .array_ready_o       (snoop_return_ready),
+      .array_valid_i       (snoop_return_valid && !snoop_return.tracker[SlotHomeBit]),
+      .array_ready_o       (snoop_array_ready),
       .array_i             (snoop_return),
       .err_valid_o         (snoop_err_valid),
       .err_o               (snoop_err)
@@ -772,8 +812,6 @@ module au_dcoh
   logic                                       home_lookup_device;
   logic                    [             1:0] home_lookup_flip;
   logic                                       home_flip_ready;
-  logic                                       flip_end_valid;
-  granule_id_t                                flip_end_granule;
   logic                                       block_valid;
   line_addr_t                                 block_base;
   line_addr_t                                 block_mask;
@@ -789,11 +827,6 @@ module au_dcoh
   logic                                       home_wr_rsp_valid;
   logic                                       home_wr_rsp_ready;
   au_mem_pkg::mem_wr_rsp_t                    home_wr_rsp;
-  logic                                       home_lookup_hit;
-  logic                                       home_release_valid;
-  line_addr_t                                 home_release_addr;
-  logic                                       home_op_valid;
-  pipe_op_t                                   home_op;
   logic                                       dm_home_err_valid;
   err_event_t                                 dm_home_err;
   logic                                       mem_cache_err_valid;
@@ -810,9 +843,7 @@ module au_dcoh
   assign init_done = tag_init_done && bias_init_done;
 
   // Bias table, flip engine, walker and maintenance engine. Walk steps run
-  // through the pipeline. The pipeline does not read the bias or block
-  // granules yet, and recalls do not reach the host agent, so a flip to
-  // device bias is taken and never ends.
+  // through the pipeline, which reads the bias of every operation in S1.
   au_bias #(
       .Cfg(Cfg)
   ) u_bias (
@@ -820,10 +851,10 @@ module au_dcoh
       .rst_ni               (rst_ni),
       .cfg_i                (csr),
       .init_done_o          (bias_init_done),
-      .pipe_read_i          (1'b0),
-      .pipe_granule_i       ('0),
-      .pipe_device_o        (),
-      .pipe_blocked_o       (),
+      .pipe_read_i          (bias_pipe_read),
+      .pipe_granule_i       (bias_pipe_granule),
+      .pipe_device_o        (bias_pipe_device),
+      .pipe_blocked_o       (bias_pipe_blocked),
       .query_valid_i        (bias_query_valid),
       .query_ready_o        (bias_query_ready),
       .query_granule_i      (bias_query),
@@ -928,13 +959,13 @@ module au_dcoh
       .flip_end_valid_i     (flip_end_valid),
       .flip_end_granule_i   (flip_end_granule),
       .host_op_valid_o      (home_op_valid),
-      .host_op_ready_i      (1'b0),
+      .host_op_ready_i      (home_op_ready),
       .host_op_o            (home_op),
       .result_valid_i       (result_valid),
       .result_i             (result),
-      .host_line_valid_i    (1'b0),
-      .host_line_i          ('0),
-      .lookup_addr_i        ('0),
+      .host_line_valid_i    (host_line_valid),
+      .host_line_i          (host_line),
+      .lookup_addr_i        (home_lookup_addr),
       .lookup_hit_o         (home_lookup_hit),
       .release_valid_o      (home_release_valid),
       .release_addr_o       (home_release_addr),
