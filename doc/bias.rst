@@ -17,6 +17,12 @@ clear takes at most ``NumSets`` cycles and ends before the tag array's own
 sequencer. ``init_done_o`` rises when it has finished, and the top level
 waits for both.
 
+The tag pipeline reads the bias beside the tag set in S1, one cycle after
+the arbiter's pick, because the granule number needs the window base
+subtracted and S0 has no time left for it. The answer is read in S2 and
+used in S3. ``DrainCycles`` covers the two stages from the answer to the
+decision.
+
 The flip engine writes one bit with the RAM's bit mask, so no
 read-modify-write is needed. The RAM returns the old word to a read issued in
 the cycle of a write, so each read port forwards the bit written in its read
@@ -30,8 +36,8 @@ cycle.
      - Answered
      - Answer
    * - Pipeline (``pipe_read_i``)
-     - S0
      - S1
+     - S2
      - ``pipe_device_o``, and ``pipe_blocked_o`` when the granule is under a
        flip
    * - Device-memory home (``home_lookup_valid_i``)

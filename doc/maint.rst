@@ -63,20 +63,27 @@ walker's ``walk_range_o`` and applies these rules in order:
    retries with ``WaitNone`` while another such way remains.
 #. A clean step needs work on a modified way, a flush step on every valid
    way.
-#. The handled line goes to the eviction buffer and its way is invalidated.
-   A modified line leaves as DirtyEvict and an E line as CleanEvict, both
-   with a victim read. The eviction buffer sends the E line as
-   CleanEvictNoData unless ``CACHE_CTRL.CLEAN_EVICT`` is set. An S line
+#. A host-memory line goes to the eviction buffer and its way is
+   invalidated. A modified line leaves as DirtyEvict and an E line as
+   CleanEvict, both with a victim read. The eviction buffer sends the E line
+   as CleanEvictNoData unless ``CACHE_CTRL.CLEAN_EVICT`` is set. An S line
    leaves as CleanEvictNoData.
+#. A line of the device-memory window is a device-bias line (host-bias
+   lines are never cached). A modified one leaves as ``EvictDevice`` with a
+   victim read and is written to memory through the cache-path master. A
+   clean step then writes the way E, and a flush step invalidates it. A
+   flush step invalidates a clean device-bias line without an eviction
+   entry or a message.
 #. When the eviction buffer has no entry, or the bank cannot take the
    victim read, the step retries with ``WaitEvict`` or ``WaitBank`` and
-   nothing is written.
-#. Every handed-over line is reported to the walker on ``walk_wb_valid_o``
-   and ``walk_wb_addr_o`` of the tag pipeline.
+   nothing is written. A step that needs no entry never waits for one.
+#. Every line handed to the eviction buffer is reported to the walker on
+   ``walk_wb_valid_o`` and ``walk_wb_addr_o`` of the tag pipeline.
 
-Every line is treated as host memory for now. A device-memory line would be
-written back through the cache-path master and, for a clean, kept in E. That
-path waits for the device-memory home (see Known issues).
+A flip to host bias relies on these rules: its flush walk leaves no line of
+the granule in the cache and hands every modified one to the cache-path
+master, without a host message. The window test of each way is made in S2
+from the raw tags, beside the tag compare.
 
 Maintenance engine
 ------------------

@@ -19,13 +19,16 @@ Stages
      - The arbiter picks one source and applies the same-set interlock and
        the replay admission rule. Nothing else is done here.
    * - S1
-     - The tag set and its pseudo-LRU bits are read. The MSHR, eviction and
-       replay lookups are presented with the line address, and a write reads
-       its data and byte mask from the port's write buffer.
+     - The tag set, its pseudo-LRU bits and the bias bit of the line's
+       granule are read. The MSHR, eviction, replay and device-memory home
+       lookups are presented with the line address, the line is tested
+       against the device-memory window, and a write reads its data and
+       byte mask from the port's write buffer.
    * - S2
      - The raw tags of every way are compared, with the ways reserved by
        MSHRs masked out, while the SECDED syndromes of every way are
-       computed. The write buffer answers in this stage.
+       computed. The bias table and the write buffer answer in this stage,
+       and the line of every way is tested against the window.
    * - S3
      - The decision (below). Requests to the MSHR file, the eviction buffer
        and the data array leave in this cycle, and the result is broadcast
@@ -75,6 +78,10 @@ An accelerator operation is decided by the first rule that applies:
 
 #. A tag error in any way of the set cancels the decision. S4 writes the
    corrected set, and the operation replays with ``WaitRetry``.
+#. A line of the device-memory window whose granule is blocked by a flip
+   replays with ``WaitGranule``.
+#. A line held by a host access of the device-memory home replays with
+   ``WaitLine``.
 #. A port operation whose line has an entry in the replay queue replays
    behind it (``WaitLine``).
 #. A line in the eviction buffer replays (``WaitLine``).
@@ -83,7 +90,9 @@ An accelerator operation is decided by the first rule that applies:
    MSHR refuses, the operation replays (``WaitLine``).
 #. A hit with the device-memory-direct policy evicts the line (DirtyEvict
    with a victim read for M, CleanEvictNoData otherwise), invalidates the way
-   and replays (``WaitLine``).
+   and replays (``WaitLine``). A device-bias line in M leaves as
+   ``EvictDevice`` with a victim read. A device-bias line in E is only
+   invalidated, and the operation replays with ``WaitRetry``.
 #. A read hit reads the data array with the way's poison bit. A write hit in
    M or E writes the array with the buffered data, completes on
    ``write_done_o`` in S3 and sets M. A write hit in S opens an upgrade MSHR
@@ -99,6 +108,36 @@ An accelerator operation is decided by the first rule that applies:
    read), an ItoMWr eviction entry for a full write, or both an MSHR and a
    write-out eviction entry for a partial write.
 
+Lines of the device-memory window follow their bias bit. A host-bias line
+is never allocated: a write-back operation to it takes the streaming flows
+of the last rule, so it sends RdCurr, ItoMWr, or RdOwn with a write-out. A
+device-bias line is cached without a host message:
+
+.. list-table:: Device-bias lines
+   :header-rows: 1
+
+   * - Case
+     - Request of the S3 decision
+   * - Write-back miss
+     - MSHR with ``device`` set, on the victim way, of kind RdShared (read),
+       RdOwn (partial write) or RdOwnNoData (full write). The MSHR file
+       fills it from the cache-path master and grants E, or M once a write
+       has merged, so a device-bias line is never in S.
+   * - Streaming or direct read miss
+     - MSHR with ``device`` set, no way, kind RdCurr
+   * - Streaming or direct write miss
+     - ``EvictDevice`` entry with the write's data, byte mask, port and slot,
+       and ``data_from_array`` clear. The eviction buffer writes it with
+       WSTRB and answers the write after the B.
+   * - Victim in the window
+     - Dropped without an entry when clean. In M, an ``EvictDevice`` entry
+       with ``data_from_array`` set, a full mask and a victim read.
+
+Every line found in the tag array inside the window is a device-bias line,
+because host-bias lines are never allocated and a flip to host bias flushes
+its granule before it sets the bias. The victim's window test therefore
+needs no bias read.
+
 When an MSHR, an eviction entry or the bank is missing, none of the requests
 of the decision is sent, and the operation replays with ``WaitMshr``,
 ``WaitEvict`` or ``WaitBank``.
@@ -112,8 +151,42 @@ A scrub request poisons the named way when it holds a modified copy of the
 line and invalidates it when the copy is clean. It is dropped when the way no
 longer holds the line, is reserved, or the line has an MSHR or eviction entry.
 A snoop is decided by ``au_snoop_decide`` in its own branch, described with the
-snoop engine. Host accesses and walk steps are looked up and reported as done;
-their own decisions are added with the device-memory home and walker.
+snoop engine, and a walk step by ``au_walk_decide`` (see Walker and maintenance
+engine).
+
+Host accesses
+-------------
+
+The device-memory home sends ``OpHostRead`` and ``OpHostWrite`` on the
+arbiter's host source. ``au_home_decide`` decides them in S3, by the first
+rule that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - S3 finds
+     - Outcome
+   * - A tag error in the set
+     - ``OutcomeRetry``, after S4 has written the corrected set
+   * - An MSHR or an eviction entry of the line
+     - ``OutcomeRetry`` (``WaitMshr``, ``WaitEvict``)
+   * - A hit in M, snoop slot of the bank busy
+     - ``OutcomeRetry`` (``WaitBank``)
+   * - A hit in M
+     - ``OutcomeDone``. The line is read through the bank's snoop slot with
+       the top tracker bit (``SlotHomeBit``) set, and returned dirty. A write
+       invalidates the way.
+   * - A hit in E, or a miss
+     - ``OutcomeDone``. The line is returned clean one cycle later. A write
+       invalidates the way.
+
+The tag pipeline returns exactly one ``host_line_t`` for every
+``OutcomeDone`` of a host access (``host_line_valid_o``). The top level
+steers snoop slot lines with the top tracker bit set to the tag pipeline
+(``home_slot_*``) instead of the snoop engine. A clean line goes out in the
+cycle after its decision, and a dirty line from the snoop slot waits
+(``home_slot_ready_o`` low) in that cycle. Host accesses are never blocked
+by a flip, because the home waits for flips itself.
 
 Tag errors
 ----------
@@ -163,18 +236,23 @@ reason has been cleared:
    * - Reason
      - Cleared by
    * - ``WaitLine``
-     - A release of the line by the MSHR file or the eviction buffer, or the
-       completion of an older entry of the line
+     - A release of the line by the MSHR file, the eviction buffer or the
+       device-memory home, or the completion of an older entry of the line
    * - ``WaitMshr``, ``WaitEvict``
      - Any release, or a backstop tick every 64 cycles
    * - ``WaitBank``
      - Any release, or a tick every 4 cycles
+   * - ``WaitGranule``
+     - Any flip end (``flip_end_valid_i``). Every waiting entry is woken,
+       since the queue is short and a woken entry of another granule only
+       looks up its bias again.
    * - ``WaitRetry``
      - Nothing; the entry is ready at once
 
 A release can happen while the operation is between S0 and its S3 decision,
 after its lookup saw the MSHR or eviction entry. The arbiter records the
-releases it sees for each operation in S0 to S3, and an operation that
-replays after a matching release is ready at once, so no wake-up is lost. The
+releases and flip ends it sees for each operation in S0 to S3, and an
+operation that replays after a matching release or any flip end is ready at
+once, so no wake-up is lost. The
 backstop tick covers an MSHR file or eviction buffer that refuses an
 allocation without a release to follow.

@@ -153,6 +153,34 @@ module tb_au_tag_pipe;
   logic err_valid;
   err_event_t err;
 
+  // Device memory: configuration, bias stand-in, home and walk sources
+  csr_cfg_t cfg;
+  logic bias_read;
+  granule_id_t bias_granule;
+  logic bias_device;
+  logic bias_blocked;
+  logic flip_end_valid;
+  line_addr_t home_lookup_addr;
+  logic home_lookup_hit;
+  logic home_release_valid;
+  line_addr_t home_release_addr;
+  logic host_op_valid;
+  logic host_op_ready;
+  pipe_op_t host_op;
+  logic walk_op_valid;
+  logic walk_op_ready;
+  pipe_op_t walk_op;
+  walk_range_t walk_range;
+  logic walk_wb_valid;
+  line_addr_t walk_wb_addr;
+  logic array_snoop_valid;
+  array_snoop_t array_snoop;
+  logic home_slot_valid;
+  logic home_slot_ready;
+  snoop_return_t home_slot;
+  logic host_line_valid;
+  au_dm_pkg::host_line_t host_line;
+
   au_req_arb #(
       .Cfg(Cfg)
   ) u_arb (
@@ -165,12 +193,12 @@ module tb_au_tag_pipe;
       .snoop_op_valid_i     (snoop_op_valid),
       .snoop_op_ready_o     (snoop_op_ready),
       .snoop_op_i           (snoop_op),
-      .host_op_valid_i      (1'b0),
-      .host_op_ready_o      (),
-      .host_op_i            ('0),
-      .walk_op_valid_i      (1'b0),
-      .walk_op_ready_o      (),
-      .walk_op_i            ('0),
+      .host_op_valid_i      (host_op_valid),
+      .host_op_ready_o      (host_op_ready),
+      .host_op_i            (host_op),
+      .walk_op_valid_i      (walk_op_valid),
+      .walk_op_ready_o      (walk_op_ready),
+      .walk_op_i            (walk_op),
       .scrub_valid_i        (scrub_valid),
       .scrub_ready_o        (scrub_ready),
       .scrub_i              (scrub),
@@ -188,7 +216,10 @@ module tb_au_tag_pipe;
       .mshr_release_valid_i (mshr_release_valid),
       .mshr_release_addr_i  (mshr_release_addr),
       .evict_release_valid_i(evict_release_valid),
-      .evict_release_addr_i (evict_release_addr)
+      .evict_release_addr_i (evict_release_addr),
+      .home_release_valid_i (home_release_valid),
+      .home_release_addr_i  (home_release_addr),
+      .flip_end_valid_i     (flip_end_valid)
   );
 
   au_tag_pipe #(
@@ -197,7 +228,7 @@ module tb_au_tag_pipe;
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .init_done_o         (init_done),
-      .cfg_clean_evict_i   (1'b0),
+      .cfg_i               (cfg),
       .issue_valid_i       (issue_valid),
       .issue_i             (issue_op),
       .stage_valid_o       (stage_valid),
@@ -211,6 +242,12 @@ module tb_au_tag_pipe;
       .evict_lookup_i      (evict_lookup),
       .replay_lookup_addr_o(replay_lookup_addr),
       .replay_lookup_hit_i (replay_lookup_hit),
+      .home_lookup_addr_o  (home_lookup_addr),
+      .home_lookup_hit_i   (home_lookup_hit),
+      .bias_read_o         (bias_read),
+      .bias_granule_o      (bias_granule),
+      .bias_device_i       (bias_device),
+      .bias_blocked_i      (bias_blocked),
       .wbuf_read_valid_o   (wbuf_read_valid),
       .wbuf_read_port_o    (wbuf_read_port),
       .wbuf_read_slot_o    (wbuf_read_slot),
@@ -234,18 +271,23 @@ module tb_au_tag_pipe;
       .array_bank_ready_i  (array_bank_ready),
       .snoop_result_valid_o(),
       .snoop_result_o      (),
-      .array_snoop_valid_o (),
-      .array_snoop_o       (),
-      .array_snoop_ready_i ('1),
+      .array_snoop_valid_o (array_snoop_valid),
+      .array_snoop_o       (array_snoop),
+      .array_snoop_ready_i (slot_ready),
       .evict_snoop_valid_o (),
       .evict_snoop_o       (),
       .evict_snoop_ready_i (1'b1),
       .mshr_snoop_valid_o  (),
       .mshr_snoop_id_o     (),
       .mshr_snoop_addr_o   (),
-      .walk_range_i        ('0),
-      .walk_wb_valid_o     (),
-      .walk_wb_addr_o      (),
+      .home_slot_valid_i   (home_slot_valid),
+      .home_slot_ready_o   (home_slot_ready),
+      .home_slot_i         (home_slot),
+      .host_line_valid_o   (host_line_valid),
+      .host_line_o         (host_line),
+      .walk_range_i        (walk_range),
+      .walk_wb_valid_o     (walk_wb_valid),
+      .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid),
       .write_done_o        (write_done),
       .tag_write_valid_i   (tag_write_valid),
@@ -324,6 +366,74 @@ module tb_au_tag_pipe;
 
   // Data array contents by set and way
   line_data_t array_data[int];
+
+  // Device-memory window of the bench: one 2 MiB unit far above the host lines,
+  // with 64 KiB granules. Its own decode, apart from the RTL's.
+  localparam line_addr_t WindowBase = line_addr_t'(1) << 30;
+  localparam int unsigned WindowLines = 32768;
+  localparam int unsigned GranuleLines = 1024;
+  bit window_on = 1'b0;
+  bit granule_device[int];
+  int blocked_granule = -1;
+
+  function automatic bit in_window(line_addr_t addr);
+    return window_on && (addr >= WindowBase) && (addr - WindowBase < WindowLines);
+  endfunction
+
+  function automatic int granule_of(line_addr_t addr);
+    return int'((addr - WindowBase) / GranuleLines);
+  endfunction
+
+  function automatic bit device_line(line_addr_t addr);
+    return in_window(addr) && granule_device.exists(granule_of(addr)) &&
+        granule_device[granule_of(addr)];
+  endfunction
+
+  function automatic bit host_bias_line(line_addr_t addr);
+    return in_window(addr) && !device_line(addr);
+  endfunction
+
+  // Lines held by the stand-in of the device-memory home, with their timers
+  int home_held[line_addr_t];
+  line_addr_t home_release_pending[$];
+  bit home_on = 1'b0;
+
+  // Bias and home answers of the operation in S2, checked at its S3 result
+  typedef struct {
+    bit         valid;
+    line_addr_t addr;
+    bit         blocked;
+    bit         held;
+  } lookup_record_t;
+  lookup_record_t s1_record;
+  lookup_record_t s2_record;
+  lookup_record_t s3_record;
+  int granule_replays = 0;
+  int home_replays = 0;
+  int device_fills = 0;
+  int device_writes = 0;
+  int device_victims = 0;
+  int host_bias_misses = 0;
+  int block_timer = 0;
+
+  // Snoop slot stand-in and the lines returned to the home
+  typedef struct {
+    int            due;
+    snoop_return_t line;
+  } slot_read_t;
+  slot_read_t slot_reads[$];
+  logic [Banks-1:0] slot_ready;
+  au_dm_pkg::host_line_t host_lines[$];
+  int host_line_cycles[$];
+  pipe_result_t home_results[$];
+  int home_result_cycles[$];
+  bit s_slot_fire;
+  bit s_walk_fire;
+  bit s_host_fire;
+  bit s_walk_wb;
+  line_addr_t s_walk_wb_addr;
+  int blocks_ended = 0;
+  int bias_flips = 0;
 
   function automatic int array_index(line_addr_t addr, way_t way);
     return set_of(addr) * Ways + int'(way);
@@ -564,6 +674,82 @@ module tb_au_tag_pipe;
       check(array_bank_ready[int'(array_req.addr)%Banks] == 1'b1,
             "array request sent to a bank that was not ready");
     end
+
+    // Bias read of the operation in S1, answered by drive()
+    s3_record = s2_record;
+    s2_record = s1_record;
+    s1_record.valid = 1'b0;
+    check(bias_read == stage_valid[0], "bias read for every operation in S1");
+    if (stage_valid[0]) begin
+      s1_record.valid = 1'b1;
+      s1_record.addr = stage_addr[0];
+      s1_record.held = home_held.exists(stage_addr[0]);
+      s1_record.blocked = 1'b0;
+      check(home_lookup_addr == stage_addr[0], "home lookup with the line in S1");
+      if (in_window(stage_addr[0])) begin
+        check(int'(bias_granule) == granule_of(stage_addr[0]), $sformatf(
+              "bias read of granule %0d for line %h", bias_granule, stage_addr[0]));
+        s1_record.blocked = (granule_of(stage_addr[0]) == blocked_granule);
+      end
+    end
+
+    // Blocked granules and held lines replay, before any request is sent
+    if (result_valid && (result.op.source inside {SrcPort, SrcReplay}) && s3_record.valid) begin
+      check(s3_record.addr == result.op.addr, "bias answer belongs to the operation in S3");
+      if (s3_record.blocked) begin
+        check(
+            result.outcome == OutcomeReplay &&
+              (result.reason == WaitGranule || result.reason == WaitRetry),
+            $sformatf(
+            "operation on line %h of a blocked granule replays (outcome %0d why %0d)",
+            result.op.addr,
+            result.outcome,
+            result.reason
+            ));
+        check(
+            !mshr_alloc_valid && !evict_alloc_valid && !array_req_valid && !write_done_valid &&
+                !mshr_merge_valid,
+            "no request for an operation of a blocked granule");
+      end else if (s3_record.held) begin
+        check(
+            result.outcome == OutcomeReplay &&
+                (result.reason == WaitLine || result.reason == WaitRetry),
+            $sformatf("operation on line %h held by the home replays", result.op.addr));
+        check(
+            !mshr_alloc_valid && !evict_alloc_valid && !array_req_valid && !write_done_valid &&
+                !mshr_merge_valid,
+            "no request for an operation on a held line");
+      end
+    end
+
+    // Host accesses, their snoop slot reads and their lines
+    if (result_valid && result.op.source == SrcHost) begin
+      home_results.push_back(result);
+      home_result_cycles.push_back(cycle);
+    end
+    if (array_snoop_valid) begin
+      slot_read_t read;
+      int index;
+      index = array_index(array_snoop.addr, array_snoop.way);
+      check(array_snoop.tracker[SlotHomeBit], "home read through the snoop slot is tagged");
+      check(slot_ready[int'(array_snoop.addr)%Banks], "home read to a busy snoop slot");
+      check(array_data.exists(index), "home read of a way that was never written");
+      read.due = cycle + 3;
+      read.line = '0;
+      read.line.tracker = array_snoop.tracker;
+      read.line.poisoned = array_snoop.poisoned;
+      read.line.data = array_data.exists(index) ? array_data[index] : '0;
+      slot_reads.push_back(read);
+    end
+    s_slot_fire = home_slot_valid && home_slot_ready;
+    if (host_line_valid) begin
+      host_lines.push_back(host_line);
+      host_line_cycles.push_back(cycle);
+    end
+    s_walk_fire = walk_op_valid && walk_op_ready;
+    s_host_fire = host_op_valid && host_op_ready;
+    s_walk_wb = walk_wb_valid;
+    s_walk_wb_addr = walk_wb_addr;
     if (mshr_merge_valid && !mshr_merge_accept) begin
       check(!mshr_alloc_valid && !evict_alloc_valid && !array_req_valid,
             "a refused merge comes with another request");
@@ -670,8 +856,10 @@ module tb_au_tag_pipe;
       if (ret.victim) begin
         int id;
         id = int'(ret.evict);
-        check(evicts[id].valid && !evicts[id].has_data && evicts[id].alloc.kind == EvictDirty,
-              "victim data for an entry that expects none");
+        check(
+            evicts[id].valid && !evicts[id].has_data && (evicts[id].alloc.kind == EvictDirty ||
+              (evicts[id].alloc.kind == EvictDevice && evicts[id].alloc.data_from_array)),
+            "victim data for an entry that expects none");
         evicts[id].has_data = 1'b1;
         evicts[id].data = ret.data;
         evicts[id].poison = ret.error;
@@ -690,6 +878,22 @@ module tb_au_tag_pipe;
       end
       set = set_of(s_alloc.addr);
       check(id >= 0, "MSHR allocated while the file is full");
+      if (host_bias_line(s_alloc.addr)) begin
+        check(!s_alloc.has_way && !s_alloc.device, $sformatf(
+              "host-bias line %h allocated (way %0b device %0b)",
+              s_alloc.addr,
+              s_alloc.has_way,
+              s_alloc.device
+              ));
+        host_bias_misses++;
+      end else begin
+        check(s_alloc.device == device_line(s_alloc.addr), $sformatf(
+              "device flag %0b of the miss of line %h", s_alloc.device, s_alloc.addr));
+      end
+      if (s_alloc.device) begin
+        check(!s_alloc.upgrade && !s_alloc.to_evict, "device miss is no upgrade or write-out");
+        device_fills++;
+      end
       check(mshr_find(s_alloc.addr) < 0, $sformatf("second MSHR for line %h", s_alloc.addr));
       if (s_alloc.has_way) begin
         check(!reserved_in_set(set, -1) [s_alloc.way], $sformatf(
@@ -735,6 +939,17 @@ module tb_au_tag_pipe;
       check(!evicts[id].valid, "eviction entry allocated twice");
       check(evict_find(s_evict.addr) < 0, $sformatf(
             "second eviction entry for line %h", s_evict.addr));
+      if (s_evict.kind == EvictDevice) begin
+        check(device_line(s_evict.addr), $sformatf(
+              "device write of line %h outside the device-bias granules", s_evict.addr));
+        if (s_evict.data_from_array) device_victims++;
+        else device_writes++;
+      end else begin
+        check(!device_line(s_evict.addr), $sformatf(
+              "host message kind %0d for device-bias line %h", s_evict.kind, s_evict.addr));
+        check(!host_bias_line(s_evict.addr) || (s_evict.kind inside {EvictItoMWr, EvictWriteOut}),
+              $sformatf("host-bias line %h leaves as kind %0d", s_evict.addr, s_evict.kind));
+      end
       evicts[id].valid = 1'b1;
       evicts[id].alloc = s_evict;
       evicts[id].timer = 2 + rnd(12);
@@ -805,9 +1020,16 @@ module tb_au_tag_pipe;
       if (inject_pending.exists(set)) inject_pending.delete(set);
     end
 
-    // Scrub and snoop handshakes
+    // Scrub, snoop, host and walk handshakes
     if (s_scrub_fire) scrub_valid = 1'b0;
     if (s_snoop_fire) snoop_op_valid = 1'b0;
+    if (s_host_fire) host_op_valid = 1'b0;
+    if (s_walk_fire) walk_op_valid = 1'b0;
+
+    // Snoop slot lines leave in order, held while the pipeline refuses them
+    if (s_slot_fire) void'(slot_reads.pop_front());
+    home_slot_valid = (slot_reads.size() > 0) && (slot_reads[0].due <= cycle);
+    home_slot = (slot_reads.size() > 0) ? slot_reads[0].line : '0;
 
     drive();
   endtask
@@ -842,7 +1064,7 @@ module tb_au_tag_pipe;
         end
       end
       mshrs[id].final_write = 1'b1;
-      mshrs[id].grant = wrote ? StateM : (chance(50) ? StateS : StateE);
+      mshrs[id].grant = wrote ? StateM : (chance(50) && !mshrs[id].alloc.device) ? StateS : StateE;
     end else if (mshrs[id].alloc.to_evict) begin
       int evict;
       mshr_op_t op;
@@ -892,6 +1114,21 @@ module tb_au_tag_pipe;
         complete_write(alloc.port, alloc.slot, 1'b0, "ItoMWr");
         evicts[id].valid = 1'b0;
         evict_release_pending.push_back(evicts[id].alloc.addr);
+      end
+      EvictDevice: begin
+        if (alloc.data_from_array && evicts[id].has_data) begin
+          check(alloc.mask == '1, "device victim with a partial mask");
+          host_data[alloc.addr] = evicts[id].data;
+          host_poison[alloc.addr] = evicts[id].poison;
+          evicts[id].valid = 1'b0;
+          evict_release_pending.push_back(evicts[id].alloc.addr);
+        end else if (!alloc.data_from_array) begin
+          host_data[alloc.addr] = merge_bytes(host_data[alloc.addr], alloc.data, alloc.mask);
+          if (alloc.mask == '1) host_poison[alloc.addr] = 1'b0;
+          complete_write(alloc.port, alloc.slot, 1'b0, "device write");
+          evicts[id].valid = 1'b0;
+          evict_release_pending.push_back(evicts[id].alloc.addr);
+        end
       end
       EvictWriteOut: begin
         if (evicts[id].has_data) begin
@@ -971,6 +1208,77 @@ module tb_au_tag_pipe;
 
     // Inject tag errors into idle hot sets
     if (inject_on && chance(2)) inject_error();
+
+    // Bias answer for the operation now in S2. Outside the window the table
+    // answers for a meaningless granule, which the pipeline must ignore.
+    bias_device  = window_on && chance(50);
+    bias_blocked = (blocked_granule >= 0) && chance(50);
+    if (s1_record.valid && in_window(s1_record.addr)) begin
+      bias_device  = device_line(s1_record.addr);
+      bias_blocked = s1_record.blocked;
+    end
+
+    // Home stand-in: hold random window lines for a while, then release them
+    home_lookup_hit = home_held.exists(home_lookup_addr);
+    home_release_valid = 1'b0;
+    if (home_release_pending.size() > 0) begin
+      home_release_valid = 1'b1;
+      home_release_addr  = home_release_pending.pop_front();
+    end
+    foreach (home_held[addr]) begin
+      if (home_held[addr] > 0) home_held[addr]--;
+      else begin
+        home_release_pending.push_back(addr);
+        home_held.delete(addr);
+      end
+    end
+    if (home_on && chance(2)) begin
+      line_addr_t addr;
+      addr = pool[rnd(pool.size())];
+      if (device_line(addr) && !home_held.exists(addr)) home_held[addr] = 10 + rnd(80);
+    end
+    home_lookup_hit = home_held.exists(home_lookup_addr);
+
+    // Block a granule now and then, and end the block with a flip end pulse.
+    // A host-bias granule with nothing in flight may turn to device bias.
+    flip_end_valid  = 1'b0;
+    if (home_on && blocked_granule < 0 && chance(1)) begin
+      line_addr_t addr;
+      addr = pool[rnd(pool.size())];
+      if (in_window(addr)) begin
+        blocked_granule = granule_of(addr);
+        block_timer = 100 + rnd(300);
+      end
+    end else if (blocked_granule >= 0) begin
+      if (block_timer > 0) block_timer--;
+      else begin
+        bit busy;
+        busy = 1'b0;
+        foreach (mshrs[index]) begin
+          if (mshrs[index].valid && in_window(
+                  mshrs[index].alloc.addr
+              ) && granule_of(
+                  mshrs[index].alloc.addr
+              ) == blocked_granule)
+            busy = 1'b1;
+        end
+        foreach (evicts[index]) begin
+          if (evicts[index].valid && in_window(
+                  evicts[index].alloc.addr
+              ) && granule_of(
+                  evicts[index].alloc.addr
+              ) == blocked_granule)
+            busy = 1'b1;
+        end
+        if (!busy && !granule_device[blocked_granule] && chance(50)) begin
+          granule_device[blocked_granule] = 1'b1;
+          bias_flips++;
+        end
+        blocked_granule = -1;
+        flip_end_valid  = 1'b1;
+        blocks_ended++;
+      end
+    end
   endtask
 
   // Draw a new accelerator operation
@@ -1117,6 +1425,19 @@ module tb_au_tag_pipe;
         holders++;
       end
       if (evict_find(addr) >= 0) holders++;
+      if (host_bias_line(addr)) begin
+        for (int way = 0; way < Ways; way++) begin
+          if (peek_state(
+                  set, way
+              ) != StateI && peek_addr(
+                  set, way
+              ) == addr && !reserved_in_set(
+                  set, -1
+              ) [way]) begin
+            check(1'b0, $sformatf("%s: host-bias line %h is cached", when, addr));
+          end
+        end
+      end
       if (holders > 1) begin
         check(1'b0, $sformatf(
               "%s: line %h has %0d holders (mshr %0d evict %0d)",
@@ -1437,6 +1758,282 @@ module tb_au_tag_pipe;
     check(inject_pending.size() == 0, "every injected tag error was found and reported");
   endtask
 
+
+  // Device memory: turn the window on and add lines of device-bias and
+  // host-bias granules to the hot sets
+  task automatic window_setup();
+    int span;
+    int lines;
+    span  = (Sets > GranuleLines) ? Sets : GranuleLines;
+    lines = WindowLines / span;
+    if (lines > TagsPerSet) lines = TagsPerSet;
+    window_on = 1'b1;
+    cfg = '0;
+    cfg.dm_base = WindowBase;
+    cfg.dm_size = 20'd1;
+    for (int set = 1; set <= HotSets; set++) begin
+      for (int k = 0; k < lines; k++) begin
+        line_addr_t addr;
+        addr = WindowBase + line_addr_t'(k) * line_addr_t'(span) + line_addr_t'(set);
+        pool.push_back(addr);
+        granule_device[granule_of(addr)] = (k % 3 != 2);
+      end
+    end
+  endtask
+
+  function automatic line_addr_t pick_device_line(int skip);
+    foreach (pool[index]) begin
+      if (device_line(pool[index])) begin
+        if (skip == 0) return pool[index];
+        skip--;
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic int holding_way(line_addr_t addr);
+    for (int way = 0; way < Ways; way++) begin
+      if (peek_state(
+              set_of(addr), way
+          ) != StateI && peek_addr(
+              set_of(addr), way
+          ) == addr && !reserved_in_set(
+              set_of(addr), -1
+          ) [way])
+        return way;
+    end
+    return -1;
+  endfunction
+
+  // Run one port operation to the end
+  task automatic port_access(line_addr_t addr, bit write, policy_e policy);
+    line_op_t op;
+    op = '0;
+    op.addr = addr;
+    op.write = write;
+    op.full = write;
+    op.policy = policy;
+    op.slot = 2;
+    touch_line(addr);
+    single_op(op, random_line(), write ? '1 : '0);
+    run_cycles(150);
+    check(outstanding == 0, $sformatf("directed access to line %h completes", addr));
+  endtask
+
+  // Run one host access of the home and collect its outcome and line
+  task automatic host_access(op_kind_e kind, line_addr_t addr, int tracker,
+                             output pipe_result_t outcome, output int lines,
+                             output au_dm_pkg::host_line_t line, output int line_delay);
+    int waited;
+    home_results = {};
+    home_result_cycles = {};
+    host_lines = {};
+    host_line_cycles = {};
+    host_op = '0;
+    host_op.source = SrcHost;
+    host_op.kind = kind;
+    host_op.addr = addr;
+    host_op.full = 1'b1;
+    host_op.tracker = tracker_id_t'(tracker);
+    host_op_valid = 1'b1;
+    waited = 0;
+    while (home_results.size() == 0 && waited < 60) begin
+      step();
+      waited++;
+    end
+    check(home_results.size() == 1, $sformatf("host access to line %h decided once", addr));
+    outcome = (home_results.size() > 0) ? home_results[0] : '0;
+    run_cycles(30);
+    lines = host_lines.size();
+    line = (lines > 0) ? host_lines[0] : '0;
+    line_delay = (lines > 0 && home_result_cycles.size() > 0) ?
+        host_line_cycles[0] - home_result_cycles[0] : -1;
+  endtask
+
+  // Directed: host accesses of the device-memory home, decided in S3
+  task automatic test_home_ops();
+    line_addr_t dirty_line;
+    line_addr_t clean_line;
+    line_addr_t absent_line;
+    pipe_result_t outcome;
+    au_dm_pkg::host_line_t line;
+    int lines;
+    int delay;
+    int way;
+    bank_percent = 100;
+    mshr_percent = 100;
+    evict_percent = 100;
+    merge_percent = 100;
+    home_on = 1'b0;
+    dirty_line = pick_device_line(0);
+    clean_line = pick_device_line(1);
+    absent_line = pick_device_line(2);
+
+    // A modified line is read through the snoop slot and stays modified
+    port_access(dirty_line, 1'b1, PolicyWriteBack);
+    way = holding_way(dirty_line);
+    check(way >= 0 && peek_state(set_of(dirty_line), way) == StateM, "device write miss ends in M");
+    host_access(OpHostRead, dirty_line, 5, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeDone, "host read of a modified line is done");
+    check(lines == 1 && line.dirty && int'(line.tracker) == 5, $sformatf(
+          "host read of a modified line returns one dirty line (%0d lines)", lines));
+    check(line.data == golden_data[dirty_line], "host read returns the modified data");
+    way = holding_way(dirty_line);
+    check(way >= 0 && peek_state(set_of(dirty_line), way) == StateM, "host read keeps the line");
+
+    // A write takes the modified line out of the cache
+    host_access(OpHostWrite, dirty_line, 6, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeDone && lines == 1 && line.dirty && int'(line.tracker) == 6,
+          "host write of a modified line returns it dirty");
+    check(line.data == golden_data[dirty_line], "host write gets the modified data");
+    check(holding_way(dirty_line) < 0, "host write invalidates the cached copy");
+    host_data[dirty_line]   = line.data;
+    host_poison[dirty_line] = line.poison;
+
+    // A clean line answers at once without data, and a write drops it
+    port_access(clean_line, 1'b0, PolicyWriteBack);
+    way = holding_way(clean_line);
+    check(way >= 0 && peek_state(set_of(clean_line), way) == StateE,
+          "device read miss is granted E");
+    host_access(OpHostRead, clean_line, 7, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeDone && lines == 1 && !line.dirty && int'(line.tracker) == 7,
+          "host read of a clean line returns one clean line");
+    check(delay == 1, $sformatf("clean line follows its outcome by one cycle (%0d)", delay));
+    check(holding_way(clean_line) >= 0, "host read keeps the clean line");
+    host_access(OpHostWrite, clean_line, 8, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeDone && lines == 1 && !line.dirty,
+          "host write of a clean line returns it clean");
+    check(holding_way(clean_line) < 0, "host write invalidates the clean copy");
+
+    // A miss answers clean
+    host_access(OpHostRead, absent_line, 9, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeDone && lines == 1 && !line.dirty,
+          "host read of an absent line returns one clean line");
+
+    // A line with a miss in flight retries
+    mshr_latency = 200;
+    begin
+      line_op_t op;
+      op = '0;
+      op.addr = clean_line;
+      op.policy = PolicyWriteBack;
+      op.slot = 3;
+      single_op(op, '0, '0);
+    end
+    run_cycles(12);
+    check(mshr_find(clean_line) >= 0, "directed miss is in flight");
+    host_access(OpHostRead, clean_line, 10, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeRetry && lines == 0,
+          "host access to a line with a miss in flight retries without a line");
+    run_cycles(300);
+    mshr_latency = 30;
+    check(outstanding == 0, "directed miss beside a host access completes");
+
+    // A busy snoop slot makes the read of a modified line retry
+    port_access(dirty_line, 1'b1, PolicyWriteBack);
+    slot_ready = '0;
+    host_access(OpHostRead, dirty_line, 11, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeRetry && lines == 0,
+          "host read of a modified line retries while the snoop slot is busy");
+    slot_ready = '1;
+    host_access(OpHostRead, dirty_line, 11, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeDone && lines == 1 && line.data == golden_data[dirty_line],
+          "host read succeeds once the snoop slot is free");
+    bank_percent  = 85;
+    mshr_percent  = 90;
+    evict_percent = 90;
+    merge_percent = 90;
+  endtask
+
+  // Run one walk step to its result
+  task automatic walk_step(op_kind_e kind, line_addr_t addr, output pipe_result_t outcome,
+                           output int evictions, output int reports);
+    int start_evicts;
+    int waited;
+    start_evicts = evicts_allocated;
+    walk_range = '{base: addr, last: addr, by_set: 1'b0};
+    walk_op = '0;
+    walk_op.source = SrcWalk;
+    walk_op.kind = kind;
+    walk_op.addr = addr;
+    walk_op_valid = 1'b1;
+    reports = 0;
+    outcome = '0;
+    waited = 0;
+    while (waited < 40) begin
+      step();
+      waited++;
+      if (s_walk_wb) begin
+        reports++;
+        check(s_walk_wb_addr == addr, "walk step reports its own line");
+      end
+      if (s_result_valid && s_result.op.source == SrcWalk) outcome = s_result;
+    end
+    evictions = evicts_allocated - start_evicts;
+    run_cycles(40);
+  endtask
+
+  // Directed: walk steps write device-bias lines back to memory
+  task automatic test_walk_device();
+    line_addr_t line;
+    pipe_result_t outcome;
+    int evictions;
+    int reports;
+    int way;
+    int start_victims;
+    bank_percent = 100;
+    evict_percent = 100;
+    line = pick_device_line(3);
+
+    // Clean keeps a written-back device line in E
+    port_access(line, 1'b1, PolicyWriteBack);
+    start_victims = device_victims;
+    walk_step(OpWalkClean, line, outcome, evictions, reports);
+    check(outcome.outcome == OutcomeDone, "walk clean of a modified device line is done");
+    check(evictions == 1 && device_victims == start_victims + 1 && reports == 1,
+          "walk clean writes the device line back once and reports it");
+    way = holding_way(line);
+    check(way >= 0 && peek_state(set_of(line), way) == StateE, "walk clean keeps the line in E");
+    check(host_data[line] == golden_data[line], "device write-back reaches memory");
+
+    // Flush drops a clean device line without a message
+    walk_step(OpWalkFlush, line, outcome, evictions, reports);
+    check(outcome.outcome == OutcomeDone && evictions == 0 && reports == 0,
+          "walk flush drops a clean device line silently");
+    check(holding_way(line) < 0, "walk flush invalidates the clean device line");
+
+    // Flush writes a modified device line back and invalidates it
+    port_access(line, 1'b1, PolicyWriteBack);
+    start_victims = device_victims;
+    walk_step(OpWalkFlush, line, outcome, evictions, reports);
+    check(
+        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
+            device_victims == start_victims + 1,
+        "walk flush writes a modified device line back");
+    check(holding_way(line) < 0, "walk flush invalidates the modified device line");
+    check(host_data[line] == golden_data[line], "flushed device data reaches memory");
+    bank_percent  = 85;
+    evict_percent = 90;
+  endtask
+
+  // Directed: direct accesses to a device-bias line go to memory
+  task automatic test_direct_device();
+    line_addr_t line;
+    int start_writes;
+    int start_fills;
+    line = pick_device_line(4);
+    port_access(line, 1'b1, PolicyWriteBack);
+    start_writes = device_writes;
+    start_fills  = device_fills;
+    port_access(line, 1'b1, PolicyDirect);
+    check(holding_way(line) < 0, "direct write evicts the cached device line");
+    check(device_writes == start_writes + 1, "direct write goes to memory as a device write");
+    check(host_data[line] == golden_data[line], "direct write data reaches memory");
+    port_access(line, 1'b0, PolicyDirect);
+    check(device_fills == start_fills + 1 && holding_way(line) < 0,
+          "direct read reads memory without allocating");
+  endtask
+
   task automatic random_phase(string name, int cycles);
     int start_accepted;
     start_accepted = accepted;
@@ -1492,6 +2089,24 @@ module tb_au_tag_pipe;
     wbuf_mask = '0;
     foreach (mshrs[id]) mshrs[id].valid = 1'b0;
     foreach (evicts[id]) evicts[id].valid = 1'b0;
+    cfg = '0;
+    bias_device = 1'b0;
+    bias_blocked = 1'b0;
+    flip_end_valid = 1'b0;
+    home_lookup_hit = 1'b0;
+    home_release_valid = 1'b0;
+    home_release_addr = '0;
+    host_op_valid = 1'b0;
+    host_op = '0;
+    walk_op_valid = 1'b0;
+    walk_op = '0;
+    walk_range = '0;
+    home_slot_valid = 1'b0;
+    home_slot = '0;
+    slot_ready = '1;
+    s1_record = '{default: '0};
+    s2_record = '{default: '0};
+    s3_record = '{default: '0};
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1540,6 +2155,28 @@ module tb_au_tag_pipe;
     $display("phase: scrub");
     test_scrub();
     check_tags("end");
+
+    $display("phase: device memory, directed");
+    window_setup();
+    test_home_ops();
+    test_walk_device();
+    test_direct_device();
+    check_final_contents();
+    $display("phase: device memory under traffic");
+    home_on = 1'b1;
+    random_phase("device memory", RandomCycles);
+    home_on = 1'b0;
+    while (blocked_granule >= 0 || home_held.size() > 0) step();
+    drain("device memory tail");
+    check_final_contents();
+    check_tags("device memory end");
+    $display(
+        "summary: device memory: %0d fills, %0d writes, %0d victims, %0d host-bias misses, %0d blocks, %0d flips",
+        device_fills, device_writes, device_victims, host_bias_misses, blocks_ended, bias_flips);
+    check(device_fills > 0 && device_writes > 0 && device_victims > 0 && host_bias_misses > 0,
+          "device-memory traffic reached fills, writes, victims and host-bias misses");
+    check(replay_reason_count[WaitGranule] > 0 && blocks_ended > 0,
+          "operations waited for blocked granules");
 
     $display("summary: %0d operations (%0d reads, %0d writes), %0d MSHRs, %0d merges, %0d upgrades",
              accepted, reads_done, writes_done, mshrs_allocated, merges_accepted, upgrades);
