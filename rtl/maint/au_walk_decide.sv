@@ -124,7 +124,7 @@ module au_walk_decide
     evict_alloc_o.addr = line;
     evict_alloc_o.kind = device ? EvictDevice : (state == StateM) ? EvictDirty :
         (state == StateE) ? EvictClean : EvictCleanNoData;
-    evict_alloc_o.mask = '1;
+    evict_alloc_o.mask = device ? '1 : '0;
     evict_alloc_o.data_from_array = reads_data;
     evict_alloc_o.poison = poisons_i[way];
     array_req_o = '0;

@@ -249,7 +249,7 @@ module au_tag_decide
         plan_evict.addr = op_i.addr;
         plan_evict.kind = device ? EvictDevice : (hit_state == StateM) ? EvictDirty :
             EvictCleanNoData;
-        plan_evict.mask = '1;
+        plan_evict.mask = device ? '1 : '0;
         plan_evict.data_from_array = (hit_state == StateM);
         plan_evict.poison = hit_poison;
         plan_array = (hit_state == StateM);
@@ -295,7 +295,7 @@ module au_tag_decide
       plan_evict.addr = {tags_i[victim_way], op_i.addr[SetBits-1:0]};
       plan_evict.kind = victim_device ? EvictDevice : (victim_state == StateM) ? EvictDirty :
           victim_reads ? EvictClean : EvictCleanNoData;
-      plan_evict.mask = '1;
+      plan_evict.mask = victim_device ? '1 : '0;
       plan_evict.data_from_array = victim_reads;
       plan_evict.poison = poisons_i[victim_way];
       plan_evict.port = '0;
