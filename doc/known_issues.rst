@@ -16,36 +16,19 @@ Features not built
    * - Feature
      - State
    * - Bias table and flip engine at the top level
-     - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` it is
-       connected to the register block, the error log and the walker, so a
-       bias query is answered and a flip to host bias walks its granule, but
-       a flip to device bias is taken and never ends. The rest of its
-       pipeline side (the S1 bias read,
-       ``WaitGranule`` for blocked granules, the MSHR, eviction and home
-       checks against the blocked granule, and the recall requests and their
-       GOs in the host agent) is not built yet. No top-level test flips a
-       granule.
-   * - Device-memory lines in walks
-     - The walk step decision in S3 (``au_walk_decide``) treats every line as
-       host memory: a dirty line leaves as DirtyEvict and every handled line
-       is invalidated. The device-memory write-back through the cache-path
-       master, and a clean that keeps a device-memory line in E, wait for the
-       device-memory home and the memory ports. Until they exist no
-       device-memory line can be cached.
-   * - Device-bias flows of the home
-     - The home issues ``OpHostRead`` and ``OpHostWrite`` and takes their S3
-       outcome and line, but the tag pipeline has no ``SrcHost`` branch yet,
-       so the home's host operation port is left unconnected in the top
-       level. Until it is, an M2S request to a device-bias granule waits in
-       its tracker. No granule can reach device bias yet, because a flip to
-       device bias never ends (see the bias table above).
-   * - Cache-path clients and the accelerator-side bias lookup
-     - The MSHR file (device-bias fills), the eviction buffer
-       (``EvictDevice`` write-backs) and device-memory-direct accesses are
-       not connected to the cache-path master yet, so it stays idle. The
-       tag pipeline reads no bias bit yet, so an accelerator access inside
-       the window is treated as host bias. Both wait for the pipeline side
-       of the bias table.
+     - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` the tag
+       pipeline reads its bias in S1 and replays accelerator operations to a
+       blocked granule until the flip ends. The MSHR and eviction checks
+       against the blocked granule and the recall requests and their GOs in
+       the host agent are not connected at the top level yet, so a flip to
+       device bias is taken and never ends.
+   * - Cache-path clients
+     - The tag pipeline decides device-bias misses, write-backs and direct
+       accesses (``device`` MSHRs and ``EvictDevice`` entries), but the MSHR
+       file and the eviction buffer are not connected to the cache-path
+       master yet, so it stays idle. No granule reaches device bias before
+       the recalls are connected, so no such request is made at the top
+       level yet.
    * - Coverage, formal and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Synthesis of the whole block

@@ -1,5 +1,7 @@
 // Device coherency engine top level
 
+`include "au_assert.svh"
+
 module au_dcoh
   import au_pkg::*;
   import au_cxl_pkg::*;
@@ -768,6 +770,8 @@ module au_dcoh
   assign home_slot_valid = snoop_return_valid && snoop_return.tracker[SlotHomeBit];
   assign snoop_return_ready = snoop_return.tracker[SlotHomeBit] ? home_slot_ready :
       snoop_array_ready;
+
+  `AU_ASSERT_INIT(snoop_trackers_below_home_bit, Cfg.H2dReqCredits <= (1 << SlotHomeBit))
 
   // Snoop engine
   au_snoop #(
