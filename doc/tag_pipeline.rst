@@ -256,3 +256,31 @@ operation that replays after a matching release or any flip end is ready at
 once, so no wake-up is lost. The
 backstop tick covers an MSHR file or eviction buffer that refuses an
 allocation without a release to follow.
+
+Unit test
+---------
+
+``dv/unit/tag/run.sh`` runs ``tb_au_tag_pipe`` (the arbiter and the tag
+pipeline together) on the large and small builds and on a tiny point with 4
+ways, 16 sets, two ports and four replay entries. The bench stands in for
+the MSHR file, the eviction buffer, the data array, the bias table and the
+device-memory home, and keeps its own reference of every line. It checks
+each read's data, each write's completion, the tag array against its tables
+and the final contents of every line.
+
+The device-memory phases turn on a window of one 2 MiB unit with 64 KiB
+granules, decoded by the bench itself, with two thirds of the granules in
+device bias. Directed cases cover the host accesses of the home (a dirty
+line read through the snoop slot and kept, a write that takes it, clean and
+absent lines answered one cycle after the decision, retries behind a miss
+in flight and a busy snoop slot), walk clean and flush of device lines, and
+direct accesses to a device-bias line. Under random traffic the bench then
+blocks a granule now and then and ends the block with a flip end, holds
+random lines as the home would and releases them later, and turns idle
+host-bias granules to device bias. It checks that an operation whose bias
+answer showed its granule blocked, or whose line the home held, replays
+without any request, that a host-bias line is never allocated or cached,
+and that device-bias lines fill, write and leave as ``EvictDevice`` without
+a host request. The bench never flips a granule to host bias, because that
+needs the flush walk of the real flip engine. That flow runs only in the
+top-level tests.
