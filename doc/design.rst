@@ -46,10 +46,9 @@ Memory ports        ``au_mem_port``        Cache-path and host-path AXI4 masters
 
 The snoop engine, the register block, the bias table and flip engine, the
 walker and maintenance engine, the device-memory home and the memory ports
-are described in their own chapters. The device-bias flows of the home and
-the pipeline side of bias flips are specified in the interface
-specification but not built yet, and the ports they need are tied idle in
-``au_dcoh`` (see Known issues).
+are described in their own chapters. The tag pipeline reads the bias of
+every operation and decides the home's host accesses and the device-bias
+flows in S3 (see Request arbiter and tag pipeline).
 
 Shared definitions live in two packages. ``au_pkg`` holds the build
 configuration (``au_cfg_t`` with the ``AuCfgLarge`` and ``AuCfgSmall``
@@ -70,9 +69,10 @@ S0        The arbiter picks one source: snoop, host access, walk step,
           nothing to a set that has an operation in S1 to S4 or a fill tag
           write pending, and admits a port operation only while the free
           replay slots outnumber the port operations in S0 to S3.
-S1        The tag set and PLRU bits are read. The line address is compared
-          with every MSHR, eviction entry and replay entry, and the port's
-          write buffer is read for a write.
+S1        The tag set, the PLRU bits and the bias bit are read. The line
+          address is compared with every MSHR, eviction entry, replay entry
+          and line held by the device-memory home, and the port's write
+          buffer is read for a write.
 S2        Raw tags are compared with reserved ways masked, while the SECDED
           syndromes are computed.
 S3        Decision: hit, merge, allocate, evict or replay. A snoop is
