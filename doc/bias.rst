@@ -19,7 +19,8 @@ waits for both.
 
 The tag pipeline reads the bias beside the tag set in S1, one cycle after
 the arbiter's pick, because the granule number needs the window base
-subtracted and S0 has no time left for it. The answer is read in S2 and
+subtracted and S0 has no time left for it. Only lines inside the window are
+read, since other lines have no granule. The answer is read in S2 and
 used in S3. ``DrainCycles`` covers the two stages from the answer to the
 decision.
 

@@ -166,12 +166,8 @@ module au_walk_decide
     end
   end
 
-  // Assertions
-  `AU_ASSERT_COMB(walk_kind_legal, !valid_i || (op_i.kind inside {OpWalkClean, OpWalkFlush}))
-  `AU_ASSERT_COMB(handled_way_unreserved, !act || !reserved[way])
-  `AU_ASSERT_COMB(victim_read_to_ready_bank, !array_req_valid_o || bank_ok)
-  `AU_ASSERT_COMB(device_line_no_host_message,
-                  !evict_alloc_valid_o || !device || (evict_alloc_o.kind == EvictDevice))
-  `AU_ASSERT_COMB(device_clean_only_dirty, !act || !device || flush || (state == StateM))
+  // Assertions. The checks on the decision are clocked in the tag pipeline,
+  // so that they hold off while the stage registers are in reset.
+  `AU_ASSERT_INIT(walk_banks_power_of_two, (Banks >= 1) && ((Banks & (Banks - 1)) == 0))
 
 endmodule

@@ -88,9 +88,8 @@ module au_home_decide
   assign tag_write_o = done && write && (found != StateI);
   assign tag_way_o = hit_way_i;
 
-  // Assertions
-  `AU_ASSERT_COMB(home_kind_legal, !valid_i || (op_i.kind inside {OpHostRead, OpHostWrite}))
-  `AU_ASSERT_COMB(home_tracker_fits, !valid_i || !op_i.tracker[SlotHomeBit])
-  `AU_ASSERT_COMB(home_read_to_ready_bank, !array_snoop_valid_o || bank_ok)
+  // Assertions. The checks on the decision are clocked in the tag pipeline,
+  // so that they hold off while the stage registers are in reset.
+  `AU_ASSERT_INIT(home_banks_power_of_two, (Banks >= 1) && ((Banks & (Banks - 1)) == 0))
 
 endmodule

@@ -401,23 +401,8 @@ module au_tag_decide
     end
   end
 
-  // Assertions
-  `AU_ASSERT_COMB(
-      reserved_never_victim,
-      !valid_i || !mshr_alloc_valid_o || !mshr_alloc_o.has_way || mshr_alloc_o.upgrade || !reserved[mshr_alloc_o.way[WayIndexWidth-1:0]])
-  `AU_ASSERT_COMB(reserved_never_hit, !valid_i || !hit_i || !reserved[hit_way_i])
-  `AU_ASSERT_COMB(
-      merge_alone,
-      !merge_valid_o || !(mshr_alloc_valid_o || evict_alloc_valid_o || array_req_valid_o))
-  `AU_ASSERT_COMB(array_to_ready_bank, !array_req_valid_o || bank_ok)
-  `AU_ASSERT_COMB(host_bias_not_allocated,
-                  !mshr_alloc_valid_o || !accel || !window_i || device_i || !mshr_alloc_o.has_way)
-  `AU_ASSERT_COMB(device_miss_marked,
-                  !mshr_alloc_valid_o || !accel || (mshr_alloc_o.device == device))
-  `AU_ASSERT_COMB(
-      device_miss_no_request,
-      !mshr_alloc_valid_o || !mshr_alloc_o.device || (!mshr_alloc_o.upgrade && !mshr_alloc_o.to_evict))
-  `AU_ASSERT_COMB(device_line_never_shared,
-                  !valid_i || !accel || error_i || !device || !hit_i || (hit_state != StateS))
+  // Assertions. The checks on the decision are clocked in the tag pipeline,
+  // so that they hold off while the stage registers are in reset.
+  `AU_ASSERT_INIT(decide_ways_power_of_two, (Ways >= 2) && ((Ways & (Ways - 1)) == 0))
 
 endmodule

@@ -142,6 +142,7 @@ module au_tag_pipe
   mshr_lookup_t s2_mshr_q;
   evict_lookup_t s2_evict_q;
   logic s2_replay_hit_q;
+  logic s1_window;
   logic s2_window_q;
   logic s2_home_hit_q;
 
@@ -275,7 +276,8 @@ module au_tag_pipe
   assign evict_lookup_addr_o = s1_op_q.addr;
   assign replay_lookup_addr_o = s1_op_q.addr;
   assign home_lookup_addr_o = s1_op_q.addr;
-  assign bias_read_o = s1_valid_q;
+  assign s1_window = au_mem_pkg::in_window(s1_op_q.addr, cfg_i, Cfg.BiasGranules);
+  assign bias_read_o = s1_valid_q && s1_window;
   assign bias_granule_o = au_mem_pkg::granule_of(s1_op_q.addr, cfg_i);
   assign wbuf_read_valid_o = s1_valid_q && accel_source(
       s1_op_q.source
@@ -683,7 +685,7 @@ module au_tag_pipe
       s2_mshr_q <= mshr_lookup_i;
       s2_evict_q <= evict_lookup_i;
       s2_replay_hit_q <= replay_lookup_hit_i;
-      s2_window_q <= au_mem_pkg::in_window(s1_op_q.addr, cfg_i, Cfg.BiasGranules);
+      s2_window_q <= s1_window;
       s2_home_hit_q <= home_lookup_hit_i;
       s3_op_q <= s2_op_q;
       s3_mshr_q <= s2_mshr_q;
@@ -723,8 +725,11 @@ module au_tag_pipe
 `ifndef SYNTHESIS
   logic [MaxTrackers-1:0] lines_owed_q;
   logic home_done;
+  logic [Ways-1:0] s3_reserved;
 
-  assign home_done = home_s3 && (home_result.outcome == OutcomeDone);
+  assign s3_reserved = s3_mshr_q.reserved_ways[Ways-1:0];
+
+  assign home_done   = home_s3 && (home_result.outcome == OutcomeDone);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -767,6 +772,31 @@ module au_tag_pipe
       upgrade_held_in_s,
       (snoop_s3 && !s3_error_q && s3_mshr_q.hit && !s3_mshr_q.has_go && !s3_mshr_q.no_way && (s3_states[s3_mshr_q.way[WayIndexWidth-1:0]] != StateI) && (s3_tags[s3_mshr_q.way[WayIndexWidth-1:0]] == tag_of(
       s3_op_q.addr))) |-> (s3_states[s3_mshr_q.way[WayIndexWidth-1:0]] == StateS))
+  `AU_ASSERT(
+      reserved_never_victim,
+      (mshr_alloc_valid_o && mshr_alloc_o.has_way && !mshr_alloc_o.upgrade) |-> !s3_reserved[mshr_alloc_o.way[WayIndexWidth-1:0]])
+  `AU_ASSERT(reserved_never_hit, (s3_valid_q && s3_hit_q) |-> !s3_reserved[s3_hit_way_q])
+  `AU_ASSERT(
+      merge_alone,
+      mshr_merge_valid_o |-> !(mshr_alloc_valid_o || decide_evict_valid || decide_array_valid))
+  `AU_ASSERT(array_to_ready_bank, array_req_valid_o |-> array_bank_ready_i[s3_op_q.addr[$clog2
+                                  (Banks)-1:0]])
+  `AU_ASSERT(device_miss_marked, (mshr_alloc_valid_o && accel_source(s3_op_q.source
+                                 )) |-> (mshr_alloc_o.device == (s3_window_q && s3_device_q)))
+  `AU_ASSERT(
+      device_line_never_shared,
+      (s3_valid_q && accel_source(s3_op_q.source
+      ) && !s3_error_q && s3_window_q && s3_device_q && s3_hit_q) |-> (s3_states[s3_hit_way_q] != StateS))
+  `AU_ASSERT(home_kind_legal, home_s3 |-> (s3_op_q.kind inside {OpHostRead, OpHostWrite}))
+  `AU_ASSERT(home_tracker_fits, home_s3 |-> !s3_op_q.tracker[SlotHomeBit])
+  `AU_ASSERT(walk_kind_legal, walk_s3 |-> (s3_op_q.kind inside {OpWalkClean, OpWalkFlush}))
+  `AU_ASSERT(walk_way_unreserved, walk_tag_write |-> !s3_reserved[walk_tag_way])
+  `AU_ASSERT(
+      walk_device_no_host_message,
+      (walk_evict_valid && s3_way_window_q[walk_tag_way]) |-> (walk_evict.kind == EvictDevice))
+  `AU_ASSERT(
+      walk_clean_device_only_dirty,
+      (walk_tag_write && s3_way_window_q[walk_tag_way] && (s3_op_q.kind == OpWalkClean)) |-> (s3_states[walk_tag_way] == StateM))
   `AU_ASSERT(
       home_decides_alone,
       home_s3 |-> !decide_tag_write && !snoop_tag_write && !decide_evict_valid && !decide_array_valid && !walk_tag_write && !mshr_alloc_valid_o && !mshr_merge_valid_o)

@@ -679,7 +679,8 @@ module tb_au_tag_pipe;
     s3_record = s2_record;
     s2_record = s1_record;
     s1_record.valid = 1'b0;
-    check(bias_read == stage_valid[0], "bias read for every operation in S1");
+    check(bias_read == (stage_valid[0] && in_window(stage_addr[0])),
+          "bias read for every operation in S1 inside the window");
     if (stage_valid[0]) begin
       s1_record.valid = 1'b1;
       s1_record.addr = stage_addr[0];
