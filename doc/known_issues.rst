@@ -163,6 +163,11 @@ Weaknesses
      - A set step compares the line of every way with both ends of the range
        in S3, after the tag read. This path has not been through synthesis
        and may have to move to S2, beside the tag compare.
+   * - Window tests in S1 and S2
+     - The tag pipeline tests the operation's line against the device-memory
+       window in S1 and the line of every way in S2, beside the tag compare,
+       and computes the granule number for the bias read in S1. These paths
+       have not been through synthesis.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many
