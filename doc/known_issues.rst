@@ -15,20 +15,6 @@ Features not built
 
    * - Feature
      - State
-   * - Bias table and flip engine at the top level
-     - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` the tag
-       pipeline reads its bias in S1 and replays accelerator operations to a
-       blocked granule until the flip ends. The MSHR and eviction checks
-       against the blocked granule and the recall requests and their GOs in
-       the host agent are not connected at the top level yet, so a flip to
-       device bias is taken and never ends.
-   * - Cache-path clients
-     - The tag pipeline decides device-bias misses, write-backs and direct
-       accesses (``device`` MSHRs and ``EvictDevice`` entries), but the MSHR
-       file and the eviction buffer are not connected to the cache-path
-       master yet, so it stays idle. No granule reaches device bias before
-       the recalls are connected, so no such request is made at the top
-       level yet.
    * - Coverage, formal and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Synthesis of the whole block
@@ -45,29 +31,9 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 15 55
-
-   * - Test
-     - Builds
-     - Reason
-   * - ``dm_host_bias_partial_write``
-     - large, small
-     - The accelerator's partial write to a host-bias device-memory line is
-       answered, but the host's M2S read of the line that follows gets no
-       S2M response before the cycle limit. The cause is not analysed yet.
-       The host-bias read path itself passes in ``dm_host_traffic``.
-   * - Device-memory tests that flip to device bias
-     - large, small
-     - The flip engine does not send its recalls yet, so a software flip to
-       device bias is taken and never reported. ``dm_flip_writes_in_flight``
-       waits for it until its cycle limit. This also stops
-       ``dm_random_mixed``, ``dm_flip_cancel``, ``dm_flip_cancel_trackers``,
-       ``dm_writeback_host_read``, ``dm_flip_d2h_starved``,
-       ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``,
-       which either wait for the watchdog or run to the cycle limit of
-       400,000 cycles.
+No test of the CI lists is marked as a known failure. The device-memory
+tests (``dm_``) pass on seed 1 of both builds (``bash dv/run_top.sh --build
+large --list ci`` and the same for small).
 
 Targets not measured
 --------------------
@@ -173,6 +139,16 @@ Weaknesses
        Under heavy miss traffic to one set the step can be retried many
        times. Progress relies on the misses of that set ending, and no test
        measures the longest wait.
+   * - Device-bias misses behind a waiting memory read
+     - The MSHR file sends the memory reads of device-bias misses in
+       allocation order. A read that the memory port holds back behind an
+       outstanding write of its line also holds back the reads and grants of
+       later device-bias misses until that write's B arrives. No test
+       measures this wait.
+   * - Device-memory write rate of the eviction buffer
+     - The eviction buffer reads one line for the memory master every second
+       cycle at most, and pulled D2H data takes turns with it. The rate of a
+       flip's or a walk's write-backs is not measured.
    * - Flip of a granule that already has the bias asked for
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host

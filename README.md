@@ -54,12 +54,10 @@ host's snoops against the array, the MSHRs and the eviction buffer, and the
 top-level snoop tests run with the testbench's second caching agent on. The APB register block with its error log and interrupt is built and
 connected. The walker and the maintenance engine clean and invalidate by
 range and for the whole cache at the top level. The device-memory home and
-the memory ports answer M2S requests at the top level. The bias table and
-flip engine are built and connected to the registers, the walker and the
-home, but the pipeline side of bias flips and the device-bias flows are not
-built yet, so no granule can reach device bias and the device-memory tests
-are known failures. The known-issues list in the documents gives everything
-that is missing or open.
+the memory ports answer M2S requests at the top level. Bias flips run both
+ways, and device-bias lines are cached, filled and written back through the
+cache-path memory master without host messages. The known-issues list in the
+documents gives everything that is missing or open.
 
 | Part | State |
 |---|---|
@@ -67,10 +65,10 @@ that is missing or open.
 | Snoop engine | Built; unit test and top-level snoop tests pass on both builds |
 | Register block: APB4 slave, register map, error log, interrupt | Built; unit test and top-level tests pass on both builds |
 | Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; device-memory lines are walked as host memory |
-| Bias table and flip engine | Built; unit test passes; the pipeline side (S1 bias read, blocked granules, recalls) is not built, so a flip to device bias does not end |
-| Device-memory home, memory ports | Built; unit tests pass; at the top level the M2S path and the host-path master run, the device-bias flows and the cache-path clients are not connected |
+| Bias table and flip engine | Built; unit test and top-level device-memory tests pass on both builds |
+| Device-memory home, memory ports | Built; unit tests and top-level device-memory tests pass on both builds |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
-| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters and memory slaves | Built; the device-memory tests are in the lists as known failures |
+| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters and memory slaves | Built |
 
 ## Features
 
