@@ -31,9 +31,29 @@ Features not built
 Failing tests
 -------------
 
-No test of the CI lists is marked as a known failure. The device-memory
-tests (``dm_``) pass on seed 1 of both builds (``bash dv/run_top.sh --build
-large --list ci`` and the same for small).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Builds
+     - Reason
+   * - ``dm_host_bias_partial_write``
+     - large, small
+     - The accelerator's partial write to a host-bias device-memory line is
+       answered, but the host's M2S read of the line that follows gets no
+       S2M response before the cycle limit. The cause is not analysed yet.
+       The host-bias read path itself passes in ``dm_host_traffic``.
+   * - Device-memory tests that flip to device bias
+     - large, small
+     - The flip engine does not send its recalls yet, so a software flip to
+       device bias is taken and never reported. ``dm_flip_writes_in_flight``
+       waits for it until its cycle limit. This also stops
+       ``dm_random_mixed``, ``dm_flip_cancel``, ``dm_flip_cancel_trackers``,
+       ``dm_writeback_host_read``, ``dm_flip_d2h_starved``,
+       ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``,
+       which either wait for the watchdog or run to the cycle limit of
+       400,000 cycles.
 
 Targets not measured
 --------------------

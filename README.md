@@ -65,10 +65,10 @@ documents gives everything that is missing or open.
 | Snoop engine | Built; unit test and top-level snoop tests pass on both builds |
 | Register block: APB4 slave, register map, error log, interrupt | Built; unit test and top-level tests pass on both builds |
 | Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; device-memory lines are walked as host memory |
-| Bias table and flip engine | Built; unit test and top-level device-memory tests pass on both builds |
-| Device-memory home, memory ports | Built; unit tests and top-level device-memory tests pass on both builds |
+| Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways |
+| Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
-| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters and memory slaves | Built |
+| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters and memory slaves | Built; the state of the device-memory tests is in the known-issues list |
 
 ## Features
 
