@@ -15,37 +15,6 @@ Features not built
 
    * - Feature
      - State
-   * - Bias table and flip engine at the top level
-     - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` it is
-       connected to the register block, the error log and the walker, so a
-       bias query is answered and a flip to host bias walks its granule, but
-       a flip to device bias is taken and never ends. The rest of its
-       pipeline side (the S1 bias read,
-       ``WaitGranule`` for blocked granules, the MSHR, eviction and home
-       checks against the blocked granule, and the recall requests and their
-       GOs in the host agent) is not built yet. No top-level test flips a
-       granule.
-   * - Device-memory lines in walks
-     - The walk step decision in S3 (``au_walk_decide``) treats every line as
-       host memory: a dirty line leaves as DirtyEvict and every handled line
-       is invalidated. The device-memory write-back through the cache-path
-       master, and a clean that keeps a device-memory line in E, wait for the
-       device-memory home and the memory ports. Until they exist no
-       device-memory line can be cached.
-   * - Device-bias flows of the home
-     - The home issues ``OpHostRead`` and ``OpHostWrite`` and takes their S3
-       outcome and line, but the tag pipeline has no ``SrcHost`` branch yet,
-       so the home's host operation port is left unconnected in the top
-       level. Until it is, an M2S request to a device-bias granule waits in
-       its tracker. No granule can reach device bias yet, because a flip to
-       device bias never ends (see the bias table above).
-   * - Cache-path clients and the accelerator-side bias lookup
-     - The MSHR file (device-bias fills), the eviction buffer
-       (``EvictDevice`` write-backs) and device-memory-direct accesses are
-       not connected to the cache-path master yet, so it stays idle. The
-       tag pipeline reads no bias bit yet, so an accelerator access inside
-       the window is treated as host bias. Both wait for the pipeline side
-       of the bias table.
    * - Coverage, formal and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Synthesis of the whole block
@@ -180,11 +149,26 @@ Weaknesses
      - A set step compares the line of every way with both ends of the range
        in S3, after the tag read. This path has not been through synthesis
        and may have to move to S2, beside the tag compare.
+   * - Window tests in S1 and S2
+     - The tag pipeline tests the operation's line against the device-memory
+       window in S1 and the line of every way in S2, beside the tag compare,
+       and computes the granule number for the bias read in S1. These paths
+       have not been through synthesis.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many
        times. Progress relies on the misses of that set ending, and no test
        measures the longest wait.
+   * - Device-bias misses behind a waiting memory read
+     - The MSHR file sends the memory reads of device-bias misses in
+       allocation order. A read that the memory port holds back behind an
+       outstanding write of its line also holds back the reads and grants of
+       later device-bias misses until that write's B arrives. No test
+       measures this wait.
+   * - Device-memory write rate of the eviction buffer
+     - The eviction buffer reads one line for the memory master every second
+       cycle at most, and pulled D2H data takes turns with it. The rate of a
+       flip's or a walk's write-backs is not measured.
    * - Flip of a granule that already has the bias asked for
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host
