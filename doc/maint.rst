@@ -135,3 +135,11 @@ dirty and clean lines in it and checks the write-backs, the clean evictions
 and that every line misses afterwards. ``maint_traffic`` runs clean,
 clean-and-invalidate and invalidate commands during random traffic on every
 port, and the usual end-of-test checks find any lost write.
+``maint_random_peer`` issues twelve commands of random kind and range, some
+for the whole cache, while every port and the second caching agent run
+random traffic, and checks each command at its end (see the verification
+guide, section Maintenance under traffic).
+
+Every top-level test of the design builds also ends with a maintenance
+command: the end-of-test drain cleans and invalidates the whole cache
+through the registers before the host memory image is compared.

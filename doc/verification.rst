@@ -352,11 +352,22 @@ DECERR is required for addresses at or above 2\ :sup:`52`, and a write of one
 line answered SLVERR is treated as not performed.
 
 At the end of every test the harness waits until every burst and every host
-transaction has finished, compares the R and B counts of each port with the
-bursts taken, reads back every written line with the device-memory-direct
-policy (which writes a dirty copy back and invalidates it), and compares
-every touched line of the host memory image with the model. It then calls
-the host model's final check.
+transaction has finished and compares the R and B counts of each port with
+the bursts taken. It then drains the cache as a driver would before it reads
+host memory: it clears ``IRQ_STATUS.MAINT_DONE``, writes ``MAINT_CMD`` with
+``OP`` 3 (clean and invalidate), ``WHOLE`` and ``START``, reads
+``IRQ_STATUS`` over APB until ``MAINT_DONE`` is set, and checks that
+``MAINT_STATUS.BUSY`` is clear. Once the host is idle again, the host
+model's directory must count no host-memory line as held by the device.
+Every touched line of the host memory image is then compared with the
+model, and the host model's final check is called. The second caching
+agent, where a test has switched it on, keeps running during the drain.
+
+The behavioral builds have no registers, so they drain by reading back
+every written line with the device-memory-direct policy, which writes a
+dirty copy back and invalidates it. The test ``drain_direct`` runs this
+drain on the design builds after random traffic on every port and checks
+the image, before the maintenance drain runs as in every test.
 
 A core reset marks every line the accelerator wrote unknown until it is
 read again, because dirty data in the cache is lost. With the second caching
@@ -426,6 +437,11 @@ Test                             What it checks
                                  every line misses afterwards
 ``maint_traffic``                Clean, clean-and-invalidate and invalidate commands while every
                                  port runs random traffic; no write is lost
+``maint_random_peer``            Twelve commands of random kind and range while the ports and the
+                                 second caching agent run random traffic, each checked when it
+                                 ends (see Maintenance under traffic)
+``drain_direct``                 Random traffic on every port, drained by direct reads of every
+                                 written line, then the image check
 ``ref_model_check``              The reference model's ordering rules alone (behavioral builds)
 ``regs_map``                     Every register's reset value, and every writable field written,
                                  read back and written without strobes, at the offsets and masks

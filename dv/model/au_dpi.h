@@ -152,6 +152,22 @@ void au_host_write_line(unsigned long long line_addr, const svBitVecVal *data);
 int au_host_line_poisoned(unsigned long long line_addr);
 
 /*
+ * 1 when the directory counts a host-memory line as held by the device (in
+ * S, E or M) and no eviction of it is on its way to the home.
+ */
+int au_host_device_holds(unsigned long long line_addr);
+
+/*
+ * 1 while a write-back of the line (DirtyEvict, CleanEvict or ItoMWr) has
+ * been sent by the block and not finished at the home, so that the host
+ * image may still change. Called by the reference model.
+ */
+int au_host_line_writeback_pending(unsigned long long line_addr);
+
+/* Host-memory lines the directory counts as held by the device */
+int au_host_device_lines(void);
+
+/*
  * Transactions not finished: D2H requests without their GO-type answer or
  * without their data in either direction, and snoops without their
  * response or data. Zero once the block is idle.
@@ -380,6 +396,13 @@ int au_ref_line_written(int index);
 
 /* Compare one line of a quiescent memory image with the model; returns errors */
 int au_ref_check_image(long long line_addr, const svBitVecVal *data);
+
+/*
+ * The same for one line while other traffic runs: the line must have seen no
+ * accelerator burst since cycle since, have no snoop open and no write-back
+ * pending at the host. Returns -1 when it does not qualify.
+ */
+int au_ref_check_settled(long long line_addr, long long since, const svBitVecVal *data);
 
 /* Initial contents of a line (au_mem_init_word), for testbench memories */
 void au_ref_init_line(long long line_addr, svBitVecVal *data);

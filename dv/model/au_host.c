@@ -911,6 +911,40 @@ int au_host_line_poisoned(unsigned long long line_addr) {
   return ls && ls->has_data && ls->poisoned;
 }
 
+int au_host_device_holds(unsigned long long line_addr) {
+  struct line_state *ls = line_find(line_addr, 0);
+  return ls && ls->dev != DEV_I && ls->evicts_sent == 0;
+}
+
+int au_host_line_writeback_pending(unsigned long long line_addr) {
+  struct line_state *ls = line_find(line_addr, 0);
+  if (!ls) {
+    return 0;
+  }
+  if (ls->evicts_sent > 0 && ls->last_evict_sent != AU_D2H_CLEAN_EVICT_NO_DATA) {
+    return 1;
+  }
+  for (struct txn *t = host.all; t; t = t->all_next) {
+    if (t->kind == TXN_DEVICE && t->line == line_addr &&
+        (t->opcode == AU_D2H_DIRTY_EVICT || t->opcode == AU_D2H_CLEAN_EVICT ||
+         t->opcode == AU_D2H_ITOM_WR)) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+int au_host_device_lines(void) {
+  int held = 0;
+  for (size_t i = 0; i < host.table_size; i++) {
+    struct line_state *ls = host.table[i];
+    if (ls && !in_dm_window(ls->addr) && ls->dev != DEV_I) {
+      held++;
+    }
+  }
+  return held;
+}
+
 int au_host_outstanding(void) {
   int pending = host.device_txns + (au_dm_outstanding ? au_dm_outstanding() : 0);
   for (struct txn *t = host.all; t; t = t->all_next) {

@@ -37,6 +37,7 @@ typedef struct ref_line {
   int error_count;
   int readers;
   int written;
+  uint64_t last_activity;
   struct ref_line *hash_next;
 } ref_line_t;
 
@@ -329,6 +330,7 @@ static int ref_open(int write, int port, int id, uint64_t addr, int len, int siz
   if (!burst->decerr) {
     for (int l = 0; l < burst->line_count; l++) {
       ref_line_t *line = ref_line(burst->lines[l]);
+      line->last_activity = cycle;
       burst->slverr_allowed |= line->error_allowed || line->errors_required > 0;
       if (write) {
         ref_write_t *record = calloc(1, sizeof(*record));
@@ -448,6 +450,7 @@ int au_ref_read_beat(int ticket, int beat, const svBitVecVal *data, int resp, in
           line->errors_required--;
         }
         line->readers--;
+        line->last_activity = (uint64_t)cycle;
       }
     }
     burst->busy = 0;
@@ -517,6 +520,7 @@ int au_ref_write_done(int ticket, int resp, long long cycle) {
     for (int l = 0; l < burst->line_count; l++) {
       ref_line_t *line = ref_line(burst->lines[l]);
       ref_write_t *write = ref_find_write(line, ticket);
+      line->last_activity = (uint64_t)cycle;
       if (write != NULL) {
         write->b_cycle = (uint64_t)cycle;
         if (resp == 2) {
@@ -718,6 +722,42 @@ int au_ref_check_image(long long line_addr, const svBitVecVal *data) {
     uint8_t value = ref_vec_byte(data, index);
     if (!ref_byte_legal(line, index, value, REF_NEVER, REF_NEVER)) {
       ref_error("memory image byte %llx is %02x, expected %02x%s",
+                (unsigned long long)(line->addr * REF_LINE_BYTES + (uint64_t)index), value,
+                line->base[index], line->writes ? " or a later write" : "");
+    }
+  }
+  return (int)(ref.errors - before);
+}
+
+/* Host model (au_host.c), absent from the behavioral builds */
+extern int au_host_line_writeback_pending(unsigned long long line_addr) __attribute__((weak));
+
+/*
+ * Compare the memory image of a line that no burst has touched since cycle
+ * since, that no snoop holds now, and whose write-back, if any, has
+ * finished at the host. A streaming write's eviction can still be on its way
+ * after the write's B. Returns -1 when the line does not qualify, otherwise
+ * the errors found.
+ */
+int au_ref_check_settled(long long line_addr, long long since, const svBitVecVal *data) {
+  uint64_t before = ref.errors;
+  ref_line_t *line = ref_line((uint64_t)line_addr);
+  if (line->last_activity >= (uint64_t)since || line->readers > 0 || line->error_allowed ||
+      line->errors_required > 0) {
+    return -1;
+  }
+  if (au_host_line_writeback_pending && au_host_line_writeback_pending((uint64_t)line_addr)) {
+    return -1;
+  }
+  for (const ref_write_t *write = line->writes; write != NULL; write = write->next) {
+    if (write->b_cycle == REF_NEVER) {
+      return -1;
+    }
+  }
+  for (int index = 0; index < REF_LINE_BYTES; index++) {
+    uint8_t value = ref_vec_byte(data, index);
+    if (!ref_byte_legal(line, index, value, REF_NEVER, REF_NEVER)) {
+      ref_error("memory image byte %llx is %02x after maintenance, expected %02x%s",
                 (unsigned long long)(line->addr * REF_LINE_BYTES + (uint64_t)index), value,
                 line->base[index], line->writes ? " or a later write" : "");
     }

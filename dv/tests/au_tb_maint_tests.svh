@@ -2,6 +2,42 @@
 
   localparam int unsigned MaintTimeout = 400_000;
 
+  import "DPI-C" function int au_host_device_holds(input longint unsigned line_addr);
+  import "DPI-C" function int au_host_device_lines();
+  import "DPI-C" function int au_ref_check_settled(
+    input longint line_addr,
+    input longint since,
+    input bit [511:0] data
+  );
+
+  // Clean and invalidate the whole cache, then wait for MAINT_DONE as a driver would
+  task automatic drain_maint();
+    bit [31:0] irq;
+    bit [31:0] status;
+    longint unsigned start = cycle_count;
+    int held;
+    apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
+    apb_write(reg_const("MAINT_CMD"), reg_const("MAINT_OP_CLEAN_INVALIDATE") |
+              reg_const("MAINT_CMD_WHOLE") | reg_const("MAINT_CMD_START"));
+    note("draining the cache with a clean and invalidate of the whole cache");
+    do begin
+      apb_read(reg_const("IRQ_STATUS"), irq);
+    end while ((irq & reg_const("IRQ_MAINT_DONE")) == 0 && cycle_count - start < MaintTimeout);
+    check((irq & reg_const("IRQ_MAINT_DONE")) != 0, $sformatf(
+          "drain: clean and invalidate did not end within %0d cycles", MaintTimeout));
+    apb_read(reg_const("MAINT_STATUS"), status);
+    check((status & reg_const("MAINT_STATUS_BUSY")) == 0, "drain: MAINT_STATUS busy after MAINT_DONE");
+    apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
+    note($sformatf("clean and invalidate ended after %0d cycles", cycle_count - start));
+    wait_quiet("drain");
+
+    // Check that the host no longer counts any line as held by the device
+    held = au_host_device_lines();
+    check(held == 0, $sformatf("drain: the host still counts %0d lines as held by the device", held));
+  endtask
+
+  longint unsigned maint_issued;
+
   // Issue one command through the registers and wait for its end
   task automatic maint_command(string op, bit whole, longint unsigned base, longint unsigned lines);
     bit [31:0] status;
@@ -12,6 +48,7 @@
     apb_write(reg_const("MAINT_BASE_HI"), 32'(base >> 26));
     apb_write(reg_const("MAINT_LINES_LO"), lines[31:0]);
     apb_write(reg_const("MAINT_LINES_HI"), 32'(lines >> 32));
+    maint_issued = cycle_count;
     apb_write(reg_const("MAINT_CMD"), reg_const({"MAINT_OP_", op}) | reg_const("MAINT_CMD_START") |
               (whole ? reg_const("MAINT_CMD_WHOLE") : 32'h0));
     note($sformatf("maintenance %s %s issued", op, whole ? "of the whole cache" : $sformatf(
@@ -111,6 +148,73 @@
     maint_command("INVALIDATE", 1'b1, 0, 0);
   endtask
 
+  // Check the lines of a finished command that no burst touched since it was issued. Their
+  // host image must hold every write, and after an invalidate the host must not count them as
+  // held. Two more clocks let the model take the second agent's last writes first.
+  task automatic check_settled(string op, bit whole, longint unsigned base, longint unsigned lines,
+                               inout int checked, inout int written);
+    int count = 0;
+    int dirty = 0;
+    clocks(2);
+    @(negedge clk);
+    for (int i = 0; i < au_ref_line_count(); i++) begin
+      longint unsigned line_addr = longint'(au_ref_line_addr(i));
+      int result;
+      if (!whole && (line_addr < base || line_addr >= base + lines)) continue;
+      result = au_ref_check_settled(longint'(line_addr), longint'(maint_issued),
+                                    image_line(line_addr));
+      if (result < 0) continue;
+      count++;
+      if (au_ref_line_written(i) != 0) dirty++;
+      if (op != "CLEAN" && au_host_device_holds(line_addr) != 0) begin
+        au_ref_fail($sformatf("%s: line %h still held by the device after %s", test_name,
+                              line_addr, op));
+      end
+    end
+    note($sformatf("%0d lines of the range untouched while %s ran, %0d of them written before",
+                   count, op, dirty));
+    checked += count;
+    written += dirty;
+  endtask
+
+  // Commands of every kind while the ports and the second agent run random traffic. A range
+  // lies in the first half of the pool and the ports keep to the second half while it runs,
+  // so the first half is checked when the command ends. The pool holds at most two lines
+  // per set, so no line leaves the cache as a victim.
+  task automatic test_maint_random_peer();
+    longint unsigned base = 'h62_0000;
+    int half = NumSets < 64 ? int'(NumSets) : 64;
+    int rounds = 12;
+    int checked = 0;
+    int written = 0;
+    string ops[3] = '{"CLEAN", "INVALIDATE", "CLEAN_INVALIDATE"};
+    peer_on();
+    gen.id_count = 16;
+    gen.max_len = 4;
+    set_backpressure(80, 80);
+    for (int round = 0; round < rounds; round++) begin
+      string op = ops[test_rng.below(3)];
+      bit whole = test_rng.percent(30);
+      longint unsigned first = base + test_rng.below(half);
+      longint unsigned lines = 1 + test_rng.below(half);
+
+      // Traffic over the whole pool, then over the second half only
+      gen.base_line = base;
+      gen.lines = 2 * half;
+      random_traffic((1 << Ports) - 1, 24, 60);
+      clocks(100 + int'(test_rng.below(400)));
+      gen.base_line = base + longint'(half);
+      gen.lines = half;
+      random_traffic((1 << Ports) - 1, 24, 60);
+
+      maint_command(op, whole, first, lines);
+      check_settled(op, whole, first, lines, checked, written);
+    end
+    note($sformatf("%0d lines checked at the end of a command, %0d of them written before",
+                   checked, written));
+    check(checked > 0 && written > 0, "no written line was left untouched by a command");
+  endtask
+
   // Dispatch
   task automatic run_maint_test(string name, output bit found);
     found = 1'b1;
@@ -118,6 +222,7 @@
       "maint_clean_range": test_maint_clean_range();
       "maint_invalidate_whole": test_maint_invalidate_whole();
       "maint_traffic": test_maint_traffic();
+      "maint_random_peer": test_maint_random_peer();
       default: found = 1'b0;
     endcase
   endtask

@@ -117,7 +117,7 @@
   endtask
 
   // Read back every written line with the direct policy, which writes it back
-  task automatic drain();
+  task automatic drain_direct();
     int issued = 0;
     int lines = au_ref_line_count();
     set_backpressure(100, 100);
@@ -129,6 +129,15 @@
     end
     note($sformatf("draining %0d written lines", issued));
     wait_quiet("drain");
+  endtask
+
+  // Write back and drop every line, as software does before it reads host memory
+  task automatic drain();
+`ifdef AU_TB_SELFTEST
+    drain_direct();
+`else
+    drain_maint();
+`endif
   endtask
 
   // Compare the memory image with the model for every touched line
@@ -293,6 +302,15 @@
   endfunction
 
   `include "au_tb_snoop_tests.svh"
+
+  // Random traffic drained by direct reads, before the maintenance drain of every test
+  task automatic test_drain_direct();
+    test_random((1 << Ports) - 1, 200, 96);
+    wait_quiet("traffic");
+    drain_direct();
+    check_counts();
+    check_image();
+  endtask
 
   // Secondaries merging into one miss
   task automatic test_merge();
@@ -670,6 +688,7 @@
       "directed_read_write": test_directed_read_write();
       "random_one_port": test_random(1, 400, 48);
       "random_all_ports": test_random((1 << Ports) - 1, 300, 96);
+      "drain_direct": test_drain_direct();
       "merge_secondaries": test_merge();
       "upgrade": test_upgrade();
       "evictions": test_evictions();
