@@ -97,6 +97,22 @@ int main(void) {
   fill(vec, 0x11);
   expect(au_ref_check_image(10, vec) > 0, "stale final image of line 10 reported");
 
+  /* Lines checked at the end of a maintenance command while other traffic runs */
+  write_line(20, 0x81, 500, 510);
+  fill(vec, 0x81);
+  expect(au_ref_check_settled(20, 520, vec) == 0, "settled line holding its last write accepted");
+  fill(vec, 0x5a);
+  expect(au_ref_check_settled(20, 520, vec) > 0, "settled line without its last write reported");
+  expect(au_ref_check_settled(20, 505, vec) < 0, "line written after the command was issued skipped");
+  {
+    svBitVecVal data[AU_LINE_VEC_WORDS];
+    int write = au_ref_write_begin(0, 6, 21 * 64, 0, 6, 1, 15, 490);
+    fill(data, 0x93);
+    au_ref_write_beat(write, 0, data, -1);
+    expect(au_ref_check_settled(21, 520, data) < 0, "line with a write in flight skipped");
+    au_ref_write_done(write, 0, 530);
+  }
+
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures != 0;
 }
