@@ -164,6 +164,12 @@ int au_host_device_holds(unsigned long long line_addr);
  */
 int au_host_line_writeback_pending(unsigned long long line_addr);
 
+/*
+ * 1 while the peer write log holds a write of the line that has not been
+ * popped yet. Called by the reference model.
+ */
+int au_host_peer_log_pending(unsigned long long line_addr);
+
 /* Host-memory lines the directory counts as held by the device */
 int au_host_device_lines(void);
 
@@ -399,8 +405,9 @@ int au_ref_check_image(long long line_addr, const svBitVecVal *data);
 
 /*
  * The same for one line while other traffic runs: the line must have seen no
- * accelerator burst since cycle since, have no snoop open and no write-back
- * pending at the host. Returns -1 when it does not qualify.
+ * accelerator burst since cycle since, have no snoop open, no write-back
+ * pending at the host and no second-agent write waiting in the host's log.
+ * Returns -1 when it does not qualify.
  */
 int au_ref_check_settled(long long line_addr, long long since, const svBitVecVal *data);
 

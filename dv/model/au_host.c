@@ -934,6 +934,15 @@ int au_host_line_writeback_pending(unsigned long long line_addr) {
   return 0;
 }
 
+int au_host_peer_log_pending(unsigned long long line_addr) {
+  for (unsigned i = 0; i < host.peer_log_count; i++) {
+    if (host.peer_log[(host.peer_log_head + i) % PEER_LOG_DEPTH].line == line_addr) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
 int au_host_device_lines(void) {
   int held = 0;
   for (size_t i = 0; i < host.table_size; i++) {

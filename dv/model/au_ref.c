@@ -731,12 +731,14 @@ int au_ref_check_image(long long line_addr, const svBitVecVal *data) {
 
 /* Host model (au_host.c), absent from the behavioral builds */
 extern int au_host_line_writeback_pending(unsigned long long line_addr) __attribute__((weak));
+extern int au_host_peer_log_pending(unsigned long long line_addr) __attribute__((weak));
 
 /*
  * Compare the memory image of a line that no burst has touched since cycle
- * since, that no snoop holds now, and whose write-back, if any, has
- * finished at the host. A streaming write's eviction can still be on its way
- * after the write's B. Returns -1 when the line does not qualify, otherwise
+ * since, that no snoop holds now, whose write-back, if any, has finished at
+ * the host, and that has no second-agent write waiting in the host's log. A
+ * streaming write's eviction can still be on its way after the write's B, and
+ * the host writes memory before the harness takes the log entry. Returns -1 when the line does not qualify, otherwise
  * the errors found.
  */
 int au_ref_check_settled(long long line_addr, long long since, const svBitVecVal *data) {
@@ -747,6 +749,9 @@ int au_ref_check_settled(long long line_addr, long long since, const svBitVecVal
     return -1;
   }
   if (au_host_line_writeback_pending && au_host_line_writeback_pending((uint64_t)line_addr)) {
+    return -1;
+  }
+  if (au_host_peer_log_pending && au_host_peer_log_pending((uint64_t)line_addr)) {
     return -1;
   }
   for (const ref_write_t *write = line->writes; write != NULL; write = write->next) {

@@ -15,7 +15,8 @@
     bit [31:0] irq;
     bit [31:0] status;
     longint unsigned start = cycle_count;
-    int held;
+    int held = au_host_device_lines();
+    note($sformatf("the host counts %0d lines as held by the device", held));
     apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
     apb_write(reg_const("MAINT_CMD"), reg_const("MAINT_OP_CLEAN_INVALIDATE") |
               reg_const("MAINT_CMD_WHOLE") | reg_const("MAINT_CMD_START"));

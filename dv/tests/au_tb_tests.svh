@@ -140,6 +140,17 @@
 `endif
   endtask
 
+  // Stop the second agent before the image check. Its writes reach host memory in the channel
+  // model's clock process, which can run after the harness has taken the write log in the same
+  // cycle, so an image read in that cycle would hold a write the model has not seen yet.
+  task automatic stop_peer();
+`ifndef AU_TB_SELFTEST
+    host_knob("peer", 0);
+    wait_quiet("second agent");
+    clocks(2);
+`endif
+  endtask
+
   // Compare the memory image with the model for every touched line
   function automatic void check_image();
     int lines = au_ref_line_count();
@@ -174,6 +185,7 @@
     check_counts();
     drain();
     check_counts();
+    stop_peer();
     check_image();
     host_errors = host_final();
     au_ref_summary();
@@ -309,6 +321,7 @@
     wait_quiet("traffic");
     drain_direct();
     check_counts();
+    stop_peer();
     check_image();
   endtask
 
