@@ -154,19 +154,18 @@ Weaknesses
        channels, one at a time. No test starves the H2D request channel, and
        the S2M channels wait for the device-memory home.
    * - Random tests and the second caching agent
-     - ``random_one_port`` and ``random_all_ports`` still run with the second
-       agent off, and their snoop variants ``random_snoop_one_port`` and
-       ``random_snoop_all_ports`` run with it on. The random traffic inside
-       ``core_reset`` also runs without it (``core_reset_snoop`` has it on).
-   * - Second caching agent switched on by plusarg in the older tests
-     - With ``+peer=1`` added to the tests written before the snoop engine,
-       the directed tests fail their message-count checks, which assume no
-       second agent, and some random runs failed the final memory-image
-       check on a line the second agent wrote while the cache was being
-       drained. Both were seen while the snoop engine was written and are
-       thought to be testbench effects, but neither was analysed, so a data
-       error is not ruled out. The ``random_snoop_*`` tests, which the
-       lists run, do not show it.
+     - ``random_one_port`` and ``random_all_ports`` run with the second agent
+       off in the lists, and their snoop variants ``random_snoop_one_port``
+       and ``random_snoop_all_ports`` run with it on. The random traffic
+       inside ``core_reset`` also runs without it (``core_reset_snoop`` has
+       it on). Runs of the two older tests with ``+peer=1`` are recorded in
+       the verification guide, section Second caching agent in random tests.
+   * - Second caching agent switched on by plusarg in the directed tests
+     - With ``+peer=1`` the directed tests written before the snoop engine
+       fail their message-count checks, which assume no second agent. They
+       were not run that way again. The image-check failures of random runs
+       with ``+peer=1`` were a testbench race, now fixed (see the
+       verification guide).
    * - Snoop latency conflicts
      - ``perf_snoop_latency`` counts a snoop as free of conflict from what
        the ports show on its own line. The interface specification does not

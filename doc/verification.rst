@@ -361,7 +361,18 @@ host memory: it clears ``IRQ_STATUS.MAINT_DONE``, writes ``MAINT_CMD`` with
 model's directory must count no host-memory line as held by the device.
 Every touched line of the host memory image is then compared with the
 model, and the host model's final check is called. The second caching
-agent, where a test has switched it on, keeps running during the drain.
+agent, where a test has switched it on, keeps running during the drain and
+is switched off before the image check. Its writes reach host memory in the
+channel model's clock process, which can run after the harness has taken the
+peer write log in the same cycle, so an image read while it runs could hold
+a write that the model has not been given yet.
+
+The drain walks every set, one walk step every second cycle, and one more
+step for every valid line, so it costs about ``2 * NumSets`` cycles on an
+empty cache and twice the number of valid lines on a full one. On seed 1 it
+took 4,221 cycles in ``directed_read_write`` on the large build and 1,147
+on the small build, and 63,259 cycles in ``perf_read_miss_all_ports`` on the
+large build, which leaves all 32,768 lines valid.
 
 The behavioral builds have no registers, so they drain by reading back
 every written line with the device-memory-direct policy, which writes a
@@ -557,6 +568,59 @@ in flight on their line. On seed 1, 277 of the 312 snoops of
 ``random_snoop_one_port`` met work in flight on the large build and 189 of
 226 on the small build, and 7 and 8 of them came between a GO and its
 data.
+
+Earlier runs of ``random_one_port`` and ``random_all_ports`` with
+``+peer=1`` (the agent at its default knobs) sometimes failed the final
+image check on a line the agent had written at the end of the test. The
+same failure was seen with the maintenance drain, in
+``random_snoop_one_port`` on seed 1 of ``grid_4_64_1_256_8``: every byte of
+one line differed from the model. With ``+host_verbose=1`` the host log
+showed a write of that line by the agent, without a snoop, in the host
+cycle that corresponds to the cycle of the image check. The agent's write
+had reached host memory, but the harness had not yet taken it from the peer
+write log, because the channel model and the harness read the log in two
+processes of the same clock edge. The block was not involved. The harness
+now switches the agent off and waits until it is idle before the image
+check (``stop_peer``), and the end-of-command check of
+``maint_random_peer`` skips a line whose write is still in the log.
+
+Maintenance under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``maint_random_peer`` switches the second caching agent on as the random
+snoop tests do and uses a pool of twice ``min(NumSets, 64)`` lines, so a set
+never holds more lines of the pool than it has ways and no line leaves as a
+victim. Each of its twelve rounds queues random bursts (up to four beats) over
+the whole pool on every port, waits 100 to 500 cycles, queues more bursts over
+the second half of the pool only, and then issues a clean, invalidate or
+clean and invalidate, of the whole cache in 30% of the rounds and otherwise
+of 1 to ``min(NumSets, 64)`` lines starting in the first half. The command
+is issued and waited for as in ``maint_command``.
+
+When the command ends, every line of its range is checked that no burst
+touched between the cycle the ``MAINT_CMD`` write began and the check
+(``au_ref_check_settled``):
+
+* its host image must hold every write the model has for it, so a clean
+  left no dirty copy behind and an invalidate lost no write;
+* after an invalidate or a clean and invalidate, the host must not count
+  the line as held by the device.
+
+A line is skipped while a snoop of the second agent on it is open, while a
+DirtyEvict, CleanEvict or ItoMWr of it has not finished at the host (a
+streaming write's eviction can still be on its way after its B), and while
+the host's peer write log holds a write of it that the harness has not
+taken yet. A streaming write whose eviction the block has not yet sent is
+not seen by these rules, so it would show as a stale line. The test fails
+unless some checked line had been written. Lines that bursts touched while
+the command ran are covered by the end-of-test checks.
+
+========================= ========================= ==========================
+Build                     Seed 1                    Seed 2
+========================= ========================= ==========================
+large                     169 lines checked, passed  see the list run
+small                     413 lines checked, passed  see the list run
+========================= ========================= ==========================
 
 Snoop latency
 ~~~~~~~~~~~~~
