@@ -86,6 +86,17 @@ Failing tests
        which either wait for the watchdog or run to the cycle limit of
        400,000 cycles.
 
+   * - ``random_one_port`` on seed 10, ``directed_read_write`` on seed 12
+     - small
+     - With the random initial state of these seeds, an RTL assertion fires
+       before the test does anything: ``reserved_never_hit`` in
+       ``au_tag_decide`` in cycle 0 (seeds 10 and 22), and
+       ``crossing_payload_stable`` in ``au_regs_apb`` in cycle 3 (seeds 12
+       and 23). Every test fails on these seeds, with or without the second
+       caching agent. The checks are probably not held off in reset or at
+       the first clock edge. Not analysed further, because the RTL bodies
+       were not opened.
+
 Targets not measured
 --------------------
 
