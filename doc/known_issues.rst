@@ -92,8 +92,9 @@ Failing tests
        before the test does anything: ``reserved_never_hit`` in
        ``au_tag_decide`` in cycle 0 (seeds 10 and 22), and
        ``crossing_payload_stable`` in ``au_regs_apb`` in cycle 3 (seeds 12
-       and 23). Every test fails on these seeds, with or without the second
-       caching agent. The checks are probably not held off in reset or at
+       and 23). ``random_one_port``, ``random_all_ports`` and
+       ``drain_direct`` failed the same way on these seeds, with or without
+       the second caching agent. The checks are probably not held off in reset or at
        the first clock edge. Not analysed further, because the RTL bodies
        were not opened.
 
