@@ -55,9 +55,11 @@ Features not built
        finish either.
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
-       which is outside CI. The grid test list holds seven tests. The
-       directed tests of upgrades, streaming and direct accesses, GO-Err,
-       poison and credit starvation run on the two shipped builds only.
+       which is outside CI. The grid test list holds the seven older tests,
+       ``drain_direct``, ``maint_random_peer`` and the snoop tests except
+       ``perf_snoop_latency``. The directed tests of upgrades, streaming and
+       direct accesses, GO-Err, poison and ``starve_credit`` run on the two
+       shipped builds only.
 
 Failing tests
 -------------
@@ -86,6 +88,17 @@ Failing tests
        which either wait for the watchdog or run to the cycle limit of
        400,000 cycles.
 
+   * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
+     - grid points with 8 MSHRs
+     - The test queues 16 read misses and 16 full-line write misses while
+       the channel is starved, and then requires 16 read hits to complete.
+       With 8 MSHRs the misses fill the MSHRs and the 16 replay slots, the
+       arbiter then stops taking port requests, and the hits wait until the
+       window ends. The architecture stops the ports on a full replay queue,
+       but the interface specification says only that a starved channel
+       stops the flows that need it, so which of the two is right is an
+       open question to the specification. The tests are sized for the
+       shipped builds, where they pass.
    * - ``random_one_port`` on seed 10, ``directed_read_write`` on seed 12
      - small
      - With the random initial state of these seeds, an RTL assertion fires
@@ -184,9 +197,9 @@ Weaknesses
        define a conflict, and the question is open in the verification
        questions. Every snoop of the measurement window was free of conflict
        in the runs so far, so the limit of the definition was not exercised.
-   * - Snoops on grid points
-     - The snoop tests are not in the grid test list, because they have not
-       been run on a grid point.
+   * - Snoop latency on grid points
+     - ``perf_snoop_latency`` is not in the grid test list. Its target is
+       stated for the two builds, and its warm-up is sized for them.
    * - Walk range compare in S3
      - A set step compares the line of every way with both ends of the range
        in S3, after the tag read. This path has not been through synthesis

@@ -104,4 +104,16 @@ Stimulus: software flips a granule with dirty lines to host bias and polls `IRQ_
 Expected: the interface specification, section Bias flips, says the flip writes back the dirty lines and then sets host bias, but not whether the write-backs have had their B when the flip is reported.
 Seen: the testbench fails a cache-path read of a host-bias granule at any time, but accepts cache-path writes to it after the flip was reported, because a posted write-back stays ordered by the memory masters' write table.
 
+## Question: read hits while a starved channel holds every MSHR
+
+Stimulus: on a grid point with 8 MSHRs, D2H request credits (or H2D response or data) are withheld while 16 read misses and 16 full-line write misses are queued on the ports, followed by 16 read hits on other IDs.
+Expected: the interface specification, section Credits, says a starved channel stops only the flows that need it, which would let the hits complete. The architecture lets the arbiter stop taking port requests while the replay queue is full.
+Seen: the misses fill the MSHRs and the 16 replay slots, and the hits wait until the starvation ends. The tests `starve_d2h_req`, `starve_h2d_rsp` and `starve_h2d_data` fail on such points and are listed as known failures there.
+
+## Question: end of a clean for a streaming write's eviction
+
+Stimulus: a streaming partial write completes (RdOwn, merge, B) just before software issues a clean of its line, and the clean ends before the write's DirtyEvict has been answered.
+Expected: the interface specification, section Cache maintenance, says a write whose B was sent before the command was taken is covered and its line written back, and that the command ends when every write-back it started has left the eviction buffer. It does not say whether a write-back started by the write itself, not by the command, must have left too.
+Seen: `maint_random_peer` does not check such a line at the end of the command while its write-back is at the host, and would report it as stale if the block had not sent the DirtyEvict yet. This has not been seen.
+
 Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged). The questions on guarantee 8 for recalls and on write-backs that trail a flip to host bias are open.
