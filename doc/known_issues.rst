@@ -89,10 +89,11 @@ Failing tests
        400,000 cycles.
 
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
-     - grid points with 8 MSHRs
+     - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while
-       the channel is starved, and then requires 16 read hits to complete.
-       With 8 MSHRs the misses fill the MSHRs and the 16 replay slots, the
+       the channel is starved, and then requires 16 read hits to complete
+       (and, for the H2D channels, 32 requests or 16 write misses). With 8
+       or 16 MSHRs the misses fill the MSHRs and the 16 replay slots, the
        arbiter then stops taking port requests, and the hits wait until the
        window ends. The architecture stops the ports on a full replay queue,
        but the interface specification says only that a starved channel

@@ -140,7 +140,7 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 4
      - 512 bit
      - 16
-     - 7 passed, 0 failed
+     - 25 passed, 0 failed, 3 known failures
    * - ``grid_16_64_4_512_192``
      - 16
      - 64
@@ -168,7 +168,7 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 4
      - 256 bit
      - 8
-     - 7 passed, 0 failed
+     - 25 passed, 0 failed, 3 known failures
    * - ``grid_16_64_1_512_192``
      - 16
      - 64
@@ -176,6 +176,12 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 512 bit
      - 192
      - 7 passed, 0 failed
+
+The grid test list now holds 28 tests. The results of ``grid_16_128_4_512_16``
+and ``grid_8_32_4_256_8`` are of this list on seed 1. The three known
+failures are starvation tests that assume the MSHR counts of the shipped
+builds (see the known-issues list). The other points show their results
+with the earlier list of seven tests.
 
 The last point first failed every test in its first clock cycle on seed 1,
 because the RAM wrappers' address checks judged their drivers' power-up

@@ -106,7 +106,7 @@ Seen: the testbench fails a cache-path read of a host-bias granule at any time, 
 
 ## Question: read hits while a starved channel holds every MSHR
 
-Stimulus: on a grid point with 8 MSHRs, D2H request credits (or H2D response or data) are withheld while 16 read misses and 16 full-line write misses are queued on the ports, followed by 16 read hits on other IDs.
+Stimulus: on a grid point with 8 or 16 MSHRs, D2H request credits (or H2D response or data) are withheld while 16 read misses and 16 full-line write misses are queued on the ports, followed by 16 read hits on other IDs.
 Expected: the interface specification, section Credits, says a starved channel stops only the flows that need it, which would let the hits complete. The architecture lets the arbiter stop taking port requests while the replay queue is full.
 Seen: the misses fill the MSHRs and the 16 replay slots, and the hits wait until the starvation ends. The tests `starve_d2h_req`, `starve_h2d_rsp` and `starve_h2d_data` fail on such points and are listed as known failures there.
 
