@@ -590,6 +590,22 @@ now switches the agent off and waits until it is idle before the image
 check (``stop_peer``), and the end-of-command check of
 ``maint_random_peer`` skips a line whose write is still in the log.
 
+The two older random tests were then run with ``+peer=1``
+(``PLUSARGS=+peer=1 dv/run_top.sh small random_one_port:N ...``). These
+runs are not in the lists.
+
+========= ============================================== ====================
+Build     Runs                                           Result
+========= ============================================== ====================
+small     ``random_one_port`` and ``random_all_ports``   48 passed, 8 failed
+          on seeds 1 to 24, ``drain_direct`` on seeds
+          1 to 8
+========= ============================================== ====================
+
+Every failure was on seed 10, 12, 22 or 23, where an RTL assertion fires in
+the first cycles whatever the test does (see the known-issues list). No run
+failed the image check or any other check of the scoreboard.
+
 Maintenance under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -621,12 +637,17 @@ not seen by these rules, so it would show as a stale line. The test fails
 unless some checked line had been written. Lines that bursts touched while
 the command ran are covered by the end-of-test checks.
 
-========================= ========================= ==========================
-Build                     Seed 1                    Seed 2
-========================= ========================= ==========================
-large                     169 lines checked, passed  see the list run
-small                     413 lines checked, passed  see the list run
-========================= ========================= ==========================
+The lines checked at the end of the commands, and how many of them had
+been written, on the runs of the test lists:
+
+========================= ================ ================ ========
+Build                     Seed 1           Seed 2           Result
+========================= ================ ================ ========
+large                     169 (165)        89 (87)          passed
+small                     413 (362)        579 (484)        passed
+``grid_16_128_4_512_16``  68 (66)          not run          passed
+``grid_8_32_4_256_8``     69 (68)          not run          passed
+========================= ================ ================ ========
 
 Snoop latency
 ~~~~~~~~~~~~~
