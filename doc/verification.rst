@@ -612,15 +612,15 @@ Maintenance under traffic
 ``maint_random_peer`` switches the second caching agent on as the random
 snoop tests do and uses a pool of twice ``min(NumSets, 64)`` lines, so a set
 never holds more lines of the pool than it has ways and no line leaves as a
-victim. Each of its twelve rounds queues random bursts (up to four beats) over
-the whole pool on every port, waits 100 to 500 cycles, queues more bursts over
-the second half of the pool only, and then issues a clean, invalidate or
+victim. Each of its twelve rounds queues random bursts (INCR and FIXED
+bursts of up to four beats, WRAP bursts as usual) over the whole pool on
+every port, waits 100 to 500 cycles, queues more bursts over the second half of the pool only, and then issues a clean, invalidate or
 clean and invalidate, of the whole cache in 30% of the rounds and otherwise
 of 1 to ``min(NumSets, 64)`` lines starting in the first half. The command
 is issued and waited for as in ``maint_command``.
 
-When the command ends, every line of its range is checked that no burst
-touched between the cycle the ``MAINT_CMD`` write began and the check
+When the command ends, each line of its range that no burst touched
+between the cycle the ``MAINT_CMD`` write began and the check is checked
 (``au_ref_check_settled``):
 
 * its host image must hold every write the model has for it, so a clean
