@@ -133,7 +133,7 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 1
      - 256 bit
      - 8
-     - 7 passed, 0 failed
+     - 25 passed, 0 failed, 3 known failures
    * - ``grid_16_128_4_512_16`` (also ``make test``)
      - 16
      - 128
@@ -177,8 +177,10 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 192
      - 7 passed, 0 failed
 
-The grid test list now holds 28 tests. The results of ``grid_16_128_4_512_16``
-and ``grid_8_32_4_256_8`` are of this list on seed 1. The three known
+The grid test list now holds 28 tests. The results of ``grid_4_64_1_256_8``,
+``grid_16_128_4_512_16`` and ``grid_8_32_4_256_8`` are of this list on seed
+1, and ``random_snoop_one_port`` now passes on ``grid_4_64_1_256_8`` (see
+Second caching agent in random tests). The three known
 failures are starvation tests that assume the MSHR counts of the shipped
 builds (see the known-issues list). The other points show their results
 with the earlier list of seven tests.
@@ -645,6 +647,7 @@ Build                     Seed 1           Seed 2           Result
 ========================= ================ ================ ========
 large                     169 (165)        89 (87)          passed
 small                     413 (362)        579 (484)        passed
+``grid_4_64_1_256_8``     287 (257)        not run          passed
 ``grid_16_128_4_512_16``  68 (66)          not run          passed
 ``grid_8_32_4_256_8``     69 (68)          not run          passed
 ========================= ================ ================ ========
