@@ -31,7 +31,9 @@ Features not built
        is invalidated. The device-memory write-back through the cache-path
        master, and a clean that keeps a device-memory line in E, wait for the
        device-memory home and the memory ports. Until they exist no
-       device-memory line can be cached.
+       device-memory line can be cached. The end-of-test drain is a
+       clean and invalidate of the whole cache, so the device-memory tests
+       will rely on this path once such lines are cached.
    * - Device-bias flows of the home
      - The home issues ``OpHostRead`` and ``OpHostWrite`` and takes their S3
        outcome and line, but the tag pipeline has no ``SrcHost`` branch yet,
