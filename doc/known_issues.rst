@@ -103,14 +103,15 @@ Failing tests
        open question to the specification. The tests are sized for the
        shipped builds, where they pass.
    * - ``random_one_port`` on seed 10, ``directed_read_write`` on seed 12
-     - small
+     - large, small
      - With the random initial state of these seeds, an RTL assertion fires
        before the test does anything: ``reserved_never_hit`` in
        ``au_tag_decide`` in cycle 0 (seeds 10 and 22), and
        ``crossing_payload_stable`` in ``au_regs_apb`` in cycle 3 (seeds 12
-       and 23). ``random_one_port``, ``random_all_ports`` and
-       ``drain_direct`` failed the same way on these seeds, with or without
-       the second caching agent. The checks are probably not held off in reset or at
+       and 23, small build only tried). ``random_one_port``,
+       ``random_all_ports`` and ``drain_direct`` failed the same way on
+       these seeds, with or without the second caching agent, and on both
+       builds for seeds 10 and 12. The checks are probably not held off in reset or at
        the first clock edge. Not analysed further, because the RTL bodies
        were not opened.
 

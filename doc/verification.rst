@@ -602,6 +602,8 @@ Build     Runs                                           Result
 small     ``random_one_port`` and ``random_all_ports``   48 passed, 8 failed
           on seeds 1 to 24, ``drain_direct`` on seeds
           1 to 8
+large     ``random_one_port`` and ``random_all_ports``   16 passed, 4 failed
+          on seeds 1 to 8, 10 and 12
 ========= ============================================== ====================
 
 Every failure was on seed 10, 12, 22 or 23, where an RTL assertion fires in
