@@ -738,8 +738,8 @@ extern int au_host_peer_log_pending(unsigned long long line_addr) __attribute__(
  * since, that no snoop holds now, whose write-back, if any, has finished at
  * the host, and that has no second-agent write waiting in the host's log. A
  * streaming write's eviction can still be on its way after the write's B, and
- * the host writes memory before the harness takes the log entry. Returns -1 when the line does not qualify, otherwise
- * the errors found.
+ * the host writes memory before the harness takes the log entry. Returns -1
+ * when the line does not qualify, otherwise the errors found.
  */
 int au_ref_check_settled(long long line_addr, long long since, const svBitVecVal *data) {
   uint64_t before = ref.errors;

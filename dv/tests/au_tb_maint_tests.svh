@@ -27,14 +27,16 @@
     check((irq & reg_const("IRQ_MAINT_DONE")) != 0, $sformatf(
           "drain: clean and invalidate did not end within %0d cycles", MaintTimeout));
     apb_read(reg_const("MAINT_STATUS"), status);
-    check((status & reg_const("MAINT_STATUS_BUSY")) == 0, "drain: MAINT_STATUS busy after MAINT_DONE");
+    check((status & reg_const("MAINT_STATUS_BUSY")) == 0,
+          "drain: MAINT_STATUS busy after MAINT_DONE");
     apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
     note($sformatf("clean and invalidate ended after %0d cycles", cycle_count - start));
     wait_quiet("drain");
 
     // Check that the host no longer counts any line as held by the device
     held = au_host_device_lines();
-    check(held == 0, $sformatf("drain: the host still counts %0d lines as held by the device", held));
+    check(held == 0, $sformatf("drain: the host still counts %0d lines as held by the device",
+                               held));
   endtask
 
   longint unsigned maint_issued;
