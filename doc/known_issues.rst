@@ -24,9 +24,11 @@ Features not built
        finish either.
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
-       which is outside CI. The grid test list holds seven tests. The
-       directed tests of upgrades, streaming and direct accesses, GO-Err,
-       poison and credit starvation run on the two shipped builds only.
+       which is outside CI. The grid test list holds the seven older tests,
+       ``drain_direct``, ``maint_random_peer`` and the snoop tests except
+       ``perf_snoop_latency``. The directed tests of upgrades, streaming and
+       direct accesses, GO-Err, poison and ``starve_credit`` run on the two
+       shipped builds only.
 
 Failing tests
 -------------
@@ -54,6 +56,31 @@ Failing tests
        ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``,
        which either wait for the watchdog or run to the cycle limit of
        400,000 cycles.
+
+   * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
+     - grid points with 8 or 16 MSHRs
+     - The test queues 16 read misses and 16 full-line write misses while
+       the channel is starved, and then requires 16 read hits to complete
+       (and, for the H2D channels, 32 requests or 16 write misses). With 8
+       or 16 MSHRs the misses fill the MSHRs and the 16 replay slots, the
+       arbiter then stops taking port requests, and the hits wait until the
+       window ends. The architecture stops the ports on a full replay queue,
+       but the interface specification says only that a starved channel
+       stops the flows that need it, so which of the two is right is an
+       open question to the specification. The tests are sized for the
+       shipped builds, where they pass.
+   * - ``random_one_port`` on seed 10, ``directed_read_write`` on seed 12
+     - large, small
+     - With the random initial state of these seeds, an RTL assertion fires
+       before the test does anything: ``reserved_never_hit`` in
+       ``au_tag_decide`` in cycle 0 (seeds 10 and 22), and
+       ``crossing_payload_stable`` in ``au_regs_apb`` in cycle 3 (seeds 12
+       and 23, small build only tried). ``random_one_port``,
+       ``random_all_ports`` and ``drain_direct`` failed the same way on
+       these seeds, with or without the second caching agent, and on both
+       builds for seeds 10 and 12. The checks are probably not held off in reset or at
+       the first clock edge. Not analysed further, because the RTL bodies
+       were not opened.
 
 Targets not measured
 --------------------
@@ -123,28 +150,27 @@ Weaknesses
        channels, one at a time. No test starves the H2D request channel, and
        the S2M channels wait for the device-memory home.
    * - Random tests and the second caching agent
-     - ``random_one_port`` and ``random_all_ports`` still run with the second
-       agent off, and their snoop variants ``random_snoop_one_port`` and
-       ``random_snoop_all_ports`` run with it on. The random traffic inside
-       ``core_reset`` also runs without it (``core_reset_snoop`` has it on).
-   * - Second caching agent switched on by plusarg in the older tests
-     - With ``+peer=1`` added to the tests written before the snoop engine,
-       the directed tests fail their message-count checks, which assume no
-       second agent, and some random runs failed the final memory-image
-       check on a line the second agent wrote while the cache was being
-       drained. Both were seen while the snoop engine was written and are
-       thought to be testbench effects, but neither was analysed, so a data
-       error is not ruled out. The ``random_snoop_*`` tests, which the
-       lists run, do not show it.
+     - ``random_one_port`` and ``random_all_ports`` run with the second agent
+       off in the lists, and their snoop variants ``random_snoop_one_port``
+       and ``random_snoop_all_ports`` run with it on. The random traffic
+       inside ``core_reset`` also runs without it (``core_reset_snoop`` has
+       it on). Runs of the two older tests with ``+peer=1`` are recorded in
+       the verification guide, section Second caching agent in random tests.
+   * - Second caching agent switched on by plusarg in the directed tests
+     - With ``+peer=1`` the directed tests written before the snoop engine
+       fail their message-count checks, which assume no second agent. They
+       were not run that way again. The image-check failures of random runs
+       with ``+peer=1`` were a testbench race, now fixed (see the
+       verification guide).
    * - Snoop latency conflicts
      - ``perf_snoop_latency`` counts a snoop as free of conflict from what
        the ports show on its own line. The interface specification does not
        define a conflict, and the question is open in the verification
        questions. Every snoop of the measurement window was free of conflict
        in the runs so far, so the limit of the definition was not exercised.
-   * - Snoops on grid points
-     - The snoop tests are not in the grid test list, because they have not
-       been run on a grid point.
+   * - Snoop latency on grid points
+     - ``perf_snoop_latency`` is not in the grid test list. Its target is
+       stated for the two builds, and its warm-up is sized for them.
    * - Walk range compare in S3
      - A set step compares the line of every way with both ends of the range
        in S3, after the tag read. This path has not been through synthesis

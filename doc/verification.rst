@@ -164,14 +164,14 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 1
      - 256 bit
      - 8
-     - 7 passed, 0 failed
+     - 25 passed, 0 failed, 3 known failures
    * - ``grid_16_128_4_512_16`` (also ``make test``)
      - 16
      - 128
      - 4
      - 512 bit
      - 16
-     - 7 passed, 0 failed
+     - 25 passed, 0 failed, 3 known failures
    * - ``grid_16_64_4_512_192``
      - 16
      - 64
@@ -199,7 +199,7 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 4
      - 256 bit
      - 8
-     - 7 passed, 0 failed
+     - 25 passed, 0 failed, 3 known failures
    * - ``grid_16_64_1_512_192``
      - 16
      - 64
@@ -207,6 +207,14 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 512 bit
      - 192
      - 7 passed, 0 failed
+
+The grid test list now holds 28 tests. The results of ``grid_4_64_1_256_8``,
+``grid_16_128_4_512_16`` and ``grid_8_32_4_256_8`` are of this list on seed
+1, and ``random_snoop_one_port`` now passes on ``grid_4_64_1_256_8`` (see
+Second caching agent in random tests). The three known
+failures are starvation tests that assume the MSHR counts of the shipped
+builds (see the known-issues list). The other points show their results
+with the earlier list of seven tests.
 
 The last point first failed every test in its first clock cycle on seed 1,
 because the RAM wrappers' address checks judged their drivers' power-up
@@ -408,11 +416,33 @@ DECERR is required for addresses at or above 2\ :sup:`52`, and a write of one
 line answered SLVERR is treated as not performed.
 
 At the end of every test the harness waits until every burst and every host
-transaction has finished, compares the R and B counts of each port with the
-bursts taken, reads back every written line with the device-memory-direct
-policy (which writes a dirty copy back and invalidates it), and compares
-every touched line of the host memory image with the model. It then calls
-the host model's final check.
+transaction has finished and compares the R and B counts of each port with
+the bursts taken. It then drains the cache as a driver would before it reads
+host memory: it clears ``IRQ_STATUS.MAINT_DONE``, writes ``MAINT_CMD`` with
+``OP`` 3 (clean and invalidate), ``WHOLE`` and ``START``, reads
+``IRQ_STATUS`` over APB until ``MAINT_DONE`` is set, and checks that
+``MAINT_STATUS.BUSY`` is clear. Once the host is idle again, the host
+model's directory must count no host-memory line as held by the device.
+Every touched line of the host memory image is then compared with the
+model, and the host model's final check is called. The second caching
+agent, where a test has switched it on, keeps running during the drain and
+is switched off before the image check. Its writes reach host memory in the
+channel model's clock process, which can run after the harness has taken the
+peer write log in the same cycle, so an image read while it runs could hold
+a write that the model has not been given yet.
+
+The drain walks every set, one walk step every second cycle, and one more
+step for every valid line, so it costs about ``2 * NumSets`` cycles on an
+empty cache and twice the number of valid lines on a full one. On seed 1 it
+took 4,221 cycles in ``directed_read_write`` on the large build and 1,147
+on the small build, and 63,259 cycles in ``perf_read_miss_all_ports`` on the
+large build, which leaves all 32,768 lines valid.
+
+The behavioral builds have no registers, so they drain by reading back
+every written line with the device-memory-direct policy, which writes a
+dirty copy back and invalidates it. The test ``drain_direct`` runs this
+drain on the design builds after random traffic on every port and checks
+the image, before the maintenance drain runs as in every test.
 
 A core reset marks every line the accelerator wrote unknown until it is
 read again, because dirty data in the cache is lost. With the second caching
@@ -482,6 +512,11 @@ Test                             What it checks
                                  every line misses afterwards
 ``maint_traffic``                Clean, clean-and-invalidate and invalidate commands while every
                                  port runs random traffic; no write is lost
+``maint_random_peer``            Twelve commands of random kind and range while the ports and the
+                                 second caching agent run random traffic, each checked when it
+                                 ends (see Maintenance under traffic)
+``drain_direct``                 Random traffic on every port, drained by direct reads of every
+                                 written line, then the image check
 ``ref_model_check``              The reference model's ordering rules alone (behavioral builds)
 ``regs_map``                     Every register's reset value, and every writable field written,
                                  read back and written without strobes, at the offsets and masks
@@ -597,6 +632,83 @@ in flight on their line. On seed 1, 277 of the 312 snoops of
 ``random_snoop_one_port`` met work in flight on the large build and 189 of
 226 on the small build, and 7 and 8 of them came between a GO and its
 data.
+
+Earlier runs of ``random_one_port`` and ``random_all_ports`` with
+``+peer=1`` (the agent at its default knobs) sometimes failed the final
+image check on a line the agent had written at the end of the test. The
+same failure was seen with the maintenance drain, in
+``random_snoop_one_port`` on seed 1 of ``grid_4_64_1_256_8``: every byte of
+one line differed from the model. With ``+host_verbose=1`` the host log
+showed a write of that line by the agent, without a snoop, in the host
+cycle that corresponds to the cycle of the image check. The agent's write
+had reached host memory, but the harness had not yet taken it from the peer
+write log, because the channel model and the harness read the log in two
+processes of the same clock edge. The block was not involved. The harness
+now switches the agent off and waits until it is idle before the image
+check (``stop_peer``), and the end-of-command check of
+``maint_random_peer`` skips a line whose write is still in the log.
+
+The two older random tests were then run with ``+peer=1``
+(``PLUSARGS=+peer=1 dv/run_top.sh small random_one_port:N ...``). These
+runs are not in the lists.
+
+========= ============================================== ====================
+Build     Runs                                           Result
+========= ============================================== ====================
+small     ``random_one_port`` and ``random_all_ports``   48 passed, 8 failed
+          on seeds 1 to 24, ``drain_direct`` on seeds
+          1 to 8
+large     ``random_one_port`` and ``random_all_ports``   16 passed, 4 failed
+          on seeds 1 to 8, 10 and 12
+========= ============================================== ====================
+
+Every failure was on seed 10, 12, 22 or 23, where an RTL assertion fires in
+the first cycles whatever the test does (see the known-issues list). No run
+failed the image check or any other check of the scoreboard.
+
+Maintenance under traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``maint_random_peer`` switches the second caching agent on as the random
+snoop tests do and uses a pool of twice ``min(NumSets, 64)`` lines, so a set
+never holds more lines of the pool than it has ways and no line leaves as a
+victim. Each of its twelve rounds queues random bursts (INCR and FIXED
+bursts of up to four beats, WRAP bursts as usual) over the whole pool on
+every port, waits 100 to 500 cycles, queues more bursts over the second half of the pool only, and then issues a clean, invalidate or
+clean and invalidate, of the whole cache in 30% of the rounds and otherwise
+of 1 to ``min(NumSets, 64)`` lines starting in the first half. The command
+is issued and waited for as in ``maint_command``.
+
+When the command ends, each line of its range that no burst touched
+between the cycle the ``MAINT_CMD`` write began and the check is checked
+(``au_ref_check_settled``):
+
+* its host image must hold every write the model has for it, so a clean
+  left no dirty copy behind and an invalidate lost no write;
+* after an invalidate or a clean and invalidate, the host must not count
+  the line as held by the device.
+
+A line is skipped while a snoop of the second agent on it is open, while a
+DirtyEvict, CleanEvict or ItoMWr of it has not finished at the host (a
+streaming write's eviction can still be on its way after its B), and while
+the host's peer write log holds a write of it that the harness has not
+taken yet. A streaming write whose eviction the block has not yet sent is
+not seen by these rules, so it would show as a stale line. The test fails
+unless some checked line had been written. Lines that bursts touched while
+the command ran are covered by the end-of-test checks.
+
+The lines checked at the end of the commands, and how many of them had
+been written, on the runs of the test lists:
+
+========================= ================ ================ ========
+Build                     Seed 1           Seed 2           Result
+========================= ================ ================ ========
+large                     169 (165)        89 (87)          passed
+small                     413 (362)        579 (484)        passed
+``grid_4_64_1_256_8``     287 (257)        not run          passed
+``grid_16_128_4_512_16``  68 (66)          not run          passed
+``grid_8_32_4_256_8``     69 (68)          not run          passed
+========================= ================ ================ ========
 
 Snoop latency
 ~~~~~~~~~~~~~

@@ -117,7 +117,7 @@
   endtask
 
   // Read back every written line with the direct policy, which writes it back
-  task automatic drain();
+  task automatic drain_direct();
     int issued = 0;
     int lines = au_ref_line_count();
     set_backpressure(100, 100);
@@ -129,6 +129,26 @@
     end
     note($sformatf("draining %0d written lines", issued));
     wait_quiet("drain");
+  endtask
+
+  // Write back and drop every line, as software does before it reads host memory
+  task automatic drain();
+`ifdef AU_TB_SELFTEST
+    drain_direct();
+`else
+    drain_maint();
+`endif
+  endtask
+
+  // Stop the second agent before the image check. Its writes reach host memory in the channel
+  // model's clock process, which can run after the harness has taken the write log in the same
+  // cycle, so an image read in that cycle would hold a write the model has not seen yet.
+  task automatic stop_peer();
+`ifndef AU_TB_SELFTEST
+    host_knob("peer", 0);
+    wait_quiet("second agent");
+    clocks(2);
+`endif
   endtask
 
   // Compare the memory image with the model for every touched line
@@ -165,6 +185,7 @@
     check_counts();
     drain();
     check_counts();
+    stop_peer();
     check_image();
     host_errors = host_final();
     au_ref_summary();
@@ -293,6 +314,16 @@
   endfunction
 
   `include "au_tb_snoop_tests.svh"
+
+  // Random traffic drained by direct reads, before the maintenance drain of every test
+  task automatic test_drain_direct();
+    test_random((1 << Ports) - 1, 200, 96);
+    wait_quiet("traffic");
+    drain_direct();
+    check_counts();
+    stop_peer();
+    check_image();
+  endtask
 
   // Secondaries merging into one miss
   task automatic test_merge();
@@ -670,6 +701,7 @@
       "directed_read_write": test_directed_read_write();
       "random_one_port": test_random(1, 400, 48);
       "random_all_ports": test_random((1 << Ports) - 1, 300, 96);
+      "drain_direct": test_drain_direct();
       "merge_secondaries": test_merge();
       "upgrade": test_upgrade();
       "evictions": test_evictions();
