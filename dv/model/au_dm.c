@@ -148,6 +148,7 @@ static struct {
   uint64_t rng;
   uint64_t seq;
   int errors;
+  uint64_t last_progress;
 
   /* window */
   int configured;
@@ -494,6 +495,7 @@ int au_dm_mem_request(int master, int write, long long addr, int len, int size, 
   int chosen = 0;
 
   dm.now = (uint64_t)cycle;
+  dm.last_progress = dm.now;
   *resp = 0;
   for (int i = 0; i < DM_TICKETS; i++) {
     if (!dm.tickets[i].busy) {
@@ -609,6 +611,7 @@ void au_dm_mem_release(int ticket, long long cycle) {
     return;
   }
   tk = &dm.tickets[ticket];
+  dm.last_progress = dm.now;
   if (tk->write) {
     for (int l = 0; l < tk->line_count; l++) {
       struct mem_line *m = mem_find(tk->keys[l], 1);
@@ -966,6 +969,7 @@ static void line_schedule(struct dm_line *dl) {
 
 static void txn_done(struct dm_txn *t) {
   struct dm_line *dl = t->dl;
+  dm.last_progress = dm.now;
   txn_free(t);
   line_schedule(dl);
 }
@@ -1002,6 +1006,7 @@ static void drop_all(void) {
   memset(dm.tickets, 0, sizeof(dm.tickets));
   dm.req_fifo.count = dm.rwd_fifo.count = dm.rsp_fifo.count = dm.data_fifo.count = 0;
   dm.cpu_txns = dm.dev_txns = dm.m2s_out = 0;
+  dm.last_progress = dm.now;
   for (unsigned slot = 0; slot < 4096; slot++) {
     for (struct mem_line *m = dm.mem_hash[slot]; m; m = m->hash_next) {
       m->write_pending = 0;
@@ -1166,6 +1171,7 @@ static void cpu_generate(void) {
 void au_dm_d2h_req(int opcode, int cqid, unsigned long long line) {
   struct dm_txn *t;
   dm.count_dev_req++;
+  dm.last_progress = dm.now;
   dm_trace("D2H req opcode %d cqid 0x%x line 0x%llx", opcode, cqid, line);
   if (cqid >= 0 && cqid < 4096 && dm.cqid_owner[cqid]) {
     dm_error("D2H request reuses CQID 0x%x of an unfinished device-memory request", cqid);
@@ -1213,6 +1219,7 @@ int au_dm_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid) {
   *cqid = t->cqid;
   *uqid = t->uqid < 0 ? 0 : t->uqid;
   t->go_sent = 1;
+  dm.last_progress = dm.now;
   if (t->cqid >= 0 && dm.cqid_owner[t->cqid] == t && !t->want_data) {
     dm.cqid_owner[t->cqid] = NULL;
   }
@@ -1235,6 +1242,7 @@ int au_dm_h2d_data_pop(int *cqid, int *poison, svBitVecVal *data) {
   *poison = t->poison;
   words_to_vec32(t->words, data);
   t->data_sent = 1;
+  dm.last_progress = dm.now;
   if (t->go_sent) {
     txn_done(t);
   }
@@ -1310,6 +1318,7 @@ static struct dm_txn *s2m_owner(int tag, const char *what) {
 void au_dm_s2m_ndr(int opcode, int tag) {
   struct dm_txn *t;
   dm.count_ndr++;
+  dm.last_progress = dm.now;
   dm_trace("S2M NDR %d tag 0x%x", opcode, tag);
   t = s2m_owner(tag, "NDR");
   if (!t) {
@@ -1352,6 +1361,7 @@ void au_dm_s2m_drs(int tag, int poison, const svBitVecVal *data) {
   struct dm_txn *t;
   uint64_t words[AU_LINE_WORDS];
   dm.count_drs++;
+  dm.last_progress = dm.now;
   if (poison) {
     dm.count_drs_poison++;
   }
@@ -1461,7 +1471,48 @@ void au_dm_tick(long long cycle) {
 
 int au_dm_outstanding(void) { return dm.cpu_txns + dm.dev_txns; }
 
+/*
+ * Cycles since the host side last moved (an S2M, a GO or data of a device
+ * request, a memory burst, a finished access) while accesses are open
+ */
+long long au_dm_stalled(long long cycle) {
+  if (dm.cpu_txns + dm.dev_txns == 0 || (uint64_t)cycle < dm.last_progress) {
+    return 0;
+  }
+  return (long long)((uint64_t)cycle - dm.last_progress);
+}
+
+/* Describe the oldest open access, for a hang report */
+void au_dm_report_open(void) {
+  int reported = 0;
+  for (unsigned slot = 0; slot < 4096 && reported < 8; slot++) {
+    for (struct dm_line *dl = dm.lines_hash[slot]; dl && reported < 8; dl = dl->hash_next) {
+      struct dm_txn *t = dl->active;
+      if (!t && (dl->cpu_head || dl->dev_head)) {
+        t = dl->dev_head ? dl->dev_head : dl->cpu_head;
+      }
+      if (t) {
+        reported++;
+        printf("au_dm: open %s of line 0x%llx since cycle %llu: phase %d, %s, M2S tag %d %s, "
+               "block owns the line %d\n",
+               t->kind == DM_DEVICE ? "device request" : "CPU access", (unsigned long long)t->line,
+               (unsigned long long)t->created, t->phase, dl->active == t ? "started" : "queued",
+               t->tag, t->m2s_sent ? "sent" : "not sent", dl->block_owns);
+      }
+    }
+  }
+}
+
 int au_dm_errors(void) { return dm.errors; }
+
+/* Memory bursts taken by the memory slaves and not yet answered */
+int au_dm_mem_busy(void) {
+  int busy = 0;
+  for (int i = 0; i < DM_TICKETS; i++) {
+    busy += dm.tickets[i].busy;
+  }
+  return busy;
+}
 
 unsigned long long au_dm_count(const char *name) {
   if (strcmp(name, "m2s_req") == 0) return dm.count_m2s_req;

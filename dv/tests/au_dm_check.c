@@ -28,6 +28,8 @@ void au_dm_s2m_ndr(int opcode, int tag);
 void au_dm_s2m_drs(int tag, int poison, const svBitVecVal *data);
 void au_dm_d2h_req(int opcode, int cqid, unsigned long long line);
 int au_dm_outstanding(void);
+int au_dm_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid);
+long long au_dm_stalled(long long cycle);
 int au_dm_errors(void);
 
 static int failures;
@@ -154,6 +156,17 @@ int main(void) {
   expect(au_dm_m2s_rwd_pop(&opcode, &snp, &tag, &line, &poison, &mask, vec) == 0,
          "a CPU write waits while the block owns the line");
   expect(au_dm_outstanding() > 0, "the RdOwn and the write are still open");
+
+  /* Hang detection: open accesses that have not moved since the DRS */
+  expect(au_dm_stalled(199) >= 160, "open accesses that do not move are reported as stalled");
+  {
+    int state;
+    int cqid;
+    int uqid;
+    expect(au_dm_h2d_rsp_pop(&opcode, &state, &cqid, &uqid) == 1 && cqid == 5,
+           "the GO of the RdOwn is queued");
+  }
+  expect(au_dm_stalled(205) == 6, "a GO counts as progress");
 
   printf("%d checks, %d failed\n", checks, failures);
   return failures != 0;
