@@ -23,8 +23,8 @@ Features not built
        pipeline side (the S1 bias read,
        ``WaitGranule`` for blocked granules, the MSHR, eviction and home
        checks against the blocked granule, and the recall requests and their
-       GOs in the host agent) is not built yet. No top-level test flips a
-       granule.
+       GOs in the host agent) is not built yet, so no top-level flip to
+       device bias completes.
    * - Device-memory lines in walks
      - The walk step decision in S3 (``au_walk_decide``) treats every line as
        host memory: a dirty line leaves as DirtyEvict and every handled line
@@ -69,22 +69,26 @@ Failing tests
    * - Test
      - Builds
      - Reason
-   * - ``dm_host_bias_partial_write``
+   * - ``dm_host_bias_partial_write``, ``dm_host_bias_no_alloc``
      - large, small
-     - The accelerator's partial write to a host-bias device-memory line is
-       answered, but the host's M2S read of the line that follows gets no
-       S2M response before the cycle limit. The cause is not analysed yet.
-       The host-bias read path itself passes in ``dm_host_traffic``.
+     - The block allocates host-bias device-memory lines with the write-back
+       policy, because the tag pipeline does not read the bias bit yet and
+       treats window lines as host memory. A partial write keeps the line in
+       M after its RdOwn and sends no DirtyEvict, so the host holds its M2S
+       read of the line under host guarantee 8 and the test stops 4,000
+       cycles after the B. A read sends RdShared instead of RdCurr, which
+       the device-memory model refuses, and the test stops at the model's
+       error.
    * - Device-memory tests that flip to device bias
      - large, small
      - The flip engine does not send its recalls yet, so a software flip to
-       device bias is taken and never reported. ``dm_flip_writes_in_flight``
-       waits for it until its cycle limit. This also stops
-       ``dm_random_mixed``, ``dm_flip_cancel``, ``dm_flip_cancel_trackers``,
-       ``dm_writeback_host_read``, ``dm_flip_d2h_starved``,
-       ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``,
-       which either wait for the watchdog or run to the cycle limit of
-       400,000 cycles.
+       device bias is taken and never reported. ``dm_flip_writes_in_flight``,
+       ``dm_random_mixed``, ``dm_writeback_host_read``,
+       ``dm_flip_d2h_starved``, ``dm_mem_error``, ``dm_flip_rwd_starved``,
+       ``dm_device_rw``, ``dm_host_dirty_line``, ``dm_flip_recall_dirty``
+       and ``dm_maint_device`` stop when the flip is not reported within
+       40,000 cycles. ``dm_flip_cancel``, ``dm_flip_cancel_trackers`` and
+       ``dm_core_reset_flip`` stop when no recall is sent within that time.
 
 Targets not measured
 --------------------

@@ -371,7 +371,19 @@ Watchdog
 ~~~~~~~~
 
 A test fails when no R or B is seen for ``+watchdog`` cycles while bursts are
-outstanding or queued, or when it runs past ``+max_cycles``.
+outstanding or queued, or when it runs past ``+max_cycles``. The device-memory
+tests add three earlier limits, so that a missed event ends the test soon
+after it should have happened:
+
+* the host side of device memory makes no progress (no S2M response, no GO
+  or data of a device request, no memory burst and no finished access) for
+  ``+watchdog`` cycles while a host access or a device request is open;
+* a software flip is not reported in ``IRQ_STATUS`` within 40,000 cycles, or
+  the first recall of a flip to device bias is not sent within that time;
+* a write to a host-bias line has no DirtyEvict within 4,000 cycles of its B.
+
+These limits are the testbench's own and are far above what the tests need
+on a working design. The open accesses are printed when one of them fires.
 
 Tests
 -----
@@ -527,6 +539,89 @@ H2D response        No GO, while the requests are sent and the snoops are answer
 H2D data            No fill data, while every snoop is answered, the full-line write misses
                     complete and snoop and eviction data flow
 =================== ==============================================================================
+
+Device-memory tests
+~~~~~~~~~~~~~~~~~~~
+
+The ``dm_`` tests program a window of 2 MiB at line 0x4000000 with 64 KiB
+granules (1,024 lines) and a 4 KiB interleave, and run on the design builds.
+The device-memory model (``dv/model/au_dm.c``) holds the device-memory image
+behind both memory masters and a CPU with its own cache that reaches the
+window only through M2S. It serves the block's D2H requests to window lines
+through M2S, as the host home does, and keeps the host guarantees of the
+interface specification. It checks:
+
+* that the cache-path master reads only device-bias lines, that no request
+  to a line is issued while a write to it waits for its B, and the AXI burst
+  rules of both masters;
+* that the block sends no RdShared, RdCurr, RdOwn, ItoMWr or DirtyEvict for a
+  device-bias line, no RdOwnNoData outside a flip to device bias, and no
+  DirtyEvict of a line it does not own;
+* that every M2S request gets exactly one S2M response of the right kind,
+  with poison only where an error was injected, and poison with zero data
+  outside the window.
+
+Every CPU read and write of the window goes to the reference model as a
+host access, so the data of each S2M DRS and of each accelerator read is
+checked against the order of all writes, and the end-of-test image check
+covers the device-memory image as well as host memory. Before the drain the
+CPU writes back and drops every line it caches. Software flips are started
+and awaited through ``FLIP_REQ``, ``FLIP_STATUS`` and ``IRQ_STATUS``, and
+the bias is read back through ``BIAS_QUERY``. Counts of the model (``cache_rd``,
+``cache_wr``, ``m2s_rwd``, ``recall``, ``dev_req``) and of the host model
+(D2H opcodes) show which path a request took.
+
+================================ ===================================================================
+Test                             What it checks
+================================ ===================================================================
+``dm_host_traffic``              CPU reads of every snoop type, MemInv, full and partial writes
+                                 on host-bias lines while all ports run random traffic
+``dm_outside_window``            MemRd and MemWr below and above the window: DRS with poison and
+                                 zero data, NDR Cmp, no memory access, logged as ``PROTOCOL``
+``dm_host_bias_partial_write``   A write-back partial write to a host-bias line sends RdOwn and a
+                                 DirtyEvict after the merge; a caching CPU read of the line then
+                                 completes (design review case 12)
+``dm_host_bias_no_alloc``        Reads, full and partial writes of host-bias lines with every
+                                 policy: RdCurr, ItoMWr, RdOwn with DirtyEvict, a second access
+                                 misses again, no RdShared, no RdOwnNoData, nothing on the
+                                 cache-path master, and the granule stays in host bias
+``dm_device_rw``                 Full and partial write misses and read misses of a device-bias
+                                 granule are filled from device memory and then hit; streaming
+                                 reads do not allocate; streaming and direct writes reach memory;
+                                 direct accesses write dirty lines back first; no D2H request
+``dm_host_dirty_line``           SnpCur and MemSnpNone reads of dirty device-bias lines return
+                                 the dirty data; full and partial MemWr merge with dirty lines
+                                 and invalidate the cached copy; the granule keeps device bias
+``dm_flip_recall_dirty``         A flip to device bias of a granule whose lines the CPU holds in M
+                                 and S: one recall per line, the M lines come back by M2S MemWr,
+                                 the CPU holds no line after the flip, and the accelerator reads
+                                 the CPU's data from device memory
+``dm_flip_writes_in_flight``     Flips to host bias and back to device bias while write bursts of
+                                 every policy to the granule are in flight, from all ports
+``dm_flip_rwd_starved``          The CPU's write-back of a recalled M line is held on a starved
+                                 M2S request-with-data channel; the flip ends only after it
+                                 (design review finding 2)
+``dm_flip_cancel``               A caching CPU read during a flip to device bias cancels it, and
+                                 the granule stays in host bias (design review case 13)
+``dm_flip_cancel_trackers``      The same with twice as many caching reads as M2S credits and a
+                                 dirty CPU line under recall (design review case 14)
+``dm_writeback_host_read``       Device write-backs with a slow cache-path memory, then host reads
+                                 of the written-back lines, non-caching and caching (which flips
+                                 the granule to host bias)
+``dm_flip_d2h_starved``          A caching CPU read of a dirty device-bias granule completes while
+                                 the D2H request channel is starved
+``dm_mem_error``                 SLVERR and RUSER poison on fills, SLVERR on a host read, SLVERR
+                                 and DECERR on write-backs, and the ``MEMORY`` log count
+``dm_maint_device``              Clean by range writes dirty device-bias lines through the
+                                 cache-path master and keeps them (later reads hit); invalidate
+                                 and clean-and-invalidate write them back and drop them; no D2H
+                                 request; the device-memory image is checked after each command
+``dm_core_reset_flip``           Core reset during a flip to device bias, an M2S request from the
+                                 release on, and no M2S credit before the reset sequence ends
+``dm_random_mixed``              Random accelerator and CPU traffic over four granules and host
+                                 memory, with eight software flips in both directions and CPU
+                                 reads that force flips to host bias
+================================ ===================================================================
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -906,5 +1001,6 @@ Run                             Result
                                 113.2 against 112)
 =============================== ============================================
 
-The device-memory side (M2S requests, S2M responses and a device-memory
-image) is not modelled yet.
+The host self-tests leave out the device-memory side. Its own checks are
+tested by ``dv/tests/au_dm_check.c``, which the self-test builds run as
+``dm_model_check``.

@@ -124,7 +124,10 @@ package au_tb_dm_pkg;
 
   // Status
   import "DPI-C" function int au_dm_outstanding();
+  import "DPI-C" function longint au_dm_stalled(input longint cycle);
+  import "DPI-C" function void au_dm_report_open();
   import "DPI-C" function int au_dm_errors();
+  import "DPI-C" function int au_dm_mem_busy();
   import "DPI-C" function longint unsigned au_dm_count(input string name);
   import "DPI-C" function int au_dm_final_check();
 

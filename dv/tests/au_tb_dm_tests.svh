@@ -7,7 +7,31 @@
   localparam longint unsigned DmGranuleLines = 64'd1 << (DmGranuleShift - 6);
   localparam longint unsigned DmLines = 64'd1 << (21 - 6);
 
-  longint unsigned dm_flip_timeout = 200000;
+  // A flip not reported within this many cycles fails the test
+  longint unsigned dm_flip_timeout = 40000;
+
+  // Cycles from the B of a write to a host-bias line to its DirtyEvict
+  localparam longint unsigned DmEvictBound = 4000;
+
+  // Stop the test at the first missed event rather than at the cycle limit
+  task automatic dm_abort(string what);
+    $display("TEST %s FAILED (seed %0d): %s", test_name, seed, what);
+    au_dm_report_open();
+    au_ref_summary();
+    $fatal(1, "device-memory check");
+  endtask
+
+  // Fail at the first error of the device-memory model, whose request is left unanswered, or
+  // when the host side of device memory stops moving
+  always @(posedge clk) begin
+    if (!test_done && au_dm_errors() != 0) begin
+      dm_abort("the device-memory model reported an error");
+    end
+    if (!test_done && rst_n && au_dm_stalled(longint'(cycle_count)) > longint'(watchdog_cycles)) begin
+      dm_abort($sformatf("host accesses to device memory made no progress for %0d cycles",
+                         watchdog_cycles));
+    end
+  end
 
   function automatic longint unsigned dm_line(int granule, int index);
     return DmBase + longint'(granule) * DmGranuleLines + longint'(index);
@@ -86,9 +110,8 @@
       dm_reg_read(dm_reg("AU_IRQ_STATUS_OFFSET"), status);
     end while ((status & (done_bit | cancel_bit)) == 0 && cycle_count - start < dm_flip_timeout);
     if ((status & (done_bit | cancel_bit)) == 0) begin
-      au_ref_fail($sformatf("%s: flip of granule %0d not reported within %0d cycles", test_name,
-                            granule, dm_flip_timeout));
-      return;
+      dm_abort($sformatf("flip of granule %0d not reported within %0d cycles", granule,
+                         dm_flip_timeout));
     end
     dm_reg_read(dm_reg("AU_FLIP_STATUS_OFFSET"), flip);
     dm_reg_write(dm_reg("AU_IRQ_STATUS_OFFSET"), status & (done_bit | cancel_bit));
@@ -133,6 +156,17 @@
     longint unsigned start = cycle_count;
     while (au_dm_outstanding() != 0 && cycle_count - start < watchdog_cycles) @(posedge clk);
     check(au_dm_outstanding() == 0, {what, ": host accesses to device memory did not finish"});
+  endtask
+
+  // Wait until both memory slaves have answered every burst for a while
+  task automatic dm_wait_memory(string what);
+    longint unsigned start = cycle_count;
+    int calm = 0;
+    while (calm < 32 && cycle_count - start < watchdog_cycles) begin
+      @(posedge clk);
+      calm = au_dm_mem_busy() == 0 ? calm + 1 : 0;
+    end
+    if (calm < 32) dm_abort({what, ": memory bursts did not finish"});
   endtask
 
   // Flush the CPU caches before the end-of-test drain
@@ -215,13 +249,18 @@
     for (int direction = 0; direction < 2; direction++) begin
       bit to_device = direction != 0;
       int written = 0;
+      int unsigned accepted = writes_accepted[0];
       gen.base_line = dm_line(granule, 0);
       gen.lines = 32;
       for (int i = 0; i < 24; i++) begin
         for (int p = 0; p < Ports; p++) masters[p].push(gen.make(1'b1));
       end
-      while (writes_accepted[0] < 4) @(posedge clk);
-      note($sformatf("flip to %s bias with writes in flight", to_device ? "device" : "host"));
+      while (writes_accepted[0] < accepted + 4) @(posedge clk);
+      for (int p = 0; p < Ports; p++) written += writes_accepted[p] - writes_done[p];
+      note($sformatf("flip to %s bias with %0d writes in flight", to_device ? "device" : "host",
+                     written));
+      check(written > 0, "no write was in flight when the flip started");
+      written = 0;
       dm_flip(granule, to_device);
       for (int p = 0; p < Ports; p++) written += writes_accepted[p] - writes_done[p];
       note($sformatf("%0d writes still open when the flip ended", written));
@@ -247,6 +286,9 @@
     dm_flip_start(granule, 1'b1);
     started = cycle_count;
     while (dm_count("recall") == prior && cycle_count - started < dm_flip_timeout) @(posedge clk);
+    if (dm_count("recall") == prior) begin
+      dm_abort($sformatf("no recall of granule %0d within %0d cycles", granule, dm_flip_timeout));
+    end
     note("recalls under way, caching host reads arrive");
     if (fill_trackers) begin
       for (int i = 0; i < 2 * int'(Cfg.M2sReqCredits); i++) begin
@@ -274,13 +316,24 @@
     longint unsigned target = dm_line(3, 9);
     longint unsigned own = count_of("rd_own");
     longint unsigned evicts = count_of("dirty_evict");
+    longint unsigned answered;
     dm_window();
     set_backpressure(100, 100);
     write_line(0, 1, target, CacheWriteBack, 1'b0);
     while (writes_done[0] == 0) @(posedge clk);
     note("write answered, host reads the line at once");
+    answered = cycle_count;
     au_dm_cpu_read(longint'(target), DmSnpData);
     au_dm_cpu_read(longint'(target + 1), DmSnpCur);
+
+    // The host holds its read until the eviction, so a line kept in the cache hangs it
+    while (count_of("dirty_evict") == evicts && cycle_count - answered < DmEvictBound) begin
+      @(posedge clk);
+    end
+    if (count_of("dirty_evict") == evicts) begin
+      dm_abort($sformatf("no DirtyEvict of host-bias line %h within %0d cycles of its B", target,
+                         DmEvictBound));
+    end
     wait_quiet("host read after the partial write");
     expect_delta("rd_own", own, 1);
     expect_delta("dirty_evict", evicts, 1);
@@ -422,7 +475,14 @@
     void'(au_dm_knob("home_delay", 300));
     prior = dm_count("recall");
     dm_flip_start(granule, 1'b1);
-    while (dm_count("recall") < prior + 4 && cycle_count < max_cycles) @(posedge clk);
+    released = cycle_count;
+    while (dm_count("recall") < prior + 4 && cycle_count - released < dm_flip_timeout) begin
+      @(posedge clk);
+    end
+    if (dm_count("recall") < prior + 4) begin
+      dm_abort($sformatf("fewer than 4 recalls of granule %0d within %0d cycles", granule,
+                         dm_flip_timeout));
+    end
     note("core reset during the flip to device bias");
     core_reset(16);
     released = cycle_count;
@@ -478,6 +538,264 @@
     read_line(0, 2, dirty + 1, CacheWriteBack);
   endtask
 
+`ifndef AU_TB_SELFTEST
+  // Ask the bias of a granule through BIAS_QUERY
+  task automatic dm_bias_query(int granule, output bit device);
+    bit [31:0] value;
+    longint unsigned start = cycle_count;
+    bit [31:0] valid_bit = 32'h1 << dm_reg("AU_BIAS_QUERY_VALID_SHIFT");
+    dm_reg_write(dm_reg("AU_BIAS_QUERY_OFFSET"), 32'(granule));
+    do begin
+      dm_reg_read(dm_reg("AU_BIAS_QUERY_OFFSET"), value);
+    end while ((value & valid_bit) == 0 && cycle_count - start < 2000);
+    if ((value & valid_bit) == 0) begin
+      dm_abort($sformatf("bias query of granule %0d not answered", granule));
+    end
+    device = value[dm_reg("AU_BIAS_QUERY_DEVICE_SHIFT")];
+  endtask
+
+  task automatic dm_expect_bias(int granule, bit device);
+    bit seen;
+    dm_bias_query(granule, seen);
+    check(seen == device, $sformatf("granule %0d is in %s bias, expected %s bias", granule,
+                                    seen ? "device" : "host", device ? "device" : "host"));
+  endtask
+
+  // Accelerator reads and writes of a device-bias granule, every policy
+  task automatic test_dm_device_rw();
+    int granule = 8;
+    longint unsigned requests;
+    longint unsigned prior;
+    dm_window();
+    dm_flip(granule, 1'b1);
+    dm_expect_bias(granule, 1'b1);
+    set_backpressure(90, 90);
+    requests = dm_count("dev_req");
+
+    note("write-back full and partial write misses and read misses");
+    prior = dm_count("cache_rd");
+    for (int i = 0; i < 16; i++) begin
+      write_line(i % Ports, i, dm_line(granule, i), CacheWriteBack, i % 2 == 0);
+    end
+    for (int i = 16; i < 24; i++) read_line(i % Ports, i % 16, dm_line(granule, i), CacheWriteBack);
+    wait_quiet("write-back misses");
+    check(dm_count("cache_rd") - prior >= 8, "read misses were not filled from device memory");
+
+    note("the lines hit");
+    prior = dm_count("cache_rd");
+    for (int i = 0; i < 24; i++) read_line(i % Ports, i % 16, dm_line(granule, i), CacheWriteBack);
+    for (int i = 16; i < 20; i++) write_line(i % Ports, i, dm_line(granule, i), CacheWriteBack, 1'b0);
+    wait_quiet("hits");
+    dm_expect_delta("cache_rd", prior, 0);
+
+    note("streaming reads do not allocate");
+    prior = dm_count("cache_rd");
+    for (int i = 32; i < 36; i++) read_line(i % Ports, i, dm_line(granule, i), CacheStreaming);
+    wait_quiet("streaming reads");
+    for (int i = 32; i < 36; i++) read_line(i % Ports, i, dm_line(granule, i), CacheStreaming);
+    wait_quiet("streaming reads again");
+    dm_expect_delta("cache_rd", prior, 8);
+
+    note("streaming and direct writes, direct reads of dirty lines");
+    prior = dm_count("cache_wr");
+    for (int i = 40; i < 48; i++) begin
+      write_line(i % Ports, i, dm_line(granule, i), i < 44 ? CacheStreaming : CacheDirect, i % 2 == 0);
+    end
+    wait_quiet("streaming and direct writes");
+    check(dm_count("cache_wr") - prior >= 8, "a streaming or direct write did not reach memory");
+    prior = dm_count("cache_wr");
+    for (int i = 0; i < 4; i++) read_line(i % Ports, i, dm_line(granule, 2 * i), CacheDirect);
+    for (int i = 4; i < 8; i++) write_line(i % Ports, i, dm_line(granule, 2 * i), CacheDirect, 1'b0);
+    wait_quiet("direct accesses of dirty lines");
+    check(dm_count("cache_wr") - prior >= 8, "a dirty line was not written back before a direct access");
+
+    dm_expect_delta("dev_req", requests, 0);
+    dm_expect_bias(granule, 1'b1);
+  endtask
+
+  // Accelerator accesses to a host-bias granule are never allocated
+  task automatic test_dm_host_bias_no_alloc();
+    int granule = 9;
+    longint unsigned shared = count_of("rd_shared");
+    longint unsigned no_data = count_of("rd_own_no_data");
+    longint unsigned curr;
+    longint unsigned own;
+    longint unsigned itom;
+    longint unsigned evicts;
+    longint unsigned cache = dm_count("cache_rd") + dm_count("cache_wr");
+    bit [3:0] policy[3] = '{CacheWriteBack, CacheStreaming, CacheDirect};
+    dm_window();
+    dm_expect_bias(granule, 1'b0);
+    set_backpressure(100, 100);
+
+    note("read misses with every policy, each twice");
+    curr = count_of("rd_curr");
+    for (int i = 0; i < 6; i++) read_line(i % Ports, i, dm_line(granule, i), policy[i / 2]);
+    wait_quiet("reads");
+    for (int i = 0; i < 6; i++) read_line(i % Ports, i, dm_line(granule, i), policy[i / 2]);
+    wait_quiet("reads again");
+    expect_delta("rd_curr", curr, 12);
+
+    note("full-line writes with every policy");
+    itom = count_of("itom_wr");
+    for (int i = 8; i < 14; i++) write_line(i % Ports, i, dm_line(granule, i), policy[(i - 8) / 2]);
+    wait_quiet("full-line writes");
+    expect_delta("itom_wr", itom, 6);
+
+    note("partial writes with every policy");
+    own = count_of("rd_own");
+    evicts = count_of("dirty_evict");
+    for (int i = 16; i < 22; i++) begin
+      write_line(i % Ports, i, dm_line(granule, i), policy[(i - 16) / 2], 1'b0);
+    end
+    wait_quiet("partial writes");
+    expect_delta("rd_own", own, 6);
+    expect_delta("dirty_evict", evicts, 6);
+
+    note("the written lines are read from the host again");
+    curr = count_of("rd_curr");
+    for (int i = 8; i < 14; i++) read_line(i % Ports, i, dm_line(granule, i), CacheWriteBack);
+    for (int i = 16; i < 22; i++) read_line(i % Ports, i, dm_line(granule, i), CacheWriteBack);
+    wait_quiet("reads of the written lines");
+    expect_delta("rd_curr", curr, 12);
+
+    expect_delta("rd_shared", shared, 0);
+    expect_delta("rd_own_no_data", no_data, 0);
+    check(dm_count("cache_rd") + dm_count("cache_wr") == cache,
+          "the cache-path master carried an access to a host-bias granule");
+    dm_expect_bias(granule, 1'b0);
+  endtask
+
+  // Host SnpCur reads and writes of device-bias lines that the device holds dirty
+  task automatic test_dm_host_dirty_line();
+    int granule = 10;
+    longint unsigned requests;
+    longint unsigned prior;
+    dm_window();
+    dm_flip(granule, 1'b1);
+    set_backpressure(100, 100);
+    for (int i = 0; i < 12; i++) begin
+      write_line(i % Ports, i, dm_line(granule, i), CacheWriteBack, i % 3 != 0);
+    end
+    wait_quiet("dirty device-bias lines");
+    requests = dm_count("dev_req");
+
+    note("SnpCur and MemSnpNone reads take the dirty data");
+    for (int i = 0; i < 4; i++) begin
+      au_dm_cpu_read(longint'(dm_line(granule, i)), i % 2 == 0 ? DmSnpCur : DmSnpNone);
+    end
+    dm_wait_host("non-caching host reads");
+    dm_expect_bias(granule, 1'b1);
+
+    note("full and partial host writes merge with the dirty lines");
+    for (int i = 4; i < 8; i++) begin
+      longint partial = longint'(test_rng.next64() | 64'h1) & 64'h7fff_ffff_ffff_ffff;
+      au_dm_cpu_write(longint'(dm_line(granule, i)), i % 2 == 0 ? -1 : partial);
+    end
+    dm_wait_host("host writes");
+    dm_expect_bias(granule, 1'b1);
+
+    note("the accelerator refetches the written lines");
+    prior = dm_count("cache_rd");
+    for (int i = 4; i < 8; i++) read_line(i % Ports, i, dm_line(granule, i), CacheWriteBack);
+    wait_quiet("reads after the host writes");
+    dm_expect_delta("cache_rd", prior, 4);
+
+    note("host reads again after the accelerator writes once more");
+    for (int i = 0; i < 4; i++) write_line(i % Ports, i, dm_line(granule, i), CacheWriteBack, 1'b0);
+    wait_quiet("writes");
+    for (int i = 0; i < 8; i++) au_dm_cpu_read(longint'(dm_line(granule, i)), DmSnpCur);
+    dm_wait_host("second host reads");
+    dm_expect_delta("dev_req", requests, 0);
+    dm_expect_bias(granule, 1'b1);
+  endtask
+
+  // A flip to device bias whose recalls meet CPU copies in M and S
+  task automatic test_dm_flip_recall_dirty();
+    int granule = 11;
+    longint unsigned writes;
+    longint unsigned requests;
+    longint unsigned prior;
+    dm_window();
+    for (int i = 0; i < 8; i++) begin
+      longint partial = longint'(test_rng.next64() | 64'h1);
+      au_dm_cpu_store(longint'(dm_line(granule, 3 * i)), i % 2 == 0 ? -1 : partial);
+    end
+    for (int i = 0; i < 4; i++) au_dm_cpu_read(longint'(dm_line(granule, 3 * i + 1)), DmSnpData);
+    dm_wait_host("CPU stores and reads");
+    check(au_dm_cpu_copies(granule) == 12,
+          $sformatf("the CPU holds %0d lines, expected 12", au_dm_cpu_copies(granule)));
+
+    note("flip to device bias recalls the CPU copies");
+    writes = dm_count("m2s_rwd");
+    prior = dm_count("recall");
+    dm_flip(granule, 1'b1);
+    dm_expect_delta("recall", prior, DmGranuleLines);
+    dm_expect_delta("m2s_rwd", writes, 8);
+    dm_expect_bias(granule, 1'b1);
+
+    note("the accelerator reads the recalled lines from device memory");
+    requests = dm_count("dev_req");
+    prior = dm_count("cache_rd");
+    for (int i = 0; i < 12; i++) begin
+      read_line(i % Ports, i, dm_line(granule, i < 8 ? 3 * i : 3 * (i - 8) + 1), CacheWriteBack);
+    end
+    wait_quiet("reads of the recalled lines");
+    dm_expect_delta("cache_rd", prior, 12);
+    dm_expect_delta("dev_req", requests, 0);
+  endtask
+
+  // Clean, invalidate and clean-and-invalidate by range over device-bias lines
+  task automatic test_dm_maint_device();
+    int granule = 12;
+    longint unsigned base = dm_line(granule, 0);
+    int lines = 24;
+    longint unsigned d2h;
+    longint unsigned prior;
+    string ops[3] = '{"INVALIDATE", "CLEAN_INVALIDATE", "CLEAN"};
+    dm_window();
+    dm_flip(granule, 1'b1);
+    set_backpressure(100, 100);
+
+    note("dirty and clean device-bias lines, one line outside the range");
+    for (int k = 0; k < 16; k++) write_line(k % Ports, k, base + longint'(k), CacheWriteBack, k % 2 == 0);
+    for (int k = 16; k < lines + 1; k++) read_line(k % Ports, k % 16, base + longint'(k));
+    write_line(0, 15, base + longint'(lines + 1), CacheWriteBack);
+    wait_quiet("lines in the cache");
+    d2h = count_of("d2h_req");
+
+    prior = dm_count("cache_wr");
+    maint_command("CLEAN", 1'b0, base, longint'(lines));
+    wait_quiet("clean");
+    dm_wait_memory("clean");
+    dm_expect_delta("cache_wr", prior, 16);
+    check(image_errors(base, lines) == 0, "cleaned lines reached device memory");
+    prior = dm_count("cache_rd");
+    for (int k = 0; k < lines + 2; k++) read_line(k % Ports, k % 16, base + longint'(k));
+    wait_quiet("reads after the clean");
+    dm_expect_delta("cache_rd", prior, 0);
+
+    for (int round = 0; round < 3; round++) begin
+      note($sformatf("dirty lines again, then %s", ops[round]));
+      for (int k = 0; k < 8; k++) begin
+        write_line(k % Ports, k, base + longint'(3 * k), CacheWriteBack, k % 2 != 0);
+      end
+      wait_quiet("writes");
+      prior = dm_count("cache_wr");
+      maint_command(ops[round], 1'b0, base, longint'(lines));
+      wait_quiet(ops[round]);
+      dm_wait_memory(ops[round]);
+      dm_expect_delta("cache_wr", prior, 8);
+      check(image_errors(base, lines) == 0, {ops[round], " wrote the lines to device memory"});
+      prior = dm_count("cache_rd");
+      for (int k = 0; k < lines; k++) read_line(k % Ports, k % 16, base + longint'(k));
+      wait_quiet("reads of the range");
+      dm_expect_delta("cache_rd", prior, ops[round] == "CLEAN" ? 0 : lines);
+    end
+    expect_delta("d2h_req", d2h, 0);
+  endtask
+`endif
+
   function automatic bit dm_test_exists(string name);
     case (name)
       "dm_host_traffic", "dm_random_mixed", "dm_flip_writes_in_flight", "dm_flip_cancel",
@@ -485,6 +803,11 @@
           "dm_flip_d2h_starved", "dm_mem_error", "dm_outside_window", "dm_core_reset_flip",
           "dm_flip_rwd_starved":
       return 1'b1;
+`ifndef AU_TB_SELFTEST
+      "dm_device_rw", "dm_host_bias_no_alloc", "dm_host_dirty_line", "dm_flip_recall_dirty",
+          "dm_maint_device":
+      return 1'b1;
+`endif
       default: return 1'b0;
     endcase
   endfunction
@@ -503,6 +826,13 @@
       "dm_outside_window": test_dm_outside_window();
       "dm_core_reset_flip": test_dm_core_reset_flip();
       "dm_flip_rwd_starved": test_dm_flip_rwd_starved();
+`ifndef AU_TB_SELFTEST
+      "dm_device_rw": test_dm_device_rw();
+      "dm_host_bias_no_alloc": test_dm_host_bias_no_alloc();
+      "dm_host_dirty_line": test_dm_host_dirty_line();
+      "dm_flip_recall_dirty": test_dm_flip_recall_dirty();
+      "dm_maint_device": test_dm_maint_device();
+`endif
       default: ;
     endcase
   endtask
