@@ -18,6 +18,7 @@ rtl/arb/au_req_arb.sv
 rtl/tag/au_tag_init.sv
 rtl/tag/au_tag_array.sv
 rtl/tag/au_tag_decide.sv
+rtl/tag/au_home_decide.sv
 rtl/maint/au_walk_decide.sv
 rtl/snoop/au_snoop_decide.sv
 rtl/tag/au_tag_pipe.sv
@@ -28,6 +29,7 @@ rtl/mshr/au_mshr_id_queue.sv
 rtl/mshr/au_mshr_lookup.sv
 rtl/mshr/au_mshr_runner.sv
 rtl/mshr/au_mshr.sv
+rtl/evict/au_evict_memory.sv
 rtl/evict/au_evict.sv
 rtl/host/au_host_err_queue.sv
 rtl/host/au_host_agent.sv

@@ -1,8 +1,14 @@
 // Device coherency engine top level
 
+`include "au_assert.svh"
+
 module au_dcoh
   import au_pkg::*;
   import au_cxl_pkg::*;
+  import au_dm_pkg::host_line_t;
+  import au_mem_pkg::mem_req_t;
+  import au_mem_pkg::mem_rd_rsp_t;
+  import au_mem_pkg::mem_wr_rsp_t;
 #(
     parameter au_cfg_t Cfg = AuCfgDefault,
     localparam int unsigned Ports = Cfg.NumPorts,
@@ -289,6 +295,30 @@ module au_dcoh
   d2h_data_t                         evict_data;
   logic          [Cfg.NumEvicts-1:0] evict_expect_go;
 
+  // Cache-path memory clients, granule checks and recalls
+  logic                              mshr_mem_req_valid;
+  logic                              mshr_mem_req_ready;
+  mem_req_t                          mshr_mem_req;
+  logic                              mshr_mem_rsp_valid;
+  logic                              mshr_mem_rsp_ready;
+  logic                              evict_mem_req_valid;
+  logic                              evict_mem_req_ready;
+  mem_req_t                          evict_mem_req;
+  logic                              evict_mem_rsp_valid;
+  logic                              evict_mem_rsp_ready;
+  mem_rd_rsp_t                       cache_rd_rsp;
+  mem_wr_rsp_t                       cache_wr_rsp;
+  logic                              block_valid;
+  line_addr_t                        block_base;
+  line_addr_t                        block_mask;
+  logic                              mshr_in_granule;
+  logic                              evict_in_granule;
+  logic                              recall_valid;
+  logic                              recall_ready;
+  d2h_req_t                          recall;
+  logic          [     RspLanes-1:0] recall_go_valid;
+  h2d_rsp_t      [     RspLanes-1:0] recall_go;
+
   // Data array
   logic                              array_req_valid;
   array_req_t                        array_req;
@@ -377,6 +407,26 @@ module au_dcoh
   logic                              walk_wb_valid;
   line_addr_t                        walk_wb_addr;
 
+  // Pipeline side of device memory
+  logic                              bias_pipe_read;
+  granule_id_t                       bias_pipe_granule;
+  logic                              bias_pipe_device;
+  logic                              bias_pipe_blocked;
+  logic                              flip_end_valid;
+  granule_id_t                       flip_end_granule;
+  logic                              home_op_valid;
+  logic                              home_op_ready;
+  pipe_op_t                          home_op;
+  line_addr_t                        home_lookup_addr;
+  logic                              home_lookup_hit;
+  logic                              home_release_valid;
+  line_addr_t                        home_release_addr;
+  logic                              home_slot_valid;
+  logic                              home_slot_ready;
+  logic                              snoop_array_ready;
+  logic                              host_line_valid;
+  host_line_t                        host_line;
+
   // Accelerator ports
   for (genvar p = 0; p < Ports; p++) begin : g_port
     logic                   port_read_return_valid;
@@ -462,9 +512,9 @@ module au_dcoh
       .snoop_op_valid_i     (snoop_op_valid),
       .snoop_op_ready_o     (snoop_op_ready),
       .snoop_op_i           (snoop_op),
-      .host_op_valid_i      (1'b0),
-      .host_op_ready_o      (),
-      .host_op_i            ('0),
+      .host_op_valid_i      (home_op_valid),
+      .host_op_ready_o      (home_op_ready),
+      .host_op_i            (home_op),
       .walk_op_valid_i      (walk_op_valid),
       .walk_op_ready_o      (walk_op_ready),
       .walk_op_i            (walk_op),
@@ -485,7 +535,10 @@ module au_dcoh
       .mshr_release_valid_i (mshr_release_valid),
       .mshr_release_addr_i  (mshr_release_addr),
       .evict_release_valid_i(evict_release_valid),
-      .evict_release_addr_i (evict_release_addr)
+      .evict_release_addr_i (evict_release_addr),
+      .home_release_valid_i (home_release_valid),
+      .home_release_addr_i  (home_release_addr),
+      .flip_end_valid_i     (flip_end_valid)
   );
 
   // Tag pipeline
@@ -495,7 +548,7 @@ module au_dcoh
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .init_done_o         (tag_init_done),
-      .cfg_clean_evict_i   (csr.clean_evict),
+      .cfg_i               (csr),
       .issue_valid_i       (issue_valid),
       .issue_i             (issue_op),
       .stage_valid_o       (stage_valid),
@@ -509,6 +562,12 @@ module au_dcoh
       .evict_lookup_i      (evict_lookup),
       .replay_lookup_addr_o(replay_lookup_addr),
       .replay_lookup_hit_i (replay_lookup_hit),
+      .home_lookup_addr_o  (home_lookup_addr),
+      .home_lookup_hit_i   (home_lookup_hit),
+      .bias_read_o         (bias_pipe_read),
+      .bias_granule_o      (bias_pipe_granule),
+      .bias_device_i       (bias_pipe_device),
+      .bias_blocked_i      (bias_pipe_blocked),
       .wbuf_read_valid_o   (pipe_wbuf_read),
       .wbuf_read_port_o    (pipe_wbuf_port),
       .wbuf_read_slot_o    (pipe_wbuf_slot),
@@ -541,6 +600,11 @@ module au_dcoh
       .mshr_snoop_valid_o  (mshr_snoop_valid),
       .mshr_snoop_id_o     (mshr_snoop_id),
       .mshr_snoop_addr_o   (mshr_snoop_addr),
+      .home_slot_valid_i   (home_slot_valid),
+      .home_slot_ready_o   (home_slot_ready),
+      .home_slot_i         (snoop_return),
+      .host_line_valid_o   (host_line_valid),
+      .host_line_o         (host_line),
       .walk_range_i        (walk_range),
       .walk_wb_valid_o     (walk_wb_valid),
       .walk_wb_addr_o      (walk_wb_addr),
@@ -628,6 +692,16 @@ module au_dcoh
       .write_done_o       (write_done[1]),
       .release_valid_o    (mshr_release_valid),
       .release_addr_o     (mshr_release_addr),
+      .mem_req_valid_o    (mshr_mem_req_valid),
+      .mem_req_ready_i    (mshr_mem_req_ready),
+      .mem_req_o          (mshr_mem_req),
+      .mem_rsp_valid_i    (mshr_mem_rsp_valid),
+      .mem_rsp_ready_o    (mshr_mem_rsp_ready),
+      .mem_rsp_i          (cache_rd_rsp),
+      .block_valid_i      (block_valid),
+      .block_base_i       (block_base),
+      .block_mask_i       (block_mask),
+      .in_granule_o       (mshr_in_granule),
       .err_valid_o        (mshr_err_valid),
       .err_o              (mshr_err)
   );
@@ -663,6 +737,16 @@ module au_dcoh
       .data_valid_o        (evict_data_valid),
       .data_ready_i        (evict_data_ready),
       .data_o              (evict_data),
+      .mem_req_valid_o     (evict_mem_req_valid),
+      .mem_req_ready_i     (evict_mem_req_ready),
+      .mem_req_o           (evict_mem_req),
+      .mem_rsp_valid_i     (evict_mem_rsp_valid),
+      .mem_rsp_ready_o     (evict_mem_rsp_ready),
+      .mem_rsp_i           (cache_wr_rsp),
+      .block_valid_i       (block_valid),
+      .block_base_i        (block_base),
+      .block_mask_i        (block_mask),
+      .in_granule_o        (evict_in_granule),
       .write_done_valid_o  (write_done_valid[2]),
       .write_done_o        (write_done[2]),
       .release_valid_o     (evict_release_valid),
@@ -702,6 +786,11 @@ module au_dcoh
       .evict_req_valid_i (evict_req_valid),
       .evict_req_ready_o (evict_req_ready),
       .evict_req_i       (evict_req),
+      .recall_valid_i    (recall_valid),
+      .recall_ready_o    (recall_ready),
+      .recall_i          (recall),
+      .recall_go_valid_o (recall_go_valid),
+      .recall_go_o       (recall_go),
       .mshr_go_valid_o   (mshr_go_valid),
       .mshr_go_o         (mshr_go),
       .mshr_data_valid_o (mshr_data_valid),
@@ -728,6 +817,13 @@ module au_dcoh
       .err_valid_o       (host_err_valid),
       .err_o             (host_err)
   );
+
+  // Snoop slot lines go to the snoop engine, or to the home by the top tracker bit
+  assign home_slot_valid = snoop_return_valid && snoop_return.tracker[SlotHomeBit];
+  assign snoop_return_ready = snoop_return.tracker[SlotHomeBit] ? home_slot_ready :
+      snoop_array_ready;
+
+  `AU_ASSERT_INIT(snoop_trackers_below_home_bit, Cfg.H2dReqCredits <= (1 << SlotHomeBit))
 
   // Snoop engine
   au_snoop #(
@@ -756,8 +852,8 @@ module au_dcoh
       .mshr_release_addr_i (mshr_release_addr),
       .evict_answer_valid_i(evict_answer_valid),
       .evict_answer_i      (evict_answer),
-      .array_valid_i       (snoop_return_valid),
-      .array_ready_o       (snoop_return_ready),
+      .array_valid_i       (snoop_return_valid && !snoop_return.tracker[SlotHomeBit]),
+      .array_ready_o       (snoop_array_ready),
       .array_i             (snoop_return),
       .err_valid_o         (snoop_err_valid),
       .err_o               (snoop_err)
@@ -772,11 +868,6 @@ module au_dcoh
   logic                                       home_lookup_device;
   logic                    [             1:0] home_lookup_flip;
   logic                                       home_flip_ready;
-  logic                                       flip_end_valid;
-  granule_id_t                                flip_end_granule;
-  logic                                       block_valid;
-  line_addr_t                                 block_base;
-  line_addr_t                                 block_mask;
   logic                                       home_in_granule;
   logic                                       home_flip_valid;
   granule_id_t                                home_flip_granule;
@@ -789,30 +880,25 @@ module au_dcoh
   logic                                       home_wr_rsp_valid;
   logic                                       home_wr_rsp_ready;
   au_mem_pkg::mem_wr_rsp_t                    home_wr_rsp;
-  logic                                       home_lookup_hit;
-  logic                                       home_release_valid;
-  line_addr_t                                 home_release_addr;
-  logic                                       home_op_valid;
-  pipe_op_t                                   home_op;
   logic                                       dm_home_err_valid;
   err_event_t                                 dm_home_err;
   logic                                       mem_cache_err_valid;
   err_event_t                                 mem_cache_err;
   logic                                       mem_host_err_valid;
   err_event_t                                 mem_host_err;
+  logic                    [CacheClients-1:0] cache_req_valid;
+  au_mem_pkg::mem_req_t    [CacheClients-1:0] cache_req;
   logic                    [CacheClients-1:0] cache_client_ready;
   logic                    [CacheClients-1:0] cache_rd_rsp_valid;
-  au_mem_pkg::mem_rd_rsp_t                    cache_rd_rsp;
+  logic                    [CacheClients-1:0] cache_rd_rsp_ready;
   logic                    [CacheClients-1:0] cache_wr_rsp_valid;
-  au_mem_pkg::mem_wr_rsp_t                    cache_wr_rsp;
+  logic                    [CacheClients-1:0] cache_wr_rsp_ready;
 
   // The core is ready when the tag array and the bias table are both cleared
   assign init_done = tag_init_done && bias_init_done;
 
   // Bias table, flip engine, walker and maintenance engine. Walk steps run
-  // through the pipeline. The pipeline does not read the bias or block
-  // granules yet, and recalls do not reach the host agent, so a flip to
-  // device bias is taken and never ends.
+  // through the pipeline, which reads the bias of every operation in S1.
   au_bias #(
       .Cfg(Cfg)
   ) u_bias (
@@ -820,10 +906,10 @@ module au_dcoh
       .rst_ni               (rst_ni),
       .cfg_i                (csr),
       .init_done_o          (bias_init_done),
-      .pipe_read_i          (1'b0),
-      .pipe_granule_i       ('0),
-      .pipe_device_o        (),
-      .pipe_blocked_o       (),
+      .pipe_read_i          (bias_pipe_read),
+      .pipe_granule_i       (bias_pipe_granule),
+      .pipe_device_o        (bias_pipe_device),
+      .pipe_blocked_o       (bias_pipe_blocked),
       .query_valid_i        (bias_query_valid),
       .query_ready_o        (bias_query_ready),
       .query_granule_i      (bias_query),
@@ -846,18 +932,18 @@ module au_dcoh
       .block_valid_o        (block_valid),
       .block_base_o         (block_base),
       .block_mask_o         (block_mask),
-      .mshr_in_granule_i    (1'b0),
-      .evict_in_granule_i   (1'b0),
+      .mshr_in_granule_i    (mshr_in_granule),
+      .evict_in_granule_i   (evict_in_granule),
       .home_in_granule_i    (home_in_granule),
       .walk_req_valid_o     (walk_req_valid[0]),
       .walk_req_ready_i     (walk_req_ready[0]),
       .walk_req_o           (walk_req[0]),
       .walk_done_i          (walk_done[0]),
-      .recall_valid_o       (),
-      .recall_ready_i       (1'b0),
-      .recall_o             (),
-      .recall_go_valid_i    ('0),
-      .recall_go_i          ('0),
+      .recall_valid_o       (recall_valid),
+      .recall_ready_i       (recall_ready),
+      .recall_o             (recall),
+      .recall_go_valid_i    (recall_go_valid),
+      .recall_go_i          (recall_go),
       .err_valid_o          (bias_err_valid),
       .err_o                (bias_err)
   );
@@ -928,13 +1014,13 @@ module au_dcoh
       .flip_end_valid_i     (flip_end_valid),
       .flip_end_granule_i   (flip_end_granule),
       .host_op_valid_o      (home_op_valid),
-      .host_op_ready_i      (1'b0),
+      .host_op_ready_i      (home_op_ready),
       .host_op_o            (home_op),
       .result_valid_i       (result_valid),
       .result_i             (result),
-      .host_line_valid_i    (1'b0),
-      .host_line_i          ('0),
-      .lookup_addr_i        ('0),
+      .host_line_valid_i    (host_line_valid),
+      .host_line_i          (host_line),
+      .lookup_addr_i        (home_lookup_addr),
       .lookup_hit_o         (home_lookup_hit),
       .release_valid_o      (home_release_valid),
       .release_addr_o       (home_release_addr),
@@ -955,21 +1041,40 @@ module au_dcoh
       .err_o                (dm_home_err)
   );
 
-  // The cache-path clients join with the device-bias fills and write-backs
+  // Join the cache-path clients. Device-memory-direct reads and writes use
+  // the MSHR and eviction clients, so the direct client stays idle.
+  always_comb begin
+    cache_req_valid = '0;
+    cache_req = '0;
+    cache_rd_rsp_ready = '1;
+    cache_wr_rsp_ready = '1;
+    cache_req_valid[au_mem_pkg::MemClientMshr] = mshr_mem_req_valid;
+    cache_req[au_mem_pkg::MemClientMshr] = mshr_mem_req;
+    cache_rd_rsp_ready[au_mem_pkg::MemClientMshr] = mshr_mem_rsp_ready;
+    cache_req_valid[au_mem_pkg::MemClientEvict] = evict_mem_req_valid;
+    cache_req[au_mem_pkg::MemClientEvict] = evict_mem_req;
+    cache_wr_rsp_ready[au_mem_pkg::MemClientEvict] = evict_mem_rsp_ready;
+  end
+
+  assign mshr_mem_req_ready  = cache_client_ready[au_mem_pkg::MemClientMshr];
+  assign mshr_mem_rsp_valid  = cache_rd_rsp_valid[au_mem_pkg::MemClientMshr];
+  assign evict_mem_req_ready = cache_client_ready[au_mem_pkg::MemClientEvict];
+  assign evict_mem_rsp_valid = cache_wr_rsp_valid[au_mem_pkg::MemClientEvict];
+
   au_mem_port #(
       .Cfg(Cfg)
   ) u_mem_port (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cfg_i               (csr),
-      .cache_req_valid_i   ('0),
+      .cache_req_valid_i   (cache_req_valid),
       .cache_req_ready_o   (cache_client_ready),
-      .cache_req_i         ('0),
+      .cache_req_i         (cache_req),
       .cache_rd_rsp_valid_o(cache_rd_rsp_valid),
-      .cache_rd_rsp_ready_i('1),
+      .cache_rd_rsp_ready_i(cache_rd_rsp_ready),
       .cache_rd_rsp_o      (cache_rd_rsp),
       .cache_wr_rsp_valid_o(cache_wr_rsp_valid),
-      .cache_wr_rsp_ready_i('1),
+      .cache_wr_rsp_ready_i(cache_wr_rsp_ready),
       .cache_wr_rsp_o      (cache_wr_rsp),
       .host_req_valid_i    (home_mem_req_valid),
       .host_req_ready_o    (home_mem_req_ready),
