@@ -168,6 +168,21 @@ int main(void) {
   }
   expect(au_dm_stalled(205) == 6, "a GO counts as progress");
 
+  /* The end-of-test image check covers the device-memory image */
+  au_dm_cpu_write((long long)(BASE + 40), -1);
+  au_dm_tick(300);
+  expect(au_dm_m2s_rwd_pop(&opcode, &snp, &tag, &line, &poison, &mask, vec) == 1 &&
+             line == (long long)(BASE + 40),
+         "a CPU write sends MemWr");
+  au_dm_mem_write(1, au_dm_map(BASE + 40), vec, mask, 0);
+  au_dm_s2m_ndr(0, tag);
+  au_dm_image_line((long long)(BASE + 40), image);
+  expect(au_ref_check_image((long long)(BASE + 40), image) == 0,
+         "the image of a line the CPU wrote matches the model");
+  image[5] ^= 0x10u;
+  expect(au_ref_check_image((long long)(BASE + 40), image) == 1,
+         "a changed byte of the device-memory image is reported");
+
   printf("%d checks, %d failed\n", checks, failures);
   return failures != 0;
 }
