@@ -40,7 +40,7 @@ passes, and a case whose test does not exist yet says so.
      - Host guarantee 7: the GO for a D2H request to a device-memory line
        follows the S2M responses to the host's earlier M2S requests to it.
      - Protocol model (device-memory configuration). Top-level test
-       ``dm_flip_rwd_starved``, a known failure (see Known issues).
+       ``dm_flip_rwd_starved``.
    * - 3
      - W1 misses with RdOwn and W2, W3 merge. After GO and data, a SnpInv runs
        ahead of the merged writes and forwards the line without them, and W2
@@ -138,7 +138,7 @@ passes, and a case whose test does not exist yet says so.
        the block, the host sends no M2S request to it until the block's
        eviction of it has completed.
      - Protocol model (device-memory configuration). Top-level test
-       ``dm_host_bias_partial_write``, a known failure (see Known issues).
+       ``dm_host_bias_partial_write``.
    * - 13
      - During a flip to device bias, the recall GO of line L is overtaken by
        a caching M2S read of L, which the still host-bias granule serves.
@@ -149,7 +149,7 @@ passes, and a case whose test does not exist yet says so.
        cancels the flip. The granule stays in host bias and the read is
        served.
      - Protocol model (device-memory configuration). Top-level test
-       ``dm_flip_cancel``, a known failure (see Known issues).
+       ``dm_flip_cancel``.
    * - 14
      - Host reads that wait for a flip to device bias take every M2S tracker.
        The host's write-back of the last recalled line then finds no tracker,
@@ -158,7 +158,7 @@ passes, and a case whose test does not exist yet says so.
      - The cancel rule of case 13: a host read never waits for a flip to
        device bias.
      - Protocol model (device-memory configuration). Top-level test
-       ``dm_flip_cancel_trackers``, a known failure (see Known issues).
+       ``dm_flip_cancel_trackers``.
    * - 15
      - A partial write hit reads a word with a double-bit error, merges one
        byte and stores it with fresh check bits. The word then checks as good

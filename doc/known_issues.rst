@@ -52,26 +52,19 @@ Failing tests
    * - Test
      - Builds
      - Reason
-   * - ``dm_host_bias_partial_write``, ``dm_host_bias_no_alloc``
-     - large, small
-     - The block allocates host-bias device-memory lines with the write-back
-       policy, because the tag pipeline does not read the bias bit yet and
-       treats window lines as host memory. A partial write keeps the line in
-       M after its RdOwn and sends no DirtyEvict, so the host holds its M2S
-       read of the line under host guarantee 8 and the test stops 4,000
-       cycles after the B. A read sends RdShared instead of RdCurr, which
-       the device-memory model refuses, and the test stops at the model's
-       error.
-   * - Device-memory tests that flip to device bias
-     - large, small
-     - The flip engine does not send its recalls yet, so a software flip to
-       device bias is taken and never reported. ``dm_flip_writes_in_flight``,
-       ``dm_random_mixed``, ``dm_writeback_host_read``,
-       ``dm_flip_d2h_starved``, ``dm_mem_error``, ``dm_flip_rwd_starved``,
-       ``dm_device_rw``, ``dm_host_dirty_line``, ``dm_flip_recall_dirty``
-       and ``dm_maint_device`` stop when the flip is not reported within
-       40,000 cycles. ``dm_flip_cancel``, ``dm_flip_cancel_trackers`` and
-       ``dm_core_reset_flip`` stop when no recall is sent within that time.
+   * - ``perf_read_miss_one_port``, ``perf_snoop_latency``
+     - small
+     - The tag pipeline reads the bias bit for lines outside the
+       device-memory window, whose granule number lies beyond the 16,384
+       entries of the small build's bias table, and the table's range
+       assertion stops the test. The large build's table has 65,536 entries
+       and is not reached. The pipeline is being changed to read the bias
+       only for lines inside the window.
+
+Every other test of the large and the small test lists passes on seed 1
+(``dv/run_top.sh --build large --list ci`` and the same for ``small``),
+including every device-memory test. The grid list was not run on this
+design.
 
 Targets not measured
 --------------------
@@ -114,8 +107,8 @@ Weaknesses
        MSHR unit test. The CleanEvict answered with GO-WritePullDrop has no
        top-level test yet. The other snoop counterexamples run as top-level
        tests (see the verification guide). The device-memory counterexamples
-       (design review cases 2, 12, 13 and 14) have top-level tests, which are
-       known failures for the reasons under Failing tests.
+       (design review cases 2, 12, 13 and 14) have top-level tests, which
+       pass.
    * - Error injection at the top level
      - Data and tag errors are made at the top level only through the
        testbench backdoor into the RAM models, and only in one set that

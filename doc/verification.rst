@@ -623,6 +623,12 @@ Test                             What it checks
                                  reads that force flips to host bias
 ================================ ===================================================================
 
+All of them passed on seed 1 of the large and the small build
+(``dv/run_top.sh --build large --list ci`` and ``--build small``), and
+``dm_device_rw``, ``dm_host_bias_no_alloc``, ``dm_host_dirty_line``,
+``dm_flip_recall_dirty``, ``dm_maint_device`` and
+``dm_flip_writes_in_flight`` also on seeds 2 and 3 of the large build.
+
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
