@@ -15,20 +15,6 @@ Features not built
 
    * - Feature
      - State
-   * - Bias table and flip engine at the top level
-     - ``au_bias`` is built and passes its unit test. In ``au_dcoh`` the tag
-       pipeline reads its bias in S1 and replays accelerator operations to a
-       blocked granule until the flip ends. The MSHR and eviction checks
-       against the blocked granule and the recall requests and their GOs in
-       the host agent are not connected at the top level yet, so a flip to
-       device bias is taken and never ends.
-   * - Cache-path clients
-     - The tag pipeline decides device-bias misses, write-backs and direct
-       accesses (``device`` MSHRs and ``EvictDevice`` entries), but the MSHR
-       file and the eviction buffer are not connected to the cache-path
-       master yet, so it stays idle. No granule reaches device bias before
-       the recalls are connected, so no such request is made at the top
-       level yet.
    * - Coverage, formal and layout
      - Not run. These targets join when every unit runs at the top level.
    * - Synthesis of the whole block
@@ -160,11 +146,26 @@ Weaknesses
      - A set step compares the line of every way with both ends of the range
        in S3, after the tag read. This path has not been through synthesis
        and may have to move to S2, beside the tag compare.
+   * - Window tests in S1 and S2
+     - The tag pipeline tests the operation's line against the device-memory
+       window in S1 and the line of every way in S2, beside the tag compare,
+       and computes the granule number for the bias read in S1. These paths
+       have not been through synthesis.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many
        times. Progress relies on the misses of that set ending, and no test
        measures the longest wait.
+   * - Device-bias misses behind a waiting memory read
+     - The MSHR file sends the memory reads of device-bias misses in
+       allocation order. A read that the memory port holds back behind an
+       outstanding write of its line also holds back the reads and grants of
+       later device-bias misses until that write's B arrives. No test
+       measures this wait.
+   * - Device-memory write rate of the eviction buffer
+     - The eviction buffer reads one line for the memory master every second
+       cycle at most, and pulled D2H data takes turns with it. The rate of a
+       flip's or a walk's write-backs is not measured.
    * - Flip of a granule that already has the bias asked for
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host
