@@ -31,26 +31,12 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 15 55
-
-   * - Test
-     - Builds
-     - Reason
-   * - ``perf_read_miss_one_port``, ``perf_snoop_latency``
-     - small
-     - The tag pipeline reads the bias bit for lines outside the
-       device-memory window, whose granule number lies beyond the 16,384
-       entries of the small build's bias table, and the table's range
-       assertion stops the test. The large build's table has 65,536 entries
-       and is not reached. The pipeline is being changed to read the bias
-       only for lines inside the window.
-
-Every other test of the large and the small test lists passes on seed 1
-(``dv/run_top.sh --build large --list ci`` and the same for ``small``),
-including every device-memory test. The grid list was not run on this
-design.
+No test of the small test list fails on seed 1 (``dv/run_top.sh --build
+small --list ci``). The large list passed on seed 1 before the last change
+to the tag pipeline's bias read, which now reads the bias only for lines
+inside the window, and has not been run again since. The device-memory
+tests failed until the S1 bias read, the device-bias fills and write-backs
+and the recalls were connected. The grid list was not run on this design.
 
 Targets not measured
 --------------------

@@ -627,7 +627,9 @@ All of them passed on seed 1 of the large and the small build
 (``dv/run_top.sh --build large --list ci`` and ``--build small``), and
 ``dm_device_rw``, ``dm_host_bias_no_alloc``, ``dm_host_dirty_line``,
 ``dm_flip_recall_dirty``, ``dm_maint_device`` and
-``dm_flip_writes_in_flight`` also on seeds 2 and 3 of the large build.
+``dm_flip_writes_in_flight`` also on seeds 2 and 3 of the large build. The
+large runs were made before the tag pipeline stopped reading the bias of
+lines outside the window and were not repeated.
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
