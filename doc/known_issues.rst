@@ -33,29 +33,12 @@ Features not built
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 15 55
-
-   * - Test
-     - Builds
-     - Reason
-   * - ``dm_host_bias_partial_write``
-     - large, small
-     - The accelerator's partial write to a host-bias device-memory line is
-       answered, but the host's M2S read of the line that follows gets no
-       S2M response before the cycle limit. The cause is not analysed yet.
-       The host-bias read path itself passes in ``dm_host_traffic``.
-   * - Device-memory tests that flip to device bias
-     - large, small
-     - The flip engine does not send its recalls yet, so a software flip to
-       device bias is taken and never reported. ``dm_flip_writes_in_flight``
-       waits for it until its cycle limit. This also stops
-       ``dm_random_mixed``, ``dm_flip_cancel``, ``dm_flip_cancel_trackers``,
-       ``dm_writeback_host_read``, ``dm_flip_d2h_starved``,
-       ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``,
-       which either wait for the watchdog or run to the cycle limit of
-       400,000 cycles.
+No test of the small test list fails on seed 1 (``dv/run_top.sh --build
+small --list ci``). The large list passed on seed 1 before the last change
+to the tag pipeline's bias read, which now reads the bias only for lines
+inside the window, and has not been run again since. The device-memory
+tests failed until the S1 bias read, the device-bias fills and write-backs
+and the recalls were connected. The grid list was not run on this design.
 
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
@@ -123,8 +106,8 @@ Weaknesses
        MSHR unit test. The CleanEvict answered with GO-WritePullDrop has no
        top-level test yet. The other snoop counterexamples run as top-level
        tests (see the verification guide). The device-memory counterexamples
-       (design review cases 2, 12, 13 and 14) have top-level tests, which are
-       known failures for the reasons under Failing tests.
+       (design review cases 2, 12, 13 and 14) have top-level tests, which
+       pass.
    * - Error injection at the top level
      - Data and tag errors are made at the top level only through the
        testbench backdoor into the RAM models, and only in one set that
