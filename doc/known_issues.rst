@@ -40,6 +40,13 @@ inside the window, and has not been run again since. The device-memory
 tests failed until the S1 bias read, the device-bias fills and write-backs
 and the recalls were connected. The grid list was not run on this design.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Builds
+     - Reason
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while
