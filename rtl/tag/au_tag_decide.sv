@@ -242,10 +242,10 @@ module au_tag_decide
       if (direct) begin
         // Write the line back first, then run again as a miss. A clean
         // device-bias line is dropped and the operation runs again at once.
-        need_evict = !device || (hit_state == StateM);
+        need_evict = 1'b1;
         need_bank = (hit_state == StateM);
         plan_done = 1'b0;
-        plan_reason = need_evict ? WaitLine : WaitRetry;
+        plan_reason = WaitLine;
         plan_evict.addr = op_i.addr;
         plan_evict.kind = device ? EvictDevice : (hit_state == StateM) ? EvictDirty :
             EvictCleanNoData;
@@ -257,6 +257,10 @@ module au_tag_decide
         plan_array_req.poisoned = hit_poison;
         plan_tag_write = 1'b1;
         tag_state_o = StateI;
+        if (device && (hit_state != StateM)) begin
+          need_evict  = 1'b0;
+          plan_reason = WaitRetry;
+        end
       end else if (!write) begin
         need_bank = 1'b1;
         plan_array = 1'b1;
