@@ -64,7 +64,7 @@ documents gives everything that is missing or open.
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
 | Snoop engine | Built; unit test and top-level snoop tests pass on both builds |
 | Register block: APB4 slave, register map, error log, interrupt | Built; unit test and top-level tests pass on both builds |
-| Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; device-memory lines are walked as host memory |
+| Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; dirty device-memory lines are written back to memory, and a clean keeps them in E |
 | Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways |
 | Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
