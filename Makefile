@@ -85,7 +85,9 @@ mutants:
 SYNTH_BUILDS ?= large small
 NUM_CORES    ?= 3
 SYNTH_DIR     = $(abspath $(BUILD_DIR)/synth)
-SYNTH_FLOW    = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+# Run the flow serially. Its rule for the Yosys netlist names two targets, so
+# under -j it starts two identical Yosys runs on the same files.
+SYNTH_FLOW    = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(NUM_CORES)
 
 synth: $(addprefix synth-,$(SYNTH_BUILDS))
