@@ -30,14 +30,36 @@ module au_axi_order
   logic [Ids-1:0] tail_valid_d, tail_valid_q;
   logic [Ids-1:0][IndexWidth-1:0] tail_d, tail_q;
 
-  logic    link;
-  axi_id_t release_id;
+  // Release registered on the way in
+  logic release_valid_q;
+  logic [IndexWidth-1:0] release_index_q;
 
-  assign release_id = id_q[release_index_i];
+  logic link;
+  axi_id_t release_id;
+  logic successor_valid;
+  logic [IndexWidth-1:0] successor;
+
+  // Take the release a cycle late, so that the hand-off below starts at flops.
+  // Appending before the release is applied links the new entry behind the
+  // leaving one, and the hand-off then makes it the head, as a release and an
+  // append in the same cycle would.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_index_q <= '0;
+    end else begin
+      release_valid_q <= release_valid_i;
+      release_index_q <= release_index_i;
+    end
+  end
+
+  assign release_id = id_q[release_index_q];
+  assign successor_valid = release_valid_q && has_next_q[release_index_q];
+  assign successor = next_q[release_index_q];
 
   // Link behind the youngest live entry of the ID unless it leaves now
   assign link = tail_valid_q[alloc_id_i] &&
-      !(release_valid_i && (release_index_i == tail_q[alloc_id_i]));
+      !(release_valid_q && (release_index_q == tail_q[alloc_id_i]));
 
   always_comb begin
     live_d = live_q;
@@ -49,12 +71,12 @@ module au_axi_order
     tail_d = tail_q;
 
     // Hand the head to the successor
-    if (release_valid_i) begin
-      live_d[release_index_i] = 1'b0;
-      head_d[release_index_i] = 1'b0;
-      has_next_d[release_index_i] = 1'b0;
-      if (has_next_q[release_index_i]) begin
-        head_d[next_q[release_index_i]] = 1'b1;
+    if (release_valid_q) begin
+      live_d[release_index_q] = 1'b0;
+      head_d[release_index_q] = 1'b0;
+      has_next_d[release_index_q] = 1'b0;
+      if (successor_valid) begin
+        head_d[successor] = 1'b1;
       end else begin
         tail_valid_d[release_id] = 1'b0;
       end
@@ -97,13 +119,23 @@ module au_axi_order
     tail_q <= tail_d;
   end
 
-  assign head_o = head_q;
+  // Show the heads with the registered release already applied
+  always_comb begin
+    head_o = head_q;
+    if (release_valid_q) begin
+      head_o[release_index_q] = 1'b0;
+    end
+    if (successor_valid) begin
+      head_o[successor] = 1'b1;
+    end
+  end
 
   // Assertions
   `AU_ASSERT_INIT(entries_fit, Entries <= MaxSlots)
   `AU_ASSERT_KNOWN(control_known, {alloc_valid_i, release_valid_i})
   `AU_ASSERT(alloc_free_entry, alloc_valid_i |-> !live_q[alloc_index_i])
-  `AU_ASSERT(release_head_only, release_valid_i |-> head_q[release_index_i])
+  `AU_ASSERT(release_head_only, release_valid_i |-> head_o[release_index_i])
+  `AU_ASSERT(release_applied_to_head, release_valid_q |-> head_q[release_index_q])
   `AU_ASSERT(head_is_live, (head_q & ~live_q) == '0)
   `AU_ASSERT(alloc_index_in_range, alloc_valid_i |-> (32'(alloc_index_i) < Entries))
   `AU_ASSERT(release_index_in_range, release_valid_i |-> (32'(release_index_i) < Entries))
