@@ -81,16 +81,55 @@ module au_req_arb
   logic [Ports-1:0] port_grant;
   logic [PortIndexWidth-1:0] port_index;
 
+  // Interlock state of the current cycle, registered from the entering operations
+  logic [3:0] stage_valid_d, stage_valid_q;
+  line_addr_t [3:0] stage_addr_d, stage_addr_q;
+  logic [2:0] stage_accel_d, stage_accel_q;
+  logic fill_valid_q;
+  line_addr_t fill_addr_q;
+
+  function automatic logic same_set(line_addr_t left, line_addr_t right);
+    return left[SetBits-1:0] == right[SetBits-1:0];
+  endfunction
+
   function automatic logic set_busy(line_addr_t addr);
     logic busy;
-    busy = fill_pending_i && (addr[SetBits-1:0] == fill_pending_addr_i[SetBits-1:0]);
+    busy = fill_valid_q && same_set(addr, fill_addr_q);
     for (int stage = 0; stage < 4; stage++) begin
-      if (stage_valid_i[stage] && (addr[SetBits-1:0] == stage_addr_i[stage][SetBits-1:0])) begin
+      if (stage_valid_q[stage] && same_set(addr, stage_addr_q[stage])) begin
         busy = 1'b1;
       end
     end
     return busy;
   endfunction
+
+  // Shift the stage copies as the tag pipeline does. The picked operation
+  // enters S1, and every other one moves down a stage.
+  always_comb begin
+    stage_valid_d = {stage_valid_i[2:0], issue_valid_o};
+    stage_addr_d  = {stage_addr_i[2:0], issue_o.addr};
+    stage_accel_d = {stage_accel_i[1:0], issue_valid_o && (issue_o.source == SrcPort)};
+  end
+
+  // The fill tag write is seen a cycle after it becomes pending, so the pick
+  // reads only flops. An operation of its set picked in that first cycle
+  // either reads the set after the write or reaches S1 first, and then the
+  // tag pipeline holds the write back until the set is clear of S1 to S3.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_addr_q  <= '0;
+      stage_accel_q <= '0;
+      fill_valid_q  <= 1'b0;
+      fill_addr_q   <= '0;
+    end else begin
+      stage_valid_q <= stage_valid_d;
+      stage_addr_q  <= stage_addr_d;
+      stage_accel_q <= stage_accel_d;
+      fill_valid_q  <= fill_pending_i;
+      fill_addr_q   <= fill_pending_addr_i;
+    end
+  end
 
   // Replay queue
   au_req_replay #(
@@ -100,10 +139,10 @@ module au_req_arb
       .rst_ni               (rst_ni),
       .issue_valid_i        (issue_valid_o),
       .issue_addr_i         (issue_o.addr),
-      .stage_valid_i        (stage_valid_i),
-      .stage_addr_i         (stage_addr_i),
-      .fill_pending_i       (fill_pending_i),
-      .fill_pending_addr_i  (fill_pending_addr_i),
+      .stage_valid_i        (stage_valid_q),
+      .stage_addr_i         (stage_addr_q),
+      .fill_pending_i       (fill_valid_q),
+      .fill_pending_addr_i  (fill_addr_q),
       .result_valid_i       (result_valid_i),
       .result_i             (result_i),
       .lookup_addr_i        (replay_lookup_addr_i),
@@ -119,7 +158,7 @@ module au_req_arb
   );
 
   // Admit a port operation only while every one in flight could still replay
-  assign accel_in_flight = 2'(stage_accel_i[0]) + 2'(stage_accel_i[1]) + 2'(stage_accel_i[2]);
+  assign accel_in_flight = 2'(stage_accel_q[0]) + 2'(stage_accel_q[1]) + 2'(stage_accel_q[2]);
   assign admit = (replay_free > ReplayCountWidth'(accel_in_flight));
 
   // Turn scrub and port requests into pipeline operations
@@ -212,6 +251,17 @@ module au_req_arb
                                   port_pick})
   `AU_ASSERT_ONEHOT0(one_port, port_op_ready_o)
   `AU_ASSERT(issue_set_free, issue_valid_o |-> !set_busy(issue_o.addr))
+  `AU_ASSERT(stage_copy_valid, stage_valid_q == stage_valid_i)
+  `AU_ASSERT(stage_copy_accel, stage_accel_q == stage_accel_i)
+  for (genvar stage = 0; stage < 4; stage++) begin : g_stage_check
+    `AU_ASSERT(stage_copy_addr,
+               stage_valid_i[stage] |-> (stage_addr_q[stage] == stage_addr_i[stage]))
+    `AU_ASSERT(
+        issue_clear_of_stage,
+        (issue_valid_o && stage_valid_i[stage]) |-> !same_set(issue_o.addr, stage_addr_i[stage]))
+  end
+  `AU_COVER(issue_beside_new_fill, issue_valid_o && fill_pending_i && !fill_valid_q && same_set(
+            issue_o.addr, fill_pending_addr_i))
   `AU_ASSERT(port_admitted, port_pick |-> admit)
   `AU_ASSERT(port_ready_needs_valid, (port_op_ready_o & ~port_op_valid_i) == '0)
   `AU_ASSERT(port_op_from_its_port,
