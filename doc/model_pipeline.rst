@@ -91,11 +91,11 @@ state, so a state from which nothing can move is reported as a deadlock.
    * - Result
      - Value
    * - States
-     - 287,142
+     - 304,640
    * - Rules fired
-     - 4,380,018
+     - 4,637,310
    * - Run time
-     - 49 s on 8 threads of a heavily loaded machine
+     - 159 s on 8 threads of a heavily loaded machine
 
 Checks
 ------
@@ -156,8 +156,9 @@ the RTL must implement them.
    * - Subject
      - Rule
    * - Interlock
-     - S0 compares with the operations in S1 to S4 and with every MSHR waiting
-       for its fill tag write. A blocked source does not block a lower one.
+     - S0 compares with the operations in S1 to S4 and with every MSHR that
+       was already waiting for its fill tag write in the previous cycle. A
+       blocked source does not block a lower one.
    * - Admission
      - A port operation is picked only while the free replay slots outnumber
        the accelerator operations in S1 to S3.
