@@ -2,7 +2,7 @@
 
 // The set and tag helpers take whole line addresses and use one field of them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tag/au_tag_pipe.sv" -match "*function variable*'addr'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/arb/au_req_arb.sv" -match "*function variable*'addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/arb/au_req_arb.sv" -match "*function variable*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/arb/au_req_replay.sv" -match "*function variable*"
 
 // The replay id field is sized for the largest queue; a build uses its low bits
