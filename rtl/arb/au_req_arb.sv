@@ -225,21 +225,29 @@ module au_req_arb
   assign issue_valid_o = snoop_pick || host_pick || walk_pick || scrub_pick || replay_pick ||
       port_pick;
 
+  // Select the picked operation as an AND-OR of one-hot picks, so every field
+  // passes one level of selection after the pick
+  function automatic pipe_op_t select_op(logic pick, pipe_op_t op);
+    return pick ? op : '0;
+  endfunction
+
   always_comb begin
-    issue_o = port_pipe_op[port_index];
-    if (snoop_pick) begin
-      issue_o = snoop_op_i;
-      issue_o.source = SrcSnoop;
-    end else if (host_pick) begin
-      issue_o = host_op_i;
-      issue_o.source = SrcHost;
-    end else if (walk_pick) begin
-      issue_o = walk_op_i;
-      issue_o.source = SrcWalk;
-    end else if (scrub_pick) begin
-      issue_o = scrub_op;
-    end else if (replay_pick) begin
-      issue_o = replay_op;
+    pipe_op_t snoop_issue;
+    pipe_op_t host_issue;
+    pipe_op_t walk_issue;
+
+    snoop_issue = snoop_op_i;
+    snoop_issue.source = SrcSnoop;
+    host_issue = host_op_i;
+    host_issue.source = SrcHost;
+    walk_issue = walk_op_i;
+    walk_issue.source = SrcWalk;
+
+    issue_o = select_op(snoop_pick, snoop_issue) | select_op(host_pick, host_issue) |
+        select_op(walk_pick, walk_issue) | select_op(scrub_pick, scrub_op) |
+        select_op(replay_pick, replay_op);
+    for (int port = 0; port < Ports; port++) begin
+      issue_o = issue_o | select_op(port_pick && port_grant[port], port_pipe_op[port]);
     end
   end
 
