@@ -21,48 +21,76 @@ def read_lines(path):
     return path.read_text().splitlines()
 
 
-# Read cells, area and macros from the Yosys statistics of the top
+# Read cells, area and macros from the Yosys statistics. A flat netlist has
+# one module. A hierarchical one has a section per module, each instantiated
+# once because the slang front end names every instance's module apart, and a
+# summary of the whole design.
 STAT_SKIPPED = (
     r"^Found gzip magic in file `\S+', decompressing using zlib\.$",
     r"^\d+\. Printing statistics\.$",
     r"^\+-+Local Count, excluding submodules\.$",
     r"^\|\s+\+-Local Area, excluding submodules\.$",
+    r"^\+-+Count including submodules\.$",
+    r"^\|\s+\+-Area including submodules\.$",
     r"^\|\s+\|$",
-    r"^\d+\s+-\s+[a-z ]+$",
+    r"^\|$",
+    r"^(\d+|-)\s+-\s+[a-z ]+$",
     r"^of which used for sequential elements: [\d.]+ \([\d.]+%\)$",
+    r"^\d+\s+\S+\s+submodules$",
+    r"^\d+\s+\S+\s+au_\S+$",
 )
 
 
 def read_stat(path):
     cells = None
     area = None
+    local_cells = 0
+    local_area = 0.0
     types = {}
-    tops = 0
+    summary_types = {}
+    sections = 0
+    summary = False
     for line in read_lines(path):
         text = line.strip()
         if not text:
             continue
-        if re.match(r"^=== \S+ ===$", text):
-            tops += 1
+        match = re.match(r"^=== (\S+(?: \S+)?) ===$", text)
+        if match:
+            summary = match.group(1) == "design hierarchy"
+            sections += 0 if summary else 1
             continue
         if any(re.match(pattern, text) for pattern in STAT_SKIPPED):
             continue
         match = re.match(r"^(\d+)\s+\S+\s+cells$", text)
         if match:
-            cells = int(match.group(1))
+            if summary:
+                cells = int(match.group(1))
+            else:
+                local_cells += int(match.group(1))
             continue
-        match = re.match(r"^Chip area for (?:top )?module '\\?\S+': ([\d.]+)$", text)
+        match = re.match(r"^Chip area for (top )?module '\\?\S+': ([\d.]+)$", text)
         if match:
-            area = float(match.group(1))
+            if summary or match.group(1):
+                area = float(match.group(2))
+            else:
+                local_area += float(match.group(2))
             continue
         match = re.match(r"^(\d+)\s+\S+\s+(\S+)$", text)
         if match:
-            types[match.group(2)] = int(match.group(1))
+            table = summary_types if summary else types
+            table[match.group(2)] = table.get(match.group(2), 0) + int(match.group(1))
             continue
         fail(f"unparsed line in {path}: {line}")
-    if tops != 1 or cells is None or area is None:
-        fail(f"no single top with cells and area in {path}")
-    if sum(types.values()) != cells:
+    if sections == 1 and cells is None:
+        cells = local_cells
+        area = local_area if area is None else area
+    elif summary_types:
+        if sum(types.values()) != sum(summary_types.values()):
+            fail(f"module sections in {path} do not add up to the design summary")
+        types = summary_types
+    if sections < 1 or cells is None or area is None:
+        fail(f"no cells and area for the top in {path}")
+    if sum(types.values()) != cells or local_cells != cells:
         fail(f"cell types in {path} do not add up to {cells}")
     macros = {name: count for name, count in types.items() if name.startswith(MACRO_PREFIXES)}
     return cells, area, macros
@@ -93,7 +121,7 @@ def read_hierarchy(path):
 def locate(endpoint, modules):
     if "/" not in endpoint:
         return "ports", "ports"
-    instance = endpoint.rsplit("/", 1)[0].lstrip("\\")
+    instance = endpoint.rsplit("/", 1)[0].lstrip("\\").replace("/", ".")
     parts = instance.split(".")
     unit = modules[""]
     inner = modules[""]

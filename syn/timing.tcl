@@ -28,7 +28,8 @@ report_checks -corner $corner -path_delay max -from [all_registers -clock_pins] 
   -endpoint_path_count 1 > $reports/au_register_paths.rpt
 
 # Find the worst endpoint under each unit instance. An endpoint line holds
-# the pin, its cell, the required time, arrival time and slack.
+# the pin, its cell, the required time, arrival time and slack. A flat netlist
+# separates the instance names with dots, a hierarchical one with slashes.
 set worst [dict create]
 set endpoints 0
 set file [open $reports/au_endpoints.rpt r]
@@ -38,7 +39,7 @@ while {[gets $file line] >= 0} {
     continue
   }
   incr endpoints
-  if {![regexp {^((?:[^./]*\.)*?u_[^./]*)\.} $pin -> scope]} {
+  if {![regexp {^((?:[^./]*[./])*?u_[^./]*)[./]} $pin -> scope]} {
     set scope top
   }
   if {![dict exists $worst $scope] || $slack < [lindex [dict get $worst $scope] 1]} {
