@@ -229,9 +229,15 @@ Weaknesses
        8 cores under a load average of about 8, took 21 minutes for lint,
        test, elab and the 30 mutants.
    * - Timing of the arbiter's pick
-     - ``au_req_arb`` from ``fill_pending_addr_i`` and ``stage_addr_i`` to
-       ``issue_o``: best slack -356 ps against the unit's port budget
-       (``make synth-large UNIT=au_req_arb``). Not yet timed in the block.
+     - ``au_req_arb`` from a source's address (``port_op_i``,
+       ``snoop_op_i``) to ``issue_o``: best slack -101 ps, 20 endpoints,
+       against the 888 ps that the constraint file leaves for a path through
+       the unit (``make synth-large UNIT=au_req_arb``). The stage and fill
+       compares now start at the arbiter's own flops. What remains is the
+       same-set compare of the candidate's address, the pick and the
+       selection of the issued operation. Not yet timed in the block, where
+       the address comes from the port's registers and ``issue_o`` ends at
+       the S1 registers.
    * - Timing of the reorder buffer's release
      - ``au_axi_port`` from ``read_return_i`` to ``au_axi_order``
        (``head_o``, ``next_q``) and the slot state of ``au_axi_rob``: best

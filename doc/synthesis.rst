@@ -20,13 +20,27 @@ folder. Synthesis runs outside CI.
    make synth-small                    # one build
    make synth-large UNIT=au_tag_pipe   # one unit of a build at its full size
    make synth NUM_CORES=8              # more threads for ABC (3 by default)
+   make synth-small SYNTH_HIERARCHICAL=1   # map each module on its own
+   make synth-large UNIT=au_mshr ABC_AREA=1   # the flow's shorter ABC script
 
 Each run writes the flow's folders under ``build/synth/`` (``logs``,
 ``reports``, ``results``) in a variant named after the build, or after the
 build and the unit. It runs Yosys through the flow, then
 ``syn/timing.tcl`` in OpenROAD on the synthesized netlist, then
 ``syn/report.py``, which prints the summary. The summary fails when a report
-is missing or holds a line it cannot parse.
+is missing or holds a line it cannot parse. The flow is run with ``-j1``
+because its rule for the Yosys netlist names two targets, and a parallel make
+would start two identical Yosys runs on the same files.
+
+By default Yosys flattens the design and ABC maps it in one piece. With
+``SYNTH_HIERARCHICAL=1`` every module is kept and mapped on its own, which
+needs far less memory for the whole block. OpenROAD flattens such a netlist
+when the timing script loads it, with slashes between instance names, and the
+summary reads either kind. ``ABC_AREA=1`` selects the flow's area script
+(``strash``, ``dch``, ``map``) in place of its speed script, which repeats
+its restructuring and mapping steps five times. Both variables reach the flow
+unchanged, and a run with them writes the same variant folders as a run
+without them.
 
 A unit run takes the unit's module as the top (``DESIGN_NAME``) with its
 default configuration, which is the large build unless the build defines
