@@ -294,7 +294,7 @@ be waived.
      - killed by assertion
    * - M16
      - arb
-     - ``au_req_arb.sv`` 123
+     - ``au_req_arb.sv`` 162
      - datapath
      - ``gt-ge``
      - killed by assertion

@@ -153,8 +153,10 @@ Results
 -------
 
 These runs were made with ``make synth-large UNIT=<module>``, one unit at a
-time at the full large size, because the whole large block did not get
-through Yosys within an hour (see below). Slack is the
+time at the full large size, because the whole block has not got through
+synthesis on this machine (see below). The arbiter and the port were run
+again after the timing changes described under Failing paths. The other
+rows were not repeated and belong to the RTL before those changes. Slack is the
 worst setup slack at the slow corner. The first slack column counts every
 path, including those from and to the unit's ports, which are judged
 against the port delays of the constraint file and not against the real
@@ -172,11 +174,11 @@ macros inside the unit.
      - Slack, all paths (ps)
      - Slack, register to register (ps)
    * - ``au_req_arb``
-     - 19,130
-     - 2,590
+     - 18,925
+     - 2,648
      - none
-     - -356
-     - +862
+     - -101
+     - +882
    * - ``au_tag_pipe``
      - 45,292
      - 62,122
@@ -223,6 +225,14 @@ netlist of 44 MB, so it has no figure either. Every run shared eight cores
 with other work at a load of about 30, and got a quarter of a core. The data array took 64 minutes in Yosys (2.4 GB peak). The MSHR file was
 stopped in ABC after 20 minutes on a 27 MB netlist, so it has no figure and
 is listed in Known issues.
+
+A later flat run of the small build (``make synth-small NUM_CORES=2``) was
+killed by the kernel for lack of memory after 33 minutes 47 seconds, while
+ABC was mapping the flattened ``au_dcoh`` of 449,076 gates (a 63 MB netlist).
+The machine had 20 of its 23 GB in use at a load of about 39. That run had
+started two identical Yosys processes, because the flow's Yosys rule names
+two targets and the project's make passed ``-j`` on to the flow. The flow
+now runs with ``-j1``.
 
 The data bank holds the read-modify-write (SECDED correction, byte merge
 and re-encoding in one cycle), which was expected to be the longest path
