@@ -99,10 +99,12 @@ Targets not measured
      - Measured per unit only, before placement and without wire delay
        (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
        pipeline, data array, eviction buffer and host agent meet it between
-       their own registers. The arbiter and the port fail on paths from
-       their input ports against the port budget of the constraint file.
-       The MSHR file has no figure, because its synthesis had not
-       finished.
+       their own registers. The arbiter fails on a path through the unit
+       against the port budget of the constraint file, and so did the port
+       before the release change described below. The MSHR file meets
+       it with the flow's area script
+       (``make synth-large UNIT=au_mshr ABC_AREA=1``), because ABC's speed
+       script did not finish on it.
 
 Weaknesses
 ----------
@@ -243,6 +245,3 @@ Weaknesses
        (``head_o``, ``next_q``) and the slot state of ``au_axi_rob``: best
        slack -216 ps against the unit's port budget
        (``make synth-large UNIT=au_axi_port``). Not yet timed in the block.
-   * - Timing of the MSHR file
-     - Not measured. ABC had not finished on the MSHR file
-       (``make synth-large UNIT=au_mshr``) when it was stopped.

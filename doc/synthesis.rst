@@ -209,6 +209,12 @@ macros inside the unit.
      - 256 ``fakeram7_2048x39``
      - +538
      - +579
+   * - ``au_mshr`` (area script, ``ABC_AREA=1``)
+     - 255,780
+     - 36,431
+     - 12 ``fakeregfile_128x64``
+     - +39
+     - +740
    * - ``au_data_bank`` (one of eight banks of ``au_data_array``)
      - 33,218
      - 111,574
@@ -222,9 +228,21 @@ coarse memory passes when it was stopped, so it has no figure. The small
 build (``make synth-small``) got through the coarse passes in 26 minutes,
 but technology mapping in ABC had not finished after 80 minutes on a
 netlist of 44 MB, so it has no figure either. Every run shared eight cores
-with other work at a load of about 30, and got a quarter of a core. The data array took 64 minutes in Yosys (2.4 GB peak). The MSHR file was
-stopped in ABC after 20 minutes on a 27 MB netlist, so it has no figure and
-is listed in Known issues.
+with other work at a load of about 30, and got a quarter of a core. The data
+array took 64 minutes in Yosys (2.4 GB peak).
+
+The MSHR file was first stopped in ABC after 20 minutes with the speed
+script. Its netlist reaches ABC with 247,971 gates, ten times the arbiter's,
+and most of them are read multiplexers of the entry array: ten 96-bit
+192-to-1 selects of a whole entry, seven in ``au_mshr`` and three in
+``au_mshr_runner``. The speed script restructures and maps such a netlist
+five times over. With the area script (``make synth-large UNIT=au_mshr
+ABC_AREA=1``) ABC took 35 minutes of wall time and 11 minutes of processor
+time, and the whole Yosys run 57 minutes (3.1 GB peak). Its figure is in the
+table, and the area script spends less effort on delay than the speed
+script. The MSHR file meets 450 MHz on every path. Its closest path runs
+from the runner's B-stage entry index through the 192-to-1 read of that
+entry to ``fill_o``, with 39 ps to spare against the output budget.
 
 A later flat run of the small build (``make synth-small NUM_CORES=2``) was
 killed by the kernel for lack of memory after 33 minutes 47 seconds, while
