@@ -261,10 +261,11 @@ error event register, with 579 ps to spare.
 Failing paths
 -------------
 
-Every unit run meets 450 MHz between its own registers. Two units
-fail only on paths that start at one of their input ports, where the
-constraint file assumes that 30% of the cycle is spent outside the unit.
-Whether they fail in the block depends on how late their drivers are.
+Every unit run meets 450 MHz between its own registers. The arbiter fails
+on a path that runs through the unit from an input port to an output port,
+which the constraint file judges against the 40% of the cycle left between
+the two port delays (888 ps). Whether it fails in the block depends on how
+late its drivers are and how early ``issue_o`` must arrive.
 
 .. list-table::
    :header-rows: 1
@@ -272,22 +273,29 @@ Whether they fail in the block depends on how late their drivers are.
 
    * - Unit and path
      - Best slack
-     - Logic and proposed fix
-   * - ``au_req_arb``: ``fill_pending_addr_i`` and ``stage_addr_i`` to
-       ``issue_o``
-     - -356 ps against the port budget
-     - The same-set interlock compares the set of every source with the
-       operations in S1 to S4 and the pending fill tag write, and the
-       result steers the pick and a wide issue multiplexer behind a buffer
-       tree. About 1.25 ns lies inside the unit. If the block run shows it
-       failing, the match for each source can be computed a cycle early
-       and kept in a flop, leaving only the pick in S0.
+     - Logic and fix
+   * - ``au_req_arb``: ``port_op_i`` and ``snoop_op_i`` to ``issue_o``
+     - -101 ps against the port budget, 20 endpoints
+     - Before the change this path started at ``fill_pending_addr_i`` and
+       ``stage_addr_i`` and had -356 ps. The arbiter now keeps registered
+       copies of the stage addresses (loaded from the issued operation and
+       from the stages that move down) and of the pending fill tag write,
+       one cycle late, and the replay queue compares with the same copies.
+       The issued operation is selected as an AND-OR of one-hot picks. What
+       remains is the compare of the candidate's address with those flops
+       (about 280 ps), the pick (about 160 ps), a buffer tree of five levels
+       on the select (about 300 ps) and the select itself. Taking the
+       compare out of the path would need a registered operation from each
+       source, one cycle more for every operation.
    * - ``au_axi_port``: ``read_return_i`` to the reorder buffer's per-ID
        order (``au_axi_order`` ``head_o``, ``next_q``, ``tail_valid_q``)
        and slot state
-     - -216 ps against the port budget, 2,407 endpoints
-     - A returning slot index decides the release in ``au_axi_rob``, and
-       ``au_axi_order`` then selects ``next_q`` of the released entry
-       (192 to 1, eight bits) and decodes it into the new head. About
-       1.7 ns lies inside the unit. Registering the release before it
-       reaches the order list removes the multiplexer from the path.
+     - -216 ps before the change, 2,407 endpoints
+     - A returning slot index decided the release in ``au_axi_rob``, and
+       ``au_axi_order`` then selected ``next_q`` of the released entry
+       (192 to 1, eight bits) and decoded it into the new head, all in the
+       cycle of the return. The release now enters ``au_axi_order`` through
+       a register, and the list shows its heads with the registered release
+       applied, so the select and the decode start at flops. ``head_o`` is
+       unchanged cycle for cycle, and the 68 phases of the port unit bench
+       end on the same cycles as before.
