@@ -279,8 +279,8 @@ late its drivers are and how early ``issue_o`` must arrive.
      - Before the change this path started at ``fill_pending_addr_i`` and
        ``stage_addr_i`` and had -356 ps. The arbiter now keeps registered
        copies of the stage addresses (loaded from the issued operation and
-       from the stages that move down) and of the pending fill tag write,
-       one cycle late, and the replay queue compares with the same copies.
+       from the stages that move down) and, one cycle late, of the pending
+       fill tag write, and the replay queue compares with the same copies.
        The issued operation is selected as an AND-OR of one-hot picks. What
        remains is the compare of the candidate's address with those flops
        (about 280 ps), the pick (about 160 ps), a buffer tree of five levels
