@@ -99,9 +99,9 @@ Targets not measured
      - Measured per unit only, before placement and without wire delay
        (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
        pipeline, data array, eviction buffer and host agent meet it between
-       their own registers. The arbiter fails on a path through the unit
-       against the port budget of the constraint file, and so did the port
-       before the release change described below. The MSHR file meets
+       their own registers, and the port meets it on every path. The
+       arbiter fails on a path through the unit against the port budget of
+       the constraint file. The MSHR file meets
        it with the flow's area script
        (``make synth-large UNIT=au_mshr ABC_AREA=1``), because ABC's speed
        script did not finish on it.
@@ -240,8 +240,3 @@ Weaknesses
        selection of the issued operation. Not yet timed in the block, where
        the address comes from the port's registers and ``issue_o`` ends at
        the S1 registers.
-   * - Timing of the reorder buffer's release
-     - ``au_axi_port`` from ``read_return_i`` to ``au_axi_order``
-       (``head_o``, ``next_q``) and the slot state of ``au_axi_rob``: best
-       slack -216 ps against the unit's port budget
-       (``make synth-large UNIT=au_axi_port``). Not yet timed in the block.

@@ -186,11 +186,11 @@ macros inside the unit.
      - +283
      - +860
    * - ``au_axi_port`` (one port)
-     - 112,471
-     - 21,713
+     - 116,221
+     - 21,891
      - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
-     - -216
-     - +682
+     - +24
+     - +556
    * - ``au_evict``
      - 45,408
      - 7,719
@@ -261,7 +261,9 @@ error event register, with 579 ps to spare.
 Failing paths
 -------------
 
-Every unit run meets 450 MHz between its own registers. The arbiter fails
+Every unit run meets 450 MHz between its own registers. The port now meets
+it on every path, with 24 ps to spare from ``read_return_i`` to the slot
+state of its reorder buffer. The arbiter fails
 on a path that runs through the unit from an input port to an output port,
 which the constraint file judges against the 40% of the cycle left between
 the two port delays (888 ps). Whether it fails in the block depends on how
@@ -290,7 +292,7 @@ late its drivers are and how early ``issue_o`` must arrive.
    * - ``au_axi_port``: ``read_return_i`` to the reorder buffer's per-ID
        order (``au_axi_order`` ``head_o``, ``next_q``, ``tail_valid_q``)
        and slot state
-     - -216 ps before the change, 2,407 endpoints
+     - -216 ps before the change (2,407 endpoints), +24 ps after
      - A returning slot index decided the release in ``au_axi_rob``, and
        ``au_axi_order`` then selected ``next_q`` of the released entry
        (192 to 1, eight bits) and decoded it into the new head, all in the
