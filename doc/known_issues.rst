@@ -50,9 +50,11 @@ Features not built
      - Not run. These targets join when every unit runs at the top level.
    * - Synthesis of the whole block
      - ``make synth`` did not finish for either build on a shared machine
-       (see Synthesis and timing). The units were synthesized one by one at
-       the full large size instead, except the MSHR file, which did not
-       finish either.
+       (see Synthesis and timing). A flat run of the small build was killed
+       for lack of memory in ABC. A hierarchical run
+       (``make synth-small SYNTH_HIERARCHICAL=1``) was still mapping its
+       modules when this list was written. The units were synthesized one
+       by one at the full large size instead.
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds seven tests. The
