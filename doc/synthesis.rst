@@ -250,7 +250,10 @@ ABC was mapping the flattened ``au_dcoh`` of 449,076 gates (a 63 MB netlist).
 The machine had 20 of its 23 GB in use at a load of about 39. That run had
 started two identical Yosys processes, because the flow's Yosys rule names
 two targets and the project's make passed ``-j`` on to the flow. The flow
-now runs with ``-j1``.
+now runs with ``-j1``. A hierarchical run of the small build
+(``make synth-small SYNTH_HIERARCHICAL=1 NUM_CORES=2``) got through the
+coarse passes and was mapping its modules in ABC one at a time, with about
+1.3 GB resident, when this page was last updated, so it has no figure yet.
 
 The data bank holds the read-modify-write (SECDED correction, byte merge
 and re-encoding in one cycle), which was expected to be the longest path
