@@ -87,6 +87,14 @@ Failing tests
        ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``,
        which either wait for the watchdog or run to the cycle limit of
        400,000 cycles.
+   * - ``core_reset_snoop``, seed 1
+     - small
+     - Failed after the arbiter began to pick from registered copies of the
+       stage and fill addresses. After the final drain one line of the
+       memory image (0x4000ec0 to 0x4000eff) holds other data than the
+       reference expects. Seeds 2 to 5 pass, and the large build passes.
+       The cause is not analysed yet. The test is not marked known, so the
+       ci list of the small build fails.
 
 Targets not measured
 --------------------
