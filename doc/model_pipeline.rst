@@ -91,11 +91,11 @@ state, so a state from which nothing can move is reported as a deadlock.
    * - Result
      - Value
    * - States
-     - 304,640
+     - 287,142
    * - Rules fired
-     - 4,637,310
+     - 4,380,018
    * - Run time
-     - 159 s on 8 threads of a heavily loaded machine
+     - 49 s on 8 threads of a heavily loaded machine
 
 Checks
 ------
@@ -156,9 +156,8 @@ the RTL must implement them.
    * - Subject
      - Rule
    * - Interlock
-     - S0 compares with the operations in S1 to S4 and with every MSHR that
-       was already waiting for its fill tag write in the previous cycle. A
-       blocked source does not block a lower one.
+     - S0 compares with the operations in S1 to S4 and with every MSHR waiting
+       for its fill tag write. A blocked source does not block a lower one.
    * - Admission
      - A port operation is picked only while the free replay slots outnumber
        the accelerator operations in S1 to S3.

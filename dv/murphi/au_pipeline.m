@@ -87,7 +87,6 @@ type
     next: ListCountT;
     dirty: boolean;
     snoopWait: boolean;
-    tagSeen: boolean;
   end;
 
   EvictRec: record
@@ -200,7 +199,7 @@ begin
     endif;
   endfor;
   for m: MshrT do
-    if s.mshr[m].state = M_TAG_WRITE & s.mshr[m].tagSeen & SetOf(s.mshr[m].line) = set then
+    if s.mshr[m].state = M_TAG_WRITE & SetOf(s.mshr[m].line) = set then
       return true;
     endif;
   endfor;
@@ -713,13 +712,6 @@ begin
          & !(merged & mergeMshr = i) then
         g.mshr[i].state := M_TAG_WRITE;
       endif;
-    endif;
-  endfor;
-
-  -- The arbiter sees a fill tag write from its second cycle on
-  for i: MshrT do
-    if old.mshr[i].state = M_TAG_WRITE then
-      g.mshr[i].tagSeen := true;
     endif;
   endfor;
 
