@@ -68,9 +68,8 @@ Stage     Work
 S0        The arbiter picks one source: snoop, host access, walk step,
           scrub, replay queue, then the ports in round robin. It issues
           nothing to a set that has an operation in S1 to S4 or a fill tag
-          write pending since the previous cycle, and admits a port
-          operation only while the free replay slots outnumber the port
-          operations in S0 to S3.
+          write pending, and admits a port operation only while the free
+          replay slots outnumber the port operations in S0 to S3.
 S1        The tag set and PLRU bits are read. The line address is compared
           with every MSHR, eviction entry and replay entry, and the port's
           write buffer is read for a write.

@@ -87,14 +87,6 @@ Failing tests
        ``dm_mem_error``, ``dm_core_reset_flip`` and ``dm_flip_rwd_starved``,
        which either wait for the watchdog or run to the cycle limit of
        400,000 cycles.
-   * - ``core_reset_snoop``, seed 1
-     - small
-     - Failed after the arbiter began to pick from registered copies of the
-       stage and fill addresses. After the final drain one line of the
-       memory image (0x4000ec0 to 0x4000eff) holds other data than the
-       reference expects. Seeds 2 to 5 pass, and the large build passes.
-       The cause is not analysed yet. The test is not marked known, so the
-       ci list of the small build fails.
 
 Targets not measured
 --------------------
@@ -244,8 +236,13 @@ Weaknesses
      - ``au_req_arb`` from a source's address (``port_op_i``,
        ``snoop_op_i``) to ``issue_o``: best slack -101 ps, 20 endpoints,
        against the 888 ps that the constraint file leaves for a path through
-       the unit (``make synth-large UNIT=au_req_arb``). The stage and fill
-       compares now start at the arbiter's own flops. What remains is the
+       the unit (``make synth-large UNIT=au_req_arb``), measured with the
+       fill compare one cycle late. That variant made ``core_reset_snoop``
+       fail on the small build (seed 1, one line of the memory image wrong
+       after the drain) and was taken out, so the fill compare again starts
+       at ``fill_pending_addr_i`` and the version kept has not been
+       synthesized. Why the late fill compare loses a line is not analysed.
+       The stage compares start at the arbiter's own flops. What remains is the
        same-set compare of the candidate's address, the pick and the
        selection of the issued operation. Not yet timed in the block, where
        the address comes from the port's registers and ``issue_o`` ends at

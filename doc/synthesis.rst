@@ -280,12 +280,17 @@ late its drivers are and how early ``issue_o`` must arrive.
      - Best slack
      - Logic and fix
    * - ``au_req_arb``: ``port_op_i`` and ``snoop_op_i`` to ``issue_o``
-     - -101 ps against the port budget, 20 endpoints
+     - -101 ps against the port budget, 20 endpoints, in a run with the
+       fill compare one cycle late (not kept)
      - Before the change this path started at ``fill_pending_addr_i`` and
        ``stage_addr_i`` and had -356 ps. The arbiter now keeps registered
        copies of the stage addresses (loaded from the issued operation and
-       from the stages that move down) and, one cycle late, of the pending
-       fill tag write, and the replay queue compares with the same copies.
+       from the stages that move down), and the replay queue compares with
+       the same copies. A registered copy of the pending fill tag write, one
+       cycle late, was tried and taken out again, because
+       ``core_reset_snoop`` (small build, seed 1) then failed. The fill
+       compare therefore still starts at ``fill_pending_addr_i``, and this
+       version has not been synthesized.
        The issued operation is selected as an AND-OR of one-hot picks. What
        remains is the compare of the candidate's address with those flops
        (about 280 ps), the pick (about 160 ps), a buffer tree of five levels

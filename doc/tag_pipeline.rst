@@ -46,18 +46,14 @@ source whose set is blocked does not hold up a lower one. Nothing is issued
 before the reset sequencer has finished (``init_done_o``).
 
 A candidate is blocked while an operation of the same set is in S1 to S4, or
-while a fill tag write of that set has been pending since the previous cycle.
+while a fill tag write of that set is pending.
 This interlock replaces every bypass path: the tag and pseudo-LRU RAMs return
 the old data for a read in the cycle of a write, and no two operations of one
 set are ever in flight together.
 
 The arbiter compares the candidates with its own registered copies of the
-stage addresses and of the pending fill tag write, so the pick starts at
-flops. The stage copies are loaded from the operation it issues and from the
-stages that move down, and match the tag pipeline's stages in every cycle.
-The fill copy lags by one cycle. An operation of the fill's set that is
-picked in the first cycle of the write either reads the set after the
-write, or reaches S1 first and holds the write back until it has left S3.
+stage addresses, loaded from the operation it issues and from the stages
+that move down. They match the tag pipeline's stages in every cycle.
 
 A port operation is admitted only while the free replay entries outnumber the
 port operations in S1 to S3 (``stage_accel_o``). Every operation that may
@@ -149,9 +145,9 @@ Fill tag writes
 
 A fill tag write from the MSHR file writes one way. It is performed in a
 cycle in which no operation of its set is in S1 to S3 and S4 does not write
-the tag array, and ``tag_write_ready_o`` is high in exactly that cycle. From
-the second cycle of its wait, ``fill_pending_o`` keeps the arbiter away from
-the set, so the wait is at most five cycles.
+the tag array, and ``tag_write_ready_o`` is high in exactly that cycle. While
+it waits, ``fill_pending_o`` keeps the arbiter away from the set, so the wait
+is at most four cycles.
 
 Replay queue
 ------------

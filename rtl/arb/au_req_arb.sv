@@ -85,8 +85,6 @@ module au_req_arb
   logic [3:0] stage_valid_d, stage_valid_q;
   line_addr_t [3:0] stage_addr_d, stage_addr_q;
   logic [2:0] stage_accel_d, stage_accel_q;
-  logic fill_valid_q;
-  line_addr_t fill_addr_q;
 
   function automatic logic same_set(line_addr_t left, line_addr_t right);
     return left[SetBits-1:0] == right[SetBits-1:0];
@@ -94,7 +92,7 @@ module au_req_arb
 
   function automatic logic set_busy(line_addr_t addr);
     logic busy;
-    busy = fill_valid_q && same_set(addr, fill_addr_q);
+    busy = fill_pending_i && same_set(addr, fill_pending_addr_i);
     for (int stage = 0; stage < 4; stage++) begin
       if (stage_valid_q[stage] && same_set(addr, stage_addr_q[stage])) begin
         busy = 1'b1;
@@ -111,23 +109,15 @@ module au_req_arb
     stage_accel_d = {stage_accel_i[1:0], issue_valid_o && (issue_o.source == SrcPort)};
   end
 
-  // The fill tag write is seen a cycle after it becomes pending, so the pick
-  // reads only flops. An operation of its set picked in that first cycle
-  // either reads the set after the write or reaches S1 first, and then the
-  // tag pipeline holds the write back until the set is clear of S1 to S3.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
       stage_addr_q  <= '0;
       stage_accel_q <= '0;
-      fill_valid_q  <= 1'b0;
-      fill_addr_q   <= '0;
     end else begin
       stage_valid_q <= stage_valid_d;
       stage_addr_q  <= stage_addr_d;
       stage_accel_q <= stage_accel_d;
-      fill_valid_q  <= fill_pending_i;
-      fill_addr_q   <= fill_pending_addr_i;
     end
   end
 
@@ -141,8 +131,8 @@ module au_req_arb
       .issue_addr_i         (issue_o.addr),
       .stage_valid_i        (stage_valid_q),
       .stage_addr_i         (stage_addr_q),
-      .fill_pending_i       (fill_valid_q),
-      .fill_pending_addr_i  (fill_addr_q),
+      .fill_pending_i       (fill_pending_i),
+      .fill_pending_addr_i  (fill_pending_addr_i),
       .result_valid_i       (result_valid_i),
       .result_i             (result_i),
       .lookup_addr_i        (replay_lookup_addr_i),
@@ -268,8 +258,6 @@ module au_req_arb
         issue_clear_of_stage,
         (issue_valid_o && stage_valid_i[stage]) |-> !same_set(issue_o.addr, stage_addr_i[stage]))
   end
-  `AU_COVER(issue_beside_new_fill, issue_valid_o && fill_pending_i && !fill_valid_q && same_set(
-            issue_o.addr, fill_pending_addr_i))
   `AU_ASSERT(port_admitted, port_pick |-> admit)
   `AU_ASSERT(port_ready_needs_valid, (port_op_ready_o & ~port_op_valid_i) == '0)
   `AU_ASSERT(port_op_from_its_port,
