@@ -19,9 +19,11 @@ Features not built
      - Not run. These targets join when every unit runs at the top level.
    * - Synthesis of the whole block
      - ``make synth`` did not finish for either build on a shared machine
-       (see Synthesis and timing). The units were synthesized one by one at
-       the full large size instead, except the MSHR file, which did not
-       finish either.
+       (see Synthesis and timing). A flat run of the small build was killed
+       for lack of memory in ABC. A hierarchical run
+       (``make synth-small SYNTH_HIERARCHICAL=1``) was still mapping its
+       modules when this list was written. The units were synthesized one
+       by one at the full large size instead.
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds the seven older tests,
@@ -85,10 +87,12 @@ Targets not measured
      - Measured per unit only, before placement and without wire delay
        (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
        pipeline, data array, eviction buffer and host agent meet it between
-       their own registers. The arbiter and the port fail on paths from
-       their input ports against the port budget of the constraint file.
-       The MSHR file has no figure, because its synthesis had not
-       finished.
+       their own registers, and the port meets it on every path. The
+       arbiter fails on a path through the unit against the port budget of
+       the constraint file. The MSHR file meets
+       it with the flow's area script
+       (``make synth-large UNIT=au_mshr ABC_AREA=1``), because ABC's speed
+       script did not finish on it.
 
 Weaknesses
 ----------
@@ -235,14 +239,17 @@ Weaknesses
        warning (an unused bit of ``alloc_i`` in ``au_mshr``) from a change
        to the MSHR file, and passed every other check.
    * - Timing of the arbiter's pick
-     - ``au_req_arb`` from ``fill_pending_addr_i`` and ``stage_addr_i`` to
-       ``issue_o``: best slack -356 ps against the unit's port budget
-       (``make synth-large UNIT=au_req_arb``). Not yet timed in the block.
-   * - Timing of the reorder buffer's release
-     - ``au_axi_port`` from ``read_return_i`` to ``au_axi_order``
-       (``head_o``, ``next_q``) and the slot state of ``au_axi_rob``: best
-       slack -216 ps against the unit's port budget
-       (``make synth-large UNIT=au_axi_port``). Not yet timed in the block.
-   * - Timing of the MSHR file
-     - Not measured. ABC had not finished on the MSHR file
-       (``make synth-large UNIT=au_mshr``) when it was stopped.
+     - ``au_req_arb`` from a source's address (``port_op_i``,
+       ``snoop_op_i``) to ``issue_o``: best slack -101 ps, 20 endpoints,
+       against the 888 ps that the constraint file leaves for a path through
+       the unit (``make synth-large UNIT=au_req_arb``), measured with the
+       fill compare one cycle late. That variant made ``core_reset_snoop``
+       fail on the small build (seed 1, one line of the memory image wrong
+       after the drain) and was taken out, so the fill compare again starts
+       at ``fill_pending_addr_i`` and the version kept has not been
+       synthesized. Why the late fill compare loses a line is not analysed.
+       The stage compares start at the arbiter's own flops. What remains is the
+       same-set compare of the candidate's address, the pick and the
+       selection of the issued operation. Not yet timed in the block, where
+       the address comes from the port's registers and ``issue_o`` ends at
+       the S1 registers.

@@ -20,13 +20,27 @@ folder. Synthesis runs outside CI.
    make synth-small                    # one build
    make synth-large UNIT=au_tag_pipe   # one unit of a build at its full size
    make synth NUM_CORES=8              # more threads for ABC (3 by default)
+   make synth-small SYNTH_HIERARCHICAL=1   # map each module on its own
+   make synth-large UNIT=au_mshr ABC_AREA=1   # the flow's shorter ABC script
 
 Each run writes the flow's folders under ``build/synth/`` (``logs``,
 ``reports``, ``results``) in a variant named after the build, or after the
 build and the unit. It runs Yosys through the flow, then
 ``syn/timing.tcl`` in OpenROAD on the synthesized netlist, then
 ``syn/report.py``, which prints the summary. The summary fails when a report
-is missing or holds a line it cannot parse.
+is missing or holds a line it cannot parse. The flow is run with ``-j1``
+because its rule for the Yosys netlist names two targets, and a parallel make
+would start two identical Yosys runs on the same files.
+
+By default Yosys flattens the design and ABC maps it in one piece. With
+``SYNTH_HIERARCHICAL=1`` every module is kept and mapped on its own, which
+needs far less memory for the whole block. OpenROAD flattens such a netlist
+when the timing script loads it, with slashes between instance names, and the
+summary reads either kind. ``ABC_AREA=1`` selects the flow's area script
+(``strash``, ``dch``, ``map``) in place of its speed script, which repeats
+its restructuring and mapping steps five times. Both variables reach the flow
+unchanged, and a run with them writes the same variant folders as a run
+without them.
 
 A unit run takes the unit's module as the top (``DESIGN_NAME``) with its
 default configuration, which is the large build unless the build defines
@@ -139,8 +153,10 @@ Results
 -------
 
 These runs were made with ``make synth-large UNIT=<module>``, one unit at a
-time at the full large size, because the whole large block did not get
-through Yosys within an hour (see below). Slack is the
+time at the full large size, because the whole block has not got through
+synthesis on this machine (see below). The arbiter and the port were run
+again after the timing changes described under Failing paths. The other
+rows were not repeated and belong to the RTL before those changes. Slack is the
 worst setup slack at the slow corner. The first slack column counts every
 path, including those from and to the unit's ports, which are judged
 against the port delays of the constraint file and not against the real
@@ -158,11 +174,11 @@ macros inside the unit.
      - Slack, all paths (ps)
      - Slack, register to register (ps)
    * - ``au_req_arb``
-     - 19,130
-     - 2,590
+     - 18,925
+     - 2,648
      - none
-     - -356
-     - +862
+     - -101
+     - +882
    * - ``au_tag_pipe``
      - 45,292
      - 62,122
@@ -170,11 +186,11 @@ macros inside the unit.
      - +283
      - +860
    * - ``au_axi_port`` (one port)
-     - 112,471
-     - 21,713
+     - 116,221
+     - 21,891
      - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
-     - -216
-     - +682
+     - +24
+     - +556
    * - ``au_evict``
      - 45,408
      - 7,719
@@ -193,6 +209,12 @@ macros inside the unit.
      - 256 ``fakeram7_2048x39``
      - +538
      - +579
+   * - ``au_mshr`` (area script, ``ABC_AREA=1``)
+     - 255,780
+     - 36,431
+     - 12 ``fakeregfile_128x64``
+     - +39
+     - +740
    * - ``au_data_bank`` (one of eight banks of ``au_data_array``)
      - 33,218
      - 111,574
@@ -206,9 +228,32 @@ coarse memory passes when it was stopped, so it has no figure. The small
 build (``make synth-small``) got through the coarse passes in 26 minutes,
 but technology mapping in ABC had not finished after 80 minutes on a
 netlist of 44 MB, so it has no figure either. Every run shared eight cores
-with other work at a load of about 30, and got a quarter of a core. The data array took 64 minutes in Yosys (2.4 GB peak). The MSHR file was
-stopped in ABC after 20 minutes on a 27 MB netlist, so it has no figure and
-is listed in Known issues.
+with other work at a load of about 30, and got a quarter of a core. The data
+array took 64 minutes in Yosys (2.4 GB peak).
+
+The MSHR file was first stopped in ABC after 20 minutes with the speed
+script. Its netlist reaches ABC with 247,971 gates, ten times the arbiter's,
+and most of them are read multiplexers of the entry array: ten 96-bit
+192-to-1 selects of a whole entry, seven in ``au_mshr`` and three in
+``au_mshr_runner``. The speed script restructures and maps such a netlist
+five times over. With the area script (``make synth-large UNIT=au_mshr
+ABC_AREA=1``) ABC took 35 minutes of wall time and 11 minutes of processor
+time, and the whole Yosys run 57 minutes (3.1 GB peak). Its figure is in the
+table, and the area script spends less effort on delay than the speed
+script. The MSHR file meets 450 MHz on every path. Its closest path runs
+from the runner's B-stage entry index through the 192-to-1 read of that
+entry to ``fill_o``, with 39 ps to spare against the output budget.
+
+A later flat run of the small build (``make synth-small NUM_CORES=2``) was
+killed by the kernel for lack of memory after 33 minutes 47 seconds, while
+ABC was mapping the flattened ``au_dcoh`` of 449,076 gates (a 63 MB netlist).
+The machine had 20 of its 23 GB in use at a load of about 39. That run had
+started two identical Yosys processes, because the flow's Yosys rule names
+two targets and the project's make passed ``-j`` on to the flow. The flow
+now runs with ``-j1``. A hierarchical run of the small build
+(``make synth-small SYNTH_HIERARCHICAL=1 NUM_CORES=2``) got through the
+coarse passes and was mapping its modules in ABC one at a time, with about
+1.3 GB resident, when this page was last updated, so it has no figure yet.
 
 The data bank holds the read-modify-write (SECDED correction, byte merge
 and re-encoding in one cycle), which was expected to be the longest path
@@ -219,10 +264,13 @@ error event register, with 579 ps to spare.
 Failing paths
 -------------
 
-Every unit run meets 450 MHz between its own registers. Two units
-fail only on paths that start at one of their input ports, where the
-constraint file assumes that 30% of the cycle is spent outside the unit.
-Whether they fail in the block depends on how late their drivers are.
+Every unit run meets 450 MHz between its own registers. The port now meets
+it on every path, with 24 ps to spare from ``read_return_i`` to the slot
+state of its reorder buffer. The arbiter fails
+on a path that runs through the unit from an input port to an output port,
+which the constraint file judges against the 40% of the cycle left between
+the two port delays (888 ps). Whether it fails in the block depends on how
+late its drivers are and how early ``issue_o`` must arrive.
 
 .. list-table::
    :header-rows: 1
@@ -230,22 +278,34 @@ Whether they fail in the block depends on how late their drivers are.
 
    * - Unit and path
      - Best slack
-     - Logic and proposed fix
-   * - ``au_req_arb``: ``fill_pending_addr_i`` and ``stage_addr_i`` to
-       ``issue_o``
-     - -356 ps against the port budget
-     - The same-set interlock compares the set of every source with the
-       operations in S1 to S4 and the pending fill tag write, and the
-       result steers the pick and a wide issue multiplexer behind a buffer
-       tree. About 1.25 ns lies inside the unit. If the block run shows it
-       failing, the match for each source can be computed a cycle early
-       and kept in a flop, leaving only the pick in S0.
+     - Logic and fix
+   * - ``au_req_arb``: ``port_op_i`` and ``snoop_op_i`` to ``issue_o``
+     - -101 ps against the port budget, 20 endpoints, in a run with the
+       fill compare one cycle late (not kept)
+     - Before the change this path started at ``fill_pending_addr_i`` and
+       ``stage_addr_i`` and had -356 ps. The arbiter now keeps registered
+       copies of the stage addresses (loaded from the issued operation and
+       from the stages that move down), and the replay queue compares with
+       the same copies. A registered copy of the pending fill tag write, one
+       cycle late, was tried and taken out again, because
+       ``core_reset_snoop`` (small build, seed 1) then failed. The fill
+       compare therefore still starts at ``fill_pending_addr_i``, and this
+       version has not been synthesized.
+       The issued operation is selected as an AND-OR of one-hot picks. What
+       remains is the compare of the candidate's address with those flops
+       (about 280 ps), the pick (about 160 ps), a buffer tree of five levels
+       on the select (about 300 ps) and the select itself. Taking the
+       compare out of the path would need a registered operation from each
+       source, one cycle more for every operation.
    * - ``au_axi_port``: ``read_return_i`` to the reorder buffer's per-ID
        order (``au_axi_order`` ``head_o``, ``next_q``, ``tail_valid_q``)
        and slot state
-     - -216 ps against the port budget, 2,407 endpoints
-     - A returning slot index decides the release in ``au_axi_rob``, and
-       ``au_axi_order`` then selects ``next_q`` of the released entry
-       (192 to 1, eight bits) and decodes it into the new head. About
-       1.7 ns lies inside the unit. Registering the release before it
-       reaches the order list removes the multiplexer from the path.
+     - -216 ps before the change (2,407 endpoints), +24 ps after
+     - A returning slot index decided the release in ``au_axi_rob``, and
+       ``au_axi_order`` then selected ``next_q`` of the released entry
+       (192 to 1, eight bits) and decoded it into the new head, all in the
+       cycle of the return. The release now enters ``au_axi_order`` through
+       a register, and the list shows its heads with the registered release
+       applied, so the select and the decode start at flops. ``head_o`` is
+       unchanged cycle for cycle, and the 68 phases of the port unit bench
+       end on the same cycles as before.

@@ -49,10 +49,14 @@ source whose set is blocked does not hold up a lower one. Nothing is issued
 before the reset sequencer has finished (``init_done_o``).
 
 A candidate is blocked while an operation of the same set is in S1 to S4, or
-while a fill tag write of that set is pending. This interlock replaces every
-bypass path: the tag and pseudo-LRU RAMs return the old data for a read in
-the cycle of a write, and no two operations of one set are ever in flight
-together.
+while a fill tag write of that set is pending.
+This interlock replaces every bypass path: the tag and pseudo-LRU RAMs return
+the old data for a read in the cycle of a write, and no two operations of one
+set are ever in flight together.
+
+The arbiter compares the candidates with its own registered copies of the
+stage addresses, loaded from the operation it issues and from the stages
+that move down. They match the tag pipeline's stages in every cycle.
 
 A port operation is admitted only while the free replay entries outnumber the
 port operations in S1 to S3 (``stage_accel_o``). Every operation that may

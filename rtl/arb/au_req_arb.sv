@@ -86,16 +86,45 @@ module au_req_arb
   logic [Ports-1:0] port_grant;
   logic [PortIndexWidth-1:0] port_index;
 
+  // Interlock state of the current cycle, registered from the entering operations
+  logic [3:0] stage_valid_d, stage_valid_q;
+  line_addr_t [3:0] stage_addr_d, stage_addr_q;
+  logic [2:0] stage_accel_d, stage_accel_q;
+
+  function automatic logic same_set(line_addr_t left, line_addr_t right);
+    return left[SetBits-1:0] == right[SetBits-1:0];
+  endfunction
+
   function automatic logic set_busy(line_addr_t addr);
     logic busy;
-    busy = fill_pending_i && (addr[SetBits-1:0] == fill_pending_addr_i[SetBits-1:0]);
+    busy = fill_pending_i && same_set(addr, fill_pending_addr_i);
     for (int stage = 0; stage < 4; stage++) begin
-      if (stage_valid_i[stage] && (addr[SetBits-1:0] == stage_addr_i[stage][SetBits-1:0])) begin
+      if (stage_valid_q[stage] && same_set(addr, stage_addr_q[stage])) begin
         busy = 1'b1;
       end
     end
     return busy;
   endfunction
+
+  // Shift the stage copies as the tag pipeline does. The picked operation
+  // enters S1, and every other one moves down a stage.
+  always_comb begin
+    stage_valid_d = {stage_valid_i[2:0], issue_valid_o};
+    stage_addr_d  = {stage_addr_i[2:0], issue_o.addr};
+    stage_accel_d = {stage_accel_i[1:0], issue_valid_o && (issue_o.source == SrcPort)};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_addr_q  <= '0;
+      stage_accel_q <= '0;
+    end else begin
+      stage_valid_q <= stage_valid_d;
+      stage_addr_q  <= stage_addr_d;
+      stage_accel_q <= stage_accel_d;
+    end
+  end
 
   // Replay queue
   au_req_replay #(
@@ -105,8 +134,8 @@ module au_req_arb
       .rst_ni               (rst_ni),
       .issue_valid_i        (issue_valid_o),
       .issue_addr_i         (issue_o.addr),
-      .stage_valid_i        (stage_valid_i),
-      .stage_addr_i         (stage_addr_i),
+      .stage_valid_i        (stage_valid_q),
+      .stage_addr_i         (stage_addr_q),
       .fill_pending_i       (fill_pending_i),
       .fill_pending_addr_i  (fill_pending_addr_i),
       .result_valid_i       (result_valid_i),
@@ -127,7 +156,7 @@ module au_req_arb
   );
 
   // Admit a port operation only while every one in flight could still replay
-  assign accel_in_flight = 2'(stage_accel_i[0]) + 2'(stage_accel_i[1]) + 2'(stage_accel_i[2]);
+  assign accel_in_flight = 2'(stage_accel_q[0]) + 2'(stage_accel_q[1]) + 2'(stage_accel_q[2]);
   assign admit = (replay_free > ReplayCountWidth'(accel_in_flight));
 
   // Turn scrub and port requests into pipeline operations
@@ -194,21 +223,29 @@ module au_req_arb
   assign issue_valid_o = snoop_pick || host_pick || walk_pick || scrub_pick || replay_pick ||
       port_pick;
 
+  // Select the picked operation as an AND-OR of one-hot picks, so every field
+  // passes one level of selection after the pick
+  function automatic pipe_op_t select_op(logic pick, pipe_op_t op);
+    return pick ? op : '0;
+  endfunction
+
   always_comb begin
-    issue_o = port_pipe_op[port_index];
-    if (snoop_pick) begin
-      issue_o = snoop_op_i;
-      issue_o.source = SrcSnoop;
-    end else if (host_pick) begin
-      issue_o = host_op_i;
-      issue_o.source = SrcHost;
-    end else if (walk_pick) begin
-      issue_o = walk_op_i;
-      issue_o.source = SrcWalk;
-    end else if (scrub_pick) begin
-      issue_o = scrub_op;
-    end else if (replay_pick) begin
-      issue_o = replay_op;
+    pipe_op_t snoop_issue;
+    pipe_op_t host_issue;
+    pipe_op_t walk_issue;
+
+    snoop_issue = snoop_op_i;
+    snoop_issue.source = SrcSnoop;
+    host_issue = host_op_i;
+    host_issue.source = SrcHost;
+    walk_issue = walk_op_i;
+    walk_issue.source = SrcWalk;
+
+    issue_o = select_op(snoop_pick, snoop_issue) | select_op(host_pick, host_issue) |
+        select_op(walk_pick, walk_issue) | select_op(scrub_pick, scrub_op) |
+        select_op(replay_pick, replay_op);
+    for (int port = 0; port < Ports; port++) begin
+      issue_o = issue_o | select_op(port_pick && port_grant[port], port_pipe_op[port]);
     end
   end
 
@@ -220,6 +257,15 @@ module au_req_arb
                                   port_pick})
   `AU_ASSERT_ONEHOT0(one_port, port_op_ready_o)
   `AU_ASSERT(issue_set_free, issue_valid_o |-> !set_busy(issue_o.addr))
+  `AU_ASSERT(stage_copy_valid, stage_valid_q == stage_valid_i)
+  `AU_ASSERT(stage_copy_accel, stage_accel_q == stage_accel_i)
+  for (genvar stage = 0; stage < 4; stage++) begin : g_stage_check
+    `AU_ASSERT(stage_copy_addr,
+               stage_valid_i[stage] |-> (stage_addr_q[stage] == stage_addr_i[stage]))
+    `AU_ASSERT(
+        issue_clear_of_stage,
+        (issue_valid_o && stage_valid_i[stage]) |-> !same_set(issue_o.addr, stage_addr_i[stage]))
+  end
   `AU_ASSERT(port_admitted, port_pick |-> admit)
   `AU_ASSERT(port_ready_needs_valid, (port_op_ready_o & ~port_op_valid_i) == '0)
   `AU_ASSERT(port_op_from_its_port,
