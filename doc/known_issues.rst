@@ -16,7 +16,11 @@ Features not built
    * - Feature
      - State
    * - Coverage, formal and layout
-     - Not run. These targets join when every unit runs at the top level.
+     - Not built. Every unit now runs at the top level, so the coverage
+       target (90% of lines and branches, with the test plan's cover
+       points) and the formal target (SymbiYosys proofs at small sizes)
+       are due in CI, and ``make pnr`` is due for a release. None of the
+       three exists yet.
    * - Synthesis of the whole block
      - ``make synth`` did not finish for either build on a shared machine
        (see Synthesis and timing). A flat run of the small build was killed
@@ -133,16 +137,19 @@ Weaknesses
        accept either and check the one seen. ``core_reset_apb`` met both
        forms on seed 1 of both builds but does not require both. The
        unit test sweeps the reset time and requires both.
-   * - Accesses after a reset on H2D and M2S
-     - The reset tests check these channels only through their credits: no
+   * - Accesses after a reset on H2D
+     - The reset tests check the H2D channels only through their credits: no
        credit is returned while the reset sequencer runs, and H2D credits
-       come afterwards. An M2S request cannot be answered until the
-       device-memory home is built, so none is sent.
+       come afterwards. An M2S request in the first cycle after a core reset
+       is sent and answered in ``dm_core_reset_flip``.
    * - Credit starvation
      - ``starve_credit`` and the ``starve_<channel>`` tests starve the D2H
        request, response and data channels and the H2D response and data
-       channels, one at a time. No test starves the H2D request channel, and
-       the S2M channels wait for the device-memory home.
+       channels, one at a time, and ``dm_flip_d2h_starved`` and
+       ``dm_flip_rwd_starved`` starve D2H requests and M2S requests with
+       data during device-memory flows. No top-level test starves the H2D
+       request channel or an S2M channel. S2M credits are withheld only in
+       the device-memory home's unit test.
    * - Random tests and the second caching agent
      - ``random_one_port`` and ``random_all_ports`` run with the second agent
        off in the lists, and their snoop variants ``random_snoop_one_port``
