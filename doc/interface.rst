@@ -1022,8 +1022,9 @@ DATA_UNCORRECT  4    Uncorrectable data error on a read or a partial write As fo
 VICTIM_POISONED 5    Uncorrectable data in a victim, sent poisoned         Eviction entry
 POISONED_FILL   6    Fill data arrived poisoned                            MSHR
 GO_ERROR        7    GO-Err answered a request                             MSHR, or CQID of an eviction
-PROTOCOL        8    Unexpected or malformed host message                  CQID or UQID. The address is zero when the message
-                                                                           has none.
+PROTOCOL        8    Unexpected or malformed host message                  CQID or UQID. The address is the entry's line for a
+                                                                           GO-WritePullDrop to an ItoMWr entry, the snoop's
+                                                                           line for a malformed snoop, and zero otherwise.
 MEMORY          9    SLVERR or DECERR on a memory master                   Set by the memory ports
 =============== ==== ===================================================== ===================================================
 

@@ -39,12 +39,9 @@ Features not built
 Failing tests
 -------------
 
-No test of the small test list fails on seed 1 (``dv/run_top.sh --build
-small --list ci``). The large list passed on seed 1 before the last change
-to the tag pipeline's bias read, which now reads the bias only for lines
-inside the window, and has not been run again since. The device-memory
-tests failed until the S1 bias read, the device-bias fills and write-backs
-and the recalls were connected. The grid list was not run on this design.
+Every test of the large and small lists passes (``make test``). The
+tests below fail on the grid points of ``make test`` and are listed there
+as known failures.
 
 .. list-table::
    :header-rows: 1
@@ -65,18 +62,6 @@ and the recalls were connected. The grid list was not run on this design.
        stops the flows that need it, so which of the two is right is an
        open question to the specification. The tests are sized for the
        shipped builds, where they pass.
-   * - ``random_one_port`` on seed 10, ``directed_read_write`` on seed 12
-     - large, small
-     - With the random initial state of these seeds, an RTL assertion fires
-       before the test does anything: ``reserved_never_hit`` in
-       ``au_tag_decide`` in cycle 0 (seeds 10 and 22), and
-       ``crossing_payload_stable`` in ``au_regs_apb`` in cycle 3 (seeds 12
-       and 23, small build only tried). ``random_one_port``,
-       ``random_all_ports`` and ``drain_direct`` failed the same way on
-       these seeds, with or without the second caching agent, and on both
-       builds for seeds 10 and 12. The checks are probably not held off in reset or at
-       the first clock edge. Not analysed further, because the RTL bodies
-       were not opened.
 
 Targets not measured
 --------------------

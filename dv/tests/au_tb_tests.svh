@@ -303,14 +303,14 @@
   endtask
 
   // Second caching agent at a rate that makes its snoops meet misses, merges and evictions
-  function automatic void peer_on();
+  function automatic void peer_on(int rate = 60);
     host_knob("peer", 1);
-    host_knob("peer_rate", 60);
+    host_knob("peer_rate", rate);
     host_knob("snoop_any_pct", 20);
     host_knob("go_release_pct", 30);
     host_knob("grant_s_pct", 30);
     host_knob("snoop_delay", 4);
-    note("second caching agent on");
+    note($sformatf("second caching agent on, %0d per mille of cycles", rate));
   endfunction
 
   `include "au_tb_snoop_tests.svh"
@@ -699,8 +699,19 @@
 
     case (test_name)
       "directed_read_write": test_directed_read_write();
-      "random_one_port": test_random(1, 400, 48);
-      "random_all_ports": test_random((1 << Ports) - 1, 300, 96);
+      // Run the second caching agent at a light rate here, and harder in the snoop variants
+      "random_one_port": begin
+`ifndef AU_TB_SELFTEST
+        peer_on(20);
+`endif
+        test_random(1, 400, 48);
+      end
+      "random_all_ports": begin
+`ifndef AU_TB_SELFTEST
+        peer_on(20);
+`endif
+        test_random((1 << Ports) - 1, 300, 96);
+      end
       "drain_direct": test_drain_direct();
       "merge_secondaries": test_merge();
       "upgrade": test_upgrade();

@@ -717,6 +717,21 @@ module tb_au_evict_host;
     end
   endfunction
 
+  // Check a protocol error's address and info (CQID or UQID) as well
+  function automatic void expect_err_detail(err_class_e cls, line_addr_t addr, logic [15:0] info,
+                                            string what);
+    check(err_log.size() > 0, {"missing error: ", what});
+    if (err_log.size() > 0) begin
+      err_event_t event_seen = err_log.pop_front();
+      check(event_seen.cls == cls, $sformatf(
+            "%s: error class %0d, expected %0d", what, event_seen.cls, cls));
+      check(event_seen.addr == addr, $sformatf(
+            "%s: error address %h, expected %h", what, event_seen.addr, addr));
+      check(event_seen.info == info, $sformatf(
+            "%s: error info %h, expected %h", what, event_seen.info, info));
+    end
+  endfunction
+
   `include "tb_au_evict_host_tests.svh"
 
   // Test sequence
