@@ -186,23 +186,26 @@ array, the accelerator port, the MSHR file, the tag pipeline, the arbiter,
 the eviction buffer, the host agent, the snoop engine, the register block,
 the bias table and flip engine, the walker and maintenance engine, the
 device-memory home and the memory ports. The verdicts below are those of
-``make mutants`` on the design as it is committed, run by ``.ci/run``: 27
-rows killed, two waived and one proved equivalent. The stage took 1,083
-CPU seconds, 15 to 273 s of wall time per mutant (see CI run in the
-verification guide). M19 once ran past the wall-clock limit. It failed the
-eviction bench's large configuration within a minute, but another
-configuration already running looped with no cycle watchdog. Every bench now has a cycle watchdog and a
-mutant's configurations run one after another, so M19 is killed by check
-in the first configuration.
+``make mutants`` on the design as it is committed: 27 rows killed, two
+waived and one proved equivalent. M32 survived its first run and was
+killed once the eviction and host agent bench checked the address and
+info of every protocol error, not only its class. An earlier version of
+M19 once ran past the wall-clock limit, because another configuration of
+its bench looped with no cycle watchdog. Every bench now has a cycle
+watchdog, and a mutant's configurations run one after another.
 
 Rows keep their text when the lines around them move, and then name the new
 line number. This happened to M03 to M05, M09 to M11 and M17 to M20 when the
 snoop engine was added, to M09 to M11 again when the MSHR file was split
 (M10 and M11 now lie in ``au_mshr_runner.sv``), to M13 and M14 when the tag
-pipeline took the CleanEvict selection, and to M03 and M05 once more for a
-RAM parameter of the data bank. M24 to M26 were drawn as M22 to M24 and
-M27 to M30 as M21 to M24 on branches of their own, and were renumbered when
-the branches were joined.
+pipeline took the CleanEvict selection, to M03 and M05 once more for a
+RAM parameter of the data bank, and to M09, M13 to M18 when the
+device-memory paths joined the pipeline, the MSHR file and the eviction
+buffer. M24 to M26 were drawn as M22 to M24 and M27 to M30 as M21 to M24
+on branches of their own, and were renumbered when the branches were
+joined. The lines of M19 and M20 in the host agent were rewritten when the
+agent took the recall requests, so both rows left the table, and M31 and
+M32 were drawn for the host agent with ``--top-up``.
 
 M07 first survived and was killed by a new case in the port bench. M11
 survived both the MSHR bench and a new case in it, and is waived with the
@@ -272,7 +275,7 @@ be waived.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 325
+     - ``au_mshr.sv`` 409
      - control
      - ``const-flip``
      - killed by check
@@ -296,51 +299,39 @@ be waived.
      - killed by check
    * - M13
      - tag
-     - ``au_tag_decide.sv`` 224
+     - ``au_tag_decide.sv`` 255
      - datapath
      - ``eq-ne``
-     - killed by assertion
+     - killed by check
    * - M14
      - tag
-     - ``au_tag_decide.sv`` 216
+     - ``au_tag_decide.sv`` 245
      - datapath
      - ``const-flip``
      - killed by check
    * - M15
      - arb
-     - ``au_req_replay.sv`` 264
+     - ``au_req_replay.sv`` 276
      - control
      - ``const-flip``
      - killed by assertion
    * - M16
      - arb
-     - ``au_req_arb.sv`` 162
+     - ``au_req_arb.sv`` 160
      - datapath
      - ``gt-ge``
      - killed by assertion
    * - M17
      - evict
-     - ``au_evict.sv`` 582
+     - ``au_evict.sv`` 686
      - control
      - ``index-plus-one``
      - killed by assertion
    * - M18
      - evict
-     - ``au_evict.sv`` 544
+     - ``au_evict.sv`` 637
      - datapath
      - ``const-flip``
-     - killed by assertion
-   * - M19
-     - host
-     - ``au_host_agent.sv`` 203
-     - control
-     - ``index-plus-one``
-     - killed by check
-   * - M20
-     - host
-     - ``au_host_agent.sv`` 171
-     - datapath
-     - ``gt-ge``
      - killed by assertion
    * - M21
      - snoop
@@ -402,3 +393,15 @@ be waived.
      - datapath
      - ``index-plus-one``
      - killed by check
+   * - M31
+     - host
+     - ``au_host_agent.sv`` 486
+     - control
+     - ``and-or``
+     - killed by assertion
+   * - M32
+     - host
+     - ``au_host_err_queue.sv`` 44
+     - datapath
+     - ``const-flip``
+     - killed by check (once the eviction and host agent bench checked the address and info of protocol errors)
