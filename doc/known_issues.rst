@@ -231,17 +231,17 @@ Weaknesses
        warning (an unused bit of ``alloc_i`` in ``au_mshr``) from a change
        to the MSHR file, and passed every other check.
    * - Timing of the arbiter's pick
-     - ``au_req_arb`` from a source's address (``port_op_i``,
-       ``snoop_op_i``) to ``issue_o``: best slack -101 ps, 20 endpoints,
-       against the 888 ps that the constraint file leaves for a path through
-       the unit (``make synth-large UNIT=au_req_arb``), measured with the
-       fill compare one cycle late. That variant made ``core_reset_snoop``
-       fail on the small build (seed 1, one line of the memory image wrong
-       after the drain) and was taken out, so the fill compare again starts
-       at ``fill_pending_addr_i`` and the version kept has not been
-       synthesized. Why the late fill compare loses a line is not analysed.
-       The stage compares start at the arbiter's own flops. What remains is the
-       same-set compare of the candidate's address, the pick and the
-       selection of the issued operation. Not yet timed in the block, where
-       the address comes from the port's registers and ``issue_o`` ends at
-       the S1 registers.
+     - ``au_req_arb`` from ``fill_pending_addr_i`` to ``issue_o``: worst
+       slack -341 ps, 79 of 92 port endpoints failing, against the budget
+       that the constraint file leaves for a path through the unit
+       (``make synth-large UNIT=au_req_arb``, on the committed design).
+       Paths between registers meet the clock with 810 ps to spare. Two
+       fixes were tried. Registered copies of the stage addresses are
+       kept and take the stage compares off the input ports. Comparing
+       with the pending fill tag write one cycle late as well brought the
+       worst slack to -101 ps, but made ``core_reset_snoop`` lose a line
+       on the small build (seed 1), so that part was taken out and the
+       fill compare again starts at ``fill_pending_addr_i``. Why the late
+       compare loses a line is not analysed. The path is left as a known
+       miss. A further fix would register the MSHR file's fill tag write
+       before it leaves the MSHR file, so that the compare reads flops.
