@@ -136,12 +136,11 @@ Weaknesses
        request channel or an S2M channel. S2M credits are withheld only in
        the device-memory home's unit test.
    * - Random tests and the second caching agent
-     - ``random_one_port`` and ``random_all_ports`` run with the second agent
-       off in the lists, and their snoop variants ``random_snoop_one_port``
-       and ``random_snoop_all_ports`` run with it on. The random traffic
-       inside ``core_reset`` also runs without it (``core_reset_snoop`` has
-       it on). Runs of the two older tests with ``+peer=1`` are recorded in
-       the verification guide, section Second caching agent in random tests.
+     - ``random_one_port`` and ``random_all_ports`` run with the second
+       agent at 20 per mille of cycles, and their snoop variants
+       ``random_snoop_one_port`` and ``random_snoop_all_ports`` at 60. The
+       random traffic inside ``core_reset`` runs without it
+       (``core_reset_snoop`` has it on).
    * - Second caching agent switched on by plusarg in the directed tests
      - With ``+peer=1`` the directed tests written before the snoop engine
        fail their message-count checks, which assume no second agent. They

@@ -483,8 +483,9 @@ Test                             What it checks
                                  no message, per-ID order kept), then narrow, wrapping and fixed
                                  bursts over the same lines
 ``random_one_port``              400 random bursts on port 0 over 48 lines, 16 IDs, valid and
-                                 ready backpressure at 70%
-``random_all_ports``             300 random bursts per port over 96 shared lines
+                                 ready backpressure at 70%, second agent at 20 per mille
+``random_all_ports``             300 random bursts per port over 96 shared lines, second agent
+                                 at 20 per mille
 ``merge_secondaries``            Nine reads of one line in flight make one D2H request; a read
                                  with four writes and four reads merged makes one request; 24
                                  accesses from all ports to one line, more than one miss can merge
@@ -765,9 +766,13 @@ large     ``random_one_port`` and ``random_all_ports``   16 passed, 4 failed
           on seeds 1 to 8, 10 and 12
 ========= ============================================== ====================
 
-Every failure was on seed 10, 12, 22 or 23, where an RTL assertion fires in
-the first cycles whatever the test does (see the known-issues list). No run
-failed the image check or any other check of the scoreboard.
+Every failure was on seed 10, 12, 22 or 23, where an RTL assertion fired in
+the first cycles whatever the test did, because two checks (in the tag
+pipeline's S3 decision and in the APB crossing) saw random state before the
+first reset edge. Both checks are now held off in reset, and seeds 10 and 12
+run in the lists. No run failed the image check or any other check of the
+scoreboard. Since then the two tests switch the second agent on themselves,
+at 20 per mille of cycles (the snoop variants use 60), in every list.
 
 Maintenance under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~
