@@ -22,12 +22,13 @@ Features not built
        are due in CI, and ``make pnr`` is due for a release. None of the
        three exists yet.
    * - Synthesis of the whole block
-     - ``make synth`` did not finish for either build on a shared machine
-       (see Synthesis and timing). A flat run of the small build was killed
-       for lack of memory in ABC. A hierarchical run
-       (``make synth-small SYNTH_HIERARCHICAL=1``) was still mapping its
-       modules when this list was written. The units were synthesized one
-       by one at the full large size instead.
+     - The large block has no figure: earlier whole-block runs did not
+       finish on a shared machine, and a flat run of the small build ran
+       out of memory in ABC. A hierarchical run of the small block
+       (``make synth-small SYNTH_HIERARCHICAL=1``) met 450 MHz before
+       placement with +56.7 ps, but on the tree before the pipeline side of
+       device memory was merged (see Synthesis and timing). The committed
+       design has not been synthesized as a whole.
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds the seven older tests,
@@ -213,22 +214,15 @@ Weaknesses
        recipe now lifts the stack limit. That this was the cause is not
        confirmed.
    * - CI time
-     - The aim of ten minutes for ``make ci`` on 8 cores is not met. The
-       last ``.ci/run``, from a fresh clone with ``JOBS=4`` on the 8-core
-       development machine under a load average of 19 to 26 from other
-       work, took 4,005 s (67 minutes) of wall time and 5,563 CPU seconds,
-       with a peak build folder of 1,556 MiB (see CI run in the
-       verification guide). That is at least 12 minutes on 8 idle cores and
-       47 minutes on 2, inside the CI limit of 120 minutes. The 11 known
-       failures of each full-size build run to their cycle limit and took
-       794 CPU seconds on the large build alone. In that run the small
-       top-level build was stopped by a signal from outside the run while
-       it linked, so it is not in the times. Its tests were run afterwards
-       from the object cache (50 passed, 11 known failures), and its build
-       will add about 250 CPU seconds and its tests about as much as the
-       large build's. The same run failed lint on both builds with one
-       warning (an unused bit of ``alloc_i`` in ``au_mshr``) from a change
-       to the MSHR file, and passed every other check.
+     - The aim of ten minutes is not met. The last ``.ci/run`` on the
+       committed design, from a fresh clone with an empty ``HOME`` and
+       ``CI=true`` on the 8-core development machine, with one static
+       timing run beside it, took 969 s (16 minutes) of wall time and
+       6,385 CPU seconds, with a peak build folder of 2,020 MiB, and closed
+       with 278 passed, 0 failed. On 2 cores that is about 55 minutes,
+       inside the CI limit of 120 minutes. Most of the CPU time is spent
+       compiling the Verilator builds of the unit benches and the five
+       top-level builds.
    * - Timing of the arbiter's pick
      - ``au_req_arb`` from ``fill_pending_addr_i`` to ``issue_o``: worst
        slack -341 ps, 79 of 92 port endpoints failing, against the budget

@@ -251,9 +251,37 @@ The machine had 20 of its 23 GB in use at a load of about 39. That run had
 started two identical Yosys processes, because the flow's Yosys rule names
 two targets and the project's make passed ``-j`` on to the flow. The flow
 now runs with ``-j1``. A hierarchical run of the small build
-(``make synth-small SYNTH_HIERARCHICAL=1 NUM_CORES=2``) got through the
-coarse passes and was mapping its modules in ABC one at a time, with about
-1.3 GB resident, when this page was last updated, so it has no figure yet.
+(``make synth-small SYNTH_HIERARCHICAL=1 NUM_CORES=2``) synthesized the
+whole small block in about 75 minutes. Its timing step was cut off once and
+was run again on the same netlist. The figures below are of the tree before
+the pipeline side of device memory (bias read, host operations, device-bias
+fills and write-backs, recalls) was merged, and with the arbiter variant
+whose one-cycle-late fill compare was later taken out, so they are not the
+committed design.
+
+.. list-table:: Whole small block, hierarchical, slow corner, before placement
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 784,710, of which 648 macros (576 ``fakeram_512x8``, 30
+       ``fakeregfile_128x64``, 30 ``fakeregfile_32x46``, 12
+       ``fakeregfile_64x64``)
+   * - Area
+     - 213,262 um2
+   * - Worst slack
+     - +56.7 ps, no failing endpoint of 119,600
+   * - Worst path
+     - From the walker's range register (``walk_range_o``) to the replay
+       queue's blocker register in the arbiter. The same start point leads
+       the worst path of the port (+121.5 ps), the eviction buffer, the
+       data array, the home and the tag pipeline, so the range compare is
+       the first candidate for a register stage.
+   * - MSHR file
+     - +158.9 ps
+
+The large block was not run again.
 
 The data bank holds the read-modify-write (SECDED correction, byte merge
 and re-encoding in one cycle), which was expected to be the longest path

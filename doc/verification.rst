@@ -285,8 +285,13 @@ CI run
 
 ``.ci/run`` prints the wall and CPU seconds of every build, configuration,
 test and mutant, and ends with the wall and CPU time of ``make ci`` and
-the peak size of the build folder. The run below was made from a fresh
-clone with an empty ``HOME`` and ``CI=true``, with ``JOBS=4`` on the 8-core
+the peak size of the build folder. The last run on the committed design,
+from a fresh clone with an empty ``HOME`` and ``CI=true`` on all 8 cores of
+the development machine with one static timing run beside it, took 969 s
+of wall time and 6,385 CPU seconds (5,876 user, 509 system), peaked at
+2,020 MiB of build folder and closed with ``278 passed, 0 failed``. No
+top-level test runs to its cycle limit any more. The breakdown below is
+of an earlier run, made from a fresh clone with ``JOBS=4`` on the 8-core
 development machine under a load average of 19 to 26 from other work, so
 each process got about a third of a core and the wall times are about three
 times what 4 idle cores would give. It closed with ``148 passed, 2

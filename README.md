@@ -149,4 +149,4 @@ after the cache is full, so every fill evicts a victim.
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
-| Clock on ASAP7, slow corner, before placement | 450 MHz | met between registers in every unit synthesized (port, arbiter, tag pipeline, data array, eviction buffer, host agent, MSHR file); the port meets it on every path (+24 ps); the arbiter's path from the pending fill address to `issue_o` fails its unit budget (-341 ps); the MSHR file meets it with the area script (+39 ps); whole block not finished | `make synth-large UNIT=<module>`, `make synth-large UNIT=au_mshr ABC_AREA=1`, `make synth` |
+| Clock on ASAP7, slow corner, before placement | 450 MHz | met between registers in every unit synthesized (port, arbiter, tag pipeline, data array, eviction buffer, host agent, MSHR file); the port meets it on every path (+24 ps); the arbiter's path from the pending fill address to `issue_o` fails its unit budget (-341 ps); the MSHR file meets it with the area script (+39 ps); the whole small block met it with hierarchical synthesis (+56.7 ps) on the tree before the device-memory pipeline work, and the committed design and the large block have no whole-block figure | `make synth-large UNIT=<module>`, `make synth-large UNIT=au_mshr ABC_AREA=1`, `make synth` |
