@@ -26,6 +26,7 @@ rtl/data/au_data_queue.sv
 rtl/data/au_data_bank.sv
 rtl/data/au_data_array.sv
 rtl/mshr/au_mshr_id_queue.sv
+rtl/mshr/au_mshr_info_ram.sv
 rtl/mshr/au_mshr_lookup.sv
 rtl/mshr/au_mshr_runner.sv
 rtl/mshr/au_mshr.sv

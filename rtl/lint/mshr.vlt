@@ -9,8 +9,13 @@ lint_off -rule SYNCASYNCNET -file "*rtl/mshr/*" -match "*rst_ni*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*count_o*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*push_ready_o*"
 
-// Each stage selects the whole entry it works on and reads only the fields
-// that stage needs.
+// The run and finish queues load their stage registers from the current
+// head, and their RAM reads are enabled by the same pop, so the next head is
+// not needed there.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*next_id_o*"
+
+// Each stage selects the flop fields of the entry it works on and reads only
+// the ones that stage needs. The line comes from a RAM copy instead.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mshr/au_mshr*.sv" -match "*_entry'*"
 
 // The memory port offers a read response only to the client named in it, so

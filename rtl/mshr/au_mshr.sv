@@ -117,9 +117,22 @@ module au_mshr
   index_t merge_index;
   logic [PositionBits-1:0] merge_position;
 
+  // Entry information, one RAM copy per reader
+  logic info_write;
+  entry_info_t info_wdata;
+  run_info_t run_wdata;
+  tag_info_t tag_wdata;
+  line_addr_t send_addr;
+  line_addr_t memory_addr;
+  entry_info_t pop_info;
+  line_addr_t poison_addr;
+  run_info_t run_info;
+  tag_info_t t_info;
+
   // Requests
   logic send_valid;
   index_t send_index;
+  index_t send_next;
   entry_t send_entry;
   logic send_fire;
 
@@ -135,6 +148,7 @@ module au_mshr
   // Device-bias fills
   logic memory_valid;
   index_t memory_index;
+  index_t memory_next;
   entry_t memory_entry;
   logic memory_grant;
   logic memory_pop;
@@ -150,6 +164,9 @@ module au_mshr
   // Data waiting for the fill path
   logic pop_valid;
   mshr_data_t pop_data;
+  logic [1:0] data_count;
+  index_t last_push_q;
+  index_t pop_next;
   index_t pop_index;
   entry_t pop_entry;
   logic pop_forward;
@@ -197,6 +214,7 @@ module au_mshr
   evict_id_t cancel_id_q;
   logic err_valid_q;
   err_event_t err_q;
+  logic err_poison_q;
 
   function automatic d2h_req_opcode_e opcode_of(miss_kind_e kind);
     case (kind)
@@ -254,6 +272,97 @@ module au_mshr
     end
   end
 
+  // Copy the fields that are only read by index into one RAM per reader.
+  // Each copy is read a cycle ahead at the id its reader will hold.
+  assign info_write = alloc_fire;
+  assign info_wdata = '{addr: alloc_i.addr, evict: alloc_i.evict, primary: alloc_i.op};
+  assign run_wdata  = '{addr: alloc_i.addr, primary: alloc_i.op};
+  assign tag_wdata  = '{addr: alloc_i.addr, evict: alloc_i.evict};
+
+  au_mshr_info_ram #(
+      .T      (line_addr_t),
+      .Entries(Entries)
+  ) u_send_info (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .write_i(info_write),
+      .waddr_i(alloc_index),
+      .wdata_i(alloc_i.addr),
+      .read_i (1'b1),
+      .raddr_i(send_next),
+      .rdata_o(send_addr)
+  );
+
+  au_mshr_info_ram #(
+      .T      (line_addr_t),
+      .Entries(Entries)
+  ) u_memory_info (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .write_i(info_write),
+      .waddr_i(alloc_index),
+      .wdata_i(alloc_i.addr),
+      .read_i (1'b1),
+      .raddr_i(memory_next),
+      .rdata_o(memory_addr)
+  );
+
+  au_mshr_info_ram #(
+      .T      (entry_info_t),
+      .Entries(Entries)
+  ) u_pop_info (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .write_i(info_write),
+      .waddr_i(alloc_index),
+      .wdata_i(info_wdata),
+      .read_i (1'b1),
+      .raddr_i(pop_next),
+      .rdata_o(pop_info)
+  );
+
+  au_mshr_info_ram #(
+      .T      (line_addr_t),
+      .Entries(Entries)
+  ) u_poison_info (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .write_i(info_write),
+      .waddr_i(alloc_index),
+      .wdata_i(alloc_i.addr),
+      .read_i (!go_log_q),
+      .raddr_i(push_index),
+      .rdata_o(poison_addr)
+  );
+
+  au_mshr_info_ram #(
+      .T      (run_info_t),
+      .Entries(Entries)
+  ) u_run_info (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .write_i(info_write),
+      .waddr_i(alloc_index),
+      .wdata_i(run_wdata),
+      .read_i (run_pop),
+      .raddr_i(run_head),
+      .rdata_o(run_info)
+  );
+
+  au_mshr_info_ram #(
+      .T      (tag_info_t),
+      .Entries(Entries)
+  ) u_tag_info (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .write_i(info_write),
+      .waddr_i(alloc_index),
+      .wdata_i(tag_wdata),
+      .read_i (!t_valid_q || t_done),
+      .raddr_i(finish_head),
+      .rdata_o(t_info)
+  );
+
   // Accept merges into entries that still take them. A merge always finds
   // the entry its lookup saw: a tag write, which frees an entry, waits while
   // the set has an operation in S1 to S3, and an entry freed without one
@@ -292,10 +401,16 @@ module au_mshr
       .pop_valid_o (send_valid),
       .pop_ready_i (req_ready_i),
       .pop_id_o    (send_index),
+      .next_id_o   (send_next),
       .count_o     ()
   );
 
-  assign send_entry = entry_q[send_index];
+  // Take the line from the RAM copy and the rest from the flops
+  always_comb begin
+    send_entry = entry_q[send_index];
+    send_entry.addr = send_addr;
+  end
+
   assign req_valid_o = send_valid;
   assign req_o.opcode = opcode_of(send_entry.kind);
   assign req_o.cqid = {CqidMshr, CqidIndexWidth'(send_index)};
@@ -316,10 +431,15 @@ module au_mshr
       .pop_valid_o (memory_valid),
       .pop_ready_i (memory_pop),
       .pop_id_o    (memory_index),
+      .next_id_o   (memory_next),
       .count_o     ()
   );
 
-  assign memory_entry = entry_q[memory_index];
+  always_comb begin
+    memory_entry = entry_q[memory_index];
+    memory_entry.addr = memory_addr;
+  end
+
   assign memory_grant = memory_valid && !expects_data(memory_entry.kind);
   assign mem_req_valid_o = memory_valid && expects_data(memory_entry.kind);
   assign memory_pop = memory_grant || (mem_req_valid_o && mem_req_ready_i);
@@ -391,13 +511,38 @@ module au_mshr
       .pop_valid_o (pop_valid),
       .pop_ready_i (pop_fire),
       .pop_data_o  (pop_data),
-      .count_o     ()
+      .count_o     (data_count)
   );
+
+  // Track the second line of the FIFO, which is the last one pushed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_push_q <= '0;
+    end else if (push_valid && data_fifo_ready) begin
+      last_push_q <= push_index;
+    end
+  end
+
+  // Find the head of the next cycle for the RAM read
+  always_comb begin
+    if (pop_valid && !pop_fire) begin
+      pop_next = pop_index;
+    end else if (data_count == 2'd2) begin
+      pop_next = last_push_q;
+    end else begin
+      pop_next = push_index;
+    end
+  end
 
   // Fill the way, forward to a waiting read, or hand the line to the eviction buffer
   assign pop_index = index_t'(pop_data.id);
-  assign pop_entry = entry_q[pop_index];
-  assign pop_forward = !pop_entry.primary.write && (pop_entry.next == '0);
+
+  always_comb begin
+    pop_entry = entry_q[pop_index];
+    pop_entry.addr = pop_info.addr;
+  end
+
+  assign pop_forward = !pop_info.primary.write && (pop_entry.next == '0);
   assign data_request = pop_valid && !pop_entry.to_evict;
   assign pop_fire = pop_valid && ((pop_entry.to_evict && !(go_log_q && cancel_evict_q)) ||
                                   data_fill_fire);
@@ -419,8 +564,8 @@ module au_mshr
     data_fill.forward = pop_forward;
     data_fill.error = pop_data.poison;
     data_fill.poison = pop_data.poison;
-    data_fill.port = pop_entry.primary.port;
-    data_fill.slot = pop_entry.primary.slot;
+    data_fill.port = pop_info.primary.port;
+    data_fill.slot = pop_info.primary.slot;
     data_fill.mask = '1;
     data_fill.data = pop_data.data;
   end
@@ -440,6 +585,7 @@ module au_mshr
       .pop_valid_o(run_valid),
       .pop_ready_i(run_pop),
       .pop_id_o(run_head),
+      .next_id_o(),
       .count_o()
   );
 
@@ -450,6 +596,7 @@ module au_mshr
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .entry_i           (entry_q),
+      .run_info_i        (run_info),
       .merge_fire_i      (merge_fire),
       .merge_index_i     (merge_index),
       .run_valid_i       (run_valid),
@@ -492,6 +639,7 @@ module au_mshr
       .pop_valid_o (finish_valid),
       .pop_ready_i (!t_valid_q || t_done),
       .pop_id_o    (finish_head),
+      .next_id_o   (),
       .count_o     ()
   );
 
@@ -507,7 +655,11 @@ module au_mshr
 
   // Tag stage. A failed upgrade keeps the array as it is, and a line without
   // a way has nothing to write.
-  assign t_entry = entry_q[t_id_q];
+  always_comb begin
+    t_entry = entry_q[t_id_q];
+    t_entry.addr = t_info.addr;
+  end
+
   assign t_write_needed = t_entry.has_way && (t_entry.step || !(t_entry.error && t_entry.installed));
   assign tag_write_valid_o = t_valid_q && t_write_needed;
   assign t_done = t_valid_q && (!t_write_needed || tag_write_ready_i);
@@ -542,8 +694,6 @@ module au_mshr
         entry_d[i].has_way = alloc_i.has_way;
         entry_d[i].way = alloc_i.way;
         entry_d[i].to_evict = alloc_i.to_evict;
-        entry_d[i].evict = alloc_i.evict;
-        entry_d[i].primary = alloc_i.op;
         entry_d[i].state = alloc_i.upgrade ? StateS : StateI;
         entry_d[i].installed = alloc_i.upgrade;
         entry_d[i].device = alloc_i.device;
@@ -673,12 +823,14 @@ module au_mshr
       release_valid_q <= 1'b0;
       go_log_q <= 1'b0;
       err_valid_q <= 1'b0;
+      err_poison_q <= 1'b0;
     end else begin
       evict_merge_valid_q <= (pop_fire && pop_entry.to_evict) || (go_log_q && cancel_evict_q);
       write_done_valid_q <= runner_write_done_valid;
       release_valid_q <= free_fire;
       go_log_q <= free_fire && t_entry.error;
       err_valid_q <= go_log_q || (push_valid && push_data.poison);
+      err_poison_q <= !go_log_q;
     end
   end
 
@@ -688,7 +840,7 @@ module au_mshr
       evict_merge_q.id <= cancel_id_q;
       evict_merge_q.cancel <= 1'b1;
     end else begin
-      evict_merge_q.id <= pop_entry.evict;
+      evict_merge_q.id <= pop_info.evict;
       evict_merge_q.cancel <= 1'b0;
     end
     evict_merge_q.poison <= pop_data.poison;
@@ -699,13 +851,20 @@ module au_mshr
     go_log_event_q.addr <= t_entry.addr;
     go_log_event_q.info <= 16'(t_id_q);
     cancel_evict_q <= t_entry.to_evict;
-    cancel_id_q <= t_entry.evict;
+    cancel_id_q <= t_info.evict;
     if (go_log_q) begin
       err_q <= go_log_event_q;
     end else begin
       err_q.cls  <= ErrPoisonedFill;
-      err_q.addr <= entry_q[push_index].addr;
       err_q.info <= 16'(push_index);
+    end
+  end
+
+  // A poison log takes its line from the RAM copy read in the same cycle
+  always_comb begin
+    err_o = err_q;
+    if (err_poison_q) begin
+      err_o.addr = poison_addr;
     end
   end
 
@@ -716,7 +875,6 @@ module au_mshr
   assign release_valid_o = release_valid_q;
   assign release_addr_o = release_addr_q;
   assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
 
   // Assertions
   `AU_ASSERT_INIT(entries_in_range, (Entries >= 2) && (Entries <= MaxMshrs))

@@ -10,7 +10,7 @@ package au_mshr_pkg;
 
   typedef logic [OpIndexWidth-1:0] op_index_t;
 
-  // One MSHR entry
+  // One MSHR entry, kept in flops
   typedef struct packed {
     logic       valid;
     line_addr_t addr;
@@ -18,8 +18,6 @@ package au_mshr_pkg;
     logic       has_way;
     way_t       way;
     logic       to_evict;
-    evict_id_t  evict;
-    mshr_op_t   primary;
     op_index_t  merges;
     op_index_t  next;
     logic       sent;
@@ -38,6 +36,24 @@ package au_mshr_pkg;
     logic       snooped;
     logic       device;
   } entry_t;
+
+  // Entry fields written at allocation and only read by index, as each
+  // reader needs them
+  typedef struct packed {
+    line_addr_t addr;
+    evict_id_t  evict;
+    mshr_op_t   primary;
+  } entry_info_t;
+
+  typedef struct packed {
+    line_addr_t addr;
+    mshr_op_t   primary;
+  } run_info_t;
+
+  typedef struct packed {
+    line_addr_t addr;
+    evict_id_t  evict;
+  } tag_info_t;
 
   // What the runner did to one entry in this cycle
   typedef struct packed {

@@ -17,9 +17,10 @@ module au_mshr_runner
     input logic rst_ni,
 
     // Entries and the merge of this cycle
-    input entry_t [Entries-1:0] entry_i,
-    input logic                 merge_fire_i,
-    input logic   [ IdBits-1:0] merge_index_i,
+    input entry_t    [Entries-1:0] entry_i,
+    input run_info_t               run_info_i,
+    input logic                    merge_fire_i,
+    input logic      [ IdBits-1:0] merge_index_i,
 
     // Head of the run queue and the merge list
     input  logic                        run_valid_i,
@@ -98,6 +99,7 @@ module au_mshr_runner
   line_data_t c_data_q;
   line_mask_t c_mask_q;
   entry_t c_entry;
+  line_addr_t c_addr_q;
   op_index_t c_merges_now;
   logic c_done;
   run_event_t c_event;
@@ -146,9 +148,14 @@ module au_mshr_runner
     end
   end
 
-  // Stage B: answer, read, start a write or take the upgrade step
-  assign b_entry = entry_q[b_id_q];
-  assign b_op = (b_next_q == '0) ? b_entry.primary : list_op;
+  // Stage B: answer, read, start a write or take the upgrade step. The line
+  // and the primary come from the RAM copy read in stage A.
+  always_comb begin
+    b_entry = entry_q[b_id_q];
+    b_entry.addr = run_info_i.addr;
+  end
+
+  assign b_op = (b_next_q == '0) ? run_info_i.primary : list_op;
   assign b_merges_now = b_entry.merges + op_index_t'(merge_fire && (merge_index == b_id_q));
   assign b_active = b_valid_q && !c_valid_q;
 
@@ -259,6 +266,12 @@ module au_mshr_runner
   end
 
   always_ff @(posedge clk_i) begin
+    if (b_to_c) begin
+      c_addr_q <= b_entry.addr;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     for (int p = 0; p < Ports; p++) begin
       if (c_valid_q && !c_captured_q && (c_port_q == port_id_t'(p))) begin
         c_data_q <= wbuf_data_i[p];
@@ -290,7 +303,7 @@ module au_mshr_runner
     if (c_valid_q) begin
       runner_fill = '0;
       runner_fill.kind = FillWrite;
-      runner_fill.addr = c_entry.addr;
+      runner_fill.addr = c_addr_q;
       runner_fill.way = c_entry.way;
       runner_fill.poison = c_entry.poison;
       runner_fill.port = c_port_q;
