@@ -6,7 +6,9 @@ entry is allocated by the tag pipeline at S3, sends its request to the host
 request agent, takes the GO and the H2D data in either order, writes the line
 into its reserved way, runs the operations that merged into it, writes the
 final tag and frees itself. ``Cfg.NumMshrs`` entries are kept in flops, and
-each can hold ``Cfg.MshrMerges`` merged operations besides its primary.
+each can hold ``Cfg.MshrMerges`` merged operations besides its primary. The
+fields that are written only at allocation and read by entry id are kept in
+RAM copies as well.
 
 Structure
 ---------
@@ -21,10 +23,14 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
    * - Part
      - Contents
    * - Entries
-     - Line address, request kind, way, eviction entry, primary operation,
-       merge count, index of the next operation to answer, and the request's
-       progress (sent, GO, granted state, GO-Err, data taken, line filled,
-       installed in S, written, poison, closing).
+     - Flops holding the line address, request kind, way, merge count, index
+       of the next operation to answer, and the request's progress (sent, GO,
+       granted state, GO-Err, data taken, line filled, installed in S,
+       written, poison, closing).
+   * - Entry information
+     - Six ``au_mshr_info_ram`` copies of the line address, eviction entry
+       and primary operation, written at allocation, one for each reader
+       listed below. Each copy holds only the fields its reader uses.
    * - Lookup
      - Flop CAM over every entry's line address, answered combinationally for
        S1 (``au_mshr_lookup``). ``reserved_ways`` is the OR of the ways held by
@@ -50,12 +56,59 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
        data delivery and a runner requeue in the same cycle.
    * - Runner
      - ``au_mshr_runner``, three stages and the fill path arbitration. A
-       reads the entry's next operation from the merge list,
+       reads the entry's next operation from the merge list and the entry's
+       line and primary from its information copy,
        B answers a read, answers an error, takes the upgrade step or reads the
        write buffer, and C writes the write data one cycle later.
    * - Finish queue and tag stage
      - Ids that need their upgrade step or their final tag write. The tag
        stage frees the entry and pulses ``release_valid_o``.
+
+Entry reads
+-----------
+
+An entry's flops are read by id only for the narrow fields (kind, way,
+progress bits, merge count and next index). The line address, the eviction
+entry and the primary operation are read from RAM copies, so that no reader
+selects a 46-bit line from every entry's flops. The address flops stay,
+because the lookup, the snoop mark and the granule check compare every entry
+at once. The copies are written in the allocation cycle, and every reader
+reads its copy one cycle ahead, at the id that it will hold in the next
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Read at
+     - Used for
+   * - ``u_send_info``
+     - The send queue's next head (``next_id_o``), every cycle
+     - ``req_o.addr``
+   * - ``u_memory_info``
+     - The memory queue's next head, every cycle
+     - ``mem_req_o.addr``
+   * - ``u_pop_info``
+     - The data FIFO's next head, every cycle
+     - ``fill_o`` of a data delivery, the forward decision,
+       ``evict_merge_o.id``
+   * - ``u_poison_info``
+     - The id of the line entering the data FIFO
+     - ``err_o.addr`` of ``ErrPoisonedFill``
+   * - ``u_run_info``
+     - The run queue's head, when stage B loads it
+     - Stage B's line and primary, and stage C's line
+   * - ``u_tag_info``
+     - The finish queue's head, when the tag stage loads it
+     - ``tag_write_o.addr``, ``release_addr_o``, the GO-Err log and the
+       cancelled eviction entry
+
+The id queues compute their next head from the pushes and the pop of the
+current cycle, and the data FIFO's next head is its second line or the line
+being pushed. A queue can pop an id in the cycle after its allocation, while
+the RAM returns the old row for a read of the row being written, so each
+copy keeps the written row in a register and returns it instead. Every
+output keeps the cycle it had when the entries were read from flops.
 
 Normal operation
 ----------------
@@ -201,7 +254,8 @@ Interface notes
        entry is freed in the cycle ``tag_write_ready_i`` is high, and
        ``release_valid_o`` pulses in the next cycle.
    * - ``write_done_o``, ``evict_merge_o``, ``err_o``
-     - Registered, one per cycle, no ready.
+     - Registered, one per cycle, no ready. The address of a poison log
+       comes from the output register of ``u_poison_info``.
    * - ``mem_req_valid_o``
      - A line read, held unchanged until ``mem_req_ready_i``.
    * - ``mem_rsp_ready_o``
