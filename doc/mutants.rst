@@ -201,9 +201,10 @@ snoop engine was added, to M09 to M11 again when the MSHR file was split
 pipeline took the CleanEvict selection, to M03 and M05 once more for a
 RAM parameter of the data bank, and to M09, M13 to M18 when the
 device-memory paths joined the pipeline, the MSHR file and the eviction
-buffer. M24 to M26 were drawn as M22 to M24 and M27 to M30 as M21 to M24
-on branches of their own, and were renumbered when the branches were
-joined. The lines of M19 and M20 in the host agent were rewritten when the
+buffer, and to M09 to M11 once more when the MSHR file moved the fields it
+reads by index into RAM copies. M24 to M26 were drawn as M22 to M24 and
+M27 to M30 as M21 to M24 on branches of their own, and were renumbered when
+the branches were joined. The lines of M19 and M20 in the host agent were rewritten when the
 agent took the recall requests, so both rows left the table, and M31 and
 M32 were drawn for the host agent with ``--top-up``.
 
@@ -275,19 +276,19 @@ be waived.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 409
+     - ``au_mshr.sv`` 554
      - control
      - ``const-flip``
      - killed by check
    * - M10
      - mshr
-     - ``au_mshr_runner.sv`` 203
+     - ``au_mshr_runner.sv`` 210
      - datapath
      - ``const-flip``
      - killed by check
    * - M11
      - mshr
-     - ``au_mshr_runner.sv`` 271
+     - ``au_mshr_runner.sv`` 284
      - datapath
      - ``and-or``
      - waived: only adds a cycle, see its reason in the table
