@@ -12,7 +12,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*push_ready_
 // The run and finish queues load their stage registers from the current
 // head, and their RAM reads are enabled by the same pop, so the next head is
 // not needed there.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*next_id_o*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mshr/au_mshr.sv" -match "*next_*"
 
 // Each stage selects the flop fields of the entry it works on and reads only
 // the ones that stage needs. The line comes from a RAM copy instead.

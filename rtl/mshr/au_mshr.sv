@@ -132,6 +132,7 @@ module au_mshr
   // Requests
   logic send_valid;
   index_t send_index;
+  logic send_next_valid;
   index_t send_next;
   entry_t send_entry;
   logic send_fire;
@@ -148,6 +149,7 @@ module au_mshr
   // Device-bias fills
   logic memory_valid;
   index_t memory_index;
+  logic memory_next_valid;
   index_t memory_next;
   entry_t memory_entry;
   logic memory_grant;
@@ -166,6 +168,7 @@ module au_mshr
   mshr_data_t pop_data;
   logic [1:0] data_count;
   index_t last_push_q;
+  logic pop_next_valid;
   index_t pop_next;
   index_t pop_index;
   entry_t pop_entry;
@@ -273,7 +276,8 @@ module au_mshr
   end
 
   // Copy the fields that are only read by index into one RAM per reader.
-  // Each copy is read a cycle ahead at the id its reader will hold.
+  // Each copy is read a cycle ahead at the id its reader will hold, and only
+  // when there is one, so that no read sees an idle id out of range.
   assign info_write = alloc_fire;
   assign info_wdata = '{addr: alloc_i.addr, evict: alloc_i.evict, primary: alloc_i.op};
   assign run_wdata  = '{addr: alloc_i.addr, primary: alloc_i.op};
@@ -288,7 +292,7 @@ module au_mshr
       .write_i(info_write),
       .waddr_i(alloc_index),
       .wdata_i(alloc_i.addr),
-      .read_i (1'b1),
+      .read_i (send_next_valid),
       .raddr_i(send_next),
       .rdata_o(send_addr)
   );
@@ -302,7 +306,7 @@ module au_mshr
       .write_i(info_write),
       .waddr_i(alloc_index),
       .wdata_i(alloc_i.addr),
-      .read_i (1'b1),
+      .read_i (memory_next_valid),
       .raddr_i(memory_next),
       .rdata_o(memory_addr)
   );
@@ -316,7 +320,7 @@ module au_mshr
       .write_i(info_write),
       .waddr_i(alloc_index),
       .wdata_i(info_wdata),
-      .read_i (1'b1),
+      .read_i (pop_next_valid),
       .raddr_i(pop_next),
       .rdata_o(pop_info)
   );
@@ -330,7 +334,7 @@ module au_mshr
       .write_i(info_write),
       .waddr_i(alloc_index),
       .wdata_i(alloc_i.addr),
-      .read_i (!go_log_q),
+      .read_i (push_valid && !go_log_q),
       .raddr_i(push_index),
       .rdata_o(poison_addr)
   );
@@ -358,7 +362,7 @@ module au_mshr
       .write_i(info_write),
       .waddr_i(alloc_index),
       .wdata_i(tag_wdata),
-      .read_i (!t_valid_q || t_done),
+      .read_i (finish_valid && (!t_valid_q || t_done)),
       .raddr_i(finish_head),
       .rdata_o(t_info)
   );
@@ -401,6 +405,7 @@ module au_mshr
       .pop_valid_o (send_valid),
       .pop_ready_i (req_ready_i),
       .pop_id_o    (send_index),
+      .next_valid_o(send_next_valid),
       .next_id_o   (send_next),
       .count_o     ()
   );
@@ -431,6 +436,7 @@ module au_mshr
       .pop_valid_o (memory_valid),
       .pop_ready_i (memory_pop),
       .pop_id_o    (memory_index),
+      .next_valid_o(memory_next_valid),
       .next_id_o   (memory_next),
       .count_o     ()
   );
@@ -524,6 +530,8 @@ module au_mshr
   end
 
   // Find the head of the next cycle for the RAM read
+  assign pop_next_valid = (pop_valid && !pop_fire) || (data_count == 2'd2) || push_valid;
+
   always_comb begin
     if (pop_valid && !pop_fire) begin
       pop_next = pop_index;
@@ -585,6 +593,7 @@ module au_mshr
       .pop_valid_o(run_valid),
       .pop_ready_i(run_pop),
       .pop_id_o(run_head),
+      .next_valid_o(),
       .next_id_o(),
       .count_o()
   );
@@ -639,6 +648,7 @@ module au_mshr
       .pop_valid_o (finish_valid),
       .pop_ready_i (!t_valid_q || t_done),
       .pop_id_o    (finish_head),
+      .next_valid_o(),
       .next_id_o   (),
       .count_o     ()
   );

@@ -16,6 +16,7 @@ module au_mshr_id_queue #(
     output logic                               pop_valid_o,
     input  logic                               pop_ready_i,
     output logic [   IdWidth-1:0]              pop_id_o,
+    output logic                               next_valid_o,
     output logic [   IdWidth-1:0]              next_id_o,
     output logic [CountWidth-1:0]              count_o
 );
@@ -60,6 +61,8 @@ module au_mshr_id_queue #(
   end
 
   // Head of the next cycle, for a RAM read that must be ready then
+  assign next_valid_o = (count_d != '0);
+
   always_comb begin
     next_id_o = storage_q[head_d];
     for (int k = 0; k < Pushes; k++) begin
@@ -98,6 +101,6 @@ module au_mshr_id_queue #(
   `AU_ASSERT(no_pop_when_empty, pop_fire |-> (count_q != '0))
   `AU_ASSERT(count_in_range, SumWidth'(count_q) <= DepthSum)
   `AU_ASSERT(pop_stable, (pop_valid_o && !pop_ready_i) |=> (pop_valid_o && $stable(pop_id_o)))
-  `AU_ASSERT(next_id_matches, (count_d != '0) |=> (pop_id_o == $past(next_id_o)))
+  `AU_ASSERT(next_id_matches, next_valid_o |=> (pop_valid_o && (pop_id_o == $past(next_id_o))))
 
 endmodule
