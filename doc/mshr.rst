@@ -83,13 +83,13 @@ cycle.
      - Read at
      - Used for
    * - ``u_send_info``
-     - The send queue's next head (``next_id_o``), every cycle
+     - The send queue's next head (``next_id_o``)
      - ``req_o.addr``
    * - ``u_memory_info``
-     - The memory queue's next head, every cycle
+     - The memory queue's next head
      - ``mem_req_o.addr``
    * - ``u_pop_info``
-     - The data FIFO's next head, every cycle
+     - The data FIFO's next head
      - ``fill_o`` of a data delivery, the forward decision,
        ``evict_merge_o.id``
    * - ``u_poison_info``
@@ -105,10 +105,12 @@ cycle.
 
 The id queues compute their next head from the pushes and the pop of the
 current cycle, and the data FIFO's next head is its second line or the line
-being pushed. A queue can pop an id in the cycle after its allocation, while
-the RAM returns the old row for a read of the row being written, so each
-copy keeps the written row in a register and returns it instead. Every
-output keeps the cycle it had when the entries were read from flops.
+being pushed. A copy is read only in a cycle that has such an id, because an
+idle id can lie outside the RAM. A queue can pop an id in the cycle after
+its allocation, while the RAM returns the old row for a read of the row
+being written, so each copy keeps the written row in a register and returns
+it instead. Every output keeps the cycle it had when the entries were read
+from flops.
 
 Normal operation
 ----------------

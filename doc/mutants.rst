@@ -276,7 +276,7 @@ be waived.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 554
+     - ``au_mshr.sv`` 562
      - control
      - ``const-flip``
      - killed by check
