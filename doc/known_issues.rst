@@ -79,10 +79,16 @@ Targets not measured
        pipeline, data array, eviction buffer and host agent meet it between
        their own registers, and the port meets it on every path. The
        arbiter fails on a path through the unit against the port budget of
-       the constraint file. The MSHR file meets
-       it with the flow's area script
-       (``make synth-large UNIT=au_mshr ABC_AREA=1``), because ABC's speed
-       script did not finish on it.
+       the constraint file. The MSHR file met it
+       with the flow's area script while it read its entries from flops
+       (``make synth-large UNIT=au_mshr ABC_AREA=1``, +39 ps), which is its
+       best large-build figure. It now reads its wide fields from RAM
+       copies, and 217,222 gates reach ABC instead of 247,971, but ABC's
+       speed script (``make synth-large UNIT=au_mshr NUM_CORES=2``) had not
+       finished after 105 minutes on the shared machine, so the large
+       build's MSHR file as committed has no timing figure. The small
+       build's MSHR file meets it with the speed script
+       (``make synth-small UNIT=au_mshr NUM_CORES=2``, +58.5 ps).
 
 Weaknesses
 ----------

@@ -209,12 +209,19 @@ macros inside the unit.
      - 256 ``fakeram7_2048x39``
      - +538
      - +579
-   * - ``au_mshr`` (area script, ``ABC_AREA=1``)
+   * - ``au_mshr`` (area script, ``ABC_AREA=1``, entries read from flops)
      - 255,780
      - 36,431
      - 12 ``fakeregfile_128x64``
      - +39
      - +740
+   * - ``au_mshr``, small build (``make synth-small UNIT=au_mshr``), entries
+       read from RAM copies
+     - 130,247
+     - 17,207
+     - 4 ``fakeregfile_128x64``
+     - +58.5
+     - +487.5
    * - ``au_data_bank`` (one of eight banks of ``au_data_array``)
      - 33,218
      - 111,574
@@ -232,17 +239,43 @@ with other work at a load of about 30, and got a quarter of a core. The data
 array took 64 minutes in Yosys (2.4 GB peak).
 
 The MSHR file was first stopped in ABC after 20 minutes with the speed
-script. Its netlist reaches ABC with 247,971 gates, ten times the arbiter's,
-and most of them are read multiplexers of the entry array: ten 96-bit
-192-to-1 selects of a whole entry, seven in ``au_mshr`` and three in
-``au_mshr_runner``. The speed script restructures and maps such a netlist
-five times over. With the area script (``make synth-large UNIT=au_mshr
-ABC_AREA=1``) ABC took 35 minutes of wall time and 11 minutes of processor
-time, and the whole Yosys run 57 minutes (3.1 GB peak). Its figure is in the
-table, and the area script spends less effort on delay than the speed
-script. The MSHR file meets 450 MHz on every path. Its closest path runs
-from the runner's B-stage entry index through the 192-to-1 read of that
-entry to ``fill_o``, with 39 ps to spare against the output budget.
+script. Its netlist then reached ABC with 247,971 gates, ten times the
+arbiter's, and ten of its multiplexers selected a whole 96-bit entry out of
+192, seven in ``au_mshr`` and three in ``au_mshr_runner``. The speed script
+restructures and maps such a netlist five times over. With the area script
+(``make synth-large UNIT=au_mshr ABC_AREA=1``) ABC took 35 minutes of wall
+time and 11 minutes of processor time, and the whole Yosys run 57 minutes
+(3.1 GB peak). Its figure is in the table, and the area script spends less
+effort on delay than the speed script. That design met 450 MHz on every
+path. Its closest path ran from the runner's B-stage entry index through the
+192-to-1 read of that entry to ``fill_o``, with 39 ps to spare against the
+output budget.
+
+The MSHR file now reads the line address, eviction entry and primary
+operation from RAM copies, one per reader, and the flops only for the narrow
+fields (see the MSHR file guide). ABC's input file for ``make synth-large
+UNIT=au_mshr NUM_CORES=2`` holds 217,222 gates. The change took 30,749 gates
+out, far fewer than ten whole-entry selects hold, so Yosys had most likely
+removed the bits that no reader used already. Most of the rest is most
+likely the logic of each entry (the update of its fields, the compares of
+the lookup, the snoop mark and the granule check) and the id queues.
+That run, with the speed script, reached ABC after 13 minutes, and ABC had
+not finished after 105 minutes of wall time and 21 minutes of processor
+time. The machine ran at a load of 35 to 48 on eight cores, so ABC got about
+a fifth of a core. The run has no figure. A run with the area script on the
+same design was stopped in Yosys after 23 minutes to leave the processor to
+the first.
+
+The MSHR file of the small build (``make synth-small UNIT=au_mshr
+NUM_CORES=2``, 64 entries) went through the speed script on the same
+machine. Its 96,129 gates took ABC 597 seconds of processor time, and the
+Yosys run took 57 minutes of wall time (0.5 GB peak). Its figure is in the
+row of the table. It meets 450 MHz with 58.5 ps to spare, on a path from
+``merge_id_i`` into a place of the run queue, which is judged against the
+port budget, and with 487.5 ps between registers. The copies of the small
+build (64 rows of at most 64 bits) stay in flops, so its four macros are the
+merge list. Both runs synthesized the design before the copies' reads were
+limited to cycles with a real id, a change of a few gates.
 
 A later flat run of the small build (``make synth-small NUM_CORES=2``) was
 killed by the kernel for lack of memory after 33 minutes 47 seconds, while
