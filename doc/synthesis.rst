@@ -260,8 +260,8 @@ removed the bits that no reader used already. Most of the rest is most
 likely the logic of each entry (the update of its fields, the compares of
 the lookup, the snoop mark and the granule check) and the id queues.
 That run, with the speed script, reached ABC after 13 minutes, and ABC had
-not finished after 105 minutes of wall time and 21 minutes of processor
-time. The machine ran at a load of 35 to 48 on eight cores, so ABC got about
+not finished when it was stopped after 113 minutes of wall time and 26
+minutes of processor time. The machine ran at a load of 35 to 48 on eight cores, so ABC got about
 a fifth of a core. The run has no figure. A run with the area script on the
 same design was stopped in Yosys after 23 minutes to leave the processor to
 the first.
