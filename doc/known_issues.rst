@@ -85,8 +85,9 @@ Targets not measured
        best large-build figure. It now reads its wide fields from RAM
        copies, and 217,222 gates reach ABC instead of 247,971, but ABC's
        speed script (``make synth-large UNIT=au_mshr NUM_CORES=2``) had not
-       finished when it was stopped after 113 minutes on the shared machine, so the large
-       build's MSHR file as committed has no timing figure. The small
+       finished when it was stopped after 113 minutes on the shared
+       machine, so the large build's MSHR file as committed has no timing
+       figure. The small
        build's MSHR file meets it with the speed script
        (``make synth-small UNIT=au_mshr NUM_CORES=2``, +58.5 ps).
 

@@ -256,26 +256,26 @@ operation from RAM copies, one per reader, and the flops only for the narrow
 fields (see the MSHR file guide). ABC's input file for ``make synth-large
 UNIT=au_mshr NUM_CORES=2`` holds 217,222 gates. The change took 30,749 gates
 out, far fewer than ten whole-entry selects hold, so Yosys had most likely
-removed the bits that no reader used already. Most of the rest is most
-likely the logic of each entry (the update of its fields, the compares of
-the lookup, the snoop mark and the granule check) and the id queues.
-That run, with the speed script, reached ABC after 13 minutes, and ABC had
-not finished when it was stopped after 113 minutes of wall time and 26
-minutes of processor time. The machine ran at a load of 35 to 48 on eight cores, so ABC got about
-a fifth of a core. The run has no figure. A run with the area script on the
-same design was stopped in Yosys after 23 minutes to leave the processor to
-the first.
+removed the bits that no reader used already. Most of the rest is probably
+the logic of each entry (the update of its fields, the compares of the
+lookup, the snoop mark and the granule check) and the id queues. That run,
+with the speed script, reached ABC after 13 minutes, and ABC had not
+finished when it was stopped after 113 minutes of wall time and 26 minutes
+of processor time. The machine ran at a load of 35 to 48 on eight cores, so
+ABC got about a fifth of a core. The run has no figure. A run with the area
+script on the same design was stopped in Yosys after 23 minutes to leave the
+processor to the first.
 
 The MSHR file of the small build (``make synth-small UNIT=au_mshr
 NUM_CORES=2``, 64 entries) went through the speed script on the same
 machine. Its 96,129 gates took ABC 597 seconds of processor time, and the
 Yosys run took 57 minutes of wall time (0.5 GB peak). Its figure is in the
-row of the table. It meets 450 MHz with 58.5 ps to spare, on a path from
-``merge_id_i`` into a place of the run queue, which is judged against the
-port budget, and with 487.5 ps between registers. The copies of the small
-build (64 rows of at most 64 bits) stay in flops, so its four macros are the
-merge list. Both runs synthesized the design before the copies' reads were
-limited to cycles with a real id, a change of a few gates.
+table. It meets 450 MHz with 58.5 ps to spare, on a path from ``merge_id_i``
+into a place of the run queue, which is judged against the port budget, and
+with 487.5 ps between registers. The copies of the small build (64 rows of
+at most 64 bits) stay in flops, so its four macros are the merge list. Both
+runs synthesized the design before the copies' reads were limited to cycles
+with a real id, a change of a few gates.
 
 A later flat run of the small build (``make synth-small NUM_CORES=2``) was
 killed by the kernel for lack of memory after 33 minutes 47 seconds, while
