@@ -81,6 +81,21 @@ grid: $(addprefix grid-,$(GRID_POINTS))
 $(addprefix grid-,$(GRID_POINTS)): grid-%:
 	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build $* --list grid
 
+# Soak runs outside CI: the random tests with the second caching agent, the
+# random device-memory test and the random maintenance test, each on many
+# seeds and at several times the length of its CI run
+SOAK_SEEDS ?= 50
+SOAK_SCALE ?= 10
+SOAK_TESTS ?= random_one_port random_all_ports random_snoop_one_port random_snoop_all_ports \
+	dm_random_mixed maint_random_peer
+SOAK_RUNS   = $(foreach test,$(SOAK_TESTS),$(foreach seed,$(shell seq 1 $(SOAK_SEEDS)),$(test):$(seed)))
+
+.PHONY: soak $(addprefix soak-,$(BUILDS))
+soak: $(addprefix soak-,$(BUILDS))
+
+$(addprefix soak-,$(BUILDS)): soak-%:
+	+PLUSARGS="+soak=$(SOAK_SCALE) $(PLUSARGS)" BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build $* $(SOAK_RUNS)
+
 # Mutants of the units whose own tests pass. They start once the unit
 # benches have passed, so that every mutant's test is known to pass on the
 # design, and most of each mutant's build comes from the object cache.

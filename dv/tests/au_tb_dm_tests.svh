@@ -226,13 +226,13 @@
     void'(au_dm_knob("cpu_rd_data", 5));
     void'(au_dm_knob("cpu_rd_inv", 3));
     note("accelerator and CPU traffic over host memory and four granules");
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 8 * int'(soak_scale); round++) begin
       // Each granule alternates between the two biases
       int flip_granule[8] = '{2, 0, 3, 1, 0, 2, 1, 3};
       bit flip_device[8] = '{1, 0, 1, 0, 1, 0, 1, 0};
       for (int g = 0; g < 4; g++) dm_mixed_traffic((1 << Ports) - 1, 12, dm_line(g, 0), 24, 60);
       clocks(1500);
-      dm_flip_retry(flip_granule[round], flip_device[round]);
+      dm_flip_retry(flip_granule[round % 8], flip_device[round % 8]);
     end
   endtask
 

@@ -187,7 +187,7 @@
   task automatic test_maint_random_peer();
     longint unsigned base = 'h62_0000;
     int half = NumSets < 64 ? int'(NumSets) : 64;
-    int rounds = 12;
+    int rounds = 12 * int'(soak_scale);
     int checked = 0;
     int written = 0;
     string ops[3] = '{"CLEAN", "INVALIDATE", "CLEAN_INVALIDATE"};

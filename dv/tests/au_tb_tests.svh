@@ -4,6 +4,7 @@
   longint unsigned seed;
   longint unsigned watchdog_cycles;
   longint unsigned max_cycles;
+  int unsigned soak_scale;
   int verbose;
   int expected_errors;
   bit test_done;
@@ -298,8 +299,8 @@
     gen.id_count = 16;
     gen.max_len = 16;
     set_backpressure(70, 70);
-    note($sformatf("%0d bursts per port over %0d lines", count, lines));
-    random_traffic(port_mask, count, 50);
+    note($sformatf("%0d bursts per port over %0d lines", count * soak_scale, lines));
+    random_traffic(port_mask, count * int'(soak_scale), 50);
   endtask
 
   // Second caching agent at a rate that makes its snoops meet misses, merges and evictions
@@ -683,7 +684,8 @@
     if (!$value$plusargs("test=%s", test_name)) test_name = "directed_read_write";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 20000;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("soak=%d", soak_scale) || soak_scale == 0) soak_scale = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000 * soak_scale;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     au_ref_init(longint'(seed), DataBytes, verbose);
     clear_stats();
