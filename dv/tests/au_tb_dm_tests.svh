@@ -130,7 +130,12 @@
             "the CPU still caches %0d lines of granule %0d after its flip to device bias",
             au_dm_cpu_copies(granule), granule));
     end
-    au_dm_bias_set(granule, dm_flip_to_device[granule] && !cancelled ? BiasDevice : BiasHost);
+    // A caching host read that reached the block too late to cancel a flip to
+    // device bias flips the granule back once this flip has ended, so either bias
+    // may be seen until that read is answered
+    if (!dm_flip_to_device[granule] || cancelled) au_dm_bias_set(granule, BiasHost);
+    else if (au_dm_cancel_seen(granule) != 0) au_dm_bias_set(granule, BiasToHost);
+    else au_dm_bias_set(granule, BiasDevice);
     note($sformatf("flip of granule %0d %s after %0d cycles", granule,
                    cancelled ? "cancelled" : "done", cycle_count - start));
   endtask
