@@ -322,12 +322,32 @@ void au_dm_config(unsigned long long base_line, unsigned long long lines, int in
          base_line, lines, 1 << interleave_shift, 1 << granule_shift);
 }
 
-/* Bias events the test observes through the registers */
+/* Whether a caching CPU read of the granule has been sent and not answered */
+static int caching_read_open(uint64_t granule) {
+  for (unsigned slot = 0; slot < 4096; slot++) {
+    for (struct dm_line *dl = dm.lines_hash[slot]; dl; dl = dl->hash_next) {
+      if (!au_dm_in_window((long long)dl->addr) || granule_of(dl->addr) != granule) {
+        continue;
+      }
+      for (struct dm_txn *t = dl->cpu_head; t; t = t->next) {
+        if (t->m2s_sent && !t->m2s_rwd && (t->m2s_snp == 1 || t->m2s_snp == 3) &&
+            t->phase != PH_DONE) {
+          return 1;
+        }
+      }
+    }
+  }
+  return 0;
+}
+
+/* Bias events the test observes through the registers. A caching read still
+   open when a flip to device bias is asked for may reach the block after the
+   flip has started, and then cancels it. */
 void au_dm_bias_set(long long granule, int state) {
   if (granule >= 0 && granule < DM_MAX_GRANULES) {
     dm.bias[granule] = (unsigned char)state;
     if (state == BIAS_TO_DEVICE) {
-      dm.cancel_seen[granule] = 0;
+      dm.cancel_seen[granule] = (unsigned char)caching_read_open((uint64_t)granule);
     }
   }
 }
