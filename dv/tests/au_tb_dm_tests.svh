@@ -130,7 +130,12 @@
             "the CPU still caches %0d lines of granule %0d after its flip to device bias",
             au_dm_cpu_copies(granule), granule));
     end
-    au_dm_bias_set(granule, dm_flip_to_device[granule] && !cancelled ? BiasDevice : BiasHost);
+    // A caching host read that reached the block too late to cancel a flip to
+    // device bias flips the granule back once this flip has ended, so either bias
+    // may be seen until that read is answered
+    if (!dm_flip_to_device[granule] || cancelled) au_dm_bias_set(granule, BiasHost);
+    else if (au_dm_cancel_seen(granule) != 0) au_dm_bias_set(granule, BiasToHost);
+    else au_dm_bias_set(granule, BiasDevice);
     note($sformatf("flip of granule %0d %s after %0d cycles", granule,
                    cancelled ? "cancelled" : "done", cycle_count - start));
   endtask
@@ -226,13 +231,13 @@
     void'(au_dm_knob("cpu_rd_data", 5));
     void'(au_dm_knob("cpu_rd_inv", 3));
     note("accelerator and CPU traffic over host memory and four granules");
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 8 * int'(soak_scale); round++) begin
       // Each granule alternates between the two biases
       int flip_granule[8] = '{2, 0, 3, 1, 0, 2, 1, 3};
       bit flip_device[8] = '{1, 0, 1, 0, 1, 0, 1, 0};
       for (int g = 0; g < 4; g++) dm_mixed_traffic((1 << Ports) - 1, 12, dm_line(g, 0), 24, 60);
       clocks(1500);
-      dm_flip_retry(flip_granule[round], flip_device[round]);
+      dm_flip_retry(flip_granule[round % 8], flip_device[round % 8]);
     end
   endtask
 
