@@ -28,14 +28,14 @@ TOP_BUILDS   := large small grid_16_128_4_512_16 grid_4_64_1_256_8 selftest
 GRID_POINTS := grid_4_64_1_256_8 grid_16_128_4_512_16 grid_16_64_4_512_192 \
 	grid_8_64_2_256_32 grid_4_128_3_512_64 grid_8_32_4_256_8 grid_16_64_1_512_192
 
-.PHONY: all ci lint test elab model unit top measure mutants synth clean
+.PHONY: all ci lint test elab model unit top measure mutants formal synth clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 .PHONY: $(addprefix unit-,$(UNIT_BENCHES)) $(addprefix top-,$(TOP_BUILDS))
 .PHONY: grid $(addprefix grid-,$(GRID_POINTS))
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # Lint each shipped build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -87,6 +87,10 @@ $(addprefix grid-,$(GRID_POINTS)): grid-%:
 .PHONY: mutants
 mutants: unit
 	+UNIT_ORDER="$(UNIT_ORDER)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
+
+# SymbiYosys proofs of the small units, one job slot each
+formal:
+	+BUILD_DIR=$(BUILD_DIR) bash dv/formal/run.sh
 
 # Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
 SYNTH_BUILDS ?= large small
