@@ -1,0 +1,14 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS au_data_queue.sv data_queue_order.sv --top data_queue_order_fv
+prep -top data_queue_order_fv
+
+[files]
+rtl/data/au_data_queue.sv
+rtl/include/au_assert.svh
+dv/formal/data_queue_order.sv
