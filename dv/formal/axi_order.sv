@@ -1,0 +1,83 @@
+// Per-ID order harness
+
+module axi_order_fv
+  import au_pkg::*;
+(
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          alloc_valid_i,
+    input logic    [1:0] alloc_index_i,
+    input axi_id_t       alloc_id_i,
+    input logic          release_valid_i,
+    input logic    [1:0] release_index_i
+);
+
+  localparam int unsigned Entries = 4;
+
+  logic [Entries-1:0] head;
+
+  au_axi_order #(
+      .Entries(Entries)
+  ) u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_index_i  (alloc_index_i),
+      .alloc_id_i     (alloc_id_i),
+      .release_valid_i(release_valid_i),
+      .release_index_i(release_index_i),
+      .head_o         (head)
+  );
+
+  // Reset in the first cycle only
+  logic first_q = 1'b1;
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+  always_comb assume (rst_ni == !first_q);
+
+  // Entries in use, their IDs and which of them came first
+  logic [Entries-1:0] live_q;
+  axi_id_t [Entries-1:0] id_q;
+  logic [Entries-1:0][Entries-1:0] older_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_q  <= '0;
+      older_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (release_valid_i) older_q[entry][release_index_i] <= 1'b0;
+      end
+      if (release_valid_i) live_q[release_index_i] <= 1'b0;
+      if (alloc_valid_i) begin
+        live_q[alloc_index_i] <= 1'b1;
+        id_q[alloc_index_i] <= alloc_id_i;
+        older_q[alloc_index_i] <= live_q & ~(release_valid_i ? (Entries'(1) << release_index_i) : '0);
+      end
+    end
+  end
+
+  // The slot owner allocates a free entry and releases a head
+  always_comb begin
+    if (rst_ni) begin
+      assume (!alloc_valid_i || !live_q[alloc_index_i]);
+      assume (!release_valid_i || head[release_index_i]);
+    end
+  end
+
+  // Each live entry is a head exactly when no older live entry has its ID
+  logic [Entries-1:0] expected_head;
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      expected_head[entry] = live_q[entry];
+      for (int other = 0; other < Entries; other++) begin
+        if (older_q[entry][other] && live_q[other] && (id_q[other] == id_q[entry])) begin
+          expected_head[entry] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) assert (head == expected_head);
+  end
+
+endmodule
