@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 24
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS au_pkg.sv au_cxl_pkg.sv au_ram_macro_pkg.sv au_snoop_pkg.sv au_prio_enc.sv au_rr_arb.sv au_ram_1r1w.sv au_snoop.sv snoop_response.sv --top snoop_response_fv
