@@ -122,7 +122,11 @@ module snoop_response_fv
         forward_q[rsp_index] <= forwards(rsp.opcode);
       end
       if (data_fire) data_sent_q[data_index] <= 1'b1;
-      if (done) live_q[done_index] <= 1'b0;
+      if (done) begin
+        live_q[done_index] <= 1'b0;
+        rsp_sent_q[done_index] <= 1'b0;
+        data_sent_q[done_index] <= 1'b0;
+      end
       if (alloc) begin
         live_q[alloc_index] <= 1'b1;
         addr_q[alloc_index] <= req_i.addr;
@@ -189,6 +193,45 @@ module snoop_response_fv
         assert (forward_q[done_index] == data_sent_q[done_index]);
       end
       if (alloc) assert (!live_q[alloc_index]);
+
+      // Tie the host's view to the trackers, so that induction closes
+      if (u_snoop.rsp_valid_q) begin
+        assert (rsp_index < Entries);
+        assert (u_snoop.track_q[rsp_index].rsp_pending);
+        assert (rsp.uqid == u_snoop.track_q[rsp_index].uqid);
+        assert (rsp.opcode == u_snoop.track_q[rsp_index].rsp);
+      end
+      if (u_snoop.data_valid_q) begin
+        assert (data_index < Entries);
+        assert (u_snoop.track_q[data_index].data_pending);
+        assert (data.uqid == u_snoop.track_q[data_index].uqid);
+      end
+      for (int entry = 0; entry < Entries; entry++) begin
+        assert (live_q[entry] == (u_snoop.track_q[entry].phase != TrackFree));
+        assert (issued_q[entry] == (u_snoop.track_q[entry].phase == TrackIssued));
+        if (live_q[entry]) begin
+          assert (u_snoop.track_q[entry].addr == addr_q[entry]);
+          assert (u_snoop.track_q[entry].uqid == uqid_q[entry]);
+        end
+        assert (rsp_sent_q[entry] == (live_q[entry] &&
+            (u_snoop.track_q[entry].phase == TrackReply) && !u_snoop.track_q[entry].rsp_pending));
+        if (u_snoop.track_q[entry].phase != TrackReply) begin
+          assert (!u_snoop.track_q[entry].rsp_pending);
+          assert (!u_snoop.track_q[entry].data_wait);
+          assert (!u_snoop.track_q[entry].data_pending);
+          assert (!data_sent_q[entry]);
+        end else begin
+          if (rsp_sent_q[entry]) assert (forward_q[entry] == forwards(u_snoop.track_q[entry].rsp));
+          if (forwards(u_snoop.track_q[entry].rsp)) begin
+            assert ($countones({u_snoop.track_q[entry].data_wait,
+                                u_snoop.track_q[entry].data_pending, data_sent_q[entry]}) == 1);
+          end else begin
+            assert (!u_snoop.track_q[entry].data_wait);
+            assert (!u_snoop.track_q[entry].data_pending);
+            assert (!data_sent_q[entry]);
+          end
+        end
+      end
       for (int entry = 0; entry < Entries; entry++) begin
         for (int other = entry + 1; other < Entries; other++) begin
           assert (!(live_q[entry] && !answered[entry] && live_q[other] && !answered[other] &&
