@@ -66,5 +66,6 @@ module au_credit_rx #(
   `AU_ASSERT(release_within_lanes, SumWidth'(release_i) <= SumWidth'(Lanes))
   `AU_ASSERT(no_release_before_enable, !started_q |-> (release_i == '0))
   `AU_ASSERT(enable_held, started_q |-> enable_i)
+  `AU_ASSERT(owed_returned, (owed_q != '0) |=> (credit_return_q != '0))
 
 endmodule
