@@ -73,4 +73,28 @@ module au_rr_arb #(
   `AU_ASSERT(grant_when_requested, (|request_i) |-> (|grant_o))
   `AU_ASSERT(advance_needs_grant, advance_i |-> (|grant_o))
 
+`ifndef SYNTHESIS
+  // Count the grants taken by others while each input keeps its request up
+  localparam int unsigned PassedWidth = $clog2(Inputs + 1);
+  logic [Inputs-1:0][PassedWidth-1:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < Inputs; index++) begin
+        if (!request_i[index] || (advance_i && grant_o[index])) begin
+          passed_q[index] <= '0;
+        end else if (advance_i && (passed_q[index] != PassedWidth'(Inputs))) begin
+          passed_q[index] <= passed_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < Inputs; index++) begin : g_progress
+    `AU_ASSERT(granted_within_bound, 32'(passed_q[index]) < Inputs)
+  end
+`endif
+
 endmodule
