@@ -320,6 +320,21 @@ module au_req_replay
   `AU_ASSERT(blockers_are_older, (blocker_q & ~older_q) == '0)
   `AU_ASSERT(blockers_valid, $countones(blocker_q) == 0 || (valid_q != '0))
   `AU_ASSERT_ONEHOT0(pick_onehot, oldest)
+
+`ifndef SYNTHESIS
+  // Older entries of the picked entry's line
+  slot_mask_t pick_older_line;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      pick_older_line[slot] = valid_q[slot] && older_q[pick_slot][slot] &&
+          (op_q[slot].addr == op_q[pick_slot].addr);
+    end
+  end
+
+  `AU_ASSERT(pick_not_in_flight, pick_found |-> (valid_q[pick_slot] && !busy_q[pick_slot]))
+  `AU_ASSERT(pick_oldest_of_line, pick_found |-> (pick_older_line == '0))
+`endif
   `AU_COVER(queue_full, valid_q == '1)
   `AU_COVER(granule_wait_woken_in_flight,
             result_return && (result_i.reason == WaitGranule) && result_seen_flip)
