@@ -140,4 +140,31 @@ module au_axi_order
   `AU_ASSERT(alloc_index_in_range, alloc_valid_i |-> (32'(alloc_index_i) < Entries))
   `AU_ASSERT(release_index_in_range, release_valid_i |-> (32'(release_index_i) < Entries))
 
+`ifndef SYNTHESIS
+  // Heads per ID, and tails that name a live entry of their ID
+  logic [Ids-1:0] head_seen;
+  logic head_repeated;
+  logic tail_stale;
+
+  always_comb begin
+    head_seen = '0;
+    head_repeated = 1'b0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (head_q[entry]) begin
+        head_repeated = head_repeated || head_seen[id_q[entry]];
+        head_seen[id_q[entry]] = 1'b1;
+      end
+    end
+    tail_stale = 1'b0;
+    for (int id = 0; id < Ids; id++) begin
+      if (tail_valid_q[id] && (!live_q[tail_q[id]] || (id_q[tail_q[id]] != axi_id_t'(id)))) begin
+        tail_stale = 1'b1;
+      end
+    end
+  end
+
+  `AU_ASSERT(one_head_per_id, !head_repeated)
+  `AU_ASSERT(tail_is_live, !tail_stale)
+`endif
+
 endmodule
