@@ -136,6 +136,25 @@ module au_mem_write_table
              free_valid_i[1] |-> (entry_q[free_slot_i[1]].master == MemMasterHost))
 
 `ifndef SYNTHESIS
+  // A write allocates only a line without an outstanding write, and the two
+  // masters never allocate one line together
+  logic [1:0] alloc_line_busy;
+
+  always_comb begin
+    for (int master = 0; master < 2; master++) begin
+      alloc_line_busy[master] = 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (busy_q[slot] && (entry_q[slot].addr == alloc_i[master].addr)) begin
+          alloc_line_busy[master] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `AU_ASSERT(alloc_line_free_0, alloc_fire[0] |-> !alloc_line_busy[0])
+  `AU_ASSERT(alloc_line_free_1, alloc_fire[1] |-> !alloc_line_busy[1])
+  `AU_ASSERT(alloc_lines_differ, (&alloc_fire) |-> (alloc_i[0].addr != alloc_i[1].addr))
+
   // At most one outstanding write per line
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
