@@ -235,6 +235,10 @@ module au_bias
   `AU_ASSERT(lookup_after_init, home_lookup_valid_i |-> init_done_o)
   `AU_ASSERT(one_reader, !(home_valid_q && query_valid_q))
   `AU_ASSERT(read_after_init, pipe_read_i |-> init_done_o)
+  `AU_ASSERT(blocked_answer, $past(pipe_read_i) |-> (pipe_blocked_o == (active && (granule == $past
+                             (pipe_granule_i)))))
+  `AU_ASSERT(flip_runs_before_walk, (walk_req_valid_o || recall_valid_o) |-> ($past(active, 1)
+                                    && $past(active, 2) && $past(active, 3)))
   `AU_ASSERT(end_follows_running_lookup,
              (home_lookup_valid_o && (home_lookup_flip_o != FlipNone)) |-> !flip_end_valid_o)
 
