@@ -167,5 +167,6 @@ module au_regs_apb
   `AU_ASSERT_CLK(request_falls_after_ack, (req_q && !req_d) |-> ack_sync, pclk_i,
                  rst_ni && core_rst_n)
   `AU_ASSERT_CLK(state_known, !$isunknown(state_q), pclk_i, presetn_i)
+  `AU_ASSERT_CLK(ready_after_answer, pready_o |-> $past(answer), pclk_i, presetn_i)
 
 endmodule
