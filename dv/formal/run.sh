@@ -73,18 +73,26 @@ echo "=== formal: ${#names[@]} proofs (${names[*]}), at most $limit s each"
 started=$(date +%s)
 au_run_jobs "$out/jobs"
 
-# Count the verdicts
+# Count the verdicts. A proof marked as a known failure in the first line
+# of its .sby file still runs, and its failure is counted apart.
 passed=0
 failed=0
+known=0
 for name in "${names[@]}"; do
   result=$(cat "$out/$name.result" 2>/dev/null || echo "no result")
+  mark=$(head -n 1 "$au_root/dv/formal/$name.sby" | grep -E '^# known failure' || true)
   if [ "$result" = passed ]; then
     passed=$((passed + 1))
+    [ -n "$mark" ] && echo "=== formal $name: passes but is marked as a known failure; remove the mark"
+  elif [ -n "$mark" ]; then
+    known=$((known + 1))
+    echo "=== formal $name: $result, a known failure (${mark#\# })"
   else
     failed=$((failed + 1))
     echo "=== formal $name: $result"
   fi
 done
+echo "=== formal: $known known failures, not counted as failed"
 echo "=== formal: $(au_since "$started") s wall"
 echo "formal: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
