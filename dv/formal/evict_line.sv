@@ -1,0 +1,151 @@
+// Eviction buffer line ownership harness
+
+module evict_line_fv
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+  import au_evict_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic cfg_clean_evict_i,
+    input line_addr_t lookup_addr_i,
+    input logic alloc_valid_i,
+    input evict_alloc_t alloc_i,
+    input logic snoop_valid_i,
+    input evict_snoop_t snoop_i,
+    input logic victim_valid_i,
+    input victim_data_t victim_i,
+    input logic merge_valid_i,
+    input evict_merge_t merge_i,
+    input logic req_ready_i,
+    input logic [1-1:0] go_valid_i,
+    input evict_go_t [1-1:0] go_i,
+    input logic data_ready_i,
+    input logic mem_req_ready_i,
+    input logic mem_rsp_valid_i,
+    input au_mem_pkg::mem_wr_rsp_t mem_rsp_i,
+    input logic block_valid_i,
+    input line_addr_t block_base_i,
+    input line_addr_t block_mask_i
+);
+
+  function automatic au_cfg_t formal_cfg();
+    au_cfg_t cfg;
+    cfg = AuCfgSmall;
+    cfg.NumEvicts = 3;
+    cfg.EvictDmReserve = 1;
+    return cfg;
+  endfunction
+
+  localparam au_cfg_t Cfg = formal_cfg();
+  localparam int unsigned Entries = Cfg.NumEvicts;
+
+  evict_lookup_t lookup_o;
+  logic alloc_ready_o;
+  evict_id_t alloc_id_o;
+  logic snoop_ready_o;
+  logic snoop_answer_valid_o;
+  evict_answer_t snoop_answer_o;
+  logic req_valid_o;
+  d2h_req_t req_o;
+  logic [ Entries-1:0] expect_go_o;
+  logic data_valid_o;
+  d2h_data_t data_o;
+  logic mem_req_valid_o;
+  au_mem_pkg::mem_req_t mem_req_o;
+  logic mem_rsp_ready_o;
+  logic in_granule_o;
+  logic write_done_valid_o;
+  write_done_t write_done_o;
+  logic release_valid_o;
+  line_addr_t release_addr_o;
+  logic err_valid_o;
+  err_event_t err_o;
+
+  au_evict #(
+      .Cfg(Cfg)
+  ) u_evict (
+      .*
+  );
+
+  // Reset in the first cycle only
+  logic first_q = 1'b1;
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+  always_comb assume (rst_ni == !first_q);
+
+  // Entries that hold the allocated and the looked-up line
+  logic alloc_fire;
+  logic [Entries-1:0] holds_alloc_line;
+  logic [Entries-1:0] holds_lookup_line;
+  assign alloc_fire = alloc_valid_i && alloc_ready_o;
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      holds_alloc_line[entry] = u_evict.valid_q[entry] && (u_evict.addr_q[entry] == alloc_i.addr);
+      holds_lookup_line[entry] = u_evict.valid_q[entry] && (u_evict.addr_q[entry] == lookup_addr_i);
+    end
+  end
+
+  // S3 allocates only a line that no entry holds, as its S1 lookup missed
+  // and the arbiter kept the set's other operations out of S1 to S3. The
+  // data array, the MSHR file, the host and memory answer only an entry that
+  // waits for them, and S3 hands over only snoops that hit, one at a time.
+  logic victim_waiting;
+  logic merge_waiting;
+  assign victim_waiting = u_evict.valid_q[u_evict.victim_index] &&
+      u_evict.entry_q[u_evict.victim_index].data_wait &&
+      u_evict.entry_q[u_evict.victim_index].from_victim;
+  assign merge_waiting = u_evict.valid_q[merge_i.id[1:0]] &&
+      u_evict.entry_q[merge_i.id[1:0]].data_wait &&
+      (u_evict.entry_q[merge_i.id[1:0]].kind == EvictWriteOut);
+
+  always_comb begin
+    if (rst_ni) begin
+      if (alloc_valid_i) begin
+        assume (holds_alloc_line == '0);
+        if (alloc_i.kind == EvictDevice) begin
+          assume (alloc_i.data_from_array || u_evict.alloc_writes_data);
+        end
+      end
+      if (victim_valid_i) begin
+        assume (victim_i.id < Entries);
+        assume (victim_waiting);
+      end
+      if (merge_valid_i) begin
+        assume (merge_i.id < Entries);
+        assume (merge_waiting);
+      end
+      if (u_evict.merge_valid_q) assume (!(alloc_fire && u_evict.alloc_writes_data));
+      if (go_valid_i[0]) begin
+        assume (go_i[0].id < Entries);
+        assume (u_evict.valid_q[go_i[0].id[1:0]] && u_evict.entry_q[go_i[0].id[1:0]].req_sent);
+      end
+      if (snoop_valid_i) begin
+        assume (snoop_ready_o);
+        assume (snoop_i.kind inside {OpSnpData, OpSnpInv, OpSnpCur});
+      end
+      if (mem_rsp_valid_i) begin
+        assume (mem_rsp_i.tag < Entries);
+        assume (u_evict.valid_q[mem_rsp_i.tag[1:0]]);
+        assume (u_evict.entry_q[mem_rsp_i.tag[1:0]].memory_busy);
+      end
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_ni) begin
+      if (alloc_fire) assert (!u_evict.valid_q[u_evict.free_index]);
+      assert ((holds_lookup_line & (holds_lookup_line - 1'b1)) == '0);
+      assert (lookup_o.hit == (holds_lookup_line != '0));
+      if (lookup_o.hit) assert ((lookup_o.id < Entries) && holds_lookup_line[lookup_o.id[1:0]]);
+      assert (u_evict.free_count_q == Entries - $countones(u_evict.valid_q));
+      for (int entry = 0; entry < Entries; entry++) begin
+        for (int other = entry + 1; other < Entries; other++) begin
+          assert (!(u_evict.valid_q[entry] && u_evict.valid_q[other] &&
+                    (u_evict.addr_q[entry] == u_evict.addr_q[other])));
+        end
+      end
+    end
+  end
+
+endmodule

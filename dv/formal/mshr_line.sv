@@ -1,0 +1,158 @@
+// MSHR line ownership harness
+
+module mshr_line_fv
+  import au_pkg::*;
+  import au_cxl_pkg::*;
+  import au_mshr_pkg::*;
+#(
+    parameter bit GoMismatch = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input line_addr_t lookup_addr_i,
+    input logic alloc_valid_i,
+    input mshr_alloc_t alloc_i,
+    input logic merge_valid_i,
+    input mshr_id_t merge_id_i,
+    input mshr_op_t merge_i,
+    input logic snoop_valid_i,
+    input mshr_id_t snoop_id_i,
+    input line_addr_t snoop_addr_i,
+    input logic req_ready_i,
+    input logic [ 1-1:0] go_valid_i,
+    input mshr_go_t [ 1-1:0] go_i,
+    input logic data_valid_i,
+    input mshr_data_t data_i,
+    input logic fill_ready_i,
+    input logic [1-1:0] wbuf_read_ready_i,
+    input line_data_t [1-1:0] wbuf_data_i,
+    input line_mask_t [1-1:0] wbuf_mask_i,
+    input logic tag_write_ready_i,
+    input logic mem_req_ready_i,
+    input logic mem_rsp_valid_i,
+    input au_mem_pkg::mem_rd_rsp_t mem_rsp_i,
+    input logic block_valid_i,
+    input line_addr_t block_base_i,
+    input line_addr_t block_mask_i
+);
+
+  function automatic au_cfg_t formal_cfg();
+    au_cfg_t cfg;
+    cfg = AuCfgSmall;
+    cfg.NumMshrs = 2;
+    cfg.MshrMerges = 2;
+    return cfg;
+  endfunction
+
+  localparam au_cfg_t Cfg = formal_cfg();
+  localparam int unsigned Entries = Cfg.NumMshrs;
+
+  mshr_lookup_t lookup_o;
+  logic alloc_ready_o;
+  logic merge_accept_o;
+  logic req_valid_o;
+  d2h_req_t req_o;
+  logic data_ready_o;
+  logic [Entries-1:0] expect_go_o;
+  logic [Entries-1:0] expect_data_o;
+  logic fill_valid_o;
+  fill_req_t fill_o;
+  logic wbuf_read_valid_o;
+  port_id_t wbuf_read_port_o;
+  slot_t wbuf_read_slot_o;
+  logic tag_write_valid_o;
+  tag_write_t tag_write_o;
+  logic mem_req_valid_o;
+  au_mem_pkg::mem_req_t mem_req_o;
+  logic mem_rsp_ready_o;
+  logic in_granule_o;
+  logic evict_merge_valid_o;
+  evict_merge_t evict_merge_o;
+  logic write_done_valid_o;
+  write_done_t write_done_o;
+  logic release_valid_o;
+  line_addr_t release_addr_o;
+  logic err_valid_o;
+  err_event_t err_o;
+
+  au_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .*
+  );
+
+  // Reset in the first cycle only
+  logic first_q = 1'b1;
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+  always_comb assume (rst_ni == !first_q);
+
+  // The pipeline allocates only a line that no entry holds: its S1 lookup
+  // missed and the arbiter kept every other operation of the set out of S1
+  // to S3 since
+  logic alloc_fire;
+  logic [Entries-1:0] holds_alloc_line;
+  logic [Entries-1:0] holds_lookup_line;
+  assign alloc_fire = alloc_valid_i && alloc_ready_o;
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      holds_alloc_line[entry] = u_mshr.entry_q[entry].valid &&
+          (u_mshr.entry_q[entry].addr == alloc_i.addr);
+      holds_lookup_line[entry] = u_mshr.entry_q[entry].valid &&
+          (u_mshr.entry_q[entry].addr == lookup_addr_i);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && alloc_valid_i) assume (holds_alloc_line == '0);
+  end
+
+  // The host agent, the memory master and S3 answer only what an entry
+  // waits for: a GO or data for an entry that expects it, a memory read
+  // response for a device read in flight, and a merge into a live entry not
+  // held by a snoop, never in the cycle of a snoop; a device-bias miss is a
+  // plain allocation
+  always_comb begin
+    if (rst_ni) begin
+      if (go_valid_i[0]) assume (expect_go_o[u_mshr.go_index[0]]);
+      if (u_mshr.data_fire) assume (expect_data_o[u_mshr.data_index]);
+      if (u_mshr.memory_fire) begin
+        assume (u_mshr.entry_q[u_mshr.memory_rsp_index].valid);
+        assume (u_mshr.entry_q[u_mshr.memory_rsp_index].device);
+        assume (u_mshr.entry_q[u_mshr.memory_rsp_index].sent);
+        assume (!u_mshr.entry_q[u_mshr.memory_rsp_index].data);
+      end
+      if (u_mshr.merge_fire) begin
+        assume (u_mshr.entry_q[u_mshr.merge_index].valid);
+        assume (!u_mshr.entry_q[u_mshr.merge_index].snooped);
+      end
+      assume (!(snoop_valid_i && merge_valid_i));
+
+      // A GO-Err comes instead of data, never with it. A GO whose kind or
+      // state does not fit the request is a host protocol error, and it is
+      // left out unless GoMismatch is set.
+      if (go_valid_i[0] && (go_i[0].kind == GoError)) begin
+        assume (!u_mshr.entry_q[u_mshr.go_index[0]].data);
+        assume (!(u_mshr.data_fire && (u_mshr.data_index == u_mshr.go_index[0])));
+      end
+      if (go_valid_i[0] && !GoMismatch) assume ((go_i[0].kind == GoError) || u_mshr.go_granted[0]);
+      if (alloc_valid_i && alloc_i.device) assume (!(alloc_i.upgrade || alloc_i.to_evict));
+    end
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_ni) begin
+      if (alloc_fire) assert (!u_mshr.entry_q[u_mshr.alloc_index].valid);
+      assert ((holds_lookup_line & (holds_lookup_line - 1'b1)) == '0);
+      assert (lookup_o.hit == (holds_lookup_line != '0));
+      if (lookup_o.hit) assert (holds_lookup_line[lookup_o.id[0]] && (lookup_o.id < Entries));
+      for (int entry = 0; entry < Entries; entry++) begin
+        for (int other = entry + 1; other < Entries; other++) begin
+          assert (!(u_mshr.entry_q[entry].valid && u_mshr.entry_q[other].valid &&
+                    (u_mshr.entry_q[entry].addr == u_mshr.entry_q[other].addr)));
+        end
+      end
+    end
+  end
+
+endmodule
