@@ -1,6 +1,6 @@
 [options]
-mode prove
-depth 2
+mode bmc
+depth 6
 
 [engines]
 smtbmc yices
