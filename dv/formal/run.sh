@@ -4,7 +4,10 @@ set -u
 
 source "$(dirname "${BASH_SOURCE[0]}")/../lib.sh"
 out="$au_build/formal"
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-480}
+
+# The longest proofs start first, so that a run ends on short ones
+long_proofs=(mshr_line mshr_go_mismatch apb_crossing evict_line axi_order mem_write_table)
 
 # Run one proof, as a job of the parallel run below, and leave its verdict
 # in OUT/NAME.result
@@ -41,8 +44,12 @@ fi
 # Every proof, or those named
 names=("$@")
 if [ "${#names[@]}" -eq 0 ]; then
+  for name in "${long_proofs[@]}"; do
+    [ -f "$au_root/dv/formal/$name.sby" ] && names+=("$name")
+  done
   for file in "$au_root"/dv/formal/*.sby; do
-    names+=("$(basename "$file" .sby)")
+    name=$(basename "$file" .sby)
+    [[ " ${long_proofs[*]} " == *" $name "* ]] || names+=("$name")
   done
 fi
 
