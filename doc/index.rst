@@ -25,6 +25,7 @@ built inside, and how it is verified.
    model_pipeline
    verification
    mutants
+   formal
    synthesis
    design_review
    known_issues
