@@ -110,7 +110,7 @@ documents gives everything that is missing or open.
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after checking the
-tools. It runs four targets:
+tools. It runs five targets:
 
 | Target | What it does |
 |---|---|
@@ -118,6 +118,7 @@ tools. It runs four targets:
 | `make test` | Unit tests, and top-level tests on both builds and two grid points, directed and random on fixed seeds, assertions on |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
 | `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test after `make unit` has passed (see Mutants in the documents) |
+| `make formal` | SymbiYosys proofs of ordering, exclusive ownership and bounded progress at small sizes, one job slot per proof (see Formal proofs in the documents) |
 
 `make` runs every target above as its own job and gives each runner its
 job slots, so `make ci` keeps every core busy and `make -j 2 ci` caps the
