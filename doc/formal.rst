@@ -29,9 +29,8 @@ assertion, an induction step that does not close, an error or a proof still
 running after ``FORMAL_TIMEOUT`` seconds (480 by default) fails it. The
 runner prints one line per proof with its verdict and wall time, and closes
 with ``formal: N passed, M failed``. It fails at once, with every proof
-counted as failed, when ``sby``, ``yosys-abc``, ``yices-smt2``, ``bitwuzla``
-or ``boolector`` is missing, and ``.ci/run`` checks for the same tools before
-it starts.
+counted as failed, when ``sby``, ``yosys-abc`` or ``yices-smt2`` is missing,
+and ``.ci/run`` checks for the same tools before it starts.
 
 How a harness is built
 ----------------------
@@ -204,8 +203,9 @@ Assumptions
 -----------
 
 Every assumption restricts an input to what the unit's neighbour or the
-host guarantees, and the unit asserts the same rule in simulation. None
-restricts a data value, an address or an ID.
+host guarantees, and the unit asserts the same rule in simulation, except
+where the reason says otherwise. None fixes a data value, an address or an
+ID.
 
 .. list-table:: Assumptions of the harnesses
    :header-rows: 1
