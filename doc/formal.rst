@@ -28,7 +28,11 @@ passes only when every task of its ``.sby`` file ends in PASS. A failed
 assertion, an induction step that does not close, an error or a proof still
 running after ``FORMAL_TIMEOUT`` seconds (480 by default) fails it. The
 runner prints one line per proof with its verdict and wall time, and closes
-with ``formal: N passed, M failed``. It fails at once, with every proof
+with ``formal: N passed, M failed``. A proof whose ``.sby`` file begins with
+``# known failure:`` and a reason still runs, but its failure is counted
+apart and does not fail the target, as with the known failures of the
+top-level tests. If such a proof passes, the runner says that the mark can
+go. It fails at once, with every proof
 counted as failed, when ``sby``, ``yosys-abc`` or ``yices-smt2`` is missing,
 and ``.ci/run`` checks for the same tools before it starts.
 
@@ -118,8 +122,9 @@ Proofs
      - A8, A9, A10
    * - ``rr_arb_progress``
      - ``au_rr_arb``
-     - A request that stays up is granted before the arbiter has taken
-       three grants of other inputs.
+     - While a request stays up, the arbiter takes at most two grants of
+       other inputs before it grants the request (one fewer than the
+       inputs).
      - Unbounded (abc pdr)
      - 3 inputs
      - A11, A12
@@ -443,6 +448,13 @@ does not close.
      - ``au_mem_write_table``: the host master may take the cache master's
        slot
      - Fails at a bounded depth of 8 (two writes in one slot)
+   * - ``axi_order``
+     - ``au_axi_order``: every new entry becomes a head
+     - Fails (two heads of one ID)
+   * - ``evict_memory_order``
+     - ``au_evict_memory``: the entry on its way to the port may be picked
+       again
+     - Fails (an entry read twice for one write)
 
 Known failure
 -------------
