@@ -450,7 +450,7 @@ does not close.
      - Fails at a bounded depth of 8 (two writes in one slot)
    * - ``axi_order``
      - ``au_axi_order``: every new entry becomes a head
-     - Fails (two heads of one ID)
+     - Fails (a head behind an older live entry of its ID)
    * - ``evict_memory_order``
      - ``au_evict_memory``: the entry on its way to the port may be picked
        again
