@@ -487,3 +487,57 @@ round-robin arbiter.
 Run time
 --------
 
+The proofs were timed on a shared eight-core machine whose load average,
+from other work, stayed between 35 and 48 throughout, so every figure below
+is slower than a free machine would give. The target for the whole of
+``make formal`` is a few minutes on eight cores, under five minutes of wall
+time with eight job slots. It was not shown on this machine.
+
+``make -j8 formal`` took 484 s of wall time and 128 s of user CPU time.
+Every proof passed except ``mshr_go_mismatch``, the known failure, and
+``apb_crossing``, which was stopped at the limit of 480 s and so failed the
+run. Each proof also ran alone, one at a time, with the wall times below.
+
+.. list-table:: Wall time of each proof run alone (``bash dv/formal/run.sh NAME``)
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Proof
+     - Wall time
+     - Run with eight slots
+   * - ``fifo_order``, ``credit_loop``, ``rr_arb_progress``
+     - 2 s each
+     - 56 s, 61 s, 20 s
+   * - ``data_queue_order``
+     - 6 s
+     - 127 s
+   * - ``snoop_response``
+     - 16 s
+     - 215 s
+   * - ``replay_order``
+     - 18 s
+     - 253 s
+   * - ``bias_block``
+     - 19 s
+     - 85 s
+   * - ``evict_memory_order``
+     - 25 s
+     - 73 s
+   * - ``mem_write_table``
+     - 37 s
+     - 469 s
+   * - ``evict_line``
+     - 50 s
+     - 137 s
+   * - ``apb_crossing``
+     - 100 s
+     - stopped at 480 s
+   * - ``mshr_go_mismatch`` (fails as known)
+     - 116 s
+     - 313 s
+   * - ``mshr_line``
+     - 131 s
+     - 340 s
+   * - ``axi_order``
+     - 168 s
+     - 383 s
