@@ -75,6 +75,11 @@ Targets not measured
 
    * - Target
      - State
+   * - ``make formal`` in a few minutes on eight cores
+     - Timed only on a shared eight-core machine with a load average of 35
+       to 48 from other work, where ``make -j8 formal`` took 484 s and
+       ``apb_crossing`` was stopped at its limit of 480 s, although it
+       passes in 100 s when run alone (see Formal proofs).
    * - 450 MHz on ASAP7
      - Measured per unit only, before placement and without wire delay
        (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
