@@ -114,7 +114,36 @@ package au_pkg;
       MemWriteSlots: 16
   };
 
-`ifdef AU_BUILD_SMALL
+  // Layout build: every unit at the smallest sizes the parameters allow
+  localparam au_cfg_t AuCfgPnr = '{
+      NumWays: 2,
+      NumSets: 64,
+      NumPorts: 1,
+      PortDataWidth: 256,
+      NumMshrs: 4,
+      MshrMerges: 2,
+      NumEvicts: 4,
+      EvictDmReserve: 2,
+      NumBanks: 2,
+      RobSlots: 8,
+      WbufSlots: 8,
+      ReplaySlots: 4,
+      D2hReqLanes: 1,
+      H2dRspLanes: 1,
+      MemDataWidth: 256,
+      H2dReqCredits: 2,
+      H2dRspCredits: 4,
+      H2dDataCredits: 4,
+      M2sReqCredits: 2,
+      M2sRwdCredits: 2,
+      TxMaxCredits: 64,
+      BiasGranules: 256,
+      MemWriteSlots: 4
+  };
+
+`ifdef AU_BUILD_PNR
+  localparam au_cfg_t AuCfgDefault = AuCfgPnr;
+`elsif AU_BUILD_SMALL
   localparam au_cfg_t AuCfgDefault = AuCfgSmall;
 `else
   localparam au_cfg_t AuCfgDefault = AuCfgLarge;
