@@ -2,7 +2,7 @@
 # Build one top-level simulation and run its tests
 #
 # Usage: dv/run_top.sh [--build] BUILD [--list NAME] [TEST[:SEED] ...]
-#   BUILD is large, small, selftest, selftest_small or a grid point
+#   BUILD is large, small, pnr, gate, selftest, selftest_small or a grid point
 #   grid_WAYS_SETS_PORTS_WIDTH_MSHRS. Without tests, the list
 #   dv/tests/cases/list_BUILD.txt is run (list_grid.txt for grid points), or
 #   with --list NAME other than ci, dv/tests/cases/list_NAME_BUILD.txt.
@@ -34,7 +34,7 @@ done
 # A leading build name may also be given without --build
 if [ ${#args[@]} -gt 0 ]; then
   case "${args[0]}" in
-    large | small | selftest | selftest_small | grid_*)
+    large | small | pnr | gate | selftest | selftest_small | grid_*)
       build=${args[0]}
       args=("${args[@]:1}")
       ;;
@@ -67,6 +67,20 @@ case "$build" in
   small)
     rtl_args=(-f "$rtl/au_small.f")
     defines=(+define+AU_BUILD_SMALL)
+    ;;
+  pnr)
+    rtl_args=(-f "$rtl/au_large.f")
+    defines=(+define+AU_BUILD_PNR)
+    ;;
+  gate)
+    # The layout build's netlist, flattened to cells, from GATE_NETLIST. The
+    # netlist's top has no configuration parameter, so the one the bench
+    # passes is ignored.
+    [ -f "${GATE_NETLIST:-}" ] || { echo "gate: no netlist in GATE_NETLIST" >&2; exit 2; }
+    rtl_args=("$rtl/pkg/au_pkg.sv" "$rtl/pkg/au_cxl_pkg.sv" "$rtl/common/au_secded_pkg.sv"
+      "$rtl/memport/au_mem_pkg.sv" "$rtl/dmhome/au_dm_pkg.sv" "$GATE_NETLIST"
+      "$root/dv/gate/au_gate_macros.sv" -Wno-PINNOTFOUND)
+    defines=(+define+AU_BUILD_PNR +define+AU_TB_GATE)
     ;;
   selftest)
     rtl_args=("$rtl/pkg/au_pkg.sv" "$rtl/pkg/au_cxl_pkg.sv")

@@ -309,6 +309,8 @@
   int backdoor_tag_set;
   bit [NumWays*TagWordBits-1:0] backdoor_tag_mask;
 
+  // A gate-level netlist has no behavioural RAM models to reach
+`ifndef AU_TB_GATE
   for (genvar bank = 0; bank < Cfg.NumBanks; bank++) begin : g_backdoor_bank
     always @(negedge clk) begin
       if (backdoor_data_go[bank]) begin
@@ -325,6 +327,7 @@
       backdoor_tag_go = 1'b0;
     end
   end
+`endif
 
   // Flip the low bits of one data word in every way of the line's set
   task automatic backdoor_data_flip(longint unsigned line_addr, int word, int bits);
