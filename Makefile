@@ -117,3 +117,34 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Layout of the layout build on ASAP7, outside CI. The whole build is past
+# what routes here, so its largest units are laid out one by one.
+PNR_UNITS ?= au_tag_pipe au_data_array au_mshr au_axi_port au_req_arb au_evict au_host_agent
+PNR_DIR    = $(abspath $(BUILD_DIR)/pnr)
+PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+  WORK_HOME=$(PNR_DIR) NUM_CORES=$(NUM_CORES)
+PNR_LOGS   = $(PNR_DIR)/logs/asap7/aurochs_dcoh_pnr
+
+.PHONY: pnr pnr-synth gate-sim gate-reset
+# Lay out the units one after another, because each takes several GB
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; exit $$status
+
+# Synthesize the whole layout build, for its cell count and the gate-level checks
+pnr-synth:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	TMPDIR=/tmp $(PNR_FLOW) AU_TOP=au_dcoh FLOW_VARIANT=au_dcoh synth
+	python3 syn/pnr_report.py --synth $(PNR_DIR) au_dcoh
+
+# Lay out one unit of the layout build and report it at both corners
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@echo "pnr: $*"
+	TMPDIR=/tmp $(PNR_FLOW) AU_TOP=$* FLOW_VARIANT=$* $(PNR_LOGS)/$*/6_report.log
+	TMPDIR=/tmp $(PNR_FLOW) AU_TOP=$* FLOW_VARIANT=$* RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
+	  RUN_LOG_NAME_STEM=au_corners run
+	python3 syn/pnr_report.py $(PNR_DIR) $*
+

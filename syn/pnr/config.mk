@@ -1,0 +1,19 @@
+# OpenROAD flow configuration for the layout build on ASAP7
+
+# Start from the synthesis configuration
+AU_BUILD := large
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+
+# Layout build sizes, with the whole block or one unit as the top
+export DESIGN_NICKNAME  = aurochs_dcoh_pnr
+export VERILOG_DEFINES += -D AU_BUILD_PNR
+export SDC_FILE         = $(AU_ROOT)/syn/au_dcoh.sdc
+
+# Floorplan
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO  = 2 2
+
+# Repair hold at the fast corner and setup at the slow one, with a margin
+export HOLD_SLACK_MARGIN  ?= 20
+export SETUP_SLACK_MARGIN ?= 20
