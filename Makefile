@@ -148,3 +148,27 @@ pnr-%:
 	  RUN_LOG_NAME_STEM=au_corners run
 	python3 syn/pnr_report.py $(PNR_DIR) $*
 
+# Gate-level checks of the layout build's synthesized netlist, outside CI
+GATE_DIR     = $(abspath $(BUILD_DIR)/gate)
+GATE_SYNTH   = $(PNR_DIR)/results/asap7/aurochs_dcoh_pnr/au_dcoh/1_2_yosys.v
+GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
+GATE_TESTS  ?= directed_read_write
+
+# Flatten the netlist to Yosys gates, with the cells' functions from Liberty
+$(GATE_DIR)/au_dcoh_gate.v: $(GATE_SYNTH)
+	@mkdir -p $(GATE_DIR)
+	@echo "gate: flatten $(GATE_SYNTH)"
+	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "$(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  read_verilog -sv -lib dv/gate/au_gate_macros.sv; read_verilog $(GATE_SYNTH); \
+	  hierarchy -top au_dcoh; flatten; select -assert-none t:*_ASAP7_75t_*; \
+	  opt_clean; stat; write_verilog -noattr $@"
+
+# Run top-level tests on the netlist in Verilator
+gate-sim: $(GATE_DIR)/au_dcoh_gate.v
+	+GATE_NETLIST=$< BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build gate $(GATE_TESTS)
+
+# Start the netlist from unknown values in Icarus and check its control outputs after reset
+gate-reset:
+	python3 dv/gate/reset_check.py --netlist $(GATE_SYNTH) --cells $(GATE_CELLS) \
+	  --macros dv/gate/au_gate_macros.sv --out $(GATE_DIR)/reset
