@@ -134,10 +134,13 @@ pnr:
 	done; exit $$status
 
 # Synthesize the whole layout build, for its cell count and the gate-level checks
+# (with ABC_AREA=1, the flow's area script, in the variant au_dcoh_area)
+PNR_SYNTH_VARIANT = au_dcoh$(if $(filter 1,$(ABC_AREA)),_area)
+
 pnr-synth:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	TMPDIR=/tmp $(PNR_FLOW) AU_TOP=au_dcoh FLOW_VARIANT=au_dcoh synth
-	python3 syn/pnr_report.py --synth $(PNR_DIR) au_dcoh
+	TMPDIR=/tmp $(PNR_FLOW) AU_TOP=au_dcoh FLOW_VARIANT=$(PNR_SYNTH_VARIANT) synth
+	python3 syn/pnr_report.py --synth $(PNR_DIR) $(PNR_SYNTH_VARIANT)
 
 # Lay out one unit of the layout build and report it at both corners
 pnr-%:
@@ -150,25 +153,28 @@ pnr-%:
 
 # Gate-level checks of the layout build's synthesized netlist, outside CI
 GATE_DIR     = $(abspath $(BUILD_DIR)/gate)
-GATE_SYNTH   = $(PNR_DIR)/results/asap7/aurochs_dcoh_pnr/au_dcoh/1_2_yosys.v
+GATE_VARIANT ?= au_dcoh
+GATE_SYNTH   = $(PNR_DIR)/results/asap7/aurochs_dcoh_pnr/$(GATE_VARIANT)/1_2_yosys.v
 GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
 GATE_TESTS  ?= directed_read_write
 
 # Flatten the netlist to Yosys gates, with the cells' functions from Liberty
-$(GATE_DIR)/au_dcoh_gate.v: $(GATE_SYNTH)
+$(GATE_DIR)/$(GATE_VARIANT).v: $(GATE_SYNTH)
 	@mkdir -p $(GATE_DIR)
 	@echo "gate: flatten $(GATE_SYNTH)"
 	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "$(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  read_verilog -sv -lib dv/gate/au_gate_macros.sv; read_verilog $(GATE_SYNTH); \
-	  hierarchy -top au_dcoh; flatten; select -assert-none t:*_ASAP7_75t_*; \
+	  hierarchy -top au_dcoh; flatten -noscopeinfo; select -assert-none t:*_ASAP7_75t_*; \
 	  opt_clean; stat; write_verilog -noattr $@"
 
 # Run top-level tests on the netlist in Verilator
-gate-sim: $(GATE_DIR)/au_dcoh_gate.v
+gate-sim: $(GATE_DIR)/$(GATE_VARIANT).v
 	+GATE_NETLIST=$< BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build gate $(GATE_TESTS)
 
 # Start the netlist from unknown values in Icarus and check its control outputs after reset
 gate-reset:
 	python3 dv/gate/reset_check.py --netlist $(GATE_SYNTH) --cells $(GATE_CELLS) \
-	  --macros dv/gate/au_gate_macros.sv --out $(GATE_DIR)/reset
+	  --macros dv/gate/au_gate_macros.sv --out $(GATE_DIR)/reset_$(GATE_VARIANT) --no-reset
+	python3 dv/gate/reset_check.py --netlist $(GATE_SYNTH) --cells $(GATE_CELLS) \
+	  --macros dv/gate/au_gate_macros.sv --out $(GATE_DIR)/reset_$(GATE_VARIANT)

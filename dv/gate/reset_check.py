@@ -40,7 +40,7 @@ def read_ports(netlist, top):
 
 # Write a bench that starts every flop at X, holds reset with the clocks
 # running, then checks the control outputs on every clock edge
-def write_bench(path, top, ports):
+def write_bench(path, top, ports, reset_level):
     lines = ["`timescale 1ps/1ps", "", "module au_gate_reset_tb;", ""]
     for name, direction, width in ports:
         kind = "reg" if direction == "input" else "wire"
@@ -64,7 +64,7 @@ def write_bench(path, top, ports):
         if direction != "input" or name in CLOCKS:
             continue
         if name in RESETS:
-            lines.append(f"    {name} = 1'b0;")
+            lines.append(f"    {name} = 1'b{reset_level};")
         elif re.search(r"(valid|ready|credit|sel|enable)_i$", name):
             lines.append(f"    {name} = '0;")
         else:
@@ -105,6 +105,8 @@ def main():
     parser.add_argument("--cells", type=Path, required=True, help="the platform's cell model folder")
     parser.add_argument("--macros", type=Path, required=True)
     parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--no-reset", action="store_true",
+                        help="never assert reset, to show that the check sees unknown outputs")
     args = parser.parse_args()
 
     if not args.netlist.is_file():
@@ -112,7 +114,7 @@ def main():
     args.out.mkdir(parents=True, exist_ok=True)
     ports = read_ports(args.netlist, args.top)
     bench = args.out / "au_gate_reset_tb.v"
-    checked = write_bench(bench, args.top, ports)
+    checked = write_bench(bench, args.top, ports, 1 if args.no_reset else 0)
     print(f"gate-reset: {len(ports)} ports, {checked} control outputs checked")
     if checked == 0:
         fail("no control output found")
@@ -140,7 +142,17 @@ def main():
     for line in log.splitlines():
         if line.startswith("gate-reset:"):
             print(line)
-    if result.returncode != 0 or "gate-reset: PASSED" not in log:
+    if result.returncode != 0 or not re.search(r"^gate-reset: (PASSED|FAILED)$", log, re.M):
+        fail(f"no verdict, log {args.out / 'run.log'}")
+    passed = "gate-reset: PASSED" in log
+
+    # Without reset the control outputs must stay unknown, or the check is blind
+    if args.no_reset:
+        if passed:
+            fail("every control output was known without reset")
+        print("gate-reset: control run without reset saw unknown outputs, as it must")
+        return
+    if not passed:
         fail(f"log {args.out / 'run.log'}")
     print("gate-reset: 1 passed, 0 failed")
 
