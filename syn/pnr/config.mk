@@ -17,3 +17,7 @@ export MACRO_PLACE_HALO  = 2 2
 # Repair hold at the fast corner and setup at the slow one, with a margin
 export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 20
+
+# Place pins one track apart, because a unit as the top has thousands of
+# ports on a small die
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
