@@ -119,8 +119,10 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # Layout of the layout build on ASAP7, outside CI. The whole build is past
-# what routes here, so its largest units are laid out one by one.
-PNR_UNITS ?= au_tag_pipe au_data_array au_mshr au_axi_port au_req_arb au_evict au_host_agent
+# what routes here, and so are its port (83,558 cells), data array (58,351)
+# and eviction buffer (43,970), so the next largest units are laid out one
+# by one.
+PNR_UNITS ?= au_host_agent au_mshr au_tag_pipe au_req_arb
 PNR_DIR    = $(abspath $(BUILD_DIR)/pnr)
 PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
   WORK_HOME=$(PNR_DIR) NUM_CORES=$(NUM_CORES)

@@ -136,6 +136,17 @@ and `make synth` synthesizes both builds with the OpenROAD flow on ASAP7
 and times them (it needs `FLOW_HOME`; `make synth-large UNIT=<module>` runs
 one unit at full size, see Synthesis and timing in the documents).
 
+`make pnr` lays out the layout configuration (`AuCfgPnr` in `au_pkg`,
+every unit and feature at the smallest sizes its parameters allow) with the
+stock OpenROAD flow on ASAP7, reusing the synthesis flow configuration and
+constraints. That configuration is far past the 40,000 cells that route
+here in about two hours, and so are its accelerator port, data array and
+eviction buffer on their own. `make pnr` therefore lays out the other large
+units one by one, each as the top with the same configuration and
+constraints. `make pnr-synth` synthesizes the whole layout configuration,
+and `make gate-sim` and `make gate-reset` run a top-level test and a reset
+check on its netlist (see Layout in the synthesis document).
+
 ## Measured results
 
 Measured by the top-level tests named below, against the testbench host
