@@ -168,7 +168,7 @@ $(GATE_DIR)/$(GATE_VARIANT).v: $(GATE_SYNTH)
 	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "$(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
 	  read_verilog -sv -lib dv/gate/au_gate_macros.sv; read_verilog $(GATE_SYNTH); \
 	  hierarchy -top au_dcoh; flatten -noscopeinfo; select -assert-none t:*_ASAP7_75t_*; \
-	  opt_clean; stat; write_verilog -noattr $@"
+	  opt_clean -purge; stat; write_verilog -noattr $@"
 
 # Run top-level tests on the netlist in Verilator
 gate-sim: $(GATE_DIR)/$(GATE_VARIANT).v
