@@ -15,12 +15,11 @@ Features not built
 
    * - Feature
      - State
-   * - Coverage, formal and layout
+   * - Coverage and formal
      - Not built. Every unit now runs at the top level, so the coverage
        target (90% of lines and branches, with the test plan's cover
        points) and the formal target (SymbiYosys proofs at small sizes)
-       are due in CI, and ``make pnr`` is due for a release. None of the
-       three exists yet.
+       are due in CI. Neither exists yet.
    * - Synthesis of the whole block
      - The large block has no figure: earlier whole-block runs did not
        finish on a shared machine, and a flat run of the small build ran
@@ -83,6 +82,31 @@ Targets not measured
        it with the flow's area script
        (``make synth-large UNIT=au_mshr ABC_AREA=1``), because ABC's speed
        script did not finish on it.
+
+Layout
+------
+
+The layout requirement (every net routed, no router DRC violation, no
+negative setup or hold slack at the slow and fast corners) is judged on the
+units that ``make pnr`` lays out one by one, because the whole layout
+configuration cannot be laid out here. See Layout in the synthesis
+document for the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Whole layout configuration
+     - Not laid out. It synthesizes to 355,933 cells with the area script
+       (``make pnr-synth ABC_AREA=1``), about nine times what routes here in
+       two hours. The run with the speed script was stopped in ABC after
+       35 minutes.
+   * - ``au_axi_port``, ``au_data_array``, ``au_evict``
+     - Not laid out. At the layout sizes they synthesize to 83,558, 58,351
+       and 43,970 cells (``make pnr-au_<unit>``, stopped after synthesis).
+       Their widths follow the 512-bit line, which no parameter reduces.
 
 Weaknesses
 ----------

@@ -337,3 +337,114 @@ late its drivers are and how early ``issue_o`` must arrive.
        applied, so the select and the decode start at flops. ``head_o`` is
        unchanged cycle for cycle, and the 68 phases of the port unit bench
        end on the same cycles as before.
+
+Layout
+------
+
+The layout runs the stock OpenROAD flow on ASAP7 through floorplan,
+placement, clock tree synthesis, global and detailed routing and the final
+report, on the layout configuration ``AuCfgPnr`` of ``au_pkg``. The define
+``AU_BUILD_PNR`` selects it as the default configuration, as
+``AU_BUILD_SMALL`` selects the small build. Every unit and feature of the
+block is present, at the smallest sizes its parameters allow.
+
+.. list-table:: Layout configuration
+   :header-rows: 1
+
+   * - Parameter
+     - Layout
+     - Small build
+   * - Ways, sets (capacity)
+     - 2, 64 (8 KiB)
+     - 8, 512 (256 KiB)
+   * - Ports, port width
+     - 1, 256 bits
+     - 1, 256 bits
+   * - MSHRs, merges per MSHR
+     - 4, 2
+     - 64, 8
+   * - Eviction entries (of which kept for device memory)
+     - 4 (2)
+     - 8 (2)
+   * - Data banks
+     - 2
+     - 4
+   * - Reorder slots, write buffer slots, replay slots
+     - 8, 8, 4
+     - 64, 32, 16
+   * - Snoop trackers (H2D request credits), H2D response and data credits
+     - 2, 4, 4
+     - 8, 16, 16
+   * - Home trackers (M2S request credits), M2S request-with-data credits
+     - 2, 2
+     - 16, 8
+   * - Bias table granules
+     - 256
+     - 16,384
+   * - Memory write slots
+     - 4
+     - 16
+
+Arrays over 4,096 bits are built from the platform's macros, as in
+synthesis. ``syn/pnr/config.mk`` includes ``syn/config.mk`` and uses the
+same constraint file, so the clocks (450 MHz core, 100 MHz APB), the
+separate minimum and maximum delays on every port and the corners
+(``CORNERS = WC BC``) are those of synthesis. It adds the define, a core
+utilization of 30%, a placement density of 0.55, and a margin of 20 ps for
+the flow's setup and hold repair.
+
+You can run the layout with the following targets. Each run writes the flow's
+folders under ``build/pnr/`` in a variant named after its top module.
+
+.. code-block:: sh
+
+   make pnr                       # every unit in PNR_UNITS, one after another
+   make pnr-au_tag_pipe           # one unit as the top
+   make pnr-synth                 # synthesize the whole layout configuration
+   make pnr NUM_CORES=3           # threads of each flow step (3 by default)
+
+After the final report, ``syn/pnr_corners.tcl`` loads the finished layout
+with its extracted parasitics, counts the signal and clock nets and those
+with routed wires, and writes the worst setup and hold slack of each corner
+to ``au_corners.rpt``, with recovery and removal checks included.
+``syn/pnr_report.py`` then prints the summary. It reads the router's last
+violation count from its log and checks it against the violations listed in
+``5_route_drc.rpt``. It fails when a report is missing or holds a line it
+cannot parse, and it fails the run when a net is left unrouted, a DRC
+violation remains or a slack is negative at either corner.
+
+Gate-level checks
+-----------------
+
+Two checks run on the synthesized netlist of the whole layout configuration
+(``make pnr-synth``), outside CI.
+
+.. code-block:: sh
+
+   make gate-sim                          # top-level tests on the netlist
+   make gate-sim GATE_TESTS="core_reset"  # other tests
+   make gate-reset                        # reset from unknown values
+   make gate-sim GATE_VARIANT=au_dcoh_area  # the netlist of ABC_AREA=1
+
+``make gate-sim`` flattens the netlist in Yosys, with each cell's function
+read from the slow-corner Liberty files, and runs the named top-level tests
+(``directed_read_write`` by default) on it in Verilator through
+``dv/run_top.sh --build gate``. The RAM macros are simulated by the models
+in ``dv/gate/au_gate_macros.sv``. A one-port macro returns the old contents
+of the addressed word on every enabled access, and a register file returns
+the old contents when a word is read and written on the same edge, as the
+wrappers' behavioural models do. The netlist has no configuration
+parameter, so the testbench is built with ``AU_BUILD_PNR`` and the parameter
+it passes is ignored. The testbench backdoor into the RAM models is left
+out of this build, so the error-injection tests cannot run on it.
+
+``make gate-reset`` simulates the netlist in Icarus with the platform's
+cell models (``*RVT*.v`` and ``empty.v``) and the same macro models. Every
+flop and macro word starts unknown. Valid, ready, credit, select and enable
+inputs are held low, every other input is unknown, and both resets are held
+for 16 core cycles with both clocks running. For the 400 core cycles after
+the resets are released, every valid, ready, credit and response output of
+every port (the AXI ``bresp`` and ``rresp`` fields, ``pslverr_o``) and
+``irq_o`` must be known on every core clock edge. The check runs once
+without reset first, and that run must see unknown outputs, which shows
+that the check can fail.
