@@ -107,6 +107,14 @@ document for the figures.
      - Not laid out. At the layout sizes they synthesize to 83,558, 58,351
        and 43,970 cells (``make pnr-au_<unit>``, stopped after synthesis).
        Their widths follow the 512-bit line, which no parameter reduces.
+   * - ``au_host_agent``, ``au_mshr``, ``au_req_arb``
+     - Not finished. The layouts (``make pnr``) had got through clock tree
+       synthesis, and the arbiter into detailed routing, when this was
+       written, so no unit has a figure for routed nets, router DRC or
+       slack at either corner yet. The MSHR file needed a second attempt
+       with no hold margin (``HOLD_SLACK_MARGIN=0``), because the first
+       stopped at the flow's limit on hold buffers with -33.9 ps of hold
+       slack at the fast corner.
 
 Weaknesses
 ----------

@@ -413,6 +413,87 @@ violation count from its log and checks it against the violations listed in
 cannot parse, and it fails the run when a net is left unrouted, a DRC
 violation remains or a slack is negative at either corner.
 
+Layout results
+--------------
+
+The whole layout configuration synthesizes to 355,933 cells with the
+flow's area script (``make pnr-synth ABC_AREA=1``), of which 72 are macros
+(48 ``fakeram7_64x25``, 18 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``),
+with 55,490 µm² of cell area. About 30,000 cells route here in an hour, so
+the whole configuration cannot be laid out within two hours, and
+``make pnr`` lays out units one by one. Three units are too large for that
+as well, because their widths follow the 512-bit line and no parameter
+reduces them. Their cell counts were read from the flow's synthesis of each
+unit (``make pnr-<unit>``, stopped after synthesis).
+
+.. list-table:: Units at the layout sizes
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Laid out
+   * - ``au_axi_port``
+     - 83,558
+     - No
+   * - ``au_data_array``
+     - 58,351 (48 macros)
+     - No
+   * - ``au_evict``
+     - 43,970
+     - No
+   * - ``au_host_agent``
+     - 22,597
+     - See below
+   * - ``au_mshr``
+     - 17,676
+     - See below
+   * - ``au_req_arb``
+     - 5,260
+     - See below
+
+The three smaller units were laid out with ``make pnr`` (``NUM_CORES=3``),
+two at a time, on a machine shared with other synthesis and simulation
+runs at a load of about 20. Each unit's data inputs mostly enter flops
+directly, and the minimum input delay (5% of the period, 111 ps) is less
+than the clock tree's insertion delay at the fast corner, so after clock
+tree synthesis between 202 (arbiter) and 2,490 (host agent) endpoints
+failed hold by up to 168 ps. The flow's repair fixed them with hold
+buffers. In the whole block these inputs come from flops on the same
+clock tree, so the buffers are an artefact of laying out a unit alone.
+
+.. list-table:: Unit layouts
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - Result
+   * - ``au_host_agent``
+     - ``make pnr-au_host_agent``
+     - Clock tree synthesis met setup and repaired hold with 5,167 buffers
+       (+11.2% area) to the 20 ps margin. Global routing had not finished
+       when this was written, 40 minutes after it started, so the layout
+       has no routed figure yet.
+   * - ``au_mshr``
+     - ``make pnr-au_mshr``, then ``make pnr-au_mshr HOLD_SLACK_MARGIN=0``
+     - The first run placed the pins two tracks apart and failed pin
+       placement (4,033 pins for 3,732 positions), so pins are now placed
+       one track apart. The second stopped in clock tree synthesis at the
+       flow's limit on inserted buffers (4,297 hold buffers, worst hold
+       slack -33.9 ps at the fast corner, before routing). The third, with
+       no hold margin, repaired hold with 3,626 buffers (+9.9% area, worst
+       hold slack +0.03 ps) and had not finished global routing when this
+       was written.
+   * - ``au_req_arb``
+     - ``make pnr-au_req_arb``
+     - Clock tree synthesis repaired hold with 161 buffers, and the
+       repair after global routing fixed the two setup endpoints that
+       failed (``issue_o``). Detailed routing had not finished when this
+       was written.
+
+None of the three has a routed figure yet, so the layout requirement is
+not shown on any unit (see the known issues). The runs were left going in
+``build/pnr/``.
+
 Gate-level checks
 -----------------
 
@@ -448,3 +529,24 @@ every port (the AXI ``bresp`` and ``rresp`` fields, ``pslverr_o``) and
 ``irq_o`` must be known on every core clock edge. The check runs once
 without reset first, and that run must see unknown outputs, which shows
 that the check can fail.
+
+The layout configuration passes ``directed_read_write``, ``random_one_port``,
+``core_reset`` and ``evictions`` (seed 1) in RTL simulation
+(``dv/run_top.sh --build pnr <tests>``), which has no test list of its own.
+
+.. list-table:: Gate-level results, netlist of ``make pnr-synth ABC_AREA=1``
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - ``make gate-reset GATE_VARIANT=au_dcoh_area``
+     - Passed. The 30 control outputs were known on every one of the 400
+       core cycles after reset. The run without reset saw 12,000 unknown
+       samples (every output on every cycle). Icarus cannot model the
+       timing checks in the flops' specify blocks and warns about them,
+       which does not affect a simulation without delays.
+   * - ``make gate-sim GATE_VARIANT=au_dcoh_area``
+     - Not finished. The flattened netlist has 865,079 Yosys gates.
+       Verilator took 890 s and 4.5 GB to translate it, and the C++
+       compile had not finished when this was written, so
+       ``directed_read_write`` has not run on the netlist yet.
