@@ -546,7 +546,11 @@ The layout configuration passes ``directed_read_write``, ``random_one_port``,
        timing checks in the flops' specify blocks and warns about them,
        which does not affect a simulation without delays.
    * - ``make gate-sim GATE_VARIANT=au_dcoh_area``
-     - Not finished. The flattened netlist has 865,079 Yosys gates.
-       Verilator took 890 s and 4.5 GB to translate it, and the C++
-       compile had not finished when this was written, so
-       ``directed_read_write`` has not run on the netlist yet.
+     - ``directed_read_write`` passed (seed 1, 2,187 cycles, 17 s), with
+       every flop of the netlist starting from a random value. The
+       flattened netlist has 865,079 Yosys gates. Verilator took 890 s and
+       4.5 GB to translate it. The C++ compile of the make target (``-O1``,
+       two jobs) was stopped after 24 of 153 files because it would not
+       have ended in time, and the same build folder was compiled at
+       ``-O0`` (``VERILATOR_OPT=-O0`` gives the same) and the test run by
+       hand with the arguments ``dv/run_top.sh`` uses.
