@@ -470,9 +470,12 @@ clock tree, so the buffers are an artefact of laying out a unit alone.
    * - ``au_host_agent``
      - ``make pnr-au_host_agent``
      - Clock tree synthesis met setup and repaired hold with 5,167 buffers
-       (+11.2% area) to the 20 ps margin. Global routing had not finished
-       when this was written, 40 minutes after it started, so the layout
-       has no routed figure yet.
+       (+11.2% area) to the 20 ps margin. Global routing took 62 minutes
+       (1.0 GB peak), most of it in pin access, and left 242,617 µm of
+       wire. With parasitics estimated from the global routes, the repair
+       found no setup or hold violation, and the worst setup slack was
+       +131.3 ps. Detailed routing had only started when this was
+       written.
    * - ``au_mshr``
      - ``make pnr-au_mshr``, then ``make pnr-au_mshr HOLD_SLACK_MARGIN=0``
      - The first run placed the pins two tracks apart and failed pin
@@ -485,10 +488,12 @@ clock tree, so the buffers are an artefact of laying out a unit alone.
        was written.
    * - ``au_req_arb``
      - ``make pnr-au_req_arb``
-     - Clock tree synthesis repaired hold with 161 buffers, and the
-       repair after global routing fixed the two setup endpoints that
-       failed (``issue_o``). Detailed routing had not finished when this
-       was written.
+     - Clock tree synthesis repaired hold with 161 buffers. The repair
+       after global routing fixed the two setup endpoints that failed
+       (``issue_o``) and found no hold violation, leaving +22.0 ps of
+       setup slack with estimated parasitics. Detailed routing was in its
+       first iteration, with 711 violations at 70% of it, 25 minutes in,
+       when this was written.
 
 None of the three has a routed figure yet, so the layout requirement is
 not shown on any unit (see the known issues). The runs were left going in
@@ -546,11 +551,13 @@ The layout configuration passes ``directed_read_write``, ``random_one_port``,
        timing checks in the flops' specify blocks and warns about them,
        which does not affect a simulation without delays.
    * - ``make gate-sim GATE_VARIANT=au_dcoh_area``
-     - ``directed_read_write`` passed (seed 1, 2,187 cycles, 17 s), with
+     - ``directed_read_write`` passed (seed 1, 2,187 cycles, 17 s), and
+       so did ``core_reset`` (seed 1, 10,892 cycles, 75 s), with
        every flop of the netlist starting from a random value. The
        flattened netlist has 865,079 Yosys gates. Verilator took 890 s and
        4.5 GB to translate it. The C++ compile of the make target (``-O1``,
        two jobs) was stopped after 24 of 153 files because it would not
        have ended in time, and the same build folder was compiled at
        ``-O0`` (``VERILATOR_OPT=-O0`` gives the same) and the test run by
-       hand with the arguments ``dv/run_top.sh`` uses.
+       hand with the arguments ``dv/run_top.sh`` uses. Each test ran
+       once.
