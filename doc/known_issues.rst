@@ -100,7 +100,7 @@ document for the figures.
      - State
    * - Whole layout configuration
      - Not laid out. It synthesizes to 355,933 cells with the area script
-       (``make pnr-synth ABC_AREA=1``), about nine times what routes here in
+       (``make pnr-synth ABC_AREA=1``), about six times what routes here in
        two hours. The run with the speed script was stopped in ABC after
        35 minutes.
    * - ``au_axi_port``, ``au_data_array``, ``au_evict``
@@ -108,10 +108,10 @@ document for the figures.
        and 43,970 cells (``make pnr-au_<unit>``, stopped after synthesis).
        Their widths follow the 512-bit line, which no parameter reduces.
    * - ``au_host_agent``, ``au_mshr``, ``au_req_arb``
-     - Not finished. The layouts (``make pnr``) had got through clock tree
-       synthesis, and the arbiter into detailed routing, when this was
-       written, so no unit has a figure for routed nets, router DRC or
-       slack at either corner yet. The MSHR file needed a second attempt
+     - Not finished. When this was written the host agent and the arbiter
+       were in detailed routing and the MSHR file in global routing
+       (``make pnr``), so no unit has a figure for routed nets, router DRC
+       or slack at either corner yet. The MSHR file needed a second attempt
        with no hold margin (``HOLD_SLACK_MARGIN=0``), because the first
        stopped at the flow's limit on hold buffers with -33.9 ps of hold
        slack at the fast corner.
