@@ -39,6 +39,7 @@ if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   puts $out "parasitics placement"
 }
 set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
 
 # Report the worst slack of each corner, resets included
 foreach name $::env(CORNERS) {
