@@ -469,8 +469,10 @@ clock tree, so the buffers are an artefact of laying out a unit alone.
      - Result
    * - ``au_host_agent``
      - ``make pnr-au_host_agent``
-     - Clock tree synthesis met setup and repaired hold with 5,167 buffers
-       (+11.2% area) to the 20 ps margin. Global routing took 62 minutes
+     - Its pins were placed two tracks apart, before the change described
+       for the MSHR file. Clock tree synthesis met setup and repaired hold
+       with 5,167 buffers (+11.2% area) to the 20 ps margin. Global
+       routing took 62 minutes
        (1.0 GB peak), most of it in pin access, and left 242,617 µm of
        wire. With parasitics estimated from the global routes, the repair
        found no setup or hold violation, and the worst setup slack was
