@@ -136,3 +136,66 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Layout of the layout build on ASAP7, outside CI. The whole build is past
+# what routes here, and so are its port (83,558 cells), data array (58,351)
+# and eviction buffer (43,970), so the next largest units are laid out one
+# by one.
+PNR_UNITS ?= au_host_agent au_mshr au_tag_pipe au_req_arb
+PNR_DIR    = $(abspath $(BUILD_DIR)/pnr)
+PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+  WORK_HOME=$(PNR_DIR) NUM_CORES=$(NUM_CORES)
+PNR_LOGS   = $(PNR_DIR)/logs/asap7/aurochs_dcoh_pnr
+
+.PHONY: pnr pnr-synth gate-sim gate-reset
+# Lay out the units one after another, because each takes several GB
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; exit $$status
+
+# Synthesize the whole layout build, for its cell count and the gate-level checks
+# (with ABC_AREA=1, the flow's area script, in the variant au_dcoh_area)
+PNR_SYNTH_VARIANT = au_dcoh$(if $(filter 1,$(ABC_AREA)),_area)
+
+pnr-synth:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	TMPDIR=/tmp $(PNR_FLOW) AU_TOP=au_dcoh FLOW_VARIANT=$(PNR_SYNTH_VARIANT) synth
+	python3 syn/pnr_report.py --synth $(PNR_DIR) $(PNR_SYNTH_VARIANT)
+
+# Lay out one unit of the layout build and report it at both corners
+pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@echo "pnr: $*"
+	TMPDIR=/tmp $(PNR_FLOW) AU_TOP=$* FLOW_VARIANT=$* $(PNR_LOGS)/$*/6_report.log
+	TMPDIR=/tmp $(PNR_FLOW) AU_TOP=$* FLOW_VARIANT=$* RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
+	  RUN_LOG_NAME_STEM=au_corners run
+	python3 syn/pnr_report.py $(PNR_DIR) $*
+
+# Gate-level checks of the layout build's synthesized netlist, outside CI
+GATE_DIR     = $(abspath $(BUILD_DIR)/gate)
+GATE_VARIANT ?= au_dcoh
+GATE_SYNTH   = $(PNR_DIR)/results/asap7/aurochs_dcoh_pnr/$(GATE_VARIANT)/1_2_yosys.v
+GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
+GATE_TESTS  ?= directed_read_write
+
+# Flatten the netlist to Yosys gates, with the cells' functions from Liberty
+$(GATE_DIR)/$(GATE_VARIANT).v: $(GATE_SYNTH)
+	@mkdir -p $(GATE_DIR)
+	@echo "gate: flatten $(GATE_SYNTH)"
+	TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "$(foreach lib,$(GATE_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  read_verilog -sv -lib dv/gate/au_gate_macros.sv; read_verilog $(GATE_SYNTH); \
+	  hierarchy -top au_dcoh; flatten -noscopeinfo; select -assert-none t:*_ASAP7_75t_*; \
+	  opt_clean -purge; stat; write_verilog -noattr $@"
+
+# Run top-level tests on the netlist in Verilator
+gate-sim: $(GATE_DIR)/$(GATE_VARIANT).v
+	+GATE_NETLIST=$< BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build gate $(GATE_TESTS)
+
+# Start the netlist from unknown values in Icarus and check its control outputs after reset
+gate-reset:
+	python3 dv/gate/reset_check.py --netlist $(GATE_SYNTH) --cells $(GATE_CELLS) \
+	  --macros dv/gate/au_gate_macros.sv --out $(GATE_DIR)/reset_$(GATE_VARIANT) --no-reset
+	python3 dv/gate/reset_check.py --netlist $(GATE_SYNTH) --cells $(GATE_CELLS) \
+	  --macros dv/gate/au_gate_macros.sv --out $(GATE_DIR)/reset_$(GATE_VARIANT)

@@ -15,11 +15,10 @@ Features not built
 
    * - Feature
      - State
-   * - Coverage and layout
+   * - Coverage
      - Not built. Every unit now runs at the top level, so the coverage
        target (90% of lines and branches, with the test plan's cover
-       points) is due in CI, and ``make pnr`` is due for a release. Neither
-       exists yet.
+       points) is due in CI.
    * - Formal proof of the reorder buffer
      - ``make formal`` proves the reorder buffer's order tracker, to a
        bounded depth, rather than the whole buffer (see Formal proofs).
@@ -97,6 +96,39 @@ Targets not measured
        figure. The small
        build's MSHR file meets it with the speed script
        (``make synth-small UNIT=au_mshr NUM_CORES=2``, +58.5 ps).
+
+Layout
+------
+
+The layout requirement (every net routed, no router DRC violation, no
+negative setup or hold slack at the slow and fast corners) is judged on the
+units that ``make pnr`` lays out one by one, because the whole layout
+configuration cannot be laid out here. See Layout in the synthesis
+document for the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Whole layout configuration
+     - Not laid out. It synthesizes to 355,933 cells with the area script
+       (``make pnr-synth ABC_AREA=1``), about six times what routes here in
+       two hours. The run with the speed script was stopped in ABC after
+       35 minutes.
+   * - ``au_axi_port``, ``au_data_array``, ``au_evict``
+     - Not laid out. At the layout sizes they synthesize to 83,558, 58,351
+       and 43,970 cells (``make pnr-au_<unit>``, stopped after synthesis).
+       Their widths follow the 512-bit line, which no parameter reduces.
+   * - ``au_host_agent``, ``au_mshr``, ``au_req_arb``
+     - Not finished. When this was written the host agent and the arbiter
+       were in detailed routing and the MSHR file in global routing
+       (``make pnr``), so no unit has a figure for routed nets, router DRC
+       or slack at either corner yet. The MSHR file needed a second attempt
+       with no hold margin (``HOLD_SLACK_MARGIN=0``), because the first
+       stopped at the flow's limit on hold buffers with -33.9 ps of hold
+       slack at the fast corner.
 
 Weaknesses
 ----------

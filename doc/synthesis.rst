@@ -370,3 +370,229 @@ late its drivers are and how early ``issue_o`` must arrive.
        applied, so the select and the decode start at flops. ``head_o`` is
        unchanged cycle for cycle, and the 68 phases of the port unit bench
        end on the same cycles as before.
+
+Layout
+------
+
+The layout runs the stock OpenROAD flow on ASAP7 through floorplan,
+placement, clock tree synthesis, global and detailed routing and the final
+report, on the layout configuration ``AuCfgPnr`` of ``au_pkg``. The define
+``AU_BUILD_PNR`` selects it as the default configuration, as
+``AU_BUILD_SMALL`` selects the small build. Every unit and feature of the
+block is present, at the smallest sizes its parameters allow.
+
+.. list-table:: Layout configuration
+   :header-rows: 1
+
+   * - Parameter
+     - Layout
+     - Small build
+   * - Ways, sets (capacity)
+     - 2, 64 (8 KiB)
+     - 8, 512 (256 KiB)
+   * - Ports, port width
+     - 1, 256 bits
+     - 1, 256 bits
+   * - MSHRs, merges per MSHR
+     - 4, 2
+     - 64, 8
+   * - Eviction entries (of which kept for device memory)
+     - 4 (2)
+     - 8 (2)
+   * - Data banks
+     - 2
+     - 4
+   * - Reorder slots, write buffer slots, replay slots
+     - 8, 8, 4
+     - 64, 32, 16
+   * - Snoop trackers (H2D request credits), H2D response and data credits
+     - 2, 4, 4
+     - 8, 16, 16
+   * - Home trackers (M2S request credits), M2S request-with-data credits
+     - 2, 2
+     - 16, 8
+   * - Bias table granules
+     - 256
+     - 16,384
+   * - Memory write slots
+     - 4
+     - 16
+
+Arrays over 4,096 bits are built from the platform's macros, as in
+synthesis. ``syn/pnr/config.mk`` includes ``syn/config.mk`` and uses the
+same constraint file, so the clocks (450 MHz core, 100 MHz APB), the
+separate minimum and maximum delays on every port and the corners
+(``CORNERS = WC BC``) are those of synthesis. It adds the define, a core
+utilization of 30%, a placement density of 0.55, and a margin of 20 ps for
+the flow's setup and hold repair.
+
+You can run the layout with the following targets. Each run writes the flow's
+folders under ``build/pnr/`` in a variant named after its top module.
+
+.. code-block:: sh
+
+   make pnr                       # every unit in PNR_UNITS, one after another
+   make pnr-au_tag_pipe           # one unit as the top
+   make pnr-synth                 # synthesize the whole layout configuration
+   make pnr NUM_CORES=3           # threads of each flow step (3 by default)
+
+After the final report, ``syn/pnr_corners.tcl`` loads the finished layout
+with its extracted parasitics, counts the signal and clock nets and those
+with routed wires, and writes the worst setup and hold slack of each corner
+to ``au_corners.rpt``, with recovery and removal checks included.
+``syn/pnr_report.py`` then prints the summary. It reads the router's last
+violation count from its log and checks it against the violations listed in
+``5_route_drc.rpt``. It fails when a report is missing or holds a line it
+cannot parse, and it fails the run when a net is left unrouted, a DRC
+violation remains or a slack is negative at either corner.
+
+Layout results
+--------------
+
+The whole layout configuration synthesizes to 355,933 cells with the
+flow's area script (``make pnr-synth ABC_AREA=1``), of which 72 are macros
+(48 ``fakeram7_64x25``, 18 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``),
+with 55,490 µm² of cell area. About 30,000 cells route here in an hour, so
+the whole configuration cannot be laid out within two hours, and
+``make pnr`` lays out units one by one. Three units are too large for that
+as well, because their widths follow the 512-bit line and no parameter
+reduces them. Their cell counts were read from the flow's synthesis of each
+unit (``make pnr-<unit>``, stopped after synthesis).
+
+.. list-table:: Units at the layout sizes
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Laid out
+   * - ``au_axi_port``
+     - 83,558
+     - No
+   * - ``au_data_array``
+     - 58,351 (48 macros)
+     - No
+   * - ``au_evict``
+     - 43,970
+     - No
+   * - ``au_host_agent``
+     - 22,597
+     - See below
+   * - ``au_mshr``
+     - 17,676
+     - See below
+   * - ``au_req_arb``
+     - 5,260
+     - See below
+
+The three smaller units were laid out with ``make pnr`` (``NUM_CORES=3``),
+two at a time, on a machine shared with other synthesis and simulation
+runs at a load of about 20. Each unit's data inputs mostly enter flops
+directly, and the minimum input delay (5% of the period, 111 ps) is less
+than the clock tree's insertion delay at the fast corner, so after clock
+tree synthesis between 202 (arbiter) and 2,490 (host agent) endpoints
+failed hold by up to 168 ps. The flow's repair fixed them with hold
+buffers. In the whole block these inputs come from flops on the same
+clock tree, so the buffers are an artefact of laying out a unit alone.
+
+.. list-table:: Unit layouts
+   :header-rows: 1
+
+   * - Unit
+     - Run
+     - Result
+   * - ``au_host_agent``
+     - ``make pnr-au_host_agent``
+     - Its pins were placed two tracks apart, before the change described
+       for the MSHR file. Clock tree synthesis met setup and repaired hold
+       with 5,167 buffers (+11.2% area) to the 20 ps margin. Global
+       routing took 62 minutes
+       (1.0 GB peak), most of it in pin access, and left 242,617 µm of
+       wire. With parasitics estimated from the global routes, the repair
+       found no setup or hold violation, and the worst setup slack was
+       +131.3 ps. Detailed routing had only started when this was
+       written.
+   * - ``au_mshr``
+     - ``make pnr-au_mshr``, then ``make pnr-au_mshr HOLD_SLACK_MARGIN=0``
+     - The first run placed the pins two tracks apart and failed pin
+       placement (4,033 pins for 3,732 positions), so pins are now placed
+       one track apart. The second stopped in clock tree synthesis at the
+       flow's limit on inserted buffers (4,297 hold buffers, worst hold
+       slack -33.9 ps at the fast corner, before routing). The third, with
+       no hold margin, repaired hold with 3,626 buffers (+9.9% area, worst
+       hold slack +0.03 ps) and had not finished global routing when this
+       was written.
+   * - ``au_req_arb``
+     - ``make pnr-au_req_arb``
+     - Clock tree synthesis repaired hold with 161 buffers. The repair
+       after global routing fixed the two setup endpoints that failed
+       (``issue_o``) and found no hold violation, leaving +22.0 ps of
+       setup slack with estimated parasitics. Detailed routing was in its
+       first iteration, with 711 violations at 70% of it, 25 minutes in,
+       when this was written.
+
+None of the three has a routed figure yet, so the layout requirement is
+not shown on any unit (see the known issues). The runs were left going in
+``build/pnr/``.
+
+Gate-level checks
+-----------------
+
+Two checks run on the synthesized netlist of the whole layout configuration
+(``make pnr-synth``), outside CI.
+
+.. code-block:: sh
+
+   make gate-sim                          # top-level tests on the netlist
+   make gate-sim GATE_TESTS="core_reset"  # other tests
+   make gate-reset                        # reset from unknown values
+   make gate-sim GATE_VARIANT=au_dcoh_area  # the netlist of ABC_AREA=1
+
+``make gate-sim`` flattens the netlist in Yosys, with each cell's function
+read from the slow-corner Liberty files, and runs the named top-level tests
+(``directed_read_write`` by default) on it in Verilator through
+``dv/run_top.sh --build gate``. The RAM macros are simulated by the models
+in ``dv/gate/au_gate_macros.sv``. A one-port macro returns the old contents
+of the addressed word on every enabled access, and a register file returns
+the old contents when a word is read and written on the same edge, as the
+wrappers' behavioural models do. The netlist has no configuration
+parameter, so the testbench is built with ``AU_BUILD_PNR`` and the parameter
+it passes is ignored. The testbench backdoor into the RAM models is left
+out of this build, so the error-injection tests cannot run on it.
+
+``make gate-reset`` simulates the netlist in Icarus with the platform's
+cell models (``*RVT*.v`` and ``empty.v``) and the same macro models. Every
+flop and macro word starts unknown. Valid, ready, credit, select and enable
+inputs are held low, every other input is unknown, and both resets are held
+for 16 core cycles with both clocks running. For the 400 core cycles after
+the resets are released, every valid, ready, credit and response output of
+every port (the AXI ``bresp`` and ``rresp`` fields, ``pslverr_o``) and
+``irq_o`` must be known on every core clock edge. The check runs once
+without reset first, and that run must see unknown outputs, which shows
+that the check can fail.
+
+The layout configuration passes ``directed_read_write``, ``random_one_port``,
+``core_reset`` and ``evictions`` (seed 1) in RTL simulation
+(``dv/run_top.sh --build pnr <tests>``), which has no test list of its own.
+
+.. list-table:: Gate-level results, netlist of ``make pnr-synth ABC_AREA=1``
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - ``make gate-reset GATE_VARIANT=au_dcoh_area``
+     - Passed. The 30 control outputs were known on every one of the 400
+       core cycles after reset. The run without reset saw 12,000 unknown
+       samples (every output on every cycle). Icarus cannot model the
+       timing checks in the flops' specify blocks and warns about them,
+       which does not affect a simulation without delays.
+   * - ``make gate-sim GATE_VARIANT=au_dcoh_area``
+     - ``directed_read_write`` passed (seed 1, 2,187 cycles, 17 s), and
+       so did ``core_reset`` (seed 1, 10,892 cycles, 75 s), with
+       every flop of the netlist starting from a random value. The
+       flattened netlist has 865,079 Yosys gates. Verilator took 890 s and
+       4.5 GB to translate it. The C++ compile of the make target (``-O1``,
+       two jobs) was stopped after 24 of 153 files because it would not
+       have ended in time, and the same build folder was compiled at
+       ``-O0`` (``VERILATOR_OPT=-O0`` gives the same) and the test run by
+       hand with the arguments ``dv/run_top.sh`` uses. Each test ran
+       once.
