@@ -89,27 +89,75 @@ mutants: unit
 	+UNIT_ORDER="$(UNIT_ORDER)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
 
 # Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
-SYNTH_BUILDS ?= large small
-NUM_CORES    ?= 3
-SYNTH_DIR     = $(abspath $(BUILD_DIR)/synth)
+SYNTH_BUILDS  ?= large small
+SYNTH_JOBS    ?= 3
+NUM_CORES     ?= 2
+SYNTH_DIR      = $(abspath $(BUILD_DIR)/synth)
+SYNTH_RESULTS  = $(SYNTH_DIR)/results/asap7/aurochs_dcoh
 # Run the flow serially. Its rule for the Yosys netlist names two targets, so
 # under -j it starts two identical Yosys runs on the same files.
-SYNTH_FLOW    = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+SYNTH_FLOW     = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYNTH_DIR) NUM_CORES=$(NUM_CORES)
 
-synth: $(addprefix synth-,$(SYNTH_BUILDS))
+# Modules synthesized on their own in a whole-block run, the longest first:
+# every unit of au_dcoh, and the data banks below the data array
+SYNTH_SPLIT = au_mshr au_data_bank au_axi_port au_tag_pipe au_dm_home au_req_arb au_regs \
+  au_mem_port au_evict au_snoop au_bias au_host_agent au_walk au_maint au_data_array
+# Map these with the flow's area script, because the speed script does not
+# finish on the MSHR file's entry reads in a reasonable time
+SYNTH_AREA_MODULES ?= au_mshr
+SYNTH_SOURCES = $(shell cat rtl/au_common.f rtl/au_units.f | sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p') \
+  rtl/top/au_dcoh.sv $(wildcard rtl/include/*) syn/config.mk
+
+.PHONY: $(addprefix synth-block-,$(SYNTH_BUILDS))
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	+$(MAKE) -j$(SYNTH_JOBS) $(addprefix synth-block-,$(SYNTH_BUILDS))
 
 # Run one build, or one unit of it with UNIT=<module>
 synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@echo "synth: $* $(if $(UNIT),unit $(UNIT),whole block)"
-	TMPDIR=/tmp $(SYNTH_FLOW) AU_BUILD=$* AU_TOP=$(or $(UNIT),au_dcoh) \
-	  FLOW_VARIANT=$*$(if $(UNIT),_$(UNIT)) synth
+ifeq ($(UNIT),)
+	+$(MAKE) -j$(SYNTH_JOBS) synth-block-$*
+else
+	TMPDIR=/tmp $(SYNTH_FLOW) AU_BUILD=$* AU_TOP=$(UNIT) FLOW_VARIANT=$*_$(UNIT) synth
 	@echo "synth: timing $* $(UNIT)"
-	TMPDIR=/tmp $(SYNTH_FLOW) AU_BUILD=$* AU_TOP=$(or $(UNIT),au_dcoh) \
-	  FLOW_VARIANT=$*$(if $(UNIT),_$(UNIT)) RUN_SCRIPT=$(abspath syn/timing.tcl) \
-	  RUN_LOG_NAME_STEM=au_timing run
-	python3 syn/report.py $(SYNTH_DIR) $*$(if $(UNIT),_$(UNIT))
+	TMPDIR=/tmp $(SYNTH_FLOW) AU_BUILD=$* AU_TOP=$(UNIT) FLOW_VARIANT=$*_$(UNIT) \
+	  RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=au_timing run
+	python3 syn/report.py $(SYNTH_DIR) $*_$(UNIT)
+endif
+
+# Whole-block run of one build. The block is elaborated once, every split
+# module is cut out of that elaboration with the modules below it as black
+# boxes and synthesized as its own job, and the netlists are timed together.
+define synth_block
+$$(SYNTH_RESULTS)/$(1)_elab/1_1_yosys_canonicalize.rtlil: $$(SYNTH_SOURCES) rtl/au_$(1).f
+	@echo "synth: elaborating $(1)"
+	mkdir -p $$(SYNTH_DIR)
+	TMPDIR=/tmp $$(SYNTH_FLOW) AU_BUILD=$(1) AU_TOP=au_dcoh FLOW_VARIANT=$(1)_elab \
+	  do-yosys-canonicalize > $$(SYNTH_DIR)/$(1)_elab.log 2>&1 || { tail -20 $$(SYNTH_DIR)/$(1)_elab.log; exit 1; }
+
+$$(SYNTH_RESULTS)/$(1)_elab/split.txt: $$(SYNTH_RESULTS)/$(1)_elab/1_1_yosys_canonicalize.rtlil syn/split.py
+	python3 syn/split.py $$< "$$(SYNTH_SPLIT)" \
+	  "$$(SYNTH_RESULTS)/$(1)_split_%/1_1_yosys_canonicalize.rtlil" $$@
+
+$$(SYNTH_RESULTS)/$(1)_split_%/1_2_yosys.v: $$(SYNTH_RESULTS)/$(1)_elab/split.txt
+	@echo "synth: synthesizing $$* of $(1), log in $$(SYNTH_DIR)/$(1)_split_$$*.log"
+	TMPDIR=/tmp $$(SYNTH_FLOW) AU_BUILD=$(1) AU_TOP=$$* FLOW_VARIANT=$(1)_split_$$* \
+	  $$(if $$(filter $$*,$$(SYNTH_AREA_MODULES)),ABC_AREA=1) \
+	  do-yosys > $$(SYNTH_DIR)/$(1)_split_$$*.log 2>&1 || { tail -20 $$(SYNTH_DIR)/$(1)_split_$$*.log; exit 1; }
+	@echo "synth: $$* of $(1) done, $$$$(grep 'Elapsed time' $$(SYNTH_DIR)/$(1)_split_$$*.log | tail -1)"
+
+synth-block-$(1): $$(foreach module,$$(SYNTH_SPLIT) au_dcoh,$$(SYNTH_RESULTS)/$(1)_split_$$(module)/1_2_yosys.v)
+	@echo "synth: timing the whole $(1) block"
+	TMPDIR=/tmp $$(SYNTH_FLOW) AU_BUILD=$(1) AU_TOP=au_dcoh FLOW_VARIANT=$(1) \
+	  SYNTH_NETLIST_FILES="$$^" synth
+	TMPDIR=/tmp $$(SYNTH_FLOW) AU_BUILD=$(1) AU_TOP=au_dcoh FLOW_VARIANT=$(1) \
+	  RUN_SCRIPT=$$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=au_timing run
+	python3 syn/report.py $$(SYNTH_DIR) $(1) $(1)_elab
+endef
+$(foreach build,$(SYNTH_BUILDS),$(eval $(call synth_block,$(build))))
 
 # Protocol and pipeline models, outside CI
 model:

@@ -18,35 +18,64 @@ folder. Synthesis runs outside CI.
 
    make synth                          # large and small builds, whole block
    make synth-small                    # one build
-   make synth-large UNIT=au_tag_pipe   # one unit of a build at its full size
-   make synth NUM_CORES=8              # more threads for ABC (3 by default)
-   make synth-small SYNTH_HIERARCHICAL=1   # map each module on its own
+   make synth-large SYNTH_JOBS=2       # fewer Yosys jobs at a time (3 by default)
+   make synth-large UNIT=au_tag_pipe   # one unit at its default parameters
    make synth-large UNIT=au_mshr ABC_AREA=1   # the flow's shorter ABC script
 
 Each run writes the flow's folders under ``build/synth/`` (``logs``,
-``reports``, ``results``) in a variant named after the build, or after the
-build and the unit. It runs Yosys through the flow, then
-``syn/timing.tcl`` in OpenROAD on the synthesized netlist, then
-``syn/report.py``, which prints the summary. The summary fails when a report
-is missing or holds a line it cannot parse. The flow is run with ``-j1``
-because its rule for the Yosys netlist names two targets, and a parallel make
-would start two identical Yosys runs on the same files.
+``reports``, ``results``) in variants named after the build. The summary
+that ``syn/report.py`` prints at the end fails when a report is missing or
+holds a line it cannot parse. The flow itself is run with ``-j1``, because
+its rule for the Yosys netlist names two targets and a parallel make would
+start two identical Yosys runs on the same files. ``NUM_CORES`` (2 by
+default) sets the threads of OpenROAD.
 
-By default Yosys flattens the design and ABC maps it in one piece. With
-``SYNTH_HIERARCHICAL=1`` every module is kept and mapped on its own, which
-needs far less memory for the whole block. OpenROAD flattens such a netlist
-when the timing script loads it, with slashes between instance names, and the
-summary reads either kind. ``ABC_AREA=1`` selects the flow's area script
-(``strash``, ``dch``, ``map``) in place of its speed script, which repeats
-its restructuring and mapping steps five times. Both variables reach the flow
-unchanged, and a run with them writes the same variant folders as a run
-without them.
+Whole-block runs
+----------------
 
-A unit run takes the unit's module as the top (``DESIGN_NAME``) with its
-default configuration, which is the large build unless the build defines
-``AU_BUILD_SMALL``. Every port of the unit is then timed against the port
-delays of the constraint file, so a unit's port paths are a budget, not a
-result of the whole block.
+A flat Yosys run of the whole block does not finish on the development
+machine, so a whole-block run is split by unit and the pieces are put
+together for timing:
+
+#. The block is elaborated once, by the flow's own first step with
+   ``au_dcoh`` as the top (variant ``<build>_elab``). The slang front end
+   names the module of every instance after its path
+   (``au_tag_pipe$au_dcoh.u_tag_pipe``), so every unit carries exactly the
+   parameters it has inside the block.
+#. ``syn/split.py`` cuts every unit of ``au_dcoh`` and every data bank out
+   of that one elaboration. Each piece is named after its source module and
+   keeps the modules split out below it as black boxes with the same name,
+   so the top's black boxes and the unit netlists match by construction.
+   Instances with the same module share one netlist, that of the first
+   instance. The script fails if ``au_dcoh`` instantiates a unit that is
+   not in the split list of the Makefile (``SYNTH_SPLIT``).
+#. Every piece is synthesized by the flow's Yosys step as its own make job
+   (variant ``<build>_split_<module>``), ``SYNTH_JOBS`` of them at a time.
+   The top, ``au_dcoh``, is one of them, with every unit as a black box.
+   The MSHR file is mapped with the flow's area script
+   (``SYNTH_AREA_MODULES``), because the speed script does not finish on
+   its entry reads.
+#. The netlists are joined as the flow's netlist of the variant ``<build>``
+   (``SYNTH_NETLIST_FILES``). OpenROAD links them into one flat design, and
+   ``syn/timing.tcl`` times it as the whole block, so paths between units
+   are timed against the real drivers and loads.
+
+The split list says how many instances each piece has in the block, and
+the summary adds up cells, area and macros from it. Two kinds of sharing
+were checked by ``syn/split.py``, which prints whether the instances of a
+piece differ beyond generated names. The eight data banks of the large
+build (four of the small build) are identical. The four accelerator ports
+of the large build differ only in the two-bit port number that each writes
+into its operations (``PortIndex``), a constant. The joined netlist uses
+port 0's netlist for all four, so the port field of ports 1 to 3 reads 0.
+A constant starts no path, so timing is not affected, but that netlist is
+not one to hand on to layout.
+
+A unit run (``UNIT=<module>``) takes the unit's module as the top with its
+default parameters, which are those of the large build unless the build
+defines ``AU_BUILD_SMALL``. Every port of the unit is then timed against
+the port delays of the constraint file, so a unit's port paths are a
+budget, not a result of the whole block.
 
 What the summary prints
 -----------------------
@@ -63,6 +92,9 @@ Line                              Content
                                   how many endpoints fail
 ``worst slack between registers`` The same over paths that start and end at a
                                   register or macro
+``module``                        In a whole-block run, cells, area and
+                                  macros of each piece of the split, with
+                                  the pieces below it, for one instance
 ``unit``                          For each unit (the ``au_`` module
                                   instantiated by the top), its endpoints,
                                   failing endpoints, worst slack and worst

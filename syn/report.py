@@ -37,7 +37,7 @@ STAT_SKIPPED = (
     r"^(\d+|-)\s+-\s+[a-z ]+$",
     r"^of which used for sequential elements: [\d.]+ \([\d.]+%\)$",
     r"^\d+\s+\S+\s+submodules$",
-    r"^\d+\s+\S+\s+au_\S+$",
+    r"^\d+\s+\S+\s+au_\S+\$\S+$",
 )
 
 
@@ -60,6 +60,10 @@ def read_stat(path):
             sections += 0 if summary else 1
             continue
         if any(re.match(pattern, text) for pattern in STAT_SKIPPED):
+            continue
+        # A black box of a split run has no area
+        match = re.match(r"^Area for cell type \\(\S+) is unknown!$", text)
+        if match and match.group(1).startswith("au_"):
             continue
         match = re.match(r"^(\d+)\s+\S+\s+cells$", text)
         if match:
@@ -93,7 +97,8 @@ def read_stat(path):
     if sum(types.values()) != cells or local_cells != cells:
         fail(f"cell types in {path} do not add up to {cells}")
     macros = {name: count for name, count in types.items() if name.startswith(MACRO_PREFIXES)}
-    return cells, area, macros
+    boxes = {name: count for name, count in types.items() if name.startswith("au_")}
+    return cells - sum(boxes.values()), area, macros, boxes
 
 
 # Map every module instance path to its module, from the module names that
@@ -121,7 +126,7 @@ def read_hierarchy(path):
 def locate(endpoint, modules):
     if "/" not in endpoint:
         return "ports", "ports"
-    instance = endpoint.rsplit("/", 1)[0].lstrip("\\").replace("/", ".")
+    instance = endpoint.rsplit("/", 1)[0].replace("\\", "").replace("/", ".")
     parts = instance.split(".")
     unit = modules[""]
     inner = modules[""]
@@ -156,9 +161,60 @@ def read_paths(path):
     return paths
 
 
+# Add up the split modules of a whole-block run. Each module's netlist holds
+# the modules split out below it as black boxes, and the list of the split
+# gives how many instances each module has in the block.
+def read_split(work, elaborated, build):
+    manifest = work / "results" / PLATFORM / NICKNAME / elaborated / "split.txt"
+    counts = {}
+    figures = {}
+    for line in read_lines(manifest):
+        fields = line.split()
+        if len(fields) < 2 or not fields[1].isdigit():
+            fail(f"unparsed line in {manifest}: {line}")
+        module, count, boxes = fields[0], int(fields[1]), fields[2:]
+        counts[module] = count
+        stat = work / "reports" / PLATFORM / NICKNAME / f"{build}_split_{module}" / "synth_stat.txt"
+        cells, area, macros, found = read_stat(stat)
+        if set(found) != set(boxes):
+            fail(f"black boxes of {module} in {stat} are {sorted(found)}, expected {boxes}")
+        figures[module] = (cells, area, macros, found)
+
+    # Add every module's black boxes to it, the deepest first
+    totals = {}
+
+    def total(module):
+        if module not in totals:
+            cells, area, macros, found = figures[module]
+            macros = dict(macros)
+            for box, count in found.items():
+                if box not in figures:
+                    fail(f"black box {box} of {module} was not synthesized")
+                box_cells, box_area, box_macros = total(box)
+                cells += count * box_cells
+                area += count * box_area
+                for name, number in box_macros.items():
+                    macros[name] = macros.get(name, 0) + count * number
+            totals[module] = (cells, area, macros)
+        return totals[module]
+
+    if "au_dcoh" not in figures:
+        fail(f"no au_dcoh in {manifest}")
+    for module in figures:
+        total(module)
+    return totals, counts
+
+
+def print_figures(label, cells, area, macros):
+    macro_count = sum(macros.values())
+    macro_text = ", ".join(f"{name} x {macros[name]}" for name in sorted(macros)) or "none"
+    print(f"{label}: {cells} cells (of which {macro_count} macros), {area:.1f} um2, "
+          f"macros {macro_text}")
+
+
 def main():
-    if len(sys.argv) != 3:
-        print("usage: report.py WORK_HOME VARIANT")
+    if len(sys.argv) not in (3, 4):
+        print("usage: report.py WORK_HOME VARIANT [ELABORATED_VARIANT]")
         sys.exit(2)
     work = Path(sys.argv[1])
     variant = sys.argv[2]
@@ -166,8 +222,20 @@ def main():
     results = work / "results" / PLATFORM / NICKNAME / variant
     print(f"report: {variant}")
 
-    cells, area, macros = read_stat(reports / "synth_stat.txt")
-    modules = read_hierarchy(results / "1_1_yosys_canonicalize.rtlil")
+    # A whole-block run reads the hierarchy from the one elaboration and adds
+    # up the split modules. Other runs read their own netlist.
+    if len(sys.argv) == 4:
+        elaborated = sys.argv[3]
+        totals, counts = read_split(work, elaborated, variant)
+        cells, area, macros = totals["au_dcoh"]
+        modules = read_hierarchy(work / "results" / PLATFORM / NICKNAME / elaborated /
+                                 "1_1_yosys_canonicalize.rtlil")
+    else:
+        totals, counts = {}, {}
+        cells, area, macros, boxes = read_stat(reports / "synth_stat.txt")
+        if boxes:
+            fail(f"black boxes in a single netlist: {sorted(boxes)}")
+        modules = read_hierarchy(results / "1_1_yosys_canonicalize.rtlil")
     paths = read_paths(reports / "au_paths.rpt")
     register_paths = read_paths(reports / "au_register_paths.rpt")
     read_lines(reports / "au_unit_paths.rpt")
@@ -201,6 +269,14 @@ def main():
         print(f"{label}: {worst:.1f} ps, {failing} of {len(kind_paths)} endpoints failing")
 
     # Print each unit, worst first
+    # Print the split modules, each with the modules below it
+    for module in sorted(totals):
+        if module == "au_dcoh":
+            continue
+        instances = counts[module]
+        label = f"module {module}" + (f" (one of {instances})" if instances > 1 else "")
+        print_figures(label, *totals[module])
+
     for unit in sorted(units, key=lambda name: units[name]["all"]["worst"][2]):
         for kind, label in (("all", "all paths"), ("registers", "between registers")):
             if kind not in units[unit]:
