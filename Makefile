@@ -149,11 +149,13 @@ $$(SYNTH_RESULTS)/$(1)_split_%/1_2_yosys.v: $$(SYNTH_RESULTS)/$(1)_elab/split.tx
 	  do-yosys > $$(SYNTH_DIR)/$(1)_split_$$*.log 2>&1 || { tail -20 $$(SYNTH_DIR)/$(1)_split_$$*.log; exit 1; }
 	@echo "synth: $$* of $(1) done, $$$$(grep 'Elapsed time' $$(SYNTH_DIR)/$(1)_split_$$*.log | tail -1)"
 
+# Only the slow corner is loaded for the block, which halves the delay
+# calculation of a netlist of over a million cells.
 synth-block-$(1): $$(foreach module,$$(SYNTH_SPLIT) au_dcoh,$$(SYNTH_RESULTS)/$(1)_split_$$(module)/1_2_yosys.v)
 	@echo "synth: timing the whole $(1) block"
-	TMPDIR=/tmp $$(SYNTH_FLOW) AU_BUILD=$(1) AU_TOP=au_dcoh FLOW_VARIANT=$(1) \
+	TMPDIR=/tmp $$(SYNTH_FLOW) AU_BUILD=$(1) AU_TOP=au_dcoh FLOW_VARIANT=$(1) CORNERS=WC \
 	  SYNTH_NETLIST_FILES="$$^" synth
-	TMPDIR=/tmp $$(SYNTH_FLOW) AU_BUILD=$(1) AU_TOP=au_dcoh FLOW_VARIANT=$(1) \
+	TMPDIR=/tmp $$(SYNTH_FLOW) AU_BUILD=$(1) AU_TOP=au_dcoh FLOW_VARIANT=$(1) CORNERS=WC \
 	  RUN_SCRIPT=$$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=au_timing run
 	python3 syn/report.py $$(SYNTH_DIR) $(1) $(1)_elab
 endef

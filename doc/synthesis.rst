@@ -58,7 +58,10 @@ together for timing:
 #. The netlists are joined as the flow's netlist of the variant ``<build>``
    (``SYNTH_NETLIST_FILES``). OpenROAD links them into one flat design, and
    ``syn/timing.tcl`` times it as the whole block, so paths between units
-   are timed against the real drivers and loads.
+   are timed against the real drivers and loads. Only the slow corner's
+   libraries are loaded for this step (``CORNERS=WC``), because the fast
+   corner would double the delay calculation and is not reported before
+   placement.
 
 The split list says how many instances each piece has in the block, and
 the summary adds up cells, area and macros from it. Two kinds of sharing
