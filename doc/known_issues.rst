@@ -22,13 +22,12 @@ Features not built
        are due in CI, and ``make pnr`` is due for a release. None of the
        three exists yet.
    * - Synthesis of the whole block
-     - The large block has no figure: earlier whole-block runs did not
-       finish on a shared machine, and a flat run of the small build ran
-       out of memory in ABC. A hierarchical run of the small block
-       (``make synth-small SYNTH_HIERARCHICAL=1``) met 450 MHz before
-       placement with +56.7 ps, but on the tree before the pipeline side of
-       device memory was merged (see Synthesis and timing). The committed
-       design has not been synthesized as a whole.
+     - The whole block is now synthesized by unit and timed as one netlist
+       (see Synthesis and timing). The large block (``make synth-large``)
+       has no whole-block figure yet: every piece but the MSHR file was
+       synthesized, and the MSHR file was still in ABC after 65 minutes
+       when the run was stopped on a machine at a load of about 40.
+       SMALL_STATE
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds the seven older tests,
@@ -74,15 +73,9 @@ Targets not measured
    * - Target
      - State
    * - 450 MHz on ASAP7
-     - Measured per unit only, before placement and without wire delay
-       (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
-       pipeline, data array, eviction buffer and host agent meet it between
-       their own registers, and the port meets it on every path. The
-       arbiter fails on a path through the unit against the port budget of
-       the constraint file. The MSHR file meets
-       it with the flow's area script
-       (``make synth-large UNIT=au_mshr ABC_AREA=1``), because ABC's speed
-       script did not finish on it.
+     - Not measured on the large block, whose split run
+       (``make synth-large``) did not finish (see Synthesis of the whole
+       block). SMALL_450
 
 Weaknesses
 ----------

@@ -187,188 +187,358 @@ that placement will add.
 Results
 -------
 
-These runs were made with ``make synth-large UNIT=<module>``, one unit at a
-time at the full large size, because the whole block has not got through
-synthesis on this machine (see below). The arbiter and the port were run
-again after the timing changes described under Failing paths. The other
-rows were not repeated and belong to the RTL before those changes. Slack is the
-worst setup slack at the slow corner. The first slack column counts every
-path, including those from and to the unit's ports, which are judged
-against the port delays of the constraint file and not against the real
-drivers in the block. The second counts only paths between registers and
-macros inside the unit.
+The figures below are of the first split runs on the committed design.
+Cells and area are those of the synthesized netlists, without the buffers
+of ``repair_design``. Slack is the worst setup slack at the slow corner
+before placement.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 12 12 18 14 14
-
-   * - Unit
-     - Cells
-     - Area (µm²)
-     - Macros
-     - Slack, all paths (ps)
-     - Slack, register to register (ps)
-   * - ``au_req_arb``
-     - 18,925
-     - 2,648
-     - none
-     - -101
-     - +882
-   * - ``au_tag_pipe``
-     - 45,292
-     - 62,122
-     - 208 ``fakeregfile_128x64``
-     - +283
-     - +860
-   * - ``au_axi_port`` (one port)
-     - 116,221
-     - 21,891
-     - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
-     - +24
-     - +556
-   * - ``au_evict``
-     - 45,408
-     - 7,719
-     - 24 ``fakeregfile_32x46``
-     - +280
-     - +1,250
-   * - ``au_host_agent``
-     - 63,852
-     - 8,407
-     - none
-     - +403
-     - +893
-   * - ``au_data_array``
-     - 236,427
-     - 891,400
-     - 256 ``fakeram7_2048x39``
-     - +538
-     - +579
-   * - ``au_mshr`` (area script, ``ABC_AREA=1``)
-     - 255,780
-     - 36,431
-     - 12 ``fakeregfile_128x64``
-     - +39
-     - +740
-   * - ``au_data_bank`` (one of eight banks of ``au_data_array``)
-     - 33,218
-     - 111,574
-     - 32 ``fakeram7_2048x39``
-     - +670
-     - +670
-
-The whole large block (``make synth-large``) was started first. Yosys ran
-for 50 minutes, with at most 2.9 GB resident, and had not finished the
-coarse memory passes when it was stopped, so it has no figure. The small
-build (``make synth-small``) got through the coarse passes in 26 minutes,
-but technology mapping in ABC had not finished after 80 minutes on a
-netlist of 44 MB, so it has no figure either. Every run shared eight cores
-with other work at a load of about 30, and got a quarter of a core. The data
-array took 64 minutes in Yosys (2.4 GB peak).
-
-The MSHR file was first stopped in ABC after 20 minutes with the speed
-script. Its netlist reaches ABC with 247,971 gates, ten times the arbiter's,
-and most of them are read multiplexers of the entry array: ten 96-bit
-192-to-1 selects of a whole entry, seven in ``au_mshr`` and three in
-``au_mshr_runner``. The speed script restructures and maps such a netlist
-five times over. With the area script (``make synth-large UNIT=au_mshr
-ABC_AREA=1``) ABC took 35 minutes of wall time and 11 minutes of processor
-time, and the whole Yosys run 57 minutes (3.1 GB peak). Its figure is in the
-table, and the area script spends less effort on delay than the speed
-script. The MSHR file meets 450 MHz on every path. Its closest path runs
-from the runner's B-stage entry index through the 192-to-1 read of that
-entry to ``fill_o``, with 39 ps to spare against the output budget.
-
-A later flat run of the small build (``make synth-small NUM_CORES=2``) was
-killed by the kernel for lack of memory after 33 minutes 47 seconds, while
-ABC was mapping the flattened ``au_dcoh`` of 449,076 gates (a 63 MB netlist).
-The machine had 20 of its 23 GB in use at a load of about 39. That run had
-started two identical Yosys processes, because the flow's Yosys rule names
-two targets and the project's make passed ``-j`` on to the flow. The flow
-now runs with ``-j1``. A hierarchical run of the small build
-(``make synth-small SYNTH_HIERARCHICAL=1 NUM_CORES=2``) synthesized the
-whole small block in about 75 minutes. Its timing step was cut off once and
-was run again on the same netlist. The figures below are of the tree before
-the pipeline side of device memory (bias read, host operations, device-bias
-fills and write-backs, recalls) was merged, and with the arbiter variant
-whose one-cycle-late fill compare was later taken out, so they are not the
-committed design.
-
-.. list-table:: Whole small block, hierarchical, slow corner, before placement
+.. list-table:: Whole small block, split run (``make synth-small``)
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 784,710, of which 648 macros (576 ``fakeram_512x8``, 30
-       ``fakeregfile_128x64``, 30 ``fakeregfile_32x46``, 12
-       ``fakeregfile_64x64``)
+     - 710,367, of which 650 macros
    * - Area
-     - 213,262 um2
-   * - Worst slack
-     - +56.7 ps, no failing endpoint of 119,600
-   * - Worst path
-     - From the walker's range register (``walk_range_o``) to the replay
-       queue's blocker register in the arbiter. The same start point leads
-       the worst path of the port (+121.5 ps), the eviction buffer, the
-       data array, the home and the tag pipeline, so the range compare is
-       the first candidate for a register stage.
-   * - MSHR file
-     - +158.9 ps
+     - 207,176 µm²
+   * - Macros
+     - 576 ``fakeram_512x8``, 32 ``fakeregfile_128x64``, 30
+       ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
+   * - Worst slack, all paths
+     - -469.9 ps, 7,741 of 120,524 endpoints failing
+   * - Worst slack, between registers
+     - -469.9 ps, 7,741 of 117,161 endpoints failing
+   * - Buffers added by ``repair_design``
+     - 73,297 on 209,207 nets
 
-The large block was not run again.
+Every failing endpoint of the small block lies on a path between units
+that starts at one of three registers. By unit of the endpoint, the
+eviction buffer has 1,070 failing endpoints (worst -469.9 ps), the
+device-memory home 733 (-347.8 ps), the memory port 1,841 (-223.2 ps),
+the MSHR file 194 (-191.6 ps), the accelerator port 2,726 (-136.7 ps) and
+the arbiter 1,177 (-129.1 ps). Every other unit meets 450 MHz: the data
+array with 86.7 ps to spare, the walker 129.1 ps, the tag pipeline
+186.5 ps (its S1 window and granule logic and the S3 walk range compare
+included), the snoop engine 418.8 ps, and the rest more than 700 ps. The unit runs could not show
+these, because they judged each unit's ports against the budget of the
+constraint file.
 
-The data bank holds the read-modify-write (SECDED correction, byte merge
-and re-encoding in one cycle), which was expected to be the longest path
-of the data array. The worst path of the data array runs from the RAM
-wrapper's row select of the last read through the correction to a bank's
-error event register, with 579 ps to spare.
+The large block (``make synth-large``) has no whole-block figure yet. Every
+piece but the MSHR file was synthesized, and the MSHR file was still in ABC
+(area script) after 65 minutes when the run was stopped, at a load of about
+40 on eight cores, where each Yosys job got a fifth of a core. Its unit run
+at default parameters, which are those of the large build, took 57 minutes
+before. Running ``make synth-large`` again keeps the finished netlists,
+synthesizes the MSHR file and times the block.
+
+The tables give each piece for one instance, with how many instances the
+block has. The data array's row counts its own logic, and each of its
+banks is counted in the bank's row. The top, ``au_dcoh``, holds only the
+port selects of the return and write-done buses.
+
+.. list-table:: Split modules of the large build, one instance each
+   :header-rows: 1
+   :widths: 22 8 14 14 42
+
+   * - Module
+     - In block
+     - Cells
+     - Area (µm²)
+     - Macros
+   * - ``au_mshr``
+     - 1
+     - not finished
+     -
+     -
+   * - ``au_data_array`` (own logic, without the black boxes)
+     - 1
+     - 17,673
+     - 1,984
+     - none
+   * - ``au_data_bank``
+     - 8
+     - 36,837
+     - 112,095
+     - 32 ``fakeram7_2048x39``
+   * - ``au_axi_port``
+     - 4
+     - 115,731
+     - 21,805
+     - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
+   * - ``au_tag_pipe``
+     - 1
+     - 60,094
+     - 63,590
+     - 208 ``fakeregfile_128x64``
+   * - ``au_dm_home``
+     - 1
+     - 93,561
+     - 13,246
+     - 12 ``fakeregfile_32x46``
+   * - ``au_req_arb``
+     - 1
+     - 20,480
+     - 2,853
+     - none
+   * - ``au_regs``
+     - 1
+     - 8,619
+     - 1,276
+     - none
+   * - ``au_mem_port``
+     - 1
+     - 64,987
+     - 9,024
+     - none
+   * - ``au_evict``
+     - 1
+     - 64,611
+     - 9,771
+     - 24 ``fakeregfile_32x46``
+   * - ``au_snoop``
+     - 1
+     - 26,319
+     - 3,962
+     - none
+   * - ``au_bias``
+     - 1
+     - 5,188
+     - 4,944
+     - 16 ``fakeregfile_128x64``
+   * - ``au_host_agent``
+     - 1
+     - 64,345
+     - 8,467
+     - none
+   * - ``au_walk``
+     - 1
+     - 10,401
+     - 1,553
+     - none
+   * - ``au_maint``
+     - 1
+     - 1,687
+     - 223
+     - none
+   * - ``au_dcoh`` (own logic)
+     - 1
+     - 45
+     - 3
+     - none
+
+.. list-table:: Split modules of the small build, one instance each
+   :header-rows: 1
+   :widths: 22 8 14 14 42
+
+   * - Module
+     - In block
+     - Cells
+     - Area (µm²)
+     - Macros
+   * - ``au_mshr``
+     - 1
+     - 103,690
+     - 14,291
+     - 4 ``fakeregfile_128x64``
+   * - ``au_data_array`` (own logic, without the black boxes)
+     - 1
+     - 8,722
+     - 1,093
+     - none
+   * - ``au_data_bank``
+     - 4
+     - 35,525
+     - 29,312
+     - 144 ``fakeram_512x8``
+   * - ``au_axi_port``
+     - 1
+     - 69,179
+     - 12,108
+     - 12 ``fakeregfile_32x46``, 8 ``fakeregfile_64x64``
+   * - ``au_tag_pipe``
+     - 1
+     - 42,176
+     - 11,991
+     - 24 ``fakeregfile_128x64``
+   * - ``au_dm_home``
+     - 1
+     - 95,095
+     - 13,327
+     - 12 ``fakeregfile_32x46``
+   * - ``au_req_arb``
+     - 1
+     - 19,600
+     - 2,732
+     - none
+   * - ``au_regs``
+     - 1
+     - 8,829
+     - 1,301
+     - none
+   * - ``au_mem_port``
+     - 1
+     - 52,042
+     - 8,773
+     - 6 ``fakeregfile_32x46``, 4 ``fakeregfile_64x64``
+   * - ``au_evict``
+     - 1
+     - 71,839
+     - 9,838
+     - none
+   * - ``au_snoop``
+     - 1
+     - 26,319
+     - 3,962
+     - none
+   * - ``au_bias``
+     - 1
+     - 3,092
+     - 1,463
+     - 4 ``fakeregfile_128x64``
+   * - ``au_host_agent``
+     - 1
+     - 61,097
+     - 8,145
+     - none
+   * - ``au_walk``
+     - 1
+     - 4,873
+     - 679
+     - none
+   * - ``au_maint``
+     - 1
+     - 1,687
+     - 223
+     - none
+   * - ``au_dcoh`` (own logic)
+     - 1
+     - 27
+     - 2
+     - none
+
+Run times
+---------
+
+The runs shared the eight cores and 24 GB of the development machine with
+other work at a load of 35 to 40, with three or four synthesis jobs at a
+time. Elaboration took 4 minutes 20 seconds for the large build and 1
+minute for the small one, and the split a few seconds.
+
+.. list-table:: Wall time of the Yosys job of each piece
+   :header-rows: 1
+
+   * - Module
+     - Large
+     - Small
+   * - ``au_mshr``
+     - not finished
+     - 7 min 47 s
+   * - ``au_data_bank``
+     - 12 min 55 s
+     - 4 min 17 s
+   * - ``au_axi_port``
+     - 1 h 18 min
+     - 8 min 37 s
+   * - ``au_tag_pipe``
+     - 34 min 12 s
+     - 6 min 37 s
+   * - ``au_dm_home``
+     - 35 min 41 s
+     - 11 min 8 s
+   * - ``au_req_arb``
+     - 17 min 30 s
+     - 4 min 39 s
+   * - ``au_regs``
+     - 5 min 38 s
+     - 1 min 25 s
+   * - ``au_mem_port``
+     - 28 min 8 s
+     - 8 min 54 s
+   * - ``au_evict``
+     - 9 min 30 s
+     - 9 min 39 s
+   * - ``au_snoop``
+     - 3 min 29 s
+     - 3 min 14 s
+   * - ``au_bias``
+     - 34 s
+     - 28 s
+   * - ``au_host_agent``
+     - 8 min 50 s
+     - 7 min 21 s
+   * - ``au_walk``
+     - 1 min 15 s
+     - 35 s
+   * - ``au_maint``
+     - 15 s
+     - 14 s
+   * - ``au_data_array``
+     - 2 min 29 s
+     - 1 min 16 s
+   * - ``au_dcoh``
+     - 10 s
+     - 9 s
+
+The small block's whole-block timing step (netlist join, link, then
+``syn/timing.tcl`` with ``repair_design``) took about 3 minutes to link and
+18 minutes to the reports, with only the slow corner loaded.
+
+The Yosys jobs took at most 1.4 GB each (the small MSHR file). The first
+timing run of the small block was killed by the kernel when the machine ran
+out of memory, with 3.1 GB resident, and was run again with only the slow
+corner loaded.
+
+Earlier attempts
+----------------
+
+Before the split, a flat run of the large block did not finish its coarse
+memory passes in 50 minutes, a flat run of the small block ran out of
+memory in ABC (449,076 gates, 63 MB), and a run of the small block with
+every module kept (``SYNTH_HIERARCHICAL=1``) took about 75 minutes and
+timed 784,710 cells with +56.7 ps, on a tree before the pipeline side of
+device memory was merged. Units were also run one at a time at their
+default parameters (``make synth-large UNIT=<module>``). The split runs
+replace those figures.
 
 Failing paths
 -------------
 
-Every unit run meets 450 MHz between its own registers. The port now meets
-it on every path, with 24 ps to spare from ``read_return_i`` to the slot
-state of its reorder buffer. The arbiter fails
-on a path that runs through the unit from an input port to an output port,
-which the constraint file judges against the 40% of the cycle left between
-the two port delays (888 ps). Whether it fails in the block depends on how
-late its drivers are and how early ``issue_o`` must arrive.
+The failing paths of the small block, grouped by start point. The slack
+is the worst of the group, and the count is that of failing endpoints.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 50
+   :widths: 28 34 12 26
 
-   * - Unit and path
-     - Best slack
-     - Logic and fix
-   * - ``au_req_arb``: ``port_op_i`` and ``snoop_op_i`` to ``issue_o``
-     - -101 ps against the port budget, 20 endpoints, in a run with the
-       fill compare one cycle late (not kept)
-     - Before the change this path started at ``fill_pending_addr_i`` and
-       ``stage_addr_i`` and had -356 ps. The arbiter now keeps registered
-       copies of the stage addresses (loaded from the issued operation and
-       from the stages that move down), and the replay queue compares with
-       the same copies. A registered copy of the pending fill tag write, one
-       cycle late, was tried and taken out again, because
-       ``core_reset_snoop`` (small build, seed 1) then failed. The fill
-       compare therefore still starts at ``fill_pending_addr_i``, and this
-       version has not been synthesized.
-       The issued operation is selected as an AND-OR of one-hot picks. What
-       remains is the compare of the candidate's address with those flops
-       (about 280 ps), the pick (about 160 ps), a buffer tree of five levels
-       on the select (about 300 ps) and the select itself. Taking the
-       compare out of the path would need a registered operation from each
-       source, one cycle more for every operation.
-   * - ``au_axi_port``: ``read_return_i`` to the reorder buffer's per-ID
-       order (``au_axi_order`` ``head_o``, ``next_q``, ``tail_valid_q``)
-       and slot state
-     - -216 ps before the change (2,407 endpoints), +24 ps after
-     - A returning slot index decided the release in ``au_axi_rob``, and
-       ``au_axi_order`` then selected ``next_q`` of the released entry
-       (192 to 1, eight bits) and decoded it into the new head, all in the
-       cycle of the return. The release now enters ``au_axi_order`` through
-       a register, and the list shows its heads with the registered release
-       applied, so the select and the decode start at flops. ``head_o`` is
-       unchanged cycle for cycle, and the 68 phases of the port unit bench
-       end on the same cycles as before.
+   * - Start point
+     - End points
+     - Slack, endpoints
+     - Note
+   * - MSHR file, memory queue head (``u_mshr`` ``u_memory_queue.head_q``)
+     - Eviction buffer write and victim RAM read data registers
+       (``u_evict`` ``u_write_ram.rdata_o``, ``u_victim_ram.rdata_o``,
+       1,024 endpoints), the device-memory home's state and second-beat
+       registers (``u_dm_home`` ``state_q``, ``second_data_q``), the memory
+       port's AR and AW queues (``u_mem_port`` ``u_cache``), the eviction
+       buffer's memory arbiter and send arbiter, the MSHR file's own
+       queue and entries, the memory port's write table and host queues
+     - -469.9 ps, about 2,700
+     - The worst path (in ``au_unit_paths.rpt``) runs through 26 cells
+       of the MSHR file, where the queue head selects the memory request
+       that goes out, then 16 cells of the memory port's accept logic, and
+       back through 20 cells of the eviction buffer to the load enable of
+       its RAM read data registers, with buffer trees on the wide fanouts.
+       The request and its accept must be cut by a register on one side
+       of the memory port.
+   * - MSHR file, T-stage entry index (``u_mshr`` ``t_id_q``)
+     - The accelerator port's reorder buffer (``u_rob``, its slots and
+       per-ID order in ``au_axi_order``)
+     - -136.7 ps, about 2,630
+     - The entry index selects the entry whose return reaches the port,
+       and the port decides the slot release in the same cycle.
+   * - Walker range register (``u_walk`` ``walk_range_o``)
+     - The port's write response (``u_wr_resp``), the arbiter's replay
+       queue (``u_replay``), the MSHR file's send queue and entries
+     - -134.6 ps, about 1,410
+     - The range compare of every candidate runs in the cycle after the
+       register. A fix is in hand elsewhere.
