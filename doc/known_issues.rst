@@ -27,7 +27,8 @@ Features not built
        has no whole-block figure yet: every piece but the MSHR file was
        synthesized, and the MSHR file was still in ABC after 65 minutes
        when the run was stopped on a machine at a load of about 40.
-       SMALL_STATE
+       The small block (``make synth-small``) was synthesized and timed
+       whole: 710,367 cells (650 macros), 207,176 µm².
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds the seven older tests,
@@ -75,7 +76,14 @@ Targets not measured
    * - 450 MHz on ASAP7
      - Not measured on the large block, whose split run
        (``make synth-large``) did not finish (see Synthesis of the whole
-       block). SMALL_450
+       block). The small block (``make synth-small``) misses it before
+       placement: worst slack -469.9 ps, 7,741 of 120,524 endpoints
+       failing, all between registers of different units. The paths start
+       at the MSHR file's memory queue head (to the eviction buffer, the
+       home and the memory port, -469.9 ps), at the MSHR file's T-stage
+       entry index (to the port's reorder buffer, -136.7 ps) and at the
+       walker's range register (to the port, arbiter and MSHR file,
+       -134.6 ps). They are listed in Synthesis and timing.
 
 Weaknesses
 ----------
@@ -152,13 +160,16 @@ Weaknesses
        stated for the two builds, and its warm-up is sized for them.
    * - Walk range compare in S3
      - A set step compares the line of every way with both ends of the range
-       in S3, after the tag read. This path has not been through synthesis
-       and may have to move to S2, beside the tag compare.
+       in S3, after the tag read. In the whole small block
+       (``make synth-small``) the tag pipeline meets 450 MHz with 186.5 ps
+       to spare, so the compare does not need to move there. The large
+       block has not been timed.
    * - Window tests in S1 and S2
      - The tag pipeline tests the operation's line against the device-memory
        window in S1 and the line of every way in S2, beside the tag compare,
-       and computes the granule number for the bias read in S1. These paths
-       have not been through synthesis.
+       and computes the granule number for the bias read in S1. In the
+       whole small block (``make synth-small``) no tag pipeline path fails,
+       with 186.5 ps to spare. The large block has not been timed.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many
