@@ -25,8 +25,9 @@ Features not built
      - The whole block is now synthesized by unit and timed as one netlist
        (see Synthesis and timing). The large block (``make synth-large``)
        has no whole-block figure yet: every piece but the MSHR file was
-       synthesized, and the MSHR file was still in ABC after 65 minutes
-       when the run was stopped on a machine at a load of about 40.
+       synthesized, and the MSHR file was still in ABC after about 70
+       minutes when the run was stopped on a machine at a load of about
+       40. Running ``make synth-large`` again keeps the finished netlists.
        The small block (``make synth-small``) was synthesized and timed
        whole: 710,367 cells (650 macros), 207,176 µm².
    * - Parameter grid

@@ -219,13 +219,100 @@ the MSHR file 194 (-191.6 ps), the accelerator port 2,726 (-136.7 ps) and
 the arbiter 1,177 (-129.1 ps). Every other unit meets 450 MHz: the data
 array with 86.7 ps to spare, the walker 129.1 ps, the tag pipeline
 186.5 ps (its S1 window and granule logic and the S3 walk range compare
-included), the snoop engine 418.8 ps, and the rest more than 700 ps. The unit runs could not show
-these, because they judged each unit's ports against the budget of the
-constraint file.
+included), the snoop engine 418.8 ps, and the rest more than 700 ps. The
+unit runs could not show these paths, because they judged each unit's
+ports against the budget of the constraint file. The table names the unit
+of the endpoint, and ``ports`` stands for the block's output ports.
+
+.. list-table:: Worst path of each unit of the small block (``make synth-small``)
+   :header-rows: 1
+   :widths: 14 10 10 10 56
+
+   * - Unit
+     - Endpoints
+     - Failing
+     - Slack (ps)
+     - Worst path
+   * - ``au_evict``
+     - 12,006
+     - 1,070
+     - -469.9
+     - ``u_mshr/u_memory_queue.head_q[1]`` to ``u_evict/u_write_ram.rdata_o[274]``
+   * - ``au_dm_home``
+     - 14,349
+     - 733
+     - -347.8
+     - ``u_mshr/u_memory_queue.head_q[1]`` to ``u_dm_home/state_q[35]``
+   * - ``au_mem_port``
+     - 9,510
+     - 1,841
+     - -223.2
+     - ``u_mshr/u_memory_queue.head_q[1]`` to ``u_mem_port/u_cache.u_ar_queue.storage_q[21]``
+   * - ``au_mshr``
+     - 10,660
+     - 194
+     - -191.6
+     - ``u_mshr/u_memory_queue.head_q[1]`` to ``u_mshr/u_memory_queue.count_o[5]``
+   * - ``au_axi_port``
+     - 13,074
+     - 2,726
+     - -136.7
+     - ``u_mshr/t_id_q[1]`` to ``g_port[0].u_port/u_rob.u_slots.u_order.head_q[50]``
+   * - ``au_req_arb``
+     - 1,913
+     - 1,177
+     - -129.1
+     - ``u_walk/walk_range_o[37]`` to ``u_arb/u_replay.op_q[878]``
+   * - ``au_data_array``
+     - 29,293
+     - 0
+     - +86.7
+     - ``u_walk/walk_range_o[37]`` to ``u_data_array/gen_bank[0].u_bank/u_queue.storage_q[1][605]``
+   * - ``au_walk``
+     - 782
+     - 0
+     - +129.1
+     - ``u_walk/walk_range_o[37]`` to ``u_walk/u_retry.storage_q[82]``
+   * - ``au_tag_pipe``
+     - 8,641
+     - 0
+     - +186.5
+     - ``u_mshr/t_id_q[1]`` to ``u_tag_pipe/s1_op_q[72]``
+   * - ``au_snoop``
+     - 5,292
+     - 0
+     - +418.8
+     - ``u_mshr/t_id_q[1]`` to ``u_snoop/track_q[472]``
+   * - ``ports``
+     - 2,230
+     - 0
+     - +469.7
+     - ``u_mshr/u_send_queue.head_q[0]`` to ``d2h_req_o[23]``
+   * - ``au_bias``
+     - 864
+     - 0
+     - +750.3
+     - ``u_regs/dm_base_q[0]`` to ``u_bias/u_table.pipe_granule_q[14]``
+   * - ``au_host_agent``
+     - 10,252
+     - 0
+     - +983.1
+     - ``u_host_agent/evict_go_o[14]`` to ``u_host_agent/clean_next_busy_q``
+   * - ``au_regs``
+     - 1,466
+     - 0
+     - +1140.1
+     - ``u_regs/u_errlog.event_valid_q[1]`` to ``u_regs/u_errlog.count_o[21]``
+   * - ``au_maint``
+     - 192
+     - 0
+     - +1369.3
+     - ``u_maint/cmd_q[7]`` to ``u_maint/walk_req_o[45]``
 
 The large block (``make synth-large``) has no whole-block figure yet. Every
 piece but the MSHR file was synthesized, and the MSHR file was still in ABC
-(area script) after 65 minutes when the run was stopped, at a load of about
+(area script) after about 70 minutes, 1 hour 48 minutes after its job
+started, when the run was stopped, at a load of about
 40 on eight cores, where each Yosys job got a fifth of a core. Its unit run
 at default parameters, which are those of the large build, took 57 minutes
 before. Running ``make synth-large`` again keeps the finished netlists,
@@ -233,8 +320,8 @@ synthesizes the MSHR file and times the block.
 
 The tables give each piece for one instance, with how many instances the
 block has. The data array's row counts its own logic, and each of its
-banks is counted in the bank's row. The top, ``au_dcoh``, holds only the
-port selects of the return and write-done buses.
+banks is counted in the bank's row. The top, ``au_dcoh``, has 45 cells of
+its own in the large build and 27 in the small one.
 
 .. list-table:: Split modules of the large build, one instance each
    :header-rows: 1
