@@ -507,7 +507,7 @@ Run times
 ---------
 
 The runs shared the eight cores and 24 GB of the development machine with
-other work at a load of 35 to 40, with three or four synthesis jobs at a
+other work at a load of 35 to 40, with three to six synthesis jobs at a
 time. Elaboration took 4 minutes 20 seconds for the large build and 1
 minute for the small one, and the split a few seconds.
 
@@ -568,7 +568,7 @@ minute for the small one, and the split a few seconds.
 
 The small block's whole-block timing step (netlist join, link, then
 ``syn/timing.tcl`` with ``repair_design``) took about 3 minutes to link and
-18 minutes to the reports, with only the slow corner loaded.
+about 20 minutes to the reports, with only the slow corner loaded.
 
 The Yosys jobs took at most 1.4 GB each (the small MSHR file). The first
 timing run of the small block was killed by the kernel when the machine ran
