@@ -23,13 +23,14 @@ Features not built
      - ``make formal`` proves the reorder buffer's order tracker, to a
        bounded depth, rather than the whole buffer (see Formal proofs).
    * - Synthesis of the whole block
-     - The large block has no figure: earlier whole-block runs did not
-       finish on a shared machine, and a flat run of the small build ran
-       out of memory in ABC. A hierarchical run of the small block
-       (``make synth-small SYNTH_HIERARCHICAL=1``) met 450 MHz before
-       placement with +56.7 ps, but on the tree before the pipeline side of
-       device memory was merged (see Synthesis and timing). The committed
-       design has not been synthesized as a whole.
+     - The whole block is now synthesized by unit and timed as one netlist
+       (see Synthesis and timing). The large block (``make synth-large``)
+       has no whole-block figure yet: every piece but the MSHR file was
+       synthesized, and the MSHR file was still in ABC after about 70
+       minutes when the run was stopped on a machine at a load of about
+       40. Running ``make synth-large`` again keeps the finished netlists.
+       The small block (``make synth-small``) was synthesized and timed
+       whole: 710,367 cells (650 macros), 207,176 µm².
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds the seven older tests,
@@ -80,22 +81,16 @@ Targets not measured
        ``apb_crossing`` was stopped at its limit of 480 s, although it
        passes in 100 s when run alone (see Formal proofs).
    * - 450 MHz on ASAP7
-     - Measured per unit only, before placement and without wire delay
-       (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
-       pipeline, data array, eviction buffer and host agent meet it between
-       their own registers, and the port meets it on every path. The
-       arbiter fails on a path through the unit against the port budget of
-       the constraint file. The MSHR file met it
-       with the flow's area script while it read its entries from flops
-       (``make synth-large UNIT=au_mshr ABC_AREA=1``, +39 ps), which is its
-       best large-build figure. It now reads its wide fields from RAM
-       copies, and 217,222 gates reach ABC instead of 247,971, but ABC's
-       speed script (``make synth-large UNIT=au_mshr NUM_CORES=2``) had not
-       finished when it was stopped after 113 minutes on the shared
-       machine, so the large build's MSHR file as committed has no timing
-       figure. The small
-       build's MSHR file meets it with the speed script
-       (``make synth-small UNIT=au_mshr NUM_CORES=2``, +58.5 ps).
+     - Not measured on the large block, whose split run
+       (``make synth-large``) did not finish (see Synthesis of the whole
+       block). The small block (``make synth-small``) misses it before
+       placement: worst slack -469.9 ps, 7,741 of 120,524 endpoints
+       failing, all between registers of different units. The paths start
+       at the MSHR file's memory queue head (to the eviction buffer, the
+       home and the memory port, -469.9 ps), at the MSHR file's T-stage
+       entry index (to the port's reorder buffer, -136.7 ps) and at the
+       walker's range register (to the port, arbiter and MSHR file,
+       -134.6 ps). They are listed in Synthesis and timing.
 
 Layout
 ------
@@ -219,13 +214,16 @@ Weaknesses
        stated for the two builds, and its warm-up is sized for them.
    * - Walk range compare in S3
      - A set step compares the line of every way with both ends of the range
-       in S3, after the tag read. This path has not been through synthesis
-       and may have to move to S2, beside the tag compare.
+       in S3, after the tag read. In the whole small block
+       (``make synth-small``) the tag pipeline meets 450 MHz with 186.5 ps
+       to spare, so the compare does not need to move there. The large
+       block has not been timed.
    * - Window tests in S1 and S2
      - The tag pipeline tests the operation's line against the device-memory
        window in S1 and the line of every way in S2, beside the tag compare,
-       and computes the granule number for the bias read in S1. These paths
-       have not been through synthesis.
+       and computes the granule number for the bias read in S1. In the
+       whole small block (``make synth-small``) no tag pipeline path fails,
+       with 186.5 ps to spare. The large block has not been timed.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many
