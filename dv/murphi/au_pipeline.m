@@ -139,6 +139,13 @@ type
     entry: array [HostT] of HostRec;
   end;
 
+  -- The MSHR file's registered fill tag write. The arbiter's copy is loaded
+  -- from the same next value, so it holds the same MSHR in every cycle.
+  TagRegRec: record
+    valid: boolean;
+    mshr: MshrT;
+  end;
+
   StateRec: record
     -- tag and data arrays
     tag: array [SetT] of array [WayT] of TagRec;
@@ -153,6 +160,7 @@ type
     bankCount: BankCountT;
     slot: SlotRec;
     tracker: TrackerRec;
+    tagReg: TagRegRec;
 
     -- host
     host: array [LineT] of HostQueueRec;
@@ -198,11 +206,9 @@ begin
       return true;
     endif;
   endfor;
-  for m: MshrT do
-    if s.mshr[m].state = M_TAG_WRITE & SetOf(s.mshr[m].line) = set then
-      return true;
-    endif;
-  endfor;
+  if s.tagReg.valid & SetOf(s.mshr[s.tagReg.mshr].line) = set then
+    return true;
+  endif;
   return false;
 end;
 
@@ -715,28 +721,41 @@ begin
     endif;
   endfor;
 
-  -- Fill tag write
+  -- Fill tag write from the tag register
   tagWritten := false;
-  for i: MshrT do
-    if !tagWritten & old.mshr[i].state = M_TAG_WRITE & !(old.stage[4].valid & old.stage[4].tagWrite) then
-      set := SetOf(old.mshr[i].line);
-      found := false;
-      for j: StageT do
-        if j <= 3 & old.stage[j].valid & SetOf(old.stage[j].line) = set then
-          found := true;
-        endif;
-      endfor;
-      if !found then
-        tagWritten := true;
-        g.tag[set][old.mshr[i].way].line := old.mshr[i].line;
-        g.tag[set][old.mshr[i].way].state := old.mshr[i].dirty ? MODIFIED : EXCLUSIVE;
-        if old.tracker.state = T_WAIT_MSHR & old.tracker.line = old.mshr[i].line then
-          g.tracker.state := T_READY;
-        endif;
-        clear g.mshr[i];
+  if old.tagReg.valid & !(old.stage[4].valid & old.stage[4].tagWrite) then
+    m := old.tagReg.mshr;
+    set := SetOf(old.mshr[m].line);
+    found := false;
+    for j: StageT do
+      if j <= 3 & old.stage[j].valid & SetOf(old.stage[j].line) = set then
+        found := true;
       endif;
+    endfor;
+    if !found then
+      tagWritten := true;
+      g.tag[set][old.mshr[m].way].line := old.mshr[m].line;
+      g.tag[set][old.mshr[m].way].state := old.mshr[m].dirty ? MODIFIED : EXCLUSIVE;
+      if old.tracker.state = T_WAIT_MSHR & old.tracker.line = old.mshr[m].line then
+        g.tracker.state := T_READY;
+      endif;
+      clear g.mshr[m];
     endif;
-  endfor;
+  endif;
+
+  -- Load the tag register with the next MSHR that has closed, in the cycle
+  -- after its close, as the finish queue does
+  if !old.tagReg.valid | tagWritten then
+    clear g.tagReg;
+    found := false;
+    for i: MshrT do
+      if !found & old.mshr[i].state = M_TAG_WRITE & !(old.tagReg.valid & old.tagReg.mshr = i) then
+        found := true;
+        g.tagReg.valid := true;
+        g.tagReg.mshr := i;
+      endif;
+    endfor;
+  endif;
 
   ---------------------------------------------------------------- D2H requests
   sent := false;
