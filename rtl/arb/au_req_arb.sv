@@ -39,6 +39,8 @@ module au_req_arb
     input logic       [2:0] stage_accel_i,
     input logic             fill_pending_i,
     input line_addr_t       fill_pending_addr_i,
+    input logic             fill_next_valid_i,
+    input line_addr_t       fill_next_addr_i,
 
     // Issue into S1
     output logic     issue_valid_o,
@@ -90,6 +92,8 @@ module au_req_arb
   logic [3:0] stage_valid_d, stage_valid_q;
   line_addr_t [3:0] stage_addr_d, stage_addr_q;
   logic [2:0] stage_accel_d, stage_accel_q;
+  logic fill_valid_q;
+  line_addr_t fill_addr_q;
 
   function automatic logic same_set(line_addr_t left, line_addr_t right);
     return left[SetBits-1:0] == right[SetBits-1:0];
@@ -97,7 +101,7 @@ module au_req_arb
 
   function automatic logic set_busy(line_addr_t addr);
     logic busy;
-    busy = fill_pending_i && same_set(addr, fill_pending_addr_i);
+    busy = fill_valid_q && same_set(addr, fill_addr_q);
     for (int stage = 0; stage < 4; stage++) begin
       if (stage_valid_q[stage] && same_set(addr, stage_addr_q[stage])) begin
         busy = 1'b1;
@@ -114,15 +118,21 @@ module au_req_arb
     stage_accel_d = {stage_accel_i[1:0], issue_valid_o && (issue_o.source == SrcPort)};
   end
 
+  // Load the fill copy from the MSHR file's next pending fill tag write, so it
+  // holds the write that the tag pipeline sees in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
       stage_addr_q  <= '0;
       stage_accel_q <= '0;
+      fill_valid_q  <= 1'b0;
+      fill_addr_q   <= '0;
     end else begin
       stage_valid_q <= stage_valid_d;
       stage_addr_q  <= stage_addr_d;
       stage_accel_q <= stage_accel_d;
+      fill_valid_q  <= fill_next_valid_i;
+      fill_addr_q   <= fill_next_addr_i;
     end
   end
 
@@ -136,8 +146,8 @@ module au_req_arb
       .issue_addr_i         (issue_o.addr),
       .stage_valid_i        (stage_valid_q),
       .stage_addr_i         (stage_addr_q),
-      .fill_pending_i       (fill_pending_i),
-      .fill_pending_addr_i  (fill_pending_addr_i),
+      .fill_pending_i       (fill_valid_q),
+      .fill_pending_addr_i  (fill_addr_q),
       .result_valid_i       (result_valid_i),
       .result_i             (result_i),
       .lookup_addr_i        (replay_lookup_addr_i),
@@ -266,6 +276,10 @@ module au_req_arb
         issue_clear_of_stage,
         (issue_valid_o && stage_valid_i[stage]) |-> !same_set(issue_o.addr, stage_addr_i[stage]))
   end
+  `AU_ASSERT(fill_copy_valid, fill_valid_q == fill_pending_i)
+  `AU_ASSERT(fill_copy_addr, fill_pending_i |-> (fill_addr_q == fill_pending_addr_i))
+  `AU_ASSERT(issue_clear_of_fill, (issue_valid_o && fill_pending_i) |-> !same_set(
+                                  issue_o.addr, fill_pending_addr_i))
   `AU_ASSERT(port_admitted, port_pick |-> admit)
   `AU_ASSERT(port_ready_needs_valid, (port_op_ready_o & ~port_op_valid_i) == '0)
   `AU_ASSERT(port_op_from_its_port,

@@ -58,10 +58,12 @@ module au_mshr
     input  line_data_t [Ports-1:0] wbuf_data_i,
     input  line_mask_t [Ports-1:0] wbuf_mask_i,
 
-    // Tag writes
+    // Tag writes, and the pending one of the next cycle for the arbiter's copy
     output logic       tag_write_valid_o,
     input  logic       tag_write_ready_i,
     output tag_write_t tag_write_o,
+    output logic       fill_next_valid_o,
+    output line_addr_t fill_next_addr_o,
 
     // Device-bias fills through the cache-path memory master
     output logic                    mem_req_valid_o,
@@ -179,7 +181,10 @@ module au_mshr
   logic t_valid_q;
   index_t t_id_q;
   entry_t t_entry;
-  logic t_write_needed;
+  entry_t finish_entry;
+  logic t_load;
+  logic t_write_valid_d, t_write_valid_q;
+  tag_write_t t_write_d, t_write_q;
   logic t_done;
   logic t_step_done;
   logic free_fire;
@@ -490,44 +495,67 @@ module au_mshr
       .push_valid_i(run_event.valid && (run_event.finish || run_event.step)),
       .push_id_i   (run_event_index),
       .pop_valid_o (finish_valid),
-      .pop_ready_i (!t_valid_q || t_done),
+      .pop_ready_i (t_load),
       .pop_id_o    (finish_head),
       .count_o     ()
   );
+
+  // A failed upgrade keeps the array as it is, and a line without a way has
+  // nothing to write
+  function automatic logic write_needed(entry_t tag_entry);
+    return tag_entry.has_way && (tag_entry.step || !(tag_entry.error && tag_entry.installed));
+  endfunction
+
+  function automatic tag_write_t tag_write_of(entry_t tag_entry);
+    tag_write_t write;
+    write.addr = tag_entry.addr;
+    write.way = tag_entry.way;
+    write.poison = tag_entry.poison && !tag_entry.error;
+    if (tag_entry.step) begin
+      write.state = StateS;
+    end else if (tag_entry.error) begin
+      write.state = StateI;
+    end else if (tag_entry.dirty) begin
+      write.state = StateM;
+    end else begin
+      write.state = tag_entry.state;
+    end
+    return write;
+  endfunction
+
+  // Tag stage. The write is registered from the head of the finish queue, so
+  // it leaves the MSHR file from flops. The arbiter loads its copy of the
+  // pending fill from the same next value, so it sees the write in every cycle
+  // in which the tag pipeline can take it.
+  assign finish_entry = entry_q[finish_head];
+  assign t_entry = entry_q[t_id_q];
+  assign t_done = t_valid_q && (!t_write_valid_q || tag_write_ready_i);
+  assign t_load = !t_valid_q || t_done;
+  assign t_write_valid_d = t_load ? (finish_valid && write_needed(finish_entry)) : t_write_valid_q;
+  assign t_write_d = t_load ? tag_write_of(finish_entry) : t_write_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t_valid_q <= 1'b0;
       t_id_q <= '0;
-    end else if (!t_valid_q || t_done) begin
-      t_valid_q <= finish_valid;
-      t_id_q <= finish_head;
+      t_write_valid_q <= 1'b0;
+      t_write_q <= '0;
+    end else begin
+      t_write_valid_q <= t_write_valid_d;
+      t_write_q <= t_write_d;
+      if (t_load) begin
+        t_valid_q <= finish_valid;
+        t_id_q <= finish_head;
+      end
     end
   end
 
-  // Tag stage. A failed upgrade keeps the array as it is, and a line without
-  // a way has nothing to write.
-  assign t_entry = entry_q[t_id_q];
-  assign t_write_needed = t_entry.has_way && (t_entry.step || !(t_entry.error && t_entry.installed));
-  assign tag_write_valid_o = t_valid_q && t_write_needed;
-  assign t_done = t_valid_q && (!t_write_needed || tag_write_ready_i);
+  assign tag_write_valid_o = t_write_valid_q;
+  assign tag_write_o = t_write_q;
+  assign fill_next_valid_o = t_write_valid_d;
+  assign fill_next_addr_o = t_write_d.addr;
   assign t_step_done = t_done && t_entry.step;
   assign free_fire = t_done && !t_entry.step;
-
-  always_comb begin
-    tag_write_o.addr = t_entry.addr;
-    tag_write_o.way = t_entry.way;
-    tag_write_o.poison = t_entry.poison && !t_entry.error;
-    if (t_entry.step) begin
-      tag_write_o.state = StateS;
-    end else if (t_entry.error) begin
-      tag_write_o.state = StateI;
-    end else if (t_entry.dirty) begin
-      tag_write_o.state = StateM;
-    end else begin
-      tag_write_o.state = t_entry.state;
-    end
-  end
 
   // Entry updates
   for (genvar i = 0; i < Entries; i++) begin : g_entry
@@ -743,6 +771,9 @@ module au_mshr
   `AU_ASSERT(memory_read_answered_before_free,
              free_fire |-> !(t_entry.device && t_entry.sent && !t_entry.data))
   `AU_ASSERT(memory_queue_device, memory_valid |-> (memory_entry.valid && memory_entry.device))
+  `AU_ASSERT(tag_write_needed, t_valid_q |-> (t_write_valid_q == write_needed(t_entry)))
+  `AU_ASSERT(tag_write_registered, t_write_valid_q |-> (t_valid_q && (t_write_q == tag_write_of(
+                                   t_entry))))
   `AU_ASSERT(tag_write_after_fills,
              tag_write_valid_o |-> !(runner_write_busy && (runner_write_id == t_id_q)))
 

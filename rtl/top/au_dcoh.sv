@@ -261,6 +261,8 @@ module au_dcoh
   logic                              tag_write_valid;
   logic                              tag_write_ready;
   tag_write_t                        tag_write;
+  logic                              fill_next_valid;
+  line_addr_t                        fill_next_addr;
   logic                              mshr_release_valid;
   line_addr_t                        mshr_release_addr;
   logic                              mshr_req_valid;
@@ -526,6 +528,8 @@ module au_dcoh
       .stage_accel_i        (stage_accel),
       .fill_pending_i       (fill_pending),
       .fill_pending_addr_i  (fill_pending_addr),
+      .fill_next_valid_i    (fill_next_valid),
+      .fill_next_addr_i     (fill_next_addr),
       .issue_valid_o        (issue_valid),
       .issue_o              (issue_op),
       .result_valid_i       (result_valid),
@@ -686,6 +690,8 @@ module au_dcoh
       .tag_write_valid_o  (tag_write_valid),
       .tag_write_ready_i  (tag_write_ready),
       .tag_write_o        (tag_write),
+      .fill_next_valid_o  (fill_next_valid),
+      .fill_next_addr_o   (fill_next_addr),
       .evict_merge_valid_o(evict_merge_valid),
       .evict_merge_o      (evict_merge),
       .write_done_valid_o (write_done_valid[1]),

@@ -93,6 +93,10 @@ module tb_au_mshr;
   logic                     tag_write_valid;
   logic                     tag_write_ready;
   tag_write_t               tag_write;
+  logic                     fill_next_valid;
+  line_addr_t               fill_next_addr;
+  logic                     fill_next_valid_q;
+  line_addr_t               fill_next_addr_q;
   logic                     evict_merge_valid;
   evict_merge_t             evict_merge;
   logic                     write_done_valid;
@@ -151,6 +155,8 @@ module tb_au_mshr;
       .tag_write_valid_o  (tag_write_valid),
       .tag_write_ready_i  (tag_write_ready),
       .tag_write_o        (tag_write),
+      .fill_next_valid_o  (fill_next_valid),
+      .fill_next_addr_o   (fill_next_addr),
       .evict_merge_valid_o(evict_merge_valid),
       .evict_merge_o      (evict_merge),
       .write_done_valid_o (write_done_valid),
@@ -973,6 +979,8 @@ module tb_au_mshr;
       mem_req_ready <= 1'b0;
       mem_rsp_valid <= 1'b0;
       block_valid <= 1'b0;
+      fill_next_valid_q <= 1'b0;
+      fill_next_addr_q <= '0;
     end else begin
       cycle++;
 
@@ -985,6 +993,13 @@ module tb_au_mshr;
 
       // Settle S3 on the state the merge decision saw
       finish_stage3(stage3);
+
+      // The arbiter's copy of the pending fill, loaded from the next value, must match the write
+      check(tag_write_valid == fill_next_valid_q && (!tag_write_valid || tag_write.addr == fill_next_addr_q),
+            $sformatf("tag write valid %0b line %h, announced valid %0b line %h", tag_write_valid,
+                      tag_write.addr, fill_next_valid_q, fill_next_addr_q));
+      fill_next_valid_q <= fill_next_valid;
+      fill_next_addr_q <= fill_next_addr;
 
       // Releases first, then tag writes, so that a release cannot pass its tag write
       if (release_valid) check_release(release_addr);

@@ -114,6 +114,8 @@ module tb_au_tag_pipe;
   logic [2:0] stage_accel;
   logic fill_pending;
   line_addr_t fill_pending_addr;
+  logic fill_next_valid;
+  line_addr_t fill_next_addr;
   logic result_valid;
   pipe_result_t result;
   line_addr_t replay_lookup_addr;
@@ -207,6 +209,8 @@ module tb_au_tag_pipe;
       .stage_accel_i        (stage_accel),
       .fill_pending_i       (fill_pending),
       .fill_pending_addr_i  (fill_pending_addr),
+      .fill_next_valid_i    (fill_next_valid),
+      .fill_next_addr_i     (fill_next_addr),
       .issue_valid_o        (issue_valid),
       .issue_o              (issue_op),
       .result_valid_i       (result_valid),
@@ -490,6 +494,9 @@ module tb_au_tag_pipe;
   line_addr_t mshr_release_pending[$];
   bit mshr_tag_pending;
   int mshr_tag_id;
+  int mshr_tag_next_id = -1;
+  logic mshr_tag_next_valid = 1'b0;
+  line_addr_t mshr_tag_next_addr = '0;
   int mshrs_allocated = 0;
   int merges_accepted = 0;
   int upgrades = 0;
@@ -978,15 +985,10 @@ module tb_au_tag_pipe;
       end
     end
 
-    // Ask for one tag write at a time
-    if (!mshr_tag_pending) begin
-      for (int id = 0; id < Cfg.NumMshrs; id++) begin
-        if (!mshr_tag_pending && mshrs[id].valid && mshrs[id].final_write &&
-            mshrs[id].alloc.has_way) begin
-          mshr_tag_pending = 1'b1;
-          mshr_tag_id = id;
-        end
-      end
+    // Ask for one tag write at a time, the one announced to the arbiter
+    if (!mshr_tag_pending && mshr_tag_next_id >= 0) begin
+      mshr_tag_pending = 1'b1;
+      mshr_tag_id = mshr_tag_next_id;
     end
 
     // Eviction entries
@@ -1207,6 +1209,16 @@ module tb_au_tag_pipe;
       tag_write.poison = mshrs[mshr_tag_id].poison;
     end
 
+    // Pick the next tag write now, as the MSHR file registers it
+    mshr_tag_next_id = -1;
+    for (int id = Cfg.NumMshrs - 1; id >= 0; id--) begin
+      if (mshrs[id].valid && mshrs[id].final_write && mshrs[id].alloc.has_way &&
+          !(mshr_tag_pending && id == mshr_tag_id))
+        mshr_tag_next_id = id;
+    end
+    mshr_tag_next_valid = (mshr_tag_next_id >= 0);
+    mshr_tag_next_addr = mshr_tag_next_valid ? mshrs[mshr_tag_next_id].alloc.addr : '0;
+
     // Inject tag errors into idle hot sets
     if (inject_on && chance(2)) inject_error();
 
@@ -1369,6 +1381,16 @@ module tb_au_tag_pipe;
     if (is_double) injected_double++;
     else injected_single++;
   endtask
+
+  // Next pending fill tag write, as the MSHR file's register would load it
+  always_comb begin
+    fill_next_valid = tag_write_valid && !tag_write_ready;
+    fill_next_addr = tag_write.addr;
+    if (!fill_next_valid && mshr_tag_next_valid) begin
+      fill_next_valid = 1'b1;
+      fill_next_addr = mshr_tag_next_addr;
+    end
+  end
 
   // Sample just before every edge and apply just after it, in one process
   bit clock_loop_on = 1'b0;
@@ -2086,6 +2108,8 @@ module tb_au_tag_pipe;
     tag_write = '0;
     mshr_tag_pending = 1'b0;
     mshr_tag_id = 0;
+    mshr_tag_next_id = -1;
+    mshr_tag_next_valid = 1'b0;
     wbuf_data = '0;
     wbuf_mask = '0;
     foreach (mshrs[id]) mshrs[id].valid = 1'b0;
