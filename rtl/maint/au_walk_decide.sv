@@ -15,7 +15,7 @@ module au_walk_decide
     // Walk step in S3 and what S1 and S2 found
     input logic                                          valid_i,
     input pipe_op_t                                      op_i,
-    input walk_range_t                                   range_i,
+    input logic                                          by_set_i,
     input mshr_lookup_t                                  mshr_i,
     input logic                                          hit_i,
     input logic         [WayIndexWidth-1:0]              hit_way_i,
@@ -24,6 +24,7 @@ module au_walk_decide
     input logic         [         Ways-1:0]              poisons_i,
     input logic         [         Ways-1:0][TagBits-1:0] tags_i,
     input logic         [         Ways-1:0]              way_window_i,
+    input logic         [         Ways-1:0]              way_in_range_i,
 
     // Resources answered in this cycle
     input logic                  evict_alloc_ready_i,
@@ -73,8 +74,7 @@ module au_walk_decide
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       needs_work[w] = !reserved[w] && (states_i[w] != StateI) && (flush || (states_i[w] == StateM));
-      set_work[w] = needs_work[w] && ({tags_i[w], set} >= range_i.base) &&
-          ({tags_i[w], set} <= range_i.last);
+      set_work[w] = needs_work[w] && way_in_range_i[w];
     end
   end
 
@@ -94,7 +94,7 @@ module au_walk_decide
   // A line step handles its own line, a set step the first matching way. A
   // miss in flight on the line, or on any way of the set, makes the step wait.
   always_comb begin
-    if (range_i.by_set) begin
+    if (by_set_i) begin
       wait_mshr = (reserved != '0);
       found = set_found;
       way = set_way;
@@ -161,7 +161,7 @@ module au_walk_decide
     end else if (found && !resources_ok) begin
       result_o.outcome = OutcomeRetry;
       result_o.reason  = WaitBank;
-    end else if (range_i.by_set && found && (others != '0)) begin
+    end else if (by_set_i && found && (others != '0)) begin
       result_o.outcome = OutcomeRetry;
     end
   end

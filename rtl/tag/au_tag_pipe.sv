@@ -156,6 +156,8 @@ module au_tag_pipe
   logic s3_blocked_q;
   logic s3_home_hit_q;
   logic [Ways-1:0] s3_way_window_q;
+  logic [Ways-1:0] s3_way_in_range_q;
+  logic s3_walk_by_set_q;
   logic s3_hit_q;
   way_index_t s3_hit_way_q;
   tag_entry_t [Ways-1:0] s3_entries_q;
@@ -199,6 +201,7 @@ module au_tag_pipe
   logic hit_found;
   way_index_t hit_way;
   logic [Ways-1:0] way_window;
+  logic [Ways-1:0] way_in_range;
   logic error_found;
   way_index_t error_way;
 
@@ -328,6 +331,15 @@ module au_tag_pipe
     end
   end
 
+  // Compare the line of every way with the walk range in S2, so the S3 walk
+  // decision starts at flops. The walker keeps its range while steps are in flight.
+  always_comb begin
+    for (int way = 0; way < Ways; way++) begin
+      way_in_range[way] = ({raw_entries[way].tag, set_of(s2_op_q.addr)} >= walk_range_i.base) &&
+          ({raw_entries[way].tag, set_of(s2_op_q.addr)} <= walk_range_i.last);
+    end
+  end
+
   au_prio_enc #(
       .Width(Ways)
   ) u_hit_enc (
@@ -411,7 +423,7 @@ module au_tag_pipe
   ) u_walk_decide (
       .valid_i            (walk_s3),
       .op_i               (s3_op_q),
-      .range_i            (walk_range_i),
+      .by_set_i           (s3_walk_by_set_q),
       .mshr_i             (s3_mshr_q),
       .hit_i              (s3_hit_q),
       .hit_way_i          (s3_hit_way_q),
@@ -420,6 +432,7 @@ module au_tag_pipe
       .poisons_i          (s3_poisons),
       .tags_i             (s3_tags),
       .way_window_i       (s3_way_window_q),
+      .way_in_range_i     (s3_way_in_range_q),
       .evict_alloc_ready_i(evict_alloc_ready_i),
       .evict_alloc_id_i   (evict_alloc_id_i),
       .bank_ready_i       (array_bank_ready_i),
@@ -667,6 +680,8 @@ module au_tag_pipe
       s3_blocked_q <= 1'b0;
       s3_home_hit_q <= 1'b0;
       s3_way_window_q <= '0;
+      s3_way_in_range_q <= '0;
+      s3_walk_by_set_q <= 1'b0;
       clean_tracker_q <= '0;
       s3_hit_q <= 1'b0;
       s3_hit_way_q <= '0;
@@ -696,6 +711,8 @@ module au_tag_pipe
       s3_blocked_q <= bias_blocked_i;
       s3_home_hit_q <= s2_home_hit_q;
       s3_way_window_q <= way_window;
+      s3_way_in_range_q <= way_in_range;
+      s3_walk_by_set_q <= walk_range_i.by_set;
       clean_tracker_q <= s3_op_q.tracker;
       s3_hit_q <= hit_found;
       s3_hit_way_q <= hit_way;
