@@ -987,6 +987,8 @@ module tb_au_tag_pipe;
 
     // Ask for one tag write at a time, the one announced to the arbiter
     if (!mshr_tag_pending && mshr_tag_next_id >= 0) begin
+      check(mshrs[mshr_tag_next_id].valid && mshrs[mshr_tag_next_id].final_write,
+            "announced tag write not ready");
       mshr_tag_pending = 1'b1;
       mshr_tag_id = mshr_tag_next_id;
     end
@@ -1209,10 +1211,12 @@ module tb_au_tag_pipe;
       tag_write.poison = mshrs[mshr_tag_id].poison;
     end
 
-    // Pick the next tag write now, as the MSHR file registers it
+    // Pick the tag write of the next cycle now, as the MSHR file's register
+    // loads it, among the MSHRs that have run or run at the next edge
     mshr_tag_next_id = -1;
     for (int id = Cfg.NumMshrs - 1; id >= 0; id--) begin
-      if (mshrs[id].valid && mshrs[id].final_write && mshrs[id].alloc.has_way &&
+      if (mshrs[id].valid && mshrs[id].alloc.has_way &&
+          (mshrs[id].final_write || mshrs[id].timer == 0) &&
           !(mshr_tag_pending && id == mshr_tag_id))
         mshr_tag_next_id = id;
     end
