@@ -764,6 +764,10 @@
           dm_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && pipe_test_exists(test_name)) begin
+          pipe_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");
