@@ -40,7 +40,8 @@ The pipeline follows the architecture section "Tag pipeline".
    * - MSHR
      - Request send, GO and data in either order, fill write, primary read
        forwarded, merged operations issued in order through the bank queue,
-       fill tag write, free.
+       fill tag write through the MSHR file's one-entry tag write register,
+       free.
    * - Eviction entry
      - CleanEvictNoData freed on send. DirtyEvict reads its data through the
        bank queue and holds it until GO-WritePull.
@@ -91,11 +92,11 @@ state, so a state from which nothing can move is reported as a deadlock.
    * - Result
      - Value
    * - States
-     - 287,142
+     - 319,506
    * - Rules fired
-     - 4,380,018
+     - 4,860,714
    * - Run time
-     - 49 s on 8 threads of a heavily loaded machine
+     - 275 s on 8 threads of a machine at a load of about 40 (``make model``)
 
 Checks
 ------
@@ -156,8 +157,11 @@ the RTL must implement them.
    * - Subject
      - Rule
    * - Interlock
-     - S0 compares with the operations in S1 to S4 and with every MSHR waiting
-       for its fill tag write. A blocked source does not block a lower one.
+     - S0 compares with the operations in S1 to S4 and with the MSHR held in
+       the fill tag write register. The arbiter's copy of that register is
+       loaded from the same next value, so it sees the write in its first
+       cycle. A closed MSHR that still waits for the register does not block.
+       A blocked source does not block a lower one.
    * - Admission
      - A port operation is picked only while the free replay slots outnumber
        the accelerator operations in S1 to S3.
@@ -186,8 +190,11 @@ the RTL must implement them.
      - Space is judged on the registered count. The pipeline insert goes
        first and the fill path takes what is left.
    * - Fill tag write
-     - One per cycle, when no operation of its set is in S1 to S3 and S4 does
-       not write the tag array in that cycle. It writes only its own way.
+     - The register is loaded with the lowest-numbered closed MSHR in the
+       cycle after its close, or after the write it held was performed. The
+       write is performed when no operation of its set is in S1 to S3 and S4
+       does not write the tag array in that cycle. It writes only its own
+       way.
    * - D2H request
      - One per cycle, eviction entries ahead of MSHRs.
    * - D2H data

@@ -55,8 +55,12 @@ the old data for a read in the cycle of a write, and no two operations of one
 set are ever in flight together.
 
 The arbiter compares the candidates with its own registered copies of the
-stage addresses, loaded from the operation it issues and from the stages
-that move down. They match the tag pipeline's stages in every cycle.
+stage addresses and of the pending fill tag write, so the pick starts at
+flops. The stage copies are loaded from the operation it issues and from the
+stages that move down. The fill copy is loaded from the MSHR file's next
+pending fill tag write (``fill_next_valid_o``, ``fill_next_addr_o``), the
+value that the MSHR file's own tag write register takes at the same edge.
+Both copies match what the tag pipeline sees in every cycle.
 
 A port operation is admitted only while the free replay entries outnumber the
 port operations in S1 to S3 (``stage_accel_o``). Every operation that may
@@ -216,11 +220,30 @@ was uncorrectable, otherwise ``ErrTagCorrected``. The set is the low bits of
 Fill tag writes
 ---------------
 
-A fill tag write from the MSHR file writes one way. It is performed in a
-cycle in which no operation of its set is in S1 to S3 and S4 does not write
-the tag array, and ``tag_write_ready_o`` is high in exactly that cycle. While
-it waits, ``fill_pending_o`` keeps the arbiter away from the set, so the wait
-is at most four cycles.
+A fill tag write from the MSHR file writes one way. The MSHR file presents
+it from a register, loaded from the head of its finish queue. It is performed
+in a cycle in which no operation of its set is in S1 to S3 and S4 does not
+write the tag array, and ``tag_write_ready_o`` is high in exactly that cycle.
+From its first cycle the arbiter's fill copy keeps new operations away from
+the set, so the wait is at most four cycles. ``fill_pending_o`` passes the
+write on to the arbiter, which checks its copy against it.
+
+Hazard: a fill tag write in its first cycle
+-------------------------------------------
+
+The tag pipeline can perform a fill tag write in the first cycle in which
+the MSHR file presents it, so the interlock must cover the write from that
+cycle on. A copy of the pending write that lags by one cycle lets an
+operation of the set be picked while the write is already pending, which
+breaks the rule that no operation of a set enters S1 beside its pending
+fill tag write. With such a copy ``core_reset_snoop`` lost a line on the small build
+(seed 1) of an earlier tree.
+
+The interlock is kept exact instead. The MSHR file registers the write, and
+the arbiter loads its copy from the same next value, so the copy and the
+write the tag pipeline sees are equal in every cycle (assertions
+``fill_copy_valid`` and ``fill_copy_addr`` of the arbiter). No operation of
+the set is issued while the write is pending (``issue_clear_of_fill``).
 
 Replay queue
 ------------
