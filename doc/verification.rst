@@ -618,6 +618,12 @@ Test                             What it checks
                                  snoop queued from the release on is sent in the cycle after the
                                  block returns its first H2D request credit and is answered
                                  RspIHitI, then random traffic with snoops resumes
+``pipe_fill_first_cycle``        Every port reads and writes, half of them partially, the lines of
+                                 one set (six more lines than ways) while the second agent snoops
+                                 them, so that operations of the set wait at the arbiter whenever a
+                                 fill tag write of the set becomes pending. Reads are checked
+                                 against the reference, the image at the end, and more fills than
+                                 bursts per port must have been made
 ``perf_snoop_latency``           Snoop latency at full port load (see Snoop latency below)
 ================================ ===================================================================
 
