@@ -200,6 +200,11 @@ Interface notes
      - Raised only after every fill-path request of the entry was taken. The
        entry is freed in the cycle ``tag_write_ready_i`` is high, and
        ``release_valid_o`` pulses in the next cycle.
+   * - ``tag_write_o``
+     - Registered, loaded from the head of the finish queue.
+   * - ``fill_next_valid_o``, ``fill_next_addr_o``
+     - The values ``tag_write_valid_o`` and ``tag_write_o.addr`` take at
+       the next edge, for the arbiter's copy of the pending fill tag write.
    * - ``write_done_o``, ``evict_merge_o``, ``err_o``
      - Registered, one per cycle, no ready.
    * - ``mem_req_valid_o``
