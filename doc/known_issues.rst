@@ -78,8 +78,8 @@ Targets not measured
        (``make synth-large UNIT=<module>``). The accelerator port, arbiter, tag
        pipeline, data array, eviction buffer and host agent meet it between
        their own registers, and the port meets it on every path. The
-       arbiter fails on a path through the unit against the port budget of
-       the constraint file. The MSHR file meets
+       arbiter and the tag pipeline fail on paths through the unit against
+       the port budget of the constraint file. The MSHR file meets
        it with the flow's area script
        (``make synth-large UNIT=au_mshr ABC_AREA=1``), because ABC's speed
        script did not finish on it.
@@ -157,15 +157,15 @@ Weaknesses
    * - Snoop latency on grid points
      - ``perf_snoop_latency`` is not in the grid test list. Its target is
        stated for the two builds, and its warm-up is sized for them.
-   * - Walk range compare in S3
-     - A set step compares the line of every way with both ends of the range
-       in S3, after the tag read. This path has not been through synthesis
-       and may have to move to S2, beside the tag compare.
-   * - Window tests in S1 and S2
+   * - Window test in S1
      - The tag pipeline tests the operation's line against the device-memory
-       window in S1 and the line of every way in S2, beside the tag compare,
-       and computes the granule number for the bias read in S1. These paths
-       have not been through synthesis.
+       window in S1 and reads the bias only for lines inside it, because the
+       bias table accepts only granules inside the table. The path from the
+       S1 operation register through the window test to ``bias_read_o`` has
+       -234 ps against the output budget of the constraint file
+       (``make synth-large UNIT=au_tag_pipe``, before the walk range compare
+       moved to S2). It was not pipelined. The window tests of the ways in
+       S2 and the granule number of the bias read meet the clock.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many
@@ -224,17 +224,26 @@ Weaknesses
        compiling the Verilator builds of the unit benches and the five
        top-level builds.
    * - Timing of the arbiter's pick
-     - ``au_req_arb`` from ``fill_pending_addr_i`` to ``issue_o``: worst
-       slack -341 ps, 79 of 92 port endpoints failing, against the budget
-       that the constraint file leaves for a path through the unit
-       (``make synth-large UNIT=au_req_arb``, on the committed design).
-       Paths between registers meet the clock with 810 ps to spare. Two
-       fixes were tried. Registered copies of the stage addresses are
-       kept and take the stage compares off the input ports. Comparing
-       with the pending fill tag write one cycle late as well brought the
-       worst slack to -101 ps, but made ``core_reset_snoop`` lose a line
-       on the small build (seed 1), so that part was taken out and the
-       fill compare again starts at ``fill_pending_addr_i``. Why the late
-       compare loses a line is not analysed. The path is left as a known
-       miss. A further fix would register the MSHR file's fill tag write
-       before it leaves the MSHR file, so that the compare reads flops.
+     - ``au_req_arb`` from ``snoop_op_i`` and ``walk_op_i`` to ``issue_o``:
+       worst slack -86 ps, 18 of 92 port endpoints failing, against the
+       budget that the constraint file leaves for a path through the unit
+       (``make synth-large UNIT=au_req_arb``). Paths between registers meet
+       the clock with 827 ps to spare. The fill compare no longer fails:
+       the MSHR file registers its fill tag write and the arbiter compares
+       with its own copy, loaded from the same next value. What is left is
+       the compare of a candidate arriving at the port, the pick and the
+       select. The path is left as a known miss.
+   * - Late fill compare not reproduced
+     - With the arbiter's fill copy one cycle late, ``core_reset_snoop`` lost
+       a line on the small build (seed 1) of an earlier tree. The same late
+       copy on the current tree passes the whole small list, seed 1 of
+       ``core_reset_snoop`` included, and seeds 2 to 5 of that test. A rebuild of the earlier
+       tree to trace the loss did not finish, so the operation that
+       slipped past the interlock and the path that needs the fill in its
+       first cycle are not identified. ``pipe_fill_first_cycle`` was written
+       to provoke the case but has not yet been run against the late copy.
+   * - Tag pipeline timing after the walk range move
+     - The walk range compare moved from S3 to S2 after the only synthesis
+       run of ``au_tag_pipe`` (worst slack -387 ps on the S3 requests from
+       ``walk_range_i``, ``make synth-large UNIT=au_tag_pipe``), and the
+       moved version has not been synthesized.

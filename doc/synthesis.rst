@@ -155,7 +155,9 @@ Results
 These runs were made with ``make synth-large UNIT=<module>``, one unit at a
 time at the full large size, because the whole block has not got through
 synthesis on this machine (see below). The arbiter and the port were run
-again after the timing changes described under Failing paths. The other
+again after the timing changes described under Failing paths. The tag
+pipeline was run with the device-memory window tests and the walk range
+compare in S3, before that compare moved to S2. The other
 rows were not repeated and belong to the RTL before those changes. Slack is the
 worst setup slack at the slow corner. The first slack column counts every
 path, including those from and to the unit's ports, which are judged
@@ -174,17 +176,17 @@ macros inside the unit.
      - Slack, all paths (ps)
      - Slack, register to register (ps)
    * - ``au_req_arb``
-     - 18,925
-     - 2,648
+     - 19,878
+     - 2,796
      - none
-     - -101
-     - +882
+     - -86
+     - +827
    * - ``au_tag_pipe``
-     - 45,292
-     - 62,122
+     - 60,611
+     - 63,657
      - 208 ``fakeregfile_128x64``
-     - +283
-     - +860
+     - -387
+     - +603
    * - ``au_axi_port`` (one port)
      - 116,221
      - 21,891
@@ -294,11 +296,11 @@ Failing paths
 
 Every unit run meets 450 MHz between its own registers. The port now meets
 it on every path, with 24 ps to spare from ``read_return_i`` to the slot
-state of its reorder buffer. The arbiter fails
-on a path that runs through the unit from an input port to an output port,
+state of its reorder buffer. The arbiter and the tag pipeline fail
+on paths that run through the unit from an input port to an output port,
 which the constraint file judges against the 40% of the cycle left between
 the two port delays (888 ps). Whether it fails in the block depends on how
-late its drivers are and how early ``issue_o`` must arrive.
+late their drivers are and how early the outputs must arrive.
 
 .. list-table::
    :header-rows: 1
@@ -307,24 +309,35 @@ late its drivers are and how early ``issue_o`` must arrive.
    * - Unit and path
      - Best slack
      - Logic and fix
-   * - ``au_req_arb``: ``port_op_i`` and ``snoop_op_i`` to ``issue_o``
-     - -101 ps against the port budget, 20 endpoints, in a run with the
-       fill compare one cycle late (not kept)
-     - Before the change this path started at ``fill_pending_addr_i`` and
-       ``stage_addr_i`` and had -356 ps. The arbiter now keeps registered
-       copies of the stage addresses (loaded from the issued operation and
-       from the stages that move down), and the replay queue compares with
-       the same copies. A registered copy of the pending fill tag write, one
-       cycle late, was tried and taken out again, because
-       ``core_reset_snoop`` (small build, seed 1) then failed. The fill
-       compare therefore still starts at ``fill_pending_addr_i``, and this
-       version has not been synthesized.
-       The issued operation is selected as an AND-OR of one-hot picks. What
-       remains is the compare of the candidate's address with those flops
-       (about 280 ps), the pick (about 160 ps), a buffer tree of five levels
-       on the select (about 300 ps) and the select itself. Taking the
-       compare out of the path would need a registered operation from each
-       source, one cycle more for every operation.
+   * - ``au_req_arb``: ``snoop_op_i`` and ``walk_op_i`` to ``issue_o``
+     - -86 ps against the port budget, 18 endpoints, all of them
+       ``issue_o``
+     - Before the registered copies this path started at
+       ``fill_pending_addr_i`` and ``stage_addr_i`` and had -356 ps, and
+       with the stage copies alone the fill compare still failed by -341
+       ps. The arbiter now compares the candidates only with its own flops:
+       the stage copies, loaded from the issued operation and the stages
+       that move down, and the fill copy, loaded from the MSHR file's next
+       pending fill tag write, which the MSHR file registers itself. The
+       replay queue compares with the same copies. The issued operation is
+       selected as an AND-OR of one-hot picks. What remains is the compare
+       of a candidate's address arriving at the port with those flops, the
+       pick and the select. Taking the compare out of the path would need a
+       registered operation from each source, one cycle more for every
+       operation.
+   * - ``au_tag_pipe``: ``walk_range_i`` to the S3 requests (``array_req_o``,
+       ``evict_alloc_o``, ``walk_wb_addr_o``, ``result_o``)
+     - -387 ps against the port budget, 190 endpoints besides
+       ``bias_read_o``. The 40 worst paths of the report all start at
+       ``walk_range_i``
+     - The walk decision compared the line of every way with both ends of
+       the range in S3. The compare now runs in S2 on the raw tags, beside
+       the window tests, and its result is registered for S3. That version
+       has not been synthesized.
+   * - ``au_tag_pipe``: S1 operation register to ``bias_read_o``
+     - -234 ps against the output budget
+     - The device-memory window test of the S1 operation gates the bias
+       read. Not changed (see the known issues).
    * - ``au_axi_port``: ``read_return_i`` to the reorder buffer's per-ID
        order (``au_axi_order`` ``head_o``, ``next_q``, ``tail_valid_q``)
        and slot state
