@@ -201,7 +201,8 @@ snoop engine was added, to M09 to M11 again when the MSHR file was split
 pipeline took the CleanEvict selection, to M03 and M05 once more for a
 RAM parameter of the data bank, and to M09, M13 to M18 when the
 device-memory paths joined the pipeline, the MSHR file and the eviction
-buffer. M24 to M26 were drawn as M22 to M24 and M27 to M30 as M21 to M24
+buffer, and to M09 and M16 when the MSHR file registered its fill tag write
+and the arbiter took its copy. M24 to M26 were drawn as M22 to M24 and M27 to M30 as M21 to M24
 on branches of their own, and were renumbered when the branches were
 joined. The lines of M19 and M20 in the host agent were rewritten when the
 agent took the recall requests, so both rows left the table, and M31 and
@@ -275,7 +276,7 @@ be waived.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 409
+     - ``au_mshr.sv`` 414
      - control
      - ``const-flip``
      - killed by check
@@ -317,7 +318,7 @@ be waived.
      - killed by assertion
    * - M16
      - arb
-     - ``au_req_arb.sv`` 160
+     - ``au_req_arb.sv`` 170
      - datapath
      - ``gt-ge``
      - killed by assertion
