@@ -241,7 +241,10 @@ Weaknesses
        tree to trace the loss did not finish, so the operation that
        slipped past the interlock and the path that needs the fill in its
        first cycle are not identified. ``pipe_fill_first_cycle`` was written
-       to provoke the case but has not yet been run against the late copy.
+       to provoke the case. Its builds, with the late copy and with the
+       registered fill tag write, had not finished when this was written,
+       so it has not run on either, and the top-level lists have not run on
+       the registered fill tag write.
    * - Tag pipeline timing after the walk range move
      - The walk range compare moved from S3 to S2 after the only synthesis
        run of ``au_tag_pipe`` (worst slack -387 ps on the S3 requests from
