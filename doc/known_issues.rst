@@ -40,8 +40,9 @@ Features not built
 Failing tests
 -------------
 
-Every test of the large and small lists passes (``make test``). The
-tests below fail on the grid points of ``make test`` and are listed there
+Every test of the large and small lists passes (``make test``), except
+``pipe_fill_first_cycle``, which is marked known. The other tests below
+fail on the grid points of ``make test`` and are listed there
 as known failures.
 
 .. list-table::
@@ -63,6 +64,15 @@ as known failures.
        stops the flows that need it, so which of the two is right is an
        open question to the specification. The tests are sized for the
        shipped builds, where they pass.
+   * - ``pipe_fill_first_cycle``
+     - small (large not run)
+     - The test's own check fails: it requires more fills of the set than
+       bursts per port (400), and a run makes 53 to 64, because a port gets
+       a new burst only while fewer than four wait. Reads and the memory
+       image are correct, on the registered fill tag write (seeds 1 and 2)
+       and with the arbiter's fill copy one cycle late (seeds 1 to 3), so
+       the test does not reproduce the lost line either. It is marked known
+       in both lists.
 
 Targets not measured
 --------------------
@@ -241,10 +251,10 @@ Weaknesses
        tree to trace the loss did not finish, so the operation that
        slipped past the interlock and the path that needs the fill in its
        first cycle are not identified. ``pipe_fill_first_cycle`` was written
-       to provoke the case. Its builds, with the late copy and with the
-       registered fill tag write, had not finished when this was written,
-       so it has not run on either, and the top-level lists have not run on
-       the registered fill tag write.
+       to provoke the case, but its image and reads stay correct with the
+       late copy (see Failing tests). The top-level lists have not run on
+       the registered fill tag write; only ``core_reset_snoop`` (seed 1,
+       small) has, and it passes.
    * - Tag pipeline timing after the walk range move
      - The walk range compare moved from S3 to S2 after the only synthesis
        run of ``au_tag_pipe`` (worst slack -387 ps on the S3 requests from

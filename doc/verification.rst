@@ -623,9 +623,9 @@ Test                             What it checks
                                  them, so that operations of the set wait at the arbiter whenever a
                                  fill tag write of the set becomes pending. Reads are checked
                                  against the reference, the image at the end, and more fills than
-                                 bursts per port must have been made. It has not yet been run,
-                                 either on the design or against an arbiter whose fill copy lags by
-                                 one cycle
+                                 bursts per port must have been made. With the arbiter's fill copy
+                                 one cycle late it fails only that count, as on the design, so it
+                                 does not show the lost line (see the known issues)
 ``perf_snoop_latency``           Snoop latency at full port load (see Snoop latency below)
 ================================ ===================================================================
 
