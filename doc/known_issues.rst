@@ -41,9 +41,8 @@ Failing tests
 -------------
 
 Every test of the large and small lists passes (``make test``), except
-``pipe_fill_first_cycle``, which is marked known. The other tests below
-fail on the grid points of ``make test`` and are listed there
-as known failures.
+``pipe_fill_first_cycle``. The tests below are marked as known failures in
+the lists where they fail.
 
 .. list-table::
    :header-rows: 1
