@@ -40,8 +40,9 @@ Features not built
 Failing tests
 -------------
 
-Every test of the large and small lists passes (``make test``), except
-``pipe_fill_first_cycle``. The tests below are marked as known failures in
+Every test of the small list passes on the registered fill tag write
+(``bash dv/run_top.sh --build small``: 71 passed, one known failure), except
+``pipe_fill_first_cycle``. The large list has not run on it. The tests below are marked as known failures in
 the lists where they fail.
 
 .. list-table::
@@ -251,9 +252,7 @@ Weaknesses
        slipped past the interlock and the path that needs the fill in its
        first cycle are not identified. ``pipe_fill_first_cycle`` was written
        to provoke the case, but its image and reads stay correct with the
-       late copy (see Failing tests). The top-level lists have not run on
-       the registered fill tag write; only ``core_reset_snoop`` (seed 1,
-       small) has, and it passes.
+       late copy (see Failing tests).
    * - Tag pipeline timing after the walk range move
      - The walk range compare moved from S3 to S2 after the only synthesis
        run of ``au_tag_pipe`` (worst slack -387 ps on the S3 requests from
