@@ -42,9 +42,10 @@ Features not built
 Failing tests
 -------------
 
-Every test of the large and small lists passes (``make test``). The
-tests below fail on the grid points of ``make test`` and are listed there
-as known failures.
+Every test of the small list passes on the registered fill tag write
+(``bash dv/run_top.sh --build small``: 71 passed, one known failure), except
+``pipe_fill_first_cycle``. The large list has not run on it. The tests below are marked as known failures in
+the lists where they fail.
 
 .. list-table::
    :header-rows: 1
@@ -65,6 +66,15 @@ as known failures.
        stops the flows that need it, so which of the two is right is an
        open question to the specification. The tests are sized for the
        shipped builds, where they pass.
+   * - ``pipe_fill_first_cycle``
+     - small (large not run)
+     - The test's own check fails: it requires more fills of the set than
+       bursts per port (400), and a run makes 53 to 64, because a port gets
+       a new burst only while fewer than four wait. Reads and the memory
+       image are correct, on the registered fill tag write (seeds 1 and 2)
+       and with the arbiter's fill copy one cycle late (seeds 1 to 3), so
+       the test does not reproduce the lost line either. It is marked known
+       in both lists.
 
 Targets not measured
 --------------------
@@ -212,18 +222,22 @@ Weaknesses
    * - Snoop latency on grid points
      - ``perf_snoop_latency`` is not in the grid test list. Its target is
        stated for the two builds, and its warm-up is sized for them.
-   * - Walk range compare in S3
+   * - Walk range compare
      - A set step compares the line of every way with both ends of the range
-       in S3, after the tag read. In the whole small block
-       (``make synth-small``) the tag pipeline meets 450 MHz with 186.5 ps
-       to spare, so the compare does not need to move there. The large
-       block has not been timed.
-   * - Window tests in S1 and S2
+       in S2, beside the tag compare, and S3 reads the registered result.
+       The tag pipeline of the whole small block (``make synth-small``) met
+       450 MHz with 186.5 ps to spare with the compare in S3, and the unit
+       run of the large build (``make synth-large UNIT=au_tag_pipe``) failed
+       by -387 ps on paths from the range input before the compare moved.
+       The moved compare has not been synthesized.
+   * - Window test in S1
      - The tag pipeline tests the operation's line against the device-memory
-       window in S1 and the line of every way in S2, beside the tag compare,
-       and computes the granule number for the bias read in S1. In the
-       whole small block (``make synth-small``) no tag pipeline path fails,
-       with 186.5 ps to spare. The large block has not been timed.
+       window in S1 and reads the bias only for lines inside it. In the unit
+       run of the large build the path from the S1 operation register
+       through the window test to ``bias_read_o`` has -234 ps against the
+       output budget of the constraint file, which assumes 30% of the cycle
+       outside the unit. In the whole small block no tag pipeline path
+       fails. It was not pipelined, and the large block has not been timed.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many
@@ -282,17 +296,27 @@ Weaknesses
        compiling the Verilator builds of the unit benches and the five
        top-level builds.
    * - Timing of the arbiter's pick
-     - ``au_req_arb`` from ``fill_pending_addr_i`` to ``issue_o``: worst
-       slack -341 ps, 79 of 92 port endpoints failing, against the budget
-       that the constraint file leaves for a path through the unit
-       (``make synth-large UNIT=au_req_arb``, on the committed design).
-       Paths between registers meet the clock with 810 ps to spare. Two
-       fixes were tried. Registered copies of the stage addresses are
-       kept and take the stage compares off the input ports. Comparing
-       with the pending fill tag write one cycle late as well brought the
-       worst slack to -101 ps, but made ``core_reset_snoop`` lose a line
-       on the small build (seed 1), so that part was taken out and the
-       fill compare again starts at ``fill_pending_addr_i``. Why the late
-       compare loses a line is not analysed. The path is left as a known
-       miss. A further fix would register the MSHR file's fill tag write
-       before it leaves the MSHR file, so that the compare reads flops.
+     - ``au_req_arb`` from ``snoop_op_i`` and ``walk_op_i`` to ``issue_o``:
+       worst slack -86 ps, 18 of 92 port endpoints failing, against the
+       budget that the constraint file leaves for a path through the unit
+       (``make synth-large UNIT=au_req_arb``). Paths between registers meet
+       the clock with 827 ps to spare. The fill compare no longer fails:
+       the MSHR file registers its fill tag write and the arbiter compares
+       with its own copy, loaded from the same next value. What is left is
+       the compare of a candidate arriving at the port, the pick and the
+       select. The path is left as a known miss.
+   * - Late fill compare not reproduced
+     - With the arbiter's fill copy one cycle late, ``core_reset_snoop`` lost
+       a line on the small build (seed 1) of an earlier tree. The same late
+       copy on the current tree passes the whole small list, seed 1 of
+       ``core_reset_snoop`` included, and seeds 2 to 5 of that test. A rebuild of the earlier
+       tree to trace the loss did not finish, so the operation that
+       slipped past the interlock and the path that needs the fill in its
+       first cycle are not identified. ``pipe_fill_first_cycle`` was written
+       to provoke the case, but its image and reads stay correct with the
+       late copy (see Failing tests).
+   * - Tag pipeline timing after the walk range move
+     - The walk range compare moved from S3 to S2 after the only synthesis
+       run of ``au_tag_pipe`` (worst slack -387 ps on the S3 requests from
+       ``walk_range_i``, ``make synth-large UNIT=au_tag_pipe``), and the
+       moved version has not been synthesized.

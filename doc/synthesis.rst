@@ -187,6 +187,17 @@ that placement will add.
 Results
 -------
 
+Unit runs of the large build (``make synth-large UNIT=<module>``) were
+made for the arbiter and the tag pipeline after the fill tag write was
+registered. The arbiter has 19,878 cells, -86 ps on paths from
+``snoop_op_i`` and ``walk_op_i`` to ``issue_o`` against the port budget of
+the constraint file (it had -341 ps from the pending fill address before),
+and +827 ps between registers. The tag pipeline, with the walk range
+compare still in S3, has 60,611 cells, -387 ps on paths from the range
+input and +603 ps between registers. Port budgets are assumptions of a
+unit run, and the whole-block runs below time the same paths against
+their real drivers.
+
 The figures below are of the first split runs on the committed design.
 Cells and area are those of the synthesized netlists, without the buffers
 of ``repair_design``. Slack is the worst setup slack at the slow corner
