@@ -1155,7 +1155,7 @@ module au_dcoh
       .host_err_o          (mem_host_err)
   );
 
-  // Error events by source. Units not built yet leave their inputs idle.
+  // Join the error events, one input per source
   always_comb begin
     err_valid = '0;
     err = '0;
