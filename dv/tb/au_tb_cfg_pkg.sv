@@ -25,6 +25,7 @@ package au_tb_cfg_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
+      HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 1024,
       MemWriteSlots: 8

@@ -9,7 +9,7 @@ module au_dm_home
   import au_dm_pkg::*;
 #(
     parameter au_cfg_t Cfg = AuCfgDefault,
-    parameter int unsigned Trackers = 32
+    parameter int unsigned Trackers = Cfg.HomeTrackers
 ) (
     input logic     clk_i,
     input logic     rst_ni,

@@ -57,6 +57,7 @@ package au_pkg;
     int unsigned H2dDataCredits;
     int unsigned M2sReqCredits;
     int unsigned M2sRwdCredits;
+    int unsigned HomeTrackers;
     int unsigned TxMaxCredits;
     int unsigned BiasGranules;
     int unsigned MemWriteSlots;
@@ -83,6 +84,7 @@ package au_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
+      HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 65536,
       MemWriteSlots: 32
@@ -109,6 +111,7 @@ package au_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
+      HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 16384,
       MemWriteSlots: 16

@@ -30,6 +30,7 @@ module tb_au_mshr;
       H2dDataCredits: 8,
       M2sReqCredits: 8,
       M2sRwdCredits: 8,
+      HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 1024,
       MemWriteSlots: 8

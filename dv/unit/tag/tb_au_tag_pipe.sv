@@ -26,6 +26,7 @@ module tb_au_tag_pipe;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
+      HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 1024,
       MemWriteSlots: 8
