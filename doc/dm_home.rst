@@ -7,6 +7,19 @@ for each where its line lives, and answers it with exactly one S2M message.
 Requests wait in trackers, one per outstanding request, so a request that
 waits for a flip holds up no other.
 
+The home is split into a tracker table and four stages around it:
+
+=================== ==========================================================
+Module              Contents
+=================== ==========================================================
+``au_dm_home``      Tracker table and its state machine, host operation
+                    register, held-line checks, release and error log
+``au_dm_intake``    M2S buffers, credit return, free tracker search, window test
+``au_dm_lookup``    Bias lookup and flip request registers
+``au_dm_issue``     Issue arbiter, line RAM, both issue stages, memory request
+``au_dm_send``      DRS and NDR queues and S2M credits
+=================== ==========================================================
+
 Intake
 ------
 
@@ -25,7 +38,10 @@ window goes straight to the issue stages.
 Trackers
 --------
 
-``Trackers`` is 32. Every tracker holds the request's kind, snoop type, tag,
+The number of trackers is ``HomeTrackers`` of the build configuration, 32
+on both builds. A host that reads one line per cycle needs as many trackers
+as the cycles a read spends in the home, from intake to its DRS, which is
+mostly the latency of the host-path master. Every tracker holds the request's kind, snoop type, tag,
 line address, granule, mask, poison and state.
 
 ================ ============================================================

@@ -44,5 +44,9 @@ rtl/regs/au_regs.sv
 rtl/memport/au_mem_write_table.sv
 rtl/memport/au_mem_master.sv
 rtl/memport/au_mem_port.sv
+rtl/dmhome/au_dm_intake.sv
+rtl/dmhome/au_dm_lookup.sv
+rtl/dmhome/au_dm_issue.sv
+rtl/dmhome/au_dm_send.sv
 rtl/dmhome/au_dm_home.sv
 rtl/snoop/au_snoop.sv
