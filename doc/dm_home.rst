@@ -156,6 +156,7 @@ Verification
 build and a grid point with four trackers. The bench is the host (credits,
 M2S requests, S2M checks), the bias table (lookups two cycles later, flips to
 host bias that take a random time and flush the granule's dirty lines,
+flip ends timed to meet lookups of their granule in flight,
 cancels of flips to device bias, and software flips of idle granules back to
 device bias), the tag pipeline (random retries, dirty and clean lines) and
 the memory behind the host-path client. Each request is compared with the

@@ -487,6 +487,14 @@ module tb_au_dm_home;
       end
       flip_ready <= ($urandom_range(99) < ready_pct);
 
+      // Count flip ends that meet a lookup of their granule in flight
+      if (flip_end_valid && ((lookup_valid && lookup_granule == flip_end_granule) ||
+                             (lookup_pipe_valid[0] && lookup_pipe_granule[0] == flip_end_granule) ||
+                             (lookup_pipe_valid[1] && lookup_pipe_granule[1] == flip_end_granule)))
+      begin
+        stale_lookups++;
+      end
+
       // End one flip a cycle
       flip_end_valid <= 1'b0;
       begin
@@ -521,6 +529,7 @@ module tb_au_dm_home;
   pipe_event_t lines[$];
   int unsigned holds_open = 0;
   int unsigned granule_hits = 0;
+  int unsigned stale_lookups = 0;
 
   function automatic int find_tag(longint unsigned line);
     foreach (outstanding[tag]) begin
@@ -927,6 +936,18 @@ module tb_au_dm_home;
     directed.push_back(simple(pool[21], 1'b0, 1'b1));
     drain(2000);
     check(flips_cancelled == 1 && !is_device(7), "the flip to device bias was cancelled");
+
+    // Flip ends while lookups of their granule are in flight
+    progress("stale lookups: flips end while reads of the granule look up the bias");
+    for (int round = 0; round < 8; round++) begin
+      make_device_bias(5, 1);
+      flip_state[5] = 1;
+      flip_done_at[5] = cycle + 4 + 3 * round;
+      for (int k = 0; k < 12; k++) directed.push_back(simple(pool[15+k%3], 1'b0, 1'b0));
+      drain(5000);
+    end
+    check(stale_lookups > 0, "no flip end met a lookup of its granule in flight");
+    progress($sformatf("%0d flip ends met a lookup of their granule", stale_lookups));
 
     // S2M credits withheld
     progress("credits: S2M credits withheld for 3000 cycles");
