@@ -157,15 +157,13 @@ Weaknesses
    * - Snoop latency on grid points
      - ``perf_snoop_latency`` is not in the grid test list. Its target is
        stated for the two builds, and its warm-up is sized for them.
-   * - Walk range compare in S3
-     - A set step compares the line of every way with both ends of the range
-       in S3, after the tag read. This path has not been through synthesis
-       and may have to move to S2, beside the tag compare.
-   * - Window tests in S1 and S2
+   * - Window and walk range tests in S1 and S2
      - The tag pipeline tests the operation's line against the device-memory
        window in S1 and the line of every way in S2, beside the tag compare,
-       and computes the granule number for the bias read in S1. These paths
-       have not been through synthesis.
+       and computes the granule number for the bias read in S1. The line of
+       every way is also compared with both ends of the walk range in S2,
+       into a register that S3 reads. These paths have not been through
+       synthesis.
    * - Walk steps against a busy set
      - A set step waits while any way of its set is reserved by an MSHR.
        Under heavy miss traffic to one set the step can be retried many

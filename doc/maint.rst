@@ -13,7 +13,7 @@ A request names the operation (``OpWalkClean`` or ``OpWalkFlush``) and the
 first and last line of the range. When the range has fewer lines than the
 cache has sets, the walker issues one step per line, with the line's address.
 Otherwise it issues one step per set, with the set number in the low address
-bits, and S3 matches every way of the set against the range on
+bits, and every way of the set is matched against the range on
 ``walk_range_o``. A flip walk of a granule is therefore by line for granules
 smaller than the cache's set count and by set otherwise, whichever is
 shorter.
@@ -51,8 +51,16 @@ S3 decision for walk steps
 --------------------------
 
 ``au_walk_decide`` decides walk steps in S3, beside the accelerator decision
-of the tag pipeline, which sends no request for a walk step. It reads the
-walker's ``walk_range_o`` and applies these rules in order:
+of the tag pipeline, which sends no request for a walk step. The range
+compare has its own register stage. In S2 the raw tag of every way is
+compared with both ends of ``walk_range_o``, beside the tag compare and the
+window test, and S3 reads the registered result and the registered
+``by_set`` flag, so no S3 path starts at the walker's range register. Raw
+tags are enough because a tag error sends the step back anyway. The walker
+writes its range when it takes a request, at least three cycles before its
+first step can reach S2, and keeps it until every step is done and every
+write-back has left, so the registered result always belongs to a step of
+the running walk. ``au_walk_decide`` then applies these rules in order:
 
 #. A tag error in the set sends the step back at once, after S4 has written
    the corrected set.

@@ -318,6 +318,7 @@ module au_walk
   `AU_ASSERT(retries_counted, retry_count <= steps_q)
   `AU_ASSERT(wb_has_slot, wb_valid_i |-> wb_free_valid)
   `AU_ASSERT(wb_only_walking, wb_valid_i |-> (state_q == WalkRun))
+  `AU_ASSERT(range_held_while_running, (state_q == WalkRun) |=> $stable(range_q))
   `AU_ASSERT_ONEHOT0(one_done, done_q)
 
   if (StepGap > 1) begin : g_gap_check

@@ -12,10 +12,17 @@ module au_walk_decide
     localparam int unsigned TagBits = LineAddrWidth - SetBits,
     localparam int unsigned WayIndexWidth = $clog2(Ways)
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Walk range and the raw tags of the set in S2
+    input walk_range_t                            range_i,
+    input logic        [SetBits-1:0]              s2_set_i,
+    input logic        [   Ways-1:0][TagBits-1:0] s2_tags_i,
+
     // Walk step in S3 and what S1 and S2 found
     input logic                                          valid_i,
     input pipe_op_t                                      op_i,
-    input walk_range_t                                   range_i,
     input mshr_lookup_t                                  mshr_i,
     input logic                                          hit_i,
     input logic         [WayIndexWidth-1:0]              hit_way_i,
@@ -43,6 +50,8 @@ module au_walk_decide
     output line_addr_t                       wb_addr_o
 );
 
+  logic [Ways-1:0] in_range_d, in_range_q;
+  logic by_set_q;
   logic flush;
   logic [SetBits-1:0] set;
   logic [Ways-1:0] reserved;
@@ -63,6 +72,26 @@ module au_walk_decide
   logic resources_ok;
   logic act;
 
+  // Compare the ways of the S2 set with the range, one stage ahead. The
+  // walker holds its range from its request until every step is done, so the
+  // registered result always belongs to the step in S3.
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      in_range_d[w] = ({s2_tags_i[w], s2_set_i} >= range_i.base) &&
+          ({s2_tags_i[w], s2_set_i} <= range_i.last);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_range_q <= '0;
+      by_set_q   <= 1'b0;
+    end else begin
+      in_range_q <= in_range_d;
+      by_set_q   <= range_i.by_set;
+    end
+  end
+
   assign flush = (op_i.kind == OpWalkFlush);
   assign set = op_i.addr[SetBits-1:0];
   assign reserved = mshr_i.reserved_ways[Ways-1:0];
@@ -73,8 +102,7 @@ module au_walk_decide
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       needs_work[w] = !reserved[w] && (states_i[w] != StateI) && (flush || (states_i[w] == StateM));
-      set_work[w] = needs_work[w] && ({tags_i[w], set} >= range_i.base) &&
-          ({tags_i[w], set} <= range_i.last);
+      set_work[w] = needs_work[w] && in_range_q[w];
     end
   end
 
@@ -94,7 +122,7 @@ module au_walk_decide
   // A line step handles its own line, a set step the first matching way. A
   // miss in flight on the line, or on any way of the set, makes the step wait.
   always_comb begin
-    if (range_i.by_set) begin
+    if (by_set_q) begin
       wait_mshr = (reserved != '0);
       found = set_found;
       way = set_way;
@@ -161,7 +189,7 @@ module au_walk_decide
     end else if (found && !resources_ok) begin
       result_o.outcome = OutcomeRetry;
       result_o.reason  = WaitBank;
-    end else if (range_i.by_set && found && (others != '0)) begin
+    end else if (by_set_q && found && (others != '0)) begin
       result_o.outcome = OutcomeRetry;
     end
   end

@@ -193,6 +193,7 @@ module au_tag_pipe
 
   // S2 results
   tag_entry_t [Ways-1:0] raw_entries;
+  tag_t [Ways-1:0] raw_tags;
   tag_entry_t [Ways-1:0] corrected_entries;
   logic [Ways-1:0] way_hits;
   logic [Ways-1:0] error_ways;
@@ -312,6 +313,7 @@ module au_tag_pipe
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
       raw_entries[way] = tag_entry_t'(raw_bits[way]);
+      raw_tags[way] = raw_entries[way].tag;
       corrected_entries[way] = tag_entry_t'(corrected_bits[way]);
       way_hits[way] = (raw_entries[way].state != StateI) &&
           (raw_entries[way].tag == tag_of(s2_op_q.addr)) && !s2_mshr_q.reserved_ways[way];
@@ -409,9 +411,13 @@ module au_tag_pipe
   au_walk_decide #(
       .Cfg(Cfg)
   ) u_walk_decide (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .range_i            (walk_range_i),
+      .s2_set_i           (set_of(s2_op_q.addr)),
+      .s2_tags_i          (raw_tags),
       .valid_i            (walk_s3),
       .op_i               (s3_op_q),
-      .range_i            (walk_range_i),
       .mshr_i             (s3_mshr_q),
       .hit_i              (s3_hit_q),
       .hit_way_i          (s3_hit_way_q),
