@@ -742,6 +742,16 @@ Accesses that meet a running command have these outcomes:
   cache after the command.
 * A line with a miss in flight is handled once the miss has installed it.
 
+A command handles the cache in steps of one line, or of one set for a range
+of at least as many lines as there are sets. A step waits while a miss is
+in flight on its line, or on any way of its set for a set step, and is
+tried again after 16 cycles. After a step has been turned back four times
+for a miss, new misses that need an MSHR in its set are held back until
+the step has been handled, so the step then waits only for the misses
+already in flight there. Hits, merges into misses in flight and accesses to
+other sets go on. A step therefore waits at most 416 cycles plus one host
+round trip for the fills and one for a free eviction entry.
+
 The maintenance engine and the flip engine share one walker, so one of them
 waits while the other walks. A flip goes first when both are waiting. A
 walk issues at most one pipeline operation every second cycle, so the

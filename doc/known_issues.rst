@@ -164,11 +164,6 @@ Weaknesses
        every way is also compared with both ends of the walk range in S2,
        into a register that S3 reads. These paths have not been through
        synthesis.
-   * - Walk steps against a busy set
-     - A set step waits while any way of its set is reserved by an MSHR.
-       Under heavy miss traffic to one set the step can be retried many
-       times. Progress relies on the misses of that set ending, and no test
-       measures the longest wait.
    * - Device-bias misses behind a waiting memory read
      - The MSHR file sends the memory reads of device-bias misses in
        allocation order. A read that the memory port holds back behind an
@@ -187,7 +182,9 @@ Weaknesses
      - The bias bench drives the walker, host agent and the MSHR, eviction
        and home checks from stand-ins, and the walker bench decides walk
        steps with a stand-in of the S3 rules. The real S3 rules run only in
-       the top-level maintenance tests.
+       the top-level maintenance tests. The walker bench leaves the hold of
+       a busy set unconnected, so the hold runs only at the top level
+       (``walk_busy_set``).
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as

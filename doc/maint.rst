@@ -39,6 +39,29 @@ result. The walker reads the S3 result broadcast:
      - A resource is missing or a miss holds the line or set.
      - Issues the step again after ``RetryGap`` (16) cycles.
 
+Busy sets
+---------
+
+A step that finds a way of its set reserved by an MSHR (or, for a line
+step, an MSHR of its line) comes back with ``WaitMshr``. New misses to the
+set could keep it waiting for as long as they arrive, so the walker counts
+these retries for each step in flight. When a step has come back
+``HoldRetries`` (4) times with ``WaitMshr``, the walker raises
+``walk_hold_o`` with the step's address on ``walk_hold_addr_o`` and keeps
+it until that step is done. While it is raised, S3 replays every
+accelerator operation of the held set that would allocate an MSHR, with
+``WaitMshr``, so only the misses already in flight in the set remain.
+Hits, merges into existing MSHRs and operations of other sets go on.
+One set is held at a time. A step that reaches the count while another
+set is held takes the hold when it is free.
+
+The wait of a step is therefore bounded. Before the hold it is at most
+``HoldRetries`` retries, each ``RetryGap`` cycles plus one trip through the
+pipeline, and as the retry gap is shared by the ``MaxSteps`` steps in
+flight, at most ``HoldRetries * MaxSteps * (RetryGap + 10)`` (416) cycles.
+After the hold the step waits only for the fills of the misses that held
+ways of its set, one host round trip, and for an eviction entry.
+
 A walk ends when every step is done and no write-back it caused is left in
 the eviction buffer. S3 reports each line that a walk step hands to the
 eviction buffer on ``wb_valid_i`` and ``wb_addr_i``. The walker keeps these
@@ -60,7 +83,8 @@ tags are enough because a tag error sends the step back anyway. The walker
 writes its range when it takes a request, at least three cycles before its
 first step can reach S2, and keeps it until every step is done and every
 write-back has left, so the registered result always belongs to a step of
-the running walk. ``au_walk_decide`` then applies these rules in order:
+the running walk. The same stage registers whether the operation in S2
+lies in the held set. ``au_walk_decide`` then applies these rules in order:
 
 #. A tag error in the set sends the step back at once, after S4 has written
    the corrected set.

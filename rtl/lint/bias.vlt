@@ -15,3 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bias/au_bias_flip.sv" -match "*'err_pick
 // The walk step decision reads the hit flag and the reserved ways of the MSHR
 // lookup, not the rest of it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/maint/au_walk_decide.sv" -match "*'mshr_i'*"
+
+// The hold names the waiting step by its address, and only its set bits
+// select the held set
+lint_off -rule UNUSEDSIGNAL -file "*rtl/maint/au_walk_decide.sv" -match "*'hold_addr_i'*"

@@ -10,6 +10,7 @@ module au_walk
     parameter int unsigned MaxSteps = 4,
     parameter int unsigned StepGap = 2,
     parameter int unsigned RetryGap = 16,
+    parameter int unsigned HoldRetries = 4,
     localparam int unsigned ClientWidth = (Clients > 1) ? $clog2(Clients) : 1
 ) (
     input logic clk_i,
@@ -27,6 +28,10 @@ module au_walk
     input  logic        walk_op_ready_i,
     output pipe_op_t    walk_op_o,
     output walk_range_t walk_range_o,
+
+    // Set in which S3 holds new MSHR allocations for a step that waits
+    output logic       walk_hold_o,
+    output line_addr_t walk_hold_addr_o,
 
     // S3 result broadcast
     input logic         result_valid_i,
@@ -46,6 +51,8 @@ module au_walk
   localparam int unsigned GapWidth = $clog2(StepGap + 1);
   localparam int unsigned RetryWidth = $clog2(RetryGap + 1);
   localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned StepIndexWidth = (MaxSteps > 1) ? $clog2(MaxSteps) : 1;
+  localparam int unsigned TriesWidth = $clog2(HoldRetries + 1);
   localparam line_addr_t LastSetSpan = line_addr_t'(Sets) - 1'b1;
 
   typedef enum logic [1:0] {
@@ -85,6 +92,18 @@ module au_walk
   logic retry_pop_valid;
   line_addr_t retry_head;
   logic [CountWidth-1:0] retry_count;
+
+  // Steps in flight and their MSHR retries
+  logic [MaxSteps-1:0] slot_busy_d, slot_busy_q;
+  line_addr_t [MaxSteps-1:0] slot_addr_q;
+  logic [MaxSteps-1:0][TriesWidth-1:0] slot_tries_d, slot_tries_q;
+  logic slot_free_valid;
+  logic [StepIndexWidth-1:0] slot_free_index;
+  logic [MaxSteps-1:0] slot_match;
+  logic step_mshr_retry;
+  logic hold_take;
+  logic hold_d, hold_q;
+  line_addr_t hold_addr_d, hold_addr_q;
 
   // Write-backs in flight
   logic [Entries-1:0] wb_busy_d, wb_busy_q;
@@ -139,6 +158,52 @@ module au_walk
                     (remaining_q != '0) && (steps_q < CountWidth'(MaxSteps));
 
   assign span = range_q.last - range_q.base;
+
+  // Track every step from its first load to its done result
+  au_prio_enc #(
+      .Width(MaxSteps)
+  ) u_slot_free (
+      .request_i(~slot_busy_q),
+      .valid_o  (slot_free_valid),
+      .index_o  (slot_free_index)
+  );
+
+  assign step_mshr_retry = step_retry && (result_i.reason == WaitMshr);
+
+  always_comb begin
+    slot_busy_d = slot_busy_q;
+    slot_tries_d = slot_tries_q;
+    hold_take = 1'b0;
+    for (int unsigned i = 0; i < MaxSteps; i++) begin
+      slot_match[i] = slot_busy_q[i] && (slot_addr_q[i] == result_i.op.addr);
+      if (step_done && slot_match[i]) begin
+        slot_busy_d[i] = 1'b0;
+      end
+      if (step_mshr_retry && slot_match[i] && (slot_tries_q[i] != TriesWidth'(HoldRetries))) begin
+        slot_tries_d[i] = slot_tries_q[i] + 1'b1;
+      end
+      if (step_mshr_retry && slot_match[i] && (slot_tries_q[i] >= TriesWidth'(HoldRetries - 1))) begin
+        hold_take = !hold_q;
+      end
+    end
+    if (load_new) begin
+      slot_busy_d[slot_free_index]  = 1'b1;
+      slot_tries_d[slot_free_index] = '0;
+    end
+  end
+
+  // Hold the set of the first step that has waited HoldRetries times for an
+  // MSHR, until that step is done. One set is held at a time.
+  always_comb begin
+    hold_d = hold_q;
+    hold_addr_d = hold_addr_q;
+    if (hold_take) begin
+      hold_d = 1'b1;
+      hold_addr_d = result_i.op.addr;
+    end else if (hold_q && step_done && (result_i.op.addr == hold_addr_q)) begin
+      hold_d = 1'b0;
+    end
+  end
 
   // Find a free write-back slot
   au_prio_enc #(
@@ -264,6 +329,10 @@ module au_walk
       op_addr_q <= '0;
       done_q <= '0;
       wb_busy_q <= '0;
+      slot_busy_q <= '0;
+      slot_tries_q <= '0;
+      hold_q <= 1'b0;
+      hold_addr_q <= '0;
     end else begin
       state_q <= state_d;
       client_q <= client_d;
@@ -278,6 +347,10 @@ module au_walk
       op_addr_q <= op_addr_d;
       done_q <= done_d;
       wb_busy_q <= wb_busy_d;
+      slot_busy_q <= slot_busy_d;
+      slot_tries_q <= slot_tries_d;
+      hold_q <= hold_d;
+      hold_addr_q <= hold_addr_d;
     end
   end
 
@@ -285,6 +358,13 @@ module au_walk
   always_ff @(posedge clk_i) begin
     if (wb_valid_i && wb_free_valid) begin
       wb_addr_q[wb_free_index] <= wb_addr_i;
+    end
+  end
+
+  // Record the address of every step
+  always_ff @(posedge clk_i) begin
+    if (load_new) begin
+      slot_addr_q[slot_free_index] <= cursor_q;
     end
   end
 
@@ -299,11 +379,15 @@ module au_walk
 
   assign walk_op_valid_o = op_valid_q && (gap_q == '0);
   assign walk_range_o = range_q;
+  assign walk_hold_o = hold_q;
+  assign walk_hold_addr_o = hold_addr_q;
   assign done_o = done_q;
   assign busy_o = (state_q != WalkIdle);
 
   // Assertions
-  `AU_ASSERT_INIT(walk_sizes, (Sets >= 2) && (MaxSteps >= 1) && (StepGap >= 1) && (Entries >= 1))
+  `AU_ASSERT_INIT(
+      walk_sizes,
+      (Sets >= 2) && (MaxSteps >= 1) && (StepGap >= 1) && (Entries >= 1) && (HoldRetries >= 1))
   `AU_ASSERT_KNOWN(known_outputs, {walk_op_valid_o, req_ready_o, done_o, busy_o})
   `AU_ASSERT_STABLE_VALID(walk_op_stable, walk_op_valid_o, walk_op_ready_i, walk_op_o)
   `AU_ASSERT(walk_kind_legal,
@@ -319,6 +403,9 @@ module au_walk
   `AU_ASSERT(wb_has_slot, wb_valid_i |-> wb_free_valid)
   `AU_ASSERT(wb_only_walking, wb_valid_i |-> (state_q == WalkRun))
   `AU_ASSERT(range_held_while_running, (state_q == WalkRun) |=> $stable(range_q))
+  `AU_ASSERT(step_has_slot, load_new |-> slot_free_valid)
+  `AU_ASSERT(result_has_slot, step_result |-> $onehot(slot_match))
+  `AU_ASSERT(hold_only_walking, hold_q |-> (state_q == WalkRun))
   `AU_ASSERT_ONEHOT0(one_done, done_q)
 
   if (StepGap > 1) begin : g_gap_check

@@ -20,6 +20,11 @@ module au_walk_decide
     input logic        [SetBits-1:0]              s2_set_i,
     input logic        [   Ways-1:0][TagBits-1:0] s2_tags_i,
 
+    // Set held for a waiting step, and the hold seen by the operation in S3
+    input  logic       hold_i,
+    input  line_addr_t hold_addr_i,
+    output logic       set_held_o,
+
     // Walk step in S3 and what S1 and S2 found
     input logic                                          valid_i,
     input pipe_op_t                                      op_i,
@@ -52,6 +57,7 @@ module au_walk_decide
 
   logic [Ways-1:0] in_range_d, in_range_q;
   logic by_set_q;
+  logic set_held_q;
   logic flush;
   logic [SetBits-1:0] set;
   logic [Ways-1:0] reserved;
@@ -86,11 +92,15 @@ module au_walk_decide
     if (!rst_ni) begin
       in_range_q <= '0;
       by_set_q   <= 1'b0;
+      set_held_q <= 1'b0;
     end else begin
       in_range_q <= in_range_d;
       by_set_q   <= range_i.by_set;
+      set_held_q <= hold_i && (hold_addr_i[SetBits-1:0] == s2_set_i);
     end
   end
+
+  assign set_held_o = set_held_q;
 
   assign flush = (op_i.kind == OpWalkFlush);
   assign set = op_i.addr[SetBits-1:0];

@@ -37,6 +37,7 @@ module au_tag_decide
     input logic            window_i,
     input logic            device_i,
     input logic            blocked_i,
+    input logic            set_held_i,
     input logic [Ways-1:0] way_window_i,
     input logic            home_hit_i,
 
@@ -351,7 +352,7 @@ module au_tag_decide
   // Check that every resource is there, or replay naming the first missing one
   always_comb begin
     missing_reason = WaitNone;
-    if (need_mshr && !mshr_alloc_ready_i) begin
+    if (need_mshr && (!mshr_alloc_ready_i || set_held_i)) begin
       missing_reason = WaitMshr;
     end else if (need_evict && !evict_alloc_ready_i) begin
       missing_reason = WaitEvict;

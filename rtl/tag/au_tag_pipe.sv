@@ -97,6 +97,8 @@ module au_tag_pipe
 
     // Walk steps: the range of the running walk and the lines they hand over
     input  walk_range_t walk_range_i,
+    input  logic        walk_hold_i,
+    input  line_addr_t  walk_hold_addr_i,
     output logic        walk_wb_valid_o,
     output line_addr_t  walk_wb_addr_o,
 
@@ -228,6 +230,7 @@ module au_tag_pipe
   logic walk_tag_write;
   way_index_t walk_tag_way;
   mesi_e walk_tag_state;
+  logic walk_set_held;
   logic home_s3;
   pipe_result_t home_result;
   logic home_array_snoop_valid;
@@ -376,6 +379,7 @@ module au_tag_pipe
       .window_i           (s3_window_q),
       .device_i           (s3_device_q),
       .blocked_i          (s3_blocked_q),
+      .set_held_i         (walk_set_held),
       .way_window_i       (s3_way_window_q),
       .home_hit_i         (s3_home_hit_q),
       .mshr_alloc_ready_i (mshr_alloc_ready_i),
@@ -416,6 +420,9 @@ module au_tag_pipe
       .range_i            (walk_range_i),
       .s2_set_i           (set_of(s2_op_q.addr)),
       .s2_tags_i          (raw_tags),
+      .hold_i             (walk_hold_i),
+      .hold_addr_i        (walk_hold_addr_i),
+      .set_held_o         (walk_set_held),
       .valid_i            (walk_s3),
       .op_i               (s3_op_q),
       .mshr_i             (s3_mshr_q),

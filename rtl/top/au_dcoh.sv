@@ -404,6 +404,8 @@ module au_dcoh
   logic                              walk_op_ready;
   pipe_op_t                          walk_op;
   walk_range_t                       walk_range;
+  logic                              walk_hold;
+  line_addr_t                        walk_hold_addr;
   logic                              walk_wb_valid;
   line_addr_t                        walk_wb_addr;
 
@@ -606,6 +608,8 @@ module au_dcoh
       .host_line_valid_o   (host_line_valid),
       .host_line_o         (host_line),
       .walk_range_i        (walk_range),
+      .walk_hold_i         (walk_hold),
+      .walk_hold_addr_i    (walk_hold_addr),
       .walk_wb_valid_o     (walk_wb_valid),
       .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid[0]),
@@ -964,23 +968,25 @@ module au_dcoh
   au_walk #(
       .Cfg(Cfg)
   ) u_walk (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (walk_req_valid),
-      .req_ready_o    (walk_req_ready),
-      .req_i          (walk_req),
-      .done_o         (walk_done),
-      .busy_o         (),
-      .walk_op_valid_o(walk_op_valid),
-      .walk_op_ready_i(walk_op_ready),
-      .walk_op_o      (walk_op),
-      .walk_range_o   (walk_range),
-      .result_valid_i (result_valid),
-      .result_i       (result),
-      .wb_valid_i     (walk_wb_valid),
-      .wb_addr_i      (walk_wb_addr),
-      .release_valid_i(evict_release_valid),
-      .release_addr_i (evict_release_addr)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (walk_req_valid),
+      .req_ready_o     (walk_req_ready),
+      .req_i           (walk_req),
+      .done_o          (walk_done),
+      .busy_o          (),
+      .walk_op_valid_o (walk_op_valid),
+      .walk_op_ready_i (walk_op_ready),
+      .walk_op_o       (walk_op),
+      .walk_range_o    (walk_range),
+      .walk_hold_o     (walk_hold),
+      .walk_hold_addr_o(walk_hold_addr),
+      .result_valid_i  (result_valid),
+      .result_i        (result),
+      .wb_valid_i      (walk_wb_valid),
+      .wb_addr_i       (walk_wb_addr),
+      .release_valid_i (evict_release_valid),
+      .release_addr_i  (evict_release_addr)
   );
 
   // Device-memory home

@@ -287,6 +287,8 @@ module tb_au_tag_pipe;
       .host_line_valid_o   (host_line_valid),
       .host_line_o         (host_line),
       .walk_range_i        (walk_range),
+      .walk_hold_i         (1'b0),
+      .walk_hold_addr_i    ('0),
       .walk_wb_valid_o     (walk_wb_valid),
       .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid),
