@@ -178,6 +178,14 @@ port, and the usual end-of-test checks find any lost write.
 for the whole cache, while every port and the second caching agent run
 random traffic, and checks each command at its end (see the verification
 guide, section Maintenance under traffic).
+``walk_busy_set`` cleans the whole cache while every port sends a queue of
+read and write misses to 4 x ``NumWays`` lines of one set. A probe reads
+the walker's step handshake and results, without driving anything, and the
+test reports the longest wait of a step from its first issue to its done
+result. It checks that one step per set was done, that steps met reserved
+ways, and that the longest wait is within the bound of Busy sets with a
+host round trip of at most 114 cycles: 416 cycles plus twice the round
+trip and 50 cycles for each fill and write-back, 744 cycles in all.
 
 Every top-level test of the design builds also ends with a maintenance
 command: the end-of-test drain cleans and invalidates the whole cache

@@ -766,5 +766,6 @@ module au_tb_top
 
   `include "au_tb_tests.svh"
   `include "au_tb_dm_tests.svh"
+  `include "au_tb_live_tests.svh"
 
 endmodule

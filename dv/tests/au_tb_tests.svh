@@ -764,6 +764,10 @@
           dm_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && live_test_exists(test_name)) begin
+          live_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");

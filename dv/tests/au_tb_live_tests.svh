@@ -1,0 +1,256 @@
+// Wait-bound tests, included in the harness
+
+`ifndef AU_TB_SELFTEST
+  // Walker limits, as instantiated in the design
+  localparam int unsigned LiveHoldRetries = 4;
+  localparam int unsigned LiveMaxSteps = 4;
+  localparam int unsigned LiveRetryGap = 16;
+  localparam int unsigned LiveStepTrip = 10;
+
+  // Step probe. It reads the walker's step handshake and results and never
+  // drives the design.
+  bit live_probe_on;
+  longint unsigned live_step_first[longint unsigned];
+  longint unsigned live_step_max_wait;
+  longint unsigned live_step_max_addr;
+  longint unsigned live_step_count;
+  longint unsigned live_mshr_retries;
+  longint unsigned live_hold_cycles;
+
+  always @(negedge clk) begin
+    if (rst_n && live_probe_on) begin
+      if (u_dut.u_walk.walk_op_valid_o && u_dut.u_walk.walk_op_ready_i &&
+          !live_step_first.exists(longint'(u_dut.u_walk.walk_op_o.addr))) begin
+        live_step_first[longint'(u_dut.u_walk.walk_op_o.addr)] = cycle_count;
+      end
+      if (u_dut.u_walk.result_valid_i && (u_dut.u_walk.result_i.op.source == SrcWalk)) begin
+        longint unsigned addr = longint'(u_dut.u_walk.result_i.op.addr);
+        if (u_dut.u_walk.result_i.outcome == OutcomeDone && live_step_first.exists(addr)) begin
+          longint unsigned wait_cycles = cycle_count - live_step_first[addr];
+          if (wait_cycles > live_step_max_wait) begin
+            live_step_max_wait = wait_cycles;
+            live_step_max_addr = addr;
+          end
+          live_step_count++;
+          live_step_first.delete(addr);
+        end else if (u_dut.u_walk.result_i.reason == WaitMshr) begin
+          live_mshr_retries++;
+        end
+      end
+      if (u_dut.u_walk.walk_hold_o) live_hold_cycles++;
+    end
+  end
+
+  function automatic void live_probe_start();
+    live_step_first.delete();
+    live_step_max_wait = 0;
+    live_step_max_addr = 0;
+    live_step_count = 0;
+    live_mshr_retries = 0;
+    live_hold_cycles = 0;
+    live_probe_on = 1'b1;
+  endfunction
+
+  // Clean the whole cache while every port hammers one set with misses
+  task automatic test_walk_busy_set();
+    longint unsigned fill_base = 'h64_0000;
+    longint unsigned hot_set = 3;
+    longint unsigned hot_base = 'h68_0000 + hot_set;
+    int hot_lines = 4 * int'(NumWays);
+    int per_port = 160;
+    int rtt = 100;
+    int jitter = 20;
+    longint unsigned host_max = longint'(rtt - jitter / 3 + jitter);
+    longint unsigned before_hold = longint'(LiveHoldRetries * LiveMaxSteps *
+                                            (LiveRetryGap + LiveStepTrip));
+    longint unsigned bound = before_hold + 2 * (host_max + 50);
+    host_knob("rtt", rtt);
+    host_knob("jitter", jitter);
+
+    note("dirty lines across the cache for the clean to write back");
+    for (int k = 0; k < 64; k++) write_line(k % Ports, k % 16, fill_base + longint'(k) * 5);
+    wait_quiet("writes");
+
+    note($sformatf("every port hammers set %0d with %0d lines", hot_set, hot_lines));
+    for (int i = 0; i < per_port; i++) begin
+      for (int p = 0; p < Ports; p++) begin
+        longint unsigned line_addr = hot_base + longint'(test_rng.below(hot_lines)) * NumSets;
+        if (test_rng.percent(40)) begin
+          write_line(p, int'(test_rng.below(16)), line_addr);
+        end else begin
+          read_line(p, int'(test_rng.below(16)), line_addr);
+        end
+      end
+    end
+    clocks(300);
+
+    live_probe_start();
+    maint_command("CLEAN", 1'b1, 0, 0);
+    live_probe_on = 1'b0;
+    note($sformatf("%0d steps done, %0d retries for an MSHR, set held for %0d cycles",
+                   live_step_count, live_mshr_retries, live_hold_cycles));
+    note($sformatf("longest wait of a step: %0d cycles (step %0h), bound %0d cycles",
+                   live_step_max_wait, live_step_max_addr, bound));
+    check(live_step_count == longint'(NumSets), "one done step per set");
+    check(live_mshr_retries > 0, "no step met a reserved way");
+    check(live_step_max_wait <= bound, $sformatf(
+          "a step waited %0d cycles, more than the bound of %0d", live_step_max_wait, bound));
+    wait_quiet("hammer");
+  endtask
+
+  // Snoop probe over the H2D request and D2H response ports
+  bit live_snoop_on;
+  longint unsigned live_snoop_sent[int unsigned];
+  longint unsigned live_snoop_free_from;
+  longint unsigned live_snoop_worst;
+  longint unsigned live_snoop_worst_after;
+  longint unsigned live_snoop_answered;
+
+  always @(negedge clk) begin
+    if (rst_n && live_snoop_on) begin
+      if (h2d_req_valid) live_snoop_sent[int'(h2d_req.uqid)] = cycle_count;
+      if (d2h_rsp_valid && live_snoop_sent.exists(int'(d2h_rsp.uqid))) begin
+        longint unsigned sent = live_snoop_sent[int'(d2h_rsp.uqid)];
+        longint unsigned from = sent > live_snoop_free_from ? sent : live_snoop_free_from;
+        if (cycle_count - sent > live_snoop_worst) live_snoop_worst = cycle_count - sent;
+        if (cycle_count > from && cycle_count - from > live_snoop_worst_after) begin
+          live_snoop_worst_after = cycle_count - from;
+        end
+        live_snoop_answered++;
+        live_snoop_sent.delete(int'(d2h_rsp.uqid));
+      end
+    end
+  end
+
+  // Snoops that meet the eviction buffer's snoop stage busy. D2H requests and
+  // data are starved, so the DirtyEvicts wait for their GO and the first snoop
+  // holds the stage until its line can leave.
+  task automatic test_snoop_evict_busy();
+    longint unsigned base = 'hd8_0000;
+    int lines = 4;
+    longint unsigned window = 1500;
+    longint unsigned per_snoop = 2 * SnoopLatencyTarget;
+    host_knob("rtt", 100);
+    host_knob("snoop_delay", 0);
+
+    note($sformatf("%0d dirty lines in %0d sets", lines, lines));
+    for (int k = 0; k < lines; k++) write_line(0, k, base + longint'(k));
+    wait_quiet("dirty lines");
+
+    u_cxl.set_starve("d2h_req", u_cxl.cycles(), window);
+    u_cxl.set_starve("d2h_data", u_cxl.cycles(), window);
+    live_snoop_free_from = cycle_count + window;
+    note($sformatf("D2H requests and data starved for %0d cycles", window));
+    for (int k = 0; k < lines; k++) evict_by_set(base + longint'(k), 4 * k);
+    clocks(300);
+
+    live_snoop_sent.delete();
+    live_snoop_worst = 0;
+    live_snoop_worst_after = 0;
+    live_snoop_answered = 0;
+    live_snoop_on = 1'b1;
+    for (int k = 0; k < lines; k++) begin
+      clear_response(base + longint'(k));
+      au_host_inject_snoop(base + longint'(k), int'(SnpInv));
+    end
+    wait_quiet("snoops and write-backs");
+    live_snoop_on = 1'b0;
+
+    note($sformatf("%0d snoops answered, the longest after %0d cycles", live_snoop_answered,
+                   live_snoop_worst));
+    note($sformatf("longest wait after the starved window: %0d cycles, bound %0d cycles",
+                   live_snoop_worst_after, longint'(lines) * per_snoop));
+    for (int k = 0; k < lines; k++) begin
+      expect_response(base + longint'(k), RspIFwdM, "SnpInv against a DirtyEvict awaiting its GO");
+    end
+    check(live_snoop_answered == longint'(lines), "one response for every snoop");
+    check(live_snoop_worst > window / 2, "the snoops did not wait for the starved channel");
+    check(live_snoop_worst_after <= longint'(lines) * per_snoop, $sformatf(
+          "a snoop took %0d cycles after the window, more than %0d", live_snoop_worst_after,
+          longint'(lines) * per_snoop));
+  endtask
+
+  // Cache-path memory probe over the master's ports
+  bit live_mem_on;
+  longint unsigned live_mem_first_b;
+  longint unsigned live_mem_last_ar;
+  longint unsigned live_mem_ar_count;
+
+  always @(negedge clk) begin
+    if (rst_n && live_mem_on) begin
+      if (cache_bus.arvalid && cache_bus.arready) begin
+        live_mem_last_ar = cycle_count;
+        live_mem_ar_count++;
+      end
+      if (cache_bus.bvalid && cache_bus.bready && live_mem_first_b == 0) begin
+        live_mem_first_b = cycle_count;
+      end
+    end
+  end
+
+  // Device-bias read misses allocated behind a read that waits for an
+  // outstanding write of its line
+  task automatic test_dm_read_behind_write();
+    int granule = 6;
+    int later = 8;
+    int latency = 300;
+    int margin = 100;
+    longint unsigned writes;
+    longint unsigned pushed;
+    dm_window();
+    dm_flip(granule, 1'b1);
+
+    note("dirty device-bias line, then memory answers after a fixed latency");
+    write_line(0, 0, dm_line(granule, 0), CacheWriteBack);
+    wait_quiet("dirty line");
+    u_cache_mem.min_latency = latency;
+    u_cache_mem.max_latency = latency;
+
+    note("a direct read writes the line back and waits for its B");
+    writes = dm_count("cache_wr");
+    live_mem_first_b = 0;
+    live_mem_last_ar = 0;
+    live_mem_ar_count = 0;
+    read_line(0, 1, dm_line(granule, 0), CacheDirect);
+    while (dm_count("cache_wr") == writes) @(posedge clk);
+    live_mem_on = 1'b1;
+    pushed = cycle_count;
+    note($sformatf("%0d read misses of other device-bias lines", later));
+    for (int i = 1; i <= later; i++) read_line(i % Ports, 1 + i, dm_line(granule, 16 + i));
+    wait_quiet("reads");
+    live_mem_on = 1'b0;
+
+    note($sformatf("write B after %0d cycles, last read issued after %0d cycles, %0d reads",
+                   live_mem_first_b - pushed, live_mem_last_ar - pushed, live_mem_ar_count));
+    check(live_mem_first_b != 0, "no B of the write-back was seen");
+    check(live_mem_ar_count >= longint'(later + 1), "a read miss did not reach memory");
+    check(live_mem_last_ar <= live_mem_first_b + longint'(margin), $sformatf(
+          "a read was issued %0d cycles after the write's B, more than %0d",
+          live_mem_last_ar - live_mem_first_b, margin));
+    u_cache_mem.min_latency = 4;
+    u_cache_mem.max_latency = 60;
+  endtask
+
+  function automatic bit live_test_exists(string name);
+    case (name)
+      "walk_busy_set", "snoop_evict_busy", "dm_read_behind_write": return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic live_run_test(string name);
+    case (name)
+      "walk_busy_set": test_walk_busy_set();
+      "snoop_evict_busy": test_snoop_evict_busy();
+      "dm_read_behind_write": test_dm_read_behind_write();
+      default: ;
+    endcase
+  endtask
+`else
+  function automatic bit live_test_exists(string name);
+    return 1'b0;
+  endfunction
+
+  task automatic live_run_test(string name);
+  endtask
+`endif
