@@ -512,6 +512,13 @@ last case is also logged as an error.
 A snoop that meets no conflict is answered within 24 cycles of its H2D
 request, even when every accelerator port runs at full load.
 
+A snoop that meets an eviction entry answers from the entry one snoop at a
+time. A snoop that finds another snoop answering from an entry waits for
+it, and that snoop waits only for a D2H data credit for its line. The wait
+therefore ends once the host returns D2H data credits, and from then on
+each snoop waiting this way is answered within 48 cycles for every snoop
+ahead of it. Requests and eviction data never prolong it.
+
 Errors from the host
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -790,6 +797,13 @@ receive requests to one line in the same cycle and one of them is a write,
 the cache path goes first. A write does not wait for an earlier read of its
 line. A device write-back therefore stays ordered before a later host read of
 the same line.
+
+The cache-path master issues the memory reads of device-bias misses in the
+order the misses were allocated. A read held back behind an outstanding
+write of its line holds back the reads of later device-bias misses as well,
+so those reads are issued at most one memory write latency (the time from
+that write's AW to its B) after they would have been otherwise. The wait
+ends with that B and never depends on other requests.
 
 An SLVERR or DECERR on any beat of a read installs a fill poisoned and makes
 S2M data poisoned, as RUSER does. An SLVERR or DECERR on a write is logged as
