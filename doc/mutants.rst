@@ -206,6 +206,12 @@ on branches of their own, and were renumbered when the branches were
 joined. The lines of M19 and M20 in the host agent were rewritten when the
 agent took the recall requests, so both rows left the table, and M31 and
 M32 were drawn for the host agent with ``--top-up``.
+M29 followed its text into ``au_dm_issue.sv`` when the device-memory home
+was split into its stages, and M13, M14 and M26 moved when the walker took
+the hold of a busy set. The line of M30 was rewritten by the split (the
+tag of the second issue stage is now selected once, in the tracker table,
+for both S2M queues), so the row left the table and M33 was drawn for the
+home with ``--top-up``.
 
 M07 first survived and was killed by a new case in the port bench. M11
 survived both the MSHR bench and a new case in it, and is waived with the
@@ -299,13 +305,13 @@ be waived.
      - killed by check
    * - M13
      - tag
-     - ``au_tag_decide.sv`` 255
+     - ``au_tag_decide.sv`` 256
      - datapath
      - ``eq-ne``
      - killed by check
    * - M14
      - tag
-     - ``au_tag_decide.sv`` 245
+     - ``au_tag_decide.sv`` 246
      - datapath
      - ``const-flip``
      - killed by check
@@ -365,7 +371,7 @@ be waived.
      - killed by check
    * - M26
      - maint
-     - ``au_walk.sv`` 303
+     - ``au_walk.sv`` 385
      - control
      - ``eq-ne``
      - killed by watchdog
@@ -383,15 +389,9 @@ be waived.
      - killed by check
    * - M29
      - dmhome
-     - ``au_dm_home.sv`` 508
+     - ``au_dm_issue.sv`` 165
      - control
      - ``const-flip``
-     - killed by check
-   * - M30
-     - dmhome
-     - ``au_dm_home.sv`` 547
-     - datapath
-     - ``index-plus-one``
      - killed by check
    * - M31
      - host
@@ -405,3 +405,9 @@ be waived.
      - datapath
      - ``const-flip``
      - killed by check (once the eviction and host agent bench checked the address and info of protocol errors)
+   * - M33
+     - dmhome
+     - ``au_dm_home.sv`` 429
+     - datapath
+     - ``index-plus-one``
+     - killed by check (once the bench ended flips while lookups of their granule were in flight)
