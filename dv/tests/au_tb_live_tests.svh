@@ -24,9 +24,9 @@
         live_step_first[longint'(u_dut.u_walk.walk_op_o.addr)] = cycle_count;
       end
       if (u_dut.u_walk.result_valid_i && (u_dut.u_walk.result_i.op.source == SrcWalk)) begin
-        longint unsigned addr = longint'(u_dut.u_walk.result_i.op.addr);
+        automatic longint unsigned addr = longint'(u_dut.u_walk.result_i.op.addr);
         if (u_dut.u_walk.result_i.outcome == OutcomeDone && live_step_first.exists(addr)) begin
-          longint unsigned wait_cycles = cycle_count - live_step_first[addr];
+          automatic longint unsigned wait_cycles = cycle_count - live_step_first[addr];
           if (wait_cycles > live_step_max_wait) begin
             live_step_max_wait = wait_cycles;
             live_step_max_addr = addr;
@@ -110,8 +110,8 @@
     if (rst_n && live_snoop_on) begin
       if (h2d_req_valid) live_snoop_sent[int'(h2d_req.uqid)] = cycle_count;
       if (d2h_rsp_valid && live_snoop_sent.exists(int'(d2h_rsp.uqid))) begin
-        longint unsigned sent = live_snoop_sent[int'(d2h_rsp.uqid)];
-        longint unsigned from = sent > live_snoop_free_from ? sent : live_snoop_free_from;
+        automatic longint unsigned sent = live_snoop_sent[int'(d2h_rsp.uqid)];
+        automatic longint unsigned from = sent > live_snoop_free_from ? sent : live_snoop_free_from;
         if (cycle_count - sent > live_snoop_worst) live_snoop_worst = cycle_count - sent;
         if (cycle_count > from && cycle_count - from > live_snoop_worst_after) begin
           live_snoop_worst_after = cycle_count - from;
