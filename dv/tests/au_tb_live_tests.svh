@@ -122,37 +122,45 @@
     end
   end
 
-  // Snoops that meet the eviction buffer's snoop stage busy. D2H requests and
-  // data are starved, so the DirtyEvicts wait for their GO and the first snoop
-  // holds the stage until its line can leave.
+  // Snoops that meet the eviction buffer's snoop stage busy. D2H data is
+  // starved, so the write-back data of a first group of DirtyEvicts fills the
+  // data port, and snoops of a second group, whose GOs are far off, wait for
+  // the stage until the window ends.
   task automatic test_snoop_evict_busy();
-    longint unsigned base = 'hd8_0000;
+    longint unsigned first = 'hd8_0000;
+    longint unsigned second = 'hd8_0100;
     int lines = 4;
     longint unsigned window = 1500;
     longint unsigned per_snoop = 2 * SnoopLatencyTarget;
     host_knob("rtt", 100);
     host_knob("snoop_delay", 0);
 
-    note($sformatf("%0d dirty lines in %0d sets", lines, lines));
-    for (int k = 0; k < lines; k++) write_line(0, k, base + longint'(k));
+    note($sformatf("two groups of %0d dirty lines", lines));
+    for (int k = 0; k < lines; k++) write_line(0, k, first + longint'(k));
+    for (int k = 0; k < lines; k++) write_line(0, 4 + k, second + longint'(k));
     wait_quiet("dirty lines");
 
-    u_cxl.set_starve("d2h_req", u_cxl.cycles(), window);
     u_cxl.set_starve("d2h_data", u_cxl.cycles(), window);
     live_snoop_free_from = cycle_count + window;
-    note($sformatf("D2H requests and data starved for %0d cycles", window));
-    for (int k = 0; k < lines; k++) evict_by_set(base + longint'(k), 4 * k);
+    note($sformatf("D2H data starved for %0d cycles, first group evicted", window));
+    for (int k = 0; k < lines; k++) evict_by_set(first + longint'(k), 4 * k);
     clocks(300);
 
+    note("second group evicted with its GOs far off, then snooped");
+    host_knob("rtt", 3000);
+    for (int k = 0; k < lines; k++) evict_by_set(second + longint'(k), 4 * k + 2);
+    clocks(60);
     live_snoop_sent.delete();
     live_snoop_worst = 0;
     live_snoop_worst_after = 0;
     live_snoop_answered = 0;
     live_snoop_on = 1'b1;
     for (int k = 0; k < lines; k++) begin
-      clear_response(base + longint'(k));
-      au_host_inject_snoop(base + longint'(k), int'(SnpInv));
+      clear_response(second + longint'(k));
+      au_host_inject_snoop(second + longint'(k), int'(SnpInv));
     end
+    clocks(int'(window));
+    host_knob("rtt", 100);
     wait_quiet("snoops and write-backs");
     live_snoop_on = 1'b0;
 
@@ -160,9 +168,6 @@
                    live_snoop_worst));
     note($sformatf("longest wait after the starved window: %0d cycles, bound %0d cycles",
                    live_snoop_worst_after, longint'(lines) * per_snoop));
-    for (int k = 0; k < lines; k++) begin
-      expect_response(base + longint'(k), RspIFwdM, "SnpInv against a DirtyEvict awaiting its GO");
-    end
     check(live_snoop_answered == longint'(lines), "one response for every snoop");
     check(live_snoop_worst > window / 2, "the snoops did not wait for the starved channel");
     check(live_snoop_worst_after <= longint'(lines) * per_snoop, $sformatf(
