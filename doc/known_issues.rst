@@ -168,8 +168,12 @@ Weaknesses
      - The MSHR file sends the memory reads of device-bias misses in
        allocation order. A read that the memory port holds back behind an
        outstanding write of its line also holds back the reads and grants of
-       later device-bias misses until that write's B arrives. No test
-       measures this wait.
+       later device-bias misses until that write's B arrives. The wait is
+       bounded by that write's latency (see the interface specification,
+       Memory masters). ``dm_read_behind_write`` measures it with a fixed
+       memory latency of 300 cycles: on the small build the eight later
+       reads left 309 cycles after they were queued, 9 cycles after the
+       write's B.
    * - Device-memory write rate of the eviction buffer
      - The eviction buffer reads one line for the memory master every second
        cycle at most, and pulled D2H data takes turns with it. The rate of a

@@ -533,6 +533,16 @@ Test                             What it checks
 ``maint_random_peer``            Twelve commands of random kind and range while the ports and the
                                  second caching agent run random traffic, each checked when it
                                  ends (see Maintenance under traffic)
+``walk_busy_set``                Whole-cache clean while every port sends misses to one set; a
+                                 probe reads the walker's steps and the longest wait of a step
+                                 must stay within the bound of the busy-set hold
+``snoop_evict_busy``             With D2H data starved, write-back data of four DirtyEvicts fills
+                                 the data port, and SnpInv to four more DirtyEvicts wait for the
+                                 eviction buffer's snoop stage; one response per snoop, within 48
+                                 cycles per snoop after the window ends
+``dm_read_behind_write``         A direct read writes a dirty device-bias line back, and read
+                                 misses of other device-bias lines follow; their memory reads
+                                 must leave within 100 cycles of the write's B
 ``drain_direct``                 Random traffic on every port, drained by direct reads of every
                                  written line, then the image check
 ``ref_model_check``              The reference model's ordering rules alone (behavioral builds)
