@@ -40,7 +40,8 @@ Features not built
 Failing tests
 -------------
 
-Every test of the large and small lists passes (``make test``). The
+Every test of the large and small lists passes (``make test``) except
+``snoop_evict_busy``, which is listed there as a known failure. The other
 tests below fail on the grid points of ``make test`` and are listed there
 as known failures.
 
@@ -51,6 +52,15 @@ as known failures.
    * - Test
      - Builds
      - Reason
+   * - ``snoop_evict_busy``
+     - small (large not run on this version)
+     - The test does not reach the case it is meant to measure. With D2H
+       data starved and write-back data of four DirtyEvicts pulled, the
+       four SnpInv to other DirtyEvicts awaiting their GO were answered
+       within 11 cycles, so none waited for the eviction buffer's snoop
+       stage, and the check that they waited for the starved channel
+       fails. The wait bound in the interface specification (Snoops) is
+       therefore not shown by any test yet.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while
@@ -194,7 +204,9 @@ Weaknesses
        eviction buffer, victim data not yet read) is picked again as soon as
        its set is free, with no back-off. While the eviction buffer's snoop
        stage waits for its data port, which waits for a D2H data credit, such
-       a snoop takes one pipeline slot every five cycles.
+       a snoop takes one pipeline slot every five cycles. No test has
+       reached this case yet (see ``snoop_evict_busy`` under Failing
+       tests).
    * - Snoop in the conflict table
      - The S1 lookups do not compare with the lines of active snoops. An
        accelerator operation to a snooped line is kept in order by the set
