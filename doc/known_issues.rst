@@ -53,14 +53,17 @@ as known failures.
      - Builds
      - Reason
    * - ``snoop_evict_busy``
-     - small (large not run on this version)
+     - small, large
      - The test does not reach the case it is meant to measure. With D2H
        data starved and write-back data of four DirtyEvicts pulled, the
        four SnpInv to other DirtyEvicts awaiting their GO were answered
        within 11 cycles, so none waited for the eviction buffer's snoop
        stage, and the check that they waited for the starved channel
-       fails. The wait bound in the interface specification (Snoops) is
-       therefore not shown by any test yet.
+       fails. An earlier form of the test, with D2H requests and data
+       starved and no pulled data, failed the same way on both builds
+       (answers within 11 and 12 cycles). The present form has been run on
+       the small build only. The wait bound in the interface specification
+       (Snoops) is therefore not shown by any test yet.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while

@@ -185,7 +185,10 @@ test reports the longest wait of a step from its first issue to its done
 result. It checks that one step per set was done, that steps met reserved
 ways, and that the longest wait is within the bound of Busy sets with a
 host round trip of at most 114 cycles: 416 cycles plus twice the round
-trip and 50 cycles for each fill and write-back, 744 cycles in all.
+trip and 50 cycles for each fill and write-back, 744 cycles in all. In
+``make top-small`` the longest wait was 380 cycles (seed 1, the hammered
+set held for 269 cycles) and in ``make top-large`` 277 cycles (seed 1,
+held for 204 cycles).
 
 Every top-level test of the design builds also ends with a maintenance
 command: the end-of-test drain cleans and invalidates the whole cache
