@@ -61,8 +61,8 @@ as known failures.
        stage, and the check that they waited for the starved channel
        fails. An earlier form of the test, with D2H requests and data
        starved and no pulled data, failed the same way on both builds
-       (answers within 11 and 12 cycles). The present form has been run on
-       the small build only. The wait bound in the interface specification
+       (answers within 11 and 12 cycles), and the present form fails on
+       both builds with answers within 11 cycles. The wait bound in the interface specification
        (Snoops) is therefore not shown by any test yet.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
