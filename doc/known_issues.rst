@@ -42,10 +42,7 @@ Features not built
 Failing tests
 -------------
 
-Every test of the small list passes on the registered fill tag write
-(``bash dv/run_top.sh --build small``: 71 passed, one known failure), except
-``pipe_fill_first_cycle``. The large list has not run on it. The tests below are marked as known failures in
-the lists where they fail.
+(to be rewritten)
 
 .. list-table::
    :header-rows: 1
@@ -54,6 +51,18 @@ the lists where they fail.
    * - Test
      - Builds
      - Reason
+   * - ``snoop_evict_busy``
+     - small, large
+     - The test does not reach the case it is meant to measure. With D2H
+       data starved and write-back data of four DirtyEvicts pulled, the
+       four SnpInv to other DirtyEvicts awaiting their GO were answered
+       within 11 cycles, so none waited for the eviction buffer's snoop
+       stage, and the check that they waited for the starved channel
+       fails. An earlier form of the test, with D2H requests and data
+       starved and no pulled data, failed the same way on both builds
+       (answers within 11 and 12 cycles), and the present form fails on
+       both builds with answers within 11 cycles. The wait bound in the interface specification
+       (Snoops) is therefore not shown by any test yet.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while
@@ -238,17 +247,16 @@ Weaknesses
        output budget of the constraint file, which assumes 30% of the cycle
        outside the unit. In the whole small block no tag pipeline path
        fails. It was not pipelined, and the large block has not been timed.
-   * - Walk steps against a busy set
-     - A set step waits while any way of its set is reserved by an MSHR.
-       Under heavy miss traffic to one set the step can be retried many
-       times. Progress relies on the misses of that set ending, and no test
-       measures the longest wait.
    * - Device-bias misses behind a waiting memory read
      - The MSHR file sends the memory reads of device-bias misses in
        allocation order. A read that the memory port holds back behind an
        outstanding write of its line also holds back the reads and grants of
-       later device-bias misses until that write's B arrives. No test
-       measures this wait.
+       later device-bias misses until that write's B arrives. The wait is
+       bounded by that write's latency (see the interface specification,
+       Memory masters). ``dm_read_behind_write`` measures it with a fixed
+       memory latency of 300 cycles: on the small build the eight later
+       reads left 309 cycles after they were queued, 9 cycles after the
+       write's B.
    * - Device-memory write rate of the eviction buffer
      - The eviction buffer reads one line for the memory master every second
        cycle at most, and pulled D2H data takes turns with it. The rate of a
@@ -261,13 +269,17 @@ Weaknesses
      - The bias bench drives the walker, host agent and the MSHR, eviction
        and home checks from stand-ins, and the walker bench decides walk
        steps with a stand-in of the S3 rules. The real S3 rules run only in
-       the top-level maintenance tests.
+       the top-level maintenance tests. The walker bench leaves the hold of
+       a busy set unconnected, so the hold runs only at the top level
+       (``walk_busy_set``).
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as
        its set is free, with no back-off. While the eviction buffer's snoop
        stage waits for its data port, which waits for a D2H data credit, such
-       a snoop takes one pipeline slot every five cycles.
+       a snoop takes one pipeline slot every five cycles. No test has
+       reached this case yet (see ``snoop_evict_busy`` under Failing
+       tests).
    * - Snoop in the conflict table
      - The S1 lookups do not compare with the lines of active snoops. An
        accelerator operation to a snooped line is kept in order by the set

@@ -13,7 +13,7 @@ A request names the operation (``OpWalkClean`` or ``OpWalkFlush``) and the
 first and last line of the range. When the range has fewer lines than the
 cache has sets, the walker issues one step per line, with the line's address.
 Otherwise it issues one step per set, with the set number in the low address
-bits, and S3 matches every way of the set against the range on
+bits, and every way of the set is matched against the range on
 ``walk_range_o``. A flip walk of a granule is therefore by line for granules
 smaller than the cache's set count and by set otherwise, whichever is
 shorter.
@@ -39,6 +39,29 @@ result. The walker reads the S3 result broadcast:
      - A resource is missing or a miss holds the line or set.
      - Issues the step again after ``RetryGap`` (16) cycles.
 
+Busy sets
+---------
+
+A step that finds a way of its set reserved by an MSHR (or, for a line
+step, an MSHR of its line) comes back with ``WaitMshr``. New misses to the
+set could keep it waiting for as long as they arrive, so the walker counts
+these retries for each step in flight. When a step has come back
+``HoldRetries`` (4) times with ``WaitMshr``, the walker raises
+``walk_hold_o`` with the step's address on ``walk_hold_addr_o`` and keeps
+it until that step is done. While it is raised, S3 replays every
+accelerator operation of the held set that would allocate an MSHR, with
+``WaitMshr``, so only the misses already in flight in the set remain.
+Hits, merges into existing MSHRs and operations of other sets go on.
+One set is held at a time. A step that reaches the count while another
+set is held takes the hold when it is free.
+
+The wait of a step is therefore bounded. Before the hold it is at most
+``HoldRetries`` retries, each ``RetryGap`` cycles plus one trip through the
+pipeline, and as the retry gap is shared by the ``MaxSteps`` steps in
+flight, at most ``HoldRetries * MaxSteps * (RetryGap + 10)`` (416) cycles.
+After the hold the step waits only for the fills of the misses that held
+ways of its set, one host round trip, and for an eviction entry.
+
 A walk ends when every step is done and no write-back it caused is left in
 the eviction buffer. S3 reports each line that a walk step hands to the
 eviction buffer on ``wb_valid_i`` and ``wb_addr_i``. The walker keeps these
@@ -51,8 +74,17 @@ S3 decision for walk steps
 --------------------------
 
 ``au_walk_decide`` decides walk steps in S3, beside the accelerator decision
-of the tag pipeline, which sends no request for a walk step. It reads the
-walker's ``walk_range_o`` and applies these rules in order:
+of the tag pipeline, which sends no request for a walk step. The range
+compare has its own register stage. In S2 the raw tag of every way is
+compared with both ends of ``walk_range_o``, beside the tag compare and the
+window test, and S3 reads the registered result and the registered
+``by_set`` flag, so no S3 path starts at the walker's range register. Raw
+tags are enough because a tag error sends the step back anyway. The walker
+writes its range when it takes a request, at least three cycles before its
+first step can reach S2, and keeps it until every step is done and every
+write-back has left, so the registered result always belongs to a step of
+the running walk. The same stage registers whether the operation in S2
+lies in the held set. ``au_walk_decide`` then applies these rules in order:
 
 #. A tag error in the set sends the step back at once, after S4 has written
    the corrected set.
@@ -146,6 +178,17 @@ port, and the usual end-of-test checks find any lost write.
 for the whole cache, while every port and the second caching agent run
 random traffic, and checks each command at its end (see the verification
 guide, section Maintenance under traffic).
+``walk_busy_set`` cleans the whole cache while every port sends a queue of
+read and write misses to 4 x ``NumWays`` lines of one set. A probe reads
+the walker's step handshake and results, without driving anything, and the
+test reports the longest wait of a step from its first issue to its done
+result. It checks that one step per set was done, that steps met reserved
+ways, and that the longest wait is within the bound of Busy sets with a
+host round trip of at most 114 cycles: 416 cycles plus twice the round
+trip and 50 cycles for each fill and write-back, 744 cycles in all. In
+``make top-small`` the longest wait was 380 cycles (seed 1, the hammered
+set held for 269 cycles) and in ``make top-large`` 277 cycles (seed 1,
+held for 204 cycles).
 
 Every top-level test of the design builds also ends with a maintenance
 command: the end-of-test drain cleans and invalidates the whole cache

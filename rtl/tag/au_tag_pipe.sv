@@ -97,6 +97,8 @@ module au_tag_pipe
 
     // Walk steps: the range of the running walk and the lines they hand over
     input  walk_range_t walk_range_i,
+    input  logic        walk_hold_i,
+    input  line_addr_t  walk_hold_addr_i,
     output logic        walk_wb_valid_o,
     output line_addr_t  walk_wb_addr_o,
 
@@ -156,8 +158,6 @@ module au_tag_pipe
   logic s3_blocked_q;
   logic s3_home_hit_q;
   logic [Ways-1:0] s3_way_window_q;
-  logic [Ways-1:0] s3_way_in_range_q;
-  logic s3_walk_by_set_q;
   logic s3_hit_q;
   way_index_t s3_hit_way_q;
   tag_entry_t [Ways-1:0] s3_entries_q;
@@ -195,13 +195,13 @@ module au_tag_pipe
 
   // S2 results
   tag_entry_t [Ways-1:0] raw_entries;
+  tag_t [Ways-1:0] raw_tags;
   tag_entry_t [Ways-1:0] corrected_entries;
   logic [Ways-1:0] way_hits;
   logic [Ways-1:0] error_ways;
   logic hit_found;
   way_index_t hit_way;
   logic [Ways-1:0] way_window;
-  logic [Ways-1:0] way_in_range;
   logic error_found;
   way_index_t error_way;
 
@@ -230,6 +230,7 @@ module au_tag_pipe
   logic walk_tag_write;
   way_index_t walk_tag_way;
   mesi_e walk_tag_state;
+  logic walk_set_held;
   logic home_s3;
   pipe_result_t home_result;
   logic home_array_snoop_valid;
@@ -315,6 +316,7 @@ module au_tag_pipe
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
       raw_entries[way] = tag_entry_t'(raw_bits[way]);
+      raw_tags[way] = raw_entries[way].tag;
       corrected_entries[way] = tag_entry_t'(corrected_bits[way]);
       way_hits[way] = (raw_entries[way].state != StateI) &&
           (raw_entries[way].tag == tag_of(s2_op_q.addr)) && !s2_mshr_q.reserved_ways[way];
@@ -328,15 +330,6 @@ module au_tag_pipe
     for (int way = 0; way < Ways; way++) begin
       way_window[way] = au_mem_pkg::in_window({raw_entries[way].tag, set_of(s2_op_q.addr)}, cfg_i,
                                               Cfg.BiasGranules);
-    end
-  end
-
-  // Compare the line of every way with the walk range in S2, so the S3 walk
-  // decision starts at flops. The walker keeps its range while steps are in flight.
-  always_comb begin
-    for (int way = 0; way < Ways; way++) begin
-      way_in_range[way] = ({raw_entries[way].tag, set_of(s2_op_q.addr)} >= walk_range_i.base) &&
-          ({raw_entries[way].tag, set_of(s2_op_q.addr)} <= walk_range_i.last);
     end
   end
 
@@ -386,6 +379,7 @@ module au_tag_pipe
       .window_i           (s3_window_q),
       .device_i           (s3_device_q),
       .blocked_i          (s3_blocked_q),
+      .set_held_i         (walk_set_held),
       .way_window_i       (s3_way_window_q),
       .home_hit_i         (s3_home_hit_q),
       .mshr_alloc_ready_i (mshr_alloc_ready_i),
@@ -421,9 +415,16 @@ module au_tag_pipe
   au_walk_decide #(
       .Cfg(Cfg)
   ) u_walk_decide (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .range_i            (walk_range_i),
+      .s2_set_i           (set_of(s2_op_q.addr)),
+      .s2_tags_i          (raw_tags),
+      .hold_i             (walk_hold_i),
+      .hold_addr_i        (walk_hold_addr_i),
+      .set_held_o         (walk_set_held),
       .valid_i            (walk_s3),
       .op_i               (s3_op_q),
-      .by_set_i           (s3_walk_by_set_q),
       .mshr_i             (s3_mshr_q),
       .hit_i              (s3_hit_q),
       .hit_way_i          (s3_hit_way_q),
@@ -432,7 +433,6 @@ module au_tag_pipe
       .poisons_i          (s3_poisons),
       .tags_i             (s3_tags),
       .way_window_i       (s3_way_window_q),
-      .way_in_range_i     (s3_way_in_range_q),
       .evict_alloc_ready_i(evict_alloc_ready_i),
       .evict_alloc_id_i   (evict_alloc_id_i),
       .bank_ready_i       (array_bank_ready_i),
@@ -680,8 +680,6 @@ module au_tag_pipe
       s3_blocked_q <= 1'b0;
       s3_home_hit_q <= 1'b0;
       s3_way_window_q <= '0;
-      s3_way_in_range_q <= '0;
-      s3_walk_by_set_q <= 1'b0;
       clean_tracker_q <= '0;
       s3_hit_q <= 1'b0;
       s3_hit_way_q <= '0;
@@ -711,8 +709,6 @@ module au_tag_pipe
       s3_blocked_q <= bias_blocked_i;
       s3_home_hit_q <= s2_home_hit_q;
       s3_way_window_q <= way_window;
-      s3_way_in_range_q <= way_in_range;
-      s3_walk_by_set_q <= walk_range_i.by_set;
       clean_tracker_q <= s3_op_q.tracker;
       s3_hit_q <= hit_found;
       s3_hit_way_q <= hit_way;
