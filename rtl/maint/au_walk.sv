@@ -107,6 +107,7 @@ module au_walk
 
   // Write-backs in flight
   logic [Entries-1:0] wb_busy_d, wb_busy_q;
+  logic [Entries-1:0] wb_released;
   line_addr_t [Entries-1:0] wb_addr_q;
   logic wb_free_valid;
   logic [EntryWidth-1:0] wb_free_index;
@@ -205,22 +206,27 @@ module au_walk
     end
   end
 
-  // Find a free write-back slot
+  // Match the release of an eviction entry with its write-back slot
+  always_comb begin
+    wb_released = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      wb_released[i] = release_valid_i && wb_busy_q[i] && (wb_addr_q[i] == release_addr_i);
+    end
+  end
+
+  // Find a free write-back slot. A slot released in this cycle counts as
+  // free, because the eviction buffer reports a release one cycle after it
+  // frees the entry, which a write-back may take in that same cycle.
   au_prio_enc #(
       .Width(Entries)
   ) u_wb_free (
-      .request_i(~wb_busy_q),
+      .request_i(~wb_busy_q | wb_released),
       .valid_o  (wb_free_valid),
       .index_o  (wb_free_index)
   );
 
   always_comb begin
-    wb_busy_d = wb_busy_q;
-    for (int unsigned i = 0; i < Entries; i++) begin
-      if (release_valid_i && wb_busy_q[i] && (wb_addr_q[i] == release_addr_i)) begin
-        wb_busy_d[i] = 1'b0;
-      end
-    end
+    wb_busy_d = wb_busy_q & ~wb_released;
     if (wb_valid_i && wb_free_valid) begin
       wb_busy_d[wb_free_index] = 1'b1;
     end
