@@ -211,7 +211,8 @@ agent took the recall requests, so both rows left the table, and M31 and
 M32 were drawn for the host agent with ``--top-up``.
 M29 followed its text into ``au_dm_issue.sv`` when the device-memory home
 was split into its stages, and M13, M14 and M26 moved when the walker took
-the hold of a busy set. The line of M30 was rewritten by the split (the
+the hold of a busy set, and M26 again when the walker took a released
+write-back slot in the cycle of its release. The line of M30 was rewritten by the split (the
 tag of the second issue stage is now selected once, in the tracker table,
 for both S2M queues), so the row left the table and M33 was drawn for the
 home with ``--top-up``.
@@ -374,7 +375,7 @@ be waived.
      - killed by check
    * - M26
      - maint
-     - ``au_walk.sv`` 385
+     - ``au_walk.sv`` 391
      - control
      - ``eq-ne``
      - killed by watchdog
