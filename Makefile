@@ -28,14 +28,14 @@ TOP_BUILDS   := large small grid_16_128_4_512_16 grid_4_64_1_256_8 selftest
 GRID_POINTS := grid_4_64_1_256_8 grid_16_128_4_512_16 grid_16_64_4_512_192 \
 	grid_8_64_2_256_32 grid_4_128_3_512_64 grid_8_32_4_256_8 grid_16_64_1_512_192
 
-.PHONY: all ci lint test elab model unit top measure mutants synth clean
+.PHONY: all ci lint test elab coverage model unit top measure mutants synth clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 .PHONY: $(addprefix unit-,$(UNIT_BENCHES)) $(addprefix top-,$(TOP_BUILDS))
 .PHONY: grid $(addprefix grid-,$(GRID_POINTS))
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab coverage mutants
 
 # Lint each shipped build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
@@ -58,18 +58,29 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	ulimit -s unlimited; TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D SYNTHESIS -f rtl/au_$*.f --top au_dcoh; tcl syn/elab_check.tcl"
 	@echo "elab-$*: 1 passed, 0 failed"
 
-# Self-checking unit and top-level tests, the longer top-level builds first
+# Self-checking unit and top-level tests, the longer top-level builds first.
+# They are built with coverage unless COVERAGE=0, and each run leaves its
+# coverage data beside its log.
+COVERAGE ?= 1
+
 test: top unit
 
 unit: $(addprefix unit-,$(UNIT_BENCHES))
 
 $(addprefix unit-,$(UNIT_BENCHES)): unit-%:
-	+BUILD_DIR=$(BUILD_DIR) bash dv/unit/$*/run.sh
+	+COVERAGE=$(COVERAGE) BUILD_DIR=$(BUILD_DIR) bash dv/unit/$*/run.sh
 
 top: $(addprefix top-,$(TOP_BUILDS))
 
 $(addprefix top-,$(TOP_BUILDS)): top-%:
-	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build $* --list ci
+	+COVERAGE=$(COVERAGE) BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build $* --list ci
+
+# Merge the coverage data of make test, print the figures per unit, and
+# check the targets and the cover points
+COVERAGE_TOPS := $(filter-out selftest,$(TOP_BUILDS))
+
+coverage: test
+	+BUILD_DIR=$(BUILD_DIR) bash dv/coverage/run.sh $(COVERAGE_TOPS) -- $(UNIT_BENCHES)
 
 measure:
 	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build large --list measure
@@ -86,7 +97,7 @@ $(addprefix grid-,$(GRID_POINTS)): grid-%:
 # design, and most of each mutant's build comes from the object cache.
 .PHONY: mutants
 mutants: unit
-	+UNIT_ORDER="$(UNIT_ORDER)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
+	+COVERAGE=0 UNIT_ORDER="$(UNIT_ORDER)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
 
 # Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
 SYNTH_BUILDS ?= large small

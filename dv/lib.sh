@@ -29,6 +29,23 @@ fi
 # compile the large generated functions.
 au_opt=${VERILATOR_OPT:--O1}
 
+# Build with line, branch and cover-point coverage when COVERAGE is 1. Every
+# run then writes its own data file, which make coverage merges. The
+# testbench's own files are left out of the instrumentation.
+au_coverage=${COVERAGE:-0}
+au_coverage_args() {
+  [ "$au_coverage" = 1 ] || return 0
+  printf '%s\n' --coverage-line --coverage-user "$au_root/dv/coverage/testbench.vlt"
+}
+
+# Name the coverage data file of a run, as a plusarg, when coverage is on
+#   au_coverage_plusarg FILE
+au_coverage_plusarg() {
+  [ "$au_coverage" = 1 ] || return 0
+  rm -f "$1"
+  echo "+verilator+coverage+file+$1"
+}
+
 # Run make, in the job slots of a calling make when there is one, otherwise
 # with JOBS jobs, the -j of a calling make, or as many jobs as cores
 au_make() {
@@ -78,10 +95,12 @@ au_build_sim() {
   local top=$2
   local log=$3
   shift 3
+  local coverage=()
+  mapfile -t coverage < <(au_coverage_args)
   {
     verilator --cc --exe --main --timing --assert \
       --x-initial unique --x-assign unique \
-      -Wno-fatal -Wno-lint -Wno-style \
+      -Wno-fatal -Wno-lint -Wno-style "${coverage[@]}" \
       --top-module "$top" --Mdir "$folder" -o "$top" "$@" &&
       au_sequence_rules "$folder" >"$folder/au_sequence.mk" &&
       au_make -s --no-print-directory -C "$folder" -f "V$top.mk" -f au_sequence.mk \
@@ -157,11 +176,13 @@ au_top_test() {
   local log="$out/$name.$seed.log"
   local started rc verdict
   started=$(date +%s)
+  local coverage
   rm -f "$out/$name.$seed.result"
+  coverage=$(au_coverage_plusarg "$out/coverage/$name.$seed.dat")
   echo "=== $label: $name (seed $seed)"
   # shellcheck disable=SC2086
   au_timed "$out/$name.$seed.cpu" timeout "${TEST_TIMEOUT:-1200}" "$simulation" +test="$name" \
-    +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" ${PLUSARGS:-} >"$log" 2>&1
+    +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" $coverage ${PLUSARGS:-} >"$log" 2>&1
   rc=$?
   grep -E 'MEASURED|REF ERROR|HOST|FAILED|PASSED|Assertion|assertion' "$log" | head -20 | au_print
   if [ "$rc" -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then

@@ -64,9 +64,9 @@ bench_one() {
   shift 4
   [ "${#runs[@]}" -eq 0 ] && runs=("")
   local label="${out##*/} $name"
-  local started built cause rc verdict index log plusargs
+  local started built cause rc verdict index log plusargs coverage
   started=$(date +%s)
-  rm -f "$out/$name.result"
+  rm -f "$out/$name.result" "$out/$name".run*.dat
   cd "$(dirname "$au_rtl")" || return
 
   # A mutant needs only one failing configuration
@@ -102,8 +102,9 @@ bench_one() {
     [ "${#runs[@]}" -gt 1 ] && log="$out/$name.run$((index + 1)).log"
     echo "=== $label: run (seed $au_seed${plusargs:+, $plusargs})"
     started=$(date +%s)
+    coverage=$(au_coverage_plusarg "${log%.log}.dat")
     # shellcheck disable=SC2086
-    au_timed "$log.cpu" bench_simulate "$out" "$log" "$out/$name/$top" $plusargs
+    au_timed "$log.cpu" bench_simulate "$out" "$log" "$out/$name/$top" $plusargs $coverage
     rc=$?
     au_print <"$log"
     if [ "$rc" -eq 0 ] && ! grep -q "%Error" "$log" &&
