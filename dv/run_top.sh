@@ -94,7 +94,7 @@ case "$build" in
     tb_sources+=("$root/dv/tb/au_tb_dm_standin.sv")
     ;;
   *)
-    tb_sources+=("$root/dv/tb/au_tb_cxl.sv")
+    tb_sources+=("$root/dv/tb/au_tb_cxl.sv" "$root/dv/cover/au_cover.sv")
     for file in "$root"/dv/model/au_host*.c; do
       c_sources+=("$file")
     done
@@ -183,8 +183,8 @@ esac
 
 # Run every test as its own process, several at once
 started=$(date +%s)
-rm -rf "$out/jobs"
-mkdir -p "$out/jobs"
+rm -rf "$out/jobs" "$out/coverage"
+mkdir -p "$out/jobs" "$out/coverage"
 count=0
 for line in "${tests[@]}"; do
   read -r entry mark <<<"$line"
