@@ -94,10 +94,12 @@ $(addprefix grid-,$(GRID_POINTS)): grid-%:
 
 # Mutants of the units whose own tests pass. They start once the unit
 # benches have passed, so that every mutant's test is known to pass on the
-# design, and most of each mutant's build comes from the object cache.
+# design, and most of each mutant's build comes from the object cache. They
+# are built with coverage like the benches, only so that the cache serves
+# them, and their coverage data is not used.
 .PHONY: mutants
 mutants: unit
-	+COVERAGE=0 UNIT_ORDER="$(UNIT_ORDER)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
+	+COVERAGE=$(COVERAGE) UNIT_ORDER="$(UNIT_ORDER)" BUILD_DIR=$(BUILD_DIR) bash dv/mutants/run.sh
 
 # Synthesis and timing on ASAP7 with the OpenROAD flow, outside CI
 SYNTH_BUILDS ?= large small
