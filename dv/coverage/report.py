@@ -72,6 +72,21 @@ def read_exclusions(path, root):
             if len(parts) != 3 or not all(parts):
                 fail(f"{path}:{number} needs FILE | TEXT | REASON")
             file, pattern, reason = parts
+            entry = {"file": file, "lines": set(), "label": None, "reason": reason,
+                     "where": f"{path}:{number}", "points": 0}
+            # A cover point is excluded by its label
+            if file.startswith("dv/cover/"):
+                try:
+                    with open(os.path.join(root, file), encoding="utf-8") as source:
+                        text_of_file = source.read()
+                except OSError:
+                    fail(f"{path}:{number} names {file}, which does not exist")
+                if not re.search(rf"^\s*{re.escape(pattern)}\s*:\s*cover\s+property",
+                                 text_of_file, re.M):
+                    fail(f"{path}:{number} names no cover point of {file}")
+                entry["label"] = pattern
+                entries.append(entry)
+                continue
             start, _, end = pattern.partition(" .. ")
             try:
                 with open(os.path.join(root, file), encoding="utf-8") as source:
@@ -93,8 +108,8 @@ def read_exclusions(path, root):
                 index += 1
             if not lines:
                 fail(f"{path}:{number} matches no line of {file}")
-            entries.append({"file": file, "lines": lines, "reason": reason,
-                            "where": f"{path}:{number}", "points": 0})
+            entry["lines"] = lines
+            entries.append(entry)
     return entries
 
 
@@ -147,7 +162,7 @@ def main():
 
     # Every exclusion must still match a point
     for entry in exclusions:
-        if entry["points"] == 0:
+        if entry["points"] == 0 and not entry["label"]:
             fail(f"{entry['where']} excludes no coverage point")
 
     # Figures per unit and for the whole RTL
@@ -186,6 +201,13 @@ def main():
                 expected.add((path, label))
     if not expected:
         fail("no cover point is declared")
+    for entry in exclusions:
+        if entry["label"]:
+            key = (entry["file"], entry["label"])
+            entry["points"] = 1
+            expected.discard(key)
+            print(f"coverage: cover point {entry['label']} excluded"
+                  f" ({covers.get(key, 0)} hits): {entry['reason']}")
     missed = sorted(key for key in expected if covers.get(key, 0) == 0)
     hit = len(expected) - len(missed)
     for key in missed:
