@@ -369,6 +369,7 @@ module au_cover_channels
   logic [3:0] read_policy;
   logic [3:0] write_policy;
   logic d2h_req_moves;
+  logic h2d_moves;
 
   always_comb begin
     req_seen = '0;
@@ -405,6 +406,7 @@ module au_cover_channels
   end
 
   assign d2h_req_moves = |d2h_req_valid_i;
+  assign h2d_moves = h2d_req_valid_i || (|h2d_rsp_valid_i) || h2d_data_valid_i;
 
   // D2H requests
   d2h_rd_curr_c: cover property (@(posedge clk_i) disable iff (!rst_ni) req_seen[D2hRdCurr]);
@@ -456,11 +458,11 @@ module au_cover_channels
 
   // Credit channels of the block at zero while another moves
   d2h_req_no_credit_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      d2h_req_empty_i && (d2h_rsp_valid_i || d2h_data_valid_i || (|h2d_rsp_valid_i)));
+      d2h_req_empty_i && (d2h_rsp_valid_i || d2h_data_valid_i || h2d_moves));
   d2h_rsp_no_credit_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      d2h_rsp_empty_i && (d2h_req_moves || d2h_data_valid_i || (|h2d_rsp_valid_i)));
+      d2h_rsp_empty_i && (d2h_req_moves || d2h_data_valid_i || h2d_moves));
   d2h_data_no_credit_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      d2h_data_empty_i && (d2h_req_moves || d2h_rsp_valid_i || (|h2d_rsp_valid_i)));
+      d2h_data_empty_i && (d2h_req_moves || d2h_rsp_valid_i || h2d_moves));
   s2m_ndr_no_credit_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
       s2m_ndr_empty_i && (s2m_drs_valid_i || m2s_req_valid_i || m2s_rwd_valid_i ||
                           d2h_req_moves));
