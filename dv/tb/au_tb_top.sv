@@ -766,5 +766,8 @@ module au_tb_top
 
   `include "au_tb_tests.svh"
   `include "au_tb_dm_tests.svh"
+`ifndef AU_TB_SELFTEST
+  `include "au_tb_cov_tests.svh"
+`endif
 
 endmodule

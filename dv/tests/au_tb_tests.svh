@@ -764,6 +764,12 @@
           dm_run_test(test_name);
           found = 1'b1;
         end
+`ifndef AU_TB_SELFTEST
+        if (!found && cov_test_exists(test_name)) begin
+          cov_run_test(test_name);
+          found = 1'b1;
+        end
+`endif
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");
