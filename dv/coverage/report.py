@@ -11,7 +11,7 @@ BRANCH_TARGET = 90.0
 
 
 def fail(message):
-    print(f"coverage: FAILED, {message}")
+    print(f"coverage: 0 passed, 1 failed ({message})")
     sys.exit(1)
 
 
@@ -124,6 +124,7 @@ def main():
     parser.add_argument("--covers", required=True, nargs="+")
     parser.add_argument("--root", default=".")
     parser.add_argument("--missed", help="file to list the missed points in")
+    parser.add_argument("--runs-without-data", type=int, default=0)
     arguments = parser.parse_args()
 
     points = read_points(arguments.merged)
@@ -241,6 +242,8 @@ def main():
         verdicts.append(f"branches {branch_figure:.1f}% below {BRANCH_TARGET:.0f}%")
     if missed:
         verdicts.append(f"{len(missed)} cover points not hit")
+    if arguments.runs_without_data:
+        verdicts.append(f"{arguments.runs_without_data} runs without data")
     if verdicts:
         print(f"coverage: 0 passed, 1 failed ({', '.join(verdicts)})")
         sys.exit(1)

@@ -72,12 +72,6 @@ if ! verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log
   echo "coverage: 0 passed, 1 failed (merge failed)"
   exit 1
 fi
-status=0
 python3 "$root/dv/coverage/report.py" "$out/merged.dat" --root "$(dirname "$au_rtl")" \
   --exclusions "$root/dv/coverage/exclusions.txt" --missed "$out/missed.txt" \
-  --covers dv/cover/au_cover.sv || status=1
-if [ "$missing" -gt 0 ]; then
-  echo "coverage: 0 passed, 1 failed ($missing runs without data)"
-  status=1
-fi
-exit "$status"
+  --covers dv/cover/au_cover.sv --runs-without-data "$missing"
