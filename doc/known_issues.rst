@@ -15,12 +15,11 @@ Features not built
 
    * - Feature
      - State
-   * - Coverage, formal and layout
-     - Not built. Every unit now runs at the top level, so the coverage
-       target (90% of lines and branches, with the test plan's cover
-       points) and the formal target (SymbiYosys proofs at small sizes)
-       are due in CI, and ``make pnr`` is due for a release. None of the
-       three exists yet.
+   * - Formal and layout
+     - Not built. Every unit now runs at the top level, so the formal
+       target (SymbiYosys proofs at small sizes) is due in CI, and
+       ``make pnr`` is due for a release. Neither exists yet. Coverage is
+       built (``make coverage``, see the verification guide).
    * - Synthesis of the whole block
      - The large block has no figure: earlier whole-block runs did not
        finish on a shared machine, and a flat run of the small build ran
@@ -83,6 +82,25 @@ Targets not measured
        it with the flow's area script
        (``make synth-large UNIT=au_mshr ABC_AREA=1``), because ABC's speed
        script did not finish on it.
+   * - Coverage target (90% of lines and branches, every cover point of
+       the test plan hit)
+     - ``make coverage`` has not been run in full. The best merged figure,
+       from the small build's 71 tests and the common, data, evict and
+       maint unit benches, is 99.8% of lines and 97.9% of branches, with
+       95 of the 107 cover points hit. The large build, the two grid points
+       of ``make test`` and the other eight unit benches were not merged,
+       and the three ``cov_`` tests had not run. Until every cover point is
+       hit, ``make coverage`` fails.
+   * - Cover points not hit
+     - ``snp_<type>_clean_evict_no_data_c`` and ``snp_<type>_clean_evict_c``
+       (six points, to be reached by ``cov_snoop_clean_evict``),
+       ``err_counter_saturated_c`` (``cov_err_saturate``),
+       ``s2m_ndr_no_credit_c``, ``s2m_drs_no_credit_c`` and
+       ``m2s_req_no_credit_c`` (``cov_s2m_starve``),
+       ``d2h_req_no_credit_c`` (widened to count H2D traffic beside it, not
+       yet run again) and ``h2d_data_no_credit_c``, for which no test
+       exists. The host would run out of H2D data credits only if the fill
+       path held the block's data buffer back for 16 messages.
 
 Weaknesses
 ----------
@@ -109,6 +127,10 @@ Weaknesses
        tests (see the verification guide). The device-memory counterexamples
        (design review cases 2, 12, 13 and 14) have top-level tests, which
        pass.
+   * - MemInv without a snoop to device memory
+     - The testbench's CPU model sends MemInv with SnpInv only, so the three
+       lines of ``au_dm_home`` that answer a MemInv without a snoop to a
+       device-bias granule are reached by no top-level test.
    * - Error injection at the top level
      - Data and tag errors are made at the top level only through the
        testbench backdoor into the RAM models, and only in one set that

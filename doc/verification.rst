@@ -966,6 +966,284 @@ Upgrade fails after an invalidating snoop                   ``snoop_go_err``
        before the GO.
      - Register block (selection of CleanEvict)
 
+Coverage
+--------
+
+``make test`` builds every top-level simulation and unit bench with
+Verilator's line and cover-point coverage (``--coverage-line`` and
+``--coverage-user``), and each test or bench run writes its own data file
+beside its log (``build/top_<build>/coverage/<test>.<seed>.dat`` and
+``build/<unit>/<configuration>.run*.dat``). Pass or fail comes from the
+same runs, so nothing is simulated twice. ``COVERAGE=0`` builds without
+coverage, and ``make mutants`` always does. The testbench's own files are
+left out of the instrumentation by ``dv/coverage/testbench.vlt``.
+
+``make coverage`` runs after ``make test``. ``dv/coverage/run.sh`` takes
+one data file for every test of the large and small builds and of the two
+grid points of ``make test``, and for every run of every unit bench, and
+merges them with ``verilator_coverage``. A test or run that left no data
+fails the check, except a test listed as a known failure, which ends in
+``$fatal`` before its data is written and is named in the output.
+``dv/coverage/report.py`` then reads the merged file and prints lines and
+branches for each unit (folder under ``rtl/``) and for the whole RTL, and
+the cover points. The check fails below 90% of lines or 90% of branches
+of the whole RTL, on any cover point of the test plan with no hit, and on a
+missing or unparsed file. The merged data and a list of every missed line,
+branch and cover point are left in ``build/coverage/``.
+
+A line counts as covered when a block that contains it ran in any instance
+of its module on any build, and a branch when its arm was taken in any
+instance. Code that no build elaborates (a generate branch for sizes that
+no build has) has no coverage points and is not counted.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` that names the
+file, the source text of the line or range, and the reason. An exclusion
+that no longer matches a coverage point fails the check, so that a stale
+entry cannot hide new code.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Where
+     - Reason
+   * - ``request_opcode`` in ``au_evict``, ``go_kind`` in
+       ``au_host_agent``, ``opcode_of`` in ``au_mshr``
+     - Each case arm ends in ``return``. Verilator 5.052 places such an
+       arm's counter after the return, so the arm never counts although it
+       runs (a small function with the same shape counted zero on every
+       arm, and the same function with an assignment in each arm counted
+       correctly). The cover points of the D2H opcodes and GO types show
+       every arm taken.
+   * - Default arms of the state machines of ``au_bias_flip``,
+       ``au_maint`` and ``au_walk``
+     - The state register is reset to a named state and only ever
+       assigned named states, so the default arm cannot run. In
+       ``au_maint`` the four named states use every encoding.
+   * - ``h2d_rsp_no_credit_c``
+     - The host agent releases every H2D response in the cycle after it
+       arrives and never back-pressures the channel, so the host's 16
+       credits never run out.
+
+Test plan
+~~~~~~~~~
+
+The cover points are SVA ``cover property`` statements in
+``dv/cover/au_cover.sv``, bound into the units with ``bind`` so that the
+RTL files are not touched. They read internal signals and drive nothing.
+They are compiled into the top-level builds only. Verilator's
+``get_coverage()`` returns zero, so the check reads each point's count
+from the merged data file.
+
+.. list-table:: Cover points of the test plan
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - Cover points
+     - Event
+     - Bound into
+   * - ``snp_<data|inv|cur>_state_<i|s|e|m>_c``
+     - Each snoop type decided in S3 against a line in I, S, E or M in the
+       array, with no MSHR or eviction entry on the line
+     - ``au_tag_pipe`` (its ``au_snoop_decide``)
+   * - ``snp_<type>_mshr_before_go_c``, ``snp_<type>_mshr_after_go_c``,
+       ``snp_<type>_upgrade_c``
+     - Each snoop type against an MSHR before its GO, after its GO, and
+       against an upgrade in place that still holds the line in S
+     - ``au_tag_pipe``
+   * - ``snp_<type>_clean_evict_no_data_c``, ``snp_<type>_clean_evict_c``,
+       ``snp_<type>_dirty_evict_c``, ``snp_<type>_itomwr_c``
+     - Each snoop type reaching an eviction entry of each kind
+     - ``au_evict``
+   * - ``d2h_<opcode>_c``
+     - Every D2H request opcode at the block's ports
+     - ``au_dcoh``
+   * - ``go_state_<i|s|e|m>_c``, ``go_write_pull_c``,
+       ``go_write_pull_drop_c``, ``go_err_c``
+     - Every GO type, and GO with each granted state
+     - ``au_dcoh``
+   * - ``rsp_<opcode>_c``
+     - Every D2H snoop response opcode
+     - ``au_dcoh``
+   * - ``merge_list_full_c``, ``mshr_file_full_c``, ``mshr_upgrade_alloc_c``
+     - A merge into the last of the eight list places, every MSHR taken,
+       an upgrade allocated in place
+     - ``au_mshr``
+   * - ``evict_buffer_full_c``
+     - Every eviction entry taken
+     - ``au_evict``
+   * - ``replay_queue_full_c``, ``granule_wait_woken_by_flip_end_c``
+     - Every replay slot taken, and an operation blocked on its granule
+       woken by the end of a flip
+     - ``au_req_replay``
+   * - ``bank_queue_full_c``
+     - A data bank queue full
+     - ``au_data_queue``
+   * - ``read_<policy>_c``, ``write_<policy>_c``
+     - Write-back, streaming and device-memory-direct policy, each on a
+       read and on a write, as the port hands the operation on
+     - ``au_dcoh``
+   * - ``flip_to_host_by_home_c``, ``flip_to_host_by_software_c``,
+       ``flip_to_device_c``, ``flip_to_device_cancelled_c``
+     - Each flip path at its end: to host bias started by a host access
+       or by software, to device bias, and to device bias cancelled by a
+       caching M2S read
+     - ``au_bias_flip``
+   * - ``m2s_<opcode>_<host|device>_bias_c``
+     - MemRd (caching and not), MemInv, MemWr and MemWrPtl, each as the
+       bias lookup answers host and device bias
+     - ``au_dm_home``
+   * - ``err_<class>_c``, ``err_counter_saturated_c``
+     - Each error class reaching the error log, and a class counter at its
+       saturated value
+     - ``au_regs_errlog``
+   * - ``maint_<op>_<range|whole>_c``
+     - Clean, invalidate and clean-and-invalidate, each by range and for
+       the whole cache
+     - ``au_maint``
+   * - ``<d2h|s2m channel>_no_credit_c``
+     - Each channel the block sends on (D2H request, response and data,
+       S2M NDR and DRS) with no credit while another channel moves
+     - ``au_dcoh``
+   * - ``<h2d|m2s channel>_no_credit_c``
+     - Each channel the host sends on (H2D request, response and data, M2S
+       request and request with data) with no credit at the host while
+       another channel moves
+     - ``au_tb_cxl``, ``au_tb_m2s`` (the host's credit counts)
+
+The RTL carries a few cover points of its own (``AU_COVER``). The report
+prints their counts, and a miss does not fail the check.
+
+Results
+~~~~~~~
+
+The figures below were measured before every run of ``make test`` had
+data. They merge the 71 tests of the small build, built with coverage and
+the cover points but without the three ``cov_`` tests, with the unit
+benches of the common blocks, the data array, the eviction buffer and host
+agent, and the maintenance engine (``dv/coverage/run.sh small -- common
+data evict maint``, the script that ``make coverage`` runs). The large
+build, the two grid points of ``make test`` and the other unit benches
+were not yet merged, and a full ``make coverage`` has not been run. Adding
+runs can only raise the figures, since a point counts once it is hit
+anywhere.
+
+.. list-table:: Lines and branches per unit, small build and four unit benches
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``arb``
+     - 102 of 102 (100.0%)
+     - 26 of 26 (100.0%)
+   * - ``bias``
+     - 71 of 71 (100.0%)
+     - 55 of 56 (98.2%)
+   * - ``common``
+     - 65 of 65 (100.0%)
+     - 45 of 46 (97.8%)
+   * - ``data``
+     - 128 of 128 (100.0%)
+     - 63 of 66 (95.5%)
+   * - ``dmhome``
+     - 119 of 122 (97.5%)
+     - 110 of 110 (100.0%)
+   * - ``evict``
+     - 121 of 121 (100.0%)
+     - 82 of 82 (100.0%)
+   * - ``host``
+     - 94 of 94 (100.0%)
+     - 59 of 60 (98.3%)
+   * - ``maint``
+     - 87 of 87 (100.0%)
+     - 58 of 58 (100.0%)
+   * - ``memport``
+     - 101 of 101 (100.0%)
+     - 40 of 40 (100.0%)
+   * - ``mshr``
+     - 182 of 182 (100.0%)
+     - 124 of 126 (98.4%)
+   * - ``port``
+     - 127 of 127 (100.0%)
+     - 126 of 128 (98.4%)
+   * - ``regs``
+     - 190 of 190 (100.0%)
+     - 63 of 70 (90.0%)
+   * - ``snoop``
+     - 78 of 78 (100.0%)
+     - 64 of 64 (100.0%)
+   * - ``tag``
+     - 269 of 269 (100.0%)
+     - 89 of 94 (94.7%)
+   * - ``top``
+     - 34 of 34 (100.0%)
+     - 2 of 2 (100.0%)
+   * - whole RTL
+     - 1768 of 1771 (99.8%)
+     - 1006 of 1028 (97.9%)
+
+Lines are 99.8% and branches 97.9% of the whole RTL, against the target
+of 90% for each. Of the 107 cover points of the test plan that are not
+excluded, 95 were hit. The twelve not hit were the six snoops against
+CleanEvictNoData and CleanEvict entries, the saturated error counter, the
+D2H request channel without credits, the S2M NDR and DRS channels without
+credits, and the host with no H2D data or M2S request credit. The
+``cov_`` tests (``dv/tests/au_tb_cov_tests.svh``) were written for the
+first five of these and for the S2M channels, and had not run yet (see the
+known-issues list).
+
+The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
+without a snoop to a device-bias granule. The CPU model of the testbench
+sends MemInv with SnpInv only, so no test reaches them.
+
+Cost of coverage
+~~~~~~~~~~~~~~~~
+
+Coverage is compiled into every build of ``make test``. The figures
+below were taken on the 8-core development machine under a load average of
+about 40 from other work, so wall times are several times those of an idle
+machine and only CPU seconds are given.
+
+.. list-table:: Cost of coverage, in CPU seconds
+   :header-rows: 1
+
+   * - Item
+     - With coverage
+     - Without coverage
+   * - Small top-level build, verilated and compiled with no coverage
+       objects in the cache
+     - 452 (80 of them in Verilator)
+     - not measured, see below
+   * - Small top-level build again with the cover points, part of the
+       objects from the cache
+     - 494
+     - not measured
+   * - The 71 tests of the small build
+     - 133
+     - not measured
+   * - Unit bench configurations, each built with a cold cache for
+       coverage
+     - evict 134 to 153, data 154 and 243, maint 53 to 156, tag tiny 96,
+       snoop 68 and 85, mshr large 199
+     - not measured
+
+A build of the same commit without coverage, from an empty cache, was
+started beside these runs and had not finished by the time this was
+written, so the ratio is not given. For a rough comparison only, the last
+CI breakdown above (an earlier commit, without coverage) has 236 and 296
+CPU seconds for the two grid-point builds, which are about the size of the
+small build, and 418 CPU seconds for the four evict configurations
+together. The whole ``make ci`` with coverage has not been run, so its
+time against the half hour of the requirements is not known.
+
+The mutants are built with coverage too, so that the object cache filled
+by ``make unit`` serves their builds. Without it, the first mutant of every
+bench configuration would compile from an empty cache.
+
 Host side of the testbench
 --------------------------
 
