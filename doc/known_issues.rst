@@ -85,10 +85,11 @@ Targets not measured
    * - Coverage target (90% of lines and branches, every cover point of
        the test plan hit)
      - ``make coverage`` has not been run in full. The best merged figure,
-       from the small build's 71 tests and the common, data, evict and
-       maint unit benches, is 99.8% of lines and 97.9% of branches, with
-       95 of the 107 cover points hit. The large build, the two grid points
-       of ``make test`` and the other eight unit benches were not merged,
+       from the small build's 71 tests, the common, data, evict and
+       maint unit benches and some configurations of the mshr, snoop and
+       tag benches, is 99.8% of lines and 98.6% of branches, with 95 of
+       the 107 cover points hit. The large build, the two grid points of
+       ``make test`` and the other unit benches were not merged,
        and the three ``cov_`` tests had not run. Until every cover point is
        hit, ``make coverage`` fails.
    * - Cover points not hit

@@ -1023,6 +1023,9 @@ entry cannot hide new code.
      - The state register is reset to a named state and only ever
        assigned named states, so the default arm cannot run. In
        ``au_maint`` the four named states use every encoding.
+   * - Bank select in ``au_data_array``
+     - The single-bank arm of ``(Banks > 1) ? ... : '0``. Every build has
+       four or eight banks.
    * - ``h2d_rsp_no_credit_c``
      - The host agent releases every H2D response in the cycle after it
        arrives and never back-pressures the channel, so the host's 16
@@ -1124,14 +1127,16 @@ The figures below were measured before every run of ``make test`` had
 data. They merge the 71 tests of the small build, built with coverage and
 the cover points but without the three ``cov_`` tests, with the unit
 benches of the common blocks, the data array, the eviction buffer and host
-agent, and the maintenance engine (``dv/coverage/run.sh small -- common
-data evict maint``, the script that ``make coverage`` runs). The large
-build, the two grid points of ``make test`` and the other unit benches
-were not yet merged, and a full ``make coverage`` has not been run. Adding
-runs can only raise the figures, since a point counts once it is hit
-anywhere.
+agent, the maintenance engine, and some configurations of the MSHR file
+(large), snoop engine (tiny and large) and tag pipeline (tiny), merged with
+``verilator_coverage`` and read by ``dv/coverage/report.py`` as
+``make coverage`` does. The large build, the two grid points of
+``make test`` and the other unit benches (memory port, registers,
+device-memory home, accelerator port, bias table) were not merged, and a
+full ``make coverage`` has not been run. Adding runs can only raise the
+figures, since a point counts once it is hit anywhere.
 
-.. list-table:: Lines and branches per unit, small build and four unit benches
+.. list-table:: Lines and branches per unit, small build and seven unit benches
    :header-rows: 1
 
    * - Unit
@@ -1148,7 +1153,7 @@ anywhere.
      - 45 of 46 (97.8%)
    * - ``data``
      - 128 of 128 (100.0%)
-     - 63 of 66 (95.5%)
+     - 60 of 60 (100.0%)
    * - ``dmhome``
      - 119 of 122 (97.5%)
      - 110 of 110 (100.0%)
@@ -1166,7 +1171,7 @@ anywhere.
      - 40 of 40 (100.0%)
    * - ``mshr``
      - 182 of 182 (100.0%)
-     - 124 of 126 (98.4%)
+     - 125 of 126 (99.2%)
    * - ``port``
      - 127 of 127 (100.0%)
      - 126 of 128 (98.4%)
@@ -1178,15 +1183,15 @@ anywhere.
      - 64 of 64 (100.0%)
    * - ``tag``
      - 269 of 269 (100.0%)
-     - 89 of 94 (94.7%)
+     - 93 of 94 (98.9%)
    * - ``top``
      - 34 of 34 (100.0%)
      - 2 of 2 (100.0%)
    * - whole RTL
      - 1768 of 1771 (99.8%)
-     - 1006 of 1028 (97.9%)
+     - 1008 of 1022 (98.6%)
 
-Lines are 99.8% and branches 97.9% of the whole RTL, against the target
+Lines are 99.8% and branches 98.6% of the whole RTL, against the target
 of 90% for each. Of the 107 cover points of the test plan that are not
 excluded, 95 were hit. The twelve not hit were the six snoops against
 CleanEvictNoData and CleanEvict entries, the saturated error counter, the
@@ -1194,11 +1199,13 @@ D2H request channel without credits, the S2M NDR and DRS channels without
 credits, and the host with no H2D data or M2S request credit. The
 ``cov_`` tests (``dv/tests/au_tb_cov_tests.svh``) were written for the
 first five of these and for the S2M channels, and had not run yet (see the
-known-issues list).
+known-issues list). The RTL's own cover points ``granule_wait_woken_in_flight``,
+``event_dropped`` and ``two_events_one_cycle`` were not hit either.
 
 The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
 without a snoop to a device-bias granule. The CPU model of the testbench
-sends MemInv with SnpInv only, so no test reaches them.
+sends MemInv with SnpInv only, so no test reaches them. Most of the
+branches not hit are in the register block, whose own bench was not merged.
 
 Cost of coverage
 ~~~~~~~~~~~~~~~~
