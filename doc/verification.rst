@@ -1221,31 +1221,33 @@ machine and only CPU seconds are given.
    * - Item
      - With coverage
      - Without coverage
-   * - Small top-level build, verilated and compiled with no coverage
-       objects in the cache
+   * - Small top-level build, verilated and compiled with no usable
+       objects in the cache, before the cover points were added
      - 452 (80 of them in Verilator)
-     - not measured, see below
-   * - Small top-level build again with the cover points, part of the
-       objects from the cache
+     - 409, object cache off
+   * - Small top-level build with the cover points, part of the objects
+       from the cache
      - 494
      - not measured
    * - The 71 tests of the small build
      - 133
-     - not measured
-   * - Unit bench configurations, each built with a cold cache for
+     - 58
+   * - Unit bench configurations, each built from a cold cache for
        coverage
      - evict 134 to 153, data 154 and 243, maint 53 to 156, tag tiny 96,
        snoop 68 and 85, mshr large 199
      - not measured
 
-A build of the same commit without coverage, from an empty cache, was
-started beside these runs and had not finished by the time this was
-written, so the ratio is not given. For a rough comparison only, the last
-CI breakdown above (an earlier commit, without coverage) has 236 and 296
-CPU seconds for the two grid-point builds, which are about the size of the
-small build, and 418 CPU seconds for the four evict configurations
-together. The whole ``make ci`` with coverage has not been run, so its
-time against the half hour of the requirements is not known.
+Coverage adds about a tenth to the compile time of a top-level build and
+slows the simulation down about 2.3 times. Compilation is most of the CPU
+time of ``make test``, so the run as a whole grows far less than its
+simulations. For the large build, the grid points and the unit benches no
+comparison was made. Applied to the last CI breakdown above (an earlier
+commit, without coverage), where simulation took about 1,000 CPU seconds
+and Verilator builds about 3,200, these ratios estimate about 1,600 more
+CPU seconds, or roughly three and a half minutes on 8 cores. The whole
+``make ci`` with coverage has not been run, so its time against the half
+hour of the requirements is not known.
 
 The mutants are built with coverage too, so that the object cache filled
 by ``make unit`` serves their builds. Without it, the first mutant of every
