@@ -88,20 +88,23 @@ Targets not measured
        from the small build's 71 tests, the common, data, evict and
        maint unit benches and some configurations of the mshr, snoop and
        tag benches, is 99.8% of lines and 98.6% of branches, with 95 of
-       the 107 cover points hit. The large build, the two grid points of
-       ``make test`` and the other unit benches were not merged,
-       and the three ``cov_`` tests had not run. Until every cover point is
-       hit, ``make coverage`` fails.
+       the 107 cover points hit (98 with two of the ``cov_`` tests). The
+       large build, the two grid points of ``make test`` and the other
+       unit benches were not merged. Until every cover point is hit,
+       ``make coverage`` fails.
    * - Cover points not hit
-     - ``snp_<type>_clean_evict_no_data_c`` and ``snp_<type>_clean_evict_c``
-       (six points, to be reached by ``cov_snoop_clean_evict``),
-       ``err_counter_saturated_c`` (``cov_err_saturate``),
-       ``s2m_ndr_no_credit_c``, ``s2m_drs_no_credit_c`` and
-       ``m2s_req_no_credit_c`` (``cov_s2m_starve``),
-       ``d2h_req_no_credit_c`` (widened to count H2D traffic beside it, not
-       yet run again) and ``h2d_data_no_credit_c``, for which no test
-       exists. The host would run out of H2D data credits only if the fill
-       path held the block's data buffer back for 16 messages.
+     - With ``cov_snoop_clean_evict`` and ``cov_s2m_starve`` run on the
+       small build (both pass), 98 of the 107 points were hit. Not hit:
+       ``snp_<type>_clean_evict_no_data_c`` (three points; the test's
+       snoops reach the block after a CleanEvictNoData entry is freed on
+       its send and are answered RspIHitI), ``s2m_ndr_no_credit_c`` and
+       ``s2m_drs_no_credit_c`` (starving the S2M channels in
+       ``cov_s2m_starve`` did not bring the block's credits to zero),
+       ``m2s_req_no_credit_c``, ``d2h_req_no_credit_c``,
+       ``h2d_data_no_credit_c`` (no test; the host would run out of H2D
+       data credits only if the fill path held the block's data buffer
+       back for 16 messages) and ``err_counter_saturated_c``
+       (``cov_err_saturate`` had not finished).
 
 Weaknesses
 ----------

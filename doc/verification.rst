@@ -1198,8 +1198,10 @@ CleanEvictNoData and CleanEvict entries, the saturated error counter, the
 D2H request channel without credits, the S2M NDR and DRS channels without
 credits, and the host with no H2D data or M2S request credit. The
 ``cov_`` tests (``dv/tests/au_tb_cov_tests.svh``) were written for the
-first five of these and for the S2M channels, and had not run yet (see the
-known-issues list). The RTL's own cover points ``granule_wait_woken_in_flight``,
+first seven of these and for the S2M channels. A later run of the small
+build with them reached the three snoops against CleanEvict entries
+(answered RspIHitSE, RspIHitSE and RspVHitV), which made 98 of 107, and
+missed the rest (see the known-issues list). The RTL's own cover points ``granule_wait_woken_in_flight``,
 ``event_dropped`` and ``two_events_one_cycle`` were not hit either.
 
 The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
