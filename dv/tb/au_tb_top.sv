@@ -768,5 +768,8 @@ module au_tb_top
   `include "au_tb_dm_tests.svh"
   `include "au_tb_pipe_tests.svh"
   `include "au_tb_live_tests.svh"
+`ifndef AU_TB_SELFTEST
+  `include "au_tb_cov_tests.svh"
+`endif
 
 endmodule
