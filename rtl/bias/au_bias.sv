@@ -203,8 +203,11 @@ module au_bias
     if (write_valid && (write_granule == home_granule_q)) begin
       home_device = write_device;
     end
+    // A flip to host bias of a granule that is already host bias is not shown.
+    // Its drain waits for the host-bias misses of the granule, which wait for
+    // the host, whose M2S accesses would otherwise wait for the flip.
     home_flip = FlipNone;
-    if (active && !ending && (granule == home_granule_q)) begin
+    if (active && !ending && (granule == home_granule_q) && (to_device || home_device)) begin
       home_flip = to_device ? FlipToDevice : FlipToHost;
     end
   end

@@ -139,6 +139,7 @@ package au_pkg;
       H2dDataCredits: 4,
       M2sReqCredits: 2,
       M2sRwdCredits: 2,
+      HomeTrackers: 4,
       TxMaxCredits: 64,
       BiasGranules: 256,
       MemWriteSlots: 4
