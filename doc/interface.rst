@@ -324,8 +324,18 @@ M2S request with data ``M2sRwdCredits``    8       8
 The block, as a sender, can hold at most ``TxMaxCredits`` (64) credits per
 channel. The controller must not grant more.
 
-Channels are independent. A starved channel stops only the flows that need
-it. Snoop responses, snoop data and eviction data never wait behind requests.
+Channels are independent. A starved channel stops the flows that need it,
+and snoop responses, snoop data and eviction data never wait behind requests.
+Accelerator operations that need a starved channel hold their MSHRs, and those
+that cannot get an MSHR wait in the replay queue (``ReplaySlots`` entries).
+While MSHRs or replay slots are left, the accelerator ports go on accepting
+requests, and hits complete. A full replay queue stops the ports from issuing
+to the tag pipeline, so once the misses behind a starved channel hold every
+MSHR and every replay slot, the accelerator ports apply backpressure (AWREADY,
+WREADY and ARREADY low once their own buffers are full) until credits return.
+No accepted request is lost or answered twice, and every request completes
+after the credits return. Snoops and M2S requests are not held by the replay
+queue.
 
 Tags
 ~~~~
@@ -414,7 +424,11 @@ testbench host model obeys them.
    eviction of it has completed. The block evicts such a line right after
    its write has merged, so the wait is short. Without this rule the host
    could read the old line from memory while the block holds a newer,
-   modified copy that it has not yet written back.
+   modified copy that it has not yet written back. The rule applies to
+   lines that the block evicts. It does not apply to a recall (the
+   RdOwnNoData of a flip to device bias): once the recall has its GO the
+   host holds no copy of the line, and its later M2S requests to the line
+   are ordinary accesses to a device-bias line.
 
 Message flows
 -------------
@@ -510,7 +524,13 @@ holds poisoned data, or when the snoop read finds an uncorrectable word. The
 last case is also logged as an error.
 
 A snoop that meets no conflict is answered within 24 cycles of its H2D
-request, even when every accelerator port runs at full load.
+request, even when every accelerator port runs at full load. A snoop meets a
+conflict when its own line has an operation of the block in flight at the
+time the snoop arrives or while it waits: an MSHR, an eviction entry, a step
+of a maintenance or flip walk, a host access of the device-memory home, an
+earlier snoop, or a pipeline operation ahead of it on the line. Work on other
+lines of its set or of its data bank is load, not a conflict, and the 24-cycle
+bound holds under it.
 
 Errors from the host
 ~~~~~~~~~~~~~~~~~~~~
@@ -679,6 +699,18 @@ The steps of a flip, as seen at the ports, are these:
    recalls are outstanding. The GO of a recall carries no data and its
    granted state is ignored.
 #. The bias is written and the granule is unblocked in the same cycle.
+
+A flip to host bias is reported (``FLIP_STATUS`` and ``FLIP_DONE``) once
+every write-back of the granule has been accepted by the memory masters. The
+report does not wait for the B responses of those writes. The memory
+masters' write table holds a later read or write of a written-back line
+until its B, so a host read (M2S) issued in the first cycle after the report
+returns the written-back data.
+
+A recall answered with its GO leaves the host with no copy of the line.
+After a flip to device bias the host's M2S requests to the granule are
+accesses to device-bias lines, as described in M2S requests and S2M
+responses.
 
 A caching M2S read that cancels a flip to device bias is answered from
 memory at once. Recalls already queued for the D2H request channel when the
