@@ -488,25 +488,121 @@
     return total;
   endfunction
 
+  // Requests of MSHRs that have not received their GO and, where one is due, their data
+  bit miss_open[CqidCount];
+  bit miss_wants_data[CqidCount];
+  bit miss_go[CqidCount];
+  bit miss_data[CqidCount];
+  int unsigned misses_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CqidCount; c++) miss_open[c] = 1'b0;
+      misses_open = 0;
+    end else begin
+      for (int lane = 0; lane < ReqLanes; lane++) begin
+        if (d2h_req_valid[lane] &&
+            d2h_req[lane].opcode inside {D2hRdCurr, D2hRdShared, D2hRdOwn, D2hRdOwnNoData}) begin
+          automatic int unsigned cqid = int'(d2h_req[lane].cqid);
+          if (!miss_open[cqid]) misses_open++;
+          miss_open[cqid] = 1'b1;
+          miss_wants_data[cqid] = d2h_req[lane].opcode != D2hRdOwnNoData;
+          miss_go[cqid] = 1'b0;
+          miss_data[cqid] = 1'b0;
+        end
+      end
+      for (int lane = 0; lane < RspLanes; lane++) begin
+        if (h2d_rsp_valid[lane]) begin
+          miss_go[int'(h2d_rsp[lane].cqid)] = 1'b1;
+          miss_close(int'(h2d_rsp[lane].cqid));
+        end
+      end
+      if (h2d_data_valid) begin
+        miss_data[int'(h2d_data.cqid)] = 1'b1;
+        miss_close(int'(h2d_data.cqid));
+      end
+    end
+  end
+
+  function automatic void miss_close(int unsigned cqid);
+    if (miss_open[cqid] && miss_go[cqid] && (miss_data[cqid] || !miss_wants_data[cqid])) begin
+      miss_open[cqid] = 1'b0;
+      misses_open--;
+    end
+  endfunction
+
+  function automatic longint unsigned bursts_open();
+    longint unsigned total = 0;
+    for (int p = 0; p < Ports; p++) begin
+      total += reads_accepted[p] - reads_done[p] + writes_accepted[p] - writes_done[p];
+    end
+    return total;
+  endfunction
+
+  function automatic longint unsigned accepted_total();
+    longint unsigned total = 0;
+    for (int p = 0; p < Ports; p++) total += reads_accepted[p] + writes_accepted[p];
+    return total;
+  endfunction
+
+  // Line k of a region of miss lines, spread over every set but set 0, which holds victims
+  function automatic longint unsigned spread_line(longint unsigned region, int k);
+    int usable = int'(NumSets) - 1;
+    return region + longint'(k / usable) * NumSets + longint'(1 + (k + 31) % usable);
+  endfunction
+
+  // Feed read misses until the ports stop accepting them; returns the number pushed
+  task automatic flood_until_backpressure(longint unsigned region, int cap, int first_id,
+                                          output int pushed, output bit stalled);
+    longint unsigned last_accepted = accepted_total();
+    int still = 0;
+    pushed = 0;
+    stalled = 1'b0;
+    while (!stalled) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (pushed < cap && masters[p].ar_queue.size() < 4) begin
+          read_line(p, first_id + pushed % 32, spread_line(region, pushed));
+          pushed++;
+        end
+      end
+      @(posedge clk);
+      if (accepted_total() != last_accepted) begin
+        last_accepted = accepted_total();
+        still = 0;
+      end else begin
+        still++;
+      end
+      if (still >= 300) stalled = 1'b1;
+      if (pushed >= cap && still < 300 && masters_idle()) break;
+    end
+  endtask
+
   // One channel starved while the others flow; everything completes afterwards
   task automatic test_starve_channel(string channel);
     longint unsigned base = 'hdb_0000;
     longint unsigned clean = base;
     longint unsigned dirty = base + 'h100;
-    longint unsigned misses = base + 'h200;
     longint unsigned victims = base + 'h400;
-    longint unsigned window = 3000;
+    longint unsigned misses = base + 'h1_0000;
+    longint unsigned flood = base + 'h2_0000;
+    longint unsigned phase_one = 2000;
     longint unsigned start_msgs[6];
     longint unsigned reads_before;
     longint unsigned writes_before;
     longint unsigned snoops_before;
     longint unsigned start_cycle;
+    // Misses well inside the MSHRs, so that resources are left for the hits
+    int read_misses = NumMshrs / 4 < 16 ? int'(NumMshrs / 4) : 16;
+    int write_misses = read_misses;
     int hits = 16;
+    bit holds_mshrs = channel == "d2h_req" || channel == "h2d_rsp" || channel == "h2d_data";
     host_knob("rtt", 100);
     host_knob("snoop_delay", 0);
     set_backpressure(100, 100);
 
     // Clean lines to hit and snoop, dirty lines to snoop, dirty victims to evict
+    note($sformatf("%0d MSHRs and %0d replay slots: %0d read and %0d write misses while starved",
+                   NumMshrs, Cfg.ReplaySlots, read_misses, write_misses));
     note("warm clean and dirty lines");
     for (int k = 0; k < 32; k++) read_line(k % Ports, k % 16, clean + longint'(k));
     for (int k = 0; k < 32; k++) write_line(k % Ports, 16 + k % 16, dirty + longint'(k));
@@ -520,27 +616,31 @@
       for (int c = 0; c < 400 && count_of("dirty_evict") < dirty_before + 4; c++) @(posedge clk);
     end
     start_cycle = cycle_count;
-    u_cxl.set_starve(channel, u_cxl.cycles(), window);
-    note($sformatf("%s starved for %0d cycles", channel, window));
+    // Held until the checks are done, then released
+    u_cxl.set_starve(channel, u_cxl.cycles(), 1_000_000);
+    note($sformatf("%s starved", channel));
     for (int c = 0; c < 6; c++) start_msgs[c] = port_msgs[c];
     reads_before = reads_total();
     writes_before = writes_total();
     snoops_before = snoop_measured + snoop_conflicts;
 
     // Misses, full-line write misses, hits and snoops of clean and dirty lines
-    for (int k = 0; k < 16; k++) read_line(k % Ports, 32 + k, misses + longint'(k));
-    for (int k = 0; k < 16; k++) write_line(k % Ports, 48 + k, misses + 'h40 + longint'(k));
+    for (int k = 0; k < read_misses; k++) read_line(k % Ports, 32 + k, spread_line(misses, k));
+    for (int k = 0; k < write_misses; k++) begin
+      write_line(k % Ports, 48 + k, spread_line(misses, read_misses + k));
+    end
     for (int k = 0; k < 24; k++) begin
       au_host_peer_snoop(clean + longint'(k), int'(SnpData));
       au_host_peer_snoop(dirty + longint'(k), int'(SnpInv));
     end
     for (int k = 0; k < hits; k++) read_line(k % Ports, 64 + k, clean + 24 + longint'(k % 8));
-    clocks(int'(window) - 200);
+    clocks(int'(phase_one));
 
     begin
       longint unsigned delta[6];
       string names[6] = '{"D2H req", "D2H rsp", "D2H data", "H2D req", "H2D rsp", "H2D data"};
       string text = "";
+      int misses_total = read_misses + write_misses;
       for (int c = 0; c < 6; c++) begin
         delta[c] = port_msgs[c] - start_msgs[c];
         text = {text, $sformatf(" %s %0d", names[c], delta[c])};
@@ -549,7 +649,6 @@
       note($sformatf("while starved: %0d reads and %0d writes answered, %0d snoops answered",
                      reads_total() - reads_before, writes_total() - writes_before,
                      snoop_measured + snoop_conflicts - snoops_before));
-      check(cycle_count - start_cycle < window, "window ended before the check");
       check(reads_total() - reads_before >= longint'(hits), "read hits waited on the starved channel");
 
       // What each starved channel must leave flowing
@@ -560,28 +659,61 @@
         end
         "d2h_rsp": begin
           check(delta[1] <= 16, "more snoop responses than credits");
-          check(delta[0] >= 32 && delta[5] >= 16, "requests and fills stopped");
-          check(writes_total() - writes_before >= 16, "write misses waited on snoop responses");
+          check(delta[0] >= longint'(misses_total) && delta[5] >= longint'(read_misses),
+                "requests and fills stopped");
+          check(writes_total() - writes_before >= longint'(write_misses),
+                "write misses waited on snoop responses");
         end
         "d2h_data": begin
           check(delta[2] <= 16, "more D2H data than credits");
           check(delta[1] >= 24, "snoop responses without data stopped");
-          check(reads_total() - reads_before >= longint'(hits + 16), "read misses stopped");
+          check(reads_total() - reads_before >= longint'(hits + read_misses), "read misses stopped");
         end
         "h2d_rsp": begin
           check(delta[4] == 0, "GO sent on a starved channel");
-          check(delta[0] >= 32, "requests stopped");
+          check(delta[0] >= longint'(misses_total), "requests stopped");
           check(delta[1] >= 24, "snoops of clean lines not answered");
         end
         "h2d_data": begin
           check(delta[5] == 0, "data sent on a starved channel");
           check(delta[1] >= 48, "snoops not answered");
-          check(writes_total() - writes_before >= 16, "full-line write misses stopped");
+          check(writes_total() - writes_before >= longint'(write_misses),
+                "full-line write misses stopped");
           check(delta[2] >= 24, "eviction and snoop data stopped");
         end
         default: au_ref_fail({"unknown channel ", channel});
       endcase
     end
+
+    // Read misses that need the channel, until they hold every MSHR and replay slot
+    if (holds_mshrs) begin
+      int pushed;
+      bit stalled;
+      int cap = int'(NumMshrs + Cfg.ReplaySlots) + Ports * int'(Cfg.RobSlots) + 64;
+      longint unsigned reads_flood = reads_total();
+      longint unsigned accepted_flood = 0;
+      longint unsigned held;
+      for (int p = 0; p < Ports; p++) accepted_flood -= reads_accepted[p];
+      note($sformatf("flood of read misses, at most %0d", cap));
+      flood_until_backpressure(flood, cap, 96, pushed, stalled);
+      for (int p = 0; p < Ports; p++) accepted_flood += reads_accepted[p];
+      // Misses behind the channel: unanswered bursts while requests cannot be sent, otherwise
+      // requests sent that wait for their GO or data
+      held = channel == "d2h_req" ? bursts_open() : longint'(misses_open);
+      note($sformatf("%0d read misses pushed, %0d accepted, the ports %s with %0d misses behind the channel",
+                     pushed, accepted_flood, stalled ? string'("stalled") :
+                     string'("kept accepting"), held));
+      check(stalled, "the ports kept accepting with every MSHR held by the starved channel");
+      check(held >= longint'(NumMshrs), $sformatf(
+            "the ports stalled with %0d misses behind the channel, fewer than the MSHRs", held));
+      // A read can be answered once its data is in, before its GO, so only the other two
+      // channels hold every read
+      if (channel != "h2d_rsp") begin
+        check(reads_total() == reads_flood, "a read miss completed while its channel was starved");
+      end
+    end
+    u_cxl.set_starve(channel, 0, 0);
+    note($sformatf("%s released after %0d cycles", channel, cycle_count - start_cycle));
     wait_quiet("traffic after the starvation");
   endtask
 

@@ -577,8 +577,10 @@
 `endif
     note($sformatf("D2H request credits starved for %0d cycles", window));
 
-    // Misses stall behind the starved channel while hits must complete
-    for (int i = 0; i < 16; i++) read_line(i % Ports, 16 + i, base + 'h100 + longint'(i));
+    // Misses stall behind the starved channel, inside the MSHRs, while hits must complete
+    for (int i = 0; i < (NumMshrs < 32 ? int'(NumMshrs / 2) : 16); i++) begin
+      read_line(i % Ports, 16 + i, base + 'h100 + longint'(i));
+    end
     clocks(50);
     hits_before = 0;
     for (int p = 0; p < Ports; p++) hits_before += reads_done[p];
