@@ -1471,6 +1471,15 @@ void au_dm_tick(long long cycle) {
 
 int au_dm_outstanding(void) { return dm.cpu_txns + dm.dev_txns; }
 
+/* A host access or a device request of the line is open at the host side */
+int au_dm_line_busy(long long line_addr) {
+  struct dm_line *dl = dm_line_find((uint64_t)line_addr, 0);
+  if (!dl) {
+    return 0;
+  }
+  return dl->active || dl->cpu_head || dl->dev_head;
+}
+
 /*
  * Cycles since the host side last moved (an S2M, a GO or data of a device
  * request, a memory burst, a finished access) while accesses are open

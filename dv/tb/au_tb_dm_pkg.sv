@@ -124,6 +124,7 @@ package au_tb_dm_pkg;
 
   // Status
   import "DPI-C" function int au_dm_outstanding();
+  import "DPI-C" function int au_dm_line_busy(input longint line_addr);
   import "DPI-C" function longint au_dm_stalled(input longint cycle);
   import "DPI-C" function void au_dm_report_open();
   import "DPI-C" function int au_dm_errors();

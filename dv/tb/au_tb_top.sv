@@ -598,6 +598,26 @@ module au_tb_top
     end
   end
 
+  // Lines under a maintenance command or a flip, set by the tests while one runs. The steps
+  // are not seen at the ports, so the whole range counts as walked until the end is reported.
+  bit walk_active;
+  longint unsigned walk_first;
+  longint unsigned walk_last;
+
+  function automatic bit walk_on_line(longint unsigned line);
+    return walk_active && line >= walk_first && line <= walk_last;
+  endfunction
+
+  function automatic bit home_on_line(longint unsigned line);
+    return au_dm_line_busy(longint'(line)) != 0;
+  endfunction
+
+  function automatic void walk_start(longint unsigned first, longint unsigned lines);
+    walk_active = 1'b1;
+    walk_first = first;
+    walk_last = first + lines - 1;
+  endfunction
+
   // Snoop monitor
   localparam int unsigned UqidCount = 1 << UqidWidth;
   localparam int unsigned CqidCount = 1 << CqidWidth;
@@ -652,7 +672,12 @@ module au_tb_top
         if (d2h_req_valid[lane]) begin
           automatic longint unsigned line = longint'(d2h_req[lane].addr);
           automatic int unsigned cqid = int'(d2h_req[lane].cqid);
-          if (snoop_on_line.exists(line)) snoop_track[snoop_on_line[line]].conflict = 1'b1;
+          // An eviction entry of the line meets the open snoop; a read request is either for an
+          // operation that was already busy on the line when the snoop came, or for one behind it
+          if (snoop_on_line.exists(line) &&
+              d2h_req[lane].opcode inside {D2hDirtyEvict, D2hCleanEvict, D2hCleanEvictNoData}) begin
+            snoop_track[snoop_on_line[line]].conflict = 1'b1;
+          end
           if (d2h_req[lane].opcode inside {D2hRdCurr, D2hRdShared, D2hRdOwn}) begin
             request_line[cqid] = line;
             request_go[cqid] = 1'b0;
@@ -669,16 +694,26 @@ module au_tb_top
       // First snoop credit and first snoop after reset
       if (h2d_req_credit && first_snoop_credit == 0) first_snoop_credit = cycle_count;
 
-      // Snoops sent
+      // An accelerator operation taken in the snoop's own cycle may be ahead of it
+      foreach (snoop_on_line[line]) begin
+        automatic int unsigned uqid = snoop_on_line[line];
+        if (snoop_track[uqid].sent == cycle_count - 1 && au_ref_line_busy(line) != 0) begin
+          snoop_track[uqid].conflict = 1'b1;
+        end
+      end
+
+      // Snoops sent, in conflict when the line has an operation of the block in flight
       if (h2d_req_valid) begin
         automatic longint unsigned line = longint'(h2d_req.addr);
         automatic int unsigned uqid = int'(h2d_req.uqid);
+        automatic bit earlier_snoop = snoop_on_line.exists(line);
         if (first_snoop_sent == 0) first_snoop_sent = cycle_count;
-        if (snoop_on_line.exists(line)) au_host_error("second snoop outstanding on one line");
+        if (earlier_snoop) au_host_error("second snoop outstanding on one line");
         snoop_track[uqid].open = 1'b1;
         snoop_track[uqid].line = line;
         snoop_track[uqid].sent = cycle_count;
-        snoop_track[uqid].conflict = au_host_line_busy(line) != 0 || au_ref_line_busy(line) != 0;
+        snoop_track[uqid].conflict = earlier_snoop || au_host_line_busy(line) != 0 ||
+            au_ref_line_busy(line) != 0 || walk_on_line(line) || home_on_line(line);
         snoop_on_line[line] = uqid;
         snoop_data_line[uqid] = line;
         if (request_on_line.exists(line) && request_go[request_on_line[line]] &&
@@ -702,7 +737,7 @@ module au_tb_top
         automatic int unsigned latency = int'(cycle_count - snoop_track[uqid].sent);
         snoop_last_rsp[line] = int'(d2h_rsp.opcode);
         snoop_last_latency = latency;
-        if (snoop_track[uqid].conflict || au_ref_line_busy(line) != 0) begin
+        if (snoop_track[uqid].conflict) begin
           snoop_conflicts++;
         end else begin
           snoop_measured++;

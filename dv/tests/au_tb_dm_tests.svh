@@ -92,6 +92,9 @@
     request |= 32'(to_device) << dm_reg("AU_FLIP_REQ_TO_DEVICE_SHIFT");
     request |= 32'h1 << dm_reg("AU_FLIP_REQ_START_SHIFT");
     dm_flip_to_device[granule] = to_device;
+`ifndef AU_TB_SELFTEST
+    walk_start(dm_line(granule, 0), DmGranuleLines);
+`endif
     au_dm_bias_set(granule, to_device ? BiasToDevice : BiasToHost);
     note($sformatf("software flip of granule %0d to %s bias", granule, to_device ? "device" : "host"));
     dm_reg_write(dm_reg("AU_FLIP_REQ_OFFSET"), request);
@@ -131,6 +134,9 @@
             au_dm_cpu_copies(granule), granule));
     end
     au_dm_bias_set(granule, dm_flip_to_device[granule] && !cancelled ? BiasDevice : BiasHost);
+`ifndef AU_TB_SELFTEST
+    walk_active = 1'b0;
+`endif
     note($sformatf("flip of granule %0d %s after %0d cycles", granule,
                    cancelled ? "cancelled" : "done", cycle_count - start));
   endtask

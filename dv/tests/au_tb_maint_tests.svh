@@ -18,6 +18,7 @@
     int held = au_host_device_lines();
     note($sformatf("the host counts %0d lines as held by the device", held));
     apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
+    walk_start(0, 64'hffff_ffff_ffff_ffff);
     apb_write(reg_const("MAINT_CMD"), reg_const("MAINT_OP_CLEAN_INVALIDATE") |
               reg_const("MAINT_CMD_WHOLE") | reg_const("MAINT_CMD_START"));
     note("draining the cache with a clean and invalidate of the whole cache");
@@ -30,6 +31,7 @@
     check((status & reg_const("MAINT_STATUS_BUSY")) == 0,
           "drain: MAINT_STATUS busy after MAINT_DONE");
     apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
+    walk_active = 1'b0;
     note($sformatf("clean and invalidate ended after %0d cycles", cycle_count - start));
     wait_quiet("drain");
 
@@ -52,6 +54,7 @@
     apb_write(reg_const("MAINT_LINES_LO"), lines[31:0]);
     apb_write(reg_const("MAINT_LINES_HI"), 32'(lines >> 32));
     maint_issued = cycle_count;
+    walk_start(whole ? 0 : base, whole ? 64'hffff_ffff_ffff_ffff : lines);
     apb_write(reg_const("MAINT_CMD"), reg_const({"MAINT_OP_", op}) | reg_const("MAINT_CMD_START") |
               (whole ? reg_const("MAINT_CMD_WHOLE") : 32'h0));
     note($sformatf("maintenance %s %s issued", op, whole ? "of the whole cache" : $sformatf(
@@ -64,6 +67,7 @@
           $sformatf("maintenance %s did not end within %0d cycles", op, MaintTimeout));
     apb_read(reg_const("IRQ_STATUS"), irq);
     check((irq & reg_const("IRQ_MAINT_DONE")) != 0, "MAINT_DONE set at the end of the command");
+    walk_active = 1'b0;
     note($sformatf("maintenance %s ended after %0d cycles", op, cycle_count - start));
   endtask
 
