@@ -801,5 +801,6 @@ module au_tb_top
 
   `include "au_tb_tests.svh"
   `include "au_tb_dm_tests.svh"
+  `include "au_tb_corner_tests.svh"
 
 endmodule

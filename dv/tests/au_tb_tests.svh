@@ -766,6 +766,10 @@
           dm_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && corner_test_exists(test_name)) begin
+          corner_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");
