@@ -329,13 +329,14 @@ and snoop responses, snoop data and eviction data never wait behind requests.
 Accelerator operations that need a starved channel hold their MSHRs, and those
 that cannot get an MSHR wait in the replay queue (``ReplaySlots`` entries).
 While MSHRs or replay slots are left, the accelerator ports go on accepting
-requests, and hits complete. A full replay queue stops the ports from issuing
-to the tag pipeline, so once the misses behind a starved channel hold every
-MSHR and every replay slot, the accelerator ports apply backpressure (AWREADY,
-WREADY and ARREADY low once their own buffers are full) until credits return.
-No accepted request is lost or answered twice, and every request completes
-after the credits return. Snoops and M2S requests are not held by the replay
-queue.
+requests and hits complete. A read also needs a free reorder slot of its port
+(``RobSlots``), and reads that wait hold theirs. A full replay queue stops
+the ports from issuing to the tag pipeline, so once the misses behind a
+starved channel hold every MSHR and every replay slot, the accelerator ports
+apply backpressure (AWREADY, WREADY and ARREADY low once their own buffers
+are full) until credits return. No accepted request is lost or answered
+twice, and every request completes after the credits return. Snoops and M2S
+requests are not held by the replay queue.
 
 Tags
 ~~~~
