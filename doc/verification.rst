@@ -510,8 +510,9 @@ Test                             What it checks
 ``poison_fill``                  A poisoned fill answers SLVERR
 ``replay_pressure``              Twice as many misses as MSHRs at a 400-cycle round trip, with a
                                  hot line written and evicted throughout; every burst answered
-``starve_credit``                D2H request credits withheld for 4,000 cycles: misses wait, while
-                                 16 read hits on other IDs complete during the starvation
+``starve_credit``                D2H request credits withheld for 4,000 cycles: up to 16 misses
+                                 (half the MSHRs on builds with fewer than 32) wait, while 16
+                                 read hits on other IDs complete during the starvation
 ``core_reset``                   Core reset in mid-traffic with every peer model reset; a read and
                                  a write presented from the release on are taken within
                                  ``NumSets`` + 8 cycles and complete; traffic then resumes
@@ -608,12 +609,15 @@ Test                             What it checks
                                  snoop did arrive between a GO and its data
 ``snoop_cur_dirty``              SnpCur of a dirty line forwards it and leaves it in M, a later
                                  write hits with no message, and the write-back holds it
-``starve_<channel>``             One channel starved for 3,000 cycles while misses, full-line
-                                 write misses, hits, snoops of 24 clean and 24 dirty lines and
-                                 dirty evictions are under way, for each of ``d2h_req``,
-                                 ``d2h_rsp``, ``d2h_data``, ``h2d_rsp`` and ``h2d_data``. The
-                                 flows that must go on are listed below the table. Everything
-                                 completes after the window
+``starve_<channel>``             One channel starved while misses, full-line write misses, hits,
+                                 snoops of 24 clean and 24 dirty lines and dirty evictions are
+                                 under way, for each of ``d2h_req``, ``d2h_rsp``, ``d2h_data``,
+                                 ``h2d_rsp`` and ``h2d_data``. The misses are sized from
+                                 ``Cfg`` so that MSHRs are left, and the flows that must go on
+                                 for 2,000 cycles are listed below the table. For the channels
+                                 that misses hold their MSHRs on, read misses are then added
+                                 until the ports stop accepting, which must happen only after
+                                 the MSHRs are taken. Everything completes after the release
 ``core_reset_snoop``             Core reset in random traffic with the second agent snooping, a
                                  snoop queued from the release on is sent in the cycle after the
                                  block returns its first H2D request credit and is answered
@@ -621,7 +625,10 @@ Test                             What it checks
 ``perf_snoop_latency``           Snoop latency at full port load (see Snoop latency below)
 ================================ ===================================================================
 
-The starvation tests check the port messages counted during the window:
+The starvation tests queue ``NumMshrs / 4`` read misses and as many
+full-line write misses (at most 16 each), spread over every set but the one
+that holds the dirty victims, so the misses need no victim. They check the
+port messages counted during the first 2,000 cycles:
 
 =================== ==============================================================================
 Starved channel     What must go on
@@ -636,6 +643,17 @@ H2D response        No GO, while the requests are sent and the snoops are answer
 H2D data            No fill data, while every snoop is answered, the full-line write misses
                     complete and snoop and eviction data flow
 =================== ==============================================================================
+
+For D2H request, H2D response and H2D data the test then pushes read misses
+to fresh lines, four at a time per port, until no request has been accepted
+on any port for 300 cycles. It fails when the ports never stop (up to
+``NumMshrs + ReplaySlots + NumPorts x RobSlots + 64`` misses), when they stop
+while fewer than ``NumMshrs`` misses that need the channel have been
+accepted (those of the first 2,000 cycles counted), or, for D2H request and
+H2D data, when a read completes while the channel is still starved. With H2D
+response starved a read may be answered once its data is in, before its GO,
+so only its MSHR is held. After the release every burst must complete, and
+the scoreboard checks their data.
 
 Device-memory tests
 ~~~~~~~~~~~~~~~~~~~
@@ -719,6 +737,70 @@ Test                             What it checks
                                  memory, with eight software flips in both directions and CPU
                                  reads that force flips to host bias
 ================================ ===================================================================
+
+Corner-case tests
+~~~~~~~~~~~~~~~~~
+
+The ``corner_`` tests in ``dv/tests/au_tb_corner_tests.svh`` cover the
+requirements' corner cases that the tests above do not reach. The error
+tests flip bits through the testbench backdoor (see Testbench backdoor) in
+one way of a set whose every way holds a valid line with a known value, and
+check the outcome, the log record, the way and word in ``ERR_INFO`` and the
+counts through the registers.
+
+================================== =================================================================
+Test                               What it checks
+================================== =================================================================
+``corner_err_victim_full_set``     Every way of a set dirty, two bits flipped in one way, then
+                                   every way evicted: one DirtyEvict arrives poisoned and logged
+                                   (``DATA_UNCORRECT`` and ``VICTIM_POISONED``), the others arrive
+                                   clean with their data
+``corner_err_correctable_full_set`` One bit flipped in one way of a full set of clean lines: every
+                                   way is read with no host message and correct data, one
+                                   ``DATA_CORRECTED`` event names the way and word
+``corner_err_snoop_uncorrectable`` Two bits flipped in one dirty way of a full set, then SnpInv of
+                                   that line: RspIFwdM with poisoned data, logged; the other ways
+                                   still hit
+``corner_err_read_full_set``       Two bits flipped in one clean way of a full set: the read hit
+                                   gets SLVERR and is logged, the other ways still hit, the line
+                                   is fetched again on the next read
+``corner_err_tag_full_set``        One bit, then two bits flipped in one way's tag of a full set:
+                                   the correctable error is repaired and the read hits, the fatal
+                                   one loses the way and the re-run fetches the line again; the
+                                   other ways hit
+``corner_err_fill_race``           One or two bits flipped in the row a fill is writing, from 0 to
+                                   12 cycles after the fill data arrives. The backdoor then shows
+                                   whether the fill overwrote the flip. A second read must return
+                                   correct data, the error count must equal the flips kept, and a
+                                   line that failed is fetched again
+``corner_starve_s2m_ndr``,         The host returns no S2M NDR (or DRS) credit while 32 M2S writes
+``corner_starve_s2m_drs``          and 32 M2S reads arrive. Accelerator reads, writes and
+                                   device-bias fills, 16 snoops and the evictions of one set go on,
+                                   the other S2M channel flows, the starved one sends no more than
+                                   its 16 credits, and every M2S request is answered once after
+                                   the release
+``corner_hold_m2s_req``,           The host holds 24 M2S requests (or requests with data) for
+``corner_hold_m2s_rwd``            3,000 cycles while the same accelerator traffic, snoops and
+                                   evictions go on; every held request is answered once afterwards
+``corner_snoop_credits_full``      ``H2dReqCredits`` misses get their GO but no data (H2D data
+                                   starved), and a snoop of each waits for its fill, so every
+                                   snoop credit is held. Further snoops stay at the host while 64
+                                   read hits complete; all snoops are answered after the release
+``corner_clean_evict_drop``        With ``CACHE_CTRL.CLEAN_EVICT`` set, ``NumEvicts`` + 4 E lines
+                                   are evicted with CleanEvict, answered GO-WritePullDrop after
+                                   200 cycles while the second agent writes each line: no data is
+                                   sent for a drop, entries are reused, and later reads return the
+                                   agent's data (the protocol model's CleanEvict counterexample)
+``corner_flip_host_read``          A flip to host bias of 16 dirty lines with 300 to 400 cycles of
+                                   B latency on the cache-path memory. In the cycle the flip-done
+                                   interrupt rises, every line is read by M2S: the data must be the
+                                   written-back data, and no host-path read may be issued before
+                                   the write's B (checked by the device-memory model)
+``corner_recall_m2s``              A flip to device bias recalls CPU copies in M and S. In the cycle
+                                   the flip-done interrupt rises, the CPU reads and writes the
+                                   recalled lines by M2S and the accelerator reads them: all
+                                   complete with no D2H message and no further recall
+================================== =================================================================
 
 All of them passed on seed 1 of the large and the small build
 (``dv/run_top.sh --build large --list ci`` and ``--build small``), and
@@ -834,12 +916,24 @@ write hits. After 3,000 cycles the second agent snoops the target lines
 for 20,000 cycles (SnpCur, SnpData and SnpInv, whatever their state).
 
 The harness times every snoop from the cycle the block takes its H2D
-request to the cycle it sends the D2H response. A snoop meets no conflict
-when, from what the testbench sees at the ports, nothing else is in
-flight on its line: no accelerator burst touching the line is outstanding
-when the snoop is sent or answered, the host has no unfinished request of
-the block for the line, and the block sends no request for the line while
-the snoop is open. The test prints the worst and the mean latency of
+request to the cycle it sends the D2H response. The harness applies the
+specification's definition of a conflict with what it sees at the ports and
+in its models. A snoop is counted as meeting a conflict when, at the cycle
+it is sent, an accelerator burst touching its line has been accepted and
+not answered (a pipeline operation ahead of it, or the burst's MSHR), the
+host model has a request of the block for the line in flight (an MSHR or an
+eviction entry), another snoop of the line is open, the device-memory model
+has a host access of the line open, or a maintenance command or a flip
+covers the line (the steps are not seen at the ports, so the whole range
+counts until the end is reported). A burst accepted in the cycle the snoop
+is sent also counts, because it may be ahead of the snoop at the arbiter. An
+eviction request for the line sent while the snoop is open counts, because
+its entry was in flight when the snoop came. Read requests sent while the
+snoop is open do not count: their burst was either already busy when the
+snoop came or arrived behind it. An eviction entry queued before the snoop
+and sent only after its response cannot be seen, and such a snoop is
+measured. ``perf_snoop_latency`` runs no maintenance, flip or host access, so
+those sources never apply in it. The test prints the worst and the mean latency of
 those snoops on a ``MEASURED`` line, and fails when the worst exceeds 24
 cycles or fewer than 200 were measured. It also prints the reads and writes
 the ports completed during the window, which is the load the block took
@@ -858,6 +952,42 @@ Both figures come from ``perf_snoop_latency`` on seed 1, the test that
 On the large build the four ports together keep about 0.9 operations per
 cycle in the single tag pipeline, which takes one per cycle.
 
+M2S rate
+~~~~~~~~
+
+``perf_m2s_rate`` measures the sustained rate of host accesses to clean
+lines of the window, for which the requirements give no target (the host
+link is sized for one 64-byte line per cycle each way). The device-memory
+model keeps 64 accesses open, and after a warm-up of 500 cycles the test
+counts the S2M responses over 4,000 cycles for four streams in turn: MemRd
+with SnpCur and full-line MemWr, each to a host-bias granule and to a
+device-bias granule whose lines are not cached. Both memory slaves answer
+after 4 to 60 cycles (their default). Besides the ``MEASURED`` line the test
+prints the M2S credits the block returned per cycle, the requests open at
+the block on average (sent on M2S and not yet answered on S2M), the mean
+time from M2S request to S2M response that follows from the two, and the
+data beats per cycle on the host-path master.
+
+=========== ======================= ================ ============= ============== ====================
+Build       Stream                  Lines per cycle  Open requests M2S to S2M     Host-path beats per
+                                                                   (cycles)       cycle (per line)
+=========== ======================= ================ ============= ============== ====================
+Small       MemRd, host bias        0.418            46            111            0.835 R (2)
+Small       MemWr, host bias        0.342            38            113            0.684 W (2)
+Small       MemRd, device bias      0.416            46            111            0.832 R (2)
+Small       MemWr, device bias      0.336            38            115            0.673 W (2)
+=========== ======================= ================ ============= ============== ====================
+
+The figures come from ``perf_m2s_rate`` on seed 1, which ``make measure``
+runs. Seen from the ports, the block returns credits no faster than it
+answers, and it holds about 46 reads (38 writes) at a time, so the rate is
+that number divided by the mean time through the block. That time is about
+three times the memory's mean latency of 32 cycles, so requests queue in
+the block. On the small build the 256-bit host-path master needs two beats
+per line, which bounds the rate at 0.5 lines per cycle, and the reads keep
+its R channel busy in 83% of cycles. The device-bias streams, which look
+up the cache first, are no slower than the host-bias ones.
+
 The measurements print a line that begins with ``MEASURED``. The
 throughput is counted over 6,000 cycles after a warm-up of as many cycles as
 the cache has lines plus 3,000, so that the cache is full and every fill in
@@ -871,14 +1001,26 @@ Testbench backdoor
 
 The error-log tests make data and tag errors by flipping bits directly in
 the behavioural models of the RAMs, which is a testbench backdoor and not a
-feature of the design. ``backdoor_data_flip`` inverts the low bits of one
-64-bit word in every way of a line's set, in the ``au_ram_1rw`` model of its
-data bank (row ``set / NumBanks * NumWays + way``, word ``w`` at row bits
-``72w`` and up). ``backdoor_tag_flip`` inverts the low bits of every way's
-entry in the tag set, in the ``au_ram_1r1w`` model of the tag array. One
-flipped bit makes a correctable error and two an uncorrectable one. The
-flip is made on a falling clock edge while no traffic runs, and the tests
-use sets that hold only the line under test. Everything else is driven and
+feature of the design. ``backdoor_data_flip_way`` inverts the low bits of
+one 64-bit word in one way of a line's set, in the ``au_ram_1rw`` model of
+its data bank (row ``set / NumBanks * NumWays + way``, word ``w`` at row bits
+``72w`` and up, the data in the low 64 bits of the word). ``backdoor_tag_flip_way``
+inverts the low bits of one way's entry in the tag set, in the
+``au_ram_1r1w`` model of the tag array (way ``w`` at entry bits
+``w x TagWordBits`` and up). The older helpers ``backdoor_data_flip`` and
+``backdoor_tag_flip`` flip every way of the set and are used on sets that
+hold only the line under test. One flipped bit makes a correctable error and
+two an uncorrectable one. The flip is made on a falling clock edge.
+
+To find the way of a line, ``way_of_line`` reads the rows of every way of
+the set through the same backdoor (``backdoor_peek``) and returns the one
+whose data bits equal the line's known value. The corner tests use it to
+flip one way of a set whose every way holds a valid line, and
+``corner_err_fill_race`` uses it after a fill to decide whether its flip
+came before the fill wrote the row (the row holds the line) or after it (the
+row differs from the line in exactly the flipped bits). The data array's
+row layout and the tag entry's way order are the only design facts the
+backdoor relies on. Everything else is driven and
 checked through the ports and the APB registers. Expected error classes,
 offsets and field positions come from the software header through
 ``dv/tests/au_regs_dpi.c``.
@@ -950,21 +1092,8 @@ Design review, finding 4, GO-Err variant                    ``snoop_upgrade``
 Design review, finding 7 (ItoMWr forwards its data)         ``snoop_itomwr``
 SnpCur against a dirty line                                 ``snoop_cur_dirty``
 Upgrade fails after an invalidating snoop                   ``snoop_go_err``
+CleanEvict answered with a drop                             ``corner_clean_evict_drop``
 =========================================================== =========================
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 50 20
-
-   * - Test
-     - Stimulus and expected outcome
-     - Waits for
-   * - CleanEvict answered with a drop
-     - The block evicts an E line with CleanEvict, the host answers
-       GO-WritePullDrop and grants the line to the second agent. The entry
-       is freed on the GO and sends nothing, and no snoop reaches the block
-       before the GO.
-     - Register block (selection of CleanEvict)
 
 Host side of the testbench
 --------------------------

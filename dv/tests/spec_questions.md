@@ -66,7 +66,7 @@ Stimulus: `perf_snoop_latency` times snoops while the ports run at full load.
 Expected: the interface specification, section Snoops, bounds the answer of "a snoop that meets no conflict" at 24 cycles but does not define a conflict.
 Seen: the test counts a snoop as free of conflict when nothing is in flight on its own line as seen at the ports (no accelerator burst touching the line, no request of the block for the line at the host or sent while the snoop is open). Work on other lines of the same set or bank counts as load, not as a conflict.
 
-Answered in the interface specification, section Snoops: an eviction entry whose request is not yet sent answers like an entry awaiting its GO, and its request is still sent; snoop data may be sent before or after its response. The definition of a conflict for the snoop latency target is still open.
+Answered in the interface specification, section Snoops: an eviction entry whose request is not yet sent answers like an entry awaiting its GO, and its request is still sent; snoop data may be sent before or after its response; a snoop meets a conflict when its own line has an MSHR, an eviction entry, a walk step, a host access of the device-memory home, an earlier snoop or a pipeline operation ahead of it in flight, and work on other lines of its set or bank is load. `perf_snoop_latency` classifies snoops by that definition, as far as the ports and the testbench models show it (see the verification guide, Snoop latency).
 
 ## Question: device physical address on the memory masters
 
@@ -108,7 +108,9 @@ Seen: the testbench fails a cache-path read of a host-bias granule at any time, 
 
 Stimulus: on a grid point with 8 or 16 MSHRs, D2H request credits (or H2D response or data) are withheld while 16 read misses and 16 full-line write misses are queued on the ports, followed by 16 read hits on other IDs.
 Expected: the interface specification, section Credits, says a starved channel stops only the flows that need it, which would let the hits complete. The architecture lets the arbiter stop taking port requests while the replay queue is full.
-Seen: the misses fill the MSHRs and the 16 replay slots, and the hits wait until the starvation ends. The tests `starve_d2h_req`, `starve_h2d_rsp` and `starve_h2d_data` fail on such points and are listed as known failures there.
+Seen: the misses fill the MSHRs and the 16 replay slots, and the hits wait until the starvation ends. The tests `starve_d2h_req`, `starve_h2d_rsp` and `starve_h2d_data` failed on such points.
+
+Answered in the interface specification, section Credits: a full replay queue stops the ports from issuing to the tag pipeline, so once the misses behind a starved channel hold every MSHR and every replay slot the ports apply backpressure until credits return; hits complete while MSHRs or replay slots are left, and nothing is lost. The starvation tests now size their misses from `Cfg`, require the hits while resources are left, and require backpressure without loss once they are not.
 
 ## Question: end of a clean for a streaming write's eviction
 
@@ -116,4 +118,10 @@ Stimulus: a streaming partial write completes (RdOwn, merge, B) just before soft
 Expected: the interface specification, section Cache maintenance, says a write whose B was sent before the command was taken is covered and its line written back, and that the command ends when every write-back it started has left the eviction buffer. It does not say whether a write-back started by the write itself, not by the command, must have left too.
 Seen: `maint_random_peer` does not check such a line at the end of the command while its write-back is at the host, and would report it as stale if the block had not sent the DirtyEvict yet. This has not been seen.
 
-Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged). The questions on guarantee 8 for recalls and on write-backs that trail a flip to host bias are open.
+Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged), section Host guarantees (guarantee 8 applies to lines the block evicts, not to recalled lines, whose later M2S requests are ordinary device-bias accesses), section Bias flips (a flip to host bias is reported once every write-back has been accepted by the memory masters, without waiting for the B responses, and the write table keeps a later host read of the line behind its write). The testbench host applies guarantee 8 to RdOwn only and lets M2S requests to recalled lines go at once; `corner_recall_m2s` sends them in the first cycles after the flip is reported, and `corner_flip_host_read` reads every written-back line right after a flip to host bias is reported.
+
+## Question: host message for a clean line dropped after an uncorrectable error
+
+Stimulus: a clean host-memory line in E or S has an uncorrectable word, and a read hit finds it (`corner_err_read_full_set`, `corner_err_fill_race`).
+Expected: the interface specification, section Errors, says the read gets SLVERR and the clean line is invalidated so that the next access fetches it again. It does not say whether the block tells the host with a CleanEvictNoData.
+Seen: no message is sent. The host model keeps counting the line as held by the device, and the drain's check that the host counts no line as held fails unless the line is requested again. `corner_err_fill_race` reads every dropped line again before the drain. Proposed reading: the invalidation is an eviction of the line and sends CleanEvictNoData, or the specification states that the host's directory may keep a stale entry, which only costs a snoop answered RspIHitI.
