@@ -32,17 +32,17 @@ Features not built
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds the seven older tests,
-       ``drain_direct``, ``maint_random_peer`` and the snoop tests except
-       ``perf_snoop_latency``. The directed tests of upgrades, streaming and
-       direct accesses, GO-Err, poison and ``starve_credit`` run on the two
-       shipped builds only.
+       ``drain_direct``, ``maint_random_peer``, the snoop tests except
+       ``perf_snoop_latency``, ``starve_credit`` and six of the corner tests.
+       The directed tests of upgrades, streaming and direct accesses, GO-Err,
+       poison, the device-memory tests and the other corner tests run on the
+       two shipped builds only.
 
 Failing tests
 -------------
 
-Every test of the large and small lists passes (``make test``). The
-tests below fail on the grid points of ``make test`` and are listed there
-as known failures.
+Every test of the large and small lists passes (``make test``) except the
+one below, which is marked as a known failure in both lists.
 
 .. list-table::
    :header-rows: 1
@@ -51,18 +51,17 @@ as known failures.
    * - Test
      - Builds
      - Reason
-   * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
-     - grid points with 8 or 16 MSHRs
-     - The test queues 16 read misses and 16 full-line write misses while
-       the channel is starved, and then requires 16 read hits to complete
-       (and, for the H2D channels, 32 requests or 16 write misses). With 8
-       or 16 MSHRs the misses fill the MSHRs and the 16 replay slots, the
-       arbiter then stops taking port requests, and the hits wait until the
-       window ends. The architecture stops the ports on a full replay queue,
-       but the interface specification says only that a starved channel
-       stops the flows that need it, so which of the two is right is an
-       open question to the specification. The tests are sized for the
-       shipped builds, where they pass.
+   * - ``corner_flip_host_read``
+     - small (large: see the verification guide)
+     - A software flip to host bias of a granule with 16 dirty device-bias
+       lines, while the cache-path memory answers writes after 300 to 400
+       cycles, stops on the design assertion ``wb_has_slot`` of the walker
+       (``au_walk``). The same stimulus fails with B latencies of 20 to 120
+       and 60 to 160 cycles and passes with 4 to 104 and 30 to 130 (plusarg
+       ``+corner_b_latency``, small build, seed 1). The memory may answer
+       a write at any time, so the design is at fault. In the passing runs
+       the flip was reported only after every write-back had its B, so the
+       host read that races a trailing write-back was not exercised.
 
 Targets not measured
 --------------------
@@ -104,18 +103,30 @@ Weaknesses
        the two lines only, no poison, and no GO-Err on device-memory lines.
    * - Model counterexamples as top-level tests
      - The merge that meets an MSHR in the cycle it closes is covered by the
-       MSHR unit test. The CleanEvict answered with GO-WritePullDrop has no
-       top-level test yet. The other snoop counterexamples run as top-level
-       tests (see the verification guide). The device-memory counterexamples
-       (design review cases 2, 12, 13 and 14) have top-level tests, which
-       pass.
+       MSHR unit test. Every other counterexample of the protocol models runs
+       as a top-level test (see the verification guide), the CleanEvict
+       answered with GO-WritePullDrop as ``corner_clean_evict_drop``. That
+       test does not check on its own that no snoop reaches the block before
+       the drop's GO. It relies on the host model, which keeps host guarantee
+       1.
    * - Error injection at the top level
      - Data and tag errors are made at the top level only through the
-       testbench backdoor into the RAM models, and only in one set that
-       holds a single valid line, because the backdoor flips the same bits
-       in every way of the set. Errors in a set full of valid lines, and
-       errors that race a fill into the same row, are not made at the top
-       level.
+       testbench backdoor into the RAM models. The backdoor now addresses
+       one way of one row and finds a line's way by its data, so the
+       ``corner_err_`` tests make errors in sets whose every way holds a
+       valid line, and ``corner_err_fill_race`` flips a row while a fill
+       writes it. The backdoor relies on the data array's row layout and on
+       the tag entries being in way order. Errors in the eviction buffer's
+       data RAM, the MSHR merge lists and the write buffers are not made.
+   * - Clean line dropped after an uncorrectable error
+     - A read hit that finds an uncorrectable word in a clean line
+       invalidates the line without a message to the host, so the host
+       still counts the line as held by the device until the block requests
+       it again. ``corner_err_fill_race`` met this: the drain's check that
+       the host counts no line as held failed until the test read the
+       dropped lines again. The interface specification does not say
+       whether a CleanEvictNoData is sent. The question is open in the
+       verification questions.
    * - Core reset during an APB access
      - The outcome has two legal forms (answered before the reset and lost
        with the registers, or performed once after the sequencer), and
@@ -131,11 +142,16 @@ Weaknesses
    * - Credit starvation
      - ``starve_credit`` and the ``starve_<channel>`` tests starve the D2H
        request, response and data channels and the H2D response and data
-       channels, one at a time, and ``dm_flip_d2h_starved`` and
-       ``dm_flip_rwd_starved`` starve D2H requests and M2S requests with
-       data during device-memory flows. No top-level test starves the H2D
-       request channel or an S2M channel. S2M credits are withheld only in
-       the device-memory home's unit test.
+       channels, one at a time, size their misses from ``Cfg``, and require
+       backpressure without loss once the misses hold every MSHR and replay
+       slot. ``corner_starve_s2m_ndr`` and ``corner_starve_s2m_drs`` withhold
+       S2M credits, ``corner_hold_m2s_req`` and ``corner_hold_m2s_rwd`` hold
+       the host's M2S messages, and ``corner_snoop_credits_full`` keeps every
+       H2D request credit held by snoops that wait for their fills, each
+       while the accelerator ports, snoops and evictions go on. The S2M
+       tests stay within 32 writes and 32 reads, so whether writes that wait
+       for NDR credits can take every tracker of the device-memory home and
+       stop host reads is not tested.
    * - Random tests and the second caching agent
      - ``random_one_port`` and ``random_all_ports`` run with the second
        agent at 20 per mille of cycles, and their snoop variants
@@ -149,11 +165,14 @@ Weaknesses
        with ``+peer=1`` were a testbench race, now fixed (see the
        verification guide).
    * - Snoop latency conflicts
-     - ``perf_snoop_latency`` counts a snoop as free of conflict from what
-       the ports show on its own line. The interface specification does not
-       define a conflict, and the question is open in the verification
-       questions. Every snoop of the measurement window was free of conflict
-       in the runs so far, so the limit of the definition was not exercised.
+     - The interface specification now defines a conflict (work of the block
+       on the snoop's own line), and ``perf_snoop_latency`` classifies
+       snoops by it from the ports and the testbench models. Two limits
+       remain: an eviction entry queued before a snoop whose request is sent
+       only after the snoop's response is not visible, so such a snoop is
+       measured, and a maintenance command or flip marks its whole range as
+       in conflict until its end is reported. Every snoop of the measurement
+       window was free of conflict in the runs so far.
    * - Snoop latency on grid points
      - ``perf_snoop_latency`` is not in the grid test list. Its target is
        stated for the two builds, and its warm-up is sized for them.
