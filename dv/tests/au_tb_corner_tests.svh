@@ -545,11 +545,14 @@
     for (int k = 0; k < 16; k++) read_line(k % Ports, 16 + k % 16, hot + longint'(k));
     wait_quiet("warm lines");
 
-    // Misses that get their GO and no data, then a snoop of each
+    // Partial write misses (RdOwn) that get their GO and no data, then a snoop of each. Writes
+    // take no reorder slot, so the read hits below still find one on every build.
     start_cycle = cycle_count;
     u_cxl.set_starve("h2d_data", u_cxl.cycles(), 1_000_000);
     go_before = count_of("go");
-    for (int k = 0; k < credits; k++) read_line(k % Ports, 32 + k, waiting + longint'(k));
+    for (int k = 0; k < credits; k++) begin
+      write_line(k % Ports, 32 + k, waiting + longint'(k), CacheWriteBack, 1'b0);
+    end
     while (count_of("go") < go_before + longint'(credits) && cycle_count - start_cycle < 4000) begin
       @(posedge clk);
     end

@@ -610,10 +610,12 @@
     wait_quiet("warm lines");
 
     // Start the evictions just before the window, so their pulls fall inside it
+    // and wait for their reads, which would otherwise hold reorder slots the hits need
     begin
       longint unsigned dirty_before = count_of("dirty_evict");
       evict_by_set(victims, 0);
       for (int c = 0; c < 400 && count_of("dirty_evict") < dirty_before + 4; c++) @(posedge clk);
+      for (int c = 0; c < 2000 && (!masters_idle() || bursts_open() != 0); c++) @(posedge clk);
     end
     start_cycle = cycle_count;
     // Held until the checks are done, then released
@@ -704,8 +706,19 @@
                      pushed, accepted_flood, stalled ? string'("stalled") :
                      string'("kept accepting"), held));
       check(stalled, "the ports kept accepting with every MSHR held by the starved channel");
-      check(held >= longint'(NumMshrs), $sformatf(
-            "the ports stalled with %0d misses behind the channel, fewer than the MSHRs", held));
+      // A port also stops when its reads fill its reorder slots, which on a one-port build
+      // with as many slots as MSHRs comes first. One slot is allowed for a slot the port keeps.
+      begin
+        longint unsigned most_reads = 0;
+        for (int p = 0; p < Ports; p++) begin
+          if (reads_accepted[p] - reads_done[p] > most_reads) most_reads = reads_accepted[p] - reads_done[p];
+        end
+        note($sformatf("at most %0d reads open on one port, %0d reorder slots per port",
+                       most_reads, Cfg.RobSlots));
+        check(held >= longint'(NumMshrs) || most_reads + 1 >= longint'(Cfg.RobSlots), $sformatf(
+              "the ports stalled with %0d misses behind the channel, fewer than the MSHRs, and %0d reads open on a port",
+              held, most_reads));
+      end
       // A read can be answered once its data is in, before its GO, so only the other two
       // channels hold every read
       if (channel != "h2d_rsp") begin
