@@ -32,17 +32,20 @@ Features not built
    * - Parameter grid
      - Two grid points run in ``make test`` and seven in ``make grid``,
        which is outside CI. The grid test list holds the seven older tests,
-       ``drain_direct``, ``maint_random_peer``, the snoop tests except
-       ``perf_snoop_latency``, ``starve_credit`` and six of the corner tests.
-       The directed tests of upgrades, streaming and direct accesses, GO-Err,
-       poison, the device-memory tests and the other corner tests run on the
-       two shipped builds only.
+       ``drain_direct``, ``maint_random_peer`` and the snoop tests except
+       ``perf_snoop_latency``. The directed tests of upgrades, streaming and
+       direct accesses, GO-Err, poison, ``starve_credit``, the device-memory
+       tests and the corner tests run on the two shipped builds only.
+       ``starve_credit`` and five corner tests (``corner_err_victim_full_set``,
+       ``corner_err_read_full_set``, ``corner_err_tag_full_set``,
+       ``corner_err_fill_race``, ``corner_clean_evict_drop``) passed on
+       ``grid_4_64_1_256_8`` but have not run on the other grid points, so
+       they are not in the grid list yet.
 
 Failing tests
 -------------
 
-Every test of the large and small lists passes (``make test``) except the
-one below, which is marked as a known failure in both lists.
+The tests below fail, and each is marked as a known failure in its list.
 
 .. list-table::
    :header-rows: 1
@@ -62,6 +65,21 @@ one below, which is marked as a known failure in both lists.
        a write at any time, so the design is at fault. In the passing runs
        the flip was reported only after every write-back had its B, so the
        host read that races a trailing write-back was not exercised.
+   * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
+     - grid points (marks kept)
+     - The tests were reworked to the specification's answer (backpressure
+       once the misses hold every MSHR and replay slot). An intermediate
+       version passed ``starve_d2h_req`` and ``starve_h2d_rsp`` on
+       ``grid_4_64_1_256_8``. Its ``starve_h2d_data`` failed there because
+       the victim reads started before the window waited for H2D data and
+       held all eight reorder slots of the port, so the hits could not be
+       taken, and on the small build because the port stopped with 63
+       misses behind the channel, one short of its 64 MSHRs and 64 reorder
+       slots. The final version waits for the victim reads before the
+       window and accepts a stop once a port's reads fill all but one of its
+       reorder slots. It has not yet run on a grid point or on the small
+       build, so the known-failure marks of the grid list stay until it
+       passes on both CI grid points.
 
 Targets not measured
 --------------------

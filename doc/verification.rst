@@ -627,7 +627,11 @@ Test                             What it checks
 
 The starvation tests queue ``NumMshrs / 4`` read misses and as many
 full-line write misses (at most 16 each), spread over every set but the one
-that holds the dirty victims, so the misses need no victim. They check the
+that holds the dirty victims, so the misses need no victim. The window
+starts once the victim reads have been answered, so that they hold no
+reorder slot. Misses behind the channel are counted as unanswered bursts
+when D2H requests are starved, and otherwise as requests sent that still
+wait for their GO or data. They check the
 port messages counted during the first 2,000 cycles:
 
 =================== ==============================================================================
@@ -648,8 +652,10 @@ For D2H request, H2D response and H2D data the test then pushes read misses
 to fresh lines, four at a time per port, until no request has been accepted
 on any port for 300 cycles. It fails when the ports never stop (up to
 ``NumMshrs + ReplaySlots + NumPorts x RobSlots + 64`` misses), when they stop
-while fewer than ``NumMshrs`` misses that need the channel have been
-accepted (those of the first 2,000 cycles counted), or, for D2H request and
+while fewer than ``NumMshrs`` misses wait behind the channel and no port
+has all but one of its ``RobSlots`` reorder slots taken by waiting reads (a
+port stops at a full reorder buffer, which on a one-port build with as many
+slots as MSHRs comes first, and the small build stopped with 63 of 64), or, for D2H request and
 H2D data, when a read completes while the channel is still starved. With H2D
 response starved a read may be answered once its data is in, before its GO,
 so only its MSHR is held. After the release every burst must complete, and
@@ -782,9 +788,10 @@ Test                               What it checks
 ``corner_hold_m2s_req``,           The host holds 24 M2S requests (or requests with data) for
 ``corner_hold_m2s_rwd``            3,000 cycles while the same accelerator traffic, snoops and
                                    evictions go on; every held request is answered once afterwards
-``corner_snoop_credits_full``      ``H2dReqCredits`` misses get their GO but no data (H2D data
-                                   starved), and a snoop of each waits for its fill, so every
-                                   snoop credit is held. Further snoops stay at the host while 64
+``corner_snoop_credits_full``      ``H2dReqCredits`` partial write misses (RdOwn) get their GO but
+                                   no data (H2D data starved), and a snoop of each waits for its
+                                   fill, so every snoop credit is held. Writes take no reorder
+                                   slot, so the read hits find one. Further snoops stay at the host while 64
                                    read hits complete; all snoops are answered after the release
 ``corner_clean_evict_drop``        With ``CACHE_CTRL.CLEAN_EVICT`` set, ``NumEvicts`` + 4 E lines
                                    are evicted with CleanEvict, answered GO-WritePullDrop after
