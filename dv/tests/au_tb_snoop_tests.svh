@@ -631,11 +631,12 @@
     for (int k = 0; k < write_misses; k++) begin
       write_line(k % Ports, 48 + k, spread_line(misses, read_misses + k));
     end
-    for (int k = 0; k < 24; k++) begin
+    // Skip set 0, whose dirty line the victims may have pushed out, so 24 lines forward data
+    for (int k = 1; k <= 24; k++) begin
       au_host_peer_snoop(clean + longint'(k), int'(SnpData));
       au_host_peer_snoop(dirty + longint'(k), int'(SnpInv));
     end
-    for (int k = 0; k < hits; k++) read_line(k % Ports, 64 + k, clean + 24 + longint'(k % 8));
+    for (int k = 0; k < hits; k++) read_line(k % Ports, 64 + k, clean + 25 + longint'(k % 7));
     clocks(int'(phase_one));
 
     begin
