@@ -68,18 +68,18 @@ The tests below fail, and each is marked as a known failure in its list.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points (marks kept)
      - The tests were reworked to the specification's answer (backpressure
-       once the misses hold every MSHR and replay slot). An intermediate
-       version passed ``starve_d2h_req`` and ``starve_h2d_rsp`` on
-       ``grid_4_64_1_256_8``. Its ``starve_h2d_data`` failed there because
-       the victim reads started before the window waited for H2D data and
-       held all eight reorder slots of the port, so the hits could not be
-       taken, and on the small build because the port stopped with 63
-       misses behind the channel, one short of its 64 MSHRs and 64 reorder
-       slots. The final version waits for the victim reads before the
-       window and accepts a stop once a port's reads fill all but one of its
-       reorder slots. It has not yet run on a grid point or on the small
-       build, so the known-failure marks of the grid list stay until it
-       passes on both CI grid points.
+       once the misses hold every MSHR and replay slot). On
+       ``grid_4_64_1_256_8`` the second version passed ``starve_credit``,
+       ``starve_d2h_rsp``, ``starve_d2h_data`` and ``starve_h2d_rsp``, and
+       the ports stopped there with every MSHR or every reorder slot held.
+       ``starve_d2h_req`` and ``starve_h2d_data`` failed only their count of
+       D2H data messages (23 of 24), because the victims had pushed the
+       dirty line of set 0 out before the window, so its snoop forwarded no
+       data. The final version snoops the dirty lines of other sets. It has
+       not run on a grid point, and ``grid_16_128_4_512_16`` has not run any
+       version, so the known-failure marks of the grid list stay until the
+       final version passes on both CI grid points. The other points of
+       ``make grid`` were not run.
 
 Targets not measured
 --------------------
