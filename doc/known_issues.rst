@@ -55,7 +55,7 @@ The tests below fail, and each is marked as a known failure in its list.
      - Builds
      - Reason
    * - ``corner_flip_host_read``
-     - small (large: see the verification guide)
+     - small (the large build was not run)
      - A software flip to host bias of a granule with 16 dirty device-bias
        lines, while the cache-path memory answers writes after 300 to 400
        cycles, stops on the design assertion ``wb_has_slot`` of the walker
