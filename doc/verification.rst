@@ -985,8 +985,9 @@ Small       MemRd, device bias      0.416            46            111          
 Small       MemWr, device bias      0.336            38            115            0.673 W (2)
 =========== ======================= ================ ============= ============== ====================
 
-The figures come from ``perf_m2s_rate`` on seed 1, which ``make measure``
-runs. Seen from the ports, the block returns credits no faster than it
+The figures come from ``perf_m2s_rate`` on seed 1 of the small build.
+``make measure`` runs the test on both builds, but the large build has not
+been measured yet. Seen from the ports, the block returns credits no faster than it
 answers, and it holds about 46 reads (38 writes) at a time, so the rate is
 that number divided by the mean time through the block. That time is about
 three times the memory's mean latency of 32 cycles, so requests queue in
