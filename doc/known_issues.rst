@@ -75,8 +75,11 @@ The tests below fail, and each is marked as a known failure in its list.
        ``starve_d2h_req`` and ``starve_h2d_data`` failed only their count of
        D2H data messages (23 of 24), because the victims had pushed the
        dirty line of set 0 out before the window, so its snoop forwarded no
-       data. The final version snoops the dirty lines of other sets. It has
-       not run on a grid point, and ``grid_16_128_4_512_16`` has not run any
+       data. The final version snoops the dirty lines of other sets. It
+       passes all six starvation tests on the small build (seed 1, where
+       the ports stopped with 80, 64 and 64 misses behind D2H request, H2D
+       data and H2D response, against 64 MSHRs). It has not run on a grid
+       point, and ``grid_16_128_4_512_16`` has not run any
        version, so the known-failure marks of the grid list stay until the
        final version passes on both CI grid points. The other points of
        ``make grid`` were not run.

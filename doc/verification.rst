@@ -655,7 +655,8 @@ on any port for 300 cycles. It fails when the ports never stop (up to
 while fewer than ``NumMshrs`` misses wait behind the channel and no port
 has all but one of its ``RobSlots`` reorder slots taken by waiting reads (a
 port stops at a full reorder buffer, which on a one-port build with as many
-slots as MSHRs comes first, and the small build stopped with 63 of 64), or, for D2H request and
+slots as MSHRs comes first; an earlier version stopped on the small build
+with 63 of 64, and the final one stops there with all 64 MSHRs held), or, for D2H request and
 H2D data, when a read completes while the channel is still starved. With H2D
 response starved a read may be answered once its data is in, before its GO,
 so only its MSHR is held. After the release every burst must complete, and
