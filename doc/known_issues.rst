@@ -78,10 +78,10 @@ The tests below fail, and each is marked as a known failure in its list.
        data. The final version snoops the dirty lines of other sets. It
        passes all six starvation tests on the small build (seed 1, where
        the ports stopped with 80, 64 and 64 misses behind D2H request, H2D
-       data and H2D response, against 64 MSHRs). It has not run on a grid
-       point, and ``grid_16_128_4_512_16`` has not run any
-       version, so the known-failure marks of the grid list stay until the
-       final version passes on both CI grid points. The other points of
+       data and H2D response, against 64 MSHRs), and all six on
+       ``grid_4_64_1_256_8`` (seed 1). ``grid_16_128_4_512_16`` has not run
+       any version, so the known-failure marks of the grid list stay until
+       the final version passes there too. The other points of
        ``make grid`` were not run.
 
 Targets not measured
