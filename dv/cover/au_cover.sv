@@ -631,8 +631,8 @@ bind au_dcoh au_cover_channels #(
     .d2h_req_empty_i (u_host_agent.u_req_credits.available_o == '0),
     .d2h_rsp_empty_i (u_host_agent.u_rsp_credits.available_o == '0),
     .d2h_data_empty_i(u_host_agent.u_data_credits.available_o == '0),
-    .s2m_ndr_empty_i (u_dm_home.u_ndr_credits.available_o == '0),
-    .s2m_drs_empty_i (u_dm_home.u_drs_credits.available_o == '0)
+    .s2m_ndr_empty_i (u_dm_home.u_send.u_ndr_credits.available_o == '0),
+    .s2m_drs_empty_i (u_dm_home.u_send.u_drs_credits.available_o == '0)
 );
 
 bind au_tb_cxl au_cover_host_credits #(
