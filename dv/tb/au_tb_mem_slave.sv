@@ -55,6 +55,7 @@ module au_tb_mem_slave
     if ($value$plusargs({prefix, "min_latency=%d"}, value)) min_latency = value;
     if ($value$plusargs({prefix, "max_latency=%d"}, value)) max_latency = value;
     if ($value$plusargs({prefix, "ready_pct=%d"}, value)) ready_pct = value;
+    if ($value$plusargs({prefix, "max_reads=%d"}, value)) max_reads = value;
   end
 
   function automatic void slave_error(string what);
