@@ -11,7 +11,7 @@ module tb_au_dm_home;
 `ifdef AU_TB_TRACKERS
   localparam int unsigned Trackers = `AU_TB_TRACKERS;
 `else
-  localparam int unsigned Trackers = 32;
+  localparam int unsigned Trackers = Cfg.HomeTrackers;
 `endif
   localparam longint unsigned BaseLine = 64'h0000_0008_0000_0000 >> 6;
 
