@@ -38,11 +38,10 @@ window goes straight to the issue stages.
 Trackers
 --------
 
-The number of trackers is ``HomeTrackers`` of the build configuration, 32
-on both builds. A host that reads one line per cycle needs as many trackers
-as the cycles a read spends in the home, from intake to its DRS, which is
-mostly the latency of the host-path master. Every tracker holds the request's kind, snoop type, tag,
-line address, granule, mask, poison and state.
+The number of trackers is ``HomeTrackers`` of the build configuration, 64
+on the large build and 32 on the small one (see Throughput for the sizing).
+Every tracker holds the request's kind, snoop type, tag, line address,
+granule, mask, poison and state.
 
 ================ ============================================================
 State            Waits for
@@ -148,6 +147,76 @@ need it, and memory reads back up into the host-path master.
 A request outside the window is answered from the second stage: a DRS with
 poison and zero data for MemRd, an NDR Cmp for the others. It is logged as a
 ``PROTOCOL`` event (source 6) with the line address and the M2S tag in INFO.
+
+Throughput
+----------
+
+The home moves one message per M2S channel into a tracker in every cycle,
+looks up one bias and issues one tracker per cycle, so its own stages keep
+up with the host link's one line per cycle. The sustained rate is set by how
+long each access holds the resources below. A resource with N entries, each
+held for T cycles, carries at most N / T lines per cycle (Little's law).
+
+======================= ============ ============ =================================================
+Resource                Large        Small        Held from, to
+======================= ============ ============ =================================================
+Home trackers           64           32           Intake to the memory answer (or to the S2M
+                                                  queue for an answer without memory)
+Host-path read slots    32           32           The master taking the read to its last R beat
+Write table slots       32           16           The master taking the write to its B, shared
+                                                  with the cache-path master
+Host-path data width    512 bits     256 bits     One beat per line on the large build, two on
+                                                  the small one
+======================= ============ ============ =================================================
+
+The cycles a host-bias MemRd spends in the home, counted from the RTL with
+the M2S message at the block in cycle 0 and memory that takes the request
+at once, are these:
+
+========== ===========================================================
+Cycle      Step
+========== ===========================================================
+1          Head of the M2S buffer, moved into a tracker
+2 to 5     Bias lookup: pick, output register, answer two cycles later
+6 to 8     Issue: pick and line RAM read, first stage, second stage
+9          AR queue of the host-path master
+9 + L      First R beat, L being the memory latency
+11 + L     Line in the master's response queue, taken into the DRS queue
+12 + L     S2M DRS
+========== ===========================================================
+
+A tracker is therefore held for about 11 + L cycles. A device-bias access
+adds its host operation through the tag pipeline (pick, output register,
+four pipeline stages and the line), about 7 cycles. A write holds its
+tracker until its B. With L from 4 to 60 cycles (mean 32), a host-bias read
+holds a tracker for about 43 cycles, so 32 trackers carry at most about
+0.74 lines per cycle and 64 carry one line per cycle with room for the
+spread of L and the device-bias lookups. The small build's host-path
+master carries at most 0.5 lines per cycle, which its 32 trackers reach.
+
+M2S credits do not limit the rate. A credit returns about four cycles after
+its message arrives, and the buffer of each channel (16 and 8 messages)
+only fills when every tracker is busy. The fixed cycles of the home (about
+12 for a host-bias read) are short against the memory latency, so no stage
+of the home is the limit.
+
+The next limit on the large build is the host-path master. Its 32 read
+slots are held for about L + 3 cycles, which bounds reads at about 0.9
+lines per cycle with the mean latency above. The 32 write table slots,
+shared with the cache path, bound writes likewise. On the small build the 16 write table slots bound
+writes at about 0.45 lines per cycle, below the master's 0.5.
+
+``perf_m2s_rate`` measures the rate against the testbench's memory slave,
+which by default keeps at most 16 reads and takes AR, AW and W in 70% of
+cycles. That bounds reads at about 16 / (L + 2), about 0.47 lines per
+cycle, and writes at 0.7 W beats per cycle, which is 0.35 lines per cycle
+on the small build. The small build's figures (0.418 for reads and 0.342
+for writes) are set by these two limits of the slave, not by the home. The
+rest of the 111 cycles measured from M2S to S2M is queueing: about 14 reads
+wait in the M2S buffer for a tracker, and the trackers wait for a read slot
+of the slave. The plusargs ``+mem_host_ready_pct=100`` and
+``+mem_host_max_reads=64`` open the host-path slave, so that the test
+measures the block.
 
 Verification
 ------------
