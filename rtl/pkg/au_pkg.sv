@@ -84,7 +84,7 @@ package au_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
-      HomeTrackers: 64,
+      HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 65536,
       MemWriteSlots: 32
