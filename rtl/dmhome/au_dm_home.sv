@@ -603,7 +603,7 @@ module au_dm_home
   // Assertions
   `AU_ASSERT_INIT(
       trackers_fit,
-      (Trackers >= 2) && (Trackers <= MaxTrackers) && (Trackers <= 2 ** MemClientTagWidth))
+      (Trackers >= 2) && (Trackers <= 2 ** SlotHomeBit) && (Trackers <= 2 ** MemClientTagWidth))
   `AU_ASSERT_KNOWN(control_known, {result_valid_i, host_line_valid_i, flip_end_valid_i,
                                    mem_rd_rsp_valid_i, mem_wr_rsp_valid_i, host_op_ready_i})
   `AU_ASSERT(lookup_answer_waiting, answer_valid |-> (state_q[answer_tracker] == TrackLookupWait))
