@@ -38,9 +38,10 @@ window goes straight to the issue stages.
 Trackers
 --------
 
-The number of trackers is ``HomeTrackers`` of the build configuration, 64
-on the large build and 32 on the small one (see Throughput for the sizing).
-Every tracker holds the request's kind, snoop type, tag, line address,
+The number of trackers is ``HomeTrackers`` of the build configuration, 32
+on both builds. It can be at most 32, because the tag pipeline marks the
+home's own reads in the snoop slot with the top bit of the tracker number
+(``SlotHomeBit``), and the home checks this at elaboration. Every tracker holds the request's kind, snoop type, tag, line address,
 granule, mask, poison and state.
 
 ================ ============================================================
@@ -160,7 +161,7 @@ held for T cycles, carries at most N / T lines per cycle (Little's law).
 ======================= ============ ============ =================================================
 Resource                Large        Small        Held from, to
 ======================= ============ ============ =================================================
-Home trackers           64           32           Intake to the memory answer (or to the S2M
+Home trackers           32           32           Intake to the memory answer (or to the S2M
                                                   queue for an answer without memory)
 Host-path read slots    32           32           The master taking the read to its last R beat
 Write table slots       32           16           The master taking the write to its B, shared
@@ -190,9 +191,11 @@ adds its host operation through the tag pipeline (pick, output register,
 four pipeline stages and the line), about 7 cycles. A write holds its
 tracker until its B. With L from 4 to 60 cycles (mean 32), a host-bias read
 holds a tracker for about 43 cycles, so 32 trackers carry at most about
-0.74 lines per cycle and 64 carry one line per cycle with room for the
-spread of L and the device-bias lookups. The small build's host-path
-master carries at most 0.5 lines per cycle, which its 32 trackers reach.
+0.74 lines per cycle. This is the limit of the large build. One line per
+cycle needs about 64 trackers, which in turn needs a tracker number wider
+than ``TrackerIdWidth`` so that the home bit lies above it. The small
+build's host-path master carries at most 0.5 lines per cycle, which its 32
+trackers reach.
 
 M2S credits do not limit the rate. A credit returns about four cycles after
 its message arrives, and the buffer of each channel (16 and 8 messages)
@@ -200,11 +203,12 @@ only fills when every tracker is busy. The fixed cycles of the home (about
 12 for a host-bias read) are short against the memory latency, so no stage
 of the home is the limit.
 
-The next limit on the large build is the host-path master. Its 32 read
-slots are held for about L + 3 cycles, which bounds reads at about 0.9
-lines per cycle with the mean latency above. The 32 write table slots,
-shared with the cache path, bound writes likewise. On the small build the 16 write table slots bound
-writes at about 0.45 lines per cycle, below the master's 0.5.
+Past the trackers, the next limit on the large build is the host-path
+master. Its 32 read slots are held for about L + 3 cycles, which bounds
+reads at about 0.9 lines per cycle with the mean latency above. The 32
+write table slots, shared with the cache path, bound writes likewise. On
+the small build the 16 write table slots bound writes at about 0.45 lines
+per cycle, below the master's 0.5.
 
 ``perf_m2s_rate`` measures the rate against the testbench's memory slave,
 which by default keeps at most 16 reads and takes AR, AW and W in 70% of

@@ -235,16 +235,15 @@ Weaknesses
    * - Weakness
      - Reason
    * - M2S rate of the large build
-     - ``perf_m2s_rate`` has not run on the large build, with 32 or with
-       64 home trackers, so the large build has no M2S figure. The
-       trackers were raised to 64 from the cycle count in Throughput of
-       the device-memory home document, which bounds 32 trackers at about
-       0.74 lines per cycle. The dm and corner tests of the large list,
-       ``make measure`` and the home's unit bench at 64 trackers have not
-       run with the new size either. With 64 trackers the host-path
-       master's 32 read slots and the 32 write table slots bound the rate
-       at about 0.9 lines per cycle, and the testbench memory slave's
-       defaults bound reads at about 0.47 and writes at 0.7.
+     - ``perf_m2s_rate`` has not run on the shipped large build, so it has
+       no M2S figure. From the cycle count in Throughput of the
+       device-memory home document, its 32 home trackers bound host reads
+       and writes of device memory at about 0.74 lines per cycle against
+       the link's one line per cycle. More trackers need a wider tracker
+       number (``TrackerIdWidth``), because the home bit of the snoop slot
+       is its top bit and a home tracker number must stay below it. Past
+       the trackers, the host-path master's 32 read slots and the 32 write
+       table slots bound the rate at about 0.9 lines per cycle.
    * - MSHR GO that does not fit its request
      - A GO whose kind or state does not fit the request (a host protocol
        error that the MSHR file reports as ``ErrProtocol``), arriving in the

@@ -91,7 +91,7 @@ documents gives everything that is missing or open.
   The register header for software is `sw/au_dcoh_regs.h`.
 - Clean, invalidate and clean-and-invalidate by range or for the whole
   cache, walked through the pipeline while traffic goes on.
-- A device-memory home with 64 request trackers (32 on the small build), window decode with
+- A device-memory home with 32 request trackers, window decode with
   two-way channel interleave, and two AXI4 memory masters that keep a write
   ahead of a later access to the same line across both.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
@@ -162,5 +162,5 @@ after the cache is full, so every fill evicts a victim.
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.336 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Large build, the same M2S streams | No target (link: 1 line per cycle) | not measured (see the known issues) | `perf_m2s_rate`, `make measure` |
+| Large build, the same M2S streams | No target (link: 1 line per cycle) | not measured; 32 home trackers bound it at about 0.74 (see the known issues) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement | 450 MHz | met between registers in every unit synthesized (port, arbiter, tag pipeline, data array, eviction buffer, host agent, MSHR file); the port meets it on every path (+24 ps); the arbiter's path from the pending fill address to `issue_o` fails its unit budget (-341 ps); the MSHR file meets it with the area script (+39 ps); the whole small block met it with hierarchical synthesis (+56.7 ps) on the tree before the device-memory pipeline work, and the committed design and the large block have no whole-block figure | `make synth-large UNIT=<module>`, `make synth-large UNIT=au_mshr ABC_AREA=1`, `make synth` |
