@@ -5,7 +5,7 @@
     localparam int Lines = 256;
     localparam int Rounds = 300;
     longint unsigned base = 'h7c_0000;
-    int unsigned cls = reg_const("ERR_CLASS_GO_ERROR");
+    int unsigned cls = reg_const("CLASS_GO_ERROR");
     longint unsigned requests = count_of("d2h_req");
     max_cycles = 4_000_000;
     host_knob("rtt", 16);
