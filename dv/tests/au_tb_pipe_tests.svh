@@ -9,7 +9,9 @@
     int lines = int'(NumWays) + 6;
     int bursts = 400;
     int issued = 0;
-    longint unsigned fills = count_of("rd_own") + count_of("rd_shared");
+    int requests = 0;
+    bit touched[longint unsigned];
+    longint unsigned fills = allocations();
     host_knob("rtt", 24);
     host_knob("jitter", 16);
     host_knob("snoop_delay", 0);
@@ -27,9 +29,13 @@
         longint unsigned line_addr = base + longint'(test_rng.below(lines)) * longint'(NumSets);
         if (masters[p].ar_queue.size() < 4) begin
           read_line(p, int'(test_rng.below(16)), line_addr);
+          touched[line_addr] = 1'b1;
+          requests++;
         end
         if (masters[p].aw_queue.size() < 4) begin
           write_line(p, int'(test_rng.below(16)), line_addr, CacheWriteBack, test_rng.percent(50));
+          touched[line_addr] = 1'b1;
+          requests++;
         end
       end
       issued++;
@@ -37,11 +43,17 @@
     end
     wait_quiet("traffic on one set");
     host_knob("peer", 0);
-    note($sformatf("%0d reads for ownership or shared copies in the set",
-                   count_of("rd_own") + count_of("rd_shared") - fills));
-    check(count_of("rd_own") + count_of("rd_shared") - fills > longint'(bursts),
-          "too few fills of the set");
+    note($sformatf("%0d requests to %0d lines, %0d reads for ownership or shared copies",
+                   requests, touched.size(), allocations() - fills));
+
+    // Expect at least one allocating read for every line the ports touched
+    check(allocations() - fills >= longint'(touched.size()), "too few fills of the set");
   endtask
+
+  // Reads for ownership or a shared copy, one for every write-back allocation
+  function automatic longint unsigned allocations();
+    return count_of("rd_own") + count_of("rd_own_no_data") + count_of("rd_shared");
+  endfunction
 `endif
 
   function automatic bit pipe_test_exists(string name);
