@@ -98,26 +98,53 @@
     wait_quiet("hammer");
   endtask
 
-  // Snoop probe over the H2D request and D2H response ports
+  // Snoop probe over the H2D request, D2H response and D2H data ports
   bit live_snoop_on;
   longint unsigned live_snoop_sent[int unsigned];
+  bit live_snoop_rsp_seen[int unsigned];
+  bit live_snoop_data_seen[int unsigned];
+  bit live_snoop_with_data[int unsigned];
   longint unsigned live_snoop_free_from;
   longint unsigned live_snoop_worst;
   longint unsigned live_snoop_worst_after;
   longint unsigned live_snoop_answered;
+  longint unsigned live_snoop_data;
+
+  // Time a snoop from its request to the later of its response and its data
+  function automatic void live_snoop_done(int unsigned uqid);
+    longint unsigned sent = live_snoop_sent[uqid];
+    longint unsigned from = sent > live_snoop_free_from ? sent : live_snoop_free_from;
+    if (cycle_count - sent > live_snoop_worst) live_snoop_worst = cycle_count - sent;
+    if (cycle_count > from && cycle_count - from > live_snoop_worst_after) begin
+      live_snoop_worst_after = cycle_count - from;
+    end
+    live_snoop_answered++;
+    live_snoop_sent.delete(uqid);
+    live_snoop_rsp_seen.delete(uqid);
+    live_snoop_data_seen.delete(uqid);
+    live_snoop_with_data.delete(uqid);
+  endfunction
 
   always @(negedge clk) begin
     if (rst_n && live_snoop_on) begin
-      if (h2d_req_valid) live_snoop_sent[int'(h2d_req.uqid)] = cycle_count;
+      if (h2d_req_valid) begin
+        automatic int unsigned uqid = int'(h2d_req.uqid);
+        live_snoop_sent[uqid] = cycle_count;
+        live_snoop_rsp_seen[uqid] = 1'b0;
+        live_snoop_data_seen[uqid] = 1'b0;
+        live_snoop_with_data[uqid] = 1'b0;
+      end
+      if (d2h_data_valid && live_snoop_sent.exists(int'(d2h_data.uqid))) begin
+        automatic int unsigned uqid = int'(d2h_data.uqid);
+        live_snoop_data_seen[uqid] = 1'b1;
+        live_snoop_data++;
+        if (live_snoop_rsp_seen[uqid]) live_snoop_done(uqid);
+      end
       if (d2h_rsp_valid && live_snoop_sent.exists(int'(d2h_rsp.uqid))) begin
-        automatic longint unsigned sent = live_snoop_sent[int'(d2h_rsp.uqid)];
-        automatic longint unsigned from = sent > live_snoop_free_from ? sent : live_snoop_free_from;
-        if (cycle_count - sent > live_snoop_worst) live_snoop_worst = cycle_count - sent;
-        if (cycle_count > from && cycle_count - from > live_snoop_worst_after) begin
-          live_snoop_worst_after = cycle_count - from;
-        end
-        live_snoop_answered++;
-        live_snoop_sent.delete(int'(d2h_rsp.uqid));
+        automatic int unsigned uqid = int'(d2h_rsp.uqid);
+        live_snoop_rsp_seen[uqid] = 1'b1;
+        live_snoop_with_data[uqid] = d2h_rsp.opcode inside {RspSFwdM, RspIFwdM, RspVFwdV};
+        if (!live_snoop_with_data[uqid] || live_snoop_data_seen[uqid]) live_snoop_done(uqid);
       end
     end
   end
@@ -151,9 +178,13 @@
     for (int k = 0; k < lines; k++) evict_by_set(second + longint'(k), 4 * k + 2);
     clocks(60);
     live_snoop_sent.delete();
+    live_snoop_rsp_seen.delete();
+    live_snoop_data_seen.delete();
+    live_snoop_with_data.delete();
     live_snoop_worst = 0;
     live_snoop_worst_after = 0;
     live_snoop_answered = 0;
+    live_snoop_data = 0;
     live_snoop_on = 1'b1;
     for (int k = 0; k < lines; k++) begin
       clear_response(second + longint'(k));
@@ -164,11 +195,12 @@
     wait_quiet("snoops and write-backs");
     live_snoop_on = 1'b0;
 
-    note($sformatf("%0d snoops answered, the longest after %0d cycles", live_snoop_answered,
-                   live_snoop_worst));
+    note($sformatf("%0d snoops answered with %0d data messages, the longest after %0d cycles",
+                   live_snoop_answered, live_snoop_data, live_snoop_worst));
     note($sformatf("longest wait after the starved window: %0d cycles, bound %0d cycles",
                    live_snoop_worst_after, longint'(lines) * per_snoop));
     check(live_snoop_answered == longint'(lines), "one response for every snoop");
+    check(live_snoop_data == longint'(lines), "one data message for every snoop of a DirtyEvict");
     check(live_snoop_worst > window / 2, "the snoops did not wait for the starved channel");
     check(live_snoop_worst_after <= longint'(lines) * per_snoop, $sformatf(
           "a snoop took %0d cycles after the window, more than %0d", live_snoop_worst_after,
