@@ -65,6 +65,59 @@
     apb_write(reg_const("CACHE_CTRL"), 32'h0);
   endtask
 
+  // Every snoop type against a CleanEvictNoData entry that has not been sent.
+  // The entry is sent as soon as a D2H request credit is free, so the misses
+  // of other sets first use up every credit while the channel is starved.
+  task automatic test_cov_snoop_clean_no_data_held();
+    longint unsigned base = 'hdc_0000;
+    longint unsigned other = 'hde_0000;
+    longint unsigned window = 2000;
+    int misses = int'(u_cxl.D2hReqCredits) + 8;
+    string snoop_names[3] = '{"SnpData", "SnpInv", "SnpCur"};
+    int opcodes[3] = '{int'(SnpData), int'(SnpInv), int'(SnpCur)};
+    int expected[3] = '{int'(RspIHitSE), int'(RspIHitSE), int'(RspVHitV)};
+    host_knob("rtt", 60);
+    host_knob("grant_s_pct", 0);
+    apb_write(reg_const("CACHE_CTRL"), 32'h0);
+    for (int snoop = 0; snoop < 3; snoop++) begin
+      longint unsigned line_addr = base + longint'(snoop);
+      longint unsigned evicts = count_of("clean_evict_no_data");
+      longint unsigned requests = count_of("d2h_req");
+      string what = {snoop_names[snoop], " against a CleanEvictNoData entry not yet sent"};
+      read_line(0, 1, line_addr);
+      wait_quiet("line in E");
+
+      // Use up the request credits with misses of other sets
+      u_cxl.set_starve("d2h_req", u_cxl.cycles(), window);
+      note($sformatf("D2H requests starved for %0d cycles, %0d misses of other sets", window,
+                     misses));
+      for (int k = 0; k < misses; k++) begin
+        read_line(1 % Ports, k % 16, other + longint'(snoop * 64 + k) * 8 + 3);
+      end
+      clocks(200);
+
+      // Evict the line and snoop it while its entry waits for a credit
+      note({"line evicted, then ", snoop_names[snoop]});
+      evict_by_set(line_addr, 4);
+      clocks(200);
+      clear_response(line_addr);
+      au_host_peer_snoop(line_addr, opcodes[snoop]);
+      clocks(300);
+      check(count_of("d2h_req") == requests, {what, ": a request passed the starved channel"});
+      wait_quiet("eviction and misses");
+
+      expect_at_least("clean_evict_no_data", evicts, 1);
+      check(snoop_last_rsp.exists(line_addr), {what, ": no snoop response"});
+      if (snoop_last_rsp.exists(line_addr)) begin
+        note($sformatf("%s: %s", what, rsp_text(snoop_last_rsp[line_addr])));
+        check(snoop_last_rsp[line_addr] == expected[snoop], $sformatf("%s: %s, expected %s", what,
+              rsp_text(snoop_last_rsp[line_addr]), rsp_text(expected[snoop])));
+      end
+      read_line(0, 2, line_addr);
+      wait_quiet("line read again");
+    end
+  endtask
+
   // Each S2M channel without credits while CPU traffic and the other channels go on
   task automatic test_cov_s2m_starve();
     longint unsigned window = 3000;
@@ -88,9 +141,54 @@
     end
   endtask
 
+  // Host M2S request credits and S2M messages seen from the ports
+  bit cov_m2s_probe_on;
+  int unsigned cov_m2s_min_credits;
+  longint unsigned cov_s2m_msgs[2];
+
+  always @(negedge clk) begin
+    if (rst_n && cov_m2s_probe_on) begin
+      if (u_m2s.req_credits < cov_m2s_min_credits) cov_m2s_min_credits = u_m2s.req_credits;
+      cov_s2m_msgs[0] += longint'(s2m_ndr_valid);
+      cov_s2m_msgs[1] += longint'(s2m_drs_valid);
+    end
+  end
+
+  // Host reads held behind a starved S2M DRS channel until the host has no
+  // M2S request credit left, while host writes still go out
+  task automatic test_cov_m2s_credits_out();
+    int granule = 10;
+    int reads = 64;
+    int writes = 8;
+    longint unsigned window = 4000;
+    dm_window();
+    cov_m2s_min_credits = '1;
+    cov_s2m_msgs = '{0, 0};
+    cov_m2s_probe_on = 1'b1;
+
+    // Queue reads and then writes while DRS credits are withheld
+    u_m2s.set_starve("s2m_drs", cycle_count, window);
+    note($sformatf("S2M DRS starved for %0d cycles, %0d host reads then %0d host writes", window,
+                   reads, writes));
+    for (int k = 0; k < reads; k++) au_dm_cpu_read(longint'(dm_line(granule, k)), DmSnpCur);
+    clocks(1000);
+    for (int k = 0; k < writes; k++) au_dm_cpu_write(longint'(dm_line(granule, 100 + k)), -1);
+    clocks(int'(window));
+    u_m2s.set_starve("s2m_drs", 0, 0);
+    dm_wait_host("host accesses after the window");
+    cov_m2s_probe_on = 1'b0;
+
+    note($sformatf("fewest M2S request credits at the host: %0d, %0d NDR and %0d DRS",
+                   cov_m2s_min_credits, cov_s2m_msgs[0], cov_s2m_msgs[1]));
+    check(cov_s2m_msgs[1] == longint'(reads), "DRS count differs from the host reads");
+    check(cov_s2m_msgs[0] == longint'(writes), "NDR count differs from the host writes");
+    check(cov_m2s_min_credits == 0, "the host never ran out of M2S request credits");
+  endtask
+
   function automatic bit cov_test_exists(string name);
     case (name)
-      "cov_err_saturate", "cov_snoop_clean_evict", "cov_s2m_starve": return 1'b1;
+      "cov_err_saturate", "cov_snoop_clean_evict", "cov_s2m_starve",
+      "cov_snoop_clean_no_data_held", "cov_m2s_credits_out": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -98,6 +196,8 @@
   task automatic cov_run_test(string name);
     case (name)
       "cov_err_saturate": test_cov_err_saturate();
+      "cov_snoop_clean_no_data_held": test_cov_snoop_clean_no_data_held();
+      "cov_m2s_credits_out": test_cov_m2s_credits_out();
       "cov_snoop_clean_evict": test_cov_snoop_clean_evict();
       "cov_s2m_starve": test_cov_s2m_starve();
       default: ;
