@@ -55,16 +55,17 @@ The tests below fail, and each is marked as a known failure in its list.
      - Reason
    * - ``snoop_evict_busy``
      - small, large
-     - The test does not reach the case it is meant to measure. With D2H
-       data starved and write-back data of four DirtyEvicts pulled, the
-       four SnpInv to other DirtyEvicts awaiting their GO were answered
-       within 11 cycles, so none waited for the eviction buffer's snoop
-       stage, and the check that they waited for the starved channel
-       fails. An earlier form of the test, with D2H requests and data
-       starved and no pulled data, failed the same way on both builds
-       (answers within 11 and 12 cycles), and the present form fails on
-       both builds with answers within 11 cycles. The wait bound in the interface specification
-       (Snoops) is therefore not shown by any test yet.
+     - The test did not reach the case it is meant to measure, because its
+       probe timed each snoop to its D2H response only. The response of a
+       snoop to a DirtyEvict may go before its data, and only the data
+       waits for a D2H data credit, so the four SnpInv were answered within
+       11 cycles on both builds while their data waited. The probe now
+       times each snoop to the later of its response and its data and
+       requires one data message per snoop. This form has not run yet: the
+       small build started for it had not finished compiling, on a shared
+       machine at a load of about 48, when these results were recorded. The
+       mark stays until it has run, and the wait bound in the interface
+       specification (Snoops) is therefore not shown by any test yet.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while
@@ -79,13 +80,14 @@ The tests below fail, and each is marked as a known failure in its list.
        shipped builds, where they pass.
    * - ``pipe_fill_first_cycle``
      - small (large not run)
-     - The test's own check fails: it requires more fills of the set than
+     - The test's own check failed: it required more fills of the set than
        bursts per port (400), and a run makes 53 to 64, because a port gets
        a new burst only while fewer than four wait. Reads and the memory
-       image are correct, on the registered fill tag write (seeds 1 and 2)
-       and with the arbiter's fill copy one cycle late (seeds 1 to 3), so
-       the test does not reproduce the lost line either. It is marked known
-       in both lists.
+       image were correct. The check now requires at least one RdShared,
+       RdOwn or RdOwnNoData for every line the ports touched, since the
+       set starts empty and every write-back allocation needs one of
+       them. The corrected test has not run yet (see ``snoop_evict_busy``),
+       so the mark stays.
 
 The test below is new and fails on the small build. It is listed as a
 known failure in the large and small lists.
@@ -99,11 +101,26 @@ known failure in the large and small lists.
      - Reason
    * - ``cov_err_saturate``
      - small (large not run)
-     - A fault of the test: it asks the register header for
-       ``ERR_CLASS_GO_ERROR``, which the header lookup does not know, so
-       it reads and clears the counter of the wrong register (PSLVERR) and
-       its checks fail. The 76,800 GO-Err read misses themselves ran, and
-       the scoreboard and host model found no other error.
+     - A fault of the test: it asked the register header for
+       ``ERR_CLASS_GO_ERROR``, which the header lookup did not know, so
+       it read and cleared the counter of the wrong register (PSLVERR) and
+       its checks failed. The 76,800 GO-Err read misses themselves ran, and
+       the scoreboard and host model found no other error. The test now
+       asks for ``CLASS_GO_ERROR``, which the lookup takes from the
+       header's ``AU_ERR_CLASS_GO_ERROR`` with the other error classes. The
+       corrected test has not run yet (see ``snoop_evict_busy``), so the
+       mark stays.
+   * - ``cov_snoop_clean_no_data_held``, ``cov_m2s_credits_out``
+     - small, large (neither run)
+     - New tests for the cover points not hit (see Cover points not hit). The
+       first uses up the D2H request credits with misses of other sets
+       while the channel is starved, evicts a clean line and sends
+       SnpData, SnpInv and SnpCur while its CleanEvictNoData waits for a
+       credit, and requires RspIHitSE, RspIHitSE and RspVHitV. The second
+       queues 64 host reads behind a starved S2M DRS channel, then 8 host
+       writes, and requires every read and write answered once and the
+       host's M2S request credits to reach zero. Neither has run yet (see
+       ``snoop_evict_busy``), so both are marked known until they have.
    * - ``corner_flip_host_read``
      - small (the large build was not run)
      - A software flip to host bias of a granule with 16 dirty device-bias
@@ -114,7 +131,9 @@ known failure in the large and small lists.
        ``+corner_b_latency``, small build, seed 1). The memory may answer
        a write at any time, so the design is at fault. In the passing runs
        the flip was reported only after every write-back had its B, so the
-       host read that races a trailing write-back was not exercised.
+       host read that races a trailing write-back was not exercised. The
+       walker has been changed since, and the test has not been run on it
+       yet with the latencies above, so the mark stays.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points (marks kept)
      - The tests were reworked to the specification's answer (backpressure
@@ -131,7 +150,10 @@ known failure in the large and small lists.
        data and H2D response, against 64 MSHRs), and all six on
        ``grid_4_64_1_256_8`` (seed 1). ``grid_16_128_4_512_16`` has not run
        any version, so the known-failure marks of the grid list stay until
-       the final version passes there too. The other points of
+       the final version passes there too. A later run of the five
+       ``starve_`` tests of the grid list on both points was stopped while
+       the first point was still compiling, on a shared machine at a load
+       of about 48, so it gave no result. The other points of
        ``make grid`` were not run.
 
 Targets not measured
@@ -223,7 +245,17 @@ document for the figures.
        ``h2d_data_no_credit_c`` (no test; the host would run out of H2D
        data credits only if the fill path held the block's data buffer
        back for 16 messages) and ``err_counter_saturated_c``
-       (``cov_err_saturate`` fails, see above).
+       (``cov_err_saturate`` failed, see above). ``cov_err_saturate`` is
+       now corrected, and ``cov_snoop_clean_no_data_held`` (the three
+       CleanEvictNoData points and ``d2h_req_no_credit_c``) and
+       ``cov_m2s_credits_out`` (``m2s_req_no_credit_c``) were written for
+       them. None of the three has run yet, nor have the corner tests
+       (``corner_starve_s2m_ndr``, ``corner_starve_s2m_drs``,
+       ``corner_hold_m2s_req``, ``corner_hold_m2s_rwd``,
+       ``corner_snoop_credits_full``) been run with coverage, so which of
+       the nine points they reach is not known. ``h2d_data_no_credit_c``
+       has no test and has not been judged unreachable, so it is not
+       excluded.
 
 Weaknesses
 ----------
@@ -388,7 +420,7 @@ Weaknesses
        its set is free, with no back-off. While the eviction buffer's snoop
        stage waits for its data port, which waits for a D2H data credit, such
        a snoop takes one pipeline slot every five cycles. No test has
-       reached this case yet (see ``snoop_evict_busy`` under Failing
+       shown this case yet (see ``snoop_evict_busy`` under Failing
        tests).
    * - Snoop in the conflict table
      - The S1 lookups do not compare with the lines of active snoops. An

@@ -539,8 +539,10 @@ Test                             What it checks
                                  must stay within the bound of the busy-set hold
 ``snoop_evict_busy``             With D2H data starved, write-back data of four DirtyEvicts fills
                                  the data port, and SnpInv to four more DirtyEvicts wait for the
-                                 eviction buffer's snoop stage; one response per snoop, within 48
-                                 cycles per snoop after the window ends
+                                 eviction buffer's snoop stage. Each snoop is timed to the later of
+                                 its response and its data: one response and one data message per
+                                 snoop, the longest past half the window, and within 48 cycles
+                                 per snoop after the window ends
 ``dm_read_behind_write``         A direct read writes a dirty device-bias line back, and read
                                  misses of other device-bias lines follow; their memory reads
                                  must leave within 100 cycles of the write's B
@@ -636,10 +638,9 @@ Test                             What it checks
                                  one set (six more lines than ways) while the second agent snoops
                                  them, so that operations of the set wait at the arbiter whenever a
                                  fill tag write of the set becomes pending. Reads are checked
-                                 against the reference, the image at the end, and more fills than
-                                 bursts per port must have been made. With the arbiter's fill copy
-                                 one cycle late it fails only that count, as on the design, so it
-                                 does not show the lost line (see the known issues)
+                                 against the reference, the image at the end, and every line the
+                                 ports touched must have had at least one RdShared, RdOwn or
+                                 RdOwnNoData, since the set starts empty
 ``perf_snoop_latency``           Snoop latency at full port load (see Snoop latency below)
 ================================ ===================================================================
 
@@ -1006,7 +1007,8 @@ Small       MemWr, device bias      0.336            38            115          
 
 The figures come from ``perf_m2s_rate`` on seed 1 of the small build.
 ``make measure`` runs the test on both builds, but the large build has not
-been measured yet. Seen from the ports, the block returns credits no faster than it
+been measured yet (a run of it was stopped while the large build was still
+compiling). Seen from the ports, the block returns credits no faster than it
 answers, and it holds about 46 reads (38 writes) at a time, so the rate is
 that number divided by the mean time through the block. That time is about
 three times the memory's mean latency of 32 cycles, so requests queue in
@@ -1371,7 +1373,11 @@ credits, and the host with no H2D data or M2S request credit. The
 first seven of these and for the S2M channels. A later run of the small
 build with them reached the three snoops against CleanEvict entries
 (answered RspIHitSE, RspIHitSE and RspVHitV), which made 98 of 107, and
-missed the rest (see the known-issues list). The RTL's own cover points ``granule_wait_woken_in_flight``,
+missed the rest (see the known-issues list). ``cov_snoop_clean_no_data_held``
+and ``cov_m2s_credits_out`` were then written for the CleanEvictNoData
+points, the D2H request channel and the host's M2S request credits, and
+``cov_err_saturate`` was corrected, but none of them has run with
+coverage yet. The RTL's own cover points ``granule_wait_woken_in_flight``,
 ``event_dropped`` and ``two_events_one_cycle`` were not hit either.
 
 The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
