@@ -79,15 +79,15 @@ The tests below fail, and each is marked as a known failure in its list.
        open question to the specification. The tests are sized for the
        shipped builds, where they pass.
    * - ``pipe_fill_first_cycle``
-     - small (large not run)
+     - large (not run on the corrected test)
      - The test's own check failed: it required more fills of the set than
        bursts per port (400), and a run makes 53 to 64, because a port gets
-       a new burst only while fewer than four wait. Reads and the memory
-       image were correct. The check now requires at least one RdShared,
-       RdOwn or RdOwnNoData for every line the ports touched, since the
-       set starts empty and every write-back allocation needs one of
-       them. The corrected test has not run yet (see ``snoop_evict_busy``),
-       so the mark stays.
+       a new burst only while fewer than four wait. The check now requires
+       at least one RdShared, RdOwn or RdOwnNoData for every line the ports
+       touched, since the set starts empty and every write-back allocation
+       needs one of them. The corrected test passes on the small build
+       (seed 1), whose mark is removed. It has not run on the large build,
+       whose mark stays.
 
 The test below is new and fails on the small build. It is listed as a
 known failure in the large and small lists.
@@ -100,16 +100,16 @@ known failure in the large and small lists.
      - Builds
      - Reason
    * - ``cov_err_saturate``
-     - small (large not run)
+     - large (not run on the corrected test)
      - A fault of the test: it asked the register header for
        ``ERR_CLASS_GO_ERROR``, which the header lookup did not know, so
-       it read and cleared the counter of the wrong register (PSLVERR) and
-       its checks failed. The 76,800 GO-Err read misses themselves ran, and
-       the scoreboard and host model found no other error. The test now
-       asks for ``CLASS_GO_ERROR``, which the lookup takes from the
-       header's ``AU_ERR_CLASS_GO_ERROR`` with the other error classes. The
-       corrected test has not run yet (see ``snoop_evict_busy``), so the
-       mark stays.
+       it read and cleared the counter of the wrong register (PSLVERR). The
+       test now asks for ``CLASS_GO_ERROR``, which the lookup takes from
+       the header's ``AU_ERR_CLASS_GO_ERROR`` with the other error
+       classes. The corrected test passes on the small build (seed 1,
+       170,063 cycles), whose mark is removed, and reaches
+       ``err_counter_saturated_c``. It has not run on the large build,
+       whose mark stays.
    * - ``cov_snoop_clean_no_data_held``, ``cov_m2s_credits_out``
      - small, large (neither run)
      - New tests for the cover points not hit (see Cover points not hit). The
@@ -122,18 +122,18 @@ known failure in the large and small lists.
        host's M2S request credits to reach zero. Neither has run yet (see
        ``snoop_evict_busy``), so both are marked known until they have.
    * - ``corner_flip_host_read``
-     - small (the large build was not run)
+     - large (not run)
      - A software flip to host bias of a granule with 16 dirty device-bias
        lines, while the cache-path memory answers writes after 300 to 400
-       cycles, stops on the design assertion ``wb_has_slot`` of the walker
-       (``au_walk``). The same stimulus fails with B latencies of 20 to 120
-       and 60 to 160 cycles and passes with 4 to 104 and 30 to 130 (plusarg
-       ``+corner_b_latency``, small build, seed 1). The memory may answer
-       a write at any time, so the design is at fault. In the passing runs
-       the flip was reported only after every write-back had its B, so the
-       host read that races a trailing write-back was not exercised. The
-       walker has been changed since, and the test has not been run on it
-       yet with the latencies above, so the mark stays.
+       cycles, stopped on the design assertion ``wb_has_slot`` of the walker
+       (``au_walk``), and also failed with B latencies of 20 to 120 and 60
+       to 160 cycles. On the changed walker it passes on the small build
+       (seed 1) with B latencies from 300, 20, 60, 4 and 30 cycles (plusarg
+       ``+corner_b_latency``), so the small build's mark is removed. In
+       every one of these runs the flip was reported with none of the 16
+       write-backs still waiting for its B, so the host read that races a
+       trailing write-back was not exercised. The large build has not run
+       it, and its mark stays.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points (marks kept)
      - The tests were reworked to the specification's answer (backpressure
