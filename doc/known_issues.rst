@@ -43,7 +43,6 @@ Features not built
 Failing tests
 -------------
 
-(to be rewritten)
 The tests below fail, and each is marked as a known failure in its list.
 
 .. list-table::
@@ -89,8 +88,9 @@ The tests below fail, and each is marked as a known failure in its list.
        (seed 1), whose mark is removed. It has not run on the large build,
        whose mark stays.
 
-The test below is new and fails on the small build. It is listed as a
-known failure in the large and small lists.
+The tests below are corrected or new and have not run on every build they
+are listed for. Each stays marked as a known failure in the list of every
+build on which it has not passed.
 
 .. list-table::
    :header-rows: 1
@@ -245,17 +245,20 @@ document for the figures.
        ``h2d_data_no_credit_c`` (no test; the host would run out of H2D
        data credits only if the fill path held the block's data buffer
        back for 16 messages) and ``err_counter_saturated_c``
-       (``cov_err_saturate`` failed, see above). ``cov_err_saturate`` is
-       now corrected, and ``cov_snoop_clean_no_data_held`` (the three
-       CleanEvictNoData points and ``d2h_req_no_credit_c``) and
-       ``cov_m2s_credits_out`` (``m2s_req_no_credit_c``) were written for
-       them. None of the three has run yet, nor have the corner tests
-       (``corner_starve_s2m_ndr``, ``corner_starve_s2m_drs``,
+       (``cov_err_saturate`` failed, see above). A partial merge of eleven
+       tests of the small build (``dv/coverage/run.sh small --`` on
+       ``corner_starve_s2m_ndr``, ``corner_starve_s2m_drs``,
        ``corner_hold_m2s_req``, ``corner_hold_m2s_rwd``,
-       ``corner_snoop_credits_full``) been run with coverage, so which of
-       the nine points they reach is not known. ``h2d_data_no_credit_c``
-       has no test and has not been judged unreachable, so it is not
-       excluded.
+       ``corner_snoop_credits_full``, the corrected ``cov_err_saturate``
+       and five others) hits ``s2m_ndr_no_credit_c``,
+       ``s2m_drs_no_credit_c`` and ``err_counter_saturated_c``. The three
+       CleanEvictNoData points, ``d2h_req_no_credit_c``,
+       ``m2s_req_no_credit_c`` and ``h2d_data_no_credit_c`` stay unhit
+       there. ``cov_snoop_clean_no_data_held`` (the CleanEvictNoData points
+       and the D2H request channel) and ``cov_m2s_credits_out`` (the host's
+       M2S request credits) were written for five of them and have not run
+       yet. ``h2d_data_no_credit_c`` has no test and has not been judged
+       unreachable, so it is not excluded.
 
 Weaknesses
 ----------
