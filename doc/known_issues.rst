@@ -54,17 +54,18 @@ The tests below fail, and each is marked as a known failure in its list.
      - Reason
    * - ``snoop_evict_busy``
      - small, large
-     - The test did not reach the case it is meant to measure, because its
-       probe timed each snoop to its D2H response only. The response of a
-       snoop to a DirtyEvict may go before its data, and only the data
-       waits for a D2H data credit, so the four SnpInv were answered within
-       11 cycles on both builds while their data waited. The probe now
-       times each snoop to the later of its response and its data and
-       requires one data message per snoop. This form has not run yet: the
-       small build started for it had not finished compiling, on a shared
-       machine at a load of about 48, when these results were recorded. The
-       mark stays until it has run, and the wait bound in the interface
-       specification (Snoops) is therefore not shown by any test yet.
+     - The test did not reach the case it is meant to measure. Its probe
+       timed each snoop to its D2H response only, and its first group of
+       four DirtyEvicts used only four of the 16 D2H data credits, so the
+       starved channel still had credits. With the probe changed to time
+       each snoop to the later of its response and its data, the four
+       SnpInv were answered with their data within 11 cycles on the small
+       build (seed 1). The first group now holds as many DirtyEvicts as
+       there are D2H data credits, the test requires their data to use up
+       every credit before the snoops, and it requires at least one snoop
+       to finish after the window. This form has not run yet, so the mark
+       stays, and the wait bound in the interface specification (Snoops)
+       is not shown by any test yet.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while

@@ -537,12 +537,13 @@ Test                             What it checks
 ``walk_busy_set``                Whole-cache clean while every port sends misses to one set; a
                                  probe reads the walker's steps and the longest wait of a step
                                  must stay within the bound of the busy-set hold
-``snoop_evict_busy``             With D2H data starved, write-back data of four DirtyEvicts fills
-                                 the data port, and SnpInv to four more DirtyEvicts wait for the
-                                 eviction buffer's snoop stage. Each snoop is timed to the later of
+``snoop_evict_busy``             With D2H data starved, the write-back data of as many DirtyEvicts
+                                 as there are D2H data credits uses up every credit, and SnpInv to
+                                 four more DirtyEvicts wait for the eviction buffer's snoop
+                                 stage. Each snoop is timed to the later of
                                  its response and its data: one response and one data message per
-                                 snoop, the longest past half the window, and within 48 cycles
-                                 per snoop after the window ends
+                                 snoop, at least one answered after the window, and each within
+                                 48 cycles per snoop after the window ends
 ``dm_read_behind_write``         A direct read writes a dirty device-bias line back, and read
                                  misses of other device-bias lines follow; their memory reads
                                  must leave within 100 cycles of the write's B

@@ -150,28 +150,45 @@
   end
 
   // Snoops that meet the eviction buffer's snoop stage busy. D2H data is
-  // starved, so the write-back data of a first group of DirtyEvicts fills the
-  // data port, and snoops of a second group, whose GOs are far off, wait for
-  // the stage until the window ends.
+  // starved, and the write-back data of a first group of DirtyEvicts uses
+  // up every D2H data credit, so the data of snoops to a second group, whose
+  // GOs are far off, waits for the stage until the window ends.
+  longint unsigned live_d2h_data_count;
+
+  always @(negedge clk) begin
+    if (rst_n && d2h_data_valid) live_d2h_data_count++;
+  end
+
   task automatic test_snoop_evict_busy();
     longint unsigned first = 'hd8_0000;
     longint unsigned second = 'hd8_0100;
+    int credits = int'(u_cxl.D2hDataCredits);
     int lines = 4;
-    longint unsigned window = 1500;
+    longint unsigned window = 4000;
     longint unsigned per_snoop = 2 * SnoopLatencyTarget;
+    longint unsigned data_before;
+    longint unsigned deadline;
     host_knob("rtt", 100);
     host_knob("snoop_delay", 0);
 
-    note($sformatf("two groups of %0d dirty lines", lines));
-    for (int k = 0; k < lines; k++) write_line(0, k, first + longint'(k));
+    note($sformatf("%0d dirty lines in a first group, %0d in a second", credits, lines));
+    for (int k = 0; k < credits; k++) write_line(0, k % 16, first + longint'(k));
     for (int k = 0; k < lines; k++) write_line(0, 4 + k, second + longint'(k));
     wait_quiet("dirty lines");
 
+    // Use up the data credits with the first group's write-back data
     u_cxl.set_starve("d2h_data", u_cxl.cycles(), window);
     live_snoop_free_from = cycle_count + window;
+    data_before = live_d2h_data_count;
+    deadline = cycle_count + window / 2;
     note($sformatf("D2H data starved for %0d cycles, first group evicted", window));
-    for (int k = 0; k < lines; k++) evict_by_set(first + longint'(k), 4 * k);
-    clocks(300);
+    for (int k = 0; k < credits; k++) evict_by_set(first + longint'(k), 4 * k);
+    while (live_d2h_data_count - data_before < longint'(credits) && cycle_count < deadline) begin
+      @(posedge clk);
+    end
+    note($sformatf("%0d data messages sent in the window", live_d2h_data_count - data_before));
+    check(live_d2h_data_count - data_before >= longint'(credits),
+          "the first group did not use up the D2H data credits");
 
     note("second group evicted with its GOs far off, then snooped");
     host_knob("rtt", 3000);
@@ -201,7 +218,7 @@
                    live_snoop_worst_after, longint'(lines) * per_snoop));
     check(live_snoop_answered == longint'(lines), "one response for every snoop");
     check(live_snoop_data == longint'(lines), "one data message for every snoop of a DirtyEvict");
-    check(live_snoop_worst > window / 2, "the snoops did not wait for the starved channel");
+    check(live_snoop_worst_after > 0, "no snoop waited for the starved channel");
     check(live_snoop_worst_after <= longint'(lines) * per_snoop, $sformatf(
           "a snoop took %0d cycles after the window, more than %0d", live_snoop_worst_after,
           longint'(lines) * per_snoop));
