@@ -63,9 +63,11 @@ The tests below fail, and each is marked as a known failure in its list.
        build (seed 1). The first group now holds as many DirtyEvicts as
        there are D2H data credits, the test requires their data to use up
        every credit before the snoops, and it requires at least one snoop
-       to finish after the window. This form has not run yet, so the mark
-       stays, and the wait bound in the interface specification (Snoops)
-       is not shown by any test yet.
+       to finish after the window. On the small build (seed 1) only 13
+       data messages left in the 2,000 cycles the test allows for them, so
+       it fails that check, and the snoops were again answered within 12
+       cycles. The mark stays, and the wait bound in the interface
+       specification (Snoops) is not shown by any test yet.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while
@@ -111,17 +113,25 @@ build on which it has not passed.
        170,063 cycles), whose mark is removed, and reaches
        ``err_counter_saturated_c``. It has not run on the large build,
        whose mark stays.
-   * - ``cov_snoop_clean_no_data_held``, ``cov_m2s_credits_out``
-     - small, large (neither run)
-     - New tests for the cover points not hit (see Cover points not hit). The
-       first uses up the D2H request credits with misses of other sets
-       while the channel is starved, evicts a clean line and sends
-       SnpData, SnpInv and SnpCur while its CleanEvictNoData waits for a
-       credit, and requires RspIHitSE, RspIHitSE and RspVHitV. The second
-       queues 64 host reads behind a starved S2M DRS channel, then 8 host
-       writes, and requires every read and write answered once and the
-       host's M2S request credits to reach zero. Neither has run yet (see
-       ``snoop_evict_busy``), so both are marked known until they have.
+   * - ``cov_snoop_clean_no_data_held``
+     - small, large (large not run)
+     - New test for the three CleanEvictNoData snoop points and
+       ``d2h_req_no_credit_c``. It uses up the D2H request credits with 40
+       misses of other sets while the channel is starved, evicts a clean
+       line and sends SnpData, SnpInv and SnpCur while its CleanEvictNoData
+       waits for a credit, and requires RspIHitSE, RspIHitSE and RspVHitV.
+       On the small build (seed 1) it fails its own check that no request
+       reached the host counter while the channel was starved, in all
+       three rounds. Whether that counter counts requests as they are sent
+       rather than as the host takes them, and which responses the snoops
+       got, has not been examined yet.
+   * - ``cov_m2s_credits_out``
+     - large (not run)
+     - New test for ``m2s_req_no_credit_c``: 64 host reads behind a starved
+       S2M DRS channel, then 8 host writes. It passes on the small build
+       (seed 1), where the host's M2S request credits reached zero and every
+       read and write was answered once, so the small build's mark is
+       removed. It has not run on the large build.
    * - ``corner_flip_host_read``
      - large (not run)
      - A software flip to host bias of a granule with 16 dirty device-bias
