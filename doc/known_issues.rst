@@ -265,11 +265,14 @@ document for the figures.
        ``s2m_drs_no_credit_c`` and ``err_counter_saturated_c``. The three
        CleanEvictNoData points, ``d2h_req_no_credit_c``,
        ``m2s_req_no_credit_c`` and ``h2d_data_no_credit_c`` stay unhit
-       there. ``cov_snoop_clean_no_data_held`` (the CleanEvictNoData points
-       and the D2H request channel) and ``cov_m2s_credits_out`` (the host's
-       M2S request credits) were written for five of them and have not run
-       yet. ``h2d_data_no_credit_c`` has no test and has not been judged
-       unreachable, so it is not excluded.
+       there. ``cov_m2s_credits_out``, written for the host's M2S request
+       credits, passes on the small build and hits ``m2s_req_no_credit_c``
+       (merged alone). ``cov_snoop_clean_no_data_held``, written for the
+       CleanEvictNoData points and the D2H request channel, fails its own
+       check and leaves no data (see Failing tests), so those four points
+       stay unhit. ``h2d_data_no_credit_c`` has no test and has not been
+       judged unreachable, so it is not excluded. That leaves five of the
+       107 points unhit.
 
 Weaknesses
 ----------

@@ -1380,8 +1380,9 @@ points, the D2H request channel and the host's M2S request credits, and
 ``cov_err_saturate`` was corrected. A partial merge of eleven small-build
 tests with coverage (the five corner tests of the S2M and M2S channels and
 of the snoop credits, the three ``cov_`` tests and three corrected tests)
-hit the two S2M points and the saturated counter, which makes 101 of 107
-with the earlier runs. The RTL's own cover points ``granule_wait_woken_in_flight``,
+hit the two S2M points and the saturated counter, and
+``cov_m2s_credits_out`` alone hit the host's M2S request credit point,
+which makes 102 of 107 with the earlier runs. The RTL's own cover points ``granule_wait_woken_in_flight``,
 ``event_dropped`` and ``two_events_one_cycle`` were not hit either.
 
 The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
