@@ -43,7 +43,6 @@ Features not built
 Failing tests
 -------------
 
-(to be rewritten)
 The tests below fail, and each is marked as a known failure in its list.
 
 .. list-table::
@@ -55,16 +54,20 @@ The tests below fail, and each is marked as a known failure in its list.
      - Reason
    * - ``snoop_evict_busy``
      - small, large
-     - The test does not reach the case it is meant to measure. With D2H
-       data starved and write-back data of four DirtyEvicts pulled, the
-       four SnpInv to other DirtyEvicts awaiting their GO were answered
-       within 11 cycles, so none waited for the eviction buffer's snoop
-       stage, and the check that they waited for the starved channel
-       fails. An earlier form of the test, with D2H requests and data
-       starved and no pulled data, failed the same way on both builds
-       (answers within 11 and 12 cycles), and the present form fails on
-       both builds with answers within 11 cycles. The wait bound in the interface specification
-       (Snoops) is therefore not shown by any test yet.
+     - The test did not reach the case it is meant to measure. Its probe
+       timed each snoop to its D2H response only, and its first group of
+       four DirtyEvicts used only four of the 16 D2H data credits, so the
+       starved channel still had credits. With the probe changed to time
+       each snoop to the later of its response and its data, the four
+       SnpInv were answered with their data within 11 cycles on the small
+       build (seed 1). The first group now holds as many DirtyEvicts as
+       there are D2H data credits, the test requires their data to use up
+       every credit before the snoops, and it requires at least one snoop
+       to finish after the window. On the small build (seed 1) only 13
+       data messages left in the 2,000 cycles the test allows for them, so
+       it fails that check, and the snoops were again answered within 12
+       cycles. The mark stays, and the wait bound in the interface
+       specification (Snoops) is not shown by any test yet.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points with 8 or 16 MSHRs
      - The test queues 16 read misses and 16 full-line write misses while
@@ -78,17 +81,19 @@ The tests below fail, and each is marked as a known failure in its list.
        open question to the specification. The tests are sized for the
        shipped builds, where they pass.
    * - ``pipe_fill_first_cycle``
-     - small (large not run)
-     - The test's own check fails: it requires more fills of the set than
+     - large (not run on the corrected test)
+     - The test's own check failed: it required more fills of the set than
        bursts per port (400), and a run makes 53 to 64, because a port gets
-       a new burst only while fewer than four wait. Reads and the memory
-       image are correct, on the registered fill tag write (seeds 1 and 2)
-       and with the arbiter's fill copy one cycle late (seeds 1 to 3), so
-       the test does not reproduce the lost line either. It is marked known
-       in both lists.
+       a new burst only while fewer than four wait. The check now requires
+       at least one RdShared, RdOwn or RdOwnNoData for every line the ports
+       touched, since the set starts empty and every write-back allocation
+       needs one of them. The corrected test passes on the small build
+       (seed 1), whose mark is removed. It has not run on the large build,
+       whose mark stays.
 
-The test below is new and fails on the small build. It is listed as a
-known failure in the large and small lists.
+The tests below are corrected or new and have not run on every build they
+are listed for. Each stays marked as a known failure in the list of every
+build on which it has not passed.
 
 .. list-table::
    :header-rows: 1
@@ -98,23 +103,48 @@ known failure in the large and small lists.
      - Builds
      - Reason
    * - ``cov_err_saturate``
-     - small (large not run)
-     - A fault of the test: it asks the register header for
-       ``ERR_CLASS_GO_ERROR``, which the header lookup does not know, so
-       it reads and clears the counter of the wrong register (PSLVERR) and
-       its checks fail. The 76,800 GO-Err read misses themselves ran, and
-       the scoreboard and host model found no other error.
+     - large (not run on the corrected test)
+     - A fault of the test: it asked the register header for
+       ``ERR_CLASS_GO_ERROR``, which the header lookup did not know, so
+       it read and cleared the counter of the wrong register (PSLVERR). The
+       test now asks for ``CLASS_GO_ERROR``, which the lookup takes from
+       the header's ``AU_ERR_CLASS_GO_ERROR`` with the other error
+       classes. The corrected test passes on the small build (seed 1,
+       170,063 cycles), whose mark is removed, and reaches
+       ``err_counter_saturated_c``. It has not run on the large build,
+       whose mark stays.
+   * - ``cov_snoop_clean_no_data_held``
+     - small, large (large not run)
+     - New test for the three CleanEvictNoData snoop points and
+       ``d2h_req_no_credit_c``. It uses up the D2H request credits with 40
+       misses of other sets while the channel is starved, evicts a clean
+       line and sends SnpData, SnpInv and SnpCur while its CleanEvictNoData
+       waits for a credit, and requires RspIHitSE, RspIHitSE and RspVHitV.
+       On the small build (seed 1) it fails its own check that no request
+       reached the host counter while the channel was starved, in all
+       three rounds. Whether that counter counts requests as they are sent
+       rather than as the host takes them, and which responses the snoops
+       got, has not been examined yet.
+   * - ``cov_m2s_credits_out``
+     - large (not run)
+     - New test for ``m2s_req_no_credit_c``: 64 host reads behind a starved
+       S2M DRS channel, then 8 host writes. It passes on the small build
+       (seed 1), where the host's M2S request credits reached zero and every
+       read and write was answered once, so the small build's mark is
+       removed. It has not run on the large build.
    * - ``corner_flip_host_read``
-     - small (the large build was not run)
+     - large (not run)
      - A software flip to host bias of a granule with 16 dirty device-bias
        lines, while the cache-path memory answers writes after 300 to 400
-       cycles, stops on the design assertion ``wb_has_slot`` of the walker
-       (``au_walk``). The same stimulus fails with B latencies of 20 to 120
-       and 60 to 160 cycles and passes with 4 to 104 and 30 to 130 (plusarg
-       ``+corner_b_latency``, small build, seed 1). The memory may answer
-       a write at any time, so the design is at fault. In the passing runs
-       the flip was reported only after every write-back had its B, so the
-       host read that races a trailing write-back was not exercised.
+       cycles, stopped on the design assertion ``wb_has_slot`` of the walker
+       (``au_walk``), and also failed with B latencies of 20 to 120 and 60
+       to 160 cycles. On the changed walker it passes on the small build
+       (seed 1) with B latencies from 300, 20, 60, 4 and 30 cycles (plusarg
+       ``+corner_b_latency``), so the small build's mark is removed. In
+       every one of these runs the flip was reported with none of the 16
+       write-backs still waiting for its B, so the host read that races a
+       trailing write-back was not exercised. The large build has not run
+       it, and its mark stays.
    * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
      - grid points (marks kept)
      - The tests were reworked to the specification's answer (backpressure
@@ -131,7 +161,10 @@ known failure in the large and small lists.
        data and H2D response, against 64 MSHRs), and all six on
        ``grid_4_64_1_256_8`` (seed 1). ``grid_16_128_4_512_16`` has not run
        any version, so the known-failure marks of the grid list stay until
-       the final version passes there too. The other points of
+       the final version passes there too. A later run of the five
+       ``starve_`` tests of the grid list on both points was stopped while
+       the first point was still compiling, on a shared machine at a load
+       of about 48, so it gave no result. The other points of
        ``make grid`` were not run.
 
 Targets not measured
@@ -223,7 +256,23 @@ document for the figures.
        ``h2d_data_no_credit_c`` (no test; the host would run out of H2D
        data credits only if the fill path held the block's data buffer
        back for 16 messages) and ``err_counter_saturated_c``
-       (``cov_err_saturate`` fails, see above).
+       (``cov_err_saturate`` failed, see above). A partial merge of eleven
+       tests of the small build (``dv/coverage/run.sh small --`` on
+       ``corner_starve_s2m_ndr``, ``corner_starve_s2m_drs``,
+       ``corner_hold_m2s_req``, ``corner_hold_m2s_rwd``,
+       ``corner_snoop_credits_full``, the corrected ``cov_err_saturate``
+       and five others) hits ``s2m_ndr_no_credit_c``,
+       ``s2m_drs_no_credit_c`` and ``err_counter_saturated_c``. The three
+       CleanEvictNoData points, ``d2h_req_no_credit_c``,
+       ``m2s_req_no_credit_c`` and ``h2d_data_no_credit_c`` stay unhit
+       there. ``cov_m2s_credits_out``, written for the host's M2S request
+       credits, passes on the small build and hits ``m2s_req_no_credit_c``
+       (merged alone). ``cov_snoop_clean_no_data_held``, written for the
+       CleanEvictNoData points and the D2H request channel, fails its own
+       check and leaves no data (see Failing tests), so those four points
+       stay unhit. ``h2d_data_no_credit_c`` has no test and has not been
+       judged unreachable, so it is not excluded. That leaves five of the
+       107 points unhit.
 
 Weaknesses
 ----------
@@ -398,7 +447,7 @@ Weaknesses
        its set is free, with no back-off. While the eviction buffer's snoop
        stage waits for its data port, which waits for a D2H data credit, such
        a snoop takes one pipeline slot every five cycles. No test has
-       reached this case yet (see ``snoop_evict_busy`` under Failing
+       shown this case yet (see ``snoop_evict_busy`` under Failing
        tests).
    * - Snoop in the conflict table
      - The S1 lookups do not compare with the lines of active snoops. An
