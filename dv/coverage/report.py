@@ -113,6 +113,28 @@ def read_exclusions(path, root):
     return entries
 
 
+# Read the known misses: FILE | LABEL | REASON, each a declared cover point
+def read_known(path, expected):
+    known = {}
+    try:
+        handle = open(path, encoding="utf-8")
+    except OSError as error:
+        fail(f"cannot read {path} ({error.strerror})")
+    with handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split("|")]
+            if len(fields) != 3 or not all(fields):
+                fail(f"{path}:{number} needs FILE | LABEL | REASON")
+            key = (fields[0], fields[1])
+            if key not in expected:
+                fail(f"{path}:{number} names no cover point of the test plan")
+            known[key] = fields[2]
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -121,6 +143,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("merged")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--known", help="cover points known not to be hit yet")
     parser.add_argument("--covers", required=True, nargs="+")
     parser.add_argument("--root", default=".")
     parser.add_argument("--missed", help="file to list the missed points in")
@@ -216,6 +239,17 @@ def main():
         print(f"coverage: cover point {key[1]} ({key[0]}) {state}")
     print(f"coverage: {hit} of {len(expected)} cover points hit")
 
+    # Cover points listed in the known issues as not hit yet are counted
+    # apart, as known test failures are, and every other miss still fails
+    known = read_known(arguments.known, expected) if arguments.known else {}
+    for key, reason in sorted(known.items()):
+        if key in missed:
+            print(f"coverage: cover point {key[1]} not hit, a known miss: {reason}")
+        else:
+            print(f"coverage: cover point {key[1]} hit although listed as a known miss")
+    known_missed = [key for key in missed if key in known]
+    missed = [key for key in missed if key not in known]
+
     # The designers' own cover points in the RTL are shown, not checked
     design = sorted(key for key in covers if key[0].startswith("rtl/"))
     for file, label in design:
@@ -242,6 +276,8 @@ def main():
         verdicts.append(f"branches {branch_figure:.1f}% below {BRANCH_TARGET:.0f}%")
     if missed:
         verdicts.append(f"{len(missed)} cover points not hit")
+    if known_missed:
+        print(f"coverage: {len(known_missed)} known misses of cover points")
     if arguments.runs_without_data:
         verdicts.append(f"{arguments.runs_without_data} runs without data")
     if verdicts:

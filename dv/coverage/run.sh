@@ -73,5 +73,6 @@ if ! verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log
   exit 1
 fi
 python3 "$root/dv/coverage/report.py" "$out/merged.dat" --root "$(dirname "$au_rtl")" \
-  --exclusions "$root/dv/coverage/exclusions.txt" --missed "$out/missed.txt" \
+  --exclusions "$root/dv/coverage/exclusions.txt" --known "$root/dv/coverage/known_misses.txt" \
+  --missed "$out/missed.txt" \
   --covers dv/cover/au_cover.sv --runs-without-data "$missing"
