@@ -7,7 +7,7 @@ depth 11
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS au_pkg.sv au_cxl_pkg.sv au_ram_macro_pkg.sv au_mem_pkg.sv au_mshr_pkg.sv au_prio_enc.sv au_rr_arb.sv au_fifo.sv au_ram_1r1w.sv au_mshr_lookup.sv au_mshr_id_queue.sv au_mshr_runner.sv au_mshr.sv mshr_line.sv -G GoMismatch=1 --top mshr_line_fv
+read_slang -D SYNTHESIS au_pkg.sv au_cxl_pkg.sv au_ram_macro_pkg.sv au_mem_pkg.sv au_mshr_pkg.sv au_prio_enc.sv au_rr_arb.sv au_fifo.sv au_ram_1r1w.sv au_mshr_lookup.sv au_mshr_id_queue.sv au_mshr_info_ram.sv au_mshr_runner.sv au_mshr.sv mshr_line.sv -G GoMismatch=1 --top mshr_line_fv
 prep -top mshr_line_fv
 
 [files]
@@ -22,6 +22,7 @@ rtl/common/au_fifo.sv
 rtl/common/au_ram_1r1w.sv
 rtl/mshr/au_mshr_lookup.sv
 rtl/mshr/au_mshr_id_queue.sv
+rtl/mshr/au_mshr_info_ram.sv
 rtl/mshr/au_mshr_runner.sv
 rtl/mshr/au_mshr.sv
 rtl/include/au_assert.svh

@@ -62,6 +62,8 @@ module mshr_line_fv
   slot_t wbuf_read_slot_o;
   logic tag_write_valid_o;
   tag_write_t tag_write_o;
+  logic fill_next_valid_o;
+  line_addr_t fill_next_addr_o;
   logic mem_req_valid_o;
   au_mem_pkg::mem_req_t mem_req_o;
   logic mem_rsp_ready_o;
