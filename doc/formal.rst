@@ -151,14 +151,15 @@ Proofs
      - ``au_mshr``
      - An allocation takes an entry that is not valid, no two valid entries
        hold one line, and the S1 lookup hits exactly when an entry holds the
-       line and names that entry.
+       line and names that entry. Data leaves the data FIFO only for the
+       valid entry that took it, and never fills a way after a failed GO.
      - Bounded, depth 11
      - 2 entries, 2 merges, 1 lane, 1 port
      - A21, A22, A27
    * - ``mshr_go_mismatch``
      - ``au_mshr``
      - As ``mshr_line``, with GOs whose kind or state does not fit the
-       request allowed. This is a known failure (see below).
+       request allowed, also in the cycle the request's data is taken.
      - Bounded, depth 11
      - As ``mshr_line``
      - A21, A22, A27 without its second half
@@ -456,18 +457,19 @@ does not close.
        again
      - Fails (an entry read twice for one write)
 
-Known failure
--------------
+GO that does not fit its request
+--------------------------------
 
-``mshr_go_mismatch`` fails. A GO whose kind or state does not fit its
-request is a host protocol error, which the MSHR file reports as
-``ErrProtocol``. When it arrives in the cycle that the request's data is
-taken, the entry is queued to run twice, once for the GO and once when the
-data leaves the data FIFO. It finishes twice and is freed twice, its id
-enters the free list twice, and a later allocation takes a live entry. The
-counterexample has 11 cycles. The proof is marked as a known failure in the
-first line of its ``.sby`` file, so ``make formal`` runs it and counts it
-apart, and the issue is listed in the known issues.
+A GO whose kind or state does not fit its request is a host protocol error,
+which the MSHR file reports as ``ErrProtocol``. ``mshr_go_mismatch`` once
+failed in 11 cycles on such a GO in the cycle that the request's data was
+taken: the entry was queued to run twice, once for the GO and once when the
+data left the data FIFO, so it was freed twice and a later allocation took a
+live entry. A failed entry whose data is in the FIFO, or enters it with the
+GO, is now queued only when the data leaves the FIFO, and the data is then
+dropped. The two data properties of the harness were added with the fix.
+On the earlier design ``mshr_go_mismatch`` fails the second of them at step
+4, where the data of a failed entry fills its way.
 
 Not proved
 ----------
@@ -475,10 +477,10 @@ Not proved
 The reorder buffer ``au_axi_rob`` is not proved end to end; the proof
 covers its order tracker, and only to a depth of 6, because neither abc pdr
 nor k-induction closed on the tracker's tail table, which is indexed by the
-full 8-bit AXI ID. ``mshr_line`` and ``evict_line`` are bounded as well.
-Induction was not tried on them, since it would need invariants over the
-MSHR file's free list and queues and over the eviction buffer's entry
-phases. The arbiter's set interlock, on which A21 and A28 rest, is
+full 8-bit AXI ID. ``mshr_line``, ``mshr_go_mismatch`` and ``evict_line``
+are bounded as well. Induction was not tried on them, since it would need
+invariants over the MSHR file's free list and queues and over the eviction
+buffer's entry phases. The arbiter's set interlock, on which A21 and A28 rest, is
 checked in simulation only (``issue_clear_of_stage``), and ``bias_block``
 follows operations through a model of S1 to S3, not through the tag
 pipeline. Progress is proved only for the credit return and the
@@ -494,7 +496,7 @@ is slower than a free machine would give. The target for the whole of
 time with eight job slots. It was not shown on this machine.
 
 ``make -j8 formal`` took 484 s of wall time and 128 s of user CPU time.
-Every proof passed except ``mshr_go_mismatch``, the known failure, and
+Every proof passed except ``mshr_go_mismatch``, then a known failure, and
 ``apb_crossing``, which was stopped at the limit of 480 s and so failed the
 run. Each proof also ran alone, one at a time, with the wall times below.
 
@@ -532,7 +534,7 @@ run. Each proof also ran alone, one at a time, with the wall times below.
    * - ``apb_crossing``
      - 100 s
      - stopped at 480 s
-   * - ``mshr_go_mismatch`` (fails as known)
+   * - ``mshr_go_mismatch`` (then failing as known)
      - 116 s
      - 313 s
    * - ``mshr_line``

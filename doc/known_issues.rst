@@ -234,20 +234,12 @@ Weaknesses
 
    * - Weakness
      - Reason
-   * - MSHR GO that does not fit its request
-     - A GO whose kind or state does not fit the request (a host protocol
-       error that the MSHR file reports as ``ErrProtocol``), arriving in the
-       cycle that the request's data is taken, queues the entry to run
-       twice. The entry is then freed
-       twice and its id enters the free list twice, so a later allocation
-       can take a live entry. The ``mshr_go_mismatch`` proof finds it
-       within 10 cycles and is a known failure of ``make formal``.
    * - Bounded formal proofs
-     - ``axi_order``, ``mshr_line`` and ``evict_line`` are bounded model
-       checks (see Formal proofs for their depths). Induction did not close
-       on the order tracker, whose tail table is indexed by the full 8-bit
-       AXI ID, and was not attempted on the MSHR file and the eviction
-       buffer.
+     - ``axi_order``, ``mshr_line``, ``mshr_go_mismatch`` and ``evict_line``
+       are bounded model checks (see Formal proofs for their depths).
+       Induction did not close on the order tracker, whose tail table is
+       indexed by the full 8-bit AXI ID, and was not attempted on the MSHR
+       file and the eviction buffer.
    * - Pipeline model size
      - At the size that finishes within five minutes, the replay admission
        rule and the snoop read's wait for queued writes never come into

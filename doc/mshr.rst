@@ -221,6 +221,14 @@ no tag. An entry without a way writes nothing. The event is logged as
 ``ErrGoError`` (or ``ErrProtocol`` for a mismatched grant) when the entry is
 freed.
 
+A failed entry whose data is in the data FIFO, or enters it in the cycle of
+the GO, is put on the run queue only when that data leaves the FIFO. The
+data is then dropped: it fills no way, answers no read and goes to no
+eviction entry. The entry therefore runs its error answers once and is never
+freed while the FIFO holds its id. Data that leaves the FIFO in the cycle of
+the GO is used as data that came before the GO. Data sent after the GO finds
+``expect_data_o`` low, so the host agent drops it and logs a protocol error.
+
 Poisoned H2D data is installed with ``poison`` set on ``FillLine``, forwarded
 reads get ``error``, and ``ErrPoisonedFill`` is logged when the data is taken.
 Later ``FillRead`` requests carry the entry's poison bit. A write to a

@@ -1,4 +1,3 @@
-# known failure: a GO that does not fit its request, with the data in the same cycle, runs the entry twice and frees its id twice
 [options]
 mode bmc
 depth 11

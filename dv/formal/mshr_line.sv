@@ -154,6 +154,13 @@ module mshr_line_fv
                     (u_mshr.entry_q[entry].addr == u_mshr.entry_q[other].addr)));
         end
       end
+
+      // Data leaves the FIFO only into the live entry that took it, and
+      // never fills a way after a failed GO
+      if (u_mshr.pop_valid) begin
+        assert (u_mshr.pop_entry.valid && u_mshr.pop_entry.data && !u_mshr.pop_entry.filled);
+      end
+      if (u_mshr.data_request) assert (!u_mshr.pop_entry.error);
     end
   end
 

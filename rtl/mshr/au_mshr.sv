@@ -143,6 +143,7 @@ module au_mshr
   index_t [Lanes-1:0] go_index;
   logic [Lanes-1:0] go_granted;
   logic [Lanes-1:0] go_protocol;
+  logic [Lanes-1:0] go_data_waits;
   logic [Lanes-1:0] go_push;
   index_t data_index;
   logic data_fire;
@@ -176,6 +177,7 @@ module au_mshr
   entry_t pop_entry;
   logic pop_forward;
   logic pop_fire;
+  logic pop_drop;
   logic pop_go;
   logic data_request;
   fill_req_t data_fill;
@@ -471,10 +473,16 @@ module au_mshr
     assign go_granted[l] = (go_i[l].kind == GoGrant) && grant_matches(go_entry.kind, go_i[l].state);
     assign go_protocol[l] = (go_i[l].kind != GoError) && !go_granted[l];
 
-    // Ready to run unless the data still has to reach the array
-    assign go_push[l] = go_valid_i[l] && (!go_granted[l] || go_entry.filled || !expects_data(
+    // Data that is in the FIFO, or enters it in this cycle, still has to leave it
+    assign go_data_waits[l] = (go_entry.data && !go_entry.filled) ||
+        (data_fire && (data_index == go_index[l]));
+
+    // Ready to run unless the data still has to reach the array. A failed
+    // entry with data waiting is queued when the data is dropped, so that it
+    // runs once and is not freed while the FIFO still holds its id.
+    assign go_push[l] = go_valid_i[l] && (go_granted[l] ? (go_entry.filled || !expects_data(
         go_entry.kind
-    )) && !(pop_fire && (pop_index == go_index[l]));
+    )) : !go_data_waits[l]) && !(pop_fire && (pop_index == go_index[l]));
   end
 
   // H2D data and memory data wait here for the fill path. A GO-Err log in
@@ -555,10 +563,14 @@ module au_mshr
     pop_entry.addr = pop_info.addr;
   end
 
+  // Drop the data of an entry whose GO failed before the data left the FIFO.
+  // It neither fills the way nor answers a read, and the error completion
+  // answers every operation instead.
+  assign pop_drop = pop_entry.error;
   assign pop_forward = !pop_info.primary.write && (pop_entry.next == '0);
-  assign data_request = pop_valid && !pop_entry.to_evict;
-  assign pop_fire = pop_valid && ((pop_entry.to_evict && !(go_log_q && cancel_evict_q)) ||
-                                  data_fill_fire);
+  assign data_request = pop_valid && !pop_entry.to_evict && !pop_drop;
+  assign pop_fire = pop_valid && (pop_drop || data_fill_fire ||
+                                  (pop_entry.to_evict && !(go_log_q && cancel_evict_q)));
 
   always_comb begin
     pop_go = pop_entry.go;
@@ -775,7 +787,7 @@ module au_mshr
         entry_d[i].state = (entry_q[i].kind == MissRdCurr) ? StateI : StateE;
       end
 
-      if (pop_fire && (pop_index == index_t'(i))) begin
+      if (pop_fire && !pop_drop && (pop_index == index_t'(i))) begin
         entry_d[i].filled = 1'b1;
         entry_d[i].poison = pop_data.poison;
         if (pop_forward) begin
@@ -862,7 +874,8 @@ module au_mshr
       err_valid_q <= 1'b0;
       err_poison_q <= 1'b0;
     end else begin
-      evict_merge_valid_q <= (pop_fire && pop_entry.to_evict) || (go_log_q && cancel_evict_q);
+      evict_merge_valid_q <= (pop_fire && !pop_drop && pop_entry.to_evict) ||
+          (go_log_q && cancel_evict_q);
       write_done_valid_q <= runner_write_done_valid;
       release_valid_q <= free_fire;
       go_log_q <= free_fire && t_entry.error;
@@ -928,6 +941,9 @@ module au_mshr
   `AU_ASSERT(snoop_not_with_merge, !(snoop_valid_i && merge_valid_i))
   `AU_ASSERT(no_merge_while_snooped, merge_fire |-> !entry_q[merge_index].snooped)
   `AU_ASSERT(data_expected, data_fire |-> expect_data_o[data_index])
+  `AU_ASSERT(data_of_live_entry,
+             pop_valid |-> (pop_entry.valid && pop_entry.data && !pop_entry.filled))
+  `AU_ASSERT(no_fill_after_failed_go, data_request |-> !pop_entry.error)
   `AU_ASSERT_STABLE_VALID(mem_req_stable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `AU_ASSERT(no_host_request_for_device, req_valid_o |-> !send_entry.device)
   `AU_ASSERT(device_alloc_plain,
