@@ -152,7 +152,8 @@ Proofs
      - An allocation takes an entry that is not valid, no two valid entries
        hold one line, and the S1 lookup hits exactly when an entry holds the
        line and names that entry. Data leaves the data FIFO only for the
-       valid entry that took it, and never fills a way after a failed GO.
+       valid entry that took it, and fills no way after a failed GO unless
+       the fill path already showed it before the GO.
      - Bounded, depth 11
      - 2 entries, 2 merges, 1 lane, 1 port
      - A21, A22, A27

@@ -226,7 +226,9 @@ the GO, is put on the run queue only when that data leaves the FIFO. The
 data is then dropped: it fills no way, answers no read and goes to no
 eviction entry. The entry therefore runs its error answers once and is never
 freed while the FIFO holds its id. Data that leaves the FIFO in the cycle of
-the GO is used as data that came before the GO. Data sent after the GO finds
+the GO is used as data that came before the GO. So is a delivery that the
+fill path already shows but has not taken, because a request on the fill
+path must not change before it is taken. Data sent after the GO finds
 ``expect_data_o`` low, so the host agent drops it and logs a protocol error.
 
 Poisoned H2D data is installed with ``poison`` set on ``FillLine``, forwarded

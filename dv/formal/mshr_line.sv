@@ -156,11 +156,11 @@ module mshr_line_fv
       end
 
       // Data leaves the FIFO only into the live entry that took it, and
-      // never fills a way after a failed GO
+      // fills no way after a failed GO unless the fill path already showed it
       if (u_mshr.pop_valid) begin
         assert (u_mshr.pop_entry.valid && u_mshr.pop_entry.data && !u_mshr.pop_entry.filled);
       end
-      if (u_mshr.data_request) assert (!u_mshr.pop_entry.error);
+      if (u_mshr.data_request) assert (!u_mshr.pop_entry.error || u_mshr.pop_held_q);
     end
   end
 

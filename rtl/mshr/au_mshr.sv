@@ -178,6 +178,8 @@ module au_mshr
   logic pop_forward;
   logic pop_fire;
   logic pop_drop;
+  logic data_held;
+  logic pop_held_q;
   logic pop_go;
   logic data_request;
   fill_req_t data_fill;
@@ -566,7 +568,17 @@ module au_mshr
   // Drop the data of an entry whose GO failed before the data left the FIFO.
   // It neither fills the way nor answers a read, and the error completion
   // answers every operation instead.
-  assign pop_drop = pop_entry.error;
+  assign pop_drop = pop_entry.error && !pop_held_q;
+
+  // Keep a delivery that the fill path shows but has not taken, since it must
+  // not change before it is taken. It counts as data used before the GO.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_held_q <= 1'b0;
+    end else begin
+      pop_held_q <= data_held;
+    end
+  end
   assign pop_forward = !pop_info.primary.write && (pop_entry.next == '0);
   assign data_request = pop_valid && !pop_entry.to_evict && !pop_drop;
   assign pop_fire = pop_valid && (pop_drop || data_fill_fire ||
@@ -634,6 +646,7 @@ module au_mshr
       .data_request_i    (data_request),
       .data_fill_i       (data_fill),
       .data_fill_fire_o  (data_fill_fire),
+      .data_held_o       (data_held),
       .fill_valid_o      (fill_valid_o),
       .fill_ready_i      (fill_ready_i),
       .fill_o            (fill_o),
@@ -943,7 +956,7 @@ module au_mshr
   `AU_ASSERT(data_expected, data_fire |-> expect_data_o[data_index])
   `AU_ASSERT(data_of_live_entry,
              pop_valid |-> (pop_entry.valid && pop_entry.data && !pop_entry.filled))
-  `AU_ASSERT(no_fill_after_failed_go, data_request |-> !pop_entry.error)
+  `AU_ASSERT(no_fill_after_failed_go, data_request |-> (!pop_entry.error || pop_held_q))
   `AU_ASSERT_STABLE_VALID(mem_req_stable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `AU_ASSERT(no_host_request_for_device, req_valid_o |-> !send_entry.device)
   `AU_ASSERT(device_alloc_plain,

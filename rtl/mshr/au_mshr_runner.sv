@@ -34,6 +34,7 @@ module au_mshr_runner
     input  logic      data_request_i,
     input  fill_req_t data_fill_i,
     output logic      data_fill_fire_o,
+    output logic      data_held_o,
 
     // Fill path into the data array
     output logic      fill_valid_o,
@@ -344,6 +345,7 @@ module au_mshr_runner
   assign list_read_o = list_read;
   assign list_read_addr_o = list_read_addr;
   assign data_fill_fire_o = data_fill_fire;
+  assign data_held_o = grant_data && data_request && !fill_ready_i;
   assign run_event_o = run_event;
   assign write_done_valid_o = c_done || b_write_done;
   assign write_done_o = c_done ? write_done_t
