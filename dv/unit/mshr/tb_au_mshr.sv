@@ -221,6 +221,8 @@ module tb_au_mshr;
     bit         requested;
     bit         go_seen;
     bit         go_error;
+    bit         go_mismatch;
+    bit         data_before_go;
     mesi_e      go_state;
     bit         data_seen;
     line_data_t data_value;
@@ -259,6 +261,7 @@ module tb_au_mshr;
     bit         go_sent;
     bit         data_needed;
     bit         go_error;
+    bit         go_mismatch;
     mesi_e      state;
     line_data_t value;
     bit         poison;
@@ -282,6 +285,9 @@ module tb_au_mshr;
   int episodes_done = 0;
   int upgrades_seen = 0;
   int go_errors_sent = 0;
+  int mismatches_sent = 0;
+  int mismatches_with_data = 0;
+  int protocol_due = 0;
   int cancel_due[$];
   int poisons_sent = 0;
   int merges_accepted = 0;
@@ -433,6 +439,15 @@ module tb_au_mshr;
     return kind != MissRdOwnNoData;
   endfunction
 
+  // Granted states that answer each request
+  function automatic bit grant_fits(miss_kind_e kind, mesi_e state);
+    case (kind)
+      MissRdShared: return state inside {StateS, StateE};
+      MissRdCurr: return state == StateI;
+      default: return state inside {StateE, StateM};
+    endcase
+  endfunction
+
   // Forget everything the device held, as a core reset does
   function automatic void clear_state();
     episodes.delete();
@@ -457,7 +472,8 @@ module tb_au_mshr;
     stage4.valid = 1'b0;
     stage5.valid = 1'b0;
     mirror_stages();
-    data_driven = 1'b0;
+    data_driven  = 1'b0;
+    protocol_due = 0;
     mem_txns.delete();
     mem_driven = 1'b0;
     granule_history.delete();
@@ -558,8 +574,8 @@ module tb_au_mshr;
     op = next_op(e);
     case (request.kind)
       FillLine: begin
-        check(e.has_way && e.data_seen && !e.filled && !e.go_error, $sformatf(
-              "FillLine of line %h not due", e.addr));
+        check(e.has_way && e.data_seen && !e.filled && (!e.go_error || e.data_before_go),
+              $sformatf("FillLine of line %h not due", e.addr));
         check(int'(request.way) == e.way, $sformatf(
               "FillLine of line %h to way %0d", e.addr, request.way));
         check(request.data == e.data_value && request.poison == e.data_poison, $sformatf(
@@ -581,7 +597,7 @@ module tb_au_mshr;
         end
       end
       FillForward: begin
-        if (e.go_error && op != null) begin
+        if (e.go_error && op != null && !(e.data_before_go && !e.filled)) begin
           check(ready_to_run(e
                 ) && !op.write && int'(request.port) == op.port && int'(request.slot) == op.slot &&
                     request.error,
@@ -732,6 +748,7 @@ module tb_au_mshr;
     // A failed write-out frees its eviction entry only once the cancel arrives
     if (e.to_evict && e.go_error) cancel_due.push_back(e.evict);
     else if (e.to_evict) evict_free.push_back(e.evict);
+    if (e.go_mismatch) protocol_due++;
     episodes.delete(addr);
     if (e.id >= 0) by_id.delete(e.id);
     episodes_done++;
@@ -777,6 +794,12 @@ module tb_au_mshr;
       MissRdCurr: txn.state = StateI;
       default: txn.state = $urandom_range(0, 1) ? StateM : StateE;
     endcase
+    // A GO whose state does not fit the request, sent with the request's data
+    txn.go_mismatch = !txn.go_error && needs_data(txn.kind) && ($urandom_range(0, 99) < 4);
+    if (txn.go_mismatch) begin
+      txn.state = (txn.kind == MissRdShared) ? StateI : StateS;
+      mismatches_sent++;
+    end
     if (txn.go_error) go_errors_sent++;
     if (txn.data_needed && txn.poison) poisons_sent++;
     host_txns.push_back(txn);
@@ -1029,6 +1052,10 @@ module tb_au_mshr;
       if (err_valid) begin
         check(err.cls inside {ErrGoError, ErrPoisonedFill, ErrProtocol}, $sformatf(
               "unexpected error class %0d", err.cls));
+        if (err.cls == ErrProtocol) begin
+          check(protocol_due > 0, "protocol error logged for no GO that failed to fit");
+          protocol_due--;
+        end
       end
 
       // Host answers consumed at this edge
@@ -1039,7 +1066,11 @@ module tb_au_mshr;
           if (by_id.exists(id)) begin
             automatic episode_c e = by_id[id];
             e.go_seen = 1'b1;
-            e.go_error = (go[lane].kind == GoError);
+            e.go_mismatch = (go[lane].kind == GoGrant) &&
+                !grant_fits(e.current_kind, go[lane].state);
+            e.go_error = (go[lane].kind == GoError) || e.go_mismatch;
+            // A delivery that the fill path shows but has not taken stays
+            e.data_before_go = e.go_mismatch && fill_valid && !fill_ready && fill.addr == e.addr;
             e.go_state = go[lane].state;
             e.owned = !e.go_error && (go[lane].state inside {StateE, StateM});
           end
@@ -1055,6 +1086,21 @@ module tb_au_mshr;
           e.data_poison = data.poison;
         end
         data_driven = 1'b0;
+      end
+
+      // A failed GO with its data on the bus: the data is taken with it, or
+      // withdrawn as the host agent drops data that no entry expects
+      for (int lane = 0; lane < Lanes; lane++) begin
+        automatic int id = int'(go[lane].id);
+        if (go_valid[lane] && by_id.exists(id) && by_id[id].go_mismatch && data_valid &&
+            data.id == go[lane].id) begin
+          if (data_ready) begin
+            mismatches_with_data++;
+          end else begin
+            data_valid  <= 1'b0;
+            data_driven = 1'b0;
+          end
+        end
       end
       if (req_valid && req_ready) check_request(req);
 
@@ -1197,7 +1243,10 @@ module tb_au_mshr;
         automatic int lane = 0;
         for (int i = 0; i < host_txns.size() && lane < Lanes; i++) begin
           automatic host_txn_c txn = host_txns[i];
-          if (!txn.go_sent && txn.go_time <= cycle && $urandom_range(0, 3) != 0) begin
+          // A mismatched GO goes out with its data, or after the data was taken
+          automatic bit with_data = data_driven && int'(data.id) == txn.id;
+          if (!txn.go_sent && txn.go_time <= cycle && $urandom_range(0, 3) != 0 &&
+              (!txn.go_mismatch || with_data || !txn.data_needed)) begin
             go_valid[lane] <= 1'b1;
             go[lane].id <= mshr_id_t'(txn.id);
             go[lane].kind <= txn.go_error ? GoError : GoGrant;
@@ -1287,6 +1336,8 @@ module tb_au_mshr;
         alloc_ready && !req_valid && !fill_valid && !tag_write_valid && !wbuf_read_valid &&
               !mem_req_valid && expect_go == '0 && expect_data == '0,
         $sformatf("%s: the MSHR file is not idle after draining", name));
+    check(protocol_due == 0, $sformatf(
+          "%s: %0d GOs that did not fit were never logged", name, protocol_due));
     $display(
         "[%0t] %s: %0d operations, %0d MSHRs, %0d merges (%0d refused), %0d snoop marks, %0d upgrades, %0d GO-Err, %0d poisoned fills, peak %0d live",
         $time, name, ops_done, episodes_done, merges_accepted, merges_refused, snoops_sent,
@@ -1327,6 +1378,9 @@ module tb_au_mshr;
 
     check(merges_accepted > 0 && upgrades_seen > 0 && go_errors_sent > 0 && poisons_sent > 0,
           "a traffic class never occurred");
+    $display("[%0t] %0d GOs that did not fit their request, %0d taken with their data", $time,
+             mismatches_sent, mismatches_with_data);
+    check(mismatches_with_data > 0, "no GO that failed to fit arrived with its data");
     check(max_live >= int'(Mshrs) / 2, $sformatf("only %0d MSHRs were ever live", max_live));
     check(alloc_refused > 0, "the MSHR file never ran full");
     check(device_reads > 0 && device_grants > 0 && device_errors > 0,
