@@ -87,7 +87,7 @@ cycle.
      - ``req_o.addr``
    * - ``u_memory_info``
      - The memory queue's next head
-     - ``mem_req_o.addr``
+     - The line of the memory read register (``mem_req_o.addr``)
    * - ``u_pop_info``
      - The data FIFO's next head
      - ``fill_o`` of a data delivery, the forward decision,
@@ -274,7 +274,10 @@ Interface notes
      - Registered, one per cycle, no ready. The address of a poison log
        comes from the output register of ``u_poison_info``.
    * - ``mem_req_valid_o``
-     - A line read, held unchanged until ``mem_req_ready_i``.
+     - A line read, held unchanged until ``mem_req_ready_i``. It comes from
+       a one-entry output register, which takes the next read from the
+       memory queue in the cycle the current one is taken, so one read can
+       go out every cycle.
    * - ``mem_rsp_ready_o``
      - Low while the data FIFO is full, in the cycle after a GO-Err entry
        is freed, and when H2D data has its turn. The memory port keeps the

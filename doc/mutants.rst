@@ -203,8 +203,9 @@ RAM parameter of the data bank, and to M09, M13 to M18 when the
 device-memory paths joined the pipeline, the MSHR file and the eviction
 buffer, to M09 to M11 once more when the MSHR file moved the fields it
 reads by index into RAM copies, and to M09 and M16 when the MSHR file
-registered its fill tag write and the arbiter took its copy, and to M09 to
-M11 when the MSHR file began to drop the data of a failed entry. M24 to M26
+registered its fill tag write and the arbiter took its copy, to M09 to M11
+when the MSHR file began to drop the data of a failed entry, and to M09
+again when it registered its memory read. M24 to M26
 were drawn as M22 to M24 and M27 to M30 as M21 to M24 on branches of their
 own, and were renumbered when the branches were joined. The lines of M19
 and M20 in the host agent were rewritten when the
@@ -286,7 +287,7 @@ be waived.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 591
+     - ``au_mshr.sv`` 619
      - control
      - ``const-flip``
      - killed by check

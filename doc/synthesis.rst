@@ -656,13 +656,19 @@ is the worst of the group, and the count is that of failing endpoints.
        back through 20 cells of the eviction buffer to the load enable of
        its RAM read data registers, with buffer trees on the wide fanouts.
        The request and its accept must be cut by a register on one side
-       of the memory port.
+       of the memory port. The MSHR file now presents its memory read from
+       a one-entry output register, so the port's arbitration starts at
+       flops. The block has not been timed again since that change.
    * - MSHR file, T-stage entry index (``u_mshr`` ``t_id_q``)
      - The accelerator port's reorder buffer (``u_rob``, its slots and
        per-ID order in ``au_axi_order``)
      - -136.7 ps, about 2,630
      - The entry index selects the entry whose return reaches the port,
-       and the port decides the slot release in the same cycle.
+       and the port decides the slot release in the same cycle. In the RTL
+       the index reaches no output of the MSHR file through logic alone
+       (the tag write, release, logs and write completions leave from
+       registers), so the path needs the report of a new run to be placed.
+       It is not changed yet.
    * - Walker range register (``u_walk`` ``walk_range_o``)
      - The port's write response (``u_wr_resp``), the arbiter's replay
        queue (``u_replay``), the MSHR file's send queue and entries

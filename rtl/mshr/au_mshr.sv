@@ -156,7 +156,12 @@ module au_mshr
   index_t memory_next;
   entry_t memory_entry;
   logic memory_grant;
+  logic memory_read;
+  logic memory_load;
   logic memory_pop;
+  au_mem_pkg::mem_req_t memory_req;
+  logic mem_req_valid_q;
+  au_mem_pkg::mem_req_t mem_req_q;
   index_t memory_rsp_index;
   logic memory_fire;
   logic prefer_memory_q;
@@ -455,16 +460,39 @@ module au_mshr
     memory_entry.addr = memory_addr;
   end
 
+  // Present each read from a register, so that the memory port's arbitration
+  // starts at flops. The register loads while it is empty or being taken,
+  // which keeps one read a cycle.
   assign memory_grant = memory_valid && !expects_data(memory_entry.kind);
-  assign mem_req_valid_o = memory_valid && expects_data(memory_entry.kind);
-  assign memory_pop = memory_grant || (mem_req_valid_o && mem_req_ready_i);
+  assign memory_read  = memory_valid && expects_data(memory_entry.kind);
+  assign memory_load  = memory_read && (!mem_req_valid_q || mem_req_ready_i);
+  assign memory_pop   = memory_grant || memory_load;
 
   always_comb begin
-    mem_req_o = '0;
-    mem_req_o.write = 1'b0;
-    mem_req_o.addr = memory_entry.addr;
-    mem_req_o.tag = au_mem_pkg::mem_client_tag_t'(memory_index);
+    memory_req = '0;
+    memory_req.write = 1'b0;
+    memory_req.addr = memory_entry.addr;
+    memory_req.tag = au_mem_pkg::mem_client_tag_t'(memory_index);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_req_valid_q <= 1'b0;
+    end else if (memory_load) begin
+      mem_req_valid_q <= 1'b1;
+    end else if (mem_req_ready_i) begin
+      mem_req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (memory_load) begin
+      mem_req_q <= memory_req;
+    end
+  end
+
+  assign mem_req_valid_o = mem_req_valid_q;
+  assign mem_req_o = mem_req_q;
 
   // Check each GO against its request
   for (genvar l = 0; l < Lanes; l++) begin : g_go
@@ -790,7 +818,7 @@ module au_mshr
 
       // A device-bias line is granted E with its data, or at once for a
       // full-line write. A direct read is granted I and installs nothing.
-      if (mem_req_valid_o && mem_req_ready_i && (memory_index == index_t'(i))) begin
+      if (memory_load && (memory_index == index_t'(i))) begin
         entry_d[i].sent = 1'b1;
       end
       if ((memory_fire && (memory_rsp_index == index_t'(i))) ||
