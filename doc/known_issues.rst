@@ -158,7 +158,9 @@ Targets not measured
        home and the memory port, -469.9 ps), at the MSHR file's T-stage
        entry index (to the port's reorder buffer, -136.7 ps) and at the
        walker's range register (to the port, arbiter and MSHR file,
-       -134.6 ps). They are listed in Synthesis and timing.
+       -134.6 ps). They are listed in Synthesis and timing. The MSHR file
+       has since registered its memory read, which cuts the first group at
+       its start, and the block has not been timed again.
 
 Layout
 ------
