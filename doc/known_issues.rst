@@ -191,7 +191,9 @@ Targets not measured
        home and the memory port, -469.9 ps), at the MSHR file's T-stage
        entry index (to the port's reorder buffer, -136.7 ps) and at the
        walker's range register (to the port, arbiter and MSHR file,
-       -134.6 ps). They are listed in Synthesis and timing.
+       -134.6 ps). They are listed in Synthesis and timing. The MSHR file
+       has since registered its memory read, which cuts the first group at
+       its start, and the block has not been timed again.
 
 Layout
 ------
@@ -302,11 +304,11 @@ Weaknesses
        can take a live entry. The ``mshr_go_mismatch`` proof finds it
        within 10 cycles and is a known failure of ``make formal``.
    * - Bounded formal proofs
-     - ``axi_order``, ``mshr_line`` and ``evict_line`` are bounded model
-       checks (see Formal proofs for their depths). Induction did not close
-       on the order tracker, whose tail table is indexed by the full 8-bit
-       AXI ID, and was not attempted on the MSHR file and the eviction
-       buffer.
+     - ``axi_order``, ``mshr_line``, ``mshr_go_mismatch`` and ``evict_line``
+       are bounded model checks (see Formal proofs for their depths).
+       Induction did not close on the order tracker, whose tail table is
+       indexed by the full 8-bit AXI ID, and was not attempted on the MSHR
+       file and the eviction buffer.
    * - Pipeline model size
      - At the size that finishes within five minutes, the replay admission
        rule and the snoop read's wait for queued writes never come into

@@ -87,7 +87,7 @@ cycle.
      - ``req_o.addr``
    * - ``u_memory_info``
      - The memory queue's next head
-     - ``mem_req_o.addr``
+     - The line of the memory read register (``mem_req_o.addr``)
    * - ``u_pop_info``
      - The data FIFO's next head
      - ``fill_o`` of a data delivery, the forward decision,
@@ -221,6 +221,16 @@ no tag. An entry without a way writes nothing. The event is logged as
 ``ErrGoError`` (or ``ErrProtocol`` for a mismatched grant) when the entry is
 freed.
 
+A failed entry whose data is in the data FIFO, or enters it in the cycle of
+the GO, is put on the run queue only when that data leaves the FIFO. The
+data is then dropped: it fills no way, answers no read and goes to no
+eviction entry. The entry therefore runs its error answers once and is never
+freed while the FIFO holds its id. Data that leaves the FIFO in the cycle of
+the GO is used as data that came before the GO. So is a delivery that the
+fill path already shows but has not taken, because a request on the fill
+path must not change before it is taken. Data sent after the GO finds
+``expect_data_o`` low, so the host agent drops it and logs a protocol error.
+
 Poisoned H2D data is installed with ``poison`` set on ``FillLine``, forwarded
 reads get ``error``, and ``ErrPoisonedFill`` is logged when the data is taken.
 Later ``FillRead`` requests carry the entry's poison bit. A write to a
@@ -264,7 +274,10 @@ Interface notes
      - Registered, one per cycle, no ready. The address of a poison log
        comes from the output register of ``u_poison_info``.
    * - ``mem_req_valid_o``
-     - A line read, held unchanged until ``mem_req_ready_i``.
+     - A line read, held unchanged until ``mem_req_ready_i``. It comes from
+       a one-entry output register, which takes the next read from the
+       memory queue in the cycle the current one is taken, so one read can
+       go out every cycle.
    * - ``mem_rsp_ready_o``
      - Low while the data FIFO is full, in the cycle after a GO-Err entry
        is freed, and when H2D data has its turn. The memory port keeps the

@@ -62,6 +62,8 @@ module mshr_line_fv
   slot_t wbuf_read_slot_o;
   logic tag_write_valid_o;
   tag_write_t tag_write_o;
+  logic fill_next_valid_o;
+  line_addr_t fill_next_addr_o;
   logic mem_req_valid_o;
   au_mem_pkg::mem_req_t mem_req_o;
   logic mem_rsp_ready_o;
@@ -152,6 +154,13 @@ module mshr_line_fv
                     (u_mshr.entry_q[entry].addr == u_mshr.entry_q[other].addr)));
         end
       end
+
+      // Data leaves the FIFO only into the live entry that took it, and
+      // fills no way after a failed GO unless the fill path already showed it
+      if (u_mshr.pop_valid) begin
+        assert (u_mshr.pop_entry.valid && u_mshr.pop_entry.data && !u_mshr.pop_entry.filled);
+      end
+      if (u_mshr.data_request) assert (!u_mshr.pop_entry.error || u_mshr.pop_held_q);
     end
   end
 

@@ -143,6 +143,7 @@ module au_mshr
   index_t [Lanes-1:0] go_index;
   logic [Lanes-1:0] go_granted;
   logic [Lanes-1:0] go_protocol;
+  logic [Lanes-1:0] go_data_waits;
   logic [Lanes-1:0] go_push;
   index_t data_index;
   logic data_fire;
@@ -155,7 +156,12 @@ module au_mshr
   index_t memory_next;
   entry_t memory_entry;
   logic memory_grant;
+  logic memory_read;
+  logic memory_load;
   logic memory_pop;
+  au_mem_pkg::mem_req_t memory_req;
+  logic mem_req_valid_q;
+  au_mem_pkg::mem_req_t mem_req_q;
   index_t memory_rsp_index;
   logic memory_fire;
   logic prefer_memory_q;
@@ -176,6 +182,9 @@ module au_mshr
   entry_t pop_entry;
   logic pop_forward;
   logic pop_fire;
+  logic pop_drop;
+  logic data_held;
+  logic pop_held_q;
   logic pop_go;
   logic data_request;
   fill_req_t data_fill;
@@ -451,16 +460,39 @@ module au_mshr
     memory_entry.addr = memory_addr;
   end
 
+  // Present each read from a register, so that the memory port's arbitration
+  // starts at flops. The register loads while it is empty or being taken,
+  // which keeps one read a cycle.
   assign memory_grant = memory_valid && !expects_data(memory_entry.kind);
-  assign mem_req_valid_o = memory_valid && expects_data(memory_entry.kind);
-  assign memory_pop = memory_grant || (mem_req_valid_o && mem_req_ready_i);
+  assign memory_read  = memory_valid && expects_data(memory_entry.kind);
+  assign memory_load  = memory_read && (!mem_req_valid_q || mem_req_ready_i);
+  assign memory_pop   = memory_grant || memory_load;
 
   always_comb begin
-    mem_req_o = '0;
-    mem_req_o.write = 1'b0;
-    mem_req_o.addr = memory_entry.addr;
-    mem_req_o.tag = au_mem_pkg::mem_client_tag_t'(memory_index);
+    memory_req = '0;
+    memory_req.write = 1'b0;
+    memory_req.addr = memory_entry.addr;
+    memory_req.tag = au_mem_pkg::mem_client_tag_t'(memory_index);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_req_valid_q <= 1'b0;
+    end else if (memory_load) begin
+      mem_req_valid_q <= 1'b1;
+    end else if (mem_req_ready_i) begin
+      mem_req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (memory_load) begin
+      mem_req_q <= memory_req;
+    end
+  end
+
+  assign mem_req_valid_o = mem_req_valid_q;
+  assign mem_req_o = mem_req_q;
 
   // Check each GO against its request
   for (genvar l = 0; l < Lanes; l++) begin : g_go
@@ -471,10 +503,16 @@ module au_mshr
     assign go_granted[l] = (go_i[l].kind == GoGrant) && grant_matches(go_entry.kind, go_i[l].state);
     assign go_protocol[l] = (go_i[l].kind != GoError) && !go_granted[l];
 
-    // Ready to run unless the data still has to reach the array
-    assign go_push[l] = go_valid_i[l] && (!go_granted[l] || go_entry.filled || !expects_data(
+    // Data that is in the FIFO, or enters it in this cycle, still has to leave it
+    assign go_data_waits[l] = (go_entry.data && !go_entry.filled) ||
+        (data_fire && (data_index == go_index[l]));
+
+    // Ready to run unless the data still has to reach the array. A failed
+    // entry with data waiting is queued when the data is dropped, so that it
+    // runs once and is not freed while the FIFO still holds its id.
+    assign go_push[l] = go_valid_i[l] && (go_granted[l] ? (go_entry.filled || !expects_data(
         go_entry.kind
-    )) && !(pop_fire && (pop_index == go_index[l]));
+    )) : !go_data_waits[l]) && !(pop_fire && (pop_index == go_index[l]));
   end
 
   // H2D data and memory data wait here for the fill path. A GO-Err log in
@@ -555,10 +593,24 @@ module au_mshr
     pop_entry.addr = pop_info.addr;
   end
 
+  // Drop the data of an entry whose GO failed before the data left the FIFO.
+  // It neither fills the way nor answers a read, and the error completion
+  // answers every operation instead.
+  assign pop_drop = pop_entry.error && !pop_held_q;
+
+  // Keep a delivery that the fill path shows but has not taken, since it must
+  // not change before it is taken. It counts as data used before the GO.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pop_held_q <= 1'b0;
+    end else begin
+      pop_held_q <= data_held;
+    end
+  end
   assign pop_forward = !pop_info.primary.write && (pop_entry.next == '0);
-  assign data_request = pop_valid && !pop_entry.to_evict;
-  assign pop_fire = pop_valid && ((pop_entry.to_evict && !(go_log_q && cancel_evict_q)) ||
-                                  data_fill_fire);
+  assign data_request = pop_valid && !pop_entry.to_evict && !pop_drop;
+  assign pop_fire = pop_valid && (pop_drop || data_fill_fire ||
+                                  (pop_entry.to_evict && !(go_log_q && cancel_evict_q)));
 
   always_comb begin
     pop_go = pop_entry.go;
@@ -622,6 +674,7 @@ module au_mshr
       .data_request_i    (data_request),
       .data_fill_i       (data_fill),
       .data_fill_fire_o  (data_fill_fire),
+      .data_held_o       (data_held),
       .fill_valid_o      (fill_valid_o),
       .fill_ready_i      (fill_ready_i),
       .fill_o            (fill_o),
@@ -765,7 +818,7 @@ module au_mshr
 
       // A device-bias line is granted E with its data, or at once for a
       // full-line write. A direct read is granted I and installs nothing.
-      if (mem_req_valid_o && mem_req_ready_i && (memory_index == index_t'(i))) begin
+      if (memory_load && (memory_index == index_t'(i))) begin
         entry_d[i].sent = 1'b1;
       end
       if ((memory_fire && (memory_rsp_index == index_t'(i))) ||
@@ -775,7 +828,7 @@ module au_mshr
         entry_d[i].state = (entry_q[i].kind == MissRdCurr) ? StateI : StateE;
       end
 
-      if (pop_fire && (pop_index == index_t'(i))) begin
+      if (pop_fire && !pop_drop && (pop_index == index_t'(i))) begin
         entry_d[i].filled = 1'b1;
         entry_d[i].poison = pop_data.poison;
         if (pop_forward) begin
@@ -862,7 +915,8 @@ module au_mshr
       err_valid_q <= 1'b0;
       err_poison_q <= 1'b0;
     end else begin
-      evict_merge_valid_q <= (pop_fire && pop_entry.to_evict) || (go_log_q && cancel_evict_q);
+      evict_merge_valid_q <= (pop_fire && !pop_drop && pop_entry.to_evict) ||
+          (go_log_q && cancel_evict_q);
       write_done_valid_q <= runner_write_done_valid;
       release_valid_q <= free_fire;
       go_log_q <= free_fire && t_entry.error;
@@ -928,6 +982,9 @@ module au_mshr
   `AU_ASSERT(snoop_not_with_merge, !(snoop_valid_i && merge_valid_i))
   `AU_ASSERT(no_merge_while_snooped, merge_fire |-> !entry_q[merge_index].snooped)
   `AU_ASSERT(data_expected, data_fire |-> expect_data_o[data_index])
+  `AU_ASSERT(data_of_live_entry,
+             pop_valid |-> (pop_entry.valid && pop_entry.data && !pop_entry.filled))
+  `AU_ASSERT(no_fill_after_failed_go, data_request |-> (!pop_entry.error || pop_held_q))
   `AU_ASSERT_STABLE_VALID(mem_req_stable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `AU_ASSERT(no_host_request_for_device, req_valid_o |-> !send_entry.device)
   `AU_ASSERT(device_alloc_plain,
