@@ -810,12 +810,12 @@ clock tree, so the buffers are an artefact of laying out a unit alone.
      - Its pins were placed two tracks apart, before the change described
        for the MSHR file. Clock tree synthesis met setup and repaired hold
        with 5,167 buffers (+11.2% area) to the 20 ps margin. Global
-       routing took 62 minutes
-       (1.0 GB peak), most of it in pin access, and left 242,617 µm of
-       wire. With parasitics estimated from the global routes, the repair
-       found no setup or hold violation, and the worst setup slack was
-       +131.3 ps. Detailed routing had only started when this was
-       written.
+       routing took 62 minutes (1.0 GB peak), most of it in pin access,
+       and left 242,617 µm of wire. With parasitics estimated from the
+       global routes, the repair found no setup or hold violation, and the
+       worst setup slack was +131.3 ps. Detailed routing was killed by the
+       kernel for lack of memory at 7.4 GB, while two other layouts and
+       several simulation builds shared the machine.
    * - ``au_mshr``
      - ``make pnr-au_mshr``, then ``make pnr-au_mshr HOLD_SLACK_MARGIN=0``
      - The first run placed the pins two tracks apart and failed pin
@@ -824,20 +824,23 @@ clock tree, so the buffers are an artefact of laying out a unit alone.
        flow's limit on inserted buffers (4,297 hold buffers, worst hold
        slack -33.9 ps at the fast corner, before routing). The third, with
        no hold margin, repaired hold with 3,626 buffers (+9.9% area, worst
-       hold slack +0.03 ps) and had not finished global routing when this
-       was written.
+       hold slack +0.03 ps), passed global routing, and was killed by the
+       kernel for lack of memory (5.9 GB) at 30% of the first pass of
+       detailed routing, with 1,052 violations open at that point.
    * - ``au_req_arb``
      - ``make pnr-au_req_arb``
      - Clock tree synthesis repaired hold with 161 buffers. The repair
        after global routing fixed the two setup endpoints that failed
-       (``issue_o``) and found no hold violation, leaving +22.0 ps of
-       setup slack with estimated parasitics. Detailed routing was in its
-       first iteration, with 711 violations at 70% of it, 25 minutes in,
-       when this was written.
+       (``issue_o``). Detailed routing ended with no violation and no
+       antenna violation. ``syn/pnr_report.py`` on the final layout, with
+       parasitics from its extracted SPEF: every one of the 7,016 nets
+       routed, 0 DRC violations, slow corner setup +32.7 ps and hold
+       +38.5 ps, fast corner setup +505.3 ps and hold +34.0 ps. The
+       arbiter meets the layout requirement.
 
-None of the three has a routed figure yet, so the layout requirement is
-not shown on any unit (see the known issues). The runs were left going in
-``build/pnr/``.
+The arbiter is the only unit with a routed figure. The host agent and the
+MSHR file need a run on a machine that is not shared, at about 8 GB each in
+detailed routing, and the tag pipeline has not been started.
 
 Gate-level checks
 -----------------

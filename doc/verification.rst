@@ -224,6 +224,55 @@ points outside ``make test`` were run before the snoop engine and the later
 units were merged, and not again since. A point is added to the grid in
 ``GRID_POINTS`` in the Makefile.
 
+Soak runs
+~~~~~~~~~
+
+``make soak`` runs, outside CI, the random tests with the second caching
+agent (``random_one_port``, ``random_all_ports``, ``random_snoop_one_port``,
+``random_snoop_all_ports``), the random device-memory test
+``dm_random_mixed`` and ``maint_random_peer`` on 50 seeds per build
+(``SOAK_SEEDS``), each at ten times its length in CI (``SOAK_SCALE``, the
+plusarg ``+soak``, which multiplies the bursts per port, the maintenance
+rounds and the device-memory rounds, and the cycle limit with them). A
+soak run of the small build takes 4 to 54 CPU seconds, of the large build
+20 to 52.
+
+The whole soak has not been run. What was run, each at ten times the CI
+length, and what it found:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Build
+     - Runs
+     - Result
+   * - Small
+     - The six tests on seeds 1 to 10 (60 runs)
+     - Three failures of ``dm_random_mixed``, all fixed. Seed 2 reported a
+       RdOwn of a device-bias granule: a caching host read that reached the
+       block too late to cancel a flip to device bias flipped the granule
+       back to host bias, and the testbench's device-memory model did not
+       allow for it. Seed 7 reported a cancelled flip with no caching read:
+       the read had been sent before the software flip was asked for. Both
+       were faults of the model, now fixed. Seed 8 fired the walker's
+       ``wb_has_slot`` assertion in its first flip to host bias: the
+       eviction buffer reports a release one cycle after it frees the
+       entry, and a walk write-back took the entry in that cycle while the
+       walker still counted its slot busy. The walker now counts a slot
+       free in the cycle its release arrives. Seeds 7 and 8 are in the CI
+       lists. The three seeds pass at ten times the length after the fixes.
+   * - Large
+     - The six tests on seeds 1 to 6 (36 runs)
+     - Every random and maintenance run passed. ``dm_random_mixed`` hung on
+       all six seeds: a software flip to host bias of a granule that was
+       already host bias waited in its drain for the granule's host-bias
+       misses, which waited for the host, whose M2S reads of the lines
+       waited in the device-memory home for the flip to end. The bias
+       table now shows no running flip to the home for a flip to host bias
+       of a host-bias granule, so those reads go straight to the host-path
+       master.
+
 Run times
 ~~~~~~~~~
 

@@ -68,7 +68,9 @@ documents gives everything that is missing or open.
 | Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways |
 | Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
-| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists passes, including the device-memory tests; three starvation tests fail on the two grid points of `make test` (see the known issues) |
+| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists passes except the known failures named in the known issues |
+| Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
+| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the arbiter is laid out, the other units are not (see the known issues); the netlist of the layout configuration passes two top-level tests and the reset check |
 
 ## Features
 
@@ -110,13 +112,14 @@ documents gives everything that is missing or open.
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after checking the
-tools. It runs five targets:
+tools. It runs six targets:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make test` | Unit tests, and top-level tests on both builds and two grid points, directed and random on fixed seeds, assertions on |
 | `make elab` | Yosys reads each build and fails on latches, loops, undriven or multiply driven nets |
+| `make coverage` | Merges the line, branch and cover-point coverage that `make test` leaves and fails below 90% of lines or branches of the RTL or on a cover point of the test plan with no hit, except those listed as known misses (see Coverage in the verification guide) |
 | `make mutants` | The drawn one-line RTL faults of every unit whose own tests pass, each run against its test after `make unit` has passed (see Mutants in the documents) |
 | `make formal` | SymbiYosys proofs of ordering, exclusive ownership and bounded progress at small sizes, one job slot per proof (see Formal proofs in the documents) |
 
@@ -133,6 +136,8 @@ job slots of `.ci/run`.
 Outside CI: `make model` runs the Murphi models (it needs the Debian package
 `rumur`), `make measure` runs the target measurements of both builds,
 `make grid` runs the grid test list on every point of the parameter grid,
+`make soak` runs the random tests on 50 seeds per build at ten times their
+length,
 and `make synth` synthesizes both builds with the OpenROAD flow on ASAP7
 and times them (it needs `FLOW_HOME`; `make synth-large UNIT=<module>` runs
 one unit at full size, see Synthesis and timing in the documents).
@@ -163,4 +168,8 @@ after the cache is full, so every fill evicts a victim.
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.336 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | not measured; 32 home trackers bound it at about 0.74 (see the known issues) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement | 450 MHz | met between registers in every unit synthesized (port, arbiter, tag pipeline, data array, eviction buffer, host agent, MSHR file); the port meets it on every path (+24 ps); the arbiter's path from the pending fill address to `issue_o` fails its unit budget (-341 ps); the MSHR file meets it with the area script (+39 ps); the whole small block met it with hierarchical synthesis (+56.7 ps) on the tree before the device-memory pipeline work, and the committed design and the large block have no whole-block figure | `make synth-large UNIT=<module>`, `make synth-large UNIT=au_mshr ABC_AREA=1`, `make synth` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed, worst slack -469.9 ps, 7,741 of 120,524 endpoints failing, all between units (710,367 cells, 207,176 um2); large block: no figure, its MSHR file did not finish ABC | `make synth-small`, `make synth-large` |
+| Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb` |
+| Line and branch coverage of the RTL, merged over CI | 90% each | see the CI run in the verification guide | `make coverage` |
+| Cover points of the test plan | every point hit | all but the five listed as known misses | `make coverage` |
+| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | see the CI run in the verification guide | `.ci/run` |
