@@ -1,7 +1,13 @@
 # Routed nets, router violations and slack per corner of a finished layout
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+# Take the final constraints, or those the fill step wrote where the flow
+# leaves no final copy
+set sdc 6_final.sdc
+if {![file exists $::env(RESULTS_DIR)/$sdc]} {
+  set sdc 6_1_fill.sdc
+}
+load_design 6_final.odb $sdc
 set reports $::env(REPORTS_DIR)
 set out [open $reports/au_corners.rpt w]
 
