@@ -138,9 +138,8 @@ Weaknesses
    * - Soak runs
      - ``make soak`` has run only seeds 1 to 10 of the small build and 1 to
        6 of the large build (see Soak runs in the verification guide). It
-       found four faults, all fixed. The large build's ``dm_random_mixed``
-       at ten times its length has been run again after its fix on seeds 1
-       to 6 only.
+       found four faults, all fixed, and the failing runs pass after the
+       fixes. The other 44 seeds per build have not run.
    * - Parameter grid
      - The two grid points of ``make test`` run in CI. The other five
        points of ``make grid`` last ran before the snoop engine and the

@@ -271,7 +271,8 @@ length, and what it found:
        waited in the device-memory home for the flip to end. The bias
        table now shows no running flip to the home for a flip to host bias
        of a host-bias granule, so those reads go straight to the host-path
-       master.
+       master. ``dm_random_mixed`` then passed on all six seeds at ten
+       times its length.
 
 Run times
 ~~~~~~~~~
