@@ -45,13 +45,6 @@ in ``make test`` and is counted apart.
        counter counts requests as they are sent rather than as the host
        takes them has not been examined, so it is not known whether the
        test or the design is at fault.
-   * - ``starve_d2h_req``, ``starve_h2d_rsp``, ``starve_h2d_data``
-     - grid
-     - Reworked to the specification's rule (the ports apply backpressure
-       once the misses hold every MSHR and replay slot) and sized from the
-       build's counts. The final versions pass on the small build and on
-       ``grid_4_64_1_256_8`` (seed 1). The marks of the grid list stay
-       until they have passed on every point of ``make grid``.
 
 Targets missed or not measured
 ------------------------------
@@ -103,28 +96,32 @@ Targets missed or not measured
        buffers (-33.9 ps at the fast corner). The tag pipeline was not
        laid out.
    * - Cover points of the test plan
-     - Five points are listed as known misses in
+     - Four points are listed as known misses in
        ``dv/coverage/known_misses.txt`` with their reasons: the three
        snoops against a CleanEvictNoData entry (see
-       ``cov_snoop_clean_no_data_held``), the block's D2H request credits
-       at zero while another channel moves, which the starvation tests
-       should reach and do not (not analysed), and the host at zero H2D
-       data credits, which no test provokes. ``make coverage`` counts them
-       apart and fails on any other miss.
+       ``cov_snoop_clean_no_data_held``), and the block's D2H request
+       credits at zero while another channel moves, which the starvation
+       tests should reach and do not (not analysed). ``make coverage``
+       counts them apart and fails on any other miss. The CI run hit 103 of
+       the 107 points.
    * - M2S rate of the large build
-     - ``perf_m2s_rate`` has not run on the large build. Its 32 home
-       trackers bound host reads and writes of device memory at about 0.74
-       lines per cycle against the link's one line per cycle (see
-       Throughput in the device-memory home document). More trackers need a
-       wider tracker number, because a home tracker number must stay below
-       the home bit of the snoop slot. With 64 trackers (not shipped) the
-       rate reached 0.85 with the testbench memory opened up, and the
-       host-path master's 32 read and write slots came next.
-   * - ``make formal`` time
-     - Timed only on a shared machine (484 s with ``make -j8 formal`` at a
-       load of 35 to 48, where ``apb_crossing`` reached its limit of 480 s;
-       alone it takes 100 s). The CI run's time is in the verification
-       guide.
+     - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.445 lines
+       per cycle for reads and 0.595 and 0.566 for writes of host-bias and
+       device-bias lines, against the link's one line per cycle. The
+       testbench memory slave's 16 open reads and 70% ready set these
+       figures. Past them, the 32 home trackers bound the rate at about
+       0.74 lines per cycle (see Throughput in the device-memory home
+       document). More trackers need a wider tracker number, because a home
+       tracker number must stay below the home bit of the snoop slot. With
+       64 trackers (not shipped) and the memory slave opened up, the rate
+       reached 0.85, and the host-path master's 32 read and write slots
+       came next.
+   * - CI time
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,673 s on
+       eight cores, inside the half hour for the whole run. The ten minutes
+       for lint, test and elab is not met: the large top-level build alone
+       takes 1,389 s, most of it in Verilator's single-threaded translation
+       of the coverage build (see CI run in the verification guide).
 
 Weaknesses
 ----------

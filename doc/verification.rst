@@ -336,11 +336,22 @@ CI run
 ``.ci/run`` prints the wall and CPU seconds of every build, configuration,
 test and mutant, and ends with the wall and CPU time of ``make ci`` and
 the peak size of the build folder. The last run on the committed design,
-from a fresh clone with an empty ``HOME`` and ``CI=true`` on all 8 cores of
-the development machine with one static timing run beside it, took 969 s
-of wall time and 6,385 CPU seconds (5,876 user, 509 system), peaked at
-2,020 MiB of build folder and closed with ``278 passed, 0 failed``. No
-top-level test runs to its cycle limit any more. The breakdown below is
+from a fresh clone with an empty ``HOME`` (so a cold object cache) and
+``CI=true`` on all 8 cores of the development machine, took 1,673 s of wall
+time and 8,875 CPU seconds (8,285 user, 590 system), peaked at 1,525 MiB
+of build folder and closed with ``345 passed, 0 failed``, with 4 known
+failures of top-level tests counted apart. A grid run at low priority and
+a measurement run shared the machine with it. The longest chain is the
+large top-level build with coverage, 1,389 s of wall time (1,008 CPU
+seconds), most of it Verilator's single-threaded translation, followed by
+its 98 tests in 274 s and the coverage merge. The other top-level builds
+took 916 s (small), 932 s and 842 s (the two grid points) and 236 s
+(selftest), and ran their tests in 319 s, 95 s, 38 s and 9 s.
+``make formal`` took 99 s for its 14 proofs. The 30 mutants took 7 s to
+212 s each. So the half hour for the whole run is met, and the ten
+minutes for lint, test and elab is not.
+
+The breakdown below is
 of an earlier run, made from a fresh clone with ``JOBS=4`` on the 8-core
 development machine under a load average of 19 to 26 from other work, so
 each process got about a third of a core and the wall times are about three

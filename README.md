@@ -161,15 +161,17 @@ after the cache is full, so every fill evicts a victim.
 
 | Figure | Target | Measured | Test and make target |
 |---|---|---|---|
-| Large build, random read misses, four ports, 180-cycle round trip | 0.90 lines per cycle | 0.98 | `perf_read_miss_all_ports`, `make measure` |
-| Large build, random read misses, one port | 0.90 lines per cycle | 0.98 | `perf_read_miss_one_port`, `make measure` |
-| Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.50 | `perf_read_miss_one_port` (small), `make top` |
+| Large build, random read misses, four ports, 180-cycle round trip | 0.90 lines per cycle | 0.985 | `perf_read_miss_all_ports`, `make measure` |
+| Large build, random read misses, one port | 0.90 lines per cycle | 0.980 | `perf_read_miss_one_port`, `make measure` |
+| Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.499 | `perf_read_miss_one_port` (small), `make test` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.336 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Large build, the same M2S streams | No target (link: 1 line per cycle) | not measured; 32 home trackers bound it at about 0.74 (see the known issues) | `perf_m2s_rate`, `make measure` |
+| Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.445 (device bias); writes 0.595 (host bias), 0.566 (device bias), set by the testbench memory slave; 32 home trackers would bound it at about 0.74 (see the known issues) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed, worst slack -469.9 ps, 7,741 of 120,524 endpoints failing, all between units (710,367 cells, 207,176 um2); large block: no figure, its MSHR file did not finish ABC | `make synth-small`, `make synth-large` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb` |
-| Line and branch coverage of the RTL, merged over CI | 90% each | see the CI run in the verification guide | `make coverage` |
-| Cover points of the test plan | every point hit | all but the five listed as known misses | `make coverage` |
-| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | see the CI run in the verification guide | `.ci/run` |
+| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,866 of 1,866), branches 99.6% (1,080 of 1,084), 8 exclusions with reasons | `make coverage` |
+| Formal proofs at small sizes | every proof decided | 14 of 14 passed in 99 s, 10 unbounded (induction or PDR) and 4 bounded | `make formal` |
+| Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
+| Cover points of the test plan | every point hit | 103 of 107; the four misses are listed in the known issues | `make coverage` |
+| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,673 s (345 passed, 0 failed); lint, test and elab not within 10 minutes, because the large top-level build alone takes 1,389 s | `.ci/run` |
