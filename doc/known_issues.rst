@@ -57,21 +57,25 @@ Targets missed or not measured
      - State
    * - 450 MHz on ASAP7, whole block
      - The small block (``make synth-small``, split by unit and timed as
-       one netlist) misses it before placement: -469.9 ps, 7,741 of
-       120,524 endpoints failing, all on paths between units. The worst
-       group ran from the MSHR file's memory queue head through the
-       memory port's accept logic into the eviction buffer. The MSHR file
-       now sends its memory reads from an output register, and the walker
-       range compare has its own register stage, but the small block has
-       not been timed again since. The second group (-136.7 ps) starts at
-       the MSHR file's tag stage entry index and ends in the port's
-       reorder buffer, and no path through logic alone from that index to
-       an MSHR output was found in the RTL. The large block
-       (``make synth-large``) has no figure: every piece but the MSHR file
-       was synthesized, and the MSHR file was still in ABC after about 70
-       minutes on a machine at a load of about 40. The MSHR file now reads
-       its wide fields from RAM copies, but ABC's speed script still did
-       not finish on it in 113 minutes. Two attempts at each were made.
+       one netlist) misses it before placement. The first run had -469.9 ps
+       with 7,741 of 120,524 endpoints failing, the worst group from the
+       MSHR file's memory queue head through the memory port's accept
+       logic into the eviction buffer. The second run, after the walker
+       range compare got its own register stage and the MSHR file its RAM
+       copies and registered fill tag write, has -132.0 ps with 168 of
+       124,470 endpoints failing (742,759 cells, 650 macros, 210,727 µm²).
+       Every failing endpoint is in the MSHR file, and the worst path runs
+       from the tag pipeline's S3 MSHR lookup register through the S3
+       decision and the eviction buffer's ready into the MSHR file's
+       allocation, its send queue and the bypass of its send-information
+       RAM copy for a read in the allocation cycle. Cutting it needs the
+       send of a newly allocated entry one cycle later. The MSHR file's
+       memory read register, added after the second run, has not been
+       timed. The large block (``make synth-large``) has no figure: every
+       piece but the MSHR file was synthesized, and the MSHR file was still
+       in ABC after about 70 minutes on a machine at a load of about 40;
+       its speed script did not finish on the unit alone in 113 minutes
+       either. Two attempts at each were made.
    * - 450 MHz, unit budgets
      - In unit runs of the large build (``make synth-large UNIT=<module>``),
        which judge port paths against the budget the constraint file

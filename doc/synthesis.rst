@@ -627,6 +627,27 @@ device memory was merged. Units were also run one at a time at their
 default parameters (``make synth-large UNIT=<module>``). The split runs
 replace those figures.
 
+Second run of the small block
+-----------------------------
+
+The small block was synthesized and timed again (``make synth-small``,
+``SYNTH_JOBS=3``, ``NUM_CORES=2``) after the walker range compare moved to
+its own register stage, the MSHR file took RAM copies of its wide fields
+and the fill tag write was registered, but before the MSHR file's memory
+read register. It has 742,759 cells (650 macros: 576 ``fakeram_512x8``,
+32 ``fakeregfile_128x64``, 30 ``fakeregfile_32x46``, 12
+``fakeregfile_64x64``) and 210,727 µm², and misses 450 MHz by -132.0 ps,
+with 168 of 124,470 endpoints failing. Every failing endpoint is in the
+MSHR file. The worst path starts at the tag pipeline's S3 register of the
+MSHR lookup, runs through the S3 decision, the eviction buffer's ready
+and the MSHR file's allocation into its send queue, and ends at the read
+register of the send-information RAM copy, which is bypassed for a read in
+the allocation cycle. Every other unit meets the clock: the eviction
+buffer with +184.0 ps, the port +214.7 ps, the arbiter +310.3 ps, the
+home +414.7 ps, the walker +420.1 ps, the data array +422.8 ps, the
+memory port +433.1 ps, the snoop engine +597.3 ps and the tag pipeline
++632.7 ps. The failing paths of the first run are listed below.
+
 Failing paths
 -------------
 

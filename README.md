@@ -168,7 +168,7 @@ after the cache is full, so every fill evicts a victim.
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.336 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.445 (device bias); writes 0.595 (host bias), 0.566 (device bias), set by the testbench memory slave; 32 home trackers would bound it at about 0.74 (see the known issues) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed, worst slack -469.9 ps, 7,741 of 120,524 endpoints failing, all between units (710,367 cells, 207,176 um2); large block: no figure, its MSHR file did not finish ABC | `make synth-small`, `make synth-large` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed by -132.0 ps, 168 of 124,470 endpoints failing, all in the MSHR file (742,759 cells, 210,727 um2); large block: no figure, its MSHR file did not finish ABC | `make synth-small`, `make synth-large` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,866 of 1,866), branches 99.6% (1,080 of 1,084), 8 exclusions with reasons | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed in 99 s, 10 unbounded (induction or PDR) and 4 bounded | `make formal` |
