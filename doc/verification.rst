@@ -164,14 +164,14 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 1
      - 256 bit
      - 8
-     - 25 passed, 0 failed, 3 known failures
+     - 28 passed, 0 failed (CI run)
    * - ``grid_16_128_4_512_16`` (also ``make test``)
      - 16
      - 128
      - 4
      - 512 bit
      - 16
-     - 25 passed, 0 failed, 3 known failures
+     - 28 passed, 0 failed (CI run)
    * - ``grid_16_64_4_512_192``
      - 16
      - 64
@@ -208,13 +208,13 @@ the two- and three-port cases. The first two also run in ``make test``.
      - 192
      - 7 passed, 0 failed
 
-The grid test list now holds 28 tests. The results of ``grid_4_64_1_256_8``,
-``grid_16_128_4_512_16`` and ``grid_8_32_4_256_8`` are of this list on seed
-1, and ``random_snoop_one_port`` now passes on ``grid_4_64_1_256_8`` (see
-Second caching agent in random tests). The three known
-failures are starvation tests that assume the MSHR counts of the shipped
-builds (see the known-issues list). The other points show their results
-with the earlier list of seven tests.
+The grid test list holds 28 tests. The results of the two points of
+``make test`` are of the last CI run on the merged design, where the
+reworked starvation tests pass and carry no known-failure mark. The result
+of ``grid_8_32_4_256_8`` is of the same list before the starvation tests
+were reworked, when three of them failed there, and the other points show
+their results with the earlier list of seven tests. ``make grid`` on the
+merged design was started but had not finished the other five points.
 
 The last point first failed every test in its first clock cycle on seed 1,
 because the RAM wrappers' address checks judged their drivers' power-up
