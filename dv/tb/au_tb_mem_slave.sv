@@ -23,6 +23,10 @@ module au_tb_mem_slave
   int unsigned ready_pct = 70;
   int unsigned max_reads = 16;
 
+  // No B is sent before this cycle (hold_b), and the B handshakes seen
+  longint unsigned b_hold_until = 0;
+  longint unsigned b_count = 0;
+
   // One accepted burst
   typedef struct {
     bit [7:0] id;
@@ -56,11 +60,17 @@ module au_tb_mem_slave
     if ($value$plusargs({prefix, "max_latency=%d"}, value)) max_latency = value;
     if ($value$plusargs({prefix, "ready_pct=%d"}, value)) ready_pct = value;
     if ($value$plusargs({prefix, "max_reads=%d"}, value)) max_reads = value;
+    if ($value$plusargs({prefix, "b_hold=%d"}, value)) b_hold_until = longint'(value);
   end
 
   function automatic void slave_error(string what);
     errors++;
     au_ref_fail($sformatf("%s memory slave: %s", Master != 0 ? "host-path" : "cache-path", what));
+  endfunction
+
+  // Hold every B, also of writes taken later, for the next cycles
+  function automatic void hold_b(int unsigned cycles);
+    b_hold_until = cycle_count + longint'(cycles);
   endfunction
 
   function automatic int unsigned latency();
@@ -124,6 +134,7 @@ module au_tb_mem_slave
   // Oldest due entry that is also the oldest of its ID
   function automatic int pick(bit reads);
     int count = reads ? read_jobs.size() : b_jobs.size();
+    if (!reads && cycle_count < b_hold_until) return -1;
     for (int i = 0; i < count; i++) begin
       bit older = 1'b0;
       bit [7:0] id = reads ? read_jobs[i].id : b_jobs[i].id;
@@ -230,6 +241,7 @@ module au_tb_mem_slave
       // Retire the response that was taken
       if (bus.bvalid && bus.bready) begin
         b_busy = 1'b0;
+        b_count++;
         au_dm_mem_release(b_jobs[0].ticket, longint'(cycle_count));
         void'(b_jobs.pop_front());
         void'(b_due.pop_front());
