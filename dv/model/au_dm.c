@@ -820,7 +820,7 @@ static void cpu_start(struct dm_txn *t) {
       if (dl->cpu != CPU_I) {
         t->phase = PH_DONE;
       } else {
-        m2s_send(t, 0, 1, 3);
+        m2s_send(t, 0, 1, t->snp);
       }
       break;
 
@@ -1091,7 +1091,14 @@ void au_dm_cpu_read(long long line, int snp) {
   cpu_enqueue(t);
 }
 
-void au_dm_cpu_inv(long long line) { cpu_enqueue(txn_new(DM_CPU_INV, (uint64_t)line)); }
+/* MemInv of a window line with snoop type snp (0 none, 1 data, 2 cur, 3 inv) */
+void au_dm_cpu_inv_snp(long long line, int snp) {
+  struct dm_txn *t = txn_new(DM_CPU_INV, (uint64_t)line);
+  t->snp = snp;
+  cpu_enqueue(t);
+}
+
+void au_dm_cpu_inv(long long line) { au_dm_cpu_inv_snp(line, 3); }
 
 /* Non-caching write of random bytes under mask (MemWr for a full mask, else MemWrPtl) */
 void au_dm_cpu_write(long long line, long long mask) {

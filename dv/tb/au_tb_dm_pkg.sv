@@ -105,6 +105,10 @@ package au_tb_dm_pkg;
     input int snp
   );
   import "DPI-C" function void au_dm_cpu_inv(input longint line_addr);
+  import "DPI-C" function void au_dm_cpu_inv_snp(
+    input longint line_addr,
+    input int snp
+  );
   import "DPI-C" function void au_dm_cpu_write(
     input longint line_addr,
     input longint mask
