@@ -807,5 +807,6 @@ module au_tb_top
   `include "au_tb_cov_tests.svh"
 `endif
   `include "au_tb_corner_tests.svh"
+  `include "au_tb_dm_corner_tests.svh"
 
 endmodule

@@ -786,6 +786,10 @@
           corner_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && dm_corner_test_exists(test_name)) begin
+          dm_corner_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");
