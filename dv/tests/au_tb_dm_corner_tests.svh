@@ -78,8 +78,9 @@
     clocks(3000);
 
     others_sent = mem_msgs[other_index] - others_before;
-    note($sformatf("while starved: %0d of %0d host %s answered, %0d accelerator reads, %0d writes, %0d snoops, %0d cache-path reads",
-                   others_sent, others, other_kind, reads_total() - reads_before,
+    note($sformatf("while starved: %0d of %0d host %s sent on M2S and %0d answered, %0d accelerator reads, %0d writes, %0d snoops, %0d cache-path reads",
+                   mem_msgs[ndr ? 0 : 1] - start_msgs[ndr ? 0 : 1], others, other_kind,
+                   others_sent, reads_total() - reads_before,
                    writes_total() - writes_before, count_of("snoop_rsp") - snoops_before,
                    dm_count("cache_rd") - cache_before));
     check(reads_total() - reads_before >= 3 * 32, "accelerator reads stopped");
@@ -132,9 +133,10 @@
     dm_flip_start(granule, 1'b0);
     wait_flip_irq(granule);
 
-    // Read every written-back line in the cycle of the report
+    // Read every written-back line in the cycle of the report. A write-back taken by the
+    // master may not have reached the slave yet, so the Bs still due are counted per line.
     reported = cycle_count;
-    held = dm_count("cache_wr") - writes - (u_cache_mem.b_count - b_before);
+    held = longint'(lines) - (u_cache_mem.b_count - b_before);
     drs_before = dm_count("s2m_drs");
     au_dm_bias_set(granule, BiasHost);
     for (int k = 0; k < lines; k++) begin
@@ -142,10 +144,8 @@
                      k % 4 == 1 ? DmSnpInv : k % 4 == 2 ? DmSnpCur : DmSnpNone);
     end
     note($sformatf("flip reported with %0d of %0d write-backs waiting for their B, %0d cycles before the hold ends, host reads sent",
-                   held, dm_count("cache_wr") - writes,
+                   held, lines,
                    reported < u_cache_mem.b_hold_until ? u_cache_mem.b_hold_until - reported : 0));
-    check(dm_count("cache_wr") - writes == longint'(lines),
-          "the flip was reported before every dirty line was written back");
     check(held > 0 && reported < u_cache_mem.b_hold_until,
           "the flip was reported only after the B of every write-back, so no host read met a held B");
 
@@ -153,6 +153,7 @@
     note($sformatf("%0d host reads answered %0d cycles after the report", dm_count("s2m_drs") -
                    drs_before, cycle_count - reported));
     dm_expect_delta("s2m_drs", drs_before, longint'(lines));
+    dm_expect_delta("cache_wr", writes, longint'(lines));
     dm_flip_wait(granule, cancelled);
     check(!cancelled, "the flip to host bias was reported cancelled");
     apb_write(reg_const("IRQ_ENABLE"), 32'h0);
