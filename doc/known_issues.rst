@@ -45,6 +45,36 @@ in ``make test`` and is counted apart.
        counter counts requests as they are sent rather than as the host
        takes them has not been examined, so it is not known whether the
        test or the design is at fault.
+   * - ``dm_starve_s2m_ndr_trackers``
+     - small, large
+     - With S2M NDR starved, host writes that wait for NDR credits take
+       every home tracker, and no host read is answered until the credits
+       return. On the small build (seed 1) the block took 58 of 64 writes
+       and sent its 16 NDR, then took 16 of the 32 reads that followed into
+       its M2S request buffer and answered none of them in 3,000 cycles. The device-memory home document (Issue
+       stages and responses) says that a starved S2M channel stops only the
+       requests that need it. Every access completed after the release.
+   * - ``dm_starve_s2m_drs_trackers``
+     - small, large
+     - The same with S2M DRS starved. Host reads that wait for DRS credits
+       take every home tracker, and no host write is answered until the
+       credits return (small build, seed 1: 66 of 72 reads taken, then 8 of
+       16 writes taken and none answered in 3,000 cycles).
+   * - ``dm_flip_trailing_writeback``
+     - small, large
+     - A flip to host bias is reported only after the B of every write-back
+       of the granule. The interface specification (Bias flips) says that
+       the report does not wait for those B responses. On the small build
+       (seed 1) the cache-path memory held every B for 6,000 cycles and the
+       flip was reported 14 cycles after the hold ended. A device
+       write-back keeps its eviction entry until its B (eviction buffer
+       document, Device-memory writes), and the flip waits until no
+       eviction entry holds a line of the granule, so the report cannot
+       come earlier. Step 3 of the flip steps in the same section also
+       waits until no eviction holds a line of the granule, so the
+       specification disagrees with itself, and either it or the flip
+       engine has to change. The host reads issued at the report returned
+       the written-back data.
 
 Targets missed or not measured
 ------------------------------
@@ -189,24 +219,16 @@ Weaknesses
        marks its whole range as in conflict until its end is reported. The
        test is not in the grid list, because its warm-up is sized for the
        two builds.
-   * - Credit starvation of S2M
-     - The S2M tests stay within 32 writes and 32 reads, so whether writes
-       that wait for NDR credits can take every home tracker and stop host
-       reads is not tested.
    * - Flip report and trailing write-backs
-     - ``corner_flip_host_read`` reads every written-back line right after
-       the flip to host bias is reported, but in every run so far each
-       write-back already had its B at the report, so a host read that
-       races a trailing write-back in the memory port's write table has not
-       been exercised.
+     - A host read that meets a trailing write-back in the memory ports'
+       write table after a flip report is not reached at the top level,
+       because the report comes after every B (see
+       ``dm_flip_trailing_writeback``). Only the memory port bench checks
+       that the table holds a read of a line until the B of its write.
    * - Walk probe
      - ``walk_busy_set`` reads the walker's step signals through a
        hierarchical probe that only observes. The walker's own bench does
        not exercise the hold of a busy set.
-   * - MemInv without a snoop to device memory
-     - The testbench's CPU model sends MemInv with SnpInv only, so the lines
-       of the device-memory home that answer a MemInv without a snoop to a
-       device-bias granule run in no top-level test.
    * - Error injection at the top level
      - Data and tag errors are made only through the testbench backdoor into
        the RAM models, which relies on the data array's row layout and on

@@ -774,6 +774,24 @@ the bias is read back through ``BIAS_QUERY``. Counts of the model (``cache_rd``,
 ``cache_wr``, ``m2s_rwd``, ``recall``, ``dev_req``) and of the host model
 (D2H opcodes) show which path a request took.
 
+The CPU sends MemInv with any snoop type (``au_dm_cpu_inv_snp``), and with
+SnpInv in its random traffic. Each memory slave (``au_tb_mem_slave``)
+answers after a random latency and applies random backpressure. Its knobs
+are variables of the instance (``u_cache_mem``, ``u_host_mem``) and also
+plusargs with the prefix ``mem_cache_`` or ``mem_host_``.
+
+=============== ======= =========================================================
+Knob            Default Meaning
+=============== ======= =========================================================
+``min_latency`` 4       Shortest time from an AR, or from the last W beat of a
+                        write, to the first R beat or the B
+``max_latency`` 60      Longest such time
+``ready_pct``   70      Percent of cycles with AWREADY, WREADY and ARREADY high
+``max_reads``   16      Reads held at a time
+``b_hold``      0       No B is sent before this cycle. ``hold_b(N)`` holds every
+                        B for the next N cycles, also of writes taken meanwhile
+=============== ======= =========================================================
+
 ================================ ===================================================================
 Test                             What it checks
 ================================ ===================================================================
@@ -898,6 +916,75 @@ All of them passed on seed 1 of the large and the small build
 ``dm_flip_writes_in_flight`` also on seeds 2 and 3 of the large build. The
 large runs were made before the tag pipeline stopped reading the bias of
 lines outside the window and were not repeated.
+
+Device-memory corner tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/au_tb_dm_corner_tests.svh`` cover device-memory
+cases that the tests above leave out. Their sizes come from ``Cfg`` and from
+the credits the M2S channel model grants, so they follow the build.
+
+================================== =================================================================
+Test                               What it checks
+================================== =================================================================
+``dm_starve_s2m_ndr_trackers``     The host returns no S2M NDR credit and sends writes to a
+                                   host-bias and a device-bias granule, eight more than the NDR
+                                   credits, the home trackers and the M2S request-with-data buffer
+                                   hold together (64 on the small build). Once the block takes no
+                                   more writes, ``2 x M2sReqCredits`` reads arrive. While
+                                   the channel stays starved for 3,000 cycles every read must be
+                                   answered, the accelerator reads, writes and device-bias fills
+                                   and 16 snoops must go on, and no more NDR than credits may be
+                                   sent. After the release every write is answered once
+``dm_starve_s2m_drs_trackers``     The same with S2M DRS starved, eight more reads than the DRS
+                                   credits, the trackers and the M2S request buffer hold (72 on the
+                                   small build), and then ``2 x M2sRwdCredits`` writes that must be
+                                   answered
+``dm_flip_trailing_writeback``     Dirty lines of a device-bias granule (half the eviction entries,
+                                   at most 16), then a software flip to host bias while the
+                                   cache-path memory holds every B for 6,000 cycles
+                                   (``+b_hold_cycles``). The flip must be reported while a
+                                   write-back still waits for its B, and in the cycle of the report
+                                   the CPU reads every written-back line with each snoop type. Each
+                                   read must return the written-back data, no host-path read may
+                                   be issued before the B of its line, and every dirty line must
+                                   have been written once
+``dm_meminv_snoop_types``          MemInv with no snoop and with SnpCur to dirty, clean and uncached
+                                   lines of a device-bias granule: NDR Cmp, no memory access, the
+                                   granule stays in device bias and the lines stay cached with
+                                   their data. MemInv with SnpData and with SnpInv to a dirty line
+                                   of two device-bias granules: each granule is written back and
+                                   flips to host bias, then NDR Cmp. MemInv with every snoop type to
+                                   written and untouched lines of a host-bias granule: NDR Cmp, no
+                                   memory access and no D2H request, and later CPU reads return the
+                                   written data
+================================== =================================================================
+
+.. list-table:: Results on seed 1
+   :header-rows: 1
+
+   * - Test
+     - Small
+     - Large
+   * - ``dm_starve_s2m_ndr_trackers``
+     - Failed. The block took 58 of the 64 writes and sent its 16 NDR,
+       then took 16 of the 32 reads and answered none in the 3,000 cycles.
+       Everything completed after the release
+     - Not run yet
+   * - ``dm_starve_s2m_drs_trackers``
+     - Failed. The block took 66 of the 72 reads and sent its 16 DRS,
+       then took 8 of the 16 writes and answered none in the 3,000 cycles.
+       Everything completed after the release
+     - Not run yet
+   * - ``dm_flip_trailing_writeback``
+     - Failed. The flip was reported 14 cycles after the hold ended, with
+       no write-back waiting for its B. The four reads returned the
+       written-back data
+     - Not run yet
+   * - ``dm_meminv_snoop_types``
+     - Passed. The 16 MemInv without a caching snoop were answered within
+       26 cycles
+     - Not run yet
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1448,8 +1535,10 @@ which makes 102 of 107 with the earlier runs. The RTL's own cover points ``granu
 
 The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
 without a snoop to a device-bias granule. The CPU model of the testbench
-sends MemInv with SnpInv only, so no test reaches them. Most of the
-branches not hit are in the register block, whose own bench was not merged.
+then sent MemInv with SnpInv only. ``dm_meminv_snoop_types`` now sends
+MemInv with every snoop type, and its coverage has not been merged yet. Most
+of the branches not hit are in the register block, whose own bench was not
+merged.
 
 Cost of coverage
 ~~~~~~~~~~~~~~~~

@@ -118,10 +118,16 @@ Stimulus: a streaming partial write completes (RdOwn, merge, B) just before soft
 Expected: the interface specification, section Cache maintenance, says a write whose B was sent before the command was taken is covered and its line written back, and that the command ends when every write-back it started has left the eviction buffer. It does not say whether a write-back started by the write itself, not by the command, must have left too.
 Seen: `maint_random_peer` does not check such a line at the end of the command while its write-back is at the host, and would report it as stale if the block had not sent the DirtyEvict yet. This has not been seen.
 
-Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged), section Host guarantees (guarantee 8 applies to lines the block evicts, not to recalled lines, whose later M2S requests are ordinary device-bias accesses), section Bias flips (a flip to host bias is reported once every write-back has been accepted by the memory masters, without waiting for the B responses, and the write table keeps a later host read of the line behind its write). The testbench host applies guarantee 8 to RdOwn only and lets M2S requests to recalled lines go at once; `corner_recall_m2s` sends them in the first cycles after the flip is reported, and `corner_flip_host_read` reads every written-back line right after a flip to host bias is reported. On the small build (seed 1, B latencies from 4 to 300 cycles) every flip was reported only after all 16 write-backs had their B, so the read behind a trailing write-back has not been exercised, and the large build has not run the test.
+Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged), section Host guarantees (guarantee 8 applies to lines the block evicts, not to recalled lines, whose later M2S requests are ordinary device-bias accesses), section Bias flips (a flip to host bias is reported once every write-back has been accepted by the memory masters, without waiting for the B responses, and the write table keeps a later host read of the line behind its write). The testbench host applies guarantee 8 to RdOwn only and lets M2S requests to recalled lines go at once; `corner_recall_m2s` sends them in the first cycles after the flip is reported, and `corner_flip_host_read` reads every written-back line right after a flip to host bias is reported. On the small build (seed 1, B latencies from 4 to 300 cycles) every flip was reported only after all 16 write-backs had their B, so the read behind a trailing write-back has not been exercised, and the large build has not run the test. `dm_flip_trailing_writeback` holds every B of the cache-path memory through the flip and finds that the report waits for all of them (see the known-issues list).
 
 ## Question: host message for a clean line dropped after an uncorrectable error
 
 Stimulus: a clean host-memory line in E or S has an uncorrectable word, and a read hit finds it (`corner_err_read_full_set`, `corner_err_fill_race`).
 Expected: the interface specification, section Errors, says the read gets SLVERR and the clean line is invalidated so that the next access fetches it again. It does not say whether the block tells the host with a CleanEvictNoData.
 Seen: no message is sent. The host model keeps counting the line as held by the device, and the drain's check that the host counts no line as held fails unless the line is requested again. `corner_err_fill_race` reads every dropped line again before the drain. Proposed reading: the invalidation is an eviction of the line and sends CleanEvictNoData, or the specification states that the host's directory may keep a stale entry, which only costs a snoop answered RspIHitI.
+
+## Question: host requests behind home trackers held for a starved S2M channel
+
+Stimulus: the host withholds S2M NDR credits and sends more writes than the NDR credits, the home trackers and the M2S request-with-data buffer hold together, then reads (`dm_starve_s2m_ndr_trackers`), or the same with DRS and reads first (`dm_starve_s2m_drs_trackers`).
+Expected: the device-memory home document, section Issue stages and responses, says a starved S2M channel stops only the requests that need it. The interface specification, section Credits, gives the backpressure rule for a starved channel only for accelerator operations (MSHRs and replay slots), and says nothing of the home trackers.
+Seen: the writes take every tracker and no read is answered until the credits return. The tests require the reads to go on, as the device-memory home document reads. If the specification instead lets the starved channel stop the other requests once every tracker is held, the tests would require that the other requests go on while trackers are left, that the block then holds back M2S credits without losing a request, and that everything completes after the release. Not answered yet.
