@@ -51,7 +51,8 @@ in ``make test`` and is counted apart.
        every home tracker, and no host read is answered until the credits
        return. On the small build (seed 1) the block took 58 of 64 writes
        and sent its 16 NDR, then took 16 of the 32 reads that followed into
-       its M2S request buffer and answered none of them in 3,000 cycles. The device-memory home document (Issue
+       its M2S request buffer and answered none of them in 3,000 cycles.
+       The large build gave the same counts. The device-memory home document (Issue
        stages and responses) says that a starved S2M channel stops only the
        requests that need it. Every access completed after the release.
    * - ``dm_starve_s2m_drs_trackers``
@@ -66,7 +67,8 @@ in ``make test`` and is counted apart.
        of the granule. The interface specification (Bias flips) says that
        the report does not wait for those B responses. On the small build
        (seed 1) the cache-path memory held every B for 6,000 cycles and the
-       flip was reported 14 cycles after the hold ended. A device
+       flip was reported 14 cycles after the hold ended (26 cycles on the
+       large build). A device
        write-back keeps its eviction entry until its B (eviction buffer
        document, Device-memory writes), and the flip waits until no
        eviction entry holds a line of the granule, so the report cannot

@@ -970,21 +970,32 @@ Test                               What it checks
      - Failed. The block took 58 of the 64 writes and sent its 16 NDR,
        then took 16 of the 32 reads and answered none in the 3,000 cycles.
        Everything completed after the release
-     - Not run yet
+     - Failed, with the same counts as the small build (58 of 64 writes,
+       16 of 32 reads taken, none answered)
    * - ``dm_starve_s2m_drs_trackers``
      - Failed. The block took 66 of the 72 reads and sent its 16 DRS,
        then took 8 of the 16 writes and answered none in the 3,000 cycles.
        Everything completed after the release
-     - Not run yet
+     - Failed, with the same counts as the small build (66 of 72 reads,
+       8 of 16 writes taken, none answered)
    * - ``dm_flip_trailing_writeback``
      - Failed. The flip was reported 14 cycles after the hold ended, with
        no write-back waiting for its B. The four reads returned the
        written-back data
-     - Not run yet
+     - Failed. The flip was reported 26 cycles after the hold ended, with
+       no write-back waiting for its B. The 16 reads returned the
+       written-back data
    * - ``dm_meminv_snoop_types``
      - Passed. The 16 MemInv without a caching snoop were answered within
        26 cycles
-     - Not run yet
+     - Passed. The 16 MemInv without a caching snoop were answered within
+       26 cycles
+
+The four tests gave the same outcome on seeds 2 and 3 of the small build
+(seed 3 with the version before the flip test counted the Bs still due per
+written-back line). Each takes under 20 seconds of wall time on either
+build. They are in the lists of both builds, the three failing ones marked
+as known failures.
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
