@@ -61,7 +61,7 @@
                    mem_msgs[ndr ? 1 : 0] - start_msgs[ndr ? 1 : 0], blocked, blocked_kind,
                    mem_msgs[starved_index] - start_msgs[starved_index], credits, channel));
 
-    // Requests of the other kind, and the accelerator side, while the channel stays starved
+    // Send requests of the other kind beside accelerator traffic and snoops
     note($sformatf("%0d host %s arrive while the %s wait", others, other_kind, blocked_kind));
     others_before = mem_msgs[other_index];
     reads_before = reads_total();
@@ -181,7 +181,7 @@
     dm_flip(inv_granule, 1'b1);
     set_backpressure(100, 100);
 
-    // Dirty, clean and uncached lines of the device-bias granules
+    // Make dirty, clean and uncached lines in the device-bias granules
     for (int k = 0; k < 8; k++) begin
       write_line(k % Ports, k, dm_line(quiet_granule, k), CacheWriteBack, k % 2 == 0);
     end
