@@ -709,11 +709,13 @@ The steps of a flip, as seen at the ports, are these:
 #. The bias is written and the granule is unblocked in the same cycle.
 
 A flip to host bias is reported (``FLIP_STATUS`` and ``FLIP_DONE``) once
-every write-back of the granule has been accepted by the memory masters. The
-report does not wait for the B responses of those writes. The memory
-masters' write table holds a later read or write of a written-back line
-until its B, so a host read (M2S) issued in the first cycle after the report
-returns the written-back data.
+every write-back of the granule has its B from the cache-path master. An
+eviction entry holds its line until that B, and step 3 waits for every entry
+of the granule, so the report comes after the last B. A host read (M2S)
+issued in the first cycle after the report therefore returns the
+written-back data. The memory masters' write table, which holds a later
+read or write of a line behind an earlier write until its B, is not needed
+for this order.
 
 A recall answered with its GO leaves the host with no copy of the line.
 After a flip to device bias the host's M2S requests to the granule are

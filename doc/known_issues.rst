@@ -61,22 +61,6 @@ in ``make test`` and is counted apart.
        take every home tracker, and no host write is answered until the
        credits return (small build, seed 1: 66 of 72 reads taken, then 8 of
        16 writes taken and none answered in 3,000 cycles).
-   * - ``dm_flip_trailing_writeback``
-     - small, large
-     - A flip to host bias is reported only after the B of every write-back
-       of the granule. The interface specification (Bias flips) says that
-       the report does not wait for those B responses. On the small build
-       (seed 1) the cache-path memory held every B for 6,000 cycles and the
-       flip was reported 14 cycles after the hold ended (26 cycles on the
-       large build). A device
-       write-back keeps its eviction entry until its B (eviction buffer
-       document, Device-memory writes), and the flip waits until no
-       eviction entry holds a line of the granule, so the report cannot
-       come earlier. Step 3 of the flip steps in the same section also
-       waits until no eviction holds a line of the granule, so the
-       specification disagrees with itself, and either it or the flip
-       engine has to change. The host reads issued at the report returned
-       the written-back data.
 
 Targets missed or not measured
 ------------------------------
@@ -222,11 +206,11 @@ Weaknesses
        test is not in the grid list, because its warm-up is sized for the
        two builds.
    * - Flip report and trailing write-backs
-     - A host read that meets a trailing write-back in the memory ports'
-       write table after a flip report is not reached at the top level,
-       because the report comes after every B (see
-       ``dm_flip_trailing_writeback``). Only the memory port bench checks
-       that the table holds a read of a line until the B of its write.
+     - The interface specification (Bias flips) has the report of a flip to
+       host bias wait for the B of every write-back, so a host read after
+       the report cannot meet a write-back in the memory ports' write
+       table at the top level. Only the memory port bench checks that the
+       table holds a read of a line until the B of its write.
    * - Walk probe
      - ``walk_busy_set`` reads the walker's step signals through a
        hierarchical probe that only observes. The walker's own bench does

@@ -943,9 +943,9 @@ Test                               What it checks
 ``dm_flip_trailing_writeback``     Dirty lines of a device-bias granule (half the eviction entries,
                                    at most 16), then a software flip to host bias while the
                                    cache-path memory holds every B for 6,000 cycles
-                                   (``+b_hold_cycles``). The flip must be reported while a
-                                   write-back still waits for its B, and in the cycle of the report
-                                   the CPU reads every written-back line with each snoop type. Each
+                                   (``+b_hold_cycles``). The flip must be reported only after the
+                                   B of every write-back, and in the cycle of the report the CPU
+                                   reads every written-back line with each snoop type. Each
                                    read must return the written-back data, no host-path read may
                                    be issued before the B of its line, and every dirty line must
                                    have been written once
@@ -979,12 +979,12 @@ Test                               What it checks
      - Failed, with the same counts as the small build (66 of 72 reads,
        8 of 16 writes taken, none answered)
    * - ``dm_flip_trailing_writeback``
-     - Failed. The flip was reported 14 cycles after the hold ended, with
-       no write-back waiting for its B. The four reads returned the
-       written-back data
-     - Failed. The flip was reported 26 cycles after the hold ended, with
-       no write-back waiting for its B. The 16 reads returned the
-       written-back data
+     - Passed. The hold ran to cycle 7,932, the flip was reported at
+       cycle 7,946 with no write-back waiting for its B, and the four
+       reads returned the written-back data 73 cycles after the report
+     - Not run since the specification was settled. Before, the flip was
+       reported 26 cycles after the hold ended, with no write-back waiting
+       for its B, and the 16 reads returned the written-back data
    * - ``dm_meminv_snoop_types``
      - Passed. The 16 MemInv without a caching snoop were answered within
        26 cycles

@@ -102,7 +102,7 @@
           $sformatf("answers to the host %s differ from their count", other_kind));
   endtask
 
-  // Host reads of a flipped granule's dirty lines while the B of its write-backs is held
+  // Hold the Bs of a flip's write-backs and read every line at the report
   task automatic test_dm_flip_trailing_writeback();
     int granule = 20;
     // Leave eviction entries free, since a write-back holds its entry until the B
@@ -146,8 +146,8 @@
     note($sformatf("flip reported with %0d of %0d write-backs waiting for their B, %0d cycles before the hold ends, host reads sent",
                    held, lines,
                    reported < u_cache_mem.b_hold_until ? u_cache_mem.b_hold_until - reported : 0));
-    check(held > 0 && reported < u_cache_mem.b_hold_until,
-          "the flip was reported only after the B of every write-back, so no host read met a held B");
+    check(held == 0 && reported >= u_cache_mem.b_hold_until,
+          "the flip was reported before the B of every write-back");
 
     dm_wait_host("host reads after the report");
     note($sformatf("%0d host reads answered %0d cycles after the report", dm_count("s2m_drs") -

@@ -120,6 +120,8 @@ Seen: `maint_random_peer` does not check such a line at the end of the command w
 
 Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged), section Host guarantees (guarantee 8 applies to lines the block evicts, not to recalled lines, whose later M2S requests are ordinary device-bias accesses), section Bias flips (a flip to host bias is reported once every write-back has been accepted by the memory masters, without waiting for the B responses, and the write table keeps a later host read of the line behind its write). The testbench host applies guarantee 8 to RdOwn only and lets M2S requests to recalled lines go at once; `corner_recall_m2s` sends them in the first cycles after the flip is reported, and `corner_flip_host_read` reads every written-back line right after a flip to host bias is reported. On the small build (seed 1, B latencies from 4 to 300 cycles) every flip was reported only after all 16 write-backs had their B, so the read behind a trailing write-back has not been exercised, and the large build has not run the test. `dm_flip_trailing_writeback` holds every B of the cache-path memory through the flip and finds that the report waits for all of them (see the known-issues list).
 
+Answered again in the interface specification, section Bias flips: `dm_flip_trailing_writeback` showed that the report waits for the B of every write-back, because an eviction entry holds its line until its B and step 3 of the flip waits for every entry of the granule. The section said both, and now says that the report comes after the last B. The test requires exactly that and reads every written-back line in the cycle of the report.
+
 ## Question: host message for a clean line dropped after an uncorrectable error
 
 Stimulus: a clean host-memory line in E or S has an uncorrectable word, and a read hit finds it (`corner_err_read_full_set`, `corner_err_fill_race`).
