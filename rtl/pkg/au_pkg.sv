@@ -23,7 +23,7 @@ package au_pkg;
   localparam int unsigned MaxSlots = 256;
   localparam int unsigned MaxBanks = 8;
   localparam int unsigned MaxReplay = 64;
-  localparam int unsigned MaxTrackers = 64;
+  localparam int unsigned MaxTrackers = 128;
   localparam int unsigned MaxGranules = 65536;
 
   localparam int unsigned PortIdWidth = $clog2(MaxPorts);
