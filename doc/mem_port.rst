@@ -77,12 +77,13 @@ them in any order and interleave read beats. A line read in two beats keeps
 its first beat in a small RAM (``au_ram_1r1w``, one entry per read slot) until
 the last beat.
 
-============================= ========================= =======================
-Limit                         Cache path                Host path
-============================= ========================= =======================
-Reads outstanding             64 (``CacheReadSlots``)   32 (``HostReadSlots``)
-Writes outstanding            ``Cfg.MemWriteSlots`` shared by both masters
-============================= ========================= =======================
+=================== ===================== ====== ======
+Limit               Parameter             Large  Small
+=================== ===================== ====== ======
+Cache-path reads    ``MemCacheReadSlots`` 64     64
+Host-path reads     ``MemHostReadSlots``  64     32
+Writes, both paths  ``MemWriteSlots``     64     16
+=================== ===================== ====== ======
 
 A read takes a read slot and an entry of a two-deep AR queue. A write takes
 a write table slot and an entry in each of the two-deep AW and W queues. The

@@ -28,7 +28,9 @@ package au_tb_cfg_pkg;
       HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 1024,
-      MemWriteSlots: 8
+      MemWriteSlots: 8,
+      MemCacheReadSlots: 64,
+      MemHostReadSlots: 32
   };
 `else
   localparam au_pkg::au_cfg_t TbCfg = au_pkg::AuCfgDefault;

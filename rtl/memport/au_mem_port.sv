@@ -9,8 +9,8 @@ module au_mem_port
     parameter au_cfg_t Cfg = AuCfgDefault,
     parameter int unsigned CacheClients = MemCacheClients,
     parameter int unsigned HostClients = MemHostClients,
-    parameter int unsigned CacheReadSlots = 64,
-    parameter int unsigned HostReadSlots = 32,
+    parameter int unsigned CacheReadSlots = Cfg.MemCacheReadSlots,
+    parameter int unsigned HostReadSlots = Cfg.MemHostReadSlots,
     localparam int unsigned MemData = Cfg.MemDataWidth,
     localparam int unsigned MemStrb = Cfg.MemDataWidth / 8
 ) (

@@ -61,6 +61,8 @@ package au_pkg;
     int unsigned TxMaxCredits;
     int unsigned BiasGranules;
     int unsigned MemWriteSlots;
+    int unsigned MemCacheReadSlots;
+    int unsigned MemHostReadSlots;
   } au_cfg_t;
 
   localparam au_cfg_t AuCfgLarge = '{
@@ -87,7 +89,9 @@ package au_pkg;
       HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 65536,
-      MemWriteSlots: 32
+      MemWriteSlots: 32,
+      MemCacheReadSlots: 64,
+      MemHostReadSlots: 32
   };
 
   localparam au_cfg_t AuCfgSmall = '{
@@ -114,7 +118,9 @@ package au_pkg;
       HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 16384,
-      MemWriteSlots: 16
+      MemWriteSlots: 16,
+      MemCacheReadSlots: 64,
+      MemHostReadSlots: 32
   };
 
   // Layout build: every unit at the smallest sizes the parameters allow
@@ -142,7 +148,9 @@ package au_pkg;
       HomeTrackers: 4,
       TxMaxCredits: 64,
       BiasGranules: 256,
-      MemWriteSlots: 4
+      MemWriteSlots: 4,
+      MemCacheReadSlots: 64,
+      MemHostReadSlots: 32
   };
 
 `ifdef AU_BUILD_PNR

@@ -26,8 +26,8 @@ module tb_au_mem_port;
   localparam int unsigned CacheReadSlots = `AU_TB_READ_SLOTS;
   localparam int unsigned HostReadSlots = `AU_TB_READ_SLOTS;
 `else
-  localparam int unsigned CacheReadSlots = 64;
-  localparam int unsigned HostReadSlots = 32;
+  localparam int unsigned CacheReadSlots = Cfg.MemCacheReadSlots;
+  localparam int unsigned HostReadSlots = Cfg.MemHostReadSlots;
 `endif
   localparam int unsigned WriteSlots = Cfg.MemWriteSlots;
   localparam int unsigned PoolLines = 40;

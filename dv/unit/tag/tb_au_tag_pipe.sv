@@ -29,7 +29,9 @@ module tb_au_tag_pipe;
       HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 1024,
-      MemWriteSlots: 8
+      MemWriteSlots: 8,
+      MemCacheReadSlots: 64,
+      MemHostReadSlots: 32
   };
 `else
   localparam au_cfg_t Cfg = AuCfgDefault;
