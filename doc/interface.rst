@@ -811,9 +811,11 @@ Every transfer is one INCR burst of one whole line, 64-byte aligned, at the
 full data width (one beat at 512 bits, two at 256 bits). WSTRB carries the
 byte mask of a partial write. The IDs of outstanding transfers of one master
 are all different, so the memory may answer them in any order and
-interleave read beats. The cache-path master keeps up to 64 reads
-outstanding, the host-path master up to 32, and the two together up to
-``MemWriteSlots`` writes (32 on the large build, 16 on the small one).
+interleave read beats. The cache-path master keeps up to
+``MemCacheReadSlots`` reads outstanding (64 on both builds), the host-path
+master up to ``MemHostReadSlots`` (64 on the large build, 32 on the small
+one), and the two together up to ``MemWriteSlots`` writes (64 on the large
+build, 16 on the small one).
 
 An accelerator access to a device-bias line that misses reaches memory on
 the cache-path master as one line read (a fill, or for a streaming or direct

@@ -86,12 +86,12 @@ package au_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
-      HomeTrackers: 32,
+      HomeTrackers: 64,
       TxMaxCredits: 64,
       BiasGranules: 65536,
-      MemWriteSlots: 32,
+      MemWriteSlots: 64,
       MemCacheReadSlots: 64,
-      MemHostReadSlots: 32
+      MemHostReadSlots: 64
   };
 
   localparam au_cfg_t AuCfgSmall = '{
