@@ -718,7 +718,7 @@
   task automatic test_perf_m2s_rate();
     int host_granule = 16;
     int device_granule = 17;
-    int depth = 64;
+    int depth = 128;
     int warmup = 500;
     int window = 4000;
     dm_window();
