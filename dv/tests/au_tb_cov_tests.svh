@@ -158,7 +158,7 @@
   // M2S request credit left, while host writes still go out
   task automatic test_cov_m2s_credits_out();
     int granule = 10;
-    int reads = 64;
+    int reads = int'(Cfg.HomeTrackers + Cfg.M2sReqCredits) + 16;
     int writes = 8;
     longint unsigned window = 4000;
     dm_window();
@@ -172,7 +172,7 @@
                    reads, writes));
     for (int k = 0; k < reads; k++) au_dm_cpu_read(longint'(dm_line(granule, k)), DmSnpCur);
     clocks(1000);
-    for (int k = 0; k < writes; k++) au_dm_cpu_write(longint'(dm_line(granule, 100 + k)), -1);
+    for (int k = 0; k < writes; k++) au_dm_cpu_write(longint'(dm_line(granule, reads + k)), -1);
     clocks(int'(window));
     u_m2s.set_starve("s2m_drs", 0, 0);
     dm_wait_host("host accesses after the window");
