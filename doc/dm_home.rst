@@ -38,11 +38,14 @@ window goes straight to the issue stages.
 Trackers
 --------
 
-The number of trackers is ``HomeTrackers`` of the build configuration, 32
-on both builds. It can be at most 32, because the tag pipeline marks the
+The number of trackers is ``HomeTrackers`` of the build configuration, 64
+on the large build and 32 on the small one. The tag pipeline marks the
 home's own reads in the snoop slot with the top bit of the tracker number
-(``SlotHomeBit``), and the home checks this at elaboration. Every tracker holds the request's kind, snoop type, tag, line address,
-granule, mask, poison and state.
+(``SlotHomeBit``), so a home tracker number must stay below that bit. With
+the 7-bit ``tracker_id_t`` (``MaxTrackers`` 128) the home can have up to 64
+trackers, and it checks its count at elaboration. Every tracker holds the
+request's kind, snoop type, tag, line address, granule, mask, poison and
+state.
 
 ================ ============================================================
 State            Waits for
@@ -158,17 +161,20 @@ up with the host link's one line per cycle. The sustained rate is set by how
 long each access holds the resources below. A resource with N entries, each
 held for T cycles, carries at most N / T lines per cycle (Little's law).
 
-======================= ============ ============ =================================================
-Resource                Large        Small        Held from, to
-======================= ============ ============ =================================================
-Home trackers           32           32           Intake to the memory answer (or to the S2M
-                                                  queue for an answer without memory)
-Host-path read slots    32           32           The master taking the read to its last R beat
-Write table slots       32           16           The master taking the write to its B, shared
-                                                  with the cache-path master
-Host-path data width    512 bits     256 bits     One beat per line on the large build, two on
-                                                  the small one
-======================= ============ ============ =================================================
+======================= ===================== ======== ======== ==========================================
+Resource                Parameter             Large    Small    Held from, to
+======================= ===================== ======== ======== ==========================================
+Home trackers           ``HomeTrackers``      64       32       Intake to the memory answer (or to the
+                                                                S2M queue for an answer without memory)
+M2S request buffer      ``M2sReqCredits``     16       16       Arrival to the move into a tracker
+M2S write buffer        ``M2sRwdCredits``     8        8        Arrival to the move into a tracker
+Host-path read slots    ``MemHostReadSlots``  64       32       The master taking the read to its last
+                                                                R beat
+Write table slots       ``MemWriteSlots``     64       16       The master taking the write to its B,
+                                                                shared with the cache-path master
+Host-path data width    ``MemDataWidth``      512      256      One beat per line on the large build,
+                                                                two on the small one
+======================= ===================== ======== ======== ==========================================
 
 The cycles a host-bias MemRd spends in the home, counted from the RTL with
 the M2S message at the block in cycle 0 and memory that takes the request
@@ -189,38 +195,69 @@ Cycle      Step
 A tracker is therefore held for about 11 + L cycles. A device-bias access
 adds its host operation through the tag pipeline (pick, output register,
 four pipeline stages and the line), about 7 cycles. A write holds its
-tracker until its B. With L from 4 to 60 cycles (mean 32), a host-bias read
-holds a tracker for about 43 cycles, so 32 trackers carry at most about
-0.74 lines per cycle. This is the limit of the large build. One line per
-cycle needs about 64 trackers, which in turn needs a tracker number wider
-than ``TrackerIdWidth`` so that the home bit lies above it. The small
-build's host-path master carries at most 0.5 lines per cycle, which its 32
-trackers reach.
+tracker until its B. A read slot of the host-path master is held for about
+L + 3 cycles, and a write table slot about as long.
 
-M2S credits do not limit the rate. A credit returns about four cycles after
-its message arrives, and the buffer of each channel (16 and 8 messages)
-only fills when every tracker is busy. The fixed cycles of the home (about
-12 for a host-bias read) are short against the memory latency, so no stage
-of the home is the limit.
+The large build is sized from the memory latency of the testbench memory,
+L from 4 to 60 cycles with a mean of 32. At one line per cycle a host access
+then spends 53 to 60 cycles in the block (table below), so 64 trackers are
+enough with a margin of about 10%. By the same count they become the limit
+once the mean memory latency passes about 40 cycles, and a larger count
+then needs a wider tracker number again. The 64 read slots and 64 write table slots carry
+one line per cycle up to a mean latency of about 60 cycles. The write table
+is shared with the cache-path master, so device-bias write-backs that run
+at the same time take slots from host writes.
 
-Past the trackers, the next limit on the large build is the host-path
-master. Its 32 read slots are held for about L + 3 cycles, which bounds
-reads at about 0.9 lines per cycle with the mean latency above. The 32
-write table slots, shared with the cache path, bound writes likewise. On
-the small build the 16 write table slots bound writes at about 0.45 lines
-per cycle, below the master's 0.5.
+The M2S credits do not limit the rate. While a tracker is free, a credit
+returns about four cycles after its message arrives, so 16 and 8 credits
+carry more than one message per cycle. A buffer fills only when every
+tracker is busy.
 
-``perf_m2s_rate`` measures the rate against the testbench's memory slave,
-which by default keeps at most 16 reads and takes AR, AW and W in 70% of
-cycles. That bounds reads at about 16 / (L + 2), about 0.47 lines per
-cycle, and writes at 0.7 W beats per cycle, which is 0.35 lines per cycle
-on the small build. The small build's figures (0.418 for reads and 0.342
-for writes) are set by these two limits of the slave, not by the home. The
-rest of the 111 cycles measured from M2S to S2M is queueing: about 14 reads
-wait in the M2S buffer for a tracker, and the trackers wait for a read slot
-of the slave. The plusargs ``+mem_host_ready_pct=100`` and
-``+mem_host_max_reads=64`` open the host-path slave, so that the test
-measures the block.
+The small build keeps 32 trackers, 32 read slots and 16 write table slots.
+Its 256-bit host-path master needs two beats per line, which bounds it at
+0.5 lines per cycle. Its 32 trackers and 32 read slots reach that bound,
+and its 16 write table slots bound writes at about 0.41 lines per cycle.
+
+``perf_m2s_rate`` (``make measure``) measures the rate against the
+testbench's memory slave, which by default keeps at most 16 reads and takes
+AR, AW and W in 70% of cycles. That bounds reads at about 16 / (L + 2),
+about 0.47 lines per cycle, and writes at 0.7 lines per cycle on the large
+build and 0.35 on the small one (two W beats per line). The large build's
+writes reach 0.60 of that 0.7, and the shortfall has not been analysed. The
+plusargs ``+mem_host_ready_pct=100`` and ``+mem_host_max_reads=64`` open the
+host-path slave, so that the test measures the block. The figures below are
+from seed 1.
+
+====== ============ ====================== ======== ============ =========================================
+Build  Memory slave Stream                 Lines    M2S to S2M   Bound
+                                           per      (cycles)
+                                           cycle
+====== ============ ====================== ======== ============ =========================================
+Large  Default      MemRd, host bias       0.459    171          The slave's 16 reads
+Large  Default      MemWr, host bias       0.602    116          The slave's 70% ready on AW and W
+Large  Default      MemRd, device bias     0.447    174          The slave's 16 reads
+Large  Default      MemWr, device bias     0.593    117          The slave's 70% ready on AW and W
+Large  Opened       MemRd, host bias       0.999    54           The link, one M2S message per cycle
+Large  Opened       MemWr, host bias       0.999    53           The link, one M2S message per cycle
+Large  Opened       MemRd, device bias     0.999    60           The link, one M2S message per cycle
+Large  Opened       MemWr, device bias     0.998    58           The link, one M2S message per cycle
+Small  Default      MemRd, host bias       0.418    111          The slave's 16 reads
+Small  Default      MemWr, host bias       0.342    113          The slave's 70% ready on W, two beats
+                                                                 per line
+Small  Default      MemRd, device bias     0.417    111          The slave's 16 reads
+Small  Default      MemWr, device bias     0.335    115          The slave's 70% ready on W, two beats
+                                                                 per line
+Small  Opened       MemRd, host bias       0.500    93           The 256-bit host-path master, R busy
+                                                                 in every cycle
+Small  Opened       MemWr, host bias       0.408    95           The 16 write table slots
+Small  Opened       MemRd, device bias     0.499    92           The 256-bit host-path master
+Small  Opened       MemWr, device bias     0.418    91           The 16 write table slots
+====== ============ ====================== ======== ============ =========================================
+
+With the slave opened, the large build returned 1.000 M2S credits per cycle
+in every stream, so the link delivered a message in every cycle and the
+block took each at once. With the default slave the trackers fill up and
+the rest of the time from M2S to S2M is queueing in the block.
 
 Verification
 ------------
