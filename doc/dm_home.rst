@@ -225,8 +225,8 @@ about 0.47 lines per cycle, and writes at 0.7 lines per cycle on the large
 build and 0.35 on the small one (two W beats per line). The large build's
 writes reach 0.60 of that 0.7, and the shortfall has not been analysed. The
 plusargs ``+mem_host_ready_pct=100`` and ``+mem_host_max_reads=64`` open the
-host-path slave, so that the test measures the block. The figures below are
-from seed 1.
+host-path slave, so that the test measures the block. You pass them to
+``make measure`` in ``PLUSARGS``. The figures below are from seed 1.
 
 ====== ============ ====================== ======== ============ =========================================
 Build  Memory slave Stream                 Lines    M2S to S2M   Bound

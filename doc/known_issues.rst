@@ -109,17 +109,18 @@ Targets missed or not measured
        counts them apart and fails on any other miss. The CI run hit 103 of
        the 107 points.
    * - M2S rate of the large build
-     - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.445 lines
-       per cycle for reads and 0.595 and 0.566 for writes of host-bias and
+     - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
+       per cycle for reads and 0.602 and 0.593 for writes of host-bias and
        device-bias lines, against the link's one line per cycle. The
        testbench memory slave's 16 open reads and 70% ready set these
-       figures. Past them, the 32 home trackers bound the rate at about
-       0.74 lines per cycle (see Throughput in the device-memory home
-       document). More trackers need a wider tracker number, because a home
-       tracker number must stay below the home bit of the snoop slot. With
-       64 trackers (not shipped) and the memory slave opened up, the rate
-       reached 0.85, and the host-path master's 32 read and write slots
-       came next.
+       figures. With the slave opened (``make measure`` with
+       ``PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"``) the
+       same test reaches 0.999 and 0.999 for
+       reads and 0.999 and 0.998 for writes, set by the link's one M2S
+       message per cycle. The 64 home trackers are sized for the testbench
+       memory's mean latency of 32 cycles and would bound the rate below one
+       line per cycle past a mean latency of about 40 cycles (see Throughput
+       in the device-memory home document).
    * - CI time
      - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,673 s on
        eight cores, inside the half hour for the whole run. The ten minutes

@@ -1047,7 +1047,7 @@ M2S rate
 ``perf_m2s_rate`` measures the sustained rate of host accesses to clean
 lines of the window, for which the requirements give no target (the host
 link is sized for one 64-byte line per cycle each way). The device-memory
-model keeps 64 accesses open, and after a warm-up of 500 cycles the test
+model keeps 128 accesses open, and after a warm-up of 500 cycles the test
 counts the S2M responses over 4,000 cycles for four streams in turn: MemRd
 with SnpCur and full-line MemWr, each to a host-bias granule and to a
 device-bias granule whose lines are not cached. Both memory slaves answer
@@ -1055,29 +1055,9 @@ after 4 to 60 cycles (their default). Besides the ``MEASURED`` line the test
 prints the M2S credits the block returned per cycle, the requests open at
 the block on average (sent on M2S and not yet answered on S2M), the mean
 time from M2S request to S2M response that follows from the two, and the
-data beats per cycle on the host-path master.
-
-=========== ======================= ================ ============= ============== ====================
-Build       Stream                  Lines per cycle  Open requests M2S to S2M     Host-path beats per
-                                                                   (cycles)       cycle (per line)
-=========== ======================= ================ ============= ============== ====================
-Small       MemRd, host bias        0.418            46            111            0.835 R (2)
-Small       MemWr, host bias        0.342            38            113            0.684 W (2)
-Small       MemRd, device bias      0.416            46            111            0.832 R (2)
-Small       MemWr, device bias      0.336            38            115            0.673 W (2)
-=========== ======================= ================ ============= ============== ====================
-
-The figures come from ``perf_m2s_rate`` on seed 1 of the small build.
-``make measure`` runs the test on both builds, but the large build has not
-been measured yet (a run of it was stopped while the large build was still
-compiling). Seen from the ports, the block returns credits no faster than it
-answers, and it holds about 46 reads (38 writes) at a time, so the rate is
-that number divided by the mean time through the block. That time is about
-three times the memory's mean latency of 32 cycles, so requests queue in
-the block. On the small build the 256-bit host-path master needs two beats
-per line, which bounds the rate at 0.5 lines per cycle, and the reads keep
-its R channel busy in 83% of cycles. The device-bias streams, which look
-up the cache first, are no slower than the host-bias ones.
+data beats per cycle on the host-path master. The figures of both builds,
+with the memory slave as it is and opened, and the part that bounds each of
+them are given in Throughput in the device-memory home document.
 
 The measurements print a line that begins with ``MEASURED``. The
 throughput is counted over 6,000 cycles after a warm-up of as many cycles as
