@@ -120,7 +120,10 @@ Targets missed or not measured
        message per cycle. The 64 home trackers are sized for the testbench
        memory's mean latency of 32 cycles and would bound the rate below one
        line per cycle past a mean latency of about 40 cycles (see Throughput
-       in the device-memory home document).
+       in the device-memory home document). The large build's home, with
+       twice the trackers, and its memory port, with twice the write table
+       slots for the same-line compare, have not been synthesized or timed
+       at these sizes.
    * - CI time
      - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,673 s on
        eight cores, inside the half hour for the whole run. The ten minutes
