@@ -158,7 +158,8 @@
   // M2S request credit left, while host writes still go out
   task automatic test_cov_m2s_credits_out();
     int granule = 10;
-    int reads = int'(Cfg.HomeTrackers + Cfg.M2sReqCredits) + 16;
+    // Outnumber the trackers, the M2S buffer and the S2M credits the block can hold
+    int reads = int'(Cfg.HomeTrackers + Cfg.M2sReqCredits + Cfg.TxMaxCredits);
     int writes = 8;
     longint unsigned window = 4000;
     dm_window();
