@@ -23,7 +23,7 @@ package au_pkg;
   localparam int unsigned MaxSlots = 256;
   localparam int unsigned MaxBanks = 8;
   localparam int unsigned MaxReplay = 64;
-  localparam int unsigned MaxTrackers = 64;
+  localparam int unsigned MaxTrackers = 128;
   localparam int unsigned MaxGranules = 65536;
 
   localparam int unsigned PortIdWidth = $clog2(MaxPorts);
@@ -61,6 +61,8 @@ package au_pkg;
     int unsigned TxMaxCredits;
     int unsigned BiasGranules;
     int unsigned MemWriteSlots;
+    int unsigned MemCacheReadSlots;
+    int unsigned MemHostReadSlots;
   } au_cfg_t;
 
   localparam au_cfg_t AuCfgLarge = '{
@@ -84,10 +86,12 @@ package au_pkg;
       H2dDataCredits: 16,
       M2sReqCredits: 16,
       M2sRwdCredits: 8,
-      HomeTrackers: 32,
+      HomeTrackers: 64,
       TxMaxCredits: 64,
       BiasGranules: 65536,
-      MemWriteSlots: 32
+      MemWriteSlots: 64,
+      MemCacheReadSlots: 64,
+      MemHostReadSlots: 64
   };
 
   localparam au_cfg_t AuCfgSmall = '{
@@ -114,7 +118,9 @@ package au_pkg;
       HomeTrackers: 32,
       TxMaxCredits: 64,
       BiasGranules: 16384,
-      MemWriteSlots: 16
+      MemWriteSlots: 16,
+      MemCacheReadSlots: 64,
+      MemHostReadSlots: 32
   };
 
   // Layout build: every unit at the smallest sizes the parameters allow
@@ -142,7 +148,9 @@ package au_pkg;
       HomeTrackers: 4,
       TxMaxCredits: 64,
       BiasGranules: 256,
-      MemWriteSlots: 4
+      MemWriteSlots: 4,
+      MemCacheReadSlots: 64,
+      MemHostReadSlots: 32
   };
 
 `ifdef AU_BUILD_PNR
