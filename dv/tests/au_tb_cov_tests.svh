@@ -65,9 +65,27 @@
     apb_write(reg_const("CACHE_CTRL"), 32'h0);
   endtask
 
+  // CleanEvictNoData of a watched line on the D2H request port
+  longint unsigned cov_held_line;
+  longint unsigned cov_held_sent_at;
+
+  always @(negedge clk) begin
+    if (rst_n && cov_held_sent_at == 0) begin
+      for (int lane = 0; lane < ReqLanes; lane++) begin
+        if (d2h_req_valid[lane] && d2h_req[lane].opcode == D2hCleanEvictNoData &&
+            longint'(d2h_req[lane].addr) == cov_held_line) begin
+          cov_held_sent_at = cycle_count;
+        end
+      end
+    end
+  end
+
   // Every snoop type against a CleanEvictNoData entry that has not been sent.
-  // The entry is sent as soon as a D2H request credit is free, so the misses
-  // of other sets first use up every credit while the channel is starved.
+  // The entry is sent as soon as the block holds a D2H request credit, so
+  // misses of other sets first use up every credit while the controller
+  // returns none. The host model counts a request only when it takes it out
+  // of the controller's buffer, so the requests sent with credits held from
+  // before the window wait there and are counted after it.
   task automatic test_cov_snoop_clean_no_data_held();
     longint unsigned base = 'hdc_0000;
     longint unsigned other = 'hde_0000;
@@ -82,12 +100,13 @@
     for (int snoop = 0; snoop < 3; snoop++) begin
       longint unsigned line_addr = base + longint'(snoop);
       longint unsigned evicts = count_of("clean_evict_no_data");
-      longint unsigned requests = count_of("d2h_req");
+      longint unsigned requests;
       string what = {snoop_names[snoop], " against a CleanEvictNoData entry not yet sent"};
       read_line(0, 1, line_addr);
       wait_quiet("line in E");
 
       // Use up the request credits with misses of other sets
+      requests = count_of("d2h_req");
       u_cxl.set_starve("d2h_req", u_cxl.cycles(), window);
       note($sformatf("D2H requests starved for %0d cycles, %0d misses of other sets", window,
                      misses));
@@ -95,19 +114,26 @@
         read_line(1 % Ports, k % 16, other + longint'(snoop * 64 + k) * 8 + 3);
       end
       clocks(200);
+      note($sformatf("credits held by the block: %0d", u_cxl.req_credits_out));
+      check(u_cxl.req_credits_out == 0, {what, ": the block still holds D2H request credits"});
 
       // Evict the line and snoop it while its entry waits for a credit
       note({"line evicted, then ", snoop_names[snoop]});
+      cov_held_line = line_addr;
+      cov_held_sent_at = 0;
       evict_by_set(line_addr, 4);
       clocks(200);
       clear_response(line_addr);
       au_host_peer_snoop(line_addr, opcodes[snoop]);
       clocks(300);
-      check(count_of("d2h_req") == requests, {what, ": a request passed the starved channel"});
+      check(count_of("d2h_req") == requests, {what, ": the host took a request in the window"});
+      check(snoop_last_rsp.exists(line_addr), {what, ": no snoop response in the window"});
+      check(cov_held_sent_at == 0, {what, ": the CleanEvictNoData was sent in the window"});
       wait_quiet("eviction and misses");
 
+      note($sformatf("CleanEvictNoData sent at cycle %0d", cov_held_sent_at));
+      check(cov_held_sent_at != 0, {what, ": no CleanEvictNoData of the line was sent"});
       expect_at_least("clean_evict_no_data", evicts, 1);
-      check(snoop_last_rsp.exists(line_addr), {what, ": no snoop response"});
       if (snoop_last_rsp.exists(line_addr)) begin
         note($sformatf("%s: %s", what, rsp_text(snoop_last_rsp[line_addr])));
         check(snoop_last_rsp[line_addr] == expected[snoop], $sformatf("%s: %s, expected %s", what,
