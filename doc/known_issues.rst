@@ -36,15 +36,6 @@ in ``make test`` and is counted apart.
        their data within 12 cycles (small build, seed 1). The wait bound of
        a snoop behind the eviction buffer's snoop stage (interface
        specification, Snoops) is therefore shown by no test.
-   * - ``cov_snoop_clean_no_data_held``
-     - small, large
-     - A new coverage test that holds a CleanEvictNoData back with the D2H
-       request credits and snoops its line. It fails its own check that no
-       request reached the host's request counter while the channel was
-       starved, in all three rounds (small build, seed 1). Whether the
-       counter counts requests as they are sent rather than as the host
-       takes them has not been examined, so it is not known whether the
-       test or the design is at fault.
 
 Targets missed or not measured
 ------------------------------
@@ -100,14 +91,13 @@ Targets missed or not measured
        buffers (-33.9 ps at the fast corner). The tag pipeline was not
        laid out.
    * - Cover points of the test plan
-     - Four points are listed as known misses in
-       ``dv/coverage/known_misses.txt`` with their reasons: the three
-       snoops against a CleanEvictNoData entry (see
-       ``cov_snoop_clean_no_data_held``), and the block's D2H request
-       credits at zero while another channel moves, which the starvation
-       tests should reach and do not (not analysed). ``make coverage``
-       counts them apart and fails on any other miss. The CI run hit 103 of
-       the 107 points.
+     - The CI run hit 103 of the 107 points. The four it missed (the three
+       snoops against an unsent CleanEvictNoData and
+       ``d2h_req_no_credit_c``) are hit on both builds by the corrected
+       ``cov_snoop_clean_no_data_held``, as its own coverage data shows,
+       and are no longer listed as known misses. A whole ``make coverage``
+       has not been run since, so the figure of every point hit is not
+       measured.
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.445 lines
        per cycle for reads and 0.595 and 0.566 for writes of host-bias and

@@ -1446,6 +1446,21 @@ hit the two S2M points and the saturated counter, and
 which makes 102 of 107 with the earlier runs. The RTL's own cover points ``granule_wait_woken_in_flight``,
 ``event_dropped`` and ``two_events_one_cycle`` were not hit either.
 
+``cov_snoop_clean_no_data_held`` then failed its own check that the host
+took no request while the D2H request channel was starved, because it read
+the host's request count before the line's own RdShared. The host model
+counts a request when it takes it out of the controller's buffer, and the
+starved window stops that together with the credit returns, while the block
+may still send as many requests as it holds credits. The corrected test
+reads the count after the RdShared, checks that the block holds no request
+credit before the line is evicted, and checks at the D2H request port that
+the CleanEvictNoData leaves only after the snoop is answered. Run with
+coverage on its own on both builds, it hits the three snoops against an
+unsent CleanEvictNoData and ``d2h_req_no_credit_c``, so no cover point is
+listed as a known miss. The starvation tests before it never reach zero
+request credits, because the controller model grants 32 and they leave at
+most 16 misses waiting. A whole ``make coverage`` has not been run since.
+
 The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
 without a snoop to a device-bias granule. The CPU model of the testbench
 sends MemInv with SnpInv only, so no test reaches them. Most of the
