@@ -29,13 +29,18 @@ in ``make test`` and is counted apart.
      - Reason
    * - ``snoop_evict_busy``
      - small, large
-     - The test does not reach the wait it is meant to measure. With D2H
-       data starved, 16 DirtyEvicts pulled and SnpInv sent to four more
-       DirtyEvicts whose GOs are far off, only 13 data messages left in
-       the 2,000 cycles the test allows, and the snoops were answered with
-       their data within 12 cycles (small build, seed 1). The wait bound of
-       a snoop behind the eviction buffer's snoop stage (interface
-       specification, Snoops) is therefore shown by no test.
+     - The snoops now meet the busy snoop stage of the eviction buffer and
+       are answered within the bound of the interface specification
+       (Snoops), 4, 8, 10 and 14 cycles after the first D2H data credit
+       after the window against 48, 48, 96 and 144 (small build, seed 1).
+       The test fails its check that read hits on the snooped sets complete
+       while D2H data is starved (interface specification, Credits): of
+       four hits sent 100 cycles after the snoops, one was done within 500
+       cycles, with 1,762 cycles of the window left. With
+       ``+busy_snoops=2`` the hit on the set of the waiting snoop fails the
+       same way, and with one snoop the test passes. This looks like a
+       design fault (see Snoop retries under Weaknesses). The large build
+       has not run this form of the test.
 
 Targets missed or not measured
 ------------------------------
@@ -163,8 +168,9 @@ Weaknesses
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as
-       its set is free, with no back-off. No test reaches the wait behind
-       the eviction buffer's snoop stage (see ``snoop_evict_busy``).
+       its set is free, with no back-off. While such snoops wait behind the
+       eviction buffer's snoop stage, read hits on their sets do not
+       complete (see ``snoop_evict_busy``).
    * - Snoop in the conflict table
      - The S1 lookups do not compare with the lines of active snoops. An
        accelerator operation to a snooped line is kept in order by the set

@@ -54,6 +54,8 @@ Plusarg                   Meaning
 ``+target_milli=N``       Throughput target of the read-miss measurements, in
                           thousandths of a line per cycle (900 on the large build,
                           450 on the small build)
+``+busy_snoops=N``        Snoops that ``snoop_evict_busy`` queues behind the eviction
+                          buffer's snoop stage (4)
 ========================= ============================================================
 
 The host model's knobs (round trip, grant mix, starvation of a channel) are
@@ -598,13 +600,21 @@ Test                             What it checks
 ``walk_busy_set``                Whole-cache clean while every port sends misses to one set; a
                                  probe reads the walker's steps and the longest wait of a step
                                  must stay within the bound of the busy-set hold
-``snoop_evict_busy``             With D2H data starved, the write-back data of as many DirtyEvicts
-                                 as there are D2H data credits uses up every credit, and SnpInv to
-                                 four more DirtyEvicts wait for the eviction buffer's snoop
-                                 stage. Each snoop is timed to the later of
-                                 its response and its data: one response and one data message per
-                                 snoop, at least one answered after the window, and each within
-                                 48 cycles per snoop after the window ends
+``snoop_evict_busy``             SnpInv to four DirtyEvicts are held at the host, ahead of the
+                                 evictions, on a starved H2D request channel. With D2H data
+                                 starved, a clean of a second group then pulls one line more than
+                                 the block holds D2H data credits, so the last pulled line waits
+                                 in the eviction buffer's data port and the buffer's snoop stage
+                                 cannot read. The snoops are let go and must all wait, and read
+                                 hits on their sets must complete within 500 cycles inside the
+                                 window. Each snoop is timed from the first D2H data credit after
+                                 the window to the later of its response and its data: one
+                                 RspIFwdM and one data message with the written line per snoop,
+                                 all but at most one response after that credit, the first snoop
+                                 answered within 48 cycles and each later one within 48 cycles
+                                 for every snoop answered before it, and every write pull of the
+                                 snooped entries bogus (``+busy_snoops=N`` sets the number of
+                                 snoops)
 ``dm_read_behind_write``         A direct read writes a dirty device-bias line back, and read
                                  misses of other device-bias lines follow; their memory reads
                                  must leave within 100 cycles of the write's B
