@@ -38,7 +38,9 @@ in ``make test`` and is counted apart.
        four hits sent 100 cycles after the snoops, one was done within 500
        cycles, with 1,762 cycles of the window left. With
        ``+busy_snoops=2`` the hit on the set of the waiting snoop fails the
-       same way, and with one snoop the test passes. This looks like a
+       same way. With one snoop the test passes, and the cover point
+       ``snp_inv_dirty_evict_c`` counts 2,616 cycles in which the stage
+       held that SnpInv. Seed 2 gives the same result. This looks like a
        design fault (see Snoop retries under Weaknesses). The large build
        has not run this form of the test.
 
