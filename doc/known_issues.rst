@@ -42,7 +42,9 @@ in ``make test`` and is counted apart.
        ``snp_inv_dirty_evict_c`` counts 2,616 cycles in which the stage
        held that SnpInv. Seed 2 gives the same result. This looks like a
        design fault (see Snoop retries under Weaknesses). The large build
-       has not run this form of the test.
+       gives the same result on seed 1: the snoops are answered 4, 6, 10
+       and 12 cycles after the credit, and one of the four hits is done
+       within 500 cycles, with 2,170 cycles of the window left.
 
 Targets missed or not measured
 ------------------------------
