@@ -29,22 +29,22 @@ in ``make test`` and is counted apart.
      - Reason
    * - ``snoop_evict_busy``
      - small, large
-     - The test does not reach the wait it is meant to measure. With D2H
-       data starved, 16 DirtyEvicts pulled and SnpInv sent to four more
-       DirtyEvicts whose GOs are far off, only 13 data messages left in
-       the 2,000 cycles the test allows, and the snoops were answered with
-       their data within 12 cycles (small build, seed 1). The wait bound of
-       a snoop behind the eviction buffer's snoop stage (interface
-       specification, Snoops) is therefore shown by no test.
-   * - ``cov_snoop_clean_no_data_held``
-     - small, large
-     - A new coverage test that holds a CleanEvictNoData back with the D2H
-       request credits and snoops its line. It fails its own check that no
-       request reached the host's request counter while the channel was
-       starved, in all three rounds (small build, seed 1). Whether the
-       counter counts requests as they are sent rather than as the host
-       takes them has not been examined, so it is not known whether the
-       test or the design is at fault.
+     - The snoops now meet the busy snoop stage of the eviction buffer and
+       are answered within the bound of the interface specification
+       (Snoops), 4, 8, 10 and 14 cycles after the first D2H data credit
+       after the window against 48, 48, 96 and 144 (small build, seed 1).
+       The test fails its check that read hits on the snooped sets complete
+       while D2H data is starved (interface specification, Credits): of
+       four hits sent 100 cycles after the snoops, one was done within 500
+       cycles, with 1,762 cycles of the window left. With
+       ``+busy_snoops=2`` the hit on the set of the waiting snoop fails the
+       same way. With one snoop the test passes, and the cover point
+       ``snp_inv_dirty_evict_c`` counts 2,616 cycles in which the stage
+       held that SnpInv. Seed 2 gives the same result. This looks like a
+       design fault (see Snoop retries under Weaknesses). The large build
+       gives the same result on seed 1: the snoops are answered 4, 6, 10
+       and 12 cycles after the credit, and one of the four hits is done
+       within 500 cycles, with 2,170 cycles of the window left.
    * - ``dm_starve_s2m_ndr_trackers``
      - small, large
      - With S2M NDR starved, host writes that wait for NDR credits take
@@ -116,14 +116,13 @@ Targets missed or not measured
        buffers (-33.9 ps at the fast corner). The tag pipeline was not
        laid out.
    * - Cover points of the test plan
-     - Four points are listed as known misses in
-       ``dv/coverage/known_misses.txt`` with their reasons: the three
-       snoops against a CleanEvictNoData entry (see
-       ``cov_snoop_clean_no_data_held``), and the block's D2H request
-       credits at zero while another channel moves, which the starvation
-       tests should reach and do not (not analysed). ``make coverage``
-       counts them apart and fails on any other miss. The CI run hit 103 of
-       the 107 points.
+     - The CI run hit 103 of the 107 points. The four it missed (the three
+       snoops against an unsent CleanEvictNoData and
+       ``d2h_req_no_credit_c``) are hit on both builds by the corrected
+       ``cov_snoop_clean_no_data_held``, as its own coverage data shows,
+       and are no longer listed as known misses. A whole ``make coverage``
+       has not been run since, so the figure of every point hit is not
+       measured.
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and
@@ -193,8 +192,9 @@ Weaknesses
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as
-       its set is free, with no back-off. No test reaches the wait behind
-       the eviction buffer's snoop stage (see ``snoop_evict_busy``).
+       its set is free, with no back-off. While such snoops wait behind the
+       eviction buffer's snoop stage, read hits on their sets do not
+       complete (see ``snoop_evict_busy``).
    * - Snoop in the conflict table
      - The S1 lookups do not compare with the lines of active snoops. An
        accelerator operation to a snooped line is kept in order by the set

@@ -54,6 +54,8 @@ Plusarg                   Meaning
 ``+target_milli=N``       Throughput target of the read-miss measurements, in
                           thousandths of a line per cycle (900 on the large build,
                           450 on the small build)
+``+busy_snoops=N``        Snoops that ``snoop_evict_busy`` queues behind the eviction
+                          buffer's snoop stage (4)
 ========================= ============================================================
 
 The host model's knobs (round trip, grant mix, starvation of a channel) are
@@ -598,13 +600,21 @@ Test                             What it checks
 ``walk_busy_set``                Whole-cache clean while every port sends misses to one set; a
                                  probe reads the walker's steps and the longest wait of a step
                                  must stay within the bound of the busy-set hold
-``snoop_evict_busy``             With D2H data starved, the write-back data of as many DirtyEvicts
-                                 as there are D2H data credits uses up every credit, and SnpInv to
-                                 four more DirtyEvicts wait for the eviction buffer's snoop
-                                 stage. Each snoop is timed to the later of
-                                 its response and its data: one response and one data message per
-                                 snoop, at least one answered after the window, and each within
-                                 48 cycles per snoop after the window ends
+``snoop_evict_busy``             SnpInv to four DirtyEvicts are held at the host, ahead of the
+                                 evictions, on a starved H2D request channel. With D2H data
+                                 starved, a clean of a second group then pulls one line more than
+                                 the block holds D2H data credits, so the last pulled line waits
+                                 in the eviction buffer's data port and the buffer's snoop stage
+                                 cannot read. The snoops are let go and must all wait, and read
+                                 hits on their sets must complete within 500 cycles inside the
+                                 window. Each snoop is timed from the first D2H data credit after
+                                 the window to the later of its response and its data: one
+                                 RspIFwdM and one data message with the written line per snoop,
+                                 all but at most one response after that credit, the first snoop
+                                 answered within 48 cycles and each later one within 48 cycles
+                                 for every snoop answered before it, and every write pull of the
+                                 snooped entries bogus (``+busy_snoops=N`` sets the number of
+                                 snoops)
 ``dm_read_behind_write``         A direct read writes a dirty device-bias line back, and read
                                  misses of other device-bias lines follow; their memory reads
                                  must leave within 100 cycles of the write's B
@@ -1523,6 +1533,21 @@ hit the two S2M points and the saturated counter, and
 ``cov_m2s_credits_out`` alone hit the host's M2S request credit point,
 which makes 102 of 107 with the earlier runs. The RTL's own cover points ``granule_wait_woken_in_flight``,
 ``event_dropped`` and ``two_events_one_cycle`` were not hit either.
+
+``cov_snoop_clean_no_data_held`` then failed its own check that the host
+took no request while the D2H request channel was starved, because it read
+the host's request count before the line's own RdShared. The host model
+counts a request when it takes it out of the controller's buffer, and the
+starved window stops that together with the credit returns, while the block
+may still send as many requests as it holds credits. The corrected test
+reads the count after the RdShared, checks that the block holds no request
+credit before the line is evicted, and checks at the D2H request port that
+the CleanEvictNoData leaves only after the snoop is answered. Run with
+coverage on its own on both builds, it hits the three snoops against an
+unsent CleanEvictNoData and ``d2h_req_no_credit_c``, so no cover point is
+listed as a known miss. The starvation tests before it never reach zero
+request credits, because the controller model grants 32 and they leave at
+most 16 misses waiting. A whole ``make coverage`` has not been run since.
 
 The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
 without a snoop to a device-bias granule. The CPU model of the testbench
