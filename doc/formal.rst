@@ -367,7 +367,9 @@ the assertion block at the end of the module. Some of them were there
 before the proofs (the snoop engine's, the MSHR file's and the eviction
 buffer's), and the others were added with them. The tracking assertions of
 the FIFO and the bank queue follow one entry at a time, the next push after
-the previous one has popped. A property that spans two units, such as the
+the previous one has popped. Both queues take them from one simulation-only
+checker, ``au_queue_order_check``, which sees the pushes, pops and fill
+level of its queue. A property that spans two units, such as the
 credit loop, is split into the part each unit holds.
 
 .. list-table:: Concurrent assertions of the proved properties
@@ -377,10 +379,11 @@ credit loop, is split into the part each unit holds.
    * - Unit
      - Assertions
    * - ``au_fifo``
-     - ``tracked_entry_held``, ``tracked_entry_in_order``,
-       ``count_in_range``
+     - ``tracked_entry_held``, ``tracked_entry_in_order`` (in its
+       ``au_queue_order_check``), ``count_in_range``
    * - ``au_data_queue``
-     - ``tracked_entry_held``, ``tracked_entry_in_order``
+     - ``tracked_entry_held``, ``tracked_entry_in_order`` (in its
+       ``au_queue_order_check``)
    * - ``au_req_replay``
      - ``pick_not_in_flight``, ``pick_oldest_of_line``,
        ``free_count_matches``

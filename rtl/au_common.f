@@ -3,6 +3,7 @@ rtl/pkg/au_pkg.sv
 rtl/pkg/au_cxl_pkg.sv
 rtl/common/au_secded_pkg.sv
 rtl/common/au_ram_macro_pkg.sv
+rtl/common/au_queue_order_check.sv
 rtl/common/au_fifo.sv
 rtl/common/au_credit_tx.sv
 rtl/common/au_credit_rx.sv

@@ -99,37 +99,20 @@ module au_fifo #(
              (pop_valid_o && !pop_ready_i && !flush_i) |=> (pop_valid_o && $stable(pop_data_o)))
 
 `ifndef SYNTHESIS
-  // Follow one entry at a time from its push to its pop
-  logic tracking_q;
-  logic [CountWidth-1:0] ahead_q;
-  T tracked_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracking_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (flush_i) begin
-      tracking_q <= 1'b0;
-    end else if (tracking_q) begin
-      if (pop_fire) begin
-        tracking_q <= (ahead_q != '0);
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end else if (push_fire) begin
-      tracking_q <= 1'b1;
-      ahead_q <= count_q - CountWidth'(pop_fire);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!tracking_q && push_fire) begin
-      tracked_q <= push_data_i;
-    end
-  end
-
-  `AU_ASSERT(tracked_entry_held, tracking_q |-> (ahead_q < count_q))
-  `AU_ASSERT(tracked_entry_in_order,
-             (tracking_q && pop_fire && (ahead_q == '0)) |-> (pop_data_o == tracked_q))
+  // Follow entries from push to pop
+  au_queue_order_check #(
+      .T         (T),
+      .CountWidth(CountWidth)
+  ) u_order_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .push_i     (push_fire),
+      .push_data_i(push_data_i),
+      .pop_i      (pop_fire),
+      .pop_data_i (pop_data_o),
+      .count_i    (count_q)
+  );
 `endif
 
 endmodule

@@ -83,36 +83,21 @@ module au_data_queue #(
   `AU_ASSERT(head_stable_until_pop, (head_valid_o && !pop_i) |=> $stable(head_o))
 
 `ifndef SYNTHESIS
-  // Follow one entry at a time from its push to its pop
-  logic tracking_q;
-  logic [CountWidth-1:0] ahead_q;
-  T tracked_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tracking_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (tracking_q) begin
-      if (pop_i) begin
-        tracking_q <= (ahead_q != '0);
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end else if (first_push_i || second_push_i) begin
-      tracking_q <= 1'b1;
-      ahead_q <= count_q - CountWidth'(pop_i);
-    end
-  end
-
-  // Take the first push of a cycle, or the second alone
-  always_ff @(posedge clk_i) begin
-    if (!tracking_q && (first_push_i || second_push_i)) begin
-      tracked_q <= first_push_i ? first_data_i : second_data_i;
-    end
-  end
-
-  `AU_ASSERT(tracked_entry_held, tracking_q |-> (ahead_q < count_q))
-  `AU_ASSERT(tracked_entry_in_order,
-             (tracking_q && pop_i && (ahead_q == '0)) |-> (head_o == tracked_q))
+  // Follow entries from push to pop. Of two pushes in one cycle, the first is
+  // the one ahead.
+  au_queue_order_check #(
+      .T         (T),
+      .CountWidth(CountWidth)
+  ) u_order_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (first_push_i || second_push_i),
+      .push_data_i(first_push_i ? first_data_i : second_data_i),
+      .pop_i      (pop_i),
+      .pop_data_i (head_o),
+      .count_i    (count_q)
+  );
 `endif
 
 endmodule

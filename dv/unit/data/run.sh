@@ -3,6 +3,7 @@
 source "$(dirname "$0")/../bench.sh"
 
 bench_add rtl/pkg/au_pkg.sv rtl/common/au_secded_pkg.sv rtl/common/au_fifo.sv \
+  rtl/common/au_queue_order_check.sv \
   rtl/common/au_prio_enc.sv rtl/common/au_rr_arb.sv rtl/common/au_ram_1rw.sv \
   rtl/common/au_secded_enc.sv rtl/common/au_secded_dec.sv rtl/data/au_data_pkg.sv \
   rtl/data/au_data_queue.sv rtl/data/au_data_bank.sv rtl/data/au_data_array.sv \

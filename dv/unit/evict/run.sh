@@ -3,6 +3,7 @@
 source "$(dirname "$0")/../bench.sh"
 
 bench_add rtl/pkg/au_pkg.sv rtl/pkg/au_cxl_pkg.sv rtl/common/au_fifo.sv \
+  rtl/common/au_queue_order_check.sv \
   rtl/common/au_credit_tx.sv rtl/common/au_credit_rx.sv rtl/common/au_prio_enc.sv \
   rtl/common/au_rr_arb.sv rtl/common/au_ram_1r1w.sv rtl/memport/au_mem_pkg.sv \
   rtl/evict/au_evict_pkg.sv rtl/host/au_host_err_queue.sv rtl/evict/au_evict_memory.sv \

@@ -3,6 +3,7 @@
 source "$(dirname "$0")/../bench.sh"
 
 bench_add rtl/pkg/au_pkg.sv rtl/common/au_fifo.sv rtl/common/au_prio_enc.sv \
+  rtl/common/au_queue_order_check.sv \
   rtl/maint/au_walk.sv rtl/maint/au_maint.sv dv/unit/maint/tb_au_maint.sv
 
 bench_config large tb_au_maint

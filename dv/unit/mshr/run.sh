@@ -3,6 +3,7 @@
 source "$(dirname "$0")/../bench.sh"
 
 bench_add rtl/pkg/au_pkg.sv rtl/pkg/au_cxl_pkg.sv rtl/common/au_fifo.sv \
+  rtl/common/au_queue_order_check.sv \
   rtl/common/au_ram_1r1w.sv rtl/memport/au_mem_pkg.sv rtl/mshr/au_mshr_pkg.sv rtl/mshr/au_mshr_id_queue.sv \
   rtl/mshr/au_mshr_info_ram.sv rtl/mshr/au_mshr_lookup.sv rtl/mshr/au_mshr_runner.sv rtl/mshr/au_mshr.sv dv/unit/mshr/tb_au_mshr.sv
 
