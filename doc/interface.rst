@@ -370,7 +370,8 @@ RdOwnNoData           Full-line write miss or upgrade, and the    GO-E, no data
                       recall of a flip to device bias
 ItoMWr                Non-allocating full-line write              GO-WritePull
 CleanEvict            Eviction of an E line when selected         GO-WritePull or GO-WritePullDrop
-CleanEvictNoData      Eviction of an S or E line (default)        GO-I
+CleanEvictNoData      Eviction of an S or E line (default), and   GO-I
+                      a clean line dropped after a data error
 DirtyEvict            Eviction of an M line                       GO-WritePull or GO-WritePullDrop
 ===================== =========================================== ======================================
 
@@ -455,6 +456,8 @@ Any access with the direct policy that hits  The line is evicted first (DirtyEvi
                                              performed as a miss.
 Eviction of a victim in S or E               CleanEvictNoData (CleanEvict for E when selected)
 Eviction of a victim in M                    DirtyEvict
+Read hit on a clean line with an             CleanEvictNoData after the SLVERR (see Errors)
+uncorrectable data error
 ============================================ ============================================================
 
 A CleanEvictNoData is complete for the block when it is sent. Its GO-I is
@@ -852,7 +855,7 @@ Event                                           Action
 Correctable tag or data error                   Corrected data is used, counted and logged.
 Uncorrectable data error on a read hit          SLVERR. A clean line is invalidated so that the
                                                 next access refetches it, and a dirty line is
-                                                marked poisoned. Logged.
+                                                marked poisoned. Logged. See below.
 Uncorrectable data error in a partial write     The merged word keeps an uncorrectable check code,
                                                 so later reads and evictions still see the error.
                                                 Logged.
@@ -868,6 +871,23 @@ Memory master SLVERR or DECERR                  See Memory masters.
 
 The error log keeps the first error's class, address and syndrome, a counter
 per class and an overflow flag, and drives ``irq_o``.
+
+After a read hit has answered SLVERR for an uncorrectable word, the line is
+handled by a separate pipeline operation. A clean host-memory line (S or E)
+is given up with a CleanEvictNoData, as a clean victim would be, so that the
+host no longer counts it as held. CleanEvictNoData is used even when
+``CACHE_CTRL.CLEAN_EVICT`` is set, because the data is known to be bad. A
+clean device-bias line is dropped without a message. A modified line stays
+in M and is marked poisoned. Until that operation has run, other accesses can
+still hit the line, and a read of it answers SLVERR again.
+
+The operation does nothing when the way no longer holds the line, when the
+line has an MSHR or an eviction entry, or when a clean host-memory line finds
+no free eviction entry. The line then stays as it was, and its next read
+that finds the error asks again. A clean host-memory line is never
+invalidated without its CleanEvictNoData, so the host's view of the lines
+the block holds stays exact. A snoop to the line while its CleanEvictNoData waits is answered as
+for any eviction of that kind (see Snoops).
 
 Configuration port
 ------------------

@@ -164,12 +164,12 @@ Weaknesses
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host
        bandwidth but changes no data.
-   * - Clean line dropped after an uncorrectable error
-     - A read hit that finds an uncorrectable word in a clean line
-       invalidates the line without a message to the host, so the host
-       still counts the line as held until the block asks for it again. The
-       interface specification does not say whether a CleanEvictNoData is
-       due.
+   * - Scrub of a clean line without an eviction entry
+     - A clean host-memory line with an uncorrectable word leaves with a
+       CleanEvictNoData (interface specification, Errors). When no eviction
+       entry is free, the scrub is dropped and the line keeps the word until
+       a later read finds it again. Only the tag pipeline's bench reaches
+       this case, and no top-level test does.
    * - Snoop retries
      - A snoop that must run again (busy snoop slot, busy snoop stage of the
        eviction buffer, victim data not yet read) is picked again as soon as

@@ -156,8 +156,14 @@ poisoned line is answered OKAY. A full-line write clears the poison bit and
 a partial write leaves it set.
 
 A scrub request poisons the named way when it holds a modified copy of the
-line and invalidates it when the copy is clean. It is dropped when the way no
-longer holds the line, is reserved, or the line has an MSHR or eviction entry.
+line and invalidates it when the copy is clean. A clean host-memory line
+leaves through a ``CleanEvictNoData`` eviction entry with no victim read, so
+the host stops counting it as held. When no entry is free, nothing is
+written and the scrub is dropped, like one that finds the data array's scrub
+queue full. A clean line of the window is a device-bias line and is
+invalidated without an entry. The scrub is also dropped when the way no
+longer holds the line, is reserved, or the line has an MSHR or eviction
+entry.
 A snoop is decided by ``au_snoop_decide`` in its own branch, described with the
 snoop engine, and a walk step by ``au_walk_decide`` (see Walker and maintenance
 engine).
@@ -301,7 +307,11 @@ device bias. Directed cases cover the host accesses of the home (a dirty
 line read through the snoop slot and kept, a write that takes it, clean and
 absent lines answered one cycle after the decision, retries behind a miss
 in flight and a busy snoop slot), walk clean and flush of device lines, and
-direct accesses to a device-bias line. Under random traffic the bench then
+direct accesses to a device-bias line, and a scrub of a clean device-bias
+line, which must leave without an eviction entry. The scrub phase before
+them checks that a scrub of a clean host-memory line takes exactly one
+``CleanEvictNoData`` entry, and that it leaves the line as it was while no
+entry is free. Under random traffic the bench then
 blocks a granule now and then and ends the block with a flip end, holds
 random lines as the home would and releases them later, and turns idle
 host-bias granules to device bias. It checks that an operation whose bias

@@ -849,9 +849,14 @@ Test                               What it checks
 ``corner_err_snoop_uncorrectable`` Two bits flipped in one dirty way of a full set, then SnpInv of
                                    that line: RspIFwdM with poisoned data, logged; the other ways
                                    still hit
-``corner_err_read_full_set``       Two bits flipped in one clean way of a full set: the read hit
-                                   gets SLVERR and is logged, the other ways still hit, the line
-                                   is fetched again on the next read
+``corner_err_read_full_set``       Two bits flipped in one clean way of a full set, with
+                                   CleanEvict selected: the read hit gets SLVERR and is logged,
+                                   the line is given up with exactly one CleanEvictNoData and no
+                                   CleanEvict, the host no longer counts it as held, the other
+                                   ways still hit, the line is fetched again on the next read
+``corner_err_read_device_line``    Two bits flipped in a clean line of a device-bias granule: the
+                                   read hit gets SLVERR and is logged, no D2H request is sent,
+                                   and the next read fills the line again from device memory
 ``corner_err_tag_full_set``        One bit, then two bits flipped in one way's tag of a full set:
                                    the correctable error is repaired and the read hits, the fatal
                                    one loses the way and the re-run fetches the line again; the

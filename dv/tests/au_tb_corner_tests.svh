@@ -237,6 +237,8 @@
     longint unsigned line_addr = set_line(base, target);
     longint unsigned requests;
     longint unsigned reads;
+    longint unsigned clean_no_data;
+    longint unsigned clean_with_data;
     bit [511:0] values[];
     int way;
     error_log_start(reg_const("CLASS_DATA_UNCORRECT"));
@@ -245,10 +247,20 @@
     note($sformatf("line %h in way %0d of a full set, two bits flipped in word 7", line_addr, way));
     backdoor_data_flip_way(line_addr, way, 7, 2);
     au_ref_expect_error(longint'(line_addr), 1, 1);
+
+    // CleanEvict is selected for E victims, and the dropped line must still go without data
+    apb_write(reg_const("CACHE_CTRL"), reg_const("CLEAN_EVICT"));
+    clean_no_data = count_of("clean_evict_no_data");
+    clean_with_data = count_of("clean_evict");
     read_line(0, 1, line_addr);
     wait_quiet("failed read");
     check(au_ref_error_count(longint'(line_addr)) >= 1, "read hit did not answer SLVERR");
     au_ref_expect_error(longint'(line_addr), 0, 0);
+    note("the dropped line is given up with one CleanEvictNoData");
+    expect_delta("clean_evict_no_data", clean_no_data, 1);
+    expect_delta("clean_evict", clean_with_data, 0);
+    check(au_host_device_holds(line_addr) == 0, "the host still counts the dropped line as held");
+    apb_write(reg_const("CACHE_CTRL"), 0);
     expect_record(line_addr, reg_const("CLASS_DATA_UNCORRECT"), reg_const("SOURCE_ARRAY"),
                   "uncorrectable read");
     expect_info_way(way, 7, "uncorrectable read");
@@ -266,6 +278,41 @@
     read_line(0, 2, line_addr);
     wait_quiet("refetch");
     expect_delta("rd_shared", reads, 1);
+  endtask
+
+  // Uncorrectable word found by a read hit in a clean device-bias line
+  task automatic test_corner_err_read_device_line();
+    int granule = 14;
+    longint unsigned line_addr = dm_line(granule, 5);
+    longint unsigned requests;
+    longint unsigned fills;
+    int way;
+    dm_window();
+    dm_flip(granule, 1'b1);
+    error_log_start(reg_const("CLASS_DATA_UNCORRECT"));
+    read_line(0, 1, line_addr);
+    wait_quiet("clean device-bias line");
+    way_of_line(line_addr, image_line(line_addr), way);
+    note($sformatf("device-bias line %h in way %0d, two bits flipped in word 4", line_addr, way));
+    backdoor_data_flip_way(line_addr, way, 4, 2);
+    au_ref_expect_error(longint'(line_addr), 1, 1);
+    requests = count_of("d2h_req");
+    read_line(0, 2, line_addr);
+    wait_quiet("failed read");
+    check(au_ref_error_count(longint'(line_addr)) >= 1, "read hit did not answer SLVERR");
+    au_ref_expect_error(longint'(line_addr), 0, 0);
+    expect_record(line_addr, reg_const("CLASS_DATA_UNCORRECT"), reg_const("SOURCE_ARRAY"),
+                  "uncorrectable read of a device-bias line");
+    expect_info_way(way, 4, "uncorrectable read of a device-bias line");
+    expect_count(reg_const("CLASS_DATA_UNCORRECT"), 1, "uncorrectable data count");
+
+    note("the line was dropped without a message, so the next read fills it from memory");
+    fills = dm_count("cache_rd");
+    read_line(0, 3, line_addr);
+    wait_quiet("refill");
+    dm_expect_delta("cache_rd", fills, 1);
+    expect_delta("d2h_req", requests, 0);
+    dm_expect_bias(granule, 1'b1);
   endtask
 
   // Tag errors in one way of a full set, each with the re-run of the operation
@@ -787,7 +834,7 @@
     case (name)
       "corner_err_victim_full_set", "corner_err_correctable_full_set",
           "corner_err_snoop_uncorrectable", "corner_err_read_full_set", "corner_err_tag_full_set",
-          "corner_err_fill_race", "corner_starve_s2m_ndr", "corner_starve_s2m_drs",
+          "corner_err_fill_race", "corner_err_read_device_line", "corner_starve_s2m_ndr", "corner_starve_s2m_drs",
           "corner_hold_m2s_req", "corner_hold_m2s_rwd", "corner_snoop_credits_full",
           "corner_clean_evict_drop", "corner_flip_host_read", "corner_recall_m2s",
           "perf_m2s_rate":
@@ -804,6 +851,7 @@
       "corner_err_read_full_set": test_corner_err_read_full_set();
       "corner_err_tag_full_set": test_corner_err_tag_full_set();
       "corner_err_fill_race": test_corner_err_fill_race();
+      "corner_err_read_device_line": test_corner_err_read_device_line();
       "corner_starve_s2m_ndr": test_corner_starve_s2m("s2m_ndr");
       "corner_starve_s2m_drs": test_corner_starve_s2m("s2m_drs");
       "corner_hold_m2s_req": test_corner_hold_m2s("m2s_req");

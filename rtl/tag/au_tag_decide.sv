@@ -208,13 +208,22 @@ module au_tag_decide
       plan_done   = !accel;
       plan_reason = accel ? WaitRetry : WaitNone;
     end else if (scrub) begin
-      // Poison a modified line or drop a clean one, if the way still holds it
+      // Poison a modified line or drop a clean one, if the way still holds it.
+      // A clean host-memory line leaves with CleanEvictNoData, so that the
+      // host stops counting it as held. Without a free eviction entry the
+      // scrub is dropped and the line stays until a later read asks again.
       if (states_i[scrub_way] != StateI && (tags_i[scrub_way] == op_i.addr[LineAddrWidth-1:SetBits])
           && !reserved[scrub_way] && !mshr_i.hit && !evict_i.hit) begin
         plan_tag_write = 1'b1;
         tag_way_o = scrub_way;
         tag_state_o = (states_i[scrub_way] == StateM) ? StateM : StateI;
         tag_poison_o = (states_i[scrub_way] == StateM);
+        need_evict = (states_i[scrub_way] != StateM) && !way_window_i[scrub_way];
+        plan_evict.addr = op_i.addr;
+        plan_evict.kind = EvictCleanNoData;
+        plan_evict.poison = poisons_i[scrub_way];
+        plan_evict.port = '0;
+        plan_evict.slot = '0;
       end
     end else if (!accel) begin
       // Snoops, host accesses and walk steps are decided apart

@@ -216,6 +216,7 @@ module au_tag_pipe
   logic decide_touch;
   way_index_t decide_touch_way;
   logic snoop_s3;
+  logic scrub_s3;
   pipe_result_t decide_result;
   logic decide_evict_valid;
   evict_alloc_t decide_evict;
@@ -485,6 +486,8 @@ module au_tag_pipe
   assign evict_alloc_o = walk_s3 ? walk_evict : decide_evict;
   assign array_req_valid_o = decide_array_valid || walk_array_valid;
   assign array_req_o = walk_s3 ? walk_array : decide_array;
+
+  assign scrub_s3 = s3_valid_q && (s3_op_q.source == SrcScrub);
 
   // Snoop decision, apart from the accelerator flows
   assign snoop_s3 = s3_valid_q && (s3_op_q.source == SrcSnoop);
@@ -830,6 +833,16 @@ module au_tag_pipe
   `AU_ASSERT_KNOWN(outputs_valid_known, {result_valid_o, mshr_alloc_valid_o, mshr_merge_valid_o,
                                          evict_alloc_valid_o, array_req_valid_o,
                                          write_done_valid_o, tag_write_ready_o, err_valid_o})
+  `AU_ASSERT(
+      scrub_host_line_given_up,
+      (scrub_s3 && decide_tag_write && (decide_tag_state == StateI) && !s3_way_window_q[decide_tag_way]) |-> (evict_alloc_valid_o && (evict_alloc_o.kind == EvictCleanNoData) && (evict_alloc_o.addr == s3_op_q.addr)))
+  `AU_ASSERT(scrub_device_line_silent,
+             (scrub_s3 && s3_way_window_q[decide_tag_way]) |-> !evict_alloc_valid_o)
+  `AU_COVER(scrub_host_line_evicted, scrub_s3 && evict_alloc_valid_o)
+  `AU_COVER(
+      scrub_device_line_dropped,
+      scrub_s3 && decide_tag_write && (decide_tag_state == StateI) && s3_way_window_q[decide_tag_way])
+  `AU_COVER(scrub_without_evict_entry, scrub_s3 && (result_o.reason == WaitEvict))
   `AU_COVER(tag_error_corrected, err_valid_o && err_o.cls == ErrTagCorrected)
   `AU_COVER(tag_error_fatal, err_valid_o && err_o.cls == ErrTagFatal)
   `AU_COVER(fill_write_waits, tag_write_valid_i && !tag_write_ready_o)

@@ -528,6 +528,7 @@ module tb_au_tag_pipe;
   evict_entry_t evicts[Cfg.NumEvicts];
   line_addr_t evict_release_pending[$];
   int evicts_allocated = 0;
+  evict_alloc_t last_evict;
   int dirty_evicts = 0;
 
   function automatic int evict_find(line_addr_t addr);
@@ -967,6 +968,7 @@ module tb_au_tag_pipe;
       evicts[id].has_data = 1'b0;
       evicts[id].poison = s_evict.poison;
       evicts_allocated++;
+      last_evict = s_evict;
       if (s_evict.kind == EvictDirty) dirty_evicts++;
     end
 
@@ -1645,6 +1647,7 @@ module tb_au_tag_pipe;
 
   // Directed: a scrub poisons a modified line and invalidates a clean one
   task automatic test_scrub();
+    int start_evicts;
     line_op_t op;
     line_addr_t clean_addr;
     line_addr_t addr;
@@ -1736,11 +1739,52 @@ module tb_au_tag_pipe;
     end
     check(way >= 0, "scrub test: clean line installed");
     if (way < 0) return;
-    scrub.addr  = clean_addr;
-    scrub.way   = way_t'(way);
+
+    // Without an eviction entry the scrub is dropped and the line stays
+    start_evicts = evicts_allocated;
+    evict_percent = 0;
+    scrub.addr = clean_addr;
+    scrub.way = way_t'(way);
     scrub_valid = 1'b1;
     run_cycles(10);
+    check(peek_state(set_of(clean_addr), way) != StateI && evicts_allocated == start_evicts,
+          "scrub without an eviction entry leaves the clean line");
+
+    // With one, the line leaves as CleanEvictNoData
+    evict_percent = 100;
+    scrub_valid   = 1'b1;
+    run_cycles(10);
     check(peek_state(set_of(clean_addr), way) == StateI, "scrub invalidates a clean line");
+    check(
+        evicts_allocated == start_evicts + 1 && last_evict.kind == EvictCleanNoData &&
+            last_evict.addr == clean_addr && !last_evict.data_from_array,
+        "scrub gives up a clean host line with one CleanEvictNoData");
+    run_cycles(40);
+    evict_percent = 90;
+  endtask
+
+  // Directed: a scrub drops a clean device-bias line without a message
+  task automatic test_scrub_device();
+    line_addr_t line;
+    int start_evicts;
+    int way;
+    line = pick_device_line(5);
+    port_access(line, 1'b0, PolicyWriteBack);
+    way = holding_way(line);
+    check(way >= 0 && peek_state(set_of(line), way) == StateE,
+          "scrub test: device line installed in E");
+    if (way < 0) return;
+    start_evicts = evicts_allocated;
+    evict_percent = 100;
+    scrub.addr = line;
+    scrub.way = way_t'(way);
+    scrub_valid = 1'b1;
+    run_cycles(10);
+    check(holding_way(line) < 0, "scrub invalidates a clean device line");
+    check(evicts_allocated == start_evicts, "scrub drops a clean device line without an entry");
+    port_access(line, 1'b0, PolicyWriteBack);
+    check(holding_way(line) >= 0, "read after the scrub fetches the device line again");
+    evict_percent = 90;
   endtask
 
   // Directed: snoops go first and retry on their own
@@ -2193,6 +2237,7 @@ module tb_au_tag_pipe;
     test_home_ops();
     test_walk_device();
     test_direct_device();
+    test_scrub_device();
     check_final_contents();
     $display("phase: device memory under traffic");
     home_on = 1'b1;
