@@ -793,7 +793,8 @@ for a miss, new misses that need an MSHR in its set are held back until
 the step has been handled, so the step then waits only for the misses
 already in flight there. Hits, merges into misses in flight and accesses to
 other sets go on. A step therefore waits at most 416 cycles plus one host
-round trip for the fills and one for a free eviction entry.
+round trip for the fills and one for a free eviction entry. The longest wait
+since software last cleared it is shown in ``WALK_STATS``.
 
 The maintenance engine and the flip engine share one walker, so one of them
 waits while the other walks. A flip goes first when both are waiting. A
@@ -1057,6 +1058,24 @@ empty or runs past 2\ :sup:`52`. A refused write changes no field. The end
 of a command sets the interrupt status bit ``MAINT_DONE``. Invalidate writes
 dirty lines back before it drops them, as clean-and-invalidate does, so no
 data is lost (see Cache maintenance).
+
+``WALK_STATS`` shows how long the steps of the walks waited since it was last
+cleared. It counts the walks of maintenance commands and of bias flips alike.
+
+====== ========== ============ ===== ====== ===== ====================================================
+Offset Register   Field        Bits  Access Reset Meaning
+====== ========== ============ ===== ====== ===== ====================================================
+0x318  WALK_STATS LONGEST_WAIT 15:0  RO     0     Longest time in cycles from the start of a step to
+                                                  its end, over every step since the last clear,
+                                                  saturating at 0xFFFF
+                  BUSY_RETRIES 30:16 RO     0     Steps turned back because a miss was in flight on
+                                                  their line or set, saturating at 0x7FFF
+                  CLEAR        31    WO     0     1 clears both fields
+====== ========== ============ ===== ====== ===== ====================================================
+
+A step starts when the walker takes it up and ends when it has been handled,
+after any retries (see Cache maintenance for the bound on its wait). A step
+that ends, or a retry that is counted, in the cycle of a clear is kept.
 
 Error log
 ~~~~~~~~~

@@ -199,10 +199,11 @@ Weaknesses
        write-back already had its B at the report, so a host read that
        races a trailing write-back in the memory port's write table has not
        been exercised.
-   * - Walk probe
-     - ``walk_busy_set`` reads the walker's step signals through a
-       hierarchical probe that only observes. The walker's own bench does
-       not exercise the hold of a busy set.
+   * - Busy-set hold
+     - The walker's own bench does not exercise the hold of a busy set.
+       ``walk_busy_set`` reaches it at the top level and checks the longest
+       step wait and the busy-set retries in ``WALK_STATS``, but no longer
+       counts the steps of the walk, which only the unit bench does.
    * - MemInv without a snoop to device memory
      - The testbench's CPU model sends MemInv with SnpInv only, so the lines
        of the device-memory home that answer a MemInv without a snoop to a

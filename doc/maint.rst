@@ -62,6 +62,22 @@ flight, at most ``HoldRetries * MaxSteps * (RetryGap + 10)`` (416) cycles.
 After the hold the step waits only for the fills of the misses that held
 ways of its set, one host round trip, and for an eviction entry.
 
+Step figures
+------------
+
+The walker keeps the longest step wait and the number of ``WaitMshr``
+retries since the last clear, for the register ``WALK_STATS``
+(``stats_o``, cleared by a one-cycle ``stats_clear_i``). Each of the
+``MaxSteps`` slots that follow a step from its load to its done result has a
+16-bit wait count. The done result is registered with its slot, and the
+count, stopped by then, is compared with the longest in the next cycle, so
+the compare does not lengthen the path from the S3 result. The retries are
+counted one cycle after their result. Both figures saturate, and a clear
+keeps what arrives in its own cycle.
+
+Write-backs
+-----------
+
 A walk ends when every step is done and no write-back it caused is left in
 the eviction buffer. S3 reports each line that a walk step hands to the
 eviction buffer on ``wb_valid_i`` and ``wb_addr_i``. The walker keeps these
@@ -165,6 +181,12 @@ command by range and for the whole cache, a range that runs past the top of
 the address space, empty commands, both clients at once, and a core reset
 during a walk.
 
+The bench also checks the step figures after every walk. It times each
+step from the first cycle the walker offers it to its done result, expects
+``LONGEST_WAIT`` to be one or two cycles longer than its own longest, and
+``BUSY_RETRIES`` to equal the ``WaitMshr`` results it gave. It then clears
+the figures and checks that both read zero.
+
 Three top-level tests issue commands through the registers.
 ``maint_clean_range`` cleans a range of dirty lines and checks with the host
 model's counters that each was written back once and given up, that the
@@ -179,16 +201,17 @@ for the whole cache, while every port and the second caching agent run
 random traffic, and checks each command at its end (see the verification
 guide, section Maintenance under traffic).
 ``walk_busy_set`` cleans the whole cache while every port sends a queue of
-read and write misses to 4 x ``NumWays`` lines of one set. A probe reads
-the walker's step handshake and results, without driving anything, and the
-test reports the longest wait of a step from its first issue to its done
-result. It checks that one step per set was done, that steps met reserved
-ways, and that the longest wait is within the bound of Busy sets with a
-host round trip of at most 114 cycles: 416 cycles plus twice the round
-trip and 50 cycles for each fill and write-back, 744 cycles in all. In
-``make top-small`` the longest wait was 380 cycles (seed 1, the hammered
-set held for 269 cycles) and in ``make top-large`` 277 cycles (seed 1,
-held for 204 cycles).
+read and write misses to 4 x ``NumWays`` lines of one set. It clears
+``WALK_STATS`` before the command and reads it over APB after the command
+has ended. It checks that steps were turned back for reserved ways
+(``BUSY_RETRIES`` above zero) and that ``LONGEST_WAIT`` is within the bound
+of Busy sets with a host round trip of at most 114 cycles: 416 cycles plus
+twice the round trip and 50 cycles for each fill and write-back, 744 cycles
+in all. The register counts from the load of a step, at least one cycle
+before its first issue, so it is never shorter than the wait from the first
+issue. That one step per set was done is checked by the unit bench,
+not by this test. With ``make top-small COVERAGE=0`` (seed 1) the register
+showed a longest wait of 580 cycles and 5 busy-set retries.
 
 Every top-level test of the design builds also ends with a maintenance
 command: the end-of-test drain cleans and invalidates the whole cache

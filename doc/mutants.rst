@@ -218,7 +218,8 @@ write-back slot in the cycle of its release. The line of M30 was rewritten by th
 tag of the second issue stage is now selected once, in the tracker table,
 for both S2M queues), so the row left the table and M33 was drawn for the
 home with ``--top-up``. M13 and M14 moved again when a scrub of a clean
-host-memory line began to take an eviction entry.
+host-memory line began to take an eviction entry, M23 when the register
+block took the walk figures, and M26 when the walker took its step figures.
 
 M07 first survived and was killed by a new case in the port bench. M11
 survived both the MSHR bench and a new case in it, and is waived with the

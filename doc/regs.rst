@@ -97,19 +97,46 @@ The events of every source are registered first. In the next cycle:
 An event therefore reaches ``irq_o`` four cycles after its unit reported
 it.
 
+Walk figures
+------------
+
+``WALK_STATS`` shows two figures that the walker (``au_walk``) keeps for
+the walks of both its clients, the maintenance engine and the flip engine.
+The register block only reads them on ``walk_stats_i`` and sends a
+one-cycle ``walk_stats_clear_o`` in the cycle after a write that sets bit
+31 in a byte whose PSTRB bit is set.
+
+================ ===========================================================
+Field            Kept by the walker
+================ ===========================================================
+``LONGEST_WAIT`` The longest time of one step, from the cycle the walker
+                 loads it to the S3 result that finishes it, including its
+                 retries. Every step in flight has its own 16-bit count,
+                 which stops at its done result. The done result is
+                 registered, and the stopped count is compared with the
+                 longest in the next cycle.
+``BUSY_RETRIES`` Step results with reason ``WaitMshr``, registered and
+                 then counted.
+================ ===========================================================
+
+Both saturate. A step done or a retry counted in the cycle of the clear is
+kept, so the value after a clear reflects only events from that cycle on.
+A step reaches ``LONGEST_WAIT`` two cycles after its done result.
+
 Connections at the top
 ----------------------
 
 ======================== ===============================================
 Port                     Connected to
 ======================== ===============================================
-``csr_o.clean_evict``    ``au_evict`` CleanEvict selection
-Other ``csr_o`` fields   Not read yet (device-memory home, bias table)
-``err_valid_i[]``        Tag pipeline, data array, MSHR file, eviction
-                         buffer and host agent. The other sources are
-                         tied idle.
-Flip, query, maintenance Ready tied low and status tied idle until the
-                         bias table and maintenance engine are built
+``csr_o``                Tag pipeline, bias table and flip engine,
+                         device-memory home and memory ports, and the
+                         eviction buffer (``clean_evict`` only)
+``err_valid_i[]``        Every source of the source code table in the
+                         interface specification
+Flip and query           Bias table and flip engine
+Maintenance              Maintenance engine
+``walk_stats_*``         Walker
 ======================== ===============================================
 
 The flip and query ports also carry a bias query that is not part of

@@ -595,9 +595,9 @@ Test                             What it checks
 ``maint_random_peer``            Twelve commands of random kind and range while the ports and the
                                  second caching agent run random traffic, each checked when it
                                  ends (see Maintenance under traffic)
-``walk_busy_set``                Whole-cache clean while every port sends misses to one set; a
-                                 probe reads the walker's steps and the longest wait of a step
-                                 must stay within the bound of the busy-set hold
+``walk_busy_set``                Whole-cache clean while every port sends misses to one set;
+                                 ``WALK_STATS``, read over APB, must show retries for a busy set
+                                 and a longest step wait within the bound of the busy-set hold
 ``snoop_evict_busy``             With D2H data starved, the write-back data of as many DirtyEvicts
                                  as there are D2H data credits uses up every credit, and SnpInv to
                                  four more DirtyEvicts wait for the eviction buffer's snoop

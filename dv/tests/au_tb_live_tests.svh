@@ -7,50 +7,6 @@
   localparam int unsigned LiveRetryGap = 16;
   localparam int unsigned LiveStepTrip = 10;
 
-  // Step probe. It reads the walker's step handshake and results and never
-  // drives the design.
-  bit live_probe_on;
-  longint unsigned live_step_first[longint unsigned];
-  longint unsigned live_step_max_wait;
-  longint unsigned live_step_max_addr;
-  longint unsigned live_step_count;
-  longint unsigned live_mshr_retries;
-  longint unsigned live_hold_cycles;
-
-  always @(negedge clk) begin
-    if (rst_n && live_probe_on) begin
-      if (u_dut.u_walk.walk_op_valid_o && u_dut.u_walk.walk_op_ready_i &&
-          !live_step_first.exists(longint'(u_dut.u_walk.walk_op_o.addr))) begin
-        live_step_first[longint'(u_dut.u_walk.walk_op_o.addr)] = cycle_count;
-      end
-      if (u_dut.u_walk.result_valid_i && (u_dut.u_walk.result_i.op.source == SrcWalk)) begin
-        automatic longint unsigned addr = longint'(u_dut.u_walk.result_i.op.addr);
-        if (u_dut.u_walk.result_i.outcome == OutcomeDone && live_step_first.exists(addr)) begin
-          automatic longint unsigned wait_cycles = cycle_count - live_step_first[addr];
-          if (wait_cycles > live_step_max_wait) begin
-            live_step_max_wait = wait_cycles;
-            live_step_max_addr = addr;
-          end
-          live_step_count++;
-          live_step_first.delete(addr);
-        end else if (u_dut.u_walk.result_i.reason == WaitMshr) begin
-          live_mshr_retries++;
-        end
-      end
-      if (u_dut.u_walk.walk_hold_o) live_hold_cycles++;
-    end
-  end
-
-  function automatic void live_probe_start();
-    live_step_first.delete();
-    live_step_max_wait = 0;
-    live_step_max_addr = 0;
-    live_step_count = 0;
-    live_mshr_retries = 0;
-    live_hold_cycles = 0;
-    live_probe_on = 1'b1;
-  endfunction
-
   // Clean the whole cache while every port hammers one set with misses
   task automatic test_walk_busy_set();
     longint unsigned fill_base = 'h64_0000;
@@ -64,6 +20,9 @@
     longint unsigned before_hold = longint'(LiveHoldRetries * LiveMaxSteps *
                                             (LiveRetryGap + LiveStepTrip));
     longint unsigned bound = before_hold + 2 * (host_max + 50);
+    bit [31:0] stats;
+    longint unsigned longest;
+    longint unsigned retries;
     host_knob("rtt", rtt);
     host_knob("jitter", jitter);
 
@@ -84,17 +43,18 @@
     end
     clocks(300);
 
-    live_probe_start();
+    apb_write(reg_const("WALK_STATS"), reg_const("WALK_STATS_CLEAR"));
     maint_command("CLEAN", 1'b1, 0, 0);
-    live_probe_on = 1'b0;
-    note($sformatf("%0d steps done, %0d retries for an MSHR, set held for %0d cycles",
-                   live_step_count, live_mshr_retries, live_hold_cycles));
-    note($sformatf("longest wait of a step: %0d cycles (step %0h), bound %0d cycles",
-                   live_step_max_wait, live_step_max_addr, bound));
-    check(live_step_count == longint'(NumSets), "one done step per set");
-    check(live_mshr_retries > 0, "no step met a reserved way");
-    check(live_step_max_wait <= bound, $sformatf(
-          "a step waited %0d cycles, more than the bound of %0d", live_step_max_wait, bound));
+    apb_read(reg_const("WALK_STATS"), stats);
+    longest = stats & reg_const("WALK_STATS_LONGEST_WAIT_MASK");
+    retries = (stats >> reg_const("WALK_STATS_BUSY_RETRIES_SHIFT")) &
+        reg_const("WALK_STATS_BUSY_RETRIES_MASK");
+    note($sformatf("WALK_STATS: %0d retries for a busy set", retries));
+    note($sformatf("longest wait of a step: %0d cycles, bound %0d cycles", longest, bound));
+    check(retries > 0, "no step met a reserved way");
+    check(longest > 0, "no step wait was measured");
+    check(longest <= bound, $sformatf("a step waited %0d cycles, more than the bound of %0d",
+                                      longest, bound));
     wait_quiet("hammer");
   endtask
 

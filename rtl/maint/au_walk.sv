@@ -41,7 +41,11 @@ module au_walk
     input logic       wb_valid_i,
     input line_addr_t wb_addr_i,
     input logic       release_valid_i,
-    input line_addr_t release_addr_i
+    input line_addr_t release_addr_i,
+
+    // Longest step wait and busy-set retries, for the registers
+    input  logic        stats_clear_i,
+    output walk_stats_t stats_o
 );
 
   localparam int unsigned Sets = Cfg.NumSets;
@@ -104,6 +108,14 @@ module au_walk
   logic hold_take;
   logic hold_d, hold_q;
   line_addr_t hold_addr_d, hold_addr_q;
+
+  // Step figures
+  logic [MaxSteps-1:0][WalkWaitBits-1:0] slot_wait_d, slot_wait_q;
+  logic [MaxSteps-1:0] done_slots_q;
+  logic busy_retry_q;
+  logic [WalkWaitBits-1:0] done_wait;
+  logic [WalkWaitBits-1:0] longest_d, longest_q;
+  logic [WalkRetryBits-1:0] retries_d, retries_q;
 
   // Write-backs in flight
   logic [Entries-1:0] wb_busy_d, wb_busy_q;
@@ -203,6 +215,39 @@ module au_walk
       hold_addr_d = result_i.op.addr;
     end else if (hold_q && step_done && (result_i.op.addr == hold_addr_q)) begin
       hold_d = 1'b0;
+    end
+  end
+
+  // Count the cycles of every step from its load to its done result
+  always_comb begin
+    for (int unsigned i = 0; i < MaxSteps; i++) begin
+      slot_wait_d[i] = slot_wait_q[i];
+      if (slot_busy_q[i] && (slot_wait_q[i] != '1)) begin
+        slot_wait_d[i] = slot_wait_q[i] + 1'b1;
+      end
+    end
+    if (load_new) begin
+      slot_wait_d[slot_free_index] = '0;
+    end
+  end
+
+  // Compare a step's wait in the cycle after its done result, when its count
+  // has stopped. A clear keeps what arrives in its own cycle.
+  always_comb begin
+    done_wait = '0;
+    for (int unsigned i = 0; i < MaxSteps; i++) begin
+      done_wait = done_wait | (done_slots_q[i] ? slot_wait_q[i] : '0);
+    end
+  end
+
+  always_comb begin
+    longest_d = stats_clear_i ? '0 : longest_q;
+    retries_d = stats_clear_i ? '0 : retries_q;
+    if ((done_slots_q != '0) && (done_wait > longest_d)) begin
+      longest_d = done_wait;
+    end
+    if (busy_retry_q && (retries_d != '1)) begin
+      retries_d = retries_d + 1'b1;
     end
   end
 
@@ -339,6 +384,11 @@ module au_walk
       slot_tries_q <= '0;
       hold_q <= 1'b0;
       hold_addr_q <= '0;
+      slot_wait_q <= '0;
+      done_slots_q <= '0;
+      busy_retry_q <= 1'b0;
+      longest_q <= '0;
+      retries_q <= '0;
     end else begin
       state_q <= state_d;
       client_q <= client_d;
@@ -357,6 +407,11 @@ module au_walk
       slot_tries_q <= slot_tries_d;
       hold_q <= hold_d;
       hold_addr_q <= hold_addr_d;
+      slot_wait_q <= slot_wait_d;
+      done_slots_q <= step_done ? slot_match : '0;
+      busy_retry_q <= step_mshr_retry;
+      longest_q <= longest_d;
+      retries_q <= retries_d;
     end
   end
 
@@ -389,6 +444,7 @@ module au_walk
   assign walk_hold_addr_o = hold_addr_q;
   assign done_o = done_q;
   assign busy_o = (state_q != WalkIdle);
+  assign stats_o = '{busy_retries: retries_q, longest_wait: longest_q};
 
   // Assertions
   `AU_ASSERT_INIT(
@@ -413,6 +469,10 @@ module au_walk
   `AU_ASSERT(result_has_slot, step_result |-> $onehot(slot_match))
   `AU_ASSERT(hold_only_walking, hold_q |-> (state_q == WalkRun))
   `AU_ASSERT_ONEHOT0(one_done, done_q)
+  `AU_ASSERT_ONEHOT0(one_step_done, done_slots_q)
+  `AU_ASSERT(done_slot_stopped, (done_slots_q != '0) |-> ((done_slots_q & slot_busy_q) == '0))
+  `AU_ASSERT(idle_slots_not_counting, ((slot_busy_q == '0) && !load_new) |=> $stable(slot_wait_q))
+  `AU_ASSERT(longest_only_grows, !stats_clear_i |=> (longest_q >= $past(longest_q)))
 
   if (StepGap > 1) begin : g_gap_check
     `AU_ASSERT(gap_after_step, op_fire |=> !walk_op_valid_o)

@@ -581,4 +581,13 @@ package au_pkg;
     line_addr_t last;
   } walk_req_t;
 
+  // Walk step figures since the last clear, each saturating
+  localparam int unsigned WalkWaitBits = 16;
+  localparam int unsigned WalkRetryBits = 15;
+
+  typedef struct packed {
+    logic [WalkRetryBits-1:0] busy_retries;
+    logic [WalkWaitBits-1:0]  longest_wait;
+  } walk_stats_t;
+
 endpackage

@@ -48,6 +48,10 @@ module au_regs
     output maint_cmd_t    maint_cmd_o,
     input  maint_status_t maint_status_i,
 
+    // Walk step figures
+    input  walk_stats_t walk_stats_i,
+    output logic        walk_stats_clear_o,
+
     // Error events
     input logic       [ErrSources-1:0] err_valid_i,
     input err_event_t [ErrSources-1:0] err_i,
@@ -133,6 +137,7 @@ module au_regs
   maint_cmd_t maint_cmd_d, maint_cmd_q;
   logic [LineLinesBits:0] maint_end;
   logic maint_range_ok_q;
+  logic walk_clear_q;
 
   // Error log and interrupt
   logic err_clear_valid;
@@ -291,6 +296,12 @@ module au_regs
         read_data[1] = maint_status_i.busy;
       end
       word_of(
+          OffsetWalkStats
+      ): begin
+        read_data[WalkWaitBits-1:0] = walk_stats_i.longest_wait;
+        read_data[WalkRetriesLowBit+:WalkRetryBits] = walk_stats_i.busy_retries;
+      end
+      word_of(
           OffsetErrStatus
       ): begin
         read_data[0] = err_record_valid;
@@ -325,6 +336,16 @@ module au_regs
       OffsetErrCount
   ) [WordAddrWidth-1:4]);
   assign err_count_class = access_q.addr[3:0];
+
+  // Walk figures clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_clear_q <= 1'b0;
+    end else begin
+      walk_clear_q <= write && (access_q.addr == word_of(OffsetWalkStats)) &&
+          clear_bits[WalkClearBit];
+    end
+  end
 
   // Interrupt sources
   always_comb begin
@@ -644,6 +665,7 @@ module au_regs
   assign bias_query_o = query_granule_q;
   assign maint_cmd_valid_o = maint_valid_q;
   assign maint_cmd_o = maint_cmd_q;
+  assign walk_stats_clear_o = walk_clear_q;
   assign irq_o = irq_q;
 
   // Assertions
@@ -662,6 +684,7 @@ module au_regs
   `AU_ASSERT(maint_command_valid, maint_cmd_valid_o |-> (maint_cmd_o.op != MaintNone))
   `AU_ASSERT(access_after_init, access_valid_q |-> init_done_i)
   `AU_ASSERT(ack_holds_answer, (ack_q && $past(ack_q)) |-> $stable(rsp_q))
+  `AU_ASSERT(walk_clear_pulse, walk_stats_clear_o |=> !walk_stats_clear_o)
   `AU_ASSERT(irq_needs_enable, irq_o |-> $past(|(irq_status_q & irq_enable_q)))
 
 endmodule

@@ -47,6 +47,7 @@ package au_regs_pkg;
   localparam logic [ApbAddrWidth-1:0] OffsetMaintLinesHi = 12'h30C;
   localparam logic [ApbAddrWidth-1:0] OffsetMaintCmd = 12'h310;
   localparam logic [ApbAddrWidth-1:0] OffsetMaintStatus = 12'h314;
+  localparam logic [ApbAddrWidth-1:0] OffsetWalkStats = 12'h318;
   localparam logic [ApbAddrWidth-1:0] OffsetErrStatus = 12'h400;
   localparam logic [ApbAddrWidth-1:0] OffsetErrAddrLo = 12'h404;
   localparam logic [ApbAddrWidth-1:0] OffsetErrAddrHi = 12'h408;
@@ -80,6 +81,8 @@ package au_regs_pkg;
   localparam int unsigned QueryPendingBit = 29;
   localparam int unsigned QueryValidBit = 30;
   localparam int unsigned QueryDeviceBit = 31;
+  localparam int unsigned WalkRetriesLowBit = 16;
+  localparam int unsigned WalkClearBit = 31;
 
   // Granules in the largest window
   localparam int unsigned WindowGranuleBits = DmSizeBits + GranuleShiftMax;

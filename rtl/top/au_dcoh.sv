@@ -410,6 +410,8 @@ module au_dcoh
   line_addr_t                        walk_hold_addr;
   logic                              walk_wb_valid;
   line_addr_t                        walk_wb_addr;
+  walk_stats_t                       walk_stats;
+  logic                              walk_stats_clear;
 
   // Pipeline side of device memory
   logic                              bias_pipe_read;
@@ -992,7 +994,9 @@ module au_dcoh
       .wb_valid_i      (walk_wb_valid),
       .wb_addr_i       (walk_wb_addr),
       .release_valid_i (evict_release_valid),
-      .release_addr_i  (evict_release_addr)
+      .release_addr_i  (evict_release_addr),
+      .stats_clear_i   (walk_stats_clear),
+      .stats_o         (walk_stats)
   );
 
   // Device-memory home
@@ -1226,6 +1230,8 @@ module au_dcoh
       .maint_cmd_ready_i   (maint_cmd_ready),
       .maint_cmd_o         (maint_cmd),
       .maint_status_i      (maint_status),
+      .walk_stats_i        (walk_stats),
+      .walk_stats_clear_o  (walk_stats_clear),
       .err_valid_i         (err_valid),
       .err_i               (err),
       .irq_o               (irq_o)

@@ -86,6 +86,8 @@ module tb_au_maint;
   logic                      maint_walk_valid;
   logic                      maint_walk_ready;
   walk_req_t                 maint_walk;
+  logic                      stats_clear = 1'b0;
+  walk_stats_t               stats;
 
   assign req_valid = {maint_walk_valid, flip_walk_valid};
   assign req = {maint_walk, flip_walk};
@@ -110,7 +112,9 @@ module tb_au_maint;
       .wb_valid_i     (wb_valid),
       .wb_addr_i      (wb_addr),
       .release_valid_i(release_valid),
-      .release_addr_i (release_addr)
+      .release_addr_i (release_addr),
+      .stats_clear_i  (stats_clear),
+      .stats_o        (stats)
   );
 
   au_maint u_maint (
@@ -519,6 +523,66 @@ module tb_au_maint;
       tick();
     end
     check(!walk_active && !walk_busy, "walk hangs");
+    check_stats();
+  endtask
+
+  // Step figures seen by the bench. A step is timed from the first cycle it is
+  // offered, which is one or two cycles after the walker loads it and starts
+  // its own count.
+  longint unsigned step_offered[line_addr_t];
+  longint unsigned bench_longest = 0;
+  longint unsigned bench_retries = 0;
+  int unsigned bench_steps_done = 0;
+  int unsigned stats_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_offered.delete();
+      bench_longest = 0;
+      bench_retries = 0;
+      bench_steps_done = 0;
+    end else begin
+      if (walk_op_valid && !step_offered.exists(walk_op.addr)) begin
+        step_offered[walk_op.addr] = cycle;
+      end
+      if (result_valid && result.op.source == SrcWalk) begin
+        if (result.outcome == OutcomeDone && step_offered.exists(result.op.addr)) begin
+          if (cycle - step_offered[result.op.addr] > bench_longest) begin
+            bench_longest = cycle - step_offered[result.op.addr];
+          end
+          step_offered.delete(result.op.addr);
+          bench_steps_done++;
+        end else if (result.outcome != OutcomeDone && result.reason == WaitMshr) begin
+          bench_retries++;
+        end
+      end
+    end
+  end
+
+  // Compare the walker's figures with the bench's, then clear both
+  task automatic check_stats();
+    longint unsigned retries_expected;
+    tick(4);
+    retries_expected = (bench_retries > 32'h7fff) ? 32'h7fff : bench_retries;
+    if (bench_steps_done == 0) begin
+      check(stats.longest_wait == '0, "longest step wait without a step");
+    end else begin
+      check(longint'(stats.longest_wait) > bench_longest &&
+                longint'(stats.longest_wait) <= bench_longest + 2, $sformatf(
+            "longest step wait %0d, bench saw %0d from the first offer",
+            stats.longest_wait, bench_longest));
+    end
+    check(longint'(stats.busy_retries) == retries_expected, $sformatf(
+          "busy-set retries %0d, bench saw %0d", stats.busy_retries, bench_retries));
+    stats_checks++;
+    stats_clear = 1'b1;
+    tick();
+    stats_clear = 1'b0;
+    bench_longest = 0;
+    bench_retries = 0;
+    bench_steps_done = 0;
+    tick(2);
+    check(stats == '0, "step figures after a clear");
   endtask
 
   // Walk of the flip client, held until the checker has seen it granted
@@ -714,7 +778,8 @@ module tb_au_maint;
     flip_client_walk(OpWalkClean, Region + 9, Region + 9 + line_addr_t'(Sets / 2));
     wait_walk();
 
-    progress($sformatf("%0d walks done", walks_done));
+    progress($sformatf("%0d walks done, step figures checked %0d times", walks_done,
+                       stats_checks));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "walker and maintenance unit test failed");
     $finish;

@@ -31,6 +31,7 @@ module tb_au_regs;
   localparam logic [11:0] RegMaintLinesHi = 12'h30C;
   localparam logic [11:0] RegMaintCmd = 12'h310;
   localparam logic [11:0] RegMaintStatus = 12'h314;
+  localparam logic [11:0] RegWalkStats = 12'h318;
   localparam logic [11:0] RegErrStatus = 12'h400;
   localparam logic [11:0] RegErrAddrLo = 12'h404;
   localparam logic [11:0] RegErrAddrHi = 12'h408;
@@ -107,6 +108,9 @@ module tb_au_regs;
   logic maint_ready = 1'b0;
   maint_cmd_t maint_cmd;
   maint_status_t maint_status = '0;
+  walk_stats_t walk_stats = '0;
+  logic walk_stats_clear;
+  int unsigned walk_clears = 0;
   logic [ErrSources-1:0] err_valid = '0;
   err_event_t [ErrSources-1:0] err = '0;
   logic irq;
@@ -143,6 +147,8 @@ module tb_au_regs;
       .maint_cmd_ready_i   (maint_ready),
       .maint_cmd_o         (maint_cmd),
       .maint_status_i      (maint_status),
+      .walk_stats_i        (walk_stats),
+      .walk_stats_clear_o  (walk_stats_clear),
       .err_valid_i         (err_valid),
       .err_i               (err),
       .irq_o               (irq)
@@ -417,7 +423,7 @@ module tb_au_regs;
         12'h0fc,
         12'h118,
         12'h20c,
-        12'h318,
+        12'h31c,
         12'h410,
         12'h43c,
         12'h440,
@@ -496,6 +502,28 @@ module tb_au_regs;
     expect_write(RegMaintLinesLo, 32'h0400_0000, 1'b0, "lines to the end");
     expect_write(RegMaintLinesLo, 32'h0000_0001, 1'b0, "lines to the end");
     expect_write(RegMaintLinesHi, 32'h0000_0000, 1'b0, "lines high");
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && walk_stats_clear) walk_clears++;
+  end
+
+  // Walk figures read through and cleared by bit 31
+  task automatic test_walk_stats();
+    int unsigned clears;
+    progress("walk step figures");
+    expect_read(RegWalkStats, 32'h0, "WALK_STATS reset");
+    walk_stats = '{busy_retries: 15'h5a5a, longest_wait: 16'hc3e1};
+    expect_read(RegWalkStats, 32'h5a5a_c3e1, "WALK_STATS fields");
+    clears = walk_clears;
+    expect_write(RegWalkStats, 32'h7fff_ffff, 1'b0, "write to WALK_STATS without the clear bit");
+    check(walk_clears == clears, "a write without the clear bit cleared the walk figures");
+    expect_write(RegWalkStats, 32'h8000_0000, 1'b0, "clear without its strobe", 4'h7);
+    check(walk_clears == clears, "a clear without the strobe of its byte cleared the figures");
+    expect_write(RegWalkStats, 32'h8000_0000, 1'b0, "clear of WALK_STATS");
+    check(walk_clears == clears + 1, "one clear pulse for the write of the clear bit");
+    expect_read(RegWalkStats, 32'h5a5a_c3e1, "WALK_STATS read back from the walker");
+    walk_stats = '0;
   endtask
 
   // Engines take and report
@@ -826,6 +854,7 @@ module tb_au_regs;
     test_unmapped();
     test_refused();
     test_engines();
+    test_walk_stats();
     test_error_log();
     test_apb_reset();
     test_first_cycle_after_apb_reset();
