@@ -210,8 +210,9 @@ twice the round trip and 50 cycles for each fill and write-back, 744 cycles
 in all. The register counts from the load of a step, at least one cycle
 before its first issue, so it is never shorter than the wait from the first
 issue. That one step per set was done is checked by the unit bench,
-not by this test. With ``make top-small COVERAGE=0`` (seed 1) the register
-showed a longest wait of 580 cycles and 5 busy-set retries.
+not by this test. Built without coverage (``COVERAGE=0``, seed 1), the test
+read a longest wait of 580 cycles and 5 busy-set retries in
+``make top-small``, and 292 cycles and 9 retries in ``make top-large``.
 
 Every top-level test of the design builds also ends with a maintenance
 command: the end-of-test drain cleans and invalidates the whole cache

@@ -1142,6 +1142,8 @@ specification:
   maintenance start;
 * command hand-off and payload, busy, done and cancelled reports, the
   query answer, and the interrupt status, enable and ``irq_o``;
+* the walk figures of ``WALK_STATS`` read through, and one clear pulse only
+  for a write of bit 31 with the strobe of its byte;
 * the first-error record, overflow, the lowest source winning in one
   cycle, 40 cycles of random events from every source, bitwise
   write-one-to-clear of the counters and their saturation after 66,000
@@ -1160,10 +1162,10 @@ build fails and 1 when a check fails. On seed 1 it gave:
 =================== ================ ======================
 Build               APB half period  Result
 =================== ================ ======================
-large               3,700 ps         897 passed, 0 failed
-large               613 ps           952 passed, 0 failed
-small               3,700 ps         897 passed, 0 failed
-small               613 ps           952 passed, 0 failed
+large               3,700 ps         906 passed, 0 failed
+large               613 ps           961 passed, 0 failed
+small               3,700 ps         906 passed, 0 failed
+small               613 ps           961 passed, 0 failed
 =================== ================ ======================
 
 The faster APB clock runs more checks because PREADY is checked in every
