@@ -185,7 +185,9 @@ The bench also checks the step figures after every walk. It times each
 step from the first cycle the walker offers it to its done result, expects
 ``LONGEST_WAIT`` to be one or two cycles longer than its own longest, and
 ``BUSY_RETRIES`` to equal the ``WaitMshr`` results it gave. It then clears
-the figures and checks that both read zero.
+the figures and checks that both read zero. One walk holds its only step
+past both counter ranges, first not taken for 66,000 cycles and then turned
+back for an MSHR 33,000 times, and both figures must read saturated.
 
 Three top-level tests issue commands through the registers.
 ``maint_clean_range`` cleans a range of dirty lines and checks with the host

@@ -184,6 +184,7 @@ module tb_au_maint;
 
   // Traffic knobs
   int unsigned op_ready_pct = 60;
+  bit force_busy = 0;
   int unsigned miss_pct = 0;
   int unsigned evict_noise_pct = 0;
 
@@ -243,6 +244,11 @@ module tb_au_maint;
     addr = '0;
     outcome = OutcomeDone;
     reason = WaitNone;
+    if (force_busy) begin
+      outcome = OutcomeRetry;
+      reason  = WaitMshr;
+      return;
+    end
     if (!walk_range.by_set) begin
       int unsigned set = set_of(op.addr);
       if (line_missing(op.addr)) begin
@@ -566,6 +572,10 @@ module tb_au_maint;
     retries_expected = (bench_retries > 32'h7fff) ? 32'h7fff : bench_retries;
     if (bench_steps_done == 0) begin
       check(stats.longest_wait == '0, "longest step wait without a step");
+    end else if (bench_longest + 1 >= 64'hffff) begin
+      check(stats.longest_wait == 16'hffff, $sformatf(
+            "longest step wait %0d, bench saw %0d, expected saturation", stats.longest_wait,
+            bench_longest));
     end else begin
       check(longint'(stats.longest_wait) > bench_longest &&
                 longint'(stats.longest_wait) <= bench_longest + 2, $sformatf(
@@ -761,6 +771,20 @@ module tb_au_maint;
                          line_addr_t'(Sets + Sets / 8));
       end
     join
+    wait_walk();
+
+    // A step held far past both counter ranges: first never taken, then
+    // turned back for an MSHR on every try
+    progress("step figures saturate");
+    fill_cache();
+    op_ready_pct = 0;
+    flip_client_walk(OpWalkClean, Region + 5, Region + 5);
+    tick(66_000);
+    op_ready_pct = 60;
+    force_busy = 1;
+    while (bench_retries < 33_000 && cycle < 3_000_000) tick(100);
+    force_busy = 0;
+    check(bench_retries >= 33_000, "the held step was not turned back often enough");
     wait_walk();
 
     // Reset in the middle of a walk
