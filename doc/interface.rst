@@ -370,7 +370,8 @@ RdOwnNoData           Full-line write miss or upgrade, and the    GO-E, no data
                       recall of a flip to device bias
 ItoMWr                Non-allocating full-line write              GO-WritePull
 CleanEvict            Eviction of an E line when selected         GO-WritePull or GO-WritePullDrop
-CleanEvictNoData      Eviction of an S or E line (default)        GO-I
+CleanEvictNoData      Eviction of an S or E line (default), and   GO-I
+                      a clean line dropped after a data error
 DirtyEvict            Eviction of an M line                       GO-WritePull or GO-WritePullDrop
 ===================== =========================================== ======================================
 
@@ -455,6 +456,8 @@ Any access with the direct policy that hits  The line is evicted first (DirtyEvi
                                              performed as a miss.
 Eviction of a victim in S or E               CleanEvictNoData (CleanEvict for E when selected)
 Eviction of a victim in M                    DirtyEvict
+Read hit on a clean line with an             CleanEvictNoData after the SLVERR (see Errors)
+uncorrectable data error
 ============================================ ============================================================
 
 A CleanEvictNoData is complete for the block when it is sent. Its GO-I is
@@ -792,7 +795,8 @@ for a miss, new misses that need an MSHR in its set are held back until
 the step has been handled, so the step then waits only for the misses
 already in flight there. Hits, merges into misses in flight and accesses to
 other sets go on. A step therefore waits at most 416 cycles plus one host
-round trip for the fills and one for a free eviction entry.
+round trip for the fills and one for a free eviction entry. The longest wait
+since software last cleared it is shown in ``WALK_STATS``.
 
 The maintenance engine and the flip engine share one walker, so one of them
 waits while the other walks. A flip goes first when both are waiting. A
@@ -856,7 +860,7 @@ Event                                           Action
 Correctable tag or data error                   Corrected data is used, counted and logged.
 Uncorrectable data error on a read hit          SLVERR. A clean line is invalidated so that the
                                                 next access refetches it, and a dirty line is
-                                                marked poisoned. Logged.
+                                                marked poisoned. Logged. See below.
 Uncorrectable data error in a partial write     The merged word keeps an uncorrectable check code,
                                                 so later reads and evictions still see the error.
                                                 Logged.
@@ -872,6 +876,23 @@ Memory master SLVERR or DECERR                  See Memory masters.
 
 The error log keeps the first error's class, address and syndrome, a counter
 per class and an overflow flag, and drives ``irq_o``.
+
+After a read hit has answered SLVERR for an uncorrectable word, the line is
+handled by a separate pipeline operation. A clean host-memory line (S or E)
+is given up with a CleanEvictNoData, as a clean victim would be, so that the
+host no longer counts it as held. CleanEvictNoData is used even when
+``CACHE_CTRL.CLEAN_EVICT`` is set, because the data is known to be bad. A
+clean device-bias line is dropped without a message. A modified line stays
+in M and is marked poisoned. Until that operation has run, other accesses can
+still hit the line, and a read of it answers SLVERR again.
+
+The operation does nothing when the way no longer holds the line, when the
+line has an MSHR or an eviction entry, or when a clean host-memory line finds
+no free eviction entry. The line then stays as it was, and its next read
+that finds the error asks again. A clean host-memory line is never
+invalidated without its CleanEvictNoData, so the host's view of the lines
+the block holds stays exact. A snoop to the line while its CleanEvictNoData waits is answered as
+for any eviction of that kind (see Snoops).
 
 Configuration port
 ------------------
@@ -1041,6 +1062,24 @@ empty or runs past 2\ :sup:`52`. A refused write changes no field. The end
 of a command sets the interrupt status bit ``MAINT_DONE``. Invalidate writes
 dirty lines back before it drops them, as clean-and-invalidate does, so no
 data is lost (see Cache maintenance).
+
+``WALK_STATS`` shows how long the steps of the walks waited since it was last
+cleared. It counts the walks of maintenance commands and of bias flips alike.
+
+====== ========== ============ ===== ====== ===== ====================================================
+Offset Register   Field        Bits  Access Reset Meaning
+====== ========== ============ ===== ====== ===== ====================================================
+0x318  WALK_STATS LONGEST_WAIT 15:0  RO     0     Longest time in cycles from the start of a step to
+                                                  its end, over every step since the last clear,
+                                                  saturating at 0xFFFF
+                  BUSY_RETRIES 30:16 RO     0     Steps turned back because a miss was in flight on
+                                                  their line or set, saturating at 0x7FFF
+                  CLEAR        31    WO     0     1 clears both fields
+====== ========== ============ ===== ====== ===== ====================================================
+
+A step starts when the walker takes it up and ends when it has been handled,
+after any retries (see Cache maintenance for the bound on its wait). A step
+that ends, or a retry that is counted, in the cycle of a clear is kept.
 
 Error log
 ~~~~~~~~~

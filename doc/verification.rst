@@ -597,9 +597,9 @@ Test                             What it checks
 ``maint_random_peer``            Twelve commands of random kind and range while the ports and the
                                  second caching agent run random traffic, each checked when it
                                  ends (see Maintenance under traffic)
-``walk_busy_set``                Whole-cache clean while every port sends misses to one set; a
-                                 probe reads the walker's steps and the longest wait of a step
-                                 must stay within the bound of the busy-set hold
+``walk_busy_set``                Whole-cache clean while every port sends misses to one set;
+                                 ``WALK_STATS``, read over APB, must show retries for a busy set
+                                 and a longest step wait within the bound of the busy-set hold
 ``snoop_evict_busy``             SnpInv to four DirtyEvicts are held at the host, ahead of the
                                  evictions, on a starved H2D request channel. With D2H data
                                  starved, a clean of a second group then pulls one line more than
@@ -877,9 +877,14 @@ Test                               What it checks
 ``corner_err_snoop_uncorrectable`` Two bits flipped in one dirty way of a full set, then SnpInv of
                                    that line: RspIFwdM with poisoned data, logged; the other ways
                                    still hit
-``corner_err_read_full_set``       Two bits flipped in one clean way of a full set: the read hit
-                                   gets SLVERR and is logged, the other ways still hit, the line
-                                   is fetched again on the next read
+``corner_err_read_full_set``       Two bits flipped in one clean way of a full set, with
+                                   CleanEvict selected: the read hit gets SLVERR and is logged,
+                                   the line is given up with exactly one CleanEvictNoData and no
+                                   CleanEvict, the host no longer counts it as held, the other
+                                   ways still hit, the line is fetched again on the next read
+``corner_err_read_device_line``    Two bits flipped in a clean line of a device-bias granule: the
+                                   read hit gets SLVERR and is logged, no D2H request is sent,
+                                   and the next read fills the line again from device memory
 ``corner_err_tag_full_set``        One bit, then two bits flipped in one way's tag of a full set:
                                    the correctable error is repaired and the read hits, the fatal
                                    one loses the way and the re-run fetches the line again; the
@@ -1225,6 +1230,8 @@ specification:
   maintenance start;
 * command hand-off and payload, busy, done and cancelled reports, the
   query answer, and the interrupt status, enable and ``irq_o``;
+* the walk figures of ``WALK_STATS`` read through, and one clear pulse only
+  for a write of bit 31 with the strobe of its byte;
 * the first-error record, overflow, the lowest source winning in one
   cycle, 40 cycles of random events from every source, bitwise
   write-one-to-clear of the counters and their saturation after 66,000
@@ -1243,10 +1250,10 @@ build fails and 1 when a check fails. On seed 1 it gave:
 =================== ================ ======================
 Build               APB half period  Result
 =================== ================ ======================
-large               3,700 ps         897 passed, 0 failed
-large               613 ps           952 passed, 0 failed
-small               3,700 ps         897 passed, 0 failed
-small               613 ps           952 passed, 0 failed
+large               3,700 ps         906 passed, 0 failed
+large               613 ps           961 passed, 0 failed
+small               3,700 ps         906 passed, 0 failed
+small               613 ps           961 passed, 0 failed
 =================== ================ ======================
 
 The faster APB clock runs more checks because PREADY is checked in every
