@@ -864,65 +864,65 @@ one way of a set whose every way holds a valid line with a known value, and
 check the outcome, the log record, the way and word in ``ERR_INFO`` and the
 counts through the registers.
 
-================================== =================================================================
-Test                               What it checks
-================================== =================================================================
-``corner_err_victim_full_set``     Every way of a set dirty, two bits flipped in one way, then
-                                   every way evicted: one DirtyEvict arrives poisoned and logged
-                                   (``DATA_UNCORRECT`` and ``VICTIM_POISONED``), the others arrive
-                                   clean with their data
+=================================== =================================================================
+Test                                What it checks
+=================================== =================================================================
+``corner_err_victim_full_set``      Every way of a set dirty, two bits flipped in one way, then
+                                    every way evicted: one DirtyEvict arrives poisoned and logged
+                                    (``DATA_UNCORRECT`` and ``VICTIM_POISONED``), the others arrive
+                                    clean with their data
 ``corner_err_correctable_full_set`` One bit flipped in one way of a full set of clean lines: every
-                                   way is read with no host message and correct data, one
-                                   ``DATA_CORRECTED`` event names the way and word
-``corner_err_snoop_uncorrectable`` Two bits flipped in one dirty way of a full set, then SnpInv of
-                                   that line: RspIFwdM with poisoned data, logged; the other ways
-                                   still hit
-``corner_err_read_full_set``       Two bits flipped in one clean way of a full set, with
-                                   CleanEvict selected: the read hit gets SLVERR and is logged,
-                                   the line is given up with exactly one CleanEvictNoData and no
-                                   CleanEvict, the host no longer counts it as held, the other
-                                   ways still hit, the line is fetched again on the next read
-``corner_err_read_device_line``    Two bits flipped in a clean line of a device-bias granule: the
-                                   read hit gets SLVERR and is logged, no D2H request is sent,
-                                   and the next read fills the line again from device memory
-``corner_err_tag_full_set``        One bit, then two bits flipped in one way's tag of a full set:
-                                   the correctable error is repaired and the read hits, the fatal
-                                   one loses the way and the re-run fetches the line again; the
-                                   other ways hit
-``corner_err_fill_race``           One or two bits flipped in the row a fill is writing, from 0 to
-                                   12 cycles after the fill data arrives. The backdoor then shows
-                                   whether the fill overwrote the flip. A second read must return
-                                   correct data, the error count must equal the flips kept, and a
-                                   line that failed is fetched again
-``corner_starve_s2m_ndr``,         The host returns no S2M NDR (or DRS) credit while 32 M2S writes
-``corner_starve_s2m_drs``          and 32 M2S reads arrive. Accelerator reads, writes and
-                                   device-bias fills, 16 snoops and the evictions of one set go on,
-                                   the other S2M channel flows, the starved one sends no more than
-                                   its 16 credits, and every M2S request is answered once after
-                                   the release
-``corner_hold_m2s_req``,           The host holds 24 M2S requests (or requests with data) for
-``corner_hold_m2s_rwd``            3,000 cycles while the same accelerator traffic, snoops and
-                                   evictions go on; every held request is answered once afterwards
-``corner_snoop_credits_full``      ``H2dReqCredits`` partial write misses (RdOwn) get their GO but
-                                   no data (H2D data starved), and a snoop of each waits for its
-                                   fill, so every snoop credit is held. Writes take no reorder
-                                   slot, so the read hits find one. Further snoops stay at the host while 64
-                                   read hits complete; all snoops are answered after the release
-``corner_clean_evict_drop``        With ``CACHE_CTRL.CLEAN_EVICT`` set, ``NumEvicts`` + 4 E lines
-                                   are evicted with CleanEvict, answered GO-WritePullDrop after
-                                   200 cycles while the second agent writes each line: no data is
-                                   sent for a drop, entries are reused, and later reads return the
-                                   agent's data (the protocol model's CleanEvict counterexample)
-``corner_flip_host_read``          A flip to host bias of 16 dirty lines with 300 to 400 cycles of
-                                   B latency on the cache-path memory. In the cycle the flip-done
-                                   interrupt rises, every line is read by M2S: the data must be the
-                                   written-back data, and no host-path read may be issued before
-                                   the write's B (checked by the device-memory model)
-``corner_recall_m2s``              A flip to device bias recalls CPU copies in M and S. In the cycle
-                                   the flip-done interrupt rises, the CPU reads and writes the
-                                   recalled lines by M2S and the accelerator reads them: all
-                                   complete with no D2H message and no further recall
-================================== =================================================================
+                                    way is read with no host message and correct data, one
+                                    ``DATA_CORRECTED`` event names the way and word
+``corner_err_snoop_uncorrectable``  Two bits flipped in one dirty way of a full set, then SnpInv of
+                                    that line: RspIFwdM with poisoned data, logged; the other ways
+                                    still hit
+``corner_err_read_full_set``        Two bits flipped in one clean way of a full set, with
+                                    CleanEvict selected: the read hit gets SLVERR and is logged,
+                                    the line is given up with exactly one CleanEvictNoData and no
+                                    CleanEvict, the host no longer counts it as held, the other
+                                    ways still hit, the line is fetched again on the next read
+``corner_err_read_device_line``     Two bits flipped in a clean line of a device-bias granule: the
+                                    read hit gets SLVERR and is logged, no D2H request is sent,
+                                    and the next read fills the line again from device memory
+``corner_err_tag_full_set``         One bit, then two bits flipped in one way's tag of a full set:
+                                    the correctable error is repaired and the read hits, the fatal
+                                    one loses the way and the re-run fetches the line again; the
+                                    other ways hit
+``corner_err_fill_race``            One or two bits flipped in the row a fill is writing, from 0 to
+                                    12 cycles after the fill data arrives. The backdoor then shows
+                                    whether the fill overwrote the flip. A second read must return
+                                    correct data, the error count must equal the flips kept, and a
+                                    line that failed is fetched again
+``corner_starve_s2m_ndr``,          The host returns no S2M NDR (or DRS) credit while 32 M2S writes
+``corner_starve_s2m_drs``           and 32 M2S reads arrive. Accelerator reads, writes and
+                                    device-bias fills, 16 snoops and the evictions of one set go on,
+                                    the other S2M channel flows, the starved one sends no more than
+                                    its 16 credits, and every M2S request is answered once after
+                                    the release
+``corner_hold_m2s_req``,            The host holds 24 M2S requests (or requests with data) for
+``corner_hold_m2s_rwd``             3,000 cycles while the same accelerator traffic, snoops and
+                                    evictions go on; every held request is answered once afterwards
+``corner_snoop_credits_full``       ``H2dReqCredits`` partial write misses (RdOwn) get their GO but
+                                    no data (H2D data starved), and a snoop of each waits for its
+                                    fill, so every snoop credit is held. Writes take no reorder
+                                    slot, so the read hits find one. Further snoops stay at the host while 64
+                                    read hits complete; all snoops are answered after the release
+``corner_clean_evict_drop``         With ``CACHE_CTRL.CLEAN_EVICT`` set, ``NumEvicts`` + 4 E lines
+                                    are evicted with CleanEvict, answered GO-WritePullDrop after
+                                    200 cycles while the second agent writes each line: no data is
+                                    sent for a drop, entries are reused, and later reads return the
+                                    agent's data (the protocol model's CleanEvict counterexample)
+``corner_flip_host_read``           A flip to host bias of 16 dirty lines with 300 to 400 cycles of
+                                    B latency on the cache-path memory. In the cycle the flip-done
+                                    interrupt rises, every line is read by M2S: the data must be the
+                                    written-back data, and no host-path read may be issued before
+                                    the write's B (checked by the device-memory model)
+``corner_recall_m2s``               A flip to device bias recalls CPU copies in M and S. In the cycle
+                                    the flip-done interrupt rises, the CPU reads and writes the
+                                    recalled lines by M2S and the accelerator reads them: all
+                                    complete with no D2H message and no further recall
+=================================== =================================================================
 
 All of them passed on seed 1 of the large and the small build
 (``dv/run_top.sh --build large --list ci`` and ``--build small``), and
