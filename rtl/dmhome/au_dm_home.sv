@@ -9,7 +9,9 @@ module au_dm_home
   import au_dm_pkg::*;
 #(
     parameter au_cfg_t Cfg = AuCfgDefault,
-    parameter int unsigned Trackers = Cfg.HomeTrackers
+    parameter int unsigned Trackers = Cfg.HomeTrackers,
+    parameter int unsigned ReadReserve = Trackers / 4,
+    parameter int unsigned WriteReserve = Trackers / 4
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -106,6 +108,7 @@ module au_dm_home
   logic [Trackers-1:0] want_flip;
   logic [Trackers-1:0] want_pipe;
   logic [Trackers-1:0] want_issue;
+  logic [Trackers-1:0] issue_held;
   logic [Trackers-1:0] want_release;
 
   // Intake
@@ -117,6 +120,8 @@ module au_dm_home
   m2s_rwd_t rwd_head;
   logic rwd_in_window;
   index_t high_free;
+  logic [RetireSources-1:0] retire_valid;
+  logic [RetireSources-1:0] retire_write;
 
   // Bias lookup and flip requests
   logic lookup_any;
@@ -147,6 +152,7 @@ module au_dm_home
   index_t first_tracker;
   logic second_valid;
   logic second_leave;
+  logic second_bounce;
   logic second_mem;
   logic second_drs;
   logic second_ndr;
@@ -161,6 +167,10 @@ module au_dm_home
   logic wr_rsp_fire;
   index_t rd_rsp_tracker;
   index_t wr_rsp_tracker;
+  logic drs_full_q;
+  logic ndr_full_q;
+  logic read_stall_q;
+  logic write_stall_q;
 
   // Release of held lines
   logic release_any;
@@ -171,8 +181,10 @@ module au_dm_home
 
   // Take M2S requests into free trackers
   au_dm_intake #(
-      .Cfg     (Cfg),
-      .Trackers(Trackers)
+      .Cfg         (Cfg),
+      .Trackers    (Trackers),
+      .ReadReserve (ReadReserve),
+      .WriteReserve(WriteReserve)
   ) u_intake (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -186,6 +198,8 @@ module au_dm_home
       .m2s_rwd_credit_o(m2s_rwd_credit_o),
       .free_i          (free),
       .ram_busy_i      (host_line_valid_i && host_line_i.dirty),
+      .retire_valid_i  (retire_valid),
+      .retire_write_i  (retire_write),
       .req_pop_o       (req_pop),
       .req_head_o      (req_head),
       .req_in_window_o (req_in_window),
@@ -196,6 +210,32 @@ module au_dm_home
       .rwd_tracker_o   (high_free)
   );
 
+  // Keep trackers out of the issue stages while their destination is stopped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drs_full_q <= 1'b0;
+      ndr_full_q <= 1'b0;
+      read_stall_q <= 1'b0;
+      write_stall_q <= 1'b0;
+    end else begin
+      drs_full_q <= !drs_ready;
+      ndr_full_q <= !ndr_ready;
+      read_stall_q <= mem_rd_rsp_valid_i && !mem_rd_rsp_ready_o;
+      write_stall_q <= mem_wr_rsp_valid_i && !mem_wr_rsp_ready_o;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < Trackers; index++) begin
+      case (action_q[index])
+        ActionMemRead: issue_held[index] = read_stall_q;
+        ActionMemWrite: issue_held[index] = write_stall_q;
+        ActionDrsLine, ActionDrsPoison: issue_held[index] = drs_full_q;
+        default: issue_held[index] = ndr_full_q;
+      endcase
+    end
+  end
+
   // Decode the tracker states
   always_comb begin
     for (int index = 0; index < Trackers; index++) begin
@@ -203,7 +243,7 @@ module au_dm_home
       want_lookup[index] = (state_q[index] == TrackLookup);
       want_flip[index] = (state_q[index] == TrackFlip);
       want_pipe[index] = (state_q[index] == TrackPipe);
-      want_issue[index] = (state_q[index] == TrackIssue);
+      want_issue[index] = (state_q[index] == TrackIssue) && !issue_held[index];
       want_release[index] = (state_q[index] == TrackRelease);
     end
   end
@@ -304,6 +344,7 @@ module au_dm_home
       .ndr_ready_i      (ndr_ready),
       .second_valid_o   (second_valid),
       .second_leave_o   (second_leave),
+      .second_bounce_o  (second_bounce),
       .second_mem_o     (second_mem),
       .second_drs_o     (second_drs),
       .second_ndr_o     (second_ndr),
@@ -360,7 +401,21 @@ module au_dm_home
   );
 
   assign release_valid_o = release_any;
-  assign release_addr_o  = addr_q[release_pick];
+  assign release_addr_o = addr_q[release_pick];
+
+  // Trackers freed this cycle, for the held counts of the intake
+  assign retire_valid = {
+    release_any,
+    wr_rsp_fire && !holds_line_q[wr_rsp_tracker],
+    rd_rsp_fire && !holds_line_q[rd_rsp_tracker],
+    second_leave && !second_mem && !holds_line_q[second_tracker]
+  };
+  assign retire_write = {
+    kind_q[release_pick] == TrackWrite,
+    kind_q[wr_rsp_tracker] == TrackWrite,
+    kind_q[rd_rsp_tracker] == TrackWrite,
+    kind_q[second_tracker] == TrackWrite
+  };
 
   // Lines held by host accesses
   always_comb begin
@@ -518,6 +573,9 @@ module au_dm_home
     // Issue stages
     if (issue_fire) begin
       state_d[issue_pick] = TrackIssued;
+    end
+    if (second_bounce) begin
+      state_d[second_tracker] = TrackIssue;
     end
     if (second_leave) begin
       if (second_mem) begin

@@ -6,9 +6,12 @@ module au_dm_intake
   import au_pkg::*;
   import au_cxl_pkg::*;
   import au_mem_pkg::*;
+  import au_dm_pkg::*;
 #(
     parameter au_cfg_t Cfg = AuCfgDefault,
     parameter int unsigned Trackers = Cfg.HomeTrackers,
+    parameter int unsigned ReadReserve = Trackers / 4,
+    parameter int unsigned WriteReserve = Trackers / 4,
     localparam int unsigned TrackerWidth = (Trackers > 1) ? $clog2(Trackers) : 1
 ) (
     input logic     clk_i,
@@ -28,6 +31,10 @@ module au_dm_intake
     input logic [Trackers-1:0] free_i,
     input logic                ram_busy_i,
 
+    // Trackers freed this cycle, and whether each held a write
+    input logic [RetireSources-1:0] retire_valid_i,
+    input logic [RetireSources-1:0] retire_write_i,
+
     // Requests moved into trackers
     output logic                        req_pop_o,
     output m2s_req_t                    req_head_o,
@@ -39,7 +46,12 @@ module au_dm_intake
     output logic     [TrackerWidth-1:0] rwd_tracker_o
 );
 
+  localparam int unsigned ReadLimit = Trackers - WriteReserve;
+  localparam int unsigned WriteLimit = Trackers - ReadReserve;
+  localparam int unsigned HeldWidth = $clog2(Trackers + 1);
+
   typedef logic [TrackerWidth-1:0] index_t;
+  typedef logic [HeldWidth-1:0] held_t;
 
   logic req_head_valid;
   logic req_push_ready;
@@ -51,6 +63,12 @@ module au_dm_intake
   index_t low_free;
   index_t high_free_reversed;
   index_t high_free;
+  held_t read_held_d, read_held_q;
+  held_t write_held_d, write_held_q;
+  held_t read_retired;
+  held_t write_retired;
+  logic  read_room;
+  logic  write_room;
 
   // Buffer both M2S channels and return their credits as they drain
   au_fifo #(
@@ -132,9 +150,41 @@ module au_dm_intake
 
   assign high_free = index_t'(Trackers - 1) - high_free_reversed;
 
+  // Count the trackers held by each channel
+  always_comb begin
+    read_retired  = '0;
+    write_retired = '0;
+    for (int source = 0; source < RetireSources; source++) begin
+      if (retire_valid_i[source] && retire_write_i[source]) begin
+        write_retired = write_retired + 1'b1;
+      end
+      if (retire_valid_i[source] && !retire_write_i[source]) begin
+        read_retired = read_retired + 1'b1;
+      end
+    end
+  end
+
+  assign read_held_d  = read_held_q + held_t'(req_pop_o) - read_retired;
+  assign write_held_d = write_held_q + held_t'(rwd_pop_o) - write_retired;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_held_q  <= '0;
+      write_held_q <= '0;
+    end else begin
+      read_held_q  <= read_held_d;
+      write_held_q <= write_held_d;
+    end
+  end
+
+  // Keep each channel out of the other one's reserve, so that a starved S2M
+  // channel cannot take the trackers the other kind of request needs
+  assign read_room = (read_held_q < held_t'(ReadLimit));
+  assign write_room = (write_held_q < held_t'(WriteLimit));
+
   // Hold a write while the pipeline's line return uses the RAM write port
-  assign req_pop_o = req_head_valid && low_free_valid;
-  assign rwd_pop_o = rwd_head_valid && high_free_valid && !ram_busy_i &&
+  assign req_pop_o = req_head_valid && low_free_valid && read_room;
+  assign rwd_pop_o = rwd_head_valid && high_free_valid && write_room && !ram_busy_i &&
                      (!req_pop_o || (high_free != low_free));
   assign req_tracker_o = low_free;
   assign rwd_tracker_o = high_free;
@@ -143,6 +193,15 @@ module au_dm_intake
   assign rwd_in_window_o = in_window(rwd_head_o.addr, cfg_i, Cfg.BiasGranules);
 
   // Assertions
+  `AU_ASSERT_INIT(
+      reserves_fit,
+      (ReadReserve >= 1) && (WriteReserve >= 1) && (ReadReserve + WriteReserve <= Trackers))
+  `AU_ASSERT(read_held_limit, read_held_q <= held_t'(ReadLimit))
+  `AU_ASSERT(write_held_limit, write_held_q <= held_t'(WriteLimit))
+  `AU_ASSERT(held_matches_table, 32'(read_held_q) + 32'(write_held_q) + $countones(free_i)
+             == Trackers)
+  `AU_ASSERT(retire_read_held, read_held_q >= read_retired)
+  `AU_ASSERT(retire_write_held, write_held_q >= write_retired)
   `AU_ASSERT_KNOWN(control_known, {m2s_req_valid_i, m2s_rwd_valid_i, req_pop_o, rwd_pop_o})
   `AU_ASSERT(req_buffer_room, m2s_req_valid_i |-> req_push_ready)
   `AU_ASSERT(rwd_buffer_room, m2s_rwd_valid_i |-> rwd_push_ready)

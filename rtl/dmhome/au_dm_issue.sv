@@ -40,6 +40,7 @@ module au_dm_issue
     input  logic                             ndr_ready_i,
     output logic                             second_valid_o,
     output logic                             second_leave_o,
+    output logic                             second_bounce_o,
     output logic                             second_mem_o,
     output logic                             second_drs_o,
     output logic                             second_ndr_o,
@@ -96,7 +97,11 @@ module au_dm_issue
   assign second_leave_o = second_valid_q && ((second_mem_o && mem_req_ready_i) ||
                                              (second_drs_o && drs_ready_i) ||
                                              (second_ndr_o && ndr_ready_i));
-  assign first_advance = first_valid_q && (!second_valid_q || second_leave_o);
+  // Send a tracker whose S2M queue is full back to wait for its turn, so
+  // that the stages never wait for a starved S2M channel
+  assign second_bounce_o = second_valid_q && ((second_drs_o && !drs_ready_i) ||
+                                              (second_ndr_o && !ndr_ready_i));
+  assign first_advance = first_valid_q && (!second_valid_q || second_leave_o || second_bounce_o);
   assign issue_fire_o = issue_any && (!first_valid_q || first_advance);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -111,7 +116,7 @@ module au_dm_issue
       end
       if (first_advance) begin
         second_valid_q <= 1'b1;
-      end else if (second_leave_o) begin
+      end else if (second_leave_o || second_bounce_o) begin
         second_valid_q <= 1'b0;
       end
     end
@@ -188,6 +193,7 @@ module au_dm_issue
   // Assertions
   `AU_ASSERT_KNOWN(control_known, {mem_req_ready_i, issue_fire_o, second_leave_o})
   `AU_ASSERT_STABLE_VALID(mem_req_held, mem_req_valid_o, mem_req_ready_i, mem_req_o)
+  `AU_ASSERT(bounce_not_leave, !(second_bounce_o && second_leave_o))
   `AU_ASSERT(one_destination, second_valid_q |-> $onehot({second_mem_o, second_drs_o, second_ndr_o}
                                                             ))
 

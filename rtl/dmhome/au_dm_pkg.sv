@@ -21,6 +21,9 @@ package au_dm_pkg;
     TrackRelease = 4'd12
   } track_state_e;
 
+  // Tracker free events per cycle
+  localparam int unsigned RetireSources = 4;
+
   // M2S request class
   typedef enum logic [1:0] {
     TrackRead  = 2'd0,
