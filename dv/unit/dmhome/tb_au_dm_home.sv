@@ -156,6 +156,8 @@ module tb_au_dm_home;
   int unsigned flip_time = 40;
   int unsigned retry_pct = 20;
   bit          hold_s2m = 1'b0;
+  bit          hold_ndr = 1'b0;
+  bit          hold_drs = 1'b0;
   int unsigned window_units = 8;
 
   function automatic line_data_t initial_line(longint unsigned line);
@@ -416,11 +418,11 @@ module tb_au_dm_home;
       end
       s2m_drs_credit <= 1'b0;
       s2m_ndr_credit <= 1'b0;
-      if (!hold_s2m && drs_credit_owed > 0) begin
+      if (!hold_s2m && !hold_drs && drs_credit_owed > 0) begin
         s2m_drs_credit <= 1'b1;
         drs_credit_owed--;
       end
-      if (!hold_s2m && ndr_credit_owed > 0) begin
+      if (!hold_s2m && !hold_ndr && ndr_credit_owed > 0) begin
         s2m_ndr_credit <= 1'b1;
         ndr_credit_owed--;
       end
@@ -803,6 +805,56 @@ module tb_au_dm_home;
     end
   endtask
 
+  // One S2M channel withheld while the host sends more requests that need it
+  // than the home has trackers, then requests of the other kind
+  task automatic starve_one_phase(bit ndr);
+    longint unsigned first_line = BaseLine + (64'(20 + 2 * int'(ndr)) << 11);
+    int unsigned blocked = Trackers + Cfg.M2sReqCredits + Cfg.M2sRwdCredits + 16;
+    int unsigned others = 3 * Trackers;
+    int unsigned sent_before = sent_count;
+    int unsigned last_sent = sent_count;
+    int unsigned answered_before;
+    int unsigned still = 0;
+    int unsigned waited = 0;
+    string channel = ndr ? "NDR" : "DRS";
+    string blocked_kind = ndr ? "writes" : "reads";
+    string other_kind = ndr ? "reads" : "writes";
+    progress($sformatf("%s withheld: %0d host %s, then %0d %s", channel, blocked, blocked_kind,
+                       others, other_kind));
+    hold_ndr = ndr;
+    hold_drs = !ndr;
+    for (int k = 0; k < blocked; k++) directed.push_back(simple(first_line + 64'(k), ndr, 1'b0));
+
+    // Send until the home takes no more, and keep back the rest
+    while (still < 300 && directed.size() > 0) begin
+      @(posedge clk);
+      still = (sent_count == last_sent) ? still + 1 : 0;
+      last_sent = sent_count;
+    end
+    check(directed.size() > 0, "the home took every request that waits for the withheld channel");
+    progress($sformatf("  the home took %0d of them", sent_count - sent_before));
+    directed.delete();
+
+    // Requests of the other kind must all be answered while the channel is withheld
+    answered_before = answered_count;
+    for (int k = 0; k < others; k++) begin
+      directed.push_back(simple(first_line + 64'(1024 + k), !ndr, 1'b0));
+    end
+    while ((answered_count - answered_before < others) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(answered_count - answered_before == others, $sformatf(
+          "%0d of %0d %s answered while %s was withheld", answered_count - answered_before,
+          others, other_kind, channel));
+    check(outstanding.num() > 0, "the requests that need the withheld channel still wait");
+    progress($sformatf("  %0d %s answered in %0d cycles", answered_count - answered_before,
+                       other_kind, waited));
+    hold_ndr = 1'b0;
+    hold_drs = 1'b0;
+    drain(20000);
+  endtask
+
   // Core reset in mid-traffic: every peer model starts again with the block
   task automatic core_reset_phase();
     int unsigned first_credit;
@@ -957,6 +1009,8 @@ module tb_au_dm_home;
     check(outstanding.num() > 0, "requests wait while S2M is starved");
     hold_s2m = 1'b0;
     drain(20000);
+    starve_one_phase(1'b1);
+    starve_one_phase(1'b0);
 
     // Granule limit of the bias table
     progress("window: granules past the bias table");
