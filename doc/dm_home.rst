@@ -28,7 +28,8 @@ Each M2S channel has a buffer of exactly its credits (``M2sReqCredits`` and
 sequencer has finished, and afterwards one for every message moved from a
 buffer into a tracker. In every cycle the request buffer takes the lowest free
 tracker and the write buffer the highest, so both channels can move one
-message a cycle. Write data goes into the line RAM (``au_ram_1r1w``, one line
+message a cycle. Each buffer may take a tracker only while its own class
+holds fewer than its share (see Tracker classes). Write data goes into the line RAM (``au_ram_1r1w``, one line
 per tracker) and the byte mask stays in flops.
 
 The window test and the granule number are taken at intake from
@@ -60,6 +61,39 @@ State            Waits for
 ``MemWait``      The memory answer
 ``Release``      Its turn to show its line on ``release_valid_o``
 ================ ============================================================
+
+Tracker classes
+~~~~~~~~~~~~~~~
+
+A tracker taken from the request buffer (MemRd of every snoop type, and
+MemInv) belongs to the read class, and one taken from the write buffer
+(MemWr, MemWrPtl) to the write class. The class follows the channel a request
+arrives on, not the S2M channel of its answer, so that a MemInv in the
+request buffer never waits for a write-class tracker ahead of the reads
+behind it.
+
+================ ===================== ======= ======= ===============================
+Parameter        Value                 Large   Small   Meaning
+================ ===================== ======= ======= ===============================
+``ReadReserve``  ``Trackers`` / 4      8       8       Trackers writes may not take
+``WriteReserve`` ``Trackers`` / 4      8       8       Trackers reads may not take
+================ ===================== ======= ======= ===============================
+
+The intake keeps one held count per class. A count rises when its buffer
+moves a message into a tracker, and falls by the number of trackers of its
+class freed in the cycle (by the second issue stage, a read answer, a write
+answer and a line release, at most four). The read class may take a tracker
+while it holds fewer than ``Trackers - WriteReserve``, and the write class
+while it holds fewer than ``Trackers - ReadReserve``. Both counts are flops,
+so the allocation compares two registers and sums no bits of the table. A
+class that is at its share stops its buffer, and the buffer then stops
+returning M2S credits. Each reserve must be at least one, and the two
+together at most ``Trackers``, which the intake checks at elaboration.
+
+The reserve is the rate of the class that keeps moving while the other one
+is starved (8 trackers carry about 0.19 lines per cycle at the mean memory
+latency below), and it costs a stream of one class a quarter of the trackers
+(see Throughput).
 
 The lookup answer decides the next step:
 
@@ -142,8 +176,23 @@ the DRS queue or the NDR queue (two entries each). Memory read data goes to
 the DRS queue directly, with poison set for RUSER, SLVERR or DECERR, and a
 memory write answer queues an NDR Cmp. The second stage goes ahead of memory
 answers when both want a queue. Each queue sends while the controller has
-granted S2M credits, so a starved S2M channel stops only the requests that
-need it, and memory reads back up into the host-path master.
+granted S2M credits, and memory answers back up into the host-path master.
+
+A starved S2M channel stops only the requests that need it:
+
+* A tracker whose S2M queue is full when it reaches the second stage goes
+  back to ``Issue`` and leaves the stage to the next tracker.
+* The issue arbiter passes over trackers whose destination was stopped in
+  the previous cycle: a full DRS or NDR queue, or a memory read or write
+  answer that the home could not take. The flags are registered, so the
+  arbiter's inputs stay at flops.
+* The tracker classes keep a reserve for the other kind of request.
+
+A memory request in the second stage is never withdrawn, because the client
+port must hold a request until it is taken. The arbiter stops sending a kind
+of memory request only once its answers back up, so a request of that kind
+issued just before can still wait in the second stage when the memory takes
+no more of its kind (see the known issues).
 
 A request outside the window is answered from the second stage: a DRS with
 poison and zero data for MemRd, an NDR Cmp for the others. It is logged as a
@@ -162,7 +211,8 @@ held for T cycles, carries at most N / T lines per cycle (Little's law).
 Resource                Large        Small        Held from, to
 ======================= ============ ============ =================================================
 Home trackers           32           32           Intake to the memory answer (or to the S2M
-                                                  queue for an answer without memory)
+                                                  queue for an answer without memory); one
+                                                  class holds at most 24
 Host-path read slots    32           32           The master taking the read to its last R beat
 Write table slots       32           16           The master taking the write to its B, shared
                                                   with the cache-path master
@@ -191,11 +241,12 @@ adds its host operation through the tag pipeline (pick, output register,
 four pipeline stages and the line), about 7 cycles. A write holds its
 tracker until its B. With L from 4 to 60 cycles (mean 32), a host-bias read
 holds a tracker for about 43 cycles, so 32 trackers carry at most about
-0.74 lines per cycle. This is the limit of the large build. One line per
-cycle needs about 64 trackers, which in turn needs a tracker number wider
-than ``TrackerIdWidth`` so that the home bit lies above it. The small
-build's host-path master carries at most 0.5 lines per cycle, which its 32
-trackers reach.
+0.74 lines per cycle. A stream of one class holds at most 24 trackers and
+carries at most about 0.56 lines per cycle. This is the limit of the large
+build. One line per cycle of one class needs about 64 trackers, which in
+turn needs a tracker number wider than ``TrackerIdWidth`` so that the home
+bit lies above it. The small build's host-path master carries at most 0.5
+lines per cycle, which its 24 trackers of one class nearly reach.
 
 M2S credits do not limit the rate. A credit returns about four cycles after
 its message arrives, and the buffer of each channel (16 and 8 messages)
@@ -237,4 +288,7 @@ outcome that the interface specification gives for its window position and
 bias: the data of each DRS, the bytes, mask and poison of each memory write,
 one S2M message per request, the conflict answer for held lines, the error
 events, and that a caching read waiting for a slow flip lets 150 other
-requests finish.
+requests finish. With NDR withheld the bench sends writes until the home
+takes no more and then three reads per tracker, and every read must be
+answered before NDR returns. The same runs with DRS withheld and writes after
+reads.

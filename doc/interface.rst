@@ -338,6 +338,33 @@ are full) until credits return. No accepted request is lost or answered
 twice, and every request completes after the credits return. Snoops and M2S
 requests are not held by the replay queue.
 
+M2S requests fall into two classes by the channel they arrive on. Requests on
+M2S request (MemRd of every snoop type, and MemInv) form the read class, and
+requests on M2S request with data (MemWr and MemWrPtl) form the write class.
+A request holds a home tracker from the cycle it leaves the block's M2S buffer
+until its S2M message is queued. A class may hold at most
+``HomeTrackers`` minus the other class's reserve, so a class whose S2M channel
+is starved never holds the trackers that the other class needs:
+
+============ ============================ ======= =======
+Class        Reserve                      Large   Small
+============ ============================ ======= =======
+Read         ``HomeTrackers`` / 4          8       8
+Write        ``HomeTrackers`` / 4          8       8
+============ ============================ ======= =======
+
+While S2M NDR is starved, host reads are taken and answered for as long as the
+host sends them, and while S2M DRS is starved, host writes are. The block
+stops returning M2S credits of the starved class once that class holds its
+share of trackers and its M2S buffer is full, and nothing is lost. The
+requests of the starved class complete after the credits return. Note that
+MemInv is in the read class but is answered on NDR: while NDR is starved,
+each MemInv the block takes holds a read-class tracker until NDR credits
+return, so reads stop once MemInv requests hold the whole read share. A host
+read of a line whose host write still waits for NDR can wait with that write,
+because the memory masters keep a read behind an earlier write to the same
+line until the write has been answered.
+
 Tags
 ~~~~
 

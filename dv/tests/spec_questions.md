@@ -130,4 +130,6 @@ Seen: no message is sent. The host model keeps counting the line as held by the 
 
 Stimulus: the host withholds S2M NDR credits and sends more writes than the NDR credits, the home trackers and the M2S request-with-data buffer hold together, then reads (`dm_starve_s2m_ndr_trackers`), or the same with DRS and reads first (`dm_starve_s2m_drs_trackers`).
 Expected: the device-memory home document, section Issue stages and responses, says a starved S2M channel stops only the requests that need it. The interface specification, section Credits, gives the backpressure rule for a starved channel only for accelerator operations (MSHRs and replay slots), and says nothing of the home trackers.
-Seen: the writes take every tracker and no read is answered until the credits return. The tests require the reads to go on, as the device-memory home document reads. If the specification instead lets the starved channel stop the other requests once every tracker is held, the tests would require that the other requests go on while trackers are left, that the block then holds back M2S credits without losing a request, and that everything completes after the release. Not answered yet.
+Seen: the writes take every tracker and no read is answered until the credits return. The tests require the reads to go on, as the device-memory home document reads. If the specification instead lets the starved channel stop the other requests once every tracker is held, the tests would require that the other requests go on while trackers are left, that the block then holds back M2S credits without losing a request, and that everything completes after the release.
+
+Answered in the interface specification, section Credits: M2S requests form a read class (MemRd of every snoop type, and MemInv, the M2S request channel) and a write class (MemWr and MemWrPtl, the M2S request-with-data channel), and each class keeps a reserve of home trackers (a quarter on both builds) that the other class cannot take. While NDR is starved reads are taken and answered for as long as the host sends them, and while DRS is starved writes are. The starved class stops getting M2S credits back once it holds its share and its buffer is full, nothing is lost, and its requests complete after the release. The tests' expectation stands as written.
