@@ -45,22 +45,6 @@ in ``make test`` and is counted apart.
        counter counts requests as they are sent rather than as the host
        takes them has not been examined, so it is not known whether the
        test or the design is at fault.
-   * - ``dm_starve_s2m_ndr_trackers``
-     - small, large
-     - With S2M NDR starved, host writes that wait for NDR credits take
-       every home tracker, and no host read is answered until the credits
-       return. On the small build (seed 1) the block took 58 of 64 writes
-       and sent its 16 NDR, then took 16 of the 32 reads that followed into
-       its M2S request buffer and answered none of them in 3,000 cycles.
-       The large build gave the same counts. The device-memory home document (Issue
-       stages and responses) says that a starved S2M channel stops only the
-       requests that need it. Every access completed after the release.
-   * - ``dm_starve_s2m_drs_trackers``
-     - small, large
-     - The same with S2M DRS starved. Host reads that wait for DRS credits
-       take every home tracker, and no host write is answered until the
-       credits return (small build, seed 1: 66 of 72 reads taken, then 8 of
-       16 writes taken and none answered in 3,000 cycles).
    * - ``dm_flip_trailing_writeback``
      - small, large
      - A flip to host bias is reported only after the B of every write-back
@@ -267,6 +251,23 @@ Weaknesses
      - The eviction buffer reads one line for the memory master every second
        cycle at most, and pulled D2H data takes turns with it. The rate of a
        flip's or a walk's write-backs is not measured.
+   * - Home memory requests behind a starved S2M channel
+     - The home has one request port to the host-path master for reads and
+       writes, and a request shown there must stay until it is taken. The
+       home stops issuing memory reads once a read answer waits for the DRS
+       queue, and memory writes once a write answer waits for the NDR queue,
+       but a request issued just before can reach the port when the memory
+       takes no more of its kind (its read slots, write table slots or the
+       memory's own read or write limit are held by requests whose answers
+       wait for S2M). It then holds up requests of the other kind until
+       credits return. The unit bench's memory takes every request, and the
+       top-level starvation tests did not reach the case. Separate read and
+       write ports on the host-path master would remove it.
+   * - MemInv while NDR is starved
+     - MemInv is in the read class of the home trackers and is answered on
+       NDR, so each MemInv taken while NDR is starved holds a read-class
+       tracker until credits return. Reads stop once MemInv requests hold the
+       whole read share. No test sends MemInv during an NDR starvation.
    * - Yosys crash in ``make elab``
      - One run crashed in Yosys on the large build (a segmentation fault in
        ``opt_clean``) and passed when repeated. The recipe lifts the stack

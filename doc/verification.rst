@@ -967,17 +967,17 @@ Test                               What it checks
      - Small
      - Large
    * - ``dm_starve_s2m_ndr_trackers``
-     - Failed. The block took 58 of the 64 writes and sent its 16 NDR,
-       then took 16 of the 32 reads and answered none in the 3,000 cycles.
-       Everything completed after the release
-     - Failed, with the same counts as the small build (58 of 64 writes,
-       16 of 32 reads taken, none answered)
+     - Passed. The block took 50 of the 64 writes (16 answered, 2 in the
+       NDR queue, 24 trackers, 8 in the buffer), then took and answered all
+       32 reads while NDR stayed starved
+     - Passed, with the same counts as the small build (50 of 64 writes
+       taken, all 32 reads answered)
    * - ``dm_starve_s2m_drs_trackers``
-     - Failed. The block took 66 of the 72 reads and sent its 16 DRS,
-       then took 8 of the 16 writes and answered none in the 3,000 cycles.
-       Everything completed after the release
-     - Failed, with the same counts as the small build (66 of 72 reads,
-       8 of 16 writes taken, none answered)
+     - Passed. The block took 58 of the 72 reads (16 answered, 2 in the DRS
+       queue, 24 trackers, 16 in the buffer), then took and answered all 16
+       writes while DRS stayed starved
+     - Passed, with the same counts as the small build (58 of 72 reads
+       taken, all 16 writes answered)
    * - ``dm_flip_trailing_writeback``
      - Failed. The flip was reported 14 cycles after the hold ended, with
        no write-back waiting for its B. The four reads returned the
