@@ -122,6 +122,8 @@ module au_dm_home
   index_t high_free;
   logic [RetireSources-1:0] retire_valid;
   logic [RetireSources-1:0] retire_write;
+  logic [$clog2(Cfg.TxMaxCredits + 1)-1:0] drs_spare;
+  logic [$clog2(Cfg.TxMaxCredits + 1)-1:0] ndr_spare;
 
   // Bias lookup and flip requests
   logic lookup_any;
@@ -200,6 +202,8 @@ module au_dm_home
       .ram_busy_i      (host_line_valid_i && host_line_i.dirty),
       .retire_valid_i  (retire_valid),
       .retire_write_i  (retire_write),
+      .drs_spare_i     (drs_spare),
+      .ndr_spare_i     (ndr_spare),
       .req_pop_o       (req_pop),
       .req_head_o      (req_head),
       .req_in_window_o (req_in_window),
@@ -388,7 +392,9 @@ module au_dm_home
       .s2m_ndr_credit_i  (s2m_ndr_credit_i),
       .s2m_drs_valid_o   (s2m_drs_valid_o),
       .s2m_drs_o         (s2m_drs_o),
-      .s2m_drs_credit_i  (s2m_drs_credit_i)
+      .s2m_drs_credit_i  (s2m_drs_credit_i),
+      .drs_spare_o       (drs_spare),
+      .ndr_spare_o       (ndr_spare)
   );
 
   // Release one held line per cycle

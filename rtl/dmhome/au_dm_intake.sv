@@ -12,7 +12,8 @@ module au_dm_intake
     parameter int unsigned Trackers = Cfg.HomeTrackers,
     parameter int unsigned ReadReserve = Trackers / 4,
     parameter int unsigned WriteReserve = Trackers / 4,
-    localparam int unsigned TrackerWidth = (Trackers > 1) ? $clog2(Trackers) : 1
+    localparam int unsigned TrackerWidth = (Trackers > 1) ? $clog2(Trackers) : 1,
+    localparam int unsigned SpareWidth = $clog2(Cfg.TxMaxCredits + 1)
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -35,6 +36,10 @@ module au_dm_intake
     input logic [RetireSources-1:0] retire_valid_i,
     input logic [RetireSources-1:0] retire_write_i,
 
+    // S2M credits held beyond the queued messages
+    input logic [SpareWidth-1:0] drs_spare_i,
+    input logic [SpareWidth-1:0] ndr_spare_i,
+
     // Requests moved into trackers
     output logic                        req_pop_o,
     output m2s_req_t                    req_head_o,
@@ -49,9 +54,11 @@ module au_dm_intake
   localparam int unsigned ReadLimit = Trackers - WriteReserve;
   localparam int unsigned WriteLimit = Trackers - ReadReserve;
   localparam int unsigned HeldWidth = $clog2(Trackers + 1);
+  localparam int unsigned ShareWidth = ((HeldWidth > SpareWidth) ? HeldWidth : SpareWidth) + 1;
 
   typedef logic [TrackerWidth-1:0] index_t;
   typedef logic [HeldWidth-1:0] held_t;
+  typedef logic [ShareWidth-1:0] share_t;
 
   logic req_head_valid;
   logic req_push_ready;
@@ -65,10 +72,12 @@ module au_dm_intake
   index_t high_free;
   held_t read_held_d, read_held_q;
   held_t write_held_d, write_held_q;
-  held_t read_retired;
-  held_t write_retired;
-  logic  read_room;
-  logic  write_room;
+  held_t  read_retired;
+  held_t  write_retired;
+  share_t read_share;
+  share_t write_share;
+  logic   read_room;
+  logic   write_room;
 
   // Buffer both M2S channels and return their credits as they drain
   au_fifo #(
@@ -178,9 +187,13 @@ module au_dm_intake
   end
 
   // Keep each channel out of the other one's reserve, so that a starved S2M
-  // channel cannot take the trackers the other kind of request needs
-  assign read_room = (read_held_q < held_t'(ReadLimit));
-  assign write_room = (write_held_q < held_t'(WriteLimit));
+  // channel cannot take the trackers the other kind of request needs. A
+  // class may go past its share by the S2M credits already in hand, because
+  // those trackers are freed without new credits.
+  assign read_share = share_t'(ReadLimit) + share_t'(drs_spare_i);
+  assign write_share = share_t'(WriteLimit) + share_t'(ndr_spare_i);
+  assign read_room = (share_t'(read_held_q) < read_share);
+  assign write_room = (share_t'(write_held_q) < write_share);
 
   // Hold a write while the pipeline's line return uses the RAM write port
   assign req_pop_o = req_head_valid && low_free_valid && read_room;
@@ -196,8 +209,6 @@ module au_dm_intake
   `AU_ASSERT_INIT(
       reserves_fit,
       (ReadReserve >= 1) && (WriteReserve >= 1) && (ReadReserve + WriteReserve <= Trackers))
-  `AU_ASSERT(read_held_limit, read_held_q <= held_t'(ReadLimit))
-  `AU_ASSERT(write_held_limit, write_held_q <= held_t'(WriteLimit))
   `AU_ASSERT(held_matches_table, 32'(read_held_q) + 32'(write_held_q) + $countones(free_i)
              == Trackers)
   `AU_ASSERT(retire_read_held, read_held_q >= read_retired)

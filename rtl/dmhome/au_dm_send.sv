@@ -8,7 +8,8 @@ module au_dm_send
   import au_mem_pkg::*;
   import au_dm_pkg::*;
 #(
-    parameter au_cfg_t Cfg = AuCfgDefault
+    parameter au_cfg_t Cfg = AuCfgDefault,
+    localparam int unsigned TxCountWidth = $clog2(Cfg.TxMaxCredits + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,10 +42,12 @@ module au_dm_send
     input  logic     s2m_ndr_credit_i,
     output logic     s2m_drs_valid_o,
     output s2m_drs_t s2m_drs_o,
-    input  logic     s2m_drs_credit_i
-);
+    input  logic     s2m_drs_credit_i,
 
-  localparam int unsigned TxCountWidth = $clog2(Cfg.TxMaxCredits + 1);
+    // Credits held beyond the messages already queued
+    output logic [TxCountWidth-1:0] drs_spare_o,
+    output logic [TxCountWidth-1:0] ndr_spare_o
+);
 
   logic drs_push_valid;
   s2m_drs_t drs_push;
@@ -56,6 +59,8 @@ module au_dm_send
   logic ndr_head_valid;
   logic ndr_send;
   logic [TxCountWidth-1:0] ndr_credits;
+  logic [1:0] drs_count;
+  logic [1:0] ndr_count;
 
   // Let the issue stage go ahead of answers from memory
   assign mem_rd_rsp_ready_o = drs_ready_o && !(second_valid_i && second_drs_i);
@@ -106,7 +111,7 @@ module au_dm_send
       .pop_valid_o (drs_head_valid),
       .pop_ready_i (drs_send),
       .pop_data_o  (s2m_drs_o),
-      .count_o     ()
+      .count_o     (drs_count)
   );
 
   au_fifo #(
@@ -122,7 +127,7 @@ module au_dm_send
       .pop_valid_o (ndr_head_valid),
       .pop_ready_i (ndr_send),
       .pop_data_o  (s2m_ndr_o),
-      .count_o     ()
+      .count_o     (ndr_count)
   );
 
   // Send on S2M while credits last
@@ -152,6 +157,12 @@ module au_dm_send
   assign ndr_send = ndr_head_valid && (ndr_credits != '0);
   assign s2m_drs_valid_o = drs_send;
   assign s2m_ndr_valid_o = ndr_send;
+
+  // Spare credits for the intake's tracker shares
+  assign drs_spare_o = (drs_credits > TxCountWidth'(drs_count)) ?
+      drs_credits - TxCountWidth'(drs_count) : '0;
+  assign ndr_spare_o = (ndr_credits > TxCountWidth'(ndr_count)) ?
+      ndr_credits - TxCountWidth'(ndr_count) : '0;
 
   // Assertions
   `AU_ASSERT_KNOWN(control_known, {mem_rd_rsp_valid_i, mem_wr_rsp_valid_i, s2m_drs_valid_o,
