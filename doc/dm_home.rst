@@ -14,7 +14,8 @@ Module              Contents
 =================== ==========================================================
 ``au_dm_home``      Tracker table and its state machine, host operation
                     register, held-line checks, release and error log
-``au_dm_intake``    M2S buffers, credit return, free tracker search, window test
+``au_dm_intake``    M2S buffers, credit return, held counts per class, free
+                    tracker search, window test
 ``au_dm_lookup``    Bias lookup and flip request registers
 ``au_dm_issue``     Issue arbiter, line RAM, both issue stages, memory request
 ``au_dm_send``      DRS and NDR queues and S2M credits
@@ -62,39 +63,6 @@ State            Waits for
 ``Release``      Its turn to show its line on ``release_valid_o``
 ================ ============================================================
 
-Tracker classes
-~~~~~~~~~~~~~~~
-
-A tracker taken from the request buffer (MemRd of every snoop type, and
-MemInv) belongs to the read class, and one taken from the write buffer
-(MemWr, MemWrPtl) to the write class. The class follows the channel a request
-arrives on, not the S2M channel of its answer, so that a MemInv in the
-request buffer never waits for a write-class tracker ahead of the reads
-behind it.
-
-================ ===================== ======= ======= ===============================
-Parameter        Value                 Large   Small   Meaning
-================ ===================== ======= ======= ===============================
-``ReadReserve``  ``Trackers`` / 4      8       8       Trackers writes may not take
-``WriteReserve`` ``Trackers`` / 4      8       8       Trackers reads may not take
-================ ===================== ======= ======= ===============================
-
-The intake keeps one held count per class. A count rises when its buffer
-moves a message into a tracker, and falls by the number of trackers of its
-class freed in the cycle (by the second issue stage, a read answer, a write
-answer and a line release, at most four). The read class may take a tracker
-while it holds fewer than ``Trackers - WriteReserve``, and the write class
-while it holds fewer than ``Trackers - ReadReserve``. Both counts are flops,
-so the allocation compares two registers and sums no bits of the table. A
-class that is at its share stops its buffer, and the buffer then stops
-returning M2S credits. Each reserve must be at least one, and the two
-together at most ``Trackers``, which the intake checks at elaboration.
-
-The reserve is the rate of the class that keeps moving while the other one
-is starved (8 trackers carry about 0.19 lines per cycle at the mean memory
-latency below), and it costs a stream of one class a quarter of the trackers
-(see Throughput).
-
 The lookup answer decides the next step:
 
 ================================= =================================== =====================================
@@ -114,6 +82,45 @@ Host bias                         Any other                           Memory (Me
 
 A flip end of the tracker's granule that arrives while its lookup is in
 flight makes the answer stale, and the tracker looks up again.
+
+Tracker classes
+---------------
+
+A tracker taken from the request buffer (MemRd of every snoop type, and
+MemInv) belongs to the read class, and one taken from the write buffer
+(MemWr, MemWrPtl) to the write class. The class follows the channel a request
+arrives on, not the S2M channel of its answer, so that a MemInv in the
+request buffer never waits for a write-class tracker ahead of the reads
+behind it.
+
+================ ===================== ======= ======= ===============================
+Parameter        Value                 Large   Small   Meaning
+================ ===================== ======= ======= ===============================
+``ReadReserve``  ``Trackers`` / 4      8       8       Trackers writes may not take
+``WriteReserve`` ``Trackers`` / 4      8       8       Trackers reads may not take
+================ ===================== ======= ======= ===============================
+
+The intake keeps one held count per class. A count rises when its buffer
+moves a message into a tracker, and falls by the number of trackers of its
+class freed in the cycle (by the second issue stage, a read answer, a write
+answer and a line release, at most four). The read class may take a tracker
+while it holds fewer than ``Trackers - WriteReserve`` plus the spare DRS
+credits, and the write class while it holds fewer than
+``Trackers - ReadReserve`` plus the spare NDR credits. The spare credits of a
+channel (``drs_spare_o``, ``ndr_spare_o`` of ``au_dm_send``) are those the
+home holds beyond the messages in its S2M queue. A tracker taken past the
+share is freed without new credits, so a stream of one class can use every
+tracker while its S2M channel flows, and once the channel is starved the
+class shrinks back to its share as the spare credits are used. The counts,
+the credit counters and the queue counts are flops, so the allocation adds
+and compares registers and sums no bits of the table. A class that is at its
+share stops its buffer, and the buffer then stops returning M2S credits.
+Each reserve must be at least one, and the two together at most
+``Trackers``, which the intake checks at elaboration.
+
+While one class is starved and holds its whole share, the other class moves
+on its reserve alone. At the mean memory latency given under Throughput, 8
+trackers carry about 0.19 lines per cycle.
 
 Host operations
 ---------------
@@ -211,8 +218,7 @@ held for T cycles, carries at most N / T lines per cycle (Little's law).
 Resource                Large        Small        Held from, to
 ======================= ============ ============ =================================================
 Home trackers           32           32           Intake to the memory answer (or to the S2M
-                                                  queue for an answer without memory); one
-                                                  class holds at most 24
+                                                  queue for an answer without memory)
 Host-path read slots    32           32           The master taking the read to its last R beat
 Write table slots       32           16           The master taking the write to its B, shared
                                                   with the cache-path master
@@ -241,12 +247,13 @@ adds its host operation through the tag pipeline (pick, output register,
 four pipeline stages and the line), about 7 cycles. A write holds its
 tracker until its B. With L from 4 to 60 cycles (mean 32), a host-bias read
 holds a tracker for about 43 cycles, so 32 trackers carry at most about
-0.74 lines per cycle. A stream of one class holds at most 24 trackers and
-carries at most about 0.56 lines per cycle. This is the limit of the large
-build. One line per cycle of one class needs about 64 trackers, which in
-turn needs a tracker number wider than ``TrackerIdWidth`` so that the home
-bit lies above it. The small build's host-path master carries at most 0.5
-lines per cycle, which its 24 trackers of one class nearly reach.
+0.74 lines per cycle. A stream of one class reaches every tracker only
+while the host returns S2M credits fast enough that the spare credits cover
+the eight past its share. This is the limit of the large build. One line per
+cycle needs about 64 trackers, which in turn needs a tracker number wider
+than ``TrackerIdWidth`` so that the home bit lies above it. The small
+build's host-path master carries at most 0.5 lines per cycle, which its 32
+trackers reach.
 
 M2S credits do not limit the rate. A credit returns about four cycles after
 its message arrives, and the buffer of each channel (16 and 8 messages)

@@ -342,9 +342,13 @@ M2S requests fall into two classes by the channel they arrive on. Requests on
 M2S request (MemRd of every snoop type, and MemInv) form the read class, and
 requests on M2S request with data (MemWr and MemWrPtl) form the write class.
 A request holds a home tracker from the cycle it leaves the block's M2S buffer
-until its S2M message is queued. A class may hold at most
-``HomeTrackers`` minus the other class's reserve, so a class whose S2M channel
-is starved never holds the trackers that the other class needs:
+until its S2M message is queued. A class may take a tracker while it holds
+fewer than ``HomeTrackers`` minus the other class's reserve, plus the credits
+the block holds for the class's S2M channel (DRS for reads, NDR for writes)
+beyond the messages already queued there. Trackers taken past the share are
+covered by credits in hand, so once a channel is starved its class is back
+within ``HomeTrackers`` minus the other reserve when those credits are used,
+and never holds the trackers that the other class needs:
 
 ============ ============================ ======= =======
 Class        Reserve                      Large   Small
@@ -360,7 +364,9 @@ share of trackers and its M2S buffer is full, and nothing is lost. The
 requests of the starved class complete after the credits return. Note that
 MemInv is in the read class but is answered on NDR: while NDR is starved,
 each MemInv the block takes holds a read-class tracker until NDR credits
-return, so reads stop once MemInv requests hold the whole read share. A host
+return, so reads stop once MemInv requests hold the whole read share. The
+NDR credits that MemInv requests use also leave the write class that many
+trackers past its share while NDR is starved. A host
 read of a line whose host write still waits for NDR can wait with that write,
 because the memory masters keep a read behind an earlier write to the same
 line until the write has been answered.

@@ -130,8 +130,9 @@ Targets missed or not measured
        device-bias lines, against the link's one line per cycle. The
        testbench memory slave's 16 open reads and 70% ready set these
        figures. Past them, the 32 home trackers bound the rate at about
-       0.74 lines per cycle (see Throughput in the device-memory home
-       document). More trackers need a wider tracker number, because a home
+       0.74 lines per cycle, as long as the host returns S2M credits fast
+       enough for a stream of one class to go past its share (see Tracker
+       classes and Throughput in the device-memory home document). More trackers need a wider tracker number, because a home
        tracker number must stay below the home bit of the snoop slot. With
        64 trackers (not shipped) and the memory slave opened up, the rate
        reached 0.85, and the host-path master's 32 read and write slots
