@@ -977,7 +977,8 @@ Test                               What it checks
        queue, 24 trackers, 16 in the buffer), then took and answered all 16
        writes while DRS stayed starved
      - Passed, with the same counts as the small build (58 of 72 reads
-       taken, all 16 writes answered)
+       taken, all 16 writes answered), before the shares took spare S2M
+       credits into account. Not run on the large build since
    * - ``dm_flip_trailing_writeback``
      - Failed. The flip was reported 14 cycles after the hold ended, with
        no write-back waiting for its B. The four reads returned the
