@@ -14,7 +14,8 @@ Module              Contents
 =================== ==========================================================
 ``au_dm_home``      Tracker table and its state machine, host operation
                     register, held-line checks, release and error log
-``au_dm_intake``    M2S buffers, credit return, free tracker search, window test
+``au_dm_intake``    M2S buffers, credit return, held counts per class, free
+                    tracker search, window test
 ``au_dm_lookup``    Bias lookup and flip request registers
 ``au_dm_issue``     Issue arbiter, line RAM, both issue stages, memory request
 ``au_dm_send``      DRS and NDR queues and S2M credits
@@ -28,7 +29,8 @@ Each M2S channel has a buffer of exactly its credits (``M2sReqCredits`` and
 sequencer has finished, and afterwards one for every message moved from a
 buffer into a tracker. In every cycle the request buffer takes the lowest free
 tracker and the write buffer the highest, so both channels can move one
-message a cycle. Write data goes into the line RAM (``au_ram_1r1w``, one line
+message a cycle. Each buffer may take a tracker only while its own class
+holds fewer than its share (see Tracker classes). Write data goes into the line RAM (``au_ram_1r1w``, one line
 per tracker) and the byte mask stays in flops.
 
 The window test and the granule number are taken at intake from
@@ -83,6 +85,45 @@ Host bias                         Any other                           Memory (Me
 
 A flip end of the tracker's granule that arrives while its lookup is in
 flight makes the answer stale, and the tracker looks up again.
+
+Tracker classes
+---------------
+
+A tracker taken from the request buffer (MemRd of every snoop type, and
+MemInv) belongs to the read class, and one taken from the write buffer
+(MemWr, MemWrPtl) to the write class. The class follows the channel a request
+arrives on, not the S2M channel of its answer, so that a MemInv in the
+request buffer never waits for a write-class tracker ahead of the reads
+behind it.
+
+================ ===================== ======= ======= ===============================
+Parameter        Value                 Large   Small   Meaning
+================ ===================== ======= ======= ===============================
+``ReadReserve``  ``Trackers`` / 4      8       8       Trackers writes may not take
+``WriteReserve`` ``Trackers`` / 4      8       8       Trackers reads may not take
+================ ===================== ======= ======= ===============================
+
+The intake keeps one held count per class. A count rises when its buffer
+moves a message into a tracker, and falls by the number of trackers of its
+class freed in the cycle (by the second issue stage, a read answer, a write
+answer and a line release, at most four). The read class may take a tracker
+while it holds fewer than ``Trackers - WriteReserve`` plus the spare DRS
+credits, and the write class while it holds fewer than
+``Trackers - ReadReserve`` plus the spare NDR credits. The spare credits of a
+channel (``drs_spare_o``, ``ndr_spare_o`` of ``au_dm_send``) are those the
+home holds beyond the messages in its S2M queue. A tracker taken past the
+share is freed without new credits, so a stream of one class can use every
+tracker while its S2M channel flows, and once the channel is starved the
+class shrinks back to its share as the spare credits are used. The counts,
+the credit counters and the queue counts are flops, so the allocation adds
+and compares registers and sums no bits of the table. A class that is at its
+share stops its buffer, and the buffer then stops returning M2S credits.
+Each reserve must be at least one, and the two together at most
+``Trackers``, which the intake checks at elaboration.
+
+While one class is starved and holds its whole share, the other class moves
+on its reserve alone. At the mean memory latency given under Throughput, 8
+trackers carry about 0.19 lines per cycle.
 
 Host operations
 ---------------
@@ -145,8 +186,23 @@ the DRS queue or the NDR queue (two entries each). Memory read data goes to
 the DRS queue directly, with poison set for RUSER, SLVERR or DECERR, and a
 memory write answer queues an NDR Cmp. The second stage goes ahead of memory
 answers when both want a queue. Each queue sends while the controller has
-granted S2M credits, so a starved S2M channel stops only the requests that
-need it, and memory reads back up into the host-path master.
+granted S2M credits, and memory answers back up into the host-path master.
+
+A starved S2M channel stops only the requests that need it:
+
+* A tracker whose S2M queue is full when it reaches the second stage goes
+  back to ``Issue`` and leaves the stage to the next tracker.
+* The issue arbiter passes over trackers whose destination was stopped in
+  the previous cycle: a full DRS or NDR queue, or a memory read or write
+  answer that the home could not take. The flags are registered, so the
+  arbiter's inputs stay at flops.
+* The tracker classes keep a reserve for the other kind of request.
+
+A memory request in the second stage is never withdrawn, because the client
+port must hold a request until it is taken. The arbiter stops sending a kind
+of memory request only once its answers back up, so a request of that kind
+issued just before can still wait in the second stage when the memory takes
+no more of its kind (see the known issues).
 
 A request outside the window is answered from the second stage: a DRS with
 poison and zero data for MemRd, an NDR Cmp for the others. It is logged as a
@@ -196,7 +252,9 @@ A tracker is therefore held for about 11 + L cycles. A device-bias access
 adds its host operation through the tag pipeline (pick, output register,
 four pipeline stages and the line), about 7 cycles. A write holds its
 tracker until its B. A read slot of the host-path master is held for about
-L + 3 cycles, and a write table slot about as long.
+L + 3 cycles, and a write table slot about as long. A stream of one
+class reaches every tracker only while the host returns S2M credits fast
+enough that its spare credits cover the other class's reserve.
 
 The large build is sized from the memory latency of the testbench memory,
 L from 4 to 60 cycles with a mean of 32. At one line per cycle a host access
@@ -274,4 +332,7 @@ outcome that the interface specification gives for its window position and
 bias: the data of each DRS, the bytes, mask and poison of each memory write,
 one S2M message per request, the conflict answer for held lines, the error
 events, and that a caching read waiting for a slow flip lets 150 other
-requests finish.
+requests finish. With NDR withheld the bench sends writes until the home
+takes no more and then three reads per tracker, and every read must be
+answered before NDR returns. The same runs with DRS withheld and writes after
+reads.
