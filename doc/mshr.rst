@@ -42,8 +42,9 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
      - A counter hands out ids 0 to ``NumMshrs - 1`` after reset. Freed ids go
        through a FIFO and are used after the fresh ones run out.
    * - Send queue
-     - Ids whose request must go out, in allocation order. An upgrade step
-       puts its id back here.
+     - Ids whose request must go out, in allocation order, each joining in
+       the cycle after its allocation. An upgrade step puts its id back
+       here.
    * - Memory queue
      - Ids of device-bias misses, in allocation order, waiting for their
        read on the cache-path memory master or for their grant.
@@ -106,11 +107,17 @@ cycle.
 The id queues compute their next head from the pushes and the pop of the
 current cycle, and the data FIFO's next head is its second line or the line
 being pushed. A copy is read only in a cycle that has such an id, because an
-idle id can lie outside the RAM. A queue can pop an id in the cycle after
-its allocation, while the RAM returns the old row for a read of the row
-being written, so each copy keeps the written row in a register and returns
-it instead. Every output keeps the cycle it had when the entries were read
-from flops.
+idle id can lie outside the RAM.
+
+A new entry joins the send queue or the memory queue from a register, one
+cycle after its allocation. The RAM returns the old row for a read of the
+row being written, and an id pushed in the allocation cycle would be read
+in that cycle. Queuing it a cycle later means that no copy is ever read at
+the row it writes, so the copies have no bypass, and the allocation, which
+starts at the tag pipeline's S3 decision, stops at the RAM write. A host
+request or memory read leaves two cycles after its allocation at the
+earliest. ``au_mshr_info_ram`` asserts that no read meets the write of its
+row.
 
 Normal operation
 ----------------

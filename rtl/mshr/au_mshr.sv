@@ -113,6 +113,9 @@ module au_mshr
   index_t free_id;
   logic alloc_fire;
   index_t alloc_index;
+  logic queue_valid_q;
+  logic queue_device_q;
+  index_t queue_index_q;
 
   // Merges
   logic merge_fire;
@@ -289,6 +292,23 @@ module au_mshr
     end
   end
 
+  // Queue each new entry one cycle after its allocation. The send and memory
+  // queues read their RAM copy at the next head, and a push in the allocation
+  // cycle would read the row while it is written, on a path that starts at S3.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q  <= 1'b0;
+      queue_device_q <= 1'b0;
+      queue_index_q  <= '0;
+    end else begin
+      queue_valid_q <= alloc_fire;
+      if (alloc_fire) begin
+        queue_device_q <= alloc_i.device;
+        queue_index_q  <= alloc_index;
+      end
+    end
+  end
+
   // Copy the fields that are only read by index into one RAM per reader.
   // Each copy is read a cycle ahead at the id its reader will hold, and only
   // when there is one, so that no read sees an idle id out of range.
@@ -414,8 +434,8 @@ module au_mshr
   ) u_send_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i({t_step_done, alloc_fire && !alloc_i.device}),
-      .push_id_i   ({t_id_q, alloc_index}),
+      .push_valid_i({t_step_done, queue_valid_q && !queue_device_q}),
+      .push_id_i   ({t_id_q, queue_index_q}),
       .pop_valid_o (send_valid),
       .pop_ready_i (req_ready_i),
       .pop_id_o    (send_index),
@@ -445,8 +465,8 @@ module au_mshr
   ) u_memory_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(alloc_fire && alloc_i.device),
-      .push_id_i   (alloc_index),
+      .push_valid_i(queue_valid_q && queue_device_q),
+      .push_id_i   (queue_index_q),
       .pop_valid_o (memory_valid),
       .pop_ready_i (memory_pop),
       .pop_id_o    (memory_index),

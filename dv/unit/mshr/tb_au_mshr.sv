@@ -1237,35 +1237,40 @@ module tb_au_mshr;
       end
       mirror_stages();
 
-      // Host: up to one GO per lane and one data message
-      go_valid <= '0;
+      // Host: one data message and up to one GO per lane. A mismatched GO
+      // can go out in the cycle its data is first driven.
       begin
-        automatic int lane = 0;
-        for (int i = 0; i < host_txns.size() && lane < Lanes; i++) begin
-          automatic host_txn_c txn = host_txns[i];
-          // A mismatched GO goes out with its data, or after the data was taken
-          automatic bit with_data = data_driven && int'(data.id) == txn.id;
-          if (!txn.go_sent && txn.go_time <= cycle && $urandom_range(0, 3) != 0 &&
-              (!txn.go_mismatch || with_data || !txn.data_needed)) begin
-            go_valid[lane] <= 1'b1;
-            go[lane].id <= mshr_id_t'(txn.id);
-            go[lane].kind <= txn.go_error ? GoError : GoGrant;
-            go[lane].state <= txn.state;
-            txn.go_sent = 1'b1;
-            lane++;
+        automatic int driven_id = data_driven ? int'(data.id) : -1;
+        if (!data_driven) begin
+          data_valid <= 1'b0;
+          foreach (host_txns[i]) begin
+            if (!data_driven && host_txns[i].data_needed && host_txns[i].data_time <= cycle) begin
+              data_valid <= 1'b1;
+              data.id <= mshr_id_t'(host_txns[i].id);
+              data.data <= host_txns[i].value;
+              data.poison <= host_txns[i].poison;
+              host_txns[i].data_needed = 1'b0;
+              data_driven = 1'b1;
+              driven_id = host_txns[i].id;
+            end
           end
         end
-      end
-      if (!data_driven) begin
-        data_valid <= 1'b0;
-        foreach (host_txns[i]) begin
-          if (!data_driven && host_txns[i].data_needed && host_txns[i].data_time <= cycle) begin
-            data_valid <= 1'b1;
-            data.id <= mshr_id_t'(host_txns[i].id);
-            data.data <= host_txns[i].value;
-            data.poison <= host_txns[i].poison;
-            host_txns[i].data_needed = 1'b0;
-            data_driven = 1'b1;
+        go_valid <= '0;
+        begin
+          automatic int lane = 0;
+          for (int i = 0; i < host_txns.size() && lane < Lanes; i++) begin
+            automatic host_txn_c txn = host_txns[i];
+            // A mismatched GO goes out with its data, or after the data was taken
+            automatic bit with_data = driven_id == txn.id;
+            if (!txn.go_sent && txn.go_time <= cycle && $urandom_range(0, 3) != 0 &&
+                (!txn.go_mismatch || with_data || !txn.data_needed)) begin
+              go_valid[lane] <= 1'b1;
+              go[lane].id <= mshr_id_t'(txn.id);
+              go[lane].kind <= txn.go_error ? GoError : GoGrant;
+              go[lane].state <= txn.state;
+              txn.go_sent = 1'b1;
+              lane++;
+            end
           end
         end
       end
