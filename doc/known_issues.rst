@@ -155,11 +155,17 @@ Weaknesses
        written to provoke the case, stays correct with it. The operation
        that slipped past the interlock is not identified. The design
        compares with the registered copy from the write's first cycle.
-   * - Fill of a failed MSHR in the GO's cycle
+   * - Fill of a failed MSHR held on the fill path
      - Data that leaves the MSHR file's data FIFO in the cycle a GO that
-       does not fit its request arrives, or that the fill path already
-       shows, is still written to the way and counted as data that came
-       before the GO. Later data of the failed entry is dropped.
+       does not fit its request arrives is dropped like the later data of
+       the failed entry. A delivery that the fill path showed in an earlier
+       cycle and has not taken cannot be withdrawn, because a fill request
+       must not change before it is taken. It still writes the way, which
+       the entry then writes invalid, and a read forwarded with it is
+       answered with the data and not with SLVERR. The MSHR unit bench
+       reaches this case once or twice per build. No top-level test sends
+       a mismatched GO, because the testbench host injects GO-Err only,
+       which comes without data.
    * - Flip of a granule that already has the bias asked for
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host

@@ -219,12 +219,13 @@ drains for longer than that before it looks.
 Errors and poison
 -----------------
 
-A GO-Err, and a GO whose state does not fit the request (GO-S or GO-E for
-RdShared, GO-E or GO-M for RdOwn and RdOwnNoData, GO-I for RdCurr), answer
-every operation that was not yet answered, once: reads with ``FillForward``
-and ``error``, writes with ``write_done_o`` and ``error``. A miss then writes
-its way invalid. An upgrade, or an in-place upgrade after its S write, writes
-no tag. An entry without a way writes nothing. The event is logged as
+A GO-Err, and a GO whose state does not fit the request (the fitting ones
+are GO-S or GO-E for RdShared, GO-E or GO-M for RdOwn and RdOwnNoData, GO-I
+for RdCurr), answer every operation that was not yet answered, once: reads
+with ``FillForward`` and ``error``, writes with ``write_done_o`` and
+``error``. A miss then writes its way invalid. An upgrade, or an in-place
+upgrade after its S write, writes no tag unless a held delivery wrote its way
+(see below). An entry without a way writes nothing. The event is logged as
 ``ErrGoError`` (or ``ErrProtocol`` for a mismatched grant) when the entry is
 freed.
 
@@ -233,10 +234,19 @@ the GO, is put on the run queue only when that data leaves the FIFO. The
 data is then dropped: it fills no way, answers no read and goes to no
 eviction entry. The entry therefore runs its error answers once and is never
 freed while the FIFO holds its id. Data that leaves the FIFO in the cycle of
-the GO is used as data that came before the GO. So is a delivery that the
-fill path already shows but has not taken, because a request on the fill
-path must not change before it is taken. Data sent after the GO finds
-``expect_data_o`` low, so the host agent drops it and logs a protocol error.
+the GO is dropped in the same way. The GO is compared with the request of
+the line at the head of the FIFO, and a failing GO withdraws the delivery
+from the fill path in that cycle (``data_cancel``), so the fill path's
+arbitration does not wait for the GO.
+
+A delivery that the fill path showed in an earlier cycle and has not taken
+cannot be withdrawn, because a request on the fill path must not change
+before it is taken. It is taken as shown: it writes the way, and a read
+forwarded with it is answered with the data. The entry records this
+(``failed_fill``) and writes its way invalid at the end, also after an
+upgrade's S write, so the data does not stay in the array. Data sent after
+the GO finds ``expect_data_o`` low, so the host agent drops it and logs a
+protocol error.
 
 Poisoned H2D data is installed with ``poison`` set on ``FillLine``, forwarded
 reads get ``error``, and ``ErrPoisonedFill`` is logged when the data is taken.
@@ -267,7 +277,9 @@ Interface notes
        a GO-Err is freed, so that its log and a poison log never meet.
    * - ``fill_valid_o``
      - Data deliveries and runner requests alternate under contention. A
-       request that is not taken is held unchanged.
+       request that is not taken is held unchanged. A data delivery shown
+       for the first time is withdrawn when a GO that fails its entry
+       arrives in the same cycle.
    * - ``tag_write_valid_o``
      - Raised only after every fill-path request of the entry was taken. The
        entry is freed in the cycle ``tag_write_ready_i`` is high, and

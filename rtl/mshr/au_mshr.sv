@@ -148,6 +148,7 @@ module au_mshr
   logic [Lanes-1:0] go_protocol;
   logic [Lanes-1:0] go_data_waits;
   logic [Lanes-1:0] go_push;
+  logic [Lanes-1:0] go_fits_pop;
   index_t data_index;
   logic data_fire;
   logic data_fifo_ready;
@@ -186,6 +187,8 @@ module au_mshr
   logic pop_forward;
   logic pop_fire;
   logic pop_drop;
+  logic pop_go_failed;
+  logic data_cancel;
   logic data_held;
   logic pop_held_q;
   logic pop_go;
@@ -523,6 +526,11 @@ module au_mshr
     assign go_granted[l] = (go_i[l].kind == GoGrant) && grant_matches(go_entry.kind, go_i[l].state);
     assign go_protocol[l] = (go_i[l].kind != GoError) && !go_granted[l];
 
+    // The same check against the FIFO head's request, which needs no entry read by GO id
+    assign go_fits_pop[l] = (go_i[l].kind == GoGrant) && grant_matches(
+        pop_entry.kind, go_i[l].state
+    );
+
     // Data that is in the FIFO, or enters it in this cycle, still has to leave it
     assign go_data_waits[l] = (go_entry.data && !go_entry.filled) ||
         (data_fire && (data_index == go_index[l]));
@@ -613,13 +621,27 @@ module au_mshr
     pop_entry.addr = pop_info.addr;
   end
 
-  // Drop the data of an entry whose GO failed before the data left the FIFO.
-  // It neither fills the way nor answers a read, and the error completion
-  // answers every operation instead.
-  assign pop_drop = pop_entry.error && !pop_held_q;
+  // Find a GO that fails the line at the head of the FIFO in this cycle
+  always_comb begin
+    pop_go_failed = 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (go_valid_i[l] && (go_index[l] == pop_index) && !go_fits_pop[l]) begin
+        pop_go_failed = 1'b1;
+      end
+    end
+  end
 
-  // Keep a delivery that the fill path shows but has not taken, since it must
-  // not change before it is taken. It counts as data used before the GO.
+  // Drop the data of an entry whose GO failed before the data left the FIFO,
+  // or fails in the cycle it leaves. It neither fills the way nor answers a
+  // read, and the error completion answers every operation instead. The GO
+  // of this cycle only withdraws the request, so that the fill path's
+  // arbitration and data select do not wait for it.
+  assign pop_drop = (pop_entry.error || pop_go_failed) && !pop_held_q;
+  assign data_cancel = pop_go_failed && !pop_held_q;
+
+  // Keep a delivery that the fill path showed in an earlier cycle, since it
+  // must not change before it is taken. If its GO fails meanwhile, the entry
+  // writes its way invalid, also after an upgrade's S write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_held_q <= 1'b0;
@@ -628,7 +650,7 @@ module au_mshr
     end
   end
   assign pop_forward = !pop_info.primary.write && (pop_entry.next == '0);
-  assign data_request = pop_valid && !pop_entry.to_evict && !pop_drop;
+  assign data_request = pop_valid && !pop_entry.to_evict && !(pop_entry.error && !pop_held_q);
   assign pop_fire = pop_valid && (pop_drop || data_fill_fire ||
                                   (pop_entry.to_evict && !(go_log_q && cancel_evict_q)));
 
@@ -693,6 +715,7 @@ module au_mshr
       .list_op_i         (list_op),
       .data_request_i    (data_request),
       .data_fill_i       (data_fill),
+      .data_cancel_i     (data_cancel),
       .data_fill_fire_o  (data_fill_fire),
       .data_held_o       (data_held),
       .fill_valid_o      (fill_valid_o),
@@ -731,10 +754,11 @@ module au_mshr
       .count_o     ()
   );
 
-  // A failed upgrade keeps the array as it is, and a line without a way has
-  // nothing to write
+  // A failed upgrade keeps the array as it is, unless a held delivery wrote
+  // its way after the GO, and a line without a way has nothing to write
   function automatic logic write_needed(entry_t tag_entry);
-    return tag_entry.has_way && (tag_entry.step || !(tag_entry.error && tag_entry.installed));
+    return tag_entry.has_way && (tag_entry.step ||
+                                 !(tag_entry.error && tag_entry.installed && !tag_entry.failed_fill));
   endfunction
 
   function automatic tag_write_t tag_write_of(entry_t tag_entry);
@@ -850,6 +874,7 @@ module au_mshr
 
       if (pop_fire && !pop_drop && (pop_index == index_t'(i))) begin
         entry_d[i].filled = 1'b1;
+        entry_d[i].failed_fill = pop_entry.error || pop_go_failed;
         entry_d[i].poison = pop_data.poison;
         if (pop_forward) begin
           entry_d[i].next = op_index_t'(1);
@@ -1005,6 +1030,8 @@ module au_mshr
   `AU_ASSERT(data_of_live_entry,
              pop_valid |-> (pop_entry.valid && pop_entry.data && !pop_entry.filled))
   `AU_ASSERT(no_fill_after_failed_go, data_request |-> (!pop_entry.error || pop_held_q))
+  `AU_ASSERT(failed_fill_only_held,
+             (pop_fire && !pop_drop && (pop_entry.error || pop_go_failed)) |-> pop_held_q)
   `AU_ASSERT_STABLE_VALID(mem_req_stable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `AU_ASSERT(no_host_request_for_device, req_valid_o |-> !send_entry.device)
   `AU_ASSERT(device_alloc_plain,

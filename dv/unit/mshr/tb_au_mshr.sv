@@ -223,6 +223,7 @@ module tb_au_mshr;
     bit         go_error;
     bit         go_mismatch;
     bit         data_before_go;
+    longint     data_used_cycle    = -1;
     mesi_e      go_state;
     bit         data_seen;
     line_data_t data_value;
@@ -581,6 +582,7 @@ module tb_au_mshr;
         check(request.data == e.data_value && request.poison == e.data_poison, $sformatf(
               "FillLine of line %h carries the wrong data", e.addr));
         e.filled = 1'b1;
+        e.data_used_cycle = cycle;
         e.value = e.data_value;
         e.value_known = 1'b1;
         e.poison = e.data_poison;
@@ -615,6 +617,7 @@ module tb_au_mshr;
                     request.data == e.data_value && request.error == e.data_poison,
               $sformatf("FillForward of line %h carries the wrong data or slot", e.addr));
           e.filled  = 1'b1;
+          e.data_used_cycle = cycle;
           e.next_op = 1;
           retire(op);
         end
@@ -715,8 +718,9 @@ module tb_au_mshr;
           e.addr,
           e.ops.size() - e.next_op
           ));
+    // A failed upgrade writes its way invalid only when a held delivery wrote it
     if (e.go_error) begin
-      check(!e.installed && write.state == StateI, $sformatf(
+      check((!e.installed || e.data_before_go) && write.state == StateI, $sformatf(
             "tag write of line %h after GO-Err", e.addr));
     end else begin
       check(write.state == (e.dirty ? StateM : e.go_state) && write.poison == e.poison, $sformatf(
@@ -741,7 +745,7 @@ module tb_au_mshr;
     settle_device_grant(e);
     check(next_op(e) == null && e.pending_done.size() == 0, $sformatf(
           "release of line %h with work left", addr));
-    if (e.has_way && !(e.go_error && e.installed)) begin
+    if (e.has_way && !(e.go_error && e.installed && !e.data_before_go)) begin
       check(e.closing, $sformatf("release of line %h before its tag write", addr));
     end
     check(e.go_seen, $sformatf("release of line %h before its GO", addr));
@@ -1041,7 +1045,7 @@ module tb_au_mshr;
             e = episodes[addr];
           end
         end
-        check(e != null && e.data_seen && !e.filled, $sformatf(
+        check(e != null && e.data_seen && !e.filled && !e.go_error, $sformatf(
               "evict_merge to entry %0d not due", evict_merge.id));
         if (e != null) begin
           check(evict_merge.data == e.data_value && evict_merge.poison == e.data_poison, $sformatf(
@@ -1069,8 +1073,15 @@ module tb_au_mshr;
             e.go_mismatch = (go[lane].kind == GoGrant) &&
                 !grant_fits(e.current_kind, go[lane].state);
             e.go_error = (go[lane].kind == GoError) || e.go_mismatch;
-            // A delivery that the fill path shows but has not taken stays
-            e.data_before_go = e.go_mismatch && fill_valid && !fill_ready && fill.addr == e.addr;
+            // A delivery that the fill path already showed in the cycle
+            // before the GO stays and is taken unchanged. Any other data of
+            // a failed entry is dropped, also in the GO's own cycle.
+            e.data_before_go = e.go_mismatch && fill_held && fill_last.addr == e.addr &&
+                fill_last.kind inside {FillLine, FillForward};
+            if (e.go_error && e.data_used_cycle == cycle) begin
+              check(e.data_before_go, $sformatf(
+                    "data of line %h used in the cycle of its failed GO", e.addr));
+            end
             e.go_state = go[lane].state;
             e.owned = !e.go_error && (go[lane].state inside {StateE, StateM});
           end
@@ -1299,6 +1310,15 @@ module tb_au_mshr;
     end
   end
 
+  // Coverage of data meeting a failed GO: data that leaves the data FIFO in
+  // the GO's cycle, and a delivery that the fill path already holds
+  int go_cycle_drops = 0;
+  int held_at_failed_go = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.pop_fire && dut.pop_go_failed && !dut.pop_held_q) go_cycle_drops++;
+    if (rst_n && dut.pop_valid && dut.pop_go_failed && dut.pop_held_q) held_at_failed_go++;
+  end
+
   // The fill path never sees a request change before it is taken
   logic fill_held;
   fill_req_t fill_last;
@@ -1386,6 +1406,9 @@ module tb_au_mshr;
     $display("[%0t] %0d GOs that did not fit their request, %0d taken with their data", $time,
              mismatches_sent, mismatches_with_data);
     check(mismatches_with_data > 0, "no GO that failed to fit arrived with its data");
+    $display("[%0t] %0d data deliveries dropped in the cycle of a failed GO, %0d held on the fill path",
+             $time, go_cycle_drops, held_at_failed_go);
+    check(go_cycle_drops > 0, "no data left the data FIFO in the cycle of a failed GO");
     check(max_live >= int'(Mshrs) / 2, $sformatf("only %0d MSHRs were ever live", max_live));
     check(alloc_refused > 0, "the MSHR file never ran full");
     check(device_reads > 0 && device_grants > 0 && device_errors > 0,
