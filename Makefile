@@ -138,6 +138,9 @@ SYNTH_SPLIT = au_mshr au_data_bank au_axi_port au_tag_pipe au_dm_home au_req_arb
 # Map these with the flow's area script, because the speed script does not
 # finish on the MSHR file's entry reads in a reasonable time
 SYNTH_AREA_MODULES ?= au_mshr
+# Keep the modules below these apart in their own job, so that ABC maps each
+# one alone. The large MSHR file did not finish ABC as one flat netlist.
+SYNTH_KEPT_MODULES ?= au_mshr
 SYNTH_SOURCES = $(shell cat rtl/au_common.f rtl/au_units.f | sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p') \
   rtl/top/au_dcoh.sv $(wildcard rtl/include/*) syn/config.mk
 
@@ -172,7 +175,7 @@ $$(SYNTH_RESULTS)/$(1)_elab/1_1_yosys_canonicalize.rtlil: $$(SYNTH_SOURCES) rtl/
 
 $$(SYNTH_RESULTS)/$(1)_elab/split.txt: $$(SYNTH_RESULTS)/$(1)_elab/1_1_yosys_canonicalize.rtlil syn/split.py
 	python3 syn/split.py $$< "$$(SYNTH_SPLIT)" \
-	  "$$(SYNTH_RESULTS)/$(1)_split_%/1_1_yosys_canonicalize.rtlil" $$@
+	  "$$(SYNTH_RESULTS)/$(1)_split_%/1_1_yosys_canonicalize.rtlil" $$@ "$$(SYNTH_KEPT_MODULES)"
 
 $$(SYNTH_RESULTS)/$(1)_split_%/1_2_yosys.v: $$(SYNTH_RESULTS)/$(1)_elab/split.txt
 	@echo "synth: synthesizing $$* of $(1), log in $$(SYNTH_DIR)/$(1)_split_$$*.log"

@@ -54,7 +54,12 @@ together for timing:
    The top, ``au_dcoh``, is one of them, with every unit as a black box.
    The MSHR file is mapped with the flow's area script
    (``SYNTH_AREA_MODULES``), because the speed script does not finish on
-   its entry reads.
+   its entry reads. In its job the modules below it (lookup, runner, id
+   queues, FIFOs and RAM copies) keep their own hierarchy
+   (``SYNTH_KEPT_MODULES``, marked ``keep_hierarchy`` by
+   ``syn/split.py``), so ABC maps each of them in a run of its own instead
+   of the whole file at once. The large MSHR file did not finish ABC as one
+   flat netlist.
 #. The netlists are joined as the flow's netlist of the variant ``<build>``
    (``SYNTH_NETLIST_FILES``). OpenROAD links them into one flat design, and
    ``syn/timing.tcl`` times it as the whole block, so paths between units

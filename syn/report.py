@@ -50,6 +50,7 @@ def read_stat(path):
     summary_types = {}
     sections = 0
     summary = False
+    summary_headers = 0
     for line in read_lines(path):
         text = line.strip()
         if not text:
@@ -58,6 +59,13 @@ def read_stat(path):
         if match:
             summary = match.group(1) == "design hierarchy"
             sections += 0 if summary else 1
+            continue
+        # The summary first lists every module with its count and area
+        # including submodules, then the totals under a second header
+        if summary and re.match(r"^\+-+Count including submodules\.$", text):
+            summary_headers += 1
+            continue
+        if summary and summary_headers < 2 and re.match(r"^\d+\s+\S+\s+\S+$", text):
             continue
         if any(re.match(pattern, text) for pattern in STAT_SKIPPED):
             continue

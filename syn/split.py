@@ -94,13 +94,17 @@ def black_box(name, module):
 
 
 def main():
-    if len(sys.argv) != 5:
-        print("usage: split.py ELABORATED_RTLIL MODULES OUTPUT_PATTERN MANIFEST")
+    if len(sys.argv) not in (5, 6):
+        print("usage: split.py ELABORATED_RTLIL MODULES OUTPUT_PATTERN MANIFEST [KEPT_MODULES]")
         sys.exit(2)
     elaborated = Path(sys.argv[1])
     split_bases = sys.argv[2].split()
     pattern = sys.argv[3]
     manifest_path = Path(sys.argv[4])
+    kept_bases = sys.argv[5].split() if len(sys.argv) == 6 else []
+    unknown = set(kept_bases) - set(split_bases)
+    if unknown:
+        fail(f"modules to keep apart are not in the split list: {' '.join(sorted(unknown))}")
     if "%" not in pattern:
         fail("the output pattern needs a % for the module name")
     print(f"split: reading {elaborated}")
@@ -172,6 +176,7 @@ def main():
             lines.extend(modules[name]["attributes"] + modules[name]["lines"])
         seen = set()
         stack = [source]
+        kept = []
         while stack:
             name = stack.pop()
             if name in seen:
@@ -180,7 +185,13 @@ def main():
             module = modules[name]
             if name in library or (name != source and name in rename):
                 continue
-            lines.extend(renamed(module, f"\\{base}" if name == source else name))
+            # Mark the modules below a kept module, so that the flow maps
+            # each one with its own ABC run instead of flattening them
+            attributes = []
+            if base in kept_bases and name != source:
+                attributes = ["attribute \\keep_hierarchy 1"]
+                kept.append(name.lstrip("\\"))
+            lines.extend(attributes + renamed(module, f"\\{base}" if name == source else name))
             for cell_type in cell_types(module):
                 if cell_type in modules:
                     stack.append(cell_type)
@@ -192,6 +203,8 @@ def main():
         count = 1 if base == TOP else len(instances[base])
         manifest.append(f"{base} {count} {' '.join(name.lstrip(chr(92)) for name in boxes)}")
         print(f"split: wrote {output}, black boxes: {' '.join(boxes) or 'none'}")
+        if kept:
+            print(f"split: {base} keeps {len(kept)} modules apart: {' '.join(sorted(kept))}")
 
     # List each module, its instances in the block and its black boxes
     manifest_path.parent.mkdir(parents=True, exist_ok=True)
