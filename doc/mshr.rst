@@ -43,8 +43,8 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
        through a FIFO and are used after the fresh ones run out.
    * - Send queue
      - Ids whose request must go out, in allocation order, each joining in
-       the cycle after its allocation. An upgrade step puts its id back
-       here.
+       the cycle after its allocation unless its request is taken from the
+       allocation register. An upgrade step puts its id back here.
    * - Memory queue
      - Ids of device-bias misses, in allocation order, waiting for their
        read on the cache-path memory master or for their grant.
@@ -114,10 +114,16 @@ cycle after its allocation. The RAM returns the old row for a read of the
 row being written, and an id pushed in the allocation cycle would be read
 in that cycle. Queuing it a cycle later means that no copy is ever read at
 the row it writes, so the copies have no bypass, and the allocation, which
-starts at the tag pipeline's S3 decision, stops at the RAM write. A host
-request or memory read leaves two cycles after its allocation at the
-earliest. ``au_mshr_info_ram`` asserts that no read meets the write of its
+starts at the tag pipeline's S3 decision, stops at the RAM write and the
+register. ``au_mshr_info_ram`` asserts that no read meets the write of its
 row.
+
+While the send queue is empty, the new entry's request is shown straight
+from that register, with the line captured at allocation, so a host request
+still leaves in the cycle after its allocation. If the host agent does not
+take it, the id enters the queue at its head and the same request is shown
+from the queue in the next cycle. A memory read leaves two cycles after its
+allocation at the earliest.
 
 Normal operation
 ----------------

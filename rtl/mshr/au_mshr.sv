@@ -116,6 +116,7 @@ module au_mshr
   logic queue_valid_q;
   logic queue_device_q;
   index_t queue_index_q;
+  line_addr_t queue_addr_q;
 
   // Merges
   logic merge_fire;
@@ -140,6 +141,9 @@ module au_mshr
   logic send_next_valid;
   index_t send_next;
   entry_t send_entry;
+  logic send_direct;
+  logic send_push;
+  index_t request_index;
   logic send_fire;
 
   // Host answers
@@ -312,6 +316,12 @@ module au_mshr
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      queue_addr_q <= alloc_i.addr;
+    end
+  end
+
   // Copy the fields that are only read by index into one RAM per reader.
   // Each copy is read a cycle ahead at the id its reader will hold, and only
   // when there is one, so that no read sees an idle id out of range.
@@ -429,6 +439,13 @@ module au_mshr
       .rdata_o(list_op)
   );
 
+  // Send a new entry's request from the allocation register while the send
+  // queue is empty, so that it still leaves in the cycle after the
+  // allocation. A request that is not taken then joins the queue at its head
+  // and is shown again from there, unchanged.
+  assign send_direct = queue_valid_q && !queue_device_q && !send_valid;
+  assign send_push   = queue_valid_q && !queue_device_q && !(send_direct && req_ready_i);
+
   // Send requests in allocation order; upgrade steps join the same queue
   au_mshr_id_queue #(
       .Depth  (Entries),
@@ -437,7 +454,7 @@ module au_mshr
   ) u_send_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i({t_step_done, queue_valid_q && !queue_device_q}),
+      .push_valid_i({t_step_done, send_push}),
       .push_id_i   ({t_id_q, queue_index_q}),
       .pop_valid_o (send_valid),
       .pop_ready_i (req_ready_i),
@@ -447,17 +464,20 @@ module au_mshr
       .count_o     ()
   );
 
-  // Take the line from the RAM copy and the rest from the flops
+  // Take the line from the RAM copy or the allocation register, and the rest
+  // from the flops
+  assign request_index = send_valid ? send_index : queue_index_q;
+
   always_comb begin
-    send_entry = entry_q[send_index];
-    send_entry.addr = send_addr;
+    send_entry = entry_q[request_index];
+    send_entry.addr = send_valid ? send_addr : queue_addr_q;
   end
 
-  assign req_valid_o = send_valid;
+  assign req_valid_o = send_valid || send_direct;
   assign req_o.opcode = opcode_of(send_entry.kind);
-  assign req_o.cqid = {CqidMshr, CqidIndexWidth'(send_index)};
+  assign req_o.cqid = {CqidMshr, CqidIndexWidth'(request_index)};
   assign req_o.addr = send_entry.addr;
-  assign send_fire = send_valid && req_ready_i;
+  assign send_fire = req_valid_o && req_ready_i;
 
   // Device-bias misses read memory in allocation order. A full-line write
   // needs no read and takes its grant when it reaches the head.
@@ -843,7 +863,7 @@ module au_mshr
         entry_d[i].snooped = 1'b1;
       end
 
-      if (send_fire && (send_index == index_t'(i))) begin
+      if (send_fire && (request_index == index_t'(i))) begin
         entry_d[i].sent = 1'b1;
       end
 
@@ -1034,6 +1054,8 @@ module au_mshr
              (pop_fire && !pop_drop && (pop_entry.error || pop_go_failed)) |-> pop_held_q)
   `AU_ASSERT_STABLE_VALID(mem_req_stable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `AU_ASSERT(no_host_request_for_device, req_valid_o |-> !send_entry.device)
+  `AU_ASSERT(direct_request_queued,
+             (send_direct && !req_ready_i) |=> (send_valid && (send_index == $past(queue_index_q))))
   `AU_ASSERT(device_alloc_plain,
              (alloc_fire && alloc_i.device) |-> !(alloc_i.upgrade || alloc_i.to_evict))
   `AU_ASSERT(
