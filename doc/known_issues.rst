@@ -36,6 +36,15 @@ in ``make test`` and is counted apart.
        their data within 12 cycles (small build, seed 1). The wait bound of
        a snoop behind the eviction buffer's snoop stage (interface
        specification, Snoops) is therefore shown by no test.
+   * - ``go_mismatch_data``
+     - small, large
+     - Read misses answered with a GO whose state does not fit, with the
+       data sent around the GO. It fails the host agent's assertion
+       ``mshr_data_stable`` (small build, seed 1, cycle 2,241): the agent
+       offers the data to the MSHR file, the file cannot take it in that
+       cycle, the failing GO clears ``expect_data_o`` of the entry, and the
+       agent withdraws the offer and drops the data. The large build has
+       not run it yet.
    * - ``cov_snoop_clean_no_data_held``
      - small, large
      - A new coverage test that holds a CleanEvictNoData back with the D2H
@@ -163,9 +172,8 @@ Weaknesses
        must not change before it is taken. It still writes the way, which
        the entry then writes invalid, and a read forwarded with it is
        answered with the data and not with SLVERR. The MSHR unit bench
-       reaches this case once or twice per build. No top-level test sends
-       a mismatched GO, because the testbench host injects GO-Err only,
-       which comes without data.
+       reaches this case once or twice per build. The top-level test
+       ``go_mismatch_data`` sends such GOs and is a known failure.
    * - Flip of a granule that already has the bias asked for
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host

@@ -568,6 +568,11 @@ Test                             What it checks
                                  a write miss (SLVERR, the write is not performed), and on an
                                  upgrade with merged reads (the write fails, the line stays in S
                                  and a later read sends no message)
+``go_mismatch_data``             36 read misses answered with a GO whose state does not fit, the
+                                 data sent from three cycles before to two cycles after the GO:
+                                 each read gets its data or SLVERR, at least one protocol error
+                                 is logged per GO, and every line is requested again on the next
+                                 read
 ``poison_fill``                  A poisoned fill answers SLVERR
 ``replay_pressure``              Twice as many misses as MSHRs at a 400-cycle round trip, with a
                                  hot line written and evicted throughout; every burst answered
@@ -1680,7 +1685,9 @@ names are ``d2h_req``, ``d2h_rsp``, ``d2h_data``, ``h2d_req``, ``h2d_rsp``,
   the channel in that percentage of cycles.
 
 A test can inject, for the next request to a given line, a GO-Err
-(``au_host_inject_go_err``), a poisoned fill (``au_host_inject_poison``), a
+(``au_host_inject_go_err``), a GO whose state does not fit, with the data
+sent a given number of cycles before it (``au_host_inject_go_mismatch``),
+a poisoned fill (``au_host_inject_poison``), a
 GO-WritePullDrop for an eviction (``au_host_inject_pull_drop``), extra
 latency (``au_host_inject_delay``), or a snoop of the second agent ordered
 ahead of the request (``au_host_inject_snoop``). The last one reaches two

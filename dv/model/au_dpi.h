@@ -211,6 +211,7 @@ void au_host_error(const char *message);
 
 /* The next D2H request to the line is answered GO-Err, with no data */
 void au_host_inject_go_err(unsigned long long line_addr);
+void au_host_inject_go_mismatch(unsigned long long line_addr, int data_lead);
 
 /* The next H2D data of the line carries poison */
 void au_host_inject_poison(unsigned long long line_addr);

@@ -42,6 +42,8 @@ struct line_state {
   int inject_pull_drop;
   int inject_snoop;
   unsigned inject_delay;
+  int inject_go_mismatch;
+  int inject_data_lead;
 };
 
 struct txn {
@@ -57,6 +59,8 @@ struct txn {
   int go_err;
   int pull_drop;
   unsigned extra_delay;
+  int go_mismatch;
+  int data_lead;
 
   /* answer to a device request */
   int go_op;
@@ -643,6 +647,27 @@ static void device_activate(struct txn *t) {
       break;
   }
 
+  /* A GO whose state does not fit the read, with the data sent data_lead
+   * cycles before it (after it when negative). The device keeps nothing. */
+  if (t->go_mismatch && t->want_data) {
+    uint64_t earliest = host.now + 1;
+    switch (t->opcode) {
+      case AU_D2H_RD_SHARED:
+        t->go_state = AU_STATE_M;
+        break;
+      case AU_D2H_RD_CURR:
+        t->go_state = AU_STATE_E;
+        break;
+      default:
+        t->go_state = AU_STATE_S;
+        break;
+    }
+    ls->dev = DEV_I;
+    ls->dev_dirty = 0;
+    if (t->go_time < earliest + 4) t->go_time = earliest + 4;
+    t->data_time = (uint64_t)((int64_t)t->go_time - t->data_lead);
+  }
+
   if (t->go_op == AU_H2D_GO_WRITE_PULL) {
     t->go_uqid = uqid_alloc(t);
   }
@@ -874,6 +899,7 @@ void au_host_reset(void) {
       ls->inject_pull_drop = 0;
       ls->inject_snoop = 0;
       ls->inject_delay = 0;
+      ls->inject_go_mismatch = 0;
     }
   }
 }
@@ -1050,6 +1076,12 @@ int au_host_final_check(void) {
 
 void au_host_inject_go_err(unsigned long long line_addr) {
   line_find(line_addr, 1)->inject_go_err = 1;
+}
+
+void au_host_inject_go_mismatch(unsigned long long line_addr, int data_lead) {
+  struct line_state *ls = line_find(line_addr, 1);
+  ls->inject_go_mismatch = 1;
+  ls->inject_data_lead = data_lead;
 }
 
 void au_host_inject_poison(unsigned long long line_addr) {
@@ -1240,6 +1272,11 @@ void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_add
   if (ls->inject_go_err && !is_evict(opcode)) {
     ls->inject_go_err = 0;
     t->go_err = 1;
+  }
+  if (ls->inject_go_mismatch && !is_evict(opcode)) {
+    ls->inject_go_mismatch = 0;
+    t->go_mismatch = 1;
+    t->data_lead = ls->inject_data_lead;
   }
   if (ls->inject_pull_drop &&
       (opcode == AU_D2H_DIRTY_EVICT || opcode == AU_D2H_CLEAN_EVICT)) {

@@ -34,6 +34,8 @@ module au_tb_top
   import "DPI-C" function int au_host_final_check();
   import "DPI-C" function longint unsigned au_host_count(input string name);
   import "DPI-C" function void au_host_inject_go_err(input longint unsigned line_addr);
+  import "DPI-C" function void au_host_inject_go_mismatch(input longint unsigned line_addr,
+                                                          input int data_lead);
   import "DPI-C" function void au_host_inject_poison(input longint unsigned line_addr);
   import "DPI-C" function void au_host_inject_pull_drop(input longint unsigned line_addr);
   import "DPI-C" function void au_host_write_line(

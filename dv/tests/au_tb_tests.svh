@@ -469,6 +469,40 @@
     read_line(0, 7, base + 5, CacheWriteBack);
   endtask
 
+  // GOs that do not fit their read, with the data sent from three cycles before
+  // to two cycles after the GO. A read gets SLVERR or its data, and the line
+  // is never left installed.
+  task automatic test_go_mismatch_data();
+    localparam int Lines = 36;
+    longint unsigned base = 'h61_0000;
+    int unsigned cls = reg_const("CLASS_PROTOCOL");
+    longint unsigned requests;
+    bit [31:0] logged;
+    error_log_start(cls);
+    note($sformatf("%0d read misses answered with a GO that does not fit", Lines));
+    for (int line = 0; line < Lines; line++) begin
+`ifndef AU_TB_SELFTEST
+      au_host_inject_go_mismatch(base + longint'(line), line % 6 - 2);
+      au_ref_expect_error(longint'(base + longint'(line)), 1, 0);
+`endif
+      read_line(0, line % 16, base + longint'(line));
+    end
+    wait_quiet("reads with mismatched GOs");
+    apb_read(reg_const("ERR_COUNT_BASE") + 4 * cls, logged);
+    note($sformatf("%0d protocol errors logged", logged));
+    check(logged >= Lines, $sformatf("%0d protocol errors logged for %0d mismatched GOs", logged,
+                                     Lines));
+
+    note("the same lines again, each a new miss");
+`ifndef AU_TB_SELFTEST
+    for (int line = 0; line < Lines; line++) au_ref_expect_error(longint'(base + longint'(line)), 0, 0);
+`endif
+    requests = count_of("d2h_req");
+    for (int line = 0; line < Lines; line++) read_line(0, line % 16, base + longint'(line));
+    wait_quiet("second reads");
+    expect_delta("d2h_req", requests, Lines);
+  endtask
+
   // GO-Err on a miss and on an upgrade with merged reads
   task automatic test_go_err();
     longint unsigned base = 'h60_0000;
@@ -722,6 +756,7 @@
       "evictions": test_evictions();
       "stream_direct": test_stream_direct();
       "go_err": test_go_err();
+      "go_mismatch_data": test_go_mismatch_data();
       "poison_fill": test_poison();
       "replay_pressure": test_replay_pressure();
       "core_reset": test_core_reset();
