@@ -252,7 +252,9 @@ forwarded with it is answered with the data. The entry records this
 (``failed_fill``) and writes its way invalid at the end, also after an
 upgrade's S write, so the data does not stay in the array. Data sent after
 the GO finds ``expect_data_o`` low, so the host agent drops it and logs a
-protocol error.
+protocol error. Data that the host agent offered in the GO's cycle and that
+the file could not take stays expected (``data_owed``), is taken later and
+is dropped like data that was in the FIFO.
 
 Poisoned H2D data is installed with ``poison`` set on ``FillLine``, forwarded
 reads get ``error``, and ``ErrPoisonedFill`` is logged when the data is taken.
@@ -277,7 +279,10 @@ Interface notes
      - High from the cycle after the request is taken until the GO arrives.
    * - ``expect_data_o[i]``
      - High from the cycle after the request is taken until the data
-       arrives, for requests that bring data, and low after a GO-Err.
+       arrives, for requests that bring data, and low after a GO-Err or a
+       GO that does not fit. It stays high until the data is taken when
+       that data was offered on ``data_valid_i`` and not taken in the GO's
+       cycle, so that the host agent need not withdraw its offer.
    * - ``data_ready_o``
      - Low when the data FIFO is full, and for one cycle after an entry with
        a GO-Err is freed, so that its log and a poison log never meet.

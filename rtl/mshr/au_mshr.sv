@@ -551,9 +551,11 @@ module au_mshr
         pop_entry.kind, go_i[l].state
     );
 
-    // Data that is in the FIFO, or enters it in this cycle, still has to leave it
+    // Data that is in the FIFO, or is offered in this cycle, still has to
+    // leave it. Offered data that is not taken stays expected after a
+    // failing GO, because the host agent must not withdraw its offer.
     assign go_data_waits[l] = (go_entry.data && !go_entry.filled) ||
-        (data_fire && (data_index == go_index[l]));
+        (data_valid_i && (data_index == go_index[l]));
 
     // Ready to run unless the data still has to reach the array. A failed
     // entry with data waiting is queued when the data is dropped, so that it
@@ -873,6 +875,8 @@ module au_mshr
           entry_d[i].state = go_i[l].state;
           entry_d[i].error = !go_granted[l];
           entry_d[i].protocol = go_protocol[l];
+          entry_d[i].data_owed = !go_granted[l] && data_valid_i && !data_fire &&
+              (data_index == go_index[l]);
         end
       end
 
@@ -942,7 +946,7 @@ module au_mshr
     assign expect_data_o[i] = entry_q[i].valid && !entry_q[i].device && entry_q[i].sent &&
         expects_data(
         entry_q[i].kind
-    ) && !entry_q[i].data && !entry_q[i].error;
+    ) && !entry_q[i].data && (!entry_q[i].error || entry_q[i].data_owed);
 
     // Compare with the blocked granule
     assign granule_match[i] = entry_q[i].valid &&

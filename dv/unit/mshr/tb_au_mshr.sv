@@ -223,6 +223,7 @@ module tb_au_mshr;
     bit         go_error;
     bit         go_mismatch;
     bit         data_before_go;
+    bit         data_owed;
     longint     data_used_cycle    = -1;
     mesi_e      go_state;
     bit         data_seen;
@@ -288,6 +289,7 @@ module tb_au_mshr;
   int go_errors_sent = 0;
   int mismatches_sent = 0;
   int mismatches_with_data = 0;
+  int mismatches_data_owed = 0;
   int protocol_due = 0;
   int cancel_due[$];
   int poisons_sent = 0;
@@ -542,7 +544,8 @@ module tb_au_mshr;
       if (by_id.exists(id)) begin
         episode_c e = by_id[id];
         want_go   = e.requested && !e.go_seen;
-        want_data = e.requested && !e.data_seen && !e.go_error && needs_data(e.current_kind);
+        want_data = e.requested && !e.data_seen && (!e.go_error || e.data_owed) &&
+            needs_data(e.current_kind);
       end
       check(expect_go[id] == want_go, $sformatf("expect_go[%0d] is %0b", id, expect_go[id]));
       check(expect_data[id] == want_data, $sformatf("expect_data[%0d] is %0b", id, expect_data[id]
@@ -1078,6 +1081,8 @@ module tb_au_mshr;
             // a failed entry is dropped, also in the GO's own cycle.
             e.data_before_go = e.go_mismatch && fill_held && fill_last.addr == e.addr &&
                 fill_last.kind inside {FillLine, FillForward};
+            // Data offered and not taken at a failed GO stays expected until taken
+            e.data_owed = e.go_error && data_valid && !data_ready && int'(data.id) == id;
             if (e.go_error && e.data_used_cycle == cycle) begin
               check(e.data_before_go, $sformatf(
                     "data of line %h used in the cycle of its failed GO", e.addr));
@@ -1100,17 +1105,13 @@ module tb_au_mshr;
       end
 
       // A failed GO with its data on the bus: the data is taken with it, or
-      // withdrawn as the host agent drops data that no entry expects
+      // stays offered, since the entry still expects it
       for (int lane = 0; lane < Lanes; lane++) begin
         automatic int id = int'(go[lane].id);
         if (go_valid[lane] && by_id.exists(id) && by_id[id].go_mismatch && data_valid &&
             data.id == go[lane].id) begin
-          if (data_ready) begin
-            mismatches_with_data++;
-          end else begin
-            data_valid  <= 1'b0;
-            data_driven = 1'b0;
-          end
+          if (data_ready) mismatches_with_data++;
+          else mismatches_data_owed++;
         end
       end
       if (req_valid && req_ready) check_request(req);
@@ -1403,8 +1404,8 @@ module tb_au_mshr;
 
     check(merges_accepted > 0 && upgrades_seen > 0 && go_errors_sent > 0 && poisons_sent > 0,
           "a traffic class never occurred");
-    $display("[%0t] %0d GOs that did not fit their request, %0d taken with their data", $time,
-             mismatches_sent, mismatches_with_data);
+    $display("[%0t] %0d GOs that did not fit their request, %0d taken with their data, %0d with their data left offered",
+             $time, mismatches_sent, mismatches_with_data, mismatches_data_owed);
     check(mismatches_with_data > 0, "no GO that failed to fit arrived with its data");
     $display("[%0t] %0d data deliveries dropped in the cycle of a failed GO, %0d held on the fill path",
              $time, go_cycle_drops, held_at_failed_go);
