@@ -66,25 +66,23 @@ Targets missed or not measured
      - State
    * - 450 MHz on ASAP7, whole block
      - The small block (``make synth-small``, split by unit and timed as
-       one netlist) misses it before placement. The first run had -469.9 ps
-       with 7,741 of 120,524 endpoints failing, the worst group from the
-       MSHR file's memory queue head through the memory port's accept
-       logic into the eviction buffer. The second run, after the walker
-       range compare got its own register stage and the MSHR file its RAM
-       copies and registered fill tag write, has -132.0 ps with 168 of
-       124,470 endpoints failing (742,759 cells, 650 macros, 210,727 µm²).
-       Every failing endpoint is in the MSHR file, and the worst path runs
-       from the tag pipeline's S3 MSHR lookup register through the S3
-       decision and the eviction buffer's ready into the MSHR file's
-       allocation, its send queue and the bypass of its send-information
-       RAM copy for a read in the allocation cycle. Cutting it needs the
-       send of a newly allocated entry one cycle later. The MSHR file's
-       memory read register, added after the second run, has not been
-       timed. The large block (``make synth-large``) has no figure: every
-       piece but the MSHR file was synthesized, and the MSHR file was still
-       in ABC after about 70 minutes on a machine at a load of about 40;
-       its speed script did not finish on the unit alone in 113 minutes
-       either. Two attempts at each were made.
+       one netlist) meets it before placement in its third run, with
+       +214.7 ps and none of 124,215 endpoints failing (741,672 cells, 650
+       macros, 210,551 µm²), after a new MSHR entry was queued for its
+       request one cycle after its allocation and the bypass of the RAM
+       copies was removed. The MSHR file's memory read register is timed
+       in that run (+251.2 ps). Three later MSHR changes (the request shown
+       from the allocation register, the fill request withdrawn by a
+       failing GO, the data owed after a failing GO) have not been timed on
+       the small block. Wire delay is not included before placement. The
+       first two runs had -469.9 ps and -132.0 ps (see Synthesis and
+       timing). The large block (``make synth-large``) has no figure yet.
+       In two earlier runs every piece but the MSHR file was synthesized,
+       and the MSHR file was still in ABC after about 70 minutes on a
+       machine at a load of about 40. Its speed script did not finish on
+       the unit alone in 113 minutes either. A third run, with the modules
+       below the MSHR file kept apart in its job, was started on the
+       current design.
    * - 450 MHz, unit budgets
      - In unit runs of the large build (``make synth-large UNIT=<module>``),
        which judge port paths against the budget the constraint file

@@ -653,6 +653,93 @@ home +414.7 ps, the walker +420.1 ps, the data array +422.8 ps, the
 memory port +433.1 ps, the snoop engine +597.3 ps and the tag pipeline
 +632.7 ps. The failing paths of the first run are listed below.
 
+Third run of the small block
+----------------------------
+
+The small block was synthesized and timed a third time (``make
+synth-small``, ``SYNTH_JOBS=3``, ``NUM_CORES=2``) after a new MSHR entry
+was queued for its request one cycle after its allocation, which removed
+the bypass of the RAM copies, and with the MSHR file's memory read register
+in place. It meets 450 MHz before placement. The worst setup slack is
++214.7 ps, and none of the 124,215 endpoints fails (+214.7 ps over the
+120,852 endpoints between registers). It has 741,672 cells, with the same
+650 macros as the second run, and 210,551 µm². ``repair_design`` added
+76,602 buffers on 223,729 nets.
+
+.. list-table:: Worst path of each unit, third run of the small block (``make synth-small``)
+   :header-rows: 1
+   :widths: 16 12 12 60
+
+   * - Unit
+     - Endpoints
+     - Slack (ps)
+     - Worst path
+   * - ``au_axi_port``
+     - 13,074
+     - +214.7
+     - ``u_snoop/track_q[236]`` to ``g_port[0].u_port/u_rob.u_slots.u_order.head_q[63]``
+   * - ``au_mshr``
+     - 14,084
+     - +251.2
+     - ``u_mshr/mem_req_o[590]`` to ``u_mshr/u_memory_info.u_ram.rdata_o[10]``
+   * - ``au_req_arb``
+     - 1,923
+     - +308.1
+     - ``u_tag_pipe/s3_mshr_q[4]`` to ``u_arb/u_replay.older_q[103]``
+   * - ``au_dm_home``
+     - 14,349
+     - +359.1
+     - ``u_snoop/track_q[236]`` to ``u_dm_home/state_q[23]``
+   * - ``au_evict``
+     - 12,006
+     - +396.8
+     - ``u_tag_pipe/s3_mshr_q[4]`` to ``u_evict/entry_q[45]``
+   * - ``au_walk``
+     - 1,029
+     - +420.1
+     - ``u_snoop/track_q[236]`` to ``u_walk/slot_tries_q[0]``
+   * - ``au_data_array``
+     - 29,293
+     - +422.8
+     - ``u_tag_pipe/s3_mshr_q[4]`` to a bank queue slot
+   * - ``ports``
+     - 2,230
+     - +531.0
+     - ``u_mshr/u_send_queue.head_q[1]`` to ``d2h_req_o[60]``
+   * - ``au_snoop``
+     - 5,292
+     - +597.3
+     - Within the snoop trackers
+   * - ``au_mem_port``
+     - 9,510
+     - +599.4
+     - ``u_dm_home/u_issue.second_tracker_o[0]`` to the host-path AW queue
+   * - ``au_tag_pipe``
+     - 8,651
+     - +632.7
+     - ``u_tag_pipe/s3_mshr_q[4]`` to ``u_tag_pipe/s4_entries_q[170]``
+   * - ``au_host_agent``, ``au_bias``, ``au_regs``, ``au_maint``
+     - 12,774
+     - +983.1 or more
+     - Within each unit, or from registers of the register block
+
+The S3 path of the second run, from ``s3_mshr_q`` through the MSHR
+allocation into its send queue, now ends at the queue's input register
+and no longer appears among the worst paths. The MSHR file's memory read
+register is timed here for the first time, and the path from it through the
+memory queue into the memory copy's read register is the file's worst.
+
+Three later changes of the MSHR file were made after this run elaborated
+the design and are not in its figures. While the send queue is empty, a
+new entry's request is now shown from the allocation register, so that it
+leaves in the cycle after its allocation again (with the request one cycle
+later the small build's read-miss rate fell from 0.499 to 0.495 in
+``perf_read_miss_one_port``, ``make test``). A GO in the cycle that fails the entry at the
+head of the data FIFO now withdraws that entry's fill request, a path from
+``go_valid_i`` to ``fill_valid_o``. Data that the host agent offers in the
+cycle of a failing GO stays expected. The small block has not been timed
+with them.
+
 Failing paths
 -------------
 
