@@ -447,7 +447,8 @@ package au_pkg;
     SnoopArrayData = 3'd1,
     SnoopToEvict = 3'd2,
     SnoopWait = 3'd3,
-    SnoopRetry = 3'd4
+    SnoopRetry = 3'd4,
+    SnoopStageWait = 3'd5
   } snoop_action_e;
 
   typedef struct packed {

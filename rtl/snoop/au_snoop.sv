@@ -59,6 +59,7 @@ module au_snoop
   tracker_t [Entries-1:0] track_d, track_q;
   logic [Entries-1:0] free;
   logic [Entries-1:0] ready;
+  logic [Entries-1:0] urgent;
   logic [Entries-1:0] wake;
   logic [Entries-1:0] done;
   logic free_found;
@@ -68,6 +69,7 @@ module au_snoop
   logic alloc;
 
   // Issue
+  logic [Entries-1:0] issue_request;
   logic [Entries-1:0] issue_grant;
   index_t issue_index;
   logic issue;
@@ -115,6 +117,7 @@ module au_snoop
     for (int unsigned i = 0; i < Entries; i++) begin
       free[i] = (track_q[i].phase == TrackFree);
       ready[i] = (track_q[i].phase == TrackReady);
+      urgent[i] = ready[i] && (!track_q[i].conflict || (track_q[i].age >= AgeWidth'(YieldBound)));
       wake[i]  = (tag_write_valid_i && (tag_write_addr_i == track_q[i].addr)) ||
           (mshr_release_valid_i && (mshr_release_addr_i == track_q[i].addr));
       done[i]  = (track_q[i].phase == TrackReply) && !track_q[i].rsp_pending &&
@@ -133,13 +136,17 @@ module au_snoop
   assign req_ready_o = free_found;
   assign alloc = req_valid_i && free_found;
 
-  // Issue one ready tracker at a time at the arbiter's top priority
+  // Issue one ready tracker at a time at the arbiter's top priority. Snoops
+  // that have met a conflict give way to the others for a while, so that a
+  // burst of woken waiters does not add to the latency of a snoop without one.
+  assign issue_request = (|urgent) ? urgent : ready;
+
   au_rr_arb #(
       .Inputs(Entries)
   ) u_issue_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (ready),
+      .request_i    (issue_request),
       .advance_i    (issue),
       .grant_o      (issue_grant),
       .grant_index_o(issue_index)
@@ -194,6 +201,21 @@ module au_snoop
       if (wake[i] && (track_q[i].phase == TrackIssued)) begin
         track_d[i].woken = 1'b1;
       end
+
+      // Wake every snoop waiting for the eviction buffer's snoop stage once
+      // the stage answers, because the stage is free from that cycle on
+      if (evict_answer_valid_i && (track_q[i].phase == TrackStage)) begin
+        track_d[i].phase = TrackReady;
+      end
+
+      // Count down the back-off
+      if (track_q[i].phase == TrackBackoff) begin
+        if (track_q[i].backoff == '0) begin
+          track_d[i].phase = TrackReady;
+        end else begin
+          track_d[i].backoff = track_q[i].backoff - 1'b1;
+        end
+      end
     end
 
     if (alloc) begin
@@ -228,6 +250,10 @@ module au_snoop
               (track_q[result_index].woken || wake[result_index]) ? TrackReady : TrackWait;
           track_d[result_index].conflict = 1'b1;
         end
+        SnoopStageWait: begin
+          track_d[result_index].phase = evict_answer_valid_i ? TrackReady : TrackStage;
+          track_d[result_index].conflict = 1'b1;
+        end
         default: begin
           track_d[result_index].phase = TrackReady;
         end
@@ -237,7 +263,8 @@ module au_snoop
     // Apply the eviction buffer's answer
     if (evict_answer_valid_i) begin
       if (evict_answer_i.outcome == EvictSnoopRetry) begin
-        track_d[answer_index].phase = TrackReady;
+        track_d[answer_index].phase   = TrackBackoff;
+        track_d[answer_index].backoff = BackoffWidth'(BackoffCycles - 1);
       end else begin
         track_d[answer_index].phase = TrackReply;
         track_d[answer_index].rsp =
@@ -404,12 +431,16 @@ module au_snoop
   // Assertions
 `ifndef SYNTHESIS
   logic [Entries-1:0] same_line;
+  logic [Entries-1:0] stage_wait;
+  logic [Entries-1:0] at_evict;
   logic [Entries-1:0] rsp_sent_q;
   logic [Entries-1:0] data_sent_q;
 
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
-      same_line[i] = !free[i] && !done[i] && (track_q[i].addr == req_i.addr);
+      same_line[i]  = !free[i] && !done[i] && (track_q[i].addr == req_i.addr);
+      stage_wait[i] = (track_q[i].phase == TrackStage);
+      at_evict[i]   = (track_q[i].phase == TrackEvict);
     end
   end
 
@@ -444,6 +475,8 @@ module au_snoop
   end
 
   `AU_ASSERT(one_snoop_per_line, alloc |-> !(|same_line))
+  `AU_ASSERT_ONEHOT0(one_snoop_at_evict, at_evict)
+  `AU_ASSERT(stage_wait_has_owner, (|stage_wait) |-> (|at_evict))
   `AU_ASSERT(response_sent_once, rsp_accept |-> !rsp_sent_q[rsp_id_q])
   `AU_ASSERT(data_sent_once, data_accept |-> !data_sent_q[data_id_q])
   `AU_ASSERT(data_only_when_forwarded, data_accept |-> forwards(track_q[data_id_q].rsp))
@@ -465,6 +498,8 @@ module au_snoop
   `AU_ASSERT_STABLE_VALID(data_stable, data_valid_o, data_ready_i, data_o)
   `AU_COVER(snoop_waits, result_valid_i && result_i.action == SnoopWait)
   `AU_COVER(snoop_to_evict, result_valid_i && result_i.action == SnoopToEvict)
+  `AU_COVER(snoop_waits_for_stage, result_valid_i && result_i.action == SnoopStageWait)
+  `AU_COVER(snoop_backs_off, evict_answer_valid_i && (evict_answer_i.outcome == EvictSnoopRetry))
   `AU_COVER(snoop_forwards_line, array_take)
 
 endmodule

@@ -83,7 +83,7 @@ module au_snoop_decide
         way   = mshr_way;
       end
     end else if (evict_i.hit) begin
-      action = evict_snoop_ready_i ? SnoopToEvict : SnoopRetry;
+      action = evict_snoop_ready_i ? SnoopToEvict : SnoopStageWait;
     end else if (hit_i) begin
       found = states_i[hit_way_i];
       if (found == StateM) begin
