@@ -4,6 +4,7 @@ module tb_au_snoop;
 
   import au_pkg::*;
   import au_cxl_pkg::*;
+  import au_snoop_pkg::BackoffCycles;
 
   // Take the build configuration, with the small grid point of the runner
   function automatic au_cfg_t bench_cfg();
@@ -199,6 +200,9 @@ module tb_au_snoop;
     bit conflict;
     bit retried;
     bit waiting;
+    bit stage_wait;
+    bit backoff;
+    longint unsigned backoff_from;
     bit rsp_seen;
     bit data_seen;
     bit data_due;
@@ -226,6 +230,12 @@ module tb_au_snoop;
   int op_ready_pct = 100;
   int port_ready_pct = 100;
   int delay_max = 3;
+
+  // Eviction buffer's snoop stage, busy from a snoop's entry to its answer
+  bit stage_busy = 0;
+  int stage_hold_pct = 25;
+  int stage_waits = 0;
+  int backoffs = 0;
 
   // Pipeline stages: the scene is sampled at S1, as the lookups are
   typedef struct {
@@ -279,6 +289,9 @@ module tb_au_snoop;
     snoop.conflict = 0;
     snoop.retried = 0;
     snoop.waiting = 0;
+    snoop.stage_wait = 0;
+    snoop.backoff = 0;
+    snoop.backoff_from = 0;
     snoop.rsp_seen = 0;
     snoop.data_seen = 0;
     snoop.data_due = 0;
@@ -432,7 +445,7 @@ module tb_au_snoop;
       end
       default: begin
         s3_evict.hit = 1'b1;
-        evict_ready  = (seen.retries == 0) || $urandom_range(1);
+        evict_ready  = !stage_busy;
       end
     endcase
   endtask
@@ -530,8 +543,12 @@ module tb_au_snoop;
       end
       default: begin
         if (!evict_ready) begin
-          check(result.action == SnoopRetry, "busy eviction buffer retries");
-          check(!evict_snoop_valid, "no eviction request while busy");
+          check(result.action == SnoopStageWait, "a snoop waits for the busy snoop stage");
+          check(!evict_snoop_valid && !decide_tag_write && !array_snoop_valid && !mshr_snoop_valid,
+                "a snoop waiting for the stage sends nothing");
+          snoop.conflict = 1;
+          snoop.stage_wait = 1;
+          stage_waits++;
         end else begin
           event_t answer_event;
           check(result.action == SnoopToEvict, "eviction entry answers");
@@ -540,7 +557,13 @@ module tb_au_snoop;
                 evict_snoop.kind == kind_of(
               snoop.opcode) && evict_snoop.tracker == s3.op.tracker, "eviction request fields");
           snoop.conflict = 1;
-          answer_event = new_event(EventAnswer, rand_range(2, 5));
+          stage_busy = 1;
+          // Hold the stage now and then, as a starved D2H data channel does
+          if ($urandom_range(99) < stage_hold_pct) begin
+            answer_event = new_event(EventAnswer, rand_range(20, 80));
+          end else begin
+            answer_event = new_event(EventAnswer, rand_range(2, 5));
+          end
           answer_event.tracker = s3.op.tracker;
           answer_event.addr = addr;
           answer_event.poison = $urandom_range(1);
@@ -579,6 +602,20 @@ module tb_au_snoop;
         if (answer_valid) begin
           keep.push_back(item);
         end else begin
+          // The stage is free from its answer on, and wakes its waiters
+          stage_busy = 0;
+          foreach (snoops[key]) begin
+            if (snoops[key].active) snoops[key].stage_wait = 0;
+          end
+          if (item.outcome == EvictSnoopRetry) begin
+            foreach (snoops[key]) begin
+              if (snoops[key].active && snoops[key].addr == item.addr) begin
+                snoops[key].backoff = 1;
+                snoops[key].backoff_from = cycle;
+              end
+            end
+            backoffs++;
+          end
           answer_valid = 1'b1;
           answer.tracker = item.tracker;
           answer.outcome = item.outcome;
@@ -661,6 +698,22 @@ module tb_au_snoop;
       end
       check(op.source == SrcSnoop && match, $sformatf(
             "issued snoop %s on line %h belongs to a snoop", op.kind.name(), op.addr));
+
+      // Waiting snoops stay out of the pipeline until their wake-up
+      foreach (snoops[key]) begin
+        if (snoops[key].active && snoops[key].addr == op.addr) begin
+          check(!snoops[key].stage_wait, $sformatf(
+                "snoop on line %h waits for the stage to answer before it runs again", op.addr));
+          if (snoops[key].backoff) begin
+            check(cycle - snoops[key].backoff_from >= longint'(BackoffCycles), $sformatf(
+                  "snoop on line %h ran again %0d cycles after the entry sent it back",
+                  op.addr,
+                  cycle - snoops[key].backoff_from
+                  ));
+            snoops[key].backoff = 0;
+          end
+        end
+      end
     end
 
     if (rsp_valid && rsp_ready) begin
@@ -781,6 +834,7 @@ module tb_au_snoop;
     s3.valid = 0;
     events.delete();
     line_queue.delete();
+    stage_busy = 0;
     snoops.delete();
     lost_count += outstanding;
     outstanding = 0;
@@ -849,9 +903,12 @@ module tb_au_snoop;
     check(err_count == expect_err_count, $sformatf(
           "%0d error events, expected %0d", err_count, expect_err_count));
     check(latency_checked > 0, "latency measured");
+    check(stage_waits > 0 && backoffs > 0, $sformatf(
+          "%0d waits for the snoop stage and %0d back-offs seen", stage_waits, backoffs));
     $display("MEASURED snoop response latency without conflict: max %0d cycles over %0d snoops",
              latency_max, latency_checked);
     $display("%0d snoops, %0d responses, %0d lines sent", sent_count, rsp_count, data_count);
+    $display("%0d waits for the snoop stage, %0d back-offs", stage_waits, backoffs);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
