@@ -37,16 +37,43 @@ A tracker moves through these phases:
    * - ``TrackEvict``
      - An eviction entry decides the answer
      - The entry's answer arrives
+   * - ``TrackStage``
+     - The eviction buffer's snoop stage is busy with another snoop
+     - The stage answers any snoop
+   * - ``TrackBackoff``
+     - The eviction entry sent the snoop back
+     - ``BackoffCycles`` (8) cycles have passed
    * - ``TrackReply``
      - The response is decided
      - The response, and the line when one is sent, have left
 
-A snoop that cannot finish (a tag error, no free snoop slot in its bank, the
-eviction buffer's snoop stage busy, an entry whose victim data has not yet
-arrived) returns to ``TrackReady`` and runs again from its own tracker. It
-never uses the replay queue. A wake-up that arrives while the snoop is between
-S0 and S3 is remembered, so a snoop decided ``SnoopWait`` after its MSHR was
-already released runs again at once.
+A snoop that cannot finish waits in its own tracker, outside the pipeline, so
+that it does not hold its set while it waits. It never uses the replay queue.
+
+* A snoop that finds the eviction buffer's snoop stage busy waits in
+  ``TrackStage``. The stage is free from the cycle in which it answers, so
+  every answer wakes all snoops in ``TrackStage``. One of them takes the
+  stage and the others wait again. The stage can be held for as long as D2H
+  data is starved, and read hits on the sets of the waiting snoops go on
+  meanwhile.
+* A snoop that an eviction entry sends back (victim data not yet read, or the
+  entry gone) waits ``BackoffCycles`` (8) cycles in ``TrackBackoff``, because
+  the buffer gives no wake-up for the arrival of victim data.
+* A snoop that meets a tag error or a busy snoop slot in its bank returns to
+  ``TrackReady`` and runs again at once. The corrected set is written in S4,
+  and the slot is busy for at most the access already under way in its bank,
+  so neither wait depends on a channel. A back-off here would count against
+  the latency of a snoop without a conflict.
+
+A wake-up from an MSHR that arrives while the snoop is between S0 and S3 is
+remembered, so a snoop decided ``SnoopWait`` after its MSHR was already
+released runs again at once.
+
+Ready trackers are issued round robin, but a snoop that has met a conflict
+gives way to snoops without one until it has been ready for ``YieldBound``
+(16) cycles. A burst of snoops woken by the stage therefore does not add to
+the latency of a snoop without a conflict. Once it has been ready for 16
+cycles, a woken snoop takes its turn in the round robin with the others.
 
 The response and the line leave through two output registers toward the
 host agent, one per D2H channel, each loaded round robin. Lines wait in a
@@ -67,7 +94,7 @@ and the tags of S2, and applies the first rule that matches:
    as it was before the request. An in-place upgrade still holds the line in
    S in its reserved way. A miss holds nothing, so the answer is RspIHitI.
 #. The line has an eviction entry: ``SnoopToEvict`` when the buffer's snoop
-   stage is free, else ``SnoopRetry``.
+   stage is free, else ``SnoopStageWait``.
 #. The line hits in M: ``SnoopArrayData`` when the bank's snoop slot is free,
    else ``SnoopRetry``.
 #. Otherwise the snoop is answered from the hit state, or from I on a miss.
@@ -222,7 +249,12 @@ the snoop meets on its line (a state in the array, an upgrade or a miss
 without its GO, an MSHR holding its GO, an eviction entry with each outcome,
 a busy snoop slot, a tag error), samples that at S1 as the pipeline does, and
 checks the decision, the tag update and every response against its own table
-of the interface specification. It checks the line and its poison, one credit
+of the interface specification. The eviction buffer's snoop stage is busy
+from a snoop's entry until its answer, and one entry in four holds it for 20
+to 80 cycles. The test checks that a snoop that found the stage busy is not
+issued again before the stage answers, and that a snoop sent back by an entry
+is not issued again within ``BackoffCycles``. It fails when neither case
+occurred in the run. It checks the line and its poison, one credit
 per snoop, the error events, and the response latency of snoops without a
 conflict. It runs at full rate, with random backpressure on the arbiter and
 both output ports, with the output ports stalled, and across a reset in
