@@ -27,24 +27,6 @@ in ``make test`` and is counted apart.
    * - Test
      - Lists
      - Reason
-   * - ``snoop_evict_busy``
-     - small, large
-     - The snoops now meet the busy snoop stage of the eviction buffer and
-       are answered within the bound of the interface specification
-       (Snoops), 4, 8, 10 and 14 cycles after the first D2H data credit
-       after the window against 48, 48, 96 and 144 (small build, seed 1).
-       The test fails its check that read hits on the snooped sets complete
-       while D2H data is starved (interface specification, Credits): of
-       four hits sent 100 cycles after the snoops, one was done within 500
-       cycles, with 1,762 cycles of the window left. With
-       ``+busy_snoops=2`` the hit on the set of the waiting snoop fails the
-       same way. With one snoop the test passes, and the cover point
-       ``snp_inv_dirty_evict_c`` counts 2,616 cycles in which the stage
-       held that SnpInv. Seed 2 gives the same result. This looks like a
-       design fault (see Snoop retries under Weaknesses). The large build
-       gives the same result on seed 1: the snoops are answered 4, 6, 10
-       and 12 cycles after the credit, and one of the four hits is done
-       within 500 cycles, with 2,170 cycles of the window left.
    * - ``dm_starve_s2m_ndr_trackers``
      - small, large
      - With S2M NDR starved, host writes that wait for NDR credits take
@@ -190,11 +172,14 @@ Weaknesses
        interface specification does not say whether a CleanEvictNoData is
        due.
    * - Snoop retries
-     - A snoop that must run again (busy snoop slot, busy snoop stage of the
-       eviction buffer, victim data not yet read) is picked again as soon as
-       its set is free, with no back-off. While such snoops wait behind the
-       eviction buffer's snoop stage, read hits on their sets do not
-       complete (see ``snoop_evict_busy``).
+     - A snoop that meets a busy snoop slot in its bank or a tag error runs
+       again as soon as its set is free. Both waits are short and need no
+       channel, but the snoop holds its set for each pass. A snoop that an
+       eviction entry sends back (victim data not yet read) waits a fixed
+       eight cycles instead of a wake-up on the arrival of its data. Every
+       answer of the eviction buffer's snoop stage wakes all snoops that
+       wait for the stage, and all but one of them pass through the pipeline
+       once more and wait again.
    * - Snoop in the conflict table
      - The S1 lookups do not compare with the lines of active snoops. An
        accelerator operation to a snooped line is kept in order by the set
