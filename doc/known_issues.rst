@@ -27,15 +27,6 @@ in ``make test`` and is counted apart.
    * - Test
      - Lists
      - Reason
-   * - ``go_mismatch_data``
-     - small, large
-     - Read misses answered with a GO whose state does not fit, with the
-       data sent around the GO. It fails the host agent's assertion
-       ``mshr_data_stable`` (small build, seed 1, cycle 2,241): the agent
-       offers the data to the MSHR file, the file cannot take it in that
-       cycle, the failing GO clears ``expect_data_o`` of the entry, and the
-       agent withdraws the offer and drops the data. The large build has
-       not run it yet.
 
 Targets missed or not measured
 ------------------------------

@@ -220,6 +220,9 @@ for both S2M queues), so the row left the table and M33 was drawn for the
 home with ``--top-up``. M13 and M14 moved again when a scrub of a clean
 host-memory line began to take an eviction entry, M23 when the register
 block took the walk figures, and M26 when the walker took its step figures.
+M21 and M22 moved when a snoop began to wait for the eviction buffer's
+snoop stage in its tracker, and M29 and M33 when the home took its
+tracker classes.
 
 M07 first survived and was killed by a new case in the port bench. M11
 survived both the MSHR bench and a new case in it, and is waived with the
