@@ -475,10 +475,12 @@
   task automatic test_go_mismatch_data();
     localparam int Lines = 36;
     longint unsigned base = 'h61_0000;
-    int unsigned cls = reg_const("CLASS_PROTOCOL");
     longint unsigned requests;
+`ifndef AU_TB_SELFTEST
+    int unsigned cls = reg_const("CLASS_PROTOCOL");
     bit [31:0] logged;
     error_log_start(cls);
+`endif
     note($sformatf("%0d read misses answered with a GO that does not fit", Lines));
     for (int line = 0; line < Lines; line++) begin
 `ifndef AU_TB_SELFTEST
@@ -488,10 +490,12 @@
       read_line(0, line % 16, base + longint'(line));
     end
     wait_quiet("reads with mismatched GOs");
+`ifndef AU_TB_SELFTEST
     apb_read(reg_const("ERR_COUNT_BASE") + 4 * cls, logged);
     note($sformatf("%0d protocol errors logged", logged));
     check(logged >= Lines, $sformatf("%0d protocol errors logged for %0d mismatched GOs", logged,
                                      Lines));
+`endif
 
     note("the same lines again, each a new miss");
 `ifndef AU_TB_SELFTEST

@@ -93,7 +93,9 @@ documents gives everything that is missing or open.
   The register header for software is `sw/au_dcoh_regs.h`.
 - Clean, invalidate and clean-and-invalidate by range or for the whole
   cache, walked through the pipeline while traffic goes on.
-- A device-memory home with 32 request trackers, window decode with
+- A device-memory home with 64 request trackers on the large build (32 on
+  the small one), shared by reads and writes with a reserve for each so that
+  a starved S2M channel stops only its own class, window decode with
   two-way channel interleave, and two AXI4 memory masters that keep a write
   ahead of a later access to the same line across both.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
@@ -166,8 +168,8 @@ after the cache is full, so every fill evicts a victim.
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.499 | `perf_read_miss_one_port` (small), `make test` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
-| Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.336 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.445 (device bias); writes 0.595 (host bias), 0.566 (device bias), set by the testbench memory slave; 32 home trackers would bound it at about 0.74 (see the known issues) | `perf_m2s_rate`, `make measure` |
+| Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.417 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
+| Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed by -132.0 ps, 168 of 124,470 endpoints failing, all in the MSHR file (742,759 cells, 210,727 um2); large block: no figure, its MSHR file did not finish ABC | `make synth-small`, `make synth-large` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,866 of 1,866), branches 99.6% (1,080 of 1,084), 8 exclusions with reasons | `make coverage` |
