@@ -99,7 +99,9 @@ SOAK_SEEDS ?= 50
 SOAK_SCALE ?= 10
 SOAK_TESTS ?= random_one_port random_all_ports random_snoop_one_port random_snoop_all_ports \
 	dm_random_mixed maint_random_peer
-SOAK_RUNS   = $(foreach test,$(SOAK_TESTS),$(foreach seed,$(shell seq 1 $(SOAK_SEEDS)),$(test):$(seed)))
+# Order the runs by seed, so that a soak stopped early has run every test on
+# its first seeds
+SOAK_RUNS   = $(foreach seed,$(shell seq 1 $(SOAK_SEEDS)),$(foreach test,$(SOAK_TESTS),$(test):$(seed)))
 
 .PHONY: soak $(addprefix soak-,$(BUILDS))
 soak: $(addprefix soak-,$(BUILDS))
