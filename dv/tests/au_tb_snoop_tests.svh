@@ -622,6 +622,18 @@
     u_cxl.set_starve(channel, u_cxl.cycles(), 1_000_000);
     note($sformatf("%s starved", channel));
     for (int c = 0; c < 6; c++) start_msgs[c] = port_msgs[c];
+    // Count a GO or data message that the host model put on a starved H2D
+    // channel in the cycle before the window as sent before it. The port
+    // counter takes such a message one edge after the window opens.
+    if (channel == "h2d_rsp" || channel == "h2d_data") begin
+      int starved = channel == "h2d_rsp" ? 4 : 5;
+      fork
+        begin
+          clocks(2);
+          start_msgs[starved] = port_msgs[starved];
+        end
+      join_none
+    end
     reads_before = reads_total();
     writes_before = writes_total();
     snoops_before = snoop_measured + snoop_conflicts;
