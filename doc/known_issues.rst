@@ -137,16 +137,22 @@ Weaknesses
    * - Weakness
      - Reason
    * - Soak runs
-     - ``make soak`` has run only seeds 1 to 10 of the small build and 1 to
-       6 of the large build (see Soak runs in the verification guide). It
-       found four faults, all fixed, and the failing runs pass after the
-       fixes. The other 44 seeds per build have not run.
+     - ``make soak-small`` has run all 300 runs of the small build, and
+       every one passed. The large build's soak was started after it and
+       had not finished when this list was written (see Soak runs in the
+       verification guide for the runs that had). Earlier soak runs found
+       four faults, all fixed.
    * - Parameter grid
-     - The two grid points of ``make test`` run in CI. The other five
-       points of ``make grid`` last ran before the snoop engine and the
-       later units were merged. The directed tests of upgrades, streaming,
-       direct accesses, GO-Err, poison, the device-memory tests and the
-       corner tests run on the shipped builds only.
+     - On the current design ``make grid`` has passed every test on
+       ``grid_4_64_1_256_8`` and ``grid_8_32_4_256_8``. On
+       ``grid_4_128_3_512_64``, ``starve_h2d_rsp`` failed on seed 1 from a
+       fault of the test, now fixed, and the point has not been run again
+       with the fix. The build of ``grid_8_64_2_256_32`` was killed for lack
+       of memory, and ``grid_16_64_4_512_192`` and
+       ``grid_16_64_1_512_192`` had not finished. ``grid_16_128_4_512_16``
+       last ran in CI. The directed tests of upgrades, streaming, direct
+       accesses, GO-Err, poison, the device-memory tests and the corner
+       tests run on the shipped builds only.
    * - Late fill compare not reproduced
      - With the arbiter's copy of the pending fill tag write one cycle late,
        ``core_reset_snoop`` lost a line on the small build of an earlier

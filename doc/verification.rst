@@ -140,15 +140,22 @@ the Makefile, and it runs ``dv/tests/cases/list_<build>.txt``.
 Parameter grid
 ~~~~~~~~~~~~~~
 
-``make grid`` runs the grid test list (``dv/tests/cases/list_grid.txt``) on
-the points below, outside CI. A point is the small build with the ways,
-sets, ports, port width and MSHRs of its name, eight eviction entries, four
-data banks, one lane on each channel and as many reorder slots per port as
-MSHRs. Together the points reach both ends of every axis of the grid (4 and
-16 ways, 8 and 192 MSHRs, one and four ports, 256- and 512-bit data) and
-the two- and three-port cases. The first two also run in ``make test``.
+``make grid`` runs the grid test list (``dv/tests/cases/list_grid.txt``, 28
+tests on seed 1) on the points below, outside CI, and ``make grid-<point>``
+runs one point. A point is the small build with the ways, sets, ports, port
+width and MSHRs of its name, eight eviction entries, four data banks, one
+lane on each channel and as many reorder slots per port as MSHRs. Together
+the points reach both ends of every axis of the grid (4 and 16 ways, 8 and
+192 MSHRs, one and four ports, 256- and 512-bit data) and the two- and
+three-port cases. The first two also run in ``make test``. A point is added
+to the grid in ``GRID_POINTS`` in the Makefile.
 
-.. list-table:: Grid points and results of ``make grid``
+Each point is a Verilator build of its own, and ``make grid`` under ``-j``
+starts all seven builds at once. On a machine shared with other work, run
+the points one at a time (``make -j2 grid-<point>``), because one build's
+compiler was killed for lack of memory even so.
+
+.. list-table:: Results of ``make grid`` on the current design
    :header-rows: 1
 
    * - Point
@@ -157,72 +164,97 @@ the two- and three-port cases. The first two also run in ``make test``.
      - Ports
      - Port data
      - MSHRs
-     - Result
+     - Tests run
+     - Passed
+     - Failed
    * - ``grid_4_64_1_256_8`` (also ``make test``)
      - 4
      - 64
      - 1
      - 256 bit
      - 8
-     - 28 passed, 0 failed (CI run)
+     - 28
+     - 28
+     - 0
    * - ``grid_16_128_4_512_16`` (also ``make test``)
      - 16
      - 128
      - 4
      - 512 bit
      - 16
-     - 28 passed, 0 failed (CI run)
+     - 28
+     - 28 (CI run)
+     - 0
    * - ``grid_16_64_4_512_192``
      - 16
      - 64
      - 4
      - 512 bit
      - 192
-     - 7 passed, 0 failed
+     - not run yet
+     -
+     -
    * - ``grid_8_64_2_256_32``
      - 8
      - 64
      - 2
      - 256 bit
      - 32
-     - 7 passed, 0 failed
+     - none, build killed
+     - 0
+     - 28 (not built)
    * - ``grid_4_128_3_512_64``
      - 4
      - 128
      - 3
      - 512 bit
      - 64
-     - 7 passed, 0 failed
+     - 28
+     - 27
+     - 1 (``starve_h2d_rsp``)
    * - ``grid_8_32_4_256_8``
      - 8
      - 32
      - 4
      - 256 bit
      - 8
-     - 25 passed, 0 failed, 3 known failures
+     - 28
+     - 28
+     - 0
    * - ``grid_16_64_1_512_192``
      - 16
      - 64
      - 1
      - 512 bit
      - 192
-     - 7 passed, 0 failed
+     - running
+     -
+     -
 
-The grid test list holds 28 tests. The results of the two points of
-``make test`` are of the last CI run on the merged design, where the
-reworked starvation tests pass and carry no known-failure mark. The result
-of ``grid_8_32_4_256_8`` is of the same list before the starvation tests
-were reworked, when three of them failed there, and the other points show
-their results with the earlier list of seven tests. ``make grid`` on the
-merged design was started but had not finished the other five points.
+The points were run with ``make -j1 grid-<point>`` on the current design,
+one build at a time and beside the soak runs, on a machine loaded with
+layout and synthesis runs. A build took 430 to 610 CPU seconds, and the 28
+tests of a point 41 to 104 s of wall time. The result of
+``grid_16_128_4_512_16`` is of the last CI run on the same design.
 
-The last point first failed every test in its first clock cycle on seed 1,
+The first build of ``grid_8_64_2_256_32`` was killed by the kernel for lack
+of memory (``BUILD FAILED, compiler killed``), so the target counted its 28
+tests as failed without running them. The point is run again.
+
+On ``grid_4_128_3_512_64``, ``starve_h2d_rsp`` failed on seed 1, and again
+when repeated, with ``GO sent on a starved channel``: it counted one H2D
+response in the starvation window, where it allows none. With
+``+host_verbose=1`` the message was the GO-I of a CleanEvictNoData, put on
+the channel by the host model in the cycle before the window opened. The
+test's port counter took it one edge later, after the window's starting
+count had been read. The block does not drive this channel, so the test was
+at fault. The starvation tests now read the starting count of a starved H2D
+channel two cycles into the window. The points built before this change
+ran the earlier test.
+
+``grid_16_64_1_512_192`` once failed every test in its first clock cycle,
 because the RAM wrappers' address checks judged their drivers' power-up
-state at the first clock edge. The checks are now held off at that edge,
-and the point was run again on the merged design and passed. The other four
-points outside ``make test`` were run before the snoop engine and the later
-units were merged, and not again since. A point is added to the grid in
-``GRID_POINTS`` in the Makefile.
+state at the first clock edge. The checks are now held off at that edge.
 
 Soak runs
 ~~~~~~~~~
@@ -233,12 +265,120 @@ agent (``random_one_port``, ``random_all_ports``, ``random_snoop_one_port``,
 ``dm_random_mixed`` and ``maint_random_peer`` on 50 seeds per build
 (``SOAK_SEEDS``), each at ten times its length in CI (``SOAK_SCALE``, the
 plusarg ``+soak``, which multiplies the bursts per port, the maintenance
-rounds and the device-memory rounds, and the cycle limit with them). A
-soak run of the small build takes 4 to 54 CPU seconds, of the large build
-20 to 52.
+rounds and the device-memory rounds, and the cycle limit with them).
+``make soak-small`` and ``make soak-large`` run one build. The runs go in
+seed order, so a soak stopped early has run every test on its first seeds.
+A run passes only when it exits with status 0 and prints its ``PASSED``
+line. A crash, a run past ``TEST_TIMEOUT`` or a run that leaves no verdict
+counts as failed, and no known-failure mark applies.
 
-The whole soak has not been run. What was run, each at ten times the CI
-length, and what it found:
+The table gives the last soak of each build on the current design, run
+with ``make -j2 soak-small`` and then ``make -j2 soak-large`` on a machine
+shared with layout and synthesis runs. CPU seconds are the user and system
+time of one simulation.
+
+.. list-table:: Results of ``make soak``
+   :header-rows: 1
+
+   * - Build
+     - Test
+     - Seeds
+     - Passed
+     - Failed
+     - CPU s per run
+     - CPU s, all runs
+   * - Small
+     - ``random_one_port``
+     - 1 to 50
+     - 50
+     - 0
+     - 4 to 8
+     - 305
+   * - Small
+     - ``random_all_ports``
+     - 1 to 50
+     - 50
+     - 0
+     - 3 to 5
+     - 198
+   * - Small
+     - ``random_snoop_one_port``
+     - 1 to 50
+     - 50
+     - 0
+     - 5 to 8
+     - 319
+   * - Small
+     - ``random_snoop_all_ports``
+     - 1 to 50
+     - 50
+     - 0
+     - 3 to 5
+     - 196
+   * - Small
+     - ``dm_random_mixed``
+     - 1 to 50
+     - 50
+     - 0
+     - 41 to 61
+     - 2,731
+   * - Small
+     - ``maint_random_peer``
+     - 1 to 50
+     - 50
+     - 0
+     - 18 to 24
+     - 1,045
+   * - Large
+     - ``random_one_port``
+     - none yet
+     -
+     -
+     -
+     -
+   * - Large
+     - ``random_all_ports``
+     - none yet
+     -
+     -
+     -
+     -
+   * - Large
+     - ``random_snoop_one_port``
+     - none yet
+     -
+     -
+     -
+     -
+   * - Large
+     - ``random_snoop_all_ports``
+     - none yet
+     -
+     -
+     -
+     -
+   * - Large
+     - ``dm_random_mixed``
+     - none yet
+     -
+     -
+     -
+     -
+   * - Large
+     - ``maint_random_peer``
+     - none yet
+     -
+     -
+     -
+     -
+
+The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
+6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
+large build's soak was still running when this table was written, and its
+rows give the runs that had finished.
+
+Earlier soak runs, on seeds 1 to 10 of the small build and 1 to 6 of the
+large build, found four faults, all fixed before the runs above:
 
 .. list-table::
    :header-rows: 1
@@ -249,30 +389,28 @@ length, and what it found:
      - Result
    * - Small
      - The six tests on seeds 1 to 10 (60 runs)
-     - Three failures of ``dm_random_mixed``, all fixed. Seed 2 reported a
+     - Three failures of ``dm_random_mixed``. Seed 2 reported a
        RdOwn of a device-bias granule: a caching host read that reached the
        block too late to cancel a flip to device bias flipped the granule
        back to host bias, and the testbench's device-memory model did not
        allow for it. Seed 7 reported a cancelled flip with no caching read:
        the read had been sent before the software flip was asked for. Both
-       were faults of the model, now fixed. Seed 8 fired the walker's
+       were faults of the model. Seed 8 fired the walker's
        ``wb_has_slot`` assertion in its first flip to host bias: the
        eviction buffer reports a release one cycle after it frees the
        entry, and a walk write-back took the entry in that cycle while the
        walker still counted its slot busy. The walker now counts a slot
        free in the cycle its release arrives. Seeds 7 and 8 are in the CI
-       lists. The three seeds pass at ten times the length after the fixes.
+       lists.
    * - Large
      - The six tests on seeds 1 to 6 (36 runs)
-     - Every random and maintenance run passed. ``dm_random_mixed`` hung on
-       all six seeds: a software flip to host bias of a granule that was
-       already host bias waited in its drain for the granule's host-bias
-       misses, which waited for the host, whose M2S reads of the lines
-       waited in the device-memory home for the flip to end. The bias
-       table now shows no running flip to the home for a flip to host bias
-       of a host-bias granule, so those reads go straight to the host-path
-       master. ``dm_random_mixed`` then passed on all six seeds at ten
-       times its length.
+     - ``dm_random_mixed`` hung on all six seeds: a software flip to host
+       bias of a granule that was already host bias waited in its drain
+       for the granule's host-bias misses, which waited for the host, whose
+       M2S reads of the lines waited in the device-memory home for the flip
+       to end. The bias table now shows no running flip to the home for a
+       flip to host bias of a host-bias granule, so those reads go straight
+       to the host-path master.
 
 Run times
 ~~~~~~~~~
