@@ -191,7 +191,7 @@ compiler was killed for lack of memory even so.
      - 4
      - 512 bit
      - 192
-     - not run yet
+     - running
      -
      -
    * - ``grid_8_64_2_256_32``
@@ -227,14 +227,14 @@ compiler was killed for lack of memory even so.
      - 1
      - 512 bit
      - 192
-     - running
-     -
-     -
+     - 28
+     - 28
+     - 0
 
 The points were run with ``make -j1 grid-<point>`` on the current design,
 one build at a time and beside the soak runs, on a machine loaded with
 layout and synthesis runs. A build took 430 to 610 CPU seconds, and the 28
-tests of a point 41 to 104 s of wall time. The result of
+tests of a point 22 to 104 s of wall time. The result of
 ``grid_16_128_4_512_16`` is of the last CI run on the same design.
 
 The first build of ``grid_8_64_2_256_32`` was killed by the kernel for lack
@@ -331,46 +331,46 @@ time of one simulation.
      - 1,045
    * - Large
      - ``random_one_port``
-     - none yet
-     -
-     -
-     -
-     -
+     - 1 to 4
+     - 4
+     - 0
+     - 23 to 31
+     - 105
    * - Large
      - ``random_all_ports``
-     - none yet
-     -
-     -
-     -
-     -
+     - 1 to 3
+     - 3
+     - 0
+     - 56 to 59
+     - 172
    * - Large
      - ``random_snoop_one_port``
-     - none yet
-     -
-     -
-     -
-     -
+     - 1 to 3
+     - 3
+     - 0
+     - 24 to 26
+     - 74
    * - Large
      - ``random_snoop_all_ports``
-     - none yet
-     -
-     -
-     -
-     -
+     - 1 to 3
+     - 3
+     - 0
+     - 49 to 58
+     - 164
    * - Large
      - ``dm_random_mixed``
-     - none yet
-     -
-     -
-     -
-     -
+     - 1 to 3
+     - 3
+     - 0
+     - 110 to 138
+     - 375
    * - Large
      - ``maint_random_peer``
-     - none yet
-     -
-     -
-     -
-     -
+     - 1 to 3
+     - 3
+     - 0
+     - 76 to 113
+     - 271
 
 The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
 6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
