@@ -143,14 +143,11 @@ Weaknesses
        verification guide for the runs that had). Earlier soak runs found
        four faults, all fixed.
    * - Parameter grid
-     - On the current design ``make grid`` has passed every test on
-       ``grid_4_64_1_256_8``, ``grid_8_32_4_256_8`` and
-       ``grid_16_64_1_512_192``. On ``grid_4_128_3_512_64``,
-       ``starve_h2d_rsp`` failed on seed 1 from a fault of the test, now
-       fixed, and the point has not been run again with the fix. The build
-       of ``grid_8_64_2_256_32`` was killed for lack of memory, and
-       ``grid_16_64_4_512_192`` had not finished. ``grid_16_128_4_512_16``
-       last ran in CI. The directed tests of upgrades, streaming, direct
+     - ``make grid`` on the current design passed every test on the five
+       points outside ``make test`` and on ``grid_4_64_1_256_8``, after a
+       fault of ``starve_h2d_rsp`` was fixed in the test.
+       ``grid_16_128_4_512_16`` last ran in CI. Only seed 1 of each test
+       runs on a point. The directed tests of upgrades, streaming, direct
        accesses, GO-Err, poison, the device-memory tests and the corner
        tests run on the shipped builds only.
    * - Late fill compare not reproduced

@@ -191,18 +191,18 @@ compiler was killed for lack of memory even so.
      - 4
      - 512 bit
      - 192
-     - running
-     -
-     -
+     - 28
+     - 28
+     - 0
    * - ``grid_8_64_2_256_32``
      - 8
      - 64
      - 2
      - 256 bit
      - 32
-     - none, build killed
+     - 28
+     - 28
      - 0
-     - 28 (not built)
    * - ``grid_4_128_3_512_64``
      - 4
      - 128
@@ -210,8 +210,8 @@ compiler was killed for lack of memory even so.
      - 512 bit
      - 64
      - 28
-     - 27
-     - 1 (``starve_h2d_rsp``)
+     - 28
+     - 0
    * - ``grid_8_32_4_256_8``
      - 8
      - 32
@@ -233,24 +233,27 @@ compiler was killed for lack of memory even so.
 
 The points were run with ``make -j1 grid-<point>`` on the current design,
 one build at a time and beside the soak runs, on a machine loaded with
-layout and synthesis runs. A build took 430 to 610 CPU seconds, and the 28
+layout and synthesis runs. A build took 430 to 660 CPU seconds, and the 28
 tests of a point 22 to 104 s of wall time. The result of
 ``grid_16_128_4_512_16`` is of the last CI run on the same design.
 
-The first build of ``grid_8_64_2_256_32`` was killed by the kernel for lack
-of memory (``BUILD FAILED, compiler killed``), so the target counted its 28
-tests as failed without running them. The point is run again.
-
-On ``grid_4_128_3_512_64``, ``starve_h2d_rsp`` failed on seed 1, and again
-when repeated, with ``GO sent on a starved channel``: it counted one H2D
-response in the starvation window, where it allows none. With
+On ``grid_4_128_3_512_64``, ``starve_h2d_rsp`` first failed on seed 1, and
+again when repeated, with ``GO sent on a starved channel``: it counted one
+H2D response in the starvation window, where it allows none. With
 ``+host_verbose=1`` the message was the GO-I of a CleanEvictNoData, put on
 the channel by the host model in the cycle before the window opened. The
 test's port counter took it one edge later, after the window's starting
 count had been read. The block does not drive this channel, so the test was
 at fault. The starvation tests now read the starting count of a starved H2D
-channel two cycles into the window. The points built before this change
-ran the earlier test.
+channel two cycles into the window, and the point then passed every test,
+with no H2D response counted in the window and the same cycle count as
+before. ``grid_16_64_4_512_192`` and ``grid_8_64_2_256_32`` ran with the
+corrected test, and ``grid_4_64_1_256_8``, ``grid_8_32_4_256_8`` and
+``grid_16_64_1_512_192`` with the earlier one.
+
+The first build of ``grid_8_64_2_256_32`` was killed by the kernel for lack
+of memory (``BUILD FAILED, compiler killed``), so the target counted its 28
+tests as failed without running them. The second build passed.
 
 ``grid_16_64_1_512_192`` once failed every test in its first clock cycle,
 because the RAM wrappers' address checks judged their drivers' power-up
@@ -331,46 +334,46 @@ time of one simulation.
      - 1,045
    * - Large
      - ``random_one_port``
-     - 1 to 4
-     - 4
+     - 1 to 9
+     - 9
      - 0
-     - 23 to 31
-     - 105
+     - 22 to 31
+     - 234
    * - Large
      - ``random_all_ports``
-     - 1 to 3
-     - 3
+     - 1 to 8
+     - 8
      - 0
-     - 56 to 59
-     - 172
+     - 56 to 63
+     - 469
    * - Large
      - ``random_snoop_one_port``
-     - 1 to 3
-     - 3
+     - 1 to 8
+     - 8
      - 0
-     - 24 to 26
-     - 74
+     - 24 to 31
+     - 212
    * - Large
      - ``random_snoop_all_ports``
-     - 1 to 3
-     - 3
+     - 1 to 8
+     - 8
      - 0
-     - 49 to 58
-     - 164
+     - 49 to 63
+     - 466
    * - Large
      - ``dm_random_mixed``
-     - 1 to 3
-     - 3
+     - 1 to 8
+     - 8
      - 0
-     - 110 to 138
-     - 375
+     - 110 to 159
+     - 1,078
    * - Large
      - ``maint_random_peer``
-     - 1 to 3
-     - 3
+     - 1 to 8
+     - 8
      - 0
-     - 76 to 113
-     - 271
+     - 76 to 116
+     - 777
 
 The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
 6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
