@@ -138,15 +138,15 @@ Weaknesses
      - Reason
    * - Soak runs
      - ``make soak-small`` has run all 300 runs of the small build, and
-       every one passed. The large build's soak was started after it and
-       had not finished when this list was written (see Soak runs in the
-       verification guide for the runs that had). Earlier soak runs found
-       four faults, all fixed.
+       every one passed. ``make soak-large`` was stopped after 87 of its 300
+       runs (seeds 1 to 14 of every test and seed 15 of three), which all
+       passed. The other 213 runs of the large build have not run (see Soak
+       runs in the verification guide). Earlier soak runs found four faults,
+       all fixed.
    * - Parameter grid
-     - ``make grid`` on the current design passed every test on the five
-       points outside ``make test`` and on ``grid_4_64_1_256_8``, after a
-       fault of ``starve_h2d_rsp`` was fixed in the test.
-       ``grid_16_128_4_512_16`` last ran in CI. Only seed 1 of each test
+     - ``make grid`` on the current design passed every test on all seven
+       points, after a fault of ``starve_h2d_rsp`` was fixed in the test.
+       Three points ran the test before that fix. Only seed 1 of each test
        runs on a point. The directed tests of upgrades, streaming, direct
        accesses, GO-Err, poison, the device-memory tests and the corner
        tests run on the shipped builds only.

@@ -152,8 +152,7 @@ to the grid in ``GRID_POINTS`` in the Makefile.
 
 Each point is a Verilator build of its own, and ``make grid`` under ``-j``
 starts all seven builds at once. On a machine shared with other work, run
-the points one at a time (``make -j2 grid-<point>``), because one build's
-compiler was killed for lack of memory even so.
+the points one at a time (``make -j2 grid-<point>``) to save memory.
 
 .. list-table:: Results of ``make grid`` on the current design
    :header-rows: 1
@@ -183,7 +182,7 @@ compiler was killed for lack of memory even so.
      - 512 bit
      - 16
      - 28
-     - 28 (CI run)
+     - 28
      - 0
    * - ``grid_16_64_4_512_192``
      - 16
@@ -234,8 +233,7 @@ compiler was killed for lack of memory even so.
 The points were run with ``make -j1 grid-<point>`` on the current design,
 one build at a time and beside the soak runs, on a machine loaded with
 layout and synthesis runs. A build took 430 to 660 CPU seconds, and the 28
-tests of a point 22 to 104 s of wall time. The result of
-``grid_16_128_4_512_16`` is of the last CI run on the same design.
+tests of a point 22 to 104 s of wall time.
 
 On ``grid_4_128_3_512_64``, ``starve_h2d_rsp`` first failed on seed 1, and
 again when repeated, with ``GO sent on a starved channel``: it counted one
@@ -247,9 +245,13 @@ count had been read. The block does not drive this channel, so the test was
 at fault. The starvation tests now read the starting count of a starved H2D
 channel two cycles into the window, and the point then passed every test,
 with no H2D response counted in the window and the same cycle count as
-before. ``grid_16_64_4_512_192`` and ``grid_8_64_2_256_32`` ran with the
-corrected test, and ``grid_4_64_1_256_8``, ``grid_8_32_4_256_8`` and
-``grid_16_64_1_512_192`` with the earlier one.
+before. ``grid_16_64_4_512_192``, ``grid_8_64_2_256_32`` and
+``grid_16_128_4_512_16`` ran with the corrected test, and
+``grid_4_64_1_256_8``, ``grid_8_32_4_256_8`` and ``grid_16_64_1_512_192``
+with the earlier one. The five starvation tests of the small build pass with
+the correction (``dv/run_top.sh small starve_d2h_req starve_d2h_rsp
+starve_d2h_data starve_h2d_rsp starve_h2d_data``). The large build's were
+not run with it.
 
 The first build of ``grid_8_64_2_256_32`` was killed by the kernel for lack
 of memory (``BUILD FAILED, compiler killed``), so the target counted its 28
@@ -334,51 +336,53 @@ time of one simulation.
      - 1,045
    * - Large
      - ``random_one_port``
-     - 1 to 9
-     - 9
+     - 1 to 15
+     - 15
      - 0
      - 22 to 31
-     - 234
+     - 391
    * - Large
      - ``random_all_ports``
-     - 1 to 8
-     - 8
+     - 1 to 15
+     - 15
      - 0
      - 56 to 63
-     - 469
+     - 876
    * - Large
      - ``random_snoop_one_port``
-     - 1 to 8
-     - 8
+     - 1 to 15
+     - 15
      - 0
-     - 24 to 31
-     - 212
+     - 23 to 31
+     - 396
    * - Large
      - ``random_snoop_all_ports``
-     - 1 to 8
-     - 8
+     - 1 to 14
+     - 14
      - 0
      - 49 to 63
-     - 466
+     - 827
    * - Large
      - ``dm_random_mixed``
-     - 1 to 8
-     - 8
+     - 1 to 14
+     - 14
      - 0
      - 110 to 159
-     - 1,078
+     - 1,860
    * - Large
      - ``maint_random_peer``
-     - 1 to 8
-     - 8
+     - 1 to 14
+     - 14
      - 0
      - 76 to 116
-     - 777
+     - 1,344
 
 The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
 6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
-large build's soak was still running when this table was written, and its
-rows give the runs that had finished.
+large build's soak was stopped after 87 of its 300 runs, for lack of time
+on the shared machine, and every one of them passed (5,693 CPU seconds).
+Seeds 16 to 50 of three tests and 15 to 50 of the other three have not run
+on the large build.
 
 Earlier soak runs, on seeds 1 to 10 of the small build and 1 to 6 of the
 large build, found four faults, all fixed before the runs above:
