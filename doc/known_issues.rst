@@ -122,16 +122,19 @@ Weaknesses
    * - Weakness
      - Reason
    * - Soak runs
-     - ``make soak`` has run only seeds 1 to 10 of the small build and 1 to
-       6 of the large build (see Soak runs in the verification guide). It
-       found four faults, all fixed, and the failing runs pass after the
-       fixes. The other 44 seeds per build have not run.
+     - ``make soak-small`` has run all 300 runs of the small build, and
+       every one passed. ``make soak-large`` was stopped after 87 of its 300
+       runs (seeds 1 to 14 of every test and seed 15 of three), which all
+       passed. The other 213 runs of the large build have not run (see Soak
+       runs in the verification guide). Earlier soak runs found four faults,
+       all fixed.
    * - Parameter grid
-     - The two grid points of ``make test`` run in CI. The other five
-       points of ``make grid`` last ran before the snoop engine and the
-       later units were merged. The directed tests of upgrades, streaming,
-       direct accesses, GO-Err, poison, the device-memory tests and the
-       corner tests run on the shipped builds only.
+     - ``make grid`` on the current design passed every test on all seven
+       points, after a fault of ``starve_h2d_rsp`` was fixed in the test.
+       Three points ran the test before that fix. Only seed 1 of each test
+       runs on a point. The directed tests of upgrades, streaming, direct
+       accesses, GO-Err, poison, the device-memory tests and the corner
+       tests run on the shipped builds only.
    * - Late fill compare not reproduced
      - With the arbiter's copy of the pending fill tag write one cycle late,
        ``core_reset_snoop`` lost a line on the small build of an earlier
