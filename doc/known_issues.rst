@@ -127,11 +127,16 @@ Weaknesses
        runs (seeds 1 to 14 of every test and seed 15 of three), which all
        passed. The other 213 runs of the large build have not run (see Soak
        runs in the verification guide). Earlier soak runs found four faults,
-       all fixed.
+       all fixed. These runs were made on the design before the MSHR
+       file's send stage, the home's tracker classes, the snoop wait for the
+       eviction buffer's snoop stage and the CleanEvictNoData of a scrubbed
+       clean line were merged, and have not been repeated since.
    * - Parameter grid
-     - ``make grid`` on the current design passed every test on all seven
-       points, after a fault of ``starve_h2d_rsp`` was fixed in the test.
-       Three points ran the test before that fix. Only seed 1 of each test
+     - ``make grid`` passed every test on all seven points, after a fault
+       of ``starve_h2d_rsp`` was fixed in the test. Three points ran the
+       test before that fix. The five points outside CI ran on the design
+       before the changes named under Soak runs, and only the two CI points
+       have run since. Only seed 1 of each test
        runs on a point. The directed tests of upgrades, streaming, direct
        accesses, GO-Err, poison, the device-memory tests and the corner
        tests run on the shipped builds only.

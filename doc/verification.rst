@@ -156,7 +156,7 @@ Each point is a Verilator build of its own, and ``make grid`` under ``-j``
 starts all seven builds at once. On a machine shared with other work, run
 the points one at a time (``make -j2 grid-<point>``) to save memory.
 
-.. list-table:: Results of ``make grid`` on the current design
+.. list-table:: Results of ``make grid``
    :header-rows: 1
 
    * - Point
@@ -232,7 +232,10 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - 28
      - 0
 
-The points were run with ``make -j1 grid-<point>`` on the current design,
+The points were run with ``make -j1 grid-<point>`` on the design before
+the MSHR file's send stage, the home's tracker classes, the snoop wait for
+the eviction buffer's snoop stage and the CleanEvictNoData of a scrubbed
+clean line were merged (the two CI points have run in CI since),
 one build at a time and beside the soak runs, on a machine loaded with
 layout and synthesis runs. A build took 430 to 660 CPU seconds, and the 28
 tests of a point 22 to 104 s of wall time.
@@ -279,7 +282,8 @@ A run passes only when it exits with status 0 and prints its ``PASSED``
 line. A crash, a run past ``TEST_TIMEOUT`` or a run that leaves no verdict
 counts as failed, and no known-failure mark applies.
 
-The table gives the last soak of each build on the current design, run
+The table gives the last soak of each build, on the design before the
+changes named for the grid above, run
 with ``make -j2 soak-small`` and then ``make -j2 soak-large`` on a machine
 shared with layout and synthesis runs. CPU seconds are the user and system
 time of one simulation.
