@@ -18,6 +18,11 @@ export MACRO_PLACE_HALO  = 2 2
 export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 20
 
+# Limit hold buffers after clock tree synthesis to this share of the
+# instances, in percent (20 is the tool's own limit)
+export HOLD_BUFFER_PERCENT ?= 20
+export PRE_CTS_TCL          = $(AU_ROOT)/syn/pnr/cts_hold.tcl
+
 # Place pins one track apart, because a unit as the top has thousands of
 # ports on a small die
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
