@@ -237,11 +237,17 @@ pnr-%:
 
 # Gate-level checks of the layout build's synthesized netlist, outside CI
 GATE_DIR     = $(abspath $(BUILD_DIR)/gate)
-GATE_VARIANT ?= au_dcoh
+GATE_VARIANT ?= au_dcoh_area
 GATE_SYNTH   = $(PNR_DIR)/results/asap7/aurochs_dcoh_pnr/$(GATE_VARIANT)/1_2_yosys.v
 GATE_CELLS   = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
 GATE_TESTS  ?= directed_read_write
+GATE_OPT    ?= -O0
+
+# Synthesize the netlist first, which the flow skips when it is up to date
+# (au_dcoh_area with the area script, au_dcoh without it)
+GATE_NETLIST_UPDATE = $(MAKE) --no-print-directory pnr-synth \
+  ABC_AREA=$(if $(filter au_dcoh_area,$(GATE_VARIANT)),1,0)
 
 # Flatten the netlist to Yosys gates, with the cells' functions from Liberty
 $(GATE_DIR)/$(GATE_VARIANT).v: $(GATE_SYNTH)
@@ -253,11 +259,15 @@ $(GATE_DIR)/$(GATE_VARIANT).v: $(GATE_SYNTH)
 	  opt_clean -purge; stat; write_verilog -noattr $@"
 
 # Run top-level tests on the netlist in Verilator
-gate-sim: $(GATE_DIR)/$(GATE_VARIANT).v
-	+GATE_NETLIST=$< BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build gate $(GATE_TESTS)
+gate-sim:
+	$(GATE_NETLIST_UPDATE)
+	$(MAKE) --no-print-directory $(GATE_DIR)/$(GATE_VARIANT).v
+	+GATE_NETLIST=$(GATE_DIR)/$(GATE_VARIANT).v BUILD_DIR=$(BUILD_DIR) VERILATOR_OPT=$(GATE_OPT) \
+	  bash dv/run_top.sh --build gate $(GATE_TESTS)
 
 # Start the netlist from unknown values in Icarus and check its control outputs after reset
 gate-reset:
+	$(GATE_NETLIST_UPDATE)
 	python3 dv/gate/reset_check.py --netlist $(GATE_SYNTH) --cells $(GATE_CELLS) \
 	  --macros dv/gate/au_gate_macros.sv --out $(GATE_DIR)/reset_$(GATE_VARIANT) --no-reset
 	python3 dv/gate/reset_check.py --netlist $(GATE_SYNTH) --cells $(GATE_CELLS) \
