@@ -87,9 +87,18 @@ def read_drc(log_path, report_path):
     return counts[-1]
 
 
+# Read cells, area and macros of a synthesis without black boxes
+def read_cells(reports):
+    path = reports / "synth_stat.txt"
+    cells, area, macros, boxes = load_synthesis_report().read_stat(path)
+    if boxes:
+        fail(f"black boxes in {path}: {', '.join(sorted(boxes))}")
+    return cells, area, macros
+
+
 def synth_summary(work, variant):
     reports = work / "reports" / PLATFORM / NICKNAME / variant
-    cells, area, macros = load_synthesis_report().read_stat(reports / "synth_stat.txt")
+    cells, area, macros = read_cells(reports)
     print(f"pnr_report: {variant} synthesized")
     print(f"  cells        {cells}")
     print(f"  area         {area:.1f} um2")
@@ -100,7 +109,7 @@ def synth_summary(work, variant):
 def layout_summary(work, variant):
     reports = work / "reports" / PLATFORM / NICKNAME / variant
     logs = work / "logs" / PLATFORM / NICKNAME / variant
-    cells, area, macros = load_synthesis_report().read_stat(reports / "synth_stat.txt")
+    cells, area, macros = read_cells(reports)
     figures = read_corners(reports / "au_corners.rpt")
     violations = read_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
 
