@@ -752,6 +752,15 @@ separate minimum and maximum delays on every port and the corners
 utilization of 30%, a placement density of 0.55, and a margin of 20 ps for
 the flow's setup and hold repair.
 
+The timing repair after clock tree synthesis stops with an error once its
+hold buffers reach a share of the design's instances (20% by default). A
+unit laid out alone can reach that limit, because most of its inputs need
+hold buffers (see below). You can raise the limit with
+``HOLD_BUFFER_PERCENT``, which ``syn/pnr/cts_hold.tcl`` passes to the repair
+(``-max_buffer_percent``). You can lower the hold margin with
+``HOLD_SLACK_MARGIN``. Neither setting lets a negative hold slack pass the
+summary.
+
 You can run the layout with the following targets. Each run writes the flow's
 folders under ``build/pnr/`` in a variant named after its top module.
 
@@ -760,7 +769,8 @@ folders under ``build/pnr/`` in a variant named after its top module.
    make pnr                       # every unit in PNR_UNITS, one after another
    make pnr-au_tag_pipe           # one unit as the top
    make pnr-synth                 # synthesize the whole layout configuration
-   make pnr NUM_CORES=3           # threads of each flow step (3 by default)
+   make pnr NUM_CORES=3           # threads of each flow step (2 by default)
+   make pnr-au_mshr HOLD_SLACK_MARGIN=0 HOLD_BUFFER_PERCENT=40
 
 After the final report, ``syn/pnr_corners.tcl`` loads the finished layout
 with its extracted parasitics, counts the signal and clock nets and those
@@ -804,21 +814,24 @@ unit (``make pnr-<unit>``, stopped after synthesis).
      - 22,597
      - See below
    * - ``au_mshr``
-     - 17,676
+     - 21,402
+     - See below
+   * - ``au_tag_pipe``
+     - 9,660 (2 macros)
      - See below
    * - ``au_req_arb``
      - 5,260
      - See below
 
-The three smaller units were laid out with ``make pnr`` (``NUM_CORES=3``),
-two at a time, on a machine shared with other synthesis and simulation
-runs at a load of about 20. Each unit's data inputs mostly enter flops
-directly, and the minimum input delay (5% of the period, 111 ps) is less
-than the clock tree's insertion delay at the fast corner, so after clock
-tree synthesis between 202 (arbiter) and 2,490 (host agent) endpoints
-failed hold by up to 168 ps. The flow's repair fixed them with hold
-buffers. In the whole block these inputs come from flops on the same
-clock tree, so the buffers are an artefact of laying out a unit alone.
+The four smaller units were laid out one target per unit, up to three at a
+time, on a machine shared with other synthesis and simulation runs at a
+load of 20 to 37. Each unit's data inputs mostly enter flops directly, and
+the minimum input delay (5% of the period, 111 ps) is less than the clock
+tree's insertion delay at the fast corner, so after clock tree synthesis
+between 202 (arbiter) and 2,796 (MSHR file) endpoints failed hold by up to
+168 ps. The flow's repair fixed them with hold buffers. In the whole block
+these inputs come from flops on the same clock tree, so the buffers are an
+artefact of laying out a unit alone.
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -827,27 +840,47 @@ clock tree, so the buffers are an artefact of laying out a unit alone.
      - Run
      - Result
    * - ``au_host_agent``
-     - ``make pnr-au_host_agent``
-     - Its pins were placed two tracks apart, before the change described
-       for the MSHR file. Clock tree synthesis met setup and repaired hold
-       with 5,167 buffers (+11.2% area) to the 20 ps margin. Global
-       routing took 62 minutes (1.0 GB peak), most of it in pin access,
-       and left 242,617 µm of wire. With parasitics estimated from the
-       global routes, the repair found no setup or hold violation, and the
-       worst setup slack was +131.3 ps. Detailed routing was killed by the
-       kernel for lack of memory at 7.4 GB, while two other layouts and
-       several simulation builds shared the machine.
+     - ``make pnr-au_host_agent NUM_CORES=4``, resumed at detailed routing
+     - A new synthesis of the unit gave a netlist identical to that of the
+       earlier run, whose detailed routing had been killed by the kernel
+       for lack of memory (7.4 GB). This run therefore took the earlier
+       run's results up to global routing and started at detailed routing.
+       Its pins are placed two tracks apart, as they were before the
+       change described for the MSHR file. Clock tree synthesis met setup
+       and repaired hold with 5,167 buffers (+11.2% area) to the 20 ps
+       margin. Global routing took 62 minutes (1.0 GB peak) and left
+       242,617 µm of wire, and the repair after it found no setup or hold
+       violation (worst setup slack +131.3 ps). Detailed routing had
+       reached 80% of its first pass with 3,560 violations open, at
+       8.9 GB, 61 minutes after its start.
    * - ``au_mshr``
-     - ``make pnr-au_mshr``, then ``make pnr-au_mshr HOLD_SLACK_MARGIN=0``
-     - The first run placed the pins two tracks apart and failed pin
-       placement (4,033 pins for 3,732 positions), so pins are now placed
-       one track apart. The second stopped in clock tree synthesis at the
-       flow's limit on inserted buffers (4,297 hold buffers, worst hold
-       slack -33.9 ps at the fast corner, before routing). The third, with
-       no hold margin, repaired hold with 3,626 buffers (+9.9% area, worst
-       hold slack +0.03 ps), passed global routing, and was killed by the
-       kernel for lack of memory (5.9 GB) at 30% of the first pass of
-       detailed routing, with 1,052 violations open at that point.
+     - ``make pnr-au_mshr NUM_CORES=3 HOLD_SLACK_MARGIN=0``, then with
+       ``HOLD_BUFFER_PERCENT=40``
+     - This is the MSHR file before the send of a newly allocated entry
+       moved one cycle later. Its pins are placed one track apart (4,080
+       pins for 8,344 positions). The first run found 2,796 endpoints
+       failing hold after clock tree synthesis (worst -161.1 ps) and
+       stopped at the tool's buffer limit (5,108 hold buffers, worst hold
+       slack -83.7 ps). The second, from clock tree synthesis on, repaired
+       hold with 5,758 buffers (+12.7% area, worst hold slack +0.01 ps)
+       with setup met (+125.1 ps). Global routing took 31 minutes (1.1 GB
+       peak) and left 189,920 µm of wire, and the repair after it found no
+       setup or hold violation (worst setup slack +84.8 ps). Detailed
+       routing was held at its start, because the other two units were in
+       detailed routing.
+   * - ``au_tag_pipe``
+     - ``make pnr-au_tag_pipe NUM_CORES=3``, then with
+       ``HOLD_BUFFER_PERCENT=40``
+     - The first run found 880 endpoints failing hold after clock tree
+       synthesis (worst -138.9 ps) and stopped at the tool's buffer limit
+       (2,814 hold buffers, worst hold slack -34.5 ps). The second, from
+       clock tree synthesis on, repaired hold with 3,528 buffers (+12.7%
+       area) to the 20 ps margin (worst hold slack +20.05 ps), with setup
+       met (+59.9 ps). Global routing took 12 minutes (0.8 GB peak) and
+       left 145,890 µm of wire. The repair after it added one hold buffer
+       and found no setup violation (worst setup slack +38.1 ps). Detailed
+       routing had reached 80% of its first pass with 2,547 violations
+       open, at 4.8 GB, 33 minutes after its start.
    * - ``au_req_arb``
      - ``make pnr-au_req_arb``
      - Clock tree synthesis repaired hold with 161 buffers. The repair
@@ -859,27 +892,34 @@ clock tree, so the buffers are an artefact of laying out a unit alone.
        +38.5 ps, fast corner setup +505.3 ps and hold +34.0 ps. The
        arbiter meets the layout requirement.
 
-The arbiter is the only unit with a routed figure. The host agent and the
-MSHR file need a run on a machine that is not shared, at about 8 GB each in
-detailed routing, and the tag pipeline has not been started.
+The arbiter is the only unit with a routed figure. Detailed routing of
+these units needs far more memory than their size suggests (the arbiter
+3.2 GB, the host agent over 8.9 GB), and it grows through the first
+pass, so a run must have that memory to itself for several hours.
 
 Gate-level checks
 -----------------
 
-Two checks run on the synthesized netlist of the whole layout configuration
-(``make pnr-synth``), outside CI.
+Two checks run on the synthesized netlist of the whole layout configuration,
+outside CI. By default they take the netlist of the flow's area script
+(variant ``au_dcoh_area``). Each target first runs
+``make pnr-synth ABC_AREA=1``, which synthesizes the configuration when the
+netlist is missing or older than the sources and otherwise only prints its
+summary. The synthesis takes about 30 minutes and 5.5 GB.
 
 .. code-block:: sh
 
    make gate-sim                          # top-level tests on the netlist
    make gate-sim GATE_TESTS="core_reset"  # other tests
    make gate-reset                        # reset from unknown values
-   make gate-sim GATE_VARIANT=au_dcoh_area  # the netlist of ABC_AREA=1
+   make gate-sim GATE_VARIANT=au_dcoh     # the netlist of the speed script
 
 ``make gate-sim`` flattens the netlist in Yosys, with each cell's function
 read from the slow-corner Liberty files, and runs the named top-level tests
 (``directed_read_write`` by default) on it in Verilator through
-``dv/run_top.sh --build gate``. The RAM macros are simulated by the models
+``dv/run_top.sh --build gate``. The generated C++ is compiled at ``-O0``
+(``GATE_OPT``), because a compile at ``-O1`` was stopped after 24 of its
+153 files when it had run longer than the rest of the check. The RAM macros are simulated by the models
 in ``dv/gate/au_gate_macros.sv``. A one-port macro returns the old contents
 of the addressed word on every enabled access, and a register file returns
 the old contents when a word is read and written on the same edge, as the
