@@ -91,14 +91,16 @@ Targets missed or not measured
        arbiter meets the requirement (``make pnr-au_req_arb``: 7,016 of
        7,016 nets routed, no DRC violation, setup +32.7 ps and hold
        +38.5 ps at the slow corner, +505.3 ps and +34.0 ps at the fast
-       corner). The host agent
-       passed global routing with +131.3 ps of setup slack and no hold
-       violation, and was killed by the kernel for lack of memory in
-       detailed routing, as was the MSHR file at 30% of its first routing
-       pass, while other runs shared the machine. The MSHR file's earlier
-       attempts failed pin placement and then the flow's limit on hold
-       buffers (-33.9 ps at the fast corner). The tag pipeline was not
-       laid out.
+       corner). The host agent, the MSHR file (before the send of a new
+       entry moved one cycle later) and the tag pipeline passed clock tree
+       synthesis and global routing with no setup or hold violation, the
+       MSHR file and the tag pipeline only with the hold buffer limit
+       raised to 40% (``HOLD_BUFFER_PERCENT=40``). None of the three has
+       finished detailed routing. The host agent's run resumed from an
+       earlier global routing with its pins two tracks apart. Detailed
+       routing needs over 8.9 GB for the host agent and several hours per
+       unit on the shared machine, so at most two ran at once and the
+       MSHR file's was held at its start.
    * - Cover points of the test plan
      - Four points are listed as known misses in
        ``dv/coverage/known_misses.txt`` with their reasons: the three
