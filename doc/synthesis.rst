@@ -850,9 +850,13 @@ artefact of laying out a unit alone.
        and repaired hold with 5,167 buffers (+11.2% area) to the 20 ps
        margin. Global routing took 62 minutes (1.0 GB peak) and left
        242,617 µm of wire, and the repair after it found no setup or hold
-       violation (worst setup slack +131.3 ps). Detailed routing had
-       reached 80% of its first pass with 3,560 violations open, at
-       8.9 GB, 61 minutes after its start.
+       violation (worst setup slack +131.3 ps). In detailed routing, pin
+       access took 24 minutes and the first pass 77 minutes, which ended
+       with 5,857 violations at a peak of 9.5 GB. The second pass had
+       brought them to 4,580 at 40% of the layout (9.7 GB) when the run
+       was stopped by hand, 2 hours 12 minutes after its start. At that
+       rate it would have needed at least two more hours, and its memory
+       was needed for the gate-level checks. No routed figure exists.
    * - ``au_mshr``
      - ``make pnr-au_mshr NUM_CORES=3 HOLD_SLACK_MARGIN=0``, then with
        ``HOLD_BUFFER_PERCENT=40``
@@ -866,8 +870,10 @@ artefact of laying out a unit alone.
        with setup met (+125.1 ps). Global routing took 31 minutes (1.1 GB
        peak) and left 189,920 µm of wire, and the repair after it found no
        setup or hold violation (worst setup slack +84.8 ps). Detailed
-       routing was held at its start, because the other two units were in
-       detailed routing.
+       routing was held at its start while the other two units were in
+       detailed routing, and the run was stopped there by hand an hour
+       later, because at the host agent's pace it could not have finished
+       in the time left. No routed figure exists.
    * - ``au_tag_pipe``
      - ``make pnr-au_tag_pipe NUM_CORES=3``, then with
        ``HOLD_BUFFER_PERCENT=40``
