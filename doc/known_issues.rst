@@ -85,7 +85,7 @@ Targets missed or not measured
        ``bias_read_o`` fails by -234 ps. The tag pipeline with the walk
        range compare moved to S2 has not been synthesized.
    * - Layout (``make pnr``)
-     - The whole layout configuration synthesizes to 355,933 cells, and its
+     - The whole layout configuration synthesizes to 337,008 cells, and its
        port, data array and eviction buffer alone are past what routes
        here, so the other large units are laid out one by one. The
        arbiter meets the requirement (``make pnr-au_req_arb``: 7,016 of
@@ -101,6 +101,12 @@ Targets missed or not measured
        routing needs over 8.9 GB for the host agent and several hours per
        unit on the shared machine, so at most two ran at once and the
        MSHR file's was held at its start.
+   * - Gate-level simulation (``make gate-sim``)
+     - The testbench does not build on the synthesized netlist, because the
+       channel cover points bound into ``au_dcoh``, the liveness tests'
+       walk probe and the corner tests' data-bank backdoor read signals
+       inside the design, and none is left out of the gate build
+       (``AU_TB_GATE``). ``make gate-reset`` passes on the same netlist.
    * - Cover points of the test plan
      - Four points are listed as known misses in
        ``dv/coverage/known_misses.txt`` with their reasons: the three

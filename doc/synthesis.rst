@@ -785,10 +785,10 @@ violation remains or a slack is negative at either corner.
 Layout results
 --------------
 
-The whole layout configuration synthesizes to 355,933 cells with the
-flow's area script (``make pnr-synth ABC_AREA=1``), of which 72 are macros
-(48 ``fakeram7_64x25``, 18 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``),
-with 55,490 µm² of cell area. About 30,000 cells route here in an hour, so
+The whole layout configuration synthesizes to 337,008 cells with the
+flow's area script (``make pnr-synth ABC_AREA=1``, 22 minutes, 5.1 GB), of
+which 60 are macros (48 ``fakeram7_64x25``, 6 ``fakeregfile_32x46``,
+6 ``fakeregfile_64x64``), with 52,317 µm² of cell area. About 30,000 cells route here in an hour, so
 the whole configuration cannot be laid out within two hours, and
 ``make pnr`` lays out units one by one. Three units are too large for that
 as well, because their widths follow the 512-bit line and no parameter
@@ -954,20 +954,24 @@ The layout configuration passes ``directed_read_write``, ``random_one_port``,
 
    * - Check
      - Result
-   * - ``make gate-reset GATE_VARIANT=au_dcoh_area``
+   * - ``make gate-reset``
      - Passed. The 30 control outputs were known on every one of the 400
        core cycles after reset. The run without reset saw 12,000 unknown
-       samples (every output on every cycle). Icarus cannot model the
-       timing checks in the flops' specify blocks and warns about them,
-       which does not affect a simulation without delays.
-   * - ``make gate-sim GATE_VARIANT=au_dcoh_area``
-     - ``directed_read_write`` passed (seed 1, 2,187 cycles, 17 s), and
-       so did ``core_reset`` (seed 1, 10,892 cycles, 75 s), with
-       every flop of the netlist starting from a random value. The
-       flattened netlist has 865,079 Yosys gates. Verilator took 890 s and
-       4.5 GB to translate it. The C++ compile of the make target (``-O1``,
-       two jobs) was stopped after 24 of 153 files because it would not
-       have ended in time, and the same build folder was compiled at
-       ``-O0`` (``VERILATOR_OPT=-O0`` gives the same) and the test run by
-       hand with the arguments ``dv/run_top.sh`` uses. Each test ran
-       once.
+       samples (every output on every cycle). Both runs took 9 minutes
+       and 3.6 GB. Icarus cannot model the timing checks in the flops'
+       specify blocks and warns about them, which does not affect a
+       simulation without delays.
+   * - ``make gate-sim``
+     - Failed to build, so no test ran. The flattened netlist has 795,464
+       Yosys gates. Verilator stopped after 73 s with 34 errors, because
+       three parts of the testbench read signals inside the design, which
+       the netlist does not have: the channel cover points bound into
+       ``au_dcoh`` (the host agent's and the home's credit counters), the
+       walk probe of the liveness tests (``u_walk``) and the corner tests'
+       backdoor into the data banks' RAM models. None of them is left out
+       of the gate build (``AU_TB_GATE``). The build also lacked
+       ``au_regs_pkg``, which the cover points import, and
+       ``dv/run_top.sh`` now reads it. On an earlier netlist of the same
+       target (355,933 cells), before these parts were added,
+       ``directed_read_write`` and ``core_reset`` passed (seed 1), with the
+       C++ compiled at ``-O0``.
