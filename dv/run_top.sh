@@ -78,7 +78,8 @@ case "$build" in
     # passes is ignored.
     [ -f "${GATE_NETLIST:-}" ] || { echo "gate: no netlist in GATE_NETLIST" >&2; exit 2; }
     rtl_args=("$rtl/pkg/au_pkg.sv" "$rtl/pkg/au_cxl_pkg.sv" "$rtl/common/au_secded_pkg.sv"
-      "$rtl/memport/au_mem_pkg.sv" "$rtl/dmhome/au_dm_pkg.sv" "$GATE_NETLIST"
+      "$rtl/memport/au_mem_pkg.sv" "$rtl/dmhome/au_dm_pkg.sv" "$rtl/regs/au_regs_pkg.sv"
+      "$GATE_NETLIST"
       "$root/dv/gate/au_gate_macros.sv" -Wno-PINNOTFOUND)
     defines=(+define+AU_BUILD_PNR +define+AU_TB_GATE)
     ;;
