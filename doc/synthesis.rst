@@ -884,9 +884,21 @@ artefact of laying out a unit alone.
        area) to the 20 ps margin (worst hold slack +20.05 ps), with setup
        met (+59.9 ps). Global routing took 12 minutes (0.8 GB peak) and
        left 145,890 µm of wire. The repair after it added one hold buffer
-       and found no setup violation (worst setup slack +38.1 ps). Detailed
-       routing had reached 80% of its first pass with 2,547 violations
-       open, at 4.8 GB, 33 minutes after its start.
+       and found no setup violation (worst setup slack +38.1 ps). In
+       detailed routing, pin access took 11 minutes. The first five passes
+       took 43, 45, 25, 10 and 2 minutes and left 4,384, 1,052, 783, 152
+       and 48 violations. The 48 (shorts, end-of-line and spacing
+       violations on M1 to M3) lay in one corner of the die, among the
+       pins of ``wbuf_data_i`` and ``evict_alloc_o``. The sixth pass left
+       them, and the seventh (stubborn tiles, 15 minutes) removed them all,
+       with no antenna violation. Detailed routing took 2 hours 35 minutes
+       at a peak of 6.0 GB, and the whole run about 3 hours 20 minutes
+       from the start of synthesis.
+       ``syn/pnr_report.py`` on the final layout, with parasitics from its
+       extracted SPEF: every one of the 18,130 nets routed, 0 DRC
+       violations, slow corner setup +73.4 ps and hold +27.5 ps, fast
+       corner setup +517.4 ps and hold +8.5 ps. The tag pipeline meets
+       the layout requirement.
    * - ``au_req_arb``
      - ``make pnr-au_req_arb``
      - Clock tree synthesis repaired hold with 161 buffers. The repair
@@ -898,10 +910,12 @@ artefact of laying out a unit alone.
        +38.5 ps, fast corner setup +505.3 ps and hold +34.0 ps. The
        arbiter meets the layout requirement.
 
-The arbiter is the only unit with a routed figure. Detailed routing of
-these units needs far more memory than their size suggests (the arbiter
-3.2 GB, the host agent over 8.9 GB), and it grows through the first
-pass, so a run must have that memory to itself for several hours.
+The arbiter and the tag pipeline are the units with a routed figure.
+Detailed routing of these units needs far more memory than their size
+suggests (the arbiter 3.2 GB, the tag pipeline 6.0 GB, the host agent
+9.7 GB), and it grows
+through the first pass, so a run must have that memory to itself for
+several hours.
 
 Gate-level checks
 -----------------
