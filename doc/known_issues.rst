@@ -91,16 +91,20 @@ Targets missed or not measured
        arbiter meets the requirement (``make pnr-au_req_arb``: 7,016 of
        7,016 nets routed, no DRC violation, setup +32.7 ps and hold
        +38.5 ps at the slow corner, +505.3 ps and +34.0 ps at the fast
-       corner). The host agent, the MSHR file (before the send of a new
-       entry moved one cycle later) and the tag pipeline passed clock tree
-       synthesis and global routing with no setup or hold violation, the
-       MSHR file and the tag pipeline only with the hold buffer limit
-       raised to 40% (``HOLD_BUFFER_PERCENT=40``). None of the three has
-       finished detailed routing. The host agent's run resumed from an
-       earlier global routing with its pins two tracks apart. Detailed
-       routing needs over 8.9 GB for the host agent and several hours per
-       unit on the shared machine, so at most two ran at once and the
-       MSHR file's was held at its start.
+       corner). The tag pipeline meets it as well
+       (``make pnr-au_tag_pipe HOLD_BUFFER_PERCENT=40``: 18,130 of 18,130
+       nets routed, no DRC violation, setup +73.4 ps and hold +27.5 ps at
+       the slow corner, +517.4 ps and +8.5 ps at the fast corner). The
+       host agent and the MSHR file (before the send of a new entry moved
+       one cycle later) passed clock tree synthesis and global routing with
+       no setup or hold violation, the MSHR file and the tag pipeline only
+       with the hold buffer limit raised to 40%. Neither finished detailed
+       routing, so neither has a routed figure. The host agent's run
+       resumed from an earlier global routing with its pins two tracks
+       apart, and was stopped in its second pass with 4,580 violations at
+       9.7 GB. The MSHR file's was held at its start while two others ran,
+       and stopped there. Each needs several hours of detailed routing with
+       its memory to itself.
    * - Gate-level simulation (``make gate-sim``)
      - The testbench does not build on the synthesized netlist, because the
        channel cover points bound into ``au_dcoh``, the liveness tests'
