@@ -70,7 +70,7 @@ documents gives everything that is missing or open.
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists passes except the known failures named in the known issues |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the arbiter is laid out, the other units are not (see the known issues); the netlist of the layout configuration passes two top-level tests and the reset check |
+| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the arbiter and the tag pipeline are laid out, the other units are not (see the known issues); the netlist of the layout configuration passes the reset check, and the testbench does not build on it (see the known issues) |
 
 ## Features
 
@@ -169,7 +169,7 @@ after the cache is full, so every fill evicts a victim.
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.336 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.445 (device bias); writes 0.595 (host bias), 0.566 (device bias), set by the testbench memory slave; 32 home trackers would bound it at about 0.74 (see the known issues) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed by -132.0 ps, 168 of 124,470 endpoints failing, all in the MSHR file (742,759 cells, 210,727 um2); large block: no figure, its MSHR file did not finish ABC | `make synth-small`, `make synth-large` |
-| Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb` |
+| Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); tag pipeline: 18,130 of 18,130 nets routed, 0 DRC, +73.4 and +27.5 ps (slow corner), +517.4 and +8.5 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb`, `make pnr-au_tag_pipe HOLD_BUFFER_PERCENT=40` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,866 of 1,866), branches 99.6% (1,080 of 1,084), 8 exclusions with reasons | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed in 99 s, 10 unbounded (induction or PDR) and 4 bounded | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
