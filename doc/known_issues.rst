@@ -65,20 +65,32 @@ Targets missed or not measured
        ``bias_read_o`` fails by -234 ps. The tag pipeline with the walk
        range compare moved to S2 has not been synthesized.
    * - Layout (``make pnr``)
-     - The whole layout configuration synthesizes to 355,933 cells, and its
+     - The whole layout configuration synthesizes to 337,008 cells, and its
        port, data array and eviction buffer alone are past what routes
        here, so the other large units are laid out one by one. The
        arbiter meets the requirement (``make pnr-au_req_arb``: 7,016 of
        7,016 nets routed, no DRC violation, setup +32.7 ps and hold
        +38.5 ps at the slow corner, +505.3 ps and +34.0 ps at the fast
-       corner). The host agent
-       passed global routing with +131.3 ps of setup slack and no hold
-       violation, and was killed by the kernel for lack of memory in
-       detailed routing, as was the MSHR file at 30% of its first routing
-       pass, while other runs shared the machine. The MSHR file's earlier
-       attempts failed pin placement and then the flow's limit on hold
-       buffers (-33.9 ps at the fast corner). The tag pipeline was not
-       laid out.
+       corner). The tag pipeline meets it as well
+       (``make pnr-au_tag_pipe HOLD_BUFFER_PERCENT=40``: 18,130 of 18,130
+       nets routed, no DRC violation, setup +73.4 ps and hold +27.5 ps at
+       the slow corner, +517.4 ps and +8.5 ps at the fast corner). The
+       host agent and the MSHR file (before the send of a new entry moved
+       one cycle later) passed clock tree synthesis and global routing with
+       no setup or hold violation, the MSHR file and the tag pipeline only
+       with the hold buffer limit raised to 40%. Neither finished detailed
+       routing, so neither has a routed figure. The host agent's run
+       resumed from an earlier global routing with its pins two tracks
+       apart, and was stopped in its second pass with 4,580 violations at
+       9.7 GB. The MSHR file's was held at its start while two others ran,
+       and stopped there. Each needs several hours of detailed routing with
+       its memory to itself.
+   * - Gate-level simulation (``make gate-sim``)
+     - The testbench does not build on the synthesized netlist, because the
+       channel cover points bound into ``au_dcoh``, the liveness tests'
+       walk probe and the corner tests' data-bank backdoor read signals
+       inside the design, and none is left out of the gate build
+       (``AU_TB_GATE``). ``make gate-reset`` passes on the same netlist.
    * - Cover points of the test plan
      - The CI run hit 103 of the 107 points. The four it missed (the three
        snoops against an unsent CleanEvictNoData and
