@@ -109,7 +109,9 @@ case "$build" in
     tb_sources+=("$root/dv/tb/au_tb_dm_standin.sv")
     ;;
   *)
-    tb_sources+=("$root/dv/tb/au_tb_cxl.sv" "$root/dv/cover/au_cover.sv")
+    tb_sources+=("$root/dv/tb/au_tb_cxl.sv")
+    # Leave out the cover points on a netlist, which lacks the signals they watch
+    [ "$build" = gate ] || tb_sources+=("$root/dv/cover/au_cover.sv")
     for file in "$root"/dv/model/au_host*.c; do
       c_sources+=("$file")
     done

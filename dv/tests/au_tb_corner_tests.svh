@@ -24,6 +24,8 @@
   int peek_row[Cfg.NumBanks];
   bit [DataRowBits-1:0] peek_data[Cfg.NumBanks];
 
+  // A gate-level netlist has no behavioural RAM models to reach
+`ifndef AU_TB_GATE
   for (genvar bank = 0; bank < Cfg.NumBanks; bank++) begin : g_peek_bank
     always @(negedge clk) begin
       if (peek_go[bank]) begin
@@ -32,6 +34,7 @@
       end
     end
   end
+`endif
 
   function automatic int bank_of(longint unsigned line_addr);
     return int'(line_addr % NumSets) % int'(Cfg.NumBanks);
