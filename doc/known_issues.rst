@@ -74,7 +74,9 @@ Targets missed or not measured
        corner). The tag pipeline meets it as well
        (``make pnr-au_tag_pipe HOLD_BUFFER_PERCENT=40``: 18,130 of 18,130
        nets routed, no DRC violation, setup +73.4 ps and hold +27.5 ps at
-       the slow corner, +517.4 ps and +8.5 ps at the fast corner). The
+       the slow corner, +517.4 ps and +8.5 ps at the fast corner), before
+       its S3 decision took the CleanEvictNoData of a scrubbed clean line,
+       which has not been laid out. The
        host agent and the MSHR file (before the send of a new entry moved
        one cycle later) passed clock tree synthesis and global routing with
        no setup or hold violation, the MSHR file and the tag pipeline only

@@ -990,7 +990,10 @@ artefact of laying out a unit alone.
        extracted SPEF: every one of the 18,130 nets routed, 0 DRC
        violations, slow corner setup +73.4 ps and hold +27.5 ps, fast
        corner setup +517.4 ps and hold +8.5 ps. The tag pipeline meets
-       the layout requirement.
+       the layout requirement. This is the tag pipeline before a scrubbed
+       clean host-memory line took an eviction entry for its
+       CleanEvictNoData, a change of the S3 decision that has not been
+       laid out.
    * - ``au_req_arb``
      - ``make pnr-au_req_arb``
      - Clock tree synthesis repaired hold with 161 buffers. The repair
