@@ -170,8 +170,9 @@ Weaknesses
        must not change before it is taken. It still writes the way, which
        the entry then writes invalid, and a read forwarded with it is
        answered with the data and not with SLVERR. The MSHR unit bench
-       reaches this case once or twice per build. The top-level test
-       ``go_mismatch_data`` sends such GOs and is a known failure.
+       reaches this case up to twice per build. The top-level test
+       ``go_mismatch_data`` sends such GOs, and a read there gets either its
+       data or SLVERR, so it does not tell whether the held case occurred.
    * - Flip of a granule that already has the bias asked for
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host
