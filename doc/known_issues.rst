@@ -36,15 +36,6 @@ in ``make test`` and is counted apart.
        their data within 12 cycles (small build, seed 1). The wait bound of
        a snoop behind the eviction buffer's snoop stage (interface
        specification, Snoops) is therefore shown by no test.
-   * - ``go_mismatch_data``
-     - large
-     - Read misses answered with a GO whose state does not fit, with the
-       data sent around the GO. Before the MSHR file kept such data
-       expected, the test failed the host agent's assertion
-       ``mshr_data_stable`` on both builds (small build, seed 1, cycle
-       2,241), because the agent withdrew data that it offered in the
-       cycle of the failing GO. With the fix it passes on the small build
-       (seed 1). The large build has not run it on the fixed design yet.
    * - ``cov_snoop_clean_no_data_held``
      - small, large
      - A new coverage test that holds a CleanEvictNoData back with the D2H
