@@ -325,7 +325,7 @@ of the endpoint, and ``ports`` stands for the block's output ports.
      - +1369.3
      - ``u_maint/cmd_q[7]`` to ``u_maint/walk_req_o[45]``
 
-The large block (``make synth-large``) has no whole-block figure yet. Every
+In the second run the large block (``make synth-large``) had no whole-block figure. Every
 piece but the MSHR file was synthesized, and the MSHR file was still in ABC
 (area script) after about 70 minutes, 1 hour 48 minutes after its job
 started, when the run was stopped, at a load of about
@@ -739,6 +739,80 @@ head of the data FIFO now withdraws that entry's fill request, a path from
 ``go_valid_i`` to ``fill_valid_o``. Data that the host agent offers in the
 cycle of a failing GO stays expected. The small block has not been timed
 with them.
+
+Third run of the large block
+----------------------------
+
+The large block was synthesized again (``make synth-large``,
+``SYNTH_JOBS=3``, ``NUM_CORES=2``) on the current design, with the modules
+below the MSHR file kept apart in its job (``SYNTH_KEPT_MODULES``). The
+MSHR file then finished in 54 minutes 45 seconds of wall time (967 s of
+processor time, 1.4 GB peak) at a machine load of about 25 on eight cores.
+Every other piece but the memory port finished as well, the accelerator
+port in 52 minutes and the rest in under 25. The memory port was still in
+synthesis and the joined block had not been timed when these figures were
+recorded, so the large block still has no slack figure.
+
+.. list-table:: Pieces of the large block (``make synth-large``), one instance each
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - Piece
+     - Cells
+     - Area (µm²)
+     - Macros
+   * - ``au_mshr``
+     - 266,257
+     - 39,875.9
+     - 24 ``fakeregfile_128x64``
+   * - ``au_axi_port`` (one of 4)
+     - 115,472
+     - 21,831.6
+     - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
+   * - ``au_dm_home``
+     - 94,889
+     - 13,315.3
+     - 12 ``fakeregfile_32x46``
+   * - ``au_evict``
+     - 64,611
+     - 9,771.3
+     - 24 ``fakeregfile_32x46``
+   * - ``au_tag_pipe``
+     - 60,745
+     - 63,696.4
+     - 208 ``fakeregfile_128x64``
+   * - ``au_data_bank`` (one of 8)
+     - 36,837
+     - 112,094.5
+     - 32 ``fakeram7_2048x39``
+   * - ``au_snoop``
+     - 26,319
+     - 3,962.3
+     - None
+   * - ``au_req_arb``
+     - 19,878
+     - 2,795.8
+     - None
+   * - ``au_walk``
+     - 11,790
+     - 1,767.4
+     - None
+   * - ``au_regs``
+     - 8,619
+     - 1,276.1
+     - None
+   * - ``au_bias``
+     - 5,188
+     - 4,942.9
+     - 16 ``fakeregfile_128x64``
+   * - ``au_maint``
+     - 1,687
+     - 223.2
+     - None
+
+The host agent, the data array without its banks and the top were
+synthesized, and their cells were not read before these figures were
+recorded.
 
 Failing paths
 -------------
