@@ -74,8 +74,8 @@ Targets missed or not measured
        the unit alone in 113 minutes either. In a third run, with the
        modules below the MSHR file kept apart in its job, the MSHR file
        finished in 55 minutes (266,257 cells), and so did every other
-       piece but the memory port, which was still in synthesis, so the
-       joined block had not been timed when this was written.
+       piece. The joined block was still being timed when this was
+       written.
    * - 450 MHz, unit budgets
      - In unit runs of the large build (``make synth-large UNIT=<module>``),
        which judge port paths against the budget the constraint file

@@ -748,10 +748,10 @@ The large block was synthesized again (``make synth-large``,
 below the MSHR file kept apart in its job (``SYNTH_KEPT_MODULES``). The
 MSHR file then finished in 54 minutes 45 seconds of wall time (967 s of
 processor time, 1.4 GB peak) at a machine load of about 25 on eight cores.
-Every other piece but the memory port finished as well, the accelerator
-port in 52 minutes and the rest in under 25. The memory port was still in
-synthesis and the joined block had not been timed when these figures were
-recorded, so the large block still has no slack figure.
+Every other piece finished as well, the accelerator port in 52 minutes and
+the rest in under 25. The joined block was in ``syn/timing.tcl``, after
+the flow had joined the netlists, when these figures were recorded, so the
+large block still has no slack figure.
 
 .. list-table:: Pieces of the large block (``make synth-large``), one instance each
    :header-rows: 1
@@ -810,9 +810,9 @@ recorded, so the large block still has no slack figure.
      - 223.2
      - None
 
-The host agent, the data array without its banks and the top were
-synthesized, and their cells were not read before these figures were
-recorded.
+The memory port, the host agent, the data array without its banks and the
+top were synthesized, and their cells were not read before these figures
+were recorded.
 
 Failing paths
 -------------
