@@ -153,9 +153,7 @@ Proofs
        hold one line, and the S1 lookup hits exactly when an entry holds the
        line and names that entry. Data leaves the data FIFO only for the
        valid entry that took it, and fills no way after a failed GO unless
-       the fill path already showed it before the GO. In the cycle of a
-       failed GO, the line's data reaches the fill path only as a request
-       held from the cycle before, and is otherwise dropped.
+       the fill path already showed it before the GO.
      - Bounded, depth 11
      - 2 entries, 2 merges, 1 lane, 1 port
      - A21, A22, A27
@@ -476,11 +474,6 @@ GO, is now queued only when the data leaves the FIFO, and the data is then
 dropped. The two data properties of the harness were added with the fix.
 On the earlier design ``mshr_go_mismatch`` fails the second of them at step
 4, where the data of a failed entry fills its way.
-
-Data that left the FIFO in the GO's own cycle was still used as data from
-before the GO. It is now dropped as well, and the harness checks it in that
-cycle. With the earlier drop condition applied to a copy of the design,
-``mshr_go_mismatch`` fails the new check at step 5.
 
 Not proved
 ----------

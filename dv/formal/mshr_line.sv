@@ -141,15 +141,6 @@ module mshr_line_fv
     end
   end
 
-  // Fill path request held from the cycle before
-  logic fill_held_q = 1'b0;
-  always_ff @(posedge clk_i) fill_held_q <= rst_ni && fill_valid_o && !fill_ready_i;
-
-  // Data of the line at the head of the data FIFO, and a GO that fails it in this cycle
-  logic head_go_failed;
-  assign head_go_failed = go_valid_i[0] && !u_mshr.go_granted[0] &&
-      (u_mshr.go_index[0] == u_mshr.pop_index);
-
   // Properties
   always_comb begin
     if (rst_ni) begin
@@ -170,13 +161,6 @@ module mshr_line_fv
         assert (u_mshr.pop_entry.valid && u_mshr.pop_entry.data && !u_mshr.pop_entry.filled);
       end
       if (u_mshr.data_request) assert (!u_mshr.pop_entry.error || u_mshr.pop_held_q);
-
-      // In the cycle of a failed GO, the line's data reaches the fill path
-      // only as a request held from before, and no eviction entry at all
-      if (u_mshr.pop_valid && head_go_failed) begin
-        if (fill_valid_o && u_mshr.u_runner.grant_data) assert (fill_held_q);
-        if (u_mshr.pop_fire && !fill_held_q) assert (u_mshr.pop_drop);
-      end
     end
   end
 

@@ -113,10 +113,6 @@ module au_mshr
   index_t free_id;
   logic alloc_fire;
   index_t alloc_index;
-  logic queue_valid_q;
-  logic queue_device_q;
-  index_t queue_index_q;
-  line_addr_t queue_addr_q;
 
   // Merges
   logic merge_fire;
@@ -141,9 +137,6 @@ module au_mshr
   logic send_next_valid;
   index_t send_next;
   entry_t send_entry;
-  logic send_direct;
-  logic send_push;
-  index_t request_index;
   logic send_fire;
 
   // Host answers
@@ -152,7 +145,6 @@ module au_mshr
   logic [Lanes-1:0] go_protocol;
   logic [Lanes-1:0] go_data_waits;
   logic [Lanes-1:0] go_push;
-  logic [Lanes-1:0] go_fits_pop;
   index_t data_index;
   logic data_fire;
   logic data_fifo_ready;
@@ -191,8 +183,6 @@ module au_mshr
   logic pop_forward;
   logic pop_fire;
   logic pop_drop;
-  logic pop_go_failed;
-  logic data_cancel;
   logic data_held;
   logic pop_held_q;
   logic pop_go;
@@ -296,29 +286,6 @@ module au_mshr
       fresh_q <= '0;
     end else if (alloc_fire && fresh_left) begin
       fresh_q <= fresh_q + 1'b1;
-    end
-  end
-
-  // Queue each new entry one cycle after its allocation. The send and memory
-  // queues read their RAM copy at the next head, and a push in the allocation
-  // cycle would read the row while it is written, on a path that starts at S3.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_valid_q  <= 1'b0;
-      queue_device_q <= 1'b0;
-      queue_index_q  <= '0;
-    end else begin
-      queue_valid_q <= alloc_fire;
-      if (alloc_fire) begin
-        queue_device_q <= alloc_i.device;
-        queue_index_q  <= alloc_index;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alloc_fire) begin
-      queue_addr_q <= alloc_i.addr;
     end
   end
 
@@ -439,13 +406,6 @@ module au_mshr
       .rdata_o(list_op)
   );
 
-  // Send a new entry's request from the allocation register while the send
-  // queue is empty, so that it still leaves in the cycle after the
-  // allocation. A request that is not taken then joins the queue at its head
-  // and is shown again from there, unchanged.
-  assign send_direct = queue_valid_q && !queue_device_q && !send_valid;
-  assign send_push   = queue_valid_q && !queue_device_q && !(send_direct && req_ready_i);
-
   // Send requests in allocation order; upgrade steps join the same queue
   au_mshr_id_queue #(
       .Depth  (Entries),
@@ -454,8 +414,8 @@ module au_mshr
   ) u_send_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i({t_step_done, send_push}),
-      .push_id_i   ({t_id_q, queue_index_q}),
+      .push_valid_i({t_step_done, alloc_fire && !alloc_i.device}),
+      .push_id_i   ({t_id_q, alloc_index}),
       .pop_valid_o (send_valid),
       .pop_ready_i (req_ready_i),
       .pop_id_o    (send_index),
@@ -464,20 +424,17 @@ module au_mshr
       .count_o     ()
   );
 
-  // Take the line from the RAM copy or the allocation register, and the rest
-  // from the flops
-  assign request_index = send_valid ? send_index : queue_index_q;
-
+  // Take the line from the RAM copy and the rest from the flops
   always_comb begin
-    send_entry = entry_q[request_index];
-    send_entry.addr = send_valid ? send_addr : queue_addr_q;
+    send_entry = entry_q[send_index];
+    send_entry.addr = send_addr;
   end
 
-  assign req_valid_o = send_valid || send_direct;
+  assign req_valid_o = send_valid;
   assign req_o.opcode = opcode_of(send_entry.kind);
-  assign req_o.cqid = {CqidMshr, CqidIndexWidth'(request_index)};
+  assign req_o.cqid = {CqidMshr, CqidIndexWidth'(send_index)};
   assign req_o.addr = send_entry.addr;
-  assign send_fire = req_valid_o && req_ready_i;
+  assign send_fire = send_valid && req_ready_i;
 
   // Device-bias misses read memory in allocation order. A full-line write
   // needs no read and takes its grant when it reaches the head.
@@ -488,8 +445,8 @@ module au_mshr
   ) u_memory_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(queue_valid_q && queue_device_q),
-      .push_id_i   (queue_index_q),
+      .push_valid_i(alloc_fire && alloc_i.device),
+      .push_id_i   (alloc_index),
       .pop_valid_o (memory_valid),
       .pop_ready_i (memory_pop),
       .pop_id_o    (memory_index),
@@ -546,16 +503,9 @@ module au_mshr
     assign go_granted[l] = (go_i[l].kind == GoGrant) && grant_matches(go_entry.kind, go_i[l].state);
     assign go_protocol[l] = (go_i[l].kind != GoError) && !go_granted[l];
 
-    // The same check against the FIFO head's request, which needs no entry read by GO id
-    assign go_fits_pop[l] = (go_i[l].kind == GoGrant) && grant_matches(
-        pop_entry.kind, go_i[l].state
-    );
-
-    // Data that is in the FIFO, or is offered in this cycle, still has to
-    // leave it. Offered data that is not taken stays expected after a
-    // failing GO, because the host agent must not withdraw its offer.
+    // Data that is in the FIFO, or enters it in this cycle, still has to leave it
     assign go_data_waits[l] = (go_entry.data && !go_entry.filled) ||
-        (data_valid_i && (data_index == go_index[l]));
+        (data_fire && (data_index == go_index[l]));
 
     // Ready to run unless the data still has to reach the array. A failed
     // entry with data waiting is queued when the data is dropped, so that it
@@ -643,27 +593,13 @@ module au_mshr
     pop_entry.addr = pop_info.addr;
   end
 
-  // Find a GO that fails the line at the head of the FIFO in this cycle
-  always_comb begin
-    pop_go_failed = 1'b0;
-    for (int l = 0; l < Lanes; l++) begin
-      if (go_valid_i[l] && (go_index[l] == pop_index) && !go_fits_pop[l]) begin
-        pop_go_failed = 1'b1;
-      end
-    end
-  end
+  // Drop the data of an entry whose GO failed before the data left the FIFO.
+  // It neither fills the way nor answers a read, and the error completion
+  // answers every operation instead.
+  assign pop_drop = pop_entry.error && !pop_held_q;
 
-  // Drop the data of an entry whose GO failed before the data left the FIFO,
-  // or fails in the cycle it leaves. It neither fills the way nor answers a
-  // read, and the error completion answers every operation instead. The GO
-  // of this cycle only withdraws the request, so that the fill path's
-  // arbitration and data select do not wait for it.
-  assign pop_drop = (pop_entry.error || pop_go_failed) && !pop_held_q;
-  assign data_cancel = pop_go_failed && !pop_held_q;
-
-  // Keep a delivery that the fill path showed in an earlier cycle, since it
-  // must not change before it is taken. If its GO fails meanwhile, the entry
-  // writes its way invalid, also after an upgrade's S write.
+  // Keep a delivery that the fill path shows but has not taken, since it must
+  // not change before it is taken. It counts as data used before the GO.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_held_q <= 1'b0;
@@ -672,7 +608,7 @@ module au_mshr
     end
   end
   assign pop_forward = !pop_info.primary.write && (pop_entry.next == '0);
-  assign data_request = pop_valid && !pop_entry.to_evict && !(pop_entry.error && !pop_held_q);
+  assign data_request = pop_valid && !pop_entry.to_evict && !pop_drop;
   assign pop_fire = pop_valid && (pop_drop || data_fill_fire ||
                                   (pop_entry.to_evict && !(go_log_q && cancel_evict_q)));
 
@@ -737,7 +673,6 @@ module au_mshr
       .list_op_i         (list_op),
       .data_request_i    (data_request),
       .data_fill_i       (data_fill),
-      .data_cancel_i     (data_cancel),
       .data_fill_fire_o  (data_fill_fire),
       .data_held_o       (data_held),
       .fill_valid_o      (fill_valid_o),
@@ -776,11 +711,10 @@ module au_mshr
       .count_o     ()
   );
 
-  // A failed upgrade keeps the array as it is, unless a held delivery wrote
-  // its way after the GO, and a line without a way has nothing to write
+  // A failed upgrade keeps the array as it is, and a line without a way has
+  // nothing to write
   function automatic logic write_needed(entry_t tag_entry);
-    return tag_entry.has_way && (tag_entry.step ||
-                                 !(tag_entry.error && tag_entry.installed && !tag_entry.failed_fill));
+    return tag_entry.has_way && (tag_entry.step || !(tag_entry.error && tag_entry.installed));
   endfunction
 
   function automatic tag_write_t tag_write_of(entry_t tag_entry);
@@ -865,7 +799,7 @@ module au_mshr
         entry_d[i].snooped = 1'b1;
       end
 
-      if (send_fire && (request_index == index_t'(i))) begin
+      if (send_fire && (send_index == index_t'(i))) begin
         entry_d[i].sent = 1'b1;
       end
 
@@ -875,8 +809,6 @@ module au_mshr
           entry_d[i].state = go_i[l].state;
           entry_d[i].error = !go_granted[l];
           entry_d[i].protocol = go_protocol[l];
-          entry_d[i].data_owed = !go_granted[l] && data_valid_i && !data_fire &&
-              (data_index == go_index[l]);
         end
       end
 
@@ -898,7 +830,6 @@ module au_mshr
 
       if (pop_fire && !pop_drop && (pop_index == index_t'(i))) begin
         entry_d[i].filled = 1'b1;
-        entry_d[i].failed_fill = pop_entry.error || pop_go_failed;
         entry_d[i].poison = pop_data.poison;
         if (pop_forward) begin
           entry_d[i].next = op_index_t'(1);
@@ -946,7 +877,7 @@ module au_mshr
     assign expect_data_o[i] = entry_q[i].valid && !entry_q[i].device && entry_q[i].sent &&
         expects_data(
         entry_q[i].kind
-    ) && !entry_q[i].data && (!entry_q[i].error || entry_q[i].data_owed);
+    ) && !entry_q[i].data && !entry_q[i].error;
 
     // Compare with the blocked granule
     assign granule_match[i] = entry_q[i].valid &&
@@ -1054,12 +985,8 @@ module au_mshr
   `AU_ASSERT(data_of_live_entry,
              pop_valid |-> (pop_entry.valid && pop_entry.data && !pop_entry.filled))
   `AU_ASSERT(no_fill_after_failed_go, data_request |-> (!pop_entry.error || pop_held_q))
-  `AU_ASSERT(failed_fill_only_held,
-             (pop_fire && !pop_drop && (pop_entry.error || pop_go_failed)) |-> pop_held_q)
   `AU_ASSERT_STABLE_VALID(mem_req_stable, mem_req_valid_o, mem_req_ready_i, mem_req_o)
   `AU_ASSERT(no_host_request_for_device, req_valid_o |-> !send_entry.device)
-  `AU_ASSERT(direct_request_queued,
-             (send_direct && !req_ready_i) |=> (send_valid && (send_index == $past(queue_index_q))))
   `AU_ASSERT(device_alloc_plain,
              (alloc_fire && alloc_i.device) |-> !(alloc_i.upgrade || alloc_i.to_evict))
   `AU_ASSERT(

@@ -35,8 +35,6 @@ package au_mshr_pkg;
     logic       step_full;
     logic       snooped;
     logic       device;
-    logic       failed_fill;
-    logic       data_owed;
   } entry_t;
 
   // Entry fields written at allocation and only read by index, as each

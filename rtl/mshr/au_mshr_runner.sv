@@ -33,7 +33,6 @@ module au_mshr_runner
     // H2D data waiting for the fill path
     input  logic      data_request_i,
     input  fill_req_t data_fill_i,
-    input  logic      data_cancel_i,
     output logic      data_fill_fire_o,
     output logic      data_held_o,
 
@@ -320,9 +319,9 @@ module au_mshr_runner
   // Fill path: data and runner alternate under contention, and a request
   // that is not taken keeps the path until it is
   assign grant_data = locked_q ? lock_data_q : (data_request && (!runner_request || prefer_data_q));
-  assign fill_valid_o = grant_data ? (data_request && !data_cancel_i) : runner_request;
+  assign fill_valid_o = grant_data ? data_request : runner_request;
   assign fill_o = grant_data ? data_fill : runner_fill;
-  assign data_fill_fire = grant_data && data_request && !data_cancel_i && fill_ready_i;
+  assign data_fill_fire = grant_data && data_request && fill_ready_i;
   assign runner_fill_fire = !grant_data && runner_request && fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -346,7 +345,7 @@ module au_mshr_runner
   assign list_read_o = list_read;
   assign list_read_addr_o = list_read_addr;
   assign data_fill_fire_o = data_fill_fire;
-  assign data_held_o = grant_data && data_request && !data_cancel_i && !fill_ready_i;
+  assign data_held_o = grant_data && data_request && !fill_ready_i;
   assign run_event_o = run_event;
   assign write_done_valid_o = c_done || b_write_done;
   assign write_done_o = c_done ? write_done_t
@@ -362,6 +361,5 @@ module au_mshr_runner
                                                                               wbuf_read_slot_o})
   `AU_ASSERT(wbuf_port_exists, wbuf_read_valid_o |-> (int'(wbuf_read_port_o) < int'(Ports)))
   `AU_ASSERT(one_runner_event, !(c_valid_q && b_event.valid))
-  `AU_ASSERT(held_data_not_cancelled, (locked_q && lock_data_q) |-> !data_cancel_i)
 
 endmodule

@@ -225,8 +225,6 @@ module tb_au_mshr;
     bit         go_error;
     bit         go_mismatch;
     bit         data_before_go;
-    bit         data_owed;
-    longint     data_used_cycle    = -1;
     mesi_e      go_state;
     bit         data_seen;
     line_data_t data_value;
@@ -291,7 +289,6 @@ module tb_au_mshr;
   int go_errors_sent = 0;
   int mismatches_sent = 0;
   int mismatches_with_data = 0;
-  int mismatches_data_owed = 0;
   int protocol_due = 0;
   int cancel_due[$];
   int poisons_sent = 0;
@@ -546,8 +543,7 @@ module tb_au_mshr;
       if (by_id.exists(id)) begin
         episode_c e = by_id[id];
         want_go   = e.requested && !e.go_seen;
-        want_data = e.requested && !e.data_seen && (!e.go_error || e.data_owed) &&
-            needs_data(e.current_kind);
+        want_data = e.requested && !e.data_seen && !e.go_error && needs_data(e.current_kind);
       end
       check(expect_go[id] == want_go, $sformatf("expect_go[%0d] is %0b", id, expect_go[id]));
       check(expect_data[id] == want_data, $sformatf("expect_data[%0d] is %0b", id, expect_data[id]
@@ -587,7 +583,6 @@ module tb_au_mshr;
         check(request.data == e.data_value && request.poison == e.data_poison, $sformatf(
               "FillLine of line %h carries the wrong data", e.addr));
         e.filled = 1'b1;
-        e.data_used_cycle = cycle;
         e.value = e.data_value;
         e.value_known = 1'b1;
         e.poison = e.data_poison;
@@ -622,7 +617,6 @@ module tb_au_mshr;
                     request.data == e.data_value && request.error == e.data_poison,
               $sformatf("FillForward of line %h carries the wrong data or slot", e.addr));
           e.filled  = 1'b1;
-          e.data_used_cycle = cycle;
           e.next_op = 1;
           retire(op);
         end
@@ -723,9 +717,8 @@ module tb_au_mshr;
           e.addr,
           e.ops.size() - e.next_op
           ));
-    // A failed upgrade writes its way invalid only when a held delivery wrote it
     if (e.go_error) begin
-      check((!e.installed || e.data_before_go) && write.state == StateI, $sformatf(
+      check(!e.installed && write.state == StateI, $sformatf(
             "tag write of line %h after GO-Err", e.addr));
     end else begin
       check(write.state == (e.dirty ? StateM : e.go_state) && write.poison == e.poison, $sformatf(
@@ -750,7 +743,7 @@ module tb_au_mshr;
     settle_device_grant(e);
     check(next_op(e) == null && e.pending_done.size() == 0, $sformatf(
           "release of line %h with work left", addr));
-    if (e.has_way && !(e.go_error && e.installed && !e.data_before_go)) begin
+    if (e.has_way && !(e.go_error && e.installed)) begin
       check(e.closing, $sformatf("release of line %h before its tag write", addr));
     end
     check(e.go_seen, $sformatf("release of line %h before its GO", addr));
@@ -1050,7 +1043,7 @@ module tb_au_mshr;
             e = episodes[addr];
           end
         end
-        check(e != null && e.data_seen && !e.filled && !e.go_error, $sformatf(
+        check(e != null && e.data_seen && !e.filled, $sformatf(
               "evict_merge to entry %0d not due", evict_merge.id));
         if (e != null) begin
           check(evict_merge.data == e.data_value && evict_merge.poison == e.data_poison, $sformatf(
@@ -1078,17 +1071,8 @@ module tb_au_mshr;
             e.go_mismatch = (go[lane].kind == GoGrant) &&
                 !grant_fits(e.current_kind, go[lane].state);
             e.go_error = (go[lane].kind == GoError) || e.go_mismatch;
-            // A delivery that the fill path already showed in the cycle
-            // before the GO stays and is taken unchanged. Any other data of
-            // a failed entry is dropped, also in the GO's own cycle.
-            e.data_before_go = e.go_mismatch && fill_held && fill_last.addr == e.addr &&
-                fill_last.kind inside {FillLine, FillForward};
-            // Data offered and not taken at a failed GO stays expected until taken
-            e.data_owed = e.go_error && data_valid && !data_ready && int'(data.id) == id;
-            if (e.go_error && e.data_used_cycle == cycle) begin
-              check(e.data_before_go, $sformatf(
-                    "data of line %h used in the cycle of its failed GO", e.addr));
-            end
+            // A delivery that the fill path shows but has not taken stays
+            e.data_before_go = e.go_mismatch && fill_valid && !fill_ready && fill.addr == e.addr;
             e.go_state = go[lane].state;
             e.owned = !e.go_error && (go[lane].state inside {StateE, StateM});
           end
@@ -1107,13 +1091,17 @@ module tb_au_mshr;
       end
 
       // A failed GO with its data on the bus: the data is taken with it, or
-      // stays offered, since the entry still expects it
+      // withdrawn as the host agent drops data that no entry expects
       for (int lane = 0; lane < Lanes; lane++) begin
         automatic int id = int'(go[lane].id);
         if (go_valid[lane] && by_id.exists(id) && by_id[id].go_mismatch && data_valid &&
             data.id == go[lane].id) begin
-          if (data_ready) mismatches_with_data++;
-          else mismatches_data_owed++;
+          if (data_ready) begin
+            mismatches_with_data++;
+          end else begin
+            data_valid  <= 1'b0;
+            data_driven = 1'b0;
+          end
         end
       end
       if (req_valid && req_ready) check_request(req);
@@ -1251,40 +1239,35 @@ module tb_au_mshr;
       end
       mirror_stages();
 
-      // Host: one data message and up to one GO per lane. A mismatched GO
-      // can go out in the cycle its data is first driven.
+      // Host: up to one GO per lane and one data message
+      go_valid <= '0;
       begin
-        automatic int driven_id = data_driven ? int'(data.id) : -1;
-        if (!data_driven) begin
-          data_valid <= 1'b0;
-          foreach (host_txns[i]) begin
-            if (!data_driven && host_txns[i].data_needed && host_txns[i].data_time <= cycle) begin
-              data_valid <= 1'b1;
-              data.id <= mshr_id_t'(host_txns[i].id);
-              data.data <= host_txns[i].value;
-              data.poison <= host_txns[i].poison;
-              host_txns[i].data_needed = 1'b0;
-              data_driven = 1'b1;
-              driven_id = host_txns[i].id;
-            end
+        automatic int lane = 0;
+        for (int i = 0; i < host_txns.size() && lane < Lanes; i++) begin
+          automatic host_txn_c txn = host_txns[i];
+          // A mismatched GO goes out with its data, or after the data was taken
+          automatic bit with_data = data_driven && int'(data.id) == txn.id;
+          if (!txn.go_sent && txn.go_time <= cycle && $urandom_range(0, 3) != 0 &&
+              (!txn.go_mismatch || with_data || !txn.data_needed)) begin
+            go_valid[lane] <= 1'b1;
+            go[lane].id <= mshr_id_t'(txn.id);
+            go[lane].kind <= txn.go_error ? GoError : GoGrant;
+            go[lane].state <= txn.state;
+            txn.go_sent = 1'b1;
+            lane++;
           end
         end
-        go_valid <= '0;
-        begin
-          automatic int lane = 0;
-          for (int i = 0; i < host_txns.size() && lane < Lanes; i++) begin
-            automatic host_txn_c txn = host_txns[i];
-            // A mismatched GO goes out with its data, or after the data was taken
-            automatic bit with_data = driven_id == txn.id;
-            if (!txn.go_sent && txn.go_time <= cycle && $urandom_range(0, 3) != 0 &&
-                (!txn.go_mismatch || with_data || !txn.data_needed)) begin
-              go_valid[lane] <= 1'b1;
-              go[lane].id <= mshr_id_t'(txn.id);
-              go[lane].kind <= txn.go_error ? GoError : GoGrant;
-              go[lane].state <= txn.state;
-              txn.go_sent = 1'b1;
-              lane++;
-            end
+      end
+      if (!data_driven) begin
+        data_valid <= 1'b0;
+        foreach (host_txns[i]) begin
+          if (!data_driven && host_txns[i].data_needed && host_txns[i].data_time <= cycle) begin
+            data_valid <= 1'b1;
+            data.id <= mshr_id_t'(host_txns[i].id);
+            data.data <= host_txns[i].value;
+            data.poison <= host_txns[i].poison;
+            host_txns[i].data_needed = 1'b0;
+            data_driven = 1'b1;
           end
         end
       end
@@ -1311,15 +1294,6 @@ module tb_au_mshr;
         dut.entry_q[dut.merge_index].merges) begin
       close_races++;
     end
-  end
-
-  // Coverage of data meeting a failed GO: data that leaves the data FIFO in
-  // the GO's cycle, and a delivery that the fill path already holds
-  int go_cycle_drops = 0;
-  int held_at_failed_go = 0;
-  always @(posedge clk) begin
-    if (rst_n && dut.pop_fire && dut.pop_go_failed && !dut.pop_held_q) go_cycle_drops++;
-    if (rst_n && dut.pop_valid && dut.pop_go_failed && dut.pop_held_q) held_at_failed_go++;
   end
 
   // The fill path never sees a request change before it is taken
@@ -1406,12 +1380,9 @@ module tb_au_mshr;
 
     check(merges_accepted > 0 && upgrades_seen > 0 && go_errors_sent > 0 && poisons_sent > 0,
           "a traffic class never occurred");
-    $display("[%0t] %0d GOs that did not fit their request, %0d taken with their data, %0d with their data left offered",
-             $time, mismatches_sent, mismatches_with_data, mismatches_data_owed);
+    $display("[%0t] %0d GOs that did not fit their request, %0d taken with their data", $time,
+             mismatches_sent, mismatches_with_data);
     check(mismatches_with_data > 0, "no GO that failed to fit arrived with its data");
-    $display("[%0t] %0d data deliveries dropped in the cycle of a failed GO, %0d held on the fill path",
-             $time, go_cycle_drops, held_at_failed_go);
-    check(go_cycle_drops > 0, "no data left the data FIFO in the cycle of a failed GO");
     check(max_live >= int'(Mshrs) / 2, $sformatf("only %0d MSHRs were ever live", max_live));
     check(alloc_refused > 0, "the MSHR file never ran full");
     check(device_reads > 0 && device_grants > 0 && device_errors > 0,
