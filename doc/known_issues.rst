@@ -17,10 +17,28 @@ not part of this block.
 Failing tests
 -------------
 
-No test of the unit benches or of the top-level lists of either build or
-the CI grid points is marked as a known failure. A test that fails is
-marked in its list and described here, so that it runs in ``make test``
-and is counted apart.
+Each test below is marked as a known failure in the lists named, so it runs
+in ``make test`` and is counted apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Test
+     - Lists
+     - Reason
+   * - ``go_mismatch_data``
+     - small, large
+     - Read misses answered with a GO whose state does not fit, with the
+       data sent from three cycles before to two cycles after the GO. It
+       fails the host agent's assertion ``mshr_data_stable`` (small build,
+       seed 1): the agent offers the data to the MSHR file, the file cannot
+       take it in that cycle, the failing GO clears the entry's data
+       expectation, and the agent withdraws the offer. A change of the
+       MSHR file that keeps such data expected until taken and then drops
+       it made the test pass on both builds, and was taken back together
+       with the MSHR send stage, because with both the large build hangs
+       in ``dm_random_mixed`` seed 7 (see the 450 MHz row).
 
 Targets missed or not measured
 ------------------------------
@@ -33,25 +51,28 @@ Targets missed or not measured
      - State
    * - 450 MHz on ASAP7, whole block
      - The small block (``make synth-small``, split by unit and timed as
-       one netlist) meets it before placement in its third run, with
-       +214.7 ps and none of 124,215 endpoints failing (741,672 cells, 650
-       macros, 210,551 µm²), after a new MSHR entry was queued for its
-       request one cycle after its allocation and the bypass of the RAM
-       copies was removed. The MSHR file's memory read register is timed
-       in that run (+251.2 ps). Three later MSHR changes (the request shown
-       from the allocation register, the fill request withdrawn by a
-       failing GO, the data owed after a failing GO) have not been timed on
-       the small block. Wire delay is not included before placement. The
-       first two runs had -469.9 ps and -132.0 ps (see Synthesis and
-       timing). The large block (``make synth-large``) has no figure yet.
-       In two earlier runs every piece but the MSHR file was synthesized,
-       and the MSHR file was still in ABC after about 70 minutes on a
-       machine at a load of about 40. Its speed script did not finish on
-       the unit alone in 113 minutes either. In a third run, with the
-       modules below the MSHR file kept apart in its job, the MSHR file
-       finished in 55 minutes (266,257 cells), and so did every other
-       piece. The joined block was still being timed when this was
-       written.
+       one netlist) misses it before placement with the shipped MSHR file:
+       the second run had -132.0 ps with 168 of 124,470 endpoints failing,
+       every one in the MSHR file, from the tag pipeline's S3 MSHR lookup
+       register through the S3 decision and the eviction buffer's ready
+       into the MSHR file's allocation, its send queue and the bypass of
+       its send-information RAM copy for a read in the allocation cycle.
+       The first run had -469.9 ps. A third run, with a new MSHR entry
+       queued for its request one cycle after its allocation and the
+       bypass removed, met the clock with +214.7 ps and none of 124,215
+       endpoints failing (741,672 cells, 210,551 µm²). That change, the
+       later send of a new entry's request straight from the allocation
+       register, and the failed-entry changes were then taken back: with
+       them the large build hangs in ``dm_random_mixed`` seed 7, where a
+       flip to device bias during traffic never ends after its last recall
+       is answered (20,000 cycles without a response, 29 bursts
+       outstanding). With the MSHR file of main and every other change of
+       the same merge, the test passes. The cause is not identified. The
+       large block (``make synth-large``) has no slack figure: in its third
+       run every unit was synthesized (the MSHR file, with its sub-modules
+       kept apart, in 55 minutes), and the timing of the joined netlist had
+       not finished when this list was written. That run was of the MSHR
+       file with the send stage.
    * - 450 MHz, unit budgets
      - In unit runs of the large build (``make synth-large UNIT=<module>``),
        which judge port paths against the budget the constraint file
@@ -84,11 +105,11 @@ Targets missed or not measured
        and stopped there. Each needs several hours of detailed routing with
        its memory to itself.
    * - Gate-level simulation (``make gate-sim``)
-     - The testbench does not build on the synthesized netlist, because the
-       channel cover points bound into ``au_dcoh``, the liveness tests'
-       walk probe and the corner tests' data-bank backdoor read signals
-       inside the design, and none is left out of the gate build
-       (``AU_TB_GATE``). ``make gate-reset`` passes on the same netlist.
+     - ``directed_read_write`` and ``core_reset`` pass on the netlist of
+       the layout configuration, and ``make gate-reset`` passes on it. That
+       netlist was synthesized before the tag pipeline's scrub eviction, the
+       home's tracker classes and the snoop stage wait were merged, and has
+       not been made again since.
    * - Cover points of the test plan
      - The CI run hit 103 of the 107 points. The four it missed (the three
        snoops against an unsent CleanEvictNoData and
@@ -158,17 +179,13 @@ Weaknesses
        written to provoke the case, stays correct with it. The operation
        that slipped past the interlock is not identified. The design
        compares with the registered copy from the write's first cycle.
-   * - Fill of a failed MSHR held on the fill path
+   * - Fill of a failed MSHR in the GO's cycle
      - Data that leaves the MSHR file's data FIFO in the cycle a GO that
-       does not fit its request arrives is dropped like the later data of
-       the failed entry. A delivery that the fill path showed in an earlier
-       cycle and has not taken cannot be withdrawn, because a fill request
-       must not change before it is taken. It still writes the way, which
-       the entry then writes invalid, and a read forwarded with it is
-       answered with the data and not with SLVERR. The MSHR unit bench
-       reaches this case up to twice per build. The top-level test
-       ``go_mismatch_data`` sends such GOs, and a read there gets either its
-       data or SLVERR, so it does not tell whether the held case occurred.
+       does not fit its request arrives, or that the fill path already
+       shows, is still written to the way and counted as data that came
+       before the GO. Later data of the failed entry is dropped. A change
+       that drops such data was built and taken back with the send stage
+       (see ``go_mismatch_data`` and the 450 MHz row).
    * - Flip of a granule that already has the bias asked for
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host

@@ -664,7 +664,10 @@ in place. It meets 450 MHz before placement. The worst setup slack is
 +214.7 ps, and none of the 124,215 endpoints fails (+214.7 ps over the
 120,852 endpoints between registers). It has 741,672 cells, with the same
 650 macros as the second run, and 210,551 µm². ``repair_design`` added
-76,602 buffers on 223,729 nets.
+76,602 buffers on 223,729 nets. The MSHR
+change of this run was taken back afterwards, because the large build
+hangs with it in ``dm_random_mixed`` seed 7 (see the known issues), so the
+shipped MSHR file keeps the bypass on which the second run failed.
 
 .. list-table:: Worst path of each unit, third run of the small block (``make synth-small``)
    :header-rows: 1
@@ -1145,16 +1148,13 @@ The layout configuration passes ``directed_read_write``, ``random_one_port``,
        specify blocks and warns about them, which does not affect a
        simulation without delays.
    * - ``make gate-sim``
-     - Failed to build, so no test ran. The flattened netlist has 795,464
-       Yosys gates. Verilator stopped after 73 s with 34 errors, because
-       three parts of the testbench read signals inside the design, which
-       the netlist does not have: the channel cover points bound into
-       ``au_dcoh`` (the host agent's and the home's credit counters), the
-       walk probe of the liveness tests (``u_walk``) and the corner tests'
-       backdoor into the data banks' RAM models. None of them is left out
-       of the gate build (``AU_TB_GATE``). The build also lacked
-       ``au_regs_pkg``, which the cover points import, and
-       ``dv/run_top.sh`` now reads it. On an earlier netlist of the same
-       target (355,933 cells), before these parts were added,
-       ``directed_read_write`` and ``core_reset`` passed (seed 1), with the
-       C++ compiled at ``-O0``.
+     - Passed ``directed_read_write`` (2,187 cycles) and ``core_reset``
+       (10,892 cycles), seed 1, run as ``dv/run_top.sh --build gate`` with
+       the ``GATE_NETLIST`` that ``make gate-sim`` flattens. The build
+       took 1,179 s at ``-O0``. The netlist is of the layout configuration
+       before the tag pipeline's scrub eviction, the home's tracker
+       classes and the snoop stage wait were merged, because the whole
+       configuration was not synthesized again after them. The first
+       build on that netlist failed, because the cover points bound into
+       ``au_dcoh`` and the corner tests' peek into the data banks read
+       signals inside the design. Both are now left out of the gate build.

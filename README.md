@@ -68,18 +68,19 @@ documents gives everything that is missing or open.
 | Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways |
 | Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
-| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
+| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes except the known failure named in the known issues |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the arbiter and the tag pipeline are laid out, the other units are not (see the known issues); the netlist of the layout configuration passes the reset check, and the testbench does not build on it (see the known issues) |
+| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the arbiter and the tag pipeline are laid out, the other units are not (see the known issues); the netlist of the layout configuration passes `directed_read_write`, `core_reset` and the reset check (see the known issues) |
 
 ## Release
 
 Release 1.0 is not named yet. The requirements make a release pass
 `make pnr`, and two of the units that `make pnr` lays out one by one, the
 host agent and the MSHR file, have not finished detailed routing on this
-machine, and the large block has no whole-block timing figure. Every unit
-and feature is built, and no test of the lists is marked as a known
-failure. The known-issues list in the documents gives every open point.
+machine. The small block misses 450 MHz with the shipped MSHR file, and the
+large block has no whole-block timing figure. Every unit and feature is
+built. One test of the lists, `go_mismatch_data`, is a known failure. The
+known-issues list in the documents gives every open point.
 
 ## Features
 
@@ -179,7 +180,7 @@ after the cache is full, so every fill evicts a victim.
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.417 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: met, +214.7 ps, none of 124,215 endpoints failing (741,672 cells, 210,551 um2), on the MSHR file with its new send stage; the later MSHR, snoop, home and tag pipeline changes not timed; large block: every unit synthesized (the MSHR file in 55 minutes with its sub-modules kept apart), no slack figure yet (see the known issues) | `make synth-small`, `make synth-large` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed by -132.0 ps, 168 of 124,470 endpoints failing, all in the MSHR file; a send stage in the MSHR file met it (+214.7 ps, 0 failing) and was taken back because the large build hangs with it (see the known issues); large block: every unit synthesized, no slack figure | `make synth-small`, `make synth-large` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); tag pipeline: 18,130 of 18,130 nets routed, 0 DRC, +73.4 and +27.5 ps (slow corner), +517.4 and +8.5 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb`, `make pnr-au_tag_pipe HOLD_BUFFER_PERCENT=40` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,866 of 1,866), branches 99.6% (1,080 of 1,084), 8 exclusions with reasons | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points (5 of them on the design before the latest MSHR, home, snoop and tag pipeline changes) | `make grid` |
