@@ -67,7 +67,8 @@ Targets missed or not measured
        flip to device bias during traffic never ends after its last recall
        is answered (20,000 cycles without a response, 29 bursts
        outstanding). With the MSHR file of main and every other change of
-       the same merge, the test passes. The cause is not identified. The
+       the same merge, the test passes. The hang itself is described under
+       Weaknesses (Flip to device bias against caching M2S reads). The
        large block (``make synth-large``) has no slack figure: in its third
        run every unit was synthesized (the MSHR file, with its sub-modules
        kept apart, in 55 minutes), and the timing of the joined netlist had
@@ -186,6 +187,19 @@ Weaknesses
        before the GO. Later data of the failed entry is dropped. A change
        that drops such data was built and taken back with the send stage
        (see ``go_mismatch_data`` and the 450 MHz row).
+   * - Flip to device bias against caching M2S reads
+     - In the hang of ``dm_random_mixed`` seed 7 with the taken-back MSHR
+       change (large build), three M2S MemRd with SnpData or SnpInv to
+       lines of granule 2 arrived while its flip to device bias was sending
+       recalls (cycles 6,829, 6,897 and 7,290). The interface specification
+       (Bias flips) says such a read cancels the flip, but recalls went on
+       to the last line of the granule, and none of the three reads was
+       answered. The testbench host keeps a D2H request to a line behind its
+       own unfinished M2S request to that line, so it held the recalls of
+       those three lines, and the flip waited for them for good. Why the
+       reads did not cancel the flip is not known, and nothing shows that
+       the shipped design cannot reach the same state with other timing.
+       This is a possible hang until it is explained.
    * - Flip of a granule that already has the bias asked for
      - The flip runs its whole sequence. A repeated flip to device bias
        sends a recall for every line of the granule again, which costs host
