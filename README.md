@@ -79,8 +79,10 @@ Release 1.0 is not named yet. The requirements make a release pass
 host agent and the MSHR file, have not finished detailed routing on this
 machine. The small block misses 450 MHz with the shipped MSHR file, and the
 large block has no whole-block timing figure. Every unit and feature is
-built. One test of the lists, `go_mismatch_data`, is a known failure. The
-known-issues list in the documents gives every open point.
+built. One test of the lists, `go_mismatch_data`, is a known failure, and a
+flip to device bias that caching M2S reads did not cancel hung the large
+build with an MSHR change that has been taken back, which is not explained
+yet. The known-issues list in the documents gives every open point.
 
 ## Features
 
