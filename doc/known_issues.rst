@@ -111,14 +111,6 @@ Targets missed or not measured
        netlist was synthesized before the tag pipeline's scrub eviction, the
        home's tracker classes and the snoop stage wait were merged, and has
        not been made again since.
-   * - Cover points of the test plan
-     - The CI run hit 103 of the 107 points. The four it missed (the three
-       snoops against an unsent CleanEvictNoData and
-       ``d2h_req_no_credit_c``) are hit on both builds by the corrected
-       ``cov_snoop_clean_no_data_held``, as its own coverage data shows,
-       and are no longer listed as known misses. A whole ``make coverage``
-       has not been run since, so the figure of every point hit is not
-       measured.
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and
@@ -138,11 +130,12 @@ Targets missed or not measured
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,673 s on
-       eight cores, inside the half hour for the whole run. The ten minutes
-       for lint, test and elab is not met: the large top-level build alone
-       takes 1,389 s, most of it in Verilator's single-threaded translation
-       of the coverage build (see CI run in the verification guide).
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,036 s on
+       eight cores, inside the half hour for the whole run. Lint, test and
+       elab were not timed apart from coverage, formal and the mutants, so
+       the ten minutes for them is not shown. An earlier run took 1,389 s
+       for the large top-level build alone, most of it in Verilator's
+       single-threaded translation of the coverage build.
 
 Weaknesses
 ----------

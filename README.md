@@ -184,10 +184,10 @@ after the cache is full, so every fill evicts a victim.
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed by -132.0 ps, 168 of 124,470 endpoints failing, all in the MSHR file; a send stage in the MSHR file met it (+214.7 ps, 0 failing) and was taken back because the large build hangs with it (see the known issues); large block: every unit synthesized, no slack figure | `make synth-small`, `make synth-large` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); tag pipeline: 18,130 of 18,130 nets routed, 0 DRC, +73.4 and +27.5 ps (slow corner), +517.4 and +8.5 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb`, `make pnr-au_tag_pipe HOLD_BUFFER_PERCENT=40` |
-| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,866 of 1,866), branches 99.6% (1,080 of 1,084), 8 exclusions with reasons | `make coverage` |
+| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,893 of 1,893), branches 99.6% (1,111 of 1,116), 8 exclusions with reasons | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points (5 of them on the design before the latest MSHR, home, snoop and tag pipeline changes) | `make grid` |
 | Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | small: 300 of 300 passed; large: 87 of 300 run, all passed (on the design before the same changes) | `make soak` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed in 99 s, 10 unbounded (induction or PDR) and 4 bounded | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
-| Cover points of the test plan | every point hit | 103 of 107; the four misses are listed in the known issues | `make coverage` |
-| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,673 s (345 passed, 0 failed); lint, test and elab not within 10 minutes, because the large top-level build alone takes 1,389 s | `.ci/run` |
+| Cover points of the test plan | every point hit | 107 of 107 | `make coverage` |
+| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,036 s (359 passed, 0 failed, 2 known failures); lint, test and elab are not measured apart, and the large coverage build remains the longest job | `.ci/run` |
