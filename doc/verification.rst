@@ -488,19 +488,15 @@ CI run
 test and mutant, and ends with the wall and CPU time of ``make ci`` and
 the peak size of the build folder. The last run on the committed design,
 from a fresh clone with an empty ``HOME`` (so a cold object cache) and
-``CI=true`` on all 8 cores of the development machine, took 1,673 s of wall
-time and 8,875 CPU seconds (8,285 user, 590 system), peaked at 1,525 MiB
-of build folder and closed with ``345 passed, 0 failed``, with 4 known
-failures of top-level tests counted apart. A grid run at low priority and
-a measurement run shared the machine with it. The longest chain is the
-large top-level build with coverage, 1,389 s of wall time (1,008 CPU
-seconds), most of it Verilator's single-threaded translation, followed by
-its 98 tests in 274 s and the coverage merge. The other top-level builds
-took 916 s (small), 932 s and 842 s (the two grid points) and 236 s
-(selftest), and ran their tests in 319 s, 95 s, 38 s and 9 s.
-``make formal`` took 99 s for its 14 proofs. The 30 mutants took 7 s to
-212 s each. So the half hour for the whole run is met, and the ten
-minutes for lint, test and elab is not.
+``CI=true`` on all 8 cores of the development machine, took 1,036 s of wall
+time and 7,839 CPU seconds (7,320 user, 519 system), peaked at 1,856 MiB
+of build folder and closed with every target passing: 359 checks passed,
+none failed, and ``go_mismatch_data`` failed on both builds as a known
+failure. The longest chain is the large top-level build with coverage,
+835 s of wall time (902 CPU seconds), followed by its 104 tests in 192 s
+and the coverage merge. The small build took 539 s. So the half hour for
+the whole run is met. Lint, test and elab were not timed apart, so the ten
+minutes for them is not shown.
 
 The breakdown below is
 of an earlier run, made from a fresh clone with ``JOBS=4`` on the 8-core
