@@ -2,34 +2,14 @@
 # Layout summary
 
 import argparse
-import importlib.util
 import re
 import sys
 from pathlib import Path
 
-PLATFORM = "asap7"
+from report_common import PLATFORM, fail, read_lines, read_stat
+
 NICKNAME = "aurochs_dcoh_pnr"
 CORNERS = ("WC", "BC")
-
-
-def fail(message):
-    print(f"pnr_report: FAILED: {message}")
-    sys.exit(1)
-
-
-def read_lines(path):
-    if not path.is_file():
-        fail(f"missing report {path}")
-    return path.read_text().splitlines()
-
-
-# Take the statistics reader of the synthesis summary
-def load_synthesis_report():
-    path = Path(__file__).resolve().parent / "report.py"
-    spec = importlib.util.spec_from_file_location("au_synth_report", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
 
 
 # Read nets, routed nets and slack per corner from syn/pnr_corners.tcl
@@ -90,7 +70,7 @@ def read_drc(log_path, report_path):
 # Read cells, area and macros of a synthesis without black boxes
 def read_cells(reports):
     path = reports / "synth_stat.txt"
-    cells, area, macros, boxes = load_synthesis_report().read_stat(path)
+    cells, area, macros, boxes = read_stat(path)
     if boxes:
         fail(f"black boxes in {path}: {', '.join(sorted(boxes))}")
     return cells, area, macros

@@ -42,14 +42,33 @@ module data_queue_order_fv (
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb assume (rst_ni == !first_q);
 
-  // Count the entries the queue should hold
-  logic [CountWidth:0] model_count_q;
+  // Follow one pushed entry, from either push port, to its pop, and count the entries
+  logic [CountWidth:0] model_count;
   logic [1:0] push_count;
+  logic tracking;
+  logic [7:0] tracked_data;
+  logic [CountWidth:0] ahead;
   assign push_count = first_push_i + second_push_i;
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) model_count_q <= '0;
-    else model_count_q <= model_count_q + push_count - pop_i;
-  end
+
+  au_fv_queue_tracker #(
+      .Depth    (Depth),
+      .DataWidth(8)
+  ) u_tracker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (1'b0),
+      .push_count_i  (push_count),
+      .pop_i         (pop_i),
+      .track_i       (track_i && (track_second_i ? second_push_i : first_push_i)),
+      .track_ahead_i (track_second_i && first_push_i),
+      .track_data_i  (track_second_i ? second_data_i : first_data_i),
+      .head_valid_i  (head_valid),
+      .head_data_i   (head),
+      .count_o       (model_count),
+      .tracking_o    (tracking),
+      .tracked_data_o(tracked_data),
+      .ahead_o       (ahead)
+  );
 
   // The bank pushes only into free entries and pops only a valid head
   always_comb begin
@@ -59,47 +78,11 @@ module data_queue_order_fv (
     end
   end
 
-  // Follow one pushed entry, from either push port, to its pop
-  logic tracking_q;
-  logic done_q;
-  logic [7:0] tracked_data_q;
-  logic [CountWidth:0] ahead_q;
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      tracking_q <= 1'b0;
-      done_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (tracking_q) begin
-      if (pop_i) begin
-        if (ahead_q == 0) begin
-          tracking_q <= 1'b0;
-          done_q <= 1'b1;
-        end
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end else if (track_i && !done_q) begin
-      if (track_second_i && second_push_i) begin
-        tracking_q <= 1'b1;
-        tracked_data_q <= second_data_i;
-        ahead_q <= model_count_q + first_push_i - pop_i;
-      end else if (!track_second_i && first_push_i) begin
-        tracking_q <= 1'b1;
-        tracked_data_q <= first_data_i;
-        ahead_q <= model_count_q - pop_i;
-      end
-    end
-  end
-
   // Properties
   always_comb begin
     if (rst_ni) begin
-      assert ({1'b0, free} == Depth - model_count_q);
-      assert (head_valid == (model_count_q != 0));
-      if (tracking_q) begin
-        assert (ahead_q < model_count_q);
-        assert (ordered[ahead_q[1:0]] == tracked_data_q);
-      end
-      if (tracking_q && pop_i && ahead_q == 0) assert (head == tracked_data_q);
+      assert ({1'b0, free} == Depth - model_count);
+      if (tracking) assert (ordered[ahead[1:0]] == tracked_data);
     end
   end
 

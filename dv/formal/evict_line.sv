@@ -46,6 +46,8 @@ module evict_line_fv
   logic snoop_ready_o;
   logic snoop_answer_valid_o;
   evict_answer_t snoop_answer_o;
+  logic snoop_answer_data_wait_o;
+  logic [Entries-1:0] snoop_data_wake_o;
   logic req_valid_o;
   d2h_req_t req_o;
   logic [ Entries-1:0] expect_go_o;
@@ -73,22 +75,28 @@ module evict_line_fv
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb assume (rst_ni == !first_q);
 
-  // Entries that hold the allocated and the looked-up line
-  logic alloc_fire;
-  logic [Entries-1:0] holds_alloc_line;
-  logic [Entries-1:0] holds_lookup_line;
-  assign alloc_fire = alloc_valid_i && alloc_ready_o;
-  always_comb begin
-    for (int entry = 0; entry < Entries; entry++) begin
-      holds_alloc_line[entry] = u_evict.valid_q[entry] && (u_evict.addr_q[entry] == alloc_i.addr);
-      holds_lookup_line[entry] = u_evict.valid_q[entry] && (u_evict.addr_q[entry] == lookup_addr_i);
-    end
-  end
+  // One entry per line, and S3 allocates only a line that no entry holds
+  au_fv_line_table #(
+      .Entries(Entries),
+      .IdWidth($bits(lookup_o.id))
+  ) u_line_table (
+      .rst_ni       (rst_ni),
+      .valid_i      (u_evict.valid_q),
+      .addr_i       (u_evict.addr_q),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_ready_i(alloc_ready_o),
+      .alloc_addr_i (alloc_i.addr),
+      .alloc_index_i(u_evict.free_index),
+      .lookup_addr_i(lookup_addr_i),
+      .lookup_hit_i (lookup_o.hit),
+      .lookup_id_i  (lookup_o.id)
+  );
 
-  // S3 allocates only a line that no entry holds, as its S1 lookup missed
-  // and the arbiter kept the set's other operations out of S1 to S3. The
-  // data array, the MSHR file, the host and memory answer only an entry that
-  // waits for them, and S3 hands over only snoops that hit, one at a time.
+  // The data array, the MSHR file, the host and memory answer only an entry
+  // that waits for them, and S3 hands over only snoops that hit, one at a time
+  logic alloc_fire;
+  assign alloc_fire = alloc_valid_i && alloc_ready_o;
+
   logic victim_waiting;
   logic merge_waiting;
   assign victim_waiting = u_evict.valid_q[u_evict.victim_index] &&
@@ -100,11 +108,8 @@ module evict_line_fv
 
   always_comb begin
     if (rst_ni) begin
-      if (alloc_valid_i) begin
-        assume (holds_alloc_line == '0);
-        if (alloc_i.kind == EvictDevice) begin
-          assume (alloc_i.data_from_array || u_evict.alloc_writes_data);
-        end
+      if (alloc_valid_i && (alloc_i.kind == EvictDevice)) begin
+        assume (alloc_i.data_from_array || u_evict.alloc_writes_data);
       end
       if (victim_valid_i) begin
         assume (victim_i.id < Entries);
@@ -133,19 +138,7 @@ module evict_line_fv
 
   // Properties
   always_comb begin
-    if (rst_ni) begin
-      if (alloc_fire) assert (!u_evict.valid_q[u_evict.free_index]);
-      assert ((holds_lookup_line & (holds_lookup_line - 1'b1)) == '0);
-      assert (lookup_o.hit == (holds_lookup_line != '0));
-      if (lookup_o.hit) assert ((lookup_o.id < Entries) && holds_lookup_line[lookup_o.id[1:0]]);
-      assert (u_evict.free_count_q == Entries - $countones(u_evict.valid_q));
-      for (int entry = 0; entry < Entries; entry++) begin
-        for (int other = entry + 1; other < Entries; other++) begin
-          assert (!(u_evict.valid_q[entry] && u_evict.valid_q[other] &&
-                    (u_evict.addr_q[entry] == u_evict.addr_q[other])));
-        end
-      end
-    end
+    if (rst_ni) assert (u_evict.free_count_q == Entries - $countones(u_evict.valid_q));
   end
 
 endmodule

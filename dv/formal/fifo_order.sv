@@ -44,48 +44,33 @@ module fifo_order_fv (
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb assume (rst_ni == !first_q);
 
-  // Count the entries the FIFO should hold
-  logic [CountWidth:0] model_count_q;
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) model_count_q <= '0;
-    else model_count_q <= model_count_q + push_fire - pop_fire;
-  end
-
-  // Follow one pushed entry to its pop
-  logic tracking_q;
-  logic done_q;
-  logic [7:0] tracked_data_q;
-  logic [CountWidth:0] ahead_q;
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      tracking_q <= 1'b0;
-      done_q <= 1'b0;
-      ahead_q <= '0;
-    end else if (flush_i) begin
-      tracking_q <= 1'b0;
-    end else if (tracking_q) begin
-      if (pop_fire) begin
-        if (ahead_q == 0) begin
-          tracking_q <= 1'b0;
-          done_q <= 1'b1;
-        end
-        ahead_q <= ahead_q - 1'b1;
-      end
-    end else if (push_fire && track_i && !done_q) begin
-      tracking_q <= 1'b1;
-      tracked_data_q <= push_data_i;
-      ahead_q <= model_count_q - pop_fire;
-    end
-  end
+  // Follow one pushed entry to its pop, and count the entries
+  logic [CountWidth:0] model_count;
+  au_fv_queue_tracker #(
+      .Depth    (Depth),
+      .DataWidth(8)
+  ) u_tracker (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .push_count_i  ({1'b0, push_fire}),
+      .pop_i         (pop_fire),
+      .track_i       (push_fire && track_i),
+      .track_ahead_i (1'b0),
+      .track_data_i  (push_data_i),
+      .head_valid_i  (pop_valid),
+      .head_data_i   (pop_data),
+      .count_o       (model_count),
+      .tracking_o    (),
+      .tracked_data_o(),
+      .ahead_o       ()
+  );
 
   // Properties
   always_comb begin
     if (rst_ni) begin
-      assert ({1'b0, count} == model_count_q);
-      assert (pop_valid == (model_count_q != 0));
-      assert (push_ready == (model_count_q != Depth));
-      if (tracking_q) assert (ahead_q < model_count_q);
-      if (tracking_q && pop_fire && ahead_q == 0) assert (pop_data == tracked_data_q);
+      assert ({1'b0, count} == model_count);
+      assert (push_ready == (model_count != Depth));
     end
   end
 

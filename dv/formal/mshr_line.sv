@@ -88,25 +88,31 @@ module mshr_line_fv
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb assume (rst_ni == !first_q);
 
-  // The pipeline allocates only a line that no entry holds: its S1 lookup
-  // missed and the arbiter kept every other operation of the set out of S1
-  // to S3 since
-  logic alloc_fire;
-  logic [Entries-1:0] holds_alloc_line;
-  logic [Entries-1:0] holds_lookup_line;
-  assign alloc_fire = alloc_valid_i && alloc_ready_o;
+  // One entry per line, and the pipeline allocates only a line that no entry holds
+  logic [Entries-1:0] entry_valid;
+  line_addr_t [Entries-1:0] entry_addr;
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      holds_alloc_line[entry] = u_mshr.entry_q[entry].valid &&
-          (u_mshr.entry_q[entry].addr == alloc_i.addr);
-      holds_lookup_line[entry] = u_mshr.entry_q[entry].valid &&
-          (u_mshr.entry_q[entry].addr == lookup_addr_i);
+      entry_valid[entry] = u_mshr.entry_q[entry].valid;
+      entry_addr[entry]  = u_mshr.entry_q[entry].addr;
     end
   end
 
-  always_comb begin
-    if (rst_ni && alloc_valid_i) assume (holds_alloc_line == '0);
-  end
+  au_fv_line_table #(
+      .Entries(Entries),
+      .IdWidth($bits(lookup_o.id))
+  ) u_line_table (
+      .rst_ni       (rst_ni),
+      .valid_i      (entry_valid),
+      .addr_i       (entry_addr),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_ready_i(alloc_ready_o),
+      .alloc_addr_i (alloc_i.addr),
+      .alloc_index_i(u_mshr.alloc_index),
+      .lookup_addr_i(lookup_addr_i),
+      .lookup_hit_i (lookup_o.hit),
+      .lookup_id_i  (lookup_o.id)
+  );
 
   // The host agent, the memory master and S3 answer only what an entry
   // waits for: a GO or data for an entry that expects it, a memory read
@@ -144,23 +150,14 @@ module mshr_line_fv
   // Properties
   always_comb begin
     if (rst_ni) begin
-      if (alloc_fire) assert (!u_mshr.entry_q[u_mshr.alloc_index].valid);
-      assert ((holds_lookup_line & (holds_lookup_line - 1'b1)) == '0);
-      assert (lookup_o.hit == (holds_lookup_line != '0));
-      if (lookup_o.hit) assert (holds_lookup_line[lookup_o.id[0]] && (lookup_o.id < Entries));
-      for (int entry = 0; entry < Entries; entry++) begin
-        for (int other = entry + 1; other < Entries; other++) begin
-          assert (!(u_mshr.entry_q[entry].valid && u_mshr.entry_q[other].valid &&
-                    (u_mshr.entry_q[entry].addr == u_mshr.entry_q[other].addr)));
-        end
-      end
-
-      // Data leaves the FIFO only into the live entry that took it, and
-      // fills no way after a failed GO unless the fill path already showed it
+      // Data leaves the FIFO only into the live entry that took it. No data
+      // of an entry failed by its GO reaches the fill path, also in the GO's
+      // own cycle, and a data request held from the cycle before has its GO.
       if (u_mshr.pop_valid) begin
         assert (u_mshr.pop_entry.valid && u_mshr.pop_entry.data && !u_mshr.pop_entry.filled);
       end
-      if (u_mshr.data_request) assert (!u_mshr.pop_entry.error || u_mshr.pop_held_q);
+      if (u_mshr.data_fill_fire) assert (!(u_mshr.pop_entry.error || u_mshr.pop_go_failed));
+      if (u_mshr.u_runner.locked_q && u_mshr.u_runner.lock_data_q) assert (u_mshr.pop_entry.go);
     end
   end
 
