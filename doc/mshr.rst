@@ -42,8 +42,9 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
      - A counter hands out ids 0 to ``NumMshrs - 1`` after reset. Freed ids go
        through a FIFO and are used after the fresh ones run out.
    * - Send queue
-     - Ids whose request must go out, in allocation order. An upgrade step
-       puts its id back here.
+     - Ids whose request must go out, in allocation order, each joining in
+       the cycle after its allocation unless its request is taken from the
+       allocation register. An upgrade step puts its id back here.
    * - Memory queue
      - Ids of device-bias misses, in allocation order, waiting for their
        read on the cache-path memory master or for their grant.
@@ -63,6 +64,36 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
    * - Finish queue and tag stage
      - Ids that need their upgrade step or their final tag write. The tag
        stage frees the entry and pulses ``release_valid_o``.
+
+Modules
+-------
+
+``au_mshr`` holds the entry flops and their update, the run queue and its
+copy ``u_run_info``, the registered side outputs and the checks that span
+the stages. Each stage is a module of its own, connected to the others
+through ``au_mshr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``au_mshr_alloc``
+     - Merge eligibility, the lookup (``au_mshr_lookup``), the free list,
+       the allocation register of the next cycle, merge acceptance and the
+       merge list
+   * - ``au_mshr_send``
+     - The send queue, the request shown from the allocation register, the
+       memory queue, the memory read register, and the copies
+       ``u_send_info`` and ``u_memory_info``
+   * - ``au_mshr_data``
+     - The GO checks, the intake of H2D and memory data, the data FIFO, the
+       decisions for its head (fill, forward, drop, hand to the eviction
+       buffer) and the copies ``u_pop_info`` and ``u_poison_info``
+   * - ``au_mshr_runner``
+     - Stages A to C and the fill path arbitration
+   * - ``au_mshr_finish``
+     - The finish queue, the tag stage and the copy ``u_tag_info``
 
 Entry reads
 -----------
@@ -106,11 +137,23 @@ cycle.
 The id queues compute their next head from the pushes and the pop of the
 current cycle, and the data FIFO's next head is its second line or the line
 being pushed. A copy is read only in a cycle that has such an id, because an
-idle id can lie outside the RAM. A queue can pop an id in the cycle after
-its allocation, while the RAM returns the old row for a read of the row
-being written, so each copy keeps the written row in a register and returns
-it instead. Every output keeps the cycle it had when the entries were read
-from flops.
+idle id can lie outside the RAM.
+
+A new entry joins the send queue or the memory queue from a register, one
+cycle after its allocation. The RAM returns the old row for a read of the
+row being written, and an id pushed in the allocation cycle would be read
+in that cycle. Queuing it a cycle later means that no copy is ever read at
+the row it writes, so the copies have no bypass, and the allocation, which
+starts at the tag pipeline's S3 decision, stops at the RAM write and the
+register. ``au_mshr_info_ram`` asserts that no read meets the write of its
+row.
+
+While the send queue is empty, the new entry's request is shown straight
+from that register, with the line captured at allocation, so a host request
+still leaves in the cycle after its allocation. If the host agent does not
+take it, the id enters the queue at its head and the same request is shown
+from the queue in the next cycle. A memory read leaves two cycles after its
+allocation at the earliest.
 
 Normal operation
 ----------------
@@ -212,24 +255,42 @@ drains for longer than that before it looks.
 Errors and poison
 -----------------
 
-A GO-Err, and a GO whose state does not fit the request (GO-S or GO-E for
-RdShared, GO-E or GO-M for RdOwn and RdOwnNoData, GO-I for RdCurr), answer
-every operation that was not yet answered, once: reads with ``FillForward``
-and ``error``, writes with ``write_done_o`` and ``error``. A miss then writes
-its way invalid. An upgrade, or an in-place upgrade after its S write, writes
-no tag. An entry without a way writes nothing. The event is logged as
+A GO-Err, and a GO whose state does not fit the request (the fitting ones
+are GO-S or GO-E for RdShared, GO-E or GO-M for RdOwn and RdOwnNoData, GO-I
+for RdCurr), answer every operation that was not yet answered, once: reads
+with ``FillForward`` and ``error``, writes with ``write_done_o`` and
+``error``. A miss then writes its way invalid. An upgrade, or an in-place
+upgrade after its S write, writes no tag. An entry without a way writes
+nothing. The event is logged as
 ``ErrGoError`` (or ``ErrProtocol`` for a mismatched grant) when the entry is
 freed.
 
+No data of an entry failed by a GO-Err or by a GO that does not fit its
+request reaches a way, answers a read or goes to an eviction entry. This
+holds for data that leaves the data FIFO in the GO's own cycle as well. The
+assertion ``no_fill_of_failed_entry`` of ``au_mshr`` checks it on every
+data delivery the fill path takes.
+
 A failed entry whose data is in the data FIFO, or enters it in the cycle of
 the GO, is put on the run queue only when that data leaves the FIFO. The
-data is then dropped: it fills no way, answers no read and goes to no
-eviction entry. The entry therefore runs its error answers once and is never
-freed while the FIFO holds its id. Data that leaves the FIFO in the cycle of
-the GO is used as data that came before the GO. So is a delivery that the
-fill path already shows but has not taken, because a request on the fill
-path must not change before it is taken. Data sent after the GO finds
-``expect_data_o`` low, so the host agent drops it and logs a protocol error.
+data is then dropped. The entry therefore runs its error answers once and is
+never freed while the FIFO holds its id. The GO is compared with the request
+of the line at the head of the FIFO, and a failing GO withdraws the delivery
+from the fill path in that cycle (``data_cancel``), so the fill path's
+arbitration does not wait for the GO.
+
+A request on the fill path must not change before it is taken, so a
+delivery that was shown and not taken could not be withdrawn. Data whose
+entry has no GO yet is therefore shown only in a cycle in which
+``fill_ready_i`` is high, and is never held. While it waits for the fill
+path, the path stays granted to it as it would to a held delivery. Data
+whose entry already has its GO is shown and held as usual, because no
+second GO can fail it.
+
+Data sent after the GO finds ``expect_data_o`` low, so the host agent drops
+it and logs a protocol error. Data that the host agent offered in the GO's
+cycle and that the file could not take stays expected (``data_owed``), is
+taken later and is dropped like data that was in the FIFO.
 
 Poisoned H2D data is installed with ``poison`` set on ``FillLine``, forwarded
 reads get ``error``, and ``ErrPoisonedFill`` is logged when the data is taken.
@@ -254,13 +315,20 @@ Interface notes
      - High from the cycle after the request is taken until the GO arrives.
    * - ``expect_data_o[i]``
      - High from the cycle after the request is taken until the data
-       arrives, for requests that bring data, and low after a GO-Err.
+       arrives, for requests that bring data, and low after a GO-Err or a
+       GO that does not fit. It stays high until the data is taken when
+       that data was offered on ``data_valid_i`` and not taken in the GO's
+       cycle, so that the host agent need not withdraw its offer.
    * - ``data_ready_o``
      - Low when the data FIFO is full, and for one cycle after an entry with
        a GO-Err is freed, so that its log and a poison log never meet.
    * - ``fill_valid_o``
      - Data deliveries and runner requests alternate under contention. A
-       request that is not taken is held unchanged.
+       request that is not taken is held unchanged. A data delivery whose
+       entry has no GO is raised only with ``fill_ready_i``, which must
+       therefore not depend on ``fill_valid_o``. A data delivery shown for
+       the first time is withdrawn when a GO that fails its entry arrives
+       in the same cycle.
    * - ``tag_write_valid_o``
      - Raised only after every fill-path request of the entry was taken. The
        entry is freed in the cycle ``tag_write_ready_i`` is high, and

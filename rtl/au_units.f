@@ -29,6 +29,10 @@ rtl/mshr/au_mshr_id_queue.sv
 rtl/mshr/au_mshr_info_ram.sv
 rtl/mshr/au_mshr_lookup.sv
 rtl/mshr/au_mshr_runner.sv
+rtl/mshr/au_mshr_alloc.sv
+rtl/mshr/au_mshr_send.sv
+rtl/mshr/au_mshr_data.sv
+rtl/mshr/au_mshr_finish.sv
 rtl/mshr/au_mshr.sv
 rtl/evict/au_evict_memory.sv
 rtl/evict/au_evict.sv

@@ -17,10 +17,6 @@ module au_mshr_info_ram #(
     output T                  rdata_o
 );
 
-  T ram_rdata;
-  logic bypass_q;
-  T bypass_data_q;
-
   au_ram_1r1w #(
       .Depth(Entries),
       .Width($bits(T))
@@ -32,30 +28,12 @@ module au_mshr_info_ram #(
       .wmask_i('1),
       .read_i (read_i),
       .raddr_i(raddr_i),
-      .rdata_o(ram_rdata)
+      .rdata_o(rdata_o)
   );
-
-  // Return the written entry when the read meets its allocation. The RAM
-  // gives the old row then, and a queue can pop an id in the cycle after it
-  // was allocated.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bypass_q <= 1'b0;
-    end else if (read_i) begin
-      bypass_q <= write_i && (waddr_i == raddr_i);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_i && write_i && (waddr_i == raddr_i)) begin
-      bypass_data_q <= wdata_i;
-    end
-  end
-
-  assign rdata_o = bypass_q ? bypass_data_q : ram_rdata;
 
   // Assertions
   `AU_ASSERT_INIT(entries_valid, Entries >= 2)
   `AU_ASSERT_KNOWN(control_known, {write_i, read_i})
+  `AU_ASSERT(no_read_of_written_row, (read_i && write_i) |-> (raddr_i != waddr_i))
 
 endmodule

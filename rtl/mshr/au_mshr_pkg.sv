@@ -35,6 +35,7 @@ package au_mshr_pkg;
     logic       step_full;
     logic       snooped;
     logic       device;
+    logic       data_owed;
   } entry_t;
 
   // Entry fields written at allocation and only read by index, as each

@@ -33,8 +33,9 @@ module au_mshr_runner
     // H2D data waiting for the fill path
     input  logic      data_request_i,
     input  fill_req_t data_fill_i,
+    input  logic      data_cancel_i,
+    input  logic      data_before_go_i,
     output logic      data_fill_fire_o,
-    output logic      data_held_o,
 
     // Fill path into the data array
     output logic      fill_valid_o,
@@ -67,6 +68,7 @@ module au_mshr_runner
   index_t run_head;
   mshr_op_t list_op;
   logic data_request;
+  logic data_shown;
   fill_req_t data_fill;
 
   // Stages
@@ -319,9 +321,14 @@ module au_mshr_runner
   // Fill path: data and runner alternate under contention, and a request
   // that is not taken keeps the path until it is
   assign grant_data = locked_q ? lock_data_q : (data_request && (!runner_request || prefer_data_q));
-  assign fill_valid_o = grant_data ? data_request : runner_request;
+
+  // Show data whose entry has no GO yet only in a cycle the fill path takes
+  // it. Such data is never held, so a GO that fails its entry can always
+  // withdraw it. The fill path's ready must not depend on its valid.
+  assign data_shown = data_request && !data_cancel_i && (!data_before_go_i || fill_ready_i);
+  assign fill_valid_o = grant_data ? data_shown : runner_request;
   assign fill_o = grant_data ? data_fill : runner_fill;
-  assign data_fill_fire = grant_data && data_request && fill_ready_i;
+  assign data_fill_fire = grant_data && data_request && !data_cancel_i && fill_ready_i;
   assign runner_fill_fire = !grant_data && runner_request && fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,7 +352,6 @@ module au_mshr_runner
   assign list_read_o = list_read;
   assign list_read_addr_o = list_read_addr;
   assign data_fill_fire_o = data_fill_fire;
-  assign data_held_o = grant_data && data_request && !fill_ready_i;
   assign run_event_o = run_event;
   assign write_done_valid_o = c_done || b_write_done;
   assign write_done_o = c_done ? write_done_t
@@ -361,5 +367,7 @@ module au_mshr_runner
                                                                               wbuf_read_slot_o})
   `AU_ASSERT(wbuf_port_exists, wbuf_read_valid_o |-> (int'(wbuf_read_port_o) < int'(Ports)))
   `AU_ASSERT(one_runner_event, !(c_valid_q && b_event.valid))
+  `AU_ASSERT(held_data_not_cancelled, (locked_q && lock_data_q) |-> !data_cancel_i)
+  `AU_ASSERT(held_data_has_go, (locked_q && lock_data_q) |-> !data_before_go_i)
 
 endmodule

@@ -224,7 +224,8 @@ module tb_au_mshr;
     bit         go_seen;
     bit         go_error;
     bit         go_mismatch;
-    bit         data_before_go;
+    bit         data_owed;
+    longint     data_used_cycle    = -1;
     mesi_e      go_state;
     bit         data_seen;
     line_data_t data_value;
@@ -289,6 +290,7 @@ module tb_au_mshr;
   int go_errors_sent = 0;
   int mismatches_sent = 0;
   int mismatches_with_data = 0;
+  int mismatches_data_owed = 0;
   int protocol_due = 0;
   int cancel_due[$];
   int poisons_sent = 0;
@@ -543,7 +545,8 @@ module tb_au_mshr;
       if (by_id.exists(id)) begin
         episode_c e = by_id[id];
         want_go   = e.requested && !e.go_seen;
-        want_data = e.requested && !e.data_seen && !e.go_error && needs_data(e.current_kind);
+        want_data = e.requested && !e.data_seen && (!e.go_error || e.data_owed) &&
+            needs_data(e.current_kind);
       end
       check(expect_go[id] == want_go, $sformatf("expect_go[%0d] is %0b", id, expect_go[id]));
       check(expect_data[id] == want_data, $sformatf("expect_data[%0d] is %0b", id, expect_data[id]
@@ -576,13 +579,14 @@ module tb_au_mshr;
     op = next_op(e);
     case (request.kind)
       FillLine: begin
-        check(e.has_way && e.data_seen && !e.filled && (!e.go_error || e.data_before_go),
+        check(e.has_way && e.data_seen && !e.filled && !e.go_error,
               $sformatf("FillLine of line %h not due", e.addr));
         check(int'(request.way) == e.way, $sformatf(
               "FillLine of line %h to way %0d", e.addr, request.way));
         check(request.data == e.data_value && request.poison == e.data_poison, $sformatf(
               "FillLine of line %h carries the wrong data", e.addr));
         e.filled = 1'b1;
+        e.data_used_cycle = cycle;
         e.value = e.data_value;
         e.value_known = 1'b1;
         e.poison = e.data_poison;
@@ -599,7 +603,7 @@ module tb_au_mshr;
         end
       end
       FillForward: begin
-        if (e.go_error && op != null && !(e.data_before_go && !e.filled)) begin
+        if (e.go_error && op != null) begin
           check(ready_to_run(e
                 ) && !op.write && int'(request.port) == op.port && int'(request.slot) == op.slot &&
                     request.error,
@@ -617,6 +621,7 @@ module tb_au_mshr;
                     request.data == e.data_value && request.error == e.data_poison,
               $sformatf("FillForward of line %h carries the wrong data or slot", e.addr));
           e.filled  = 1'b1;
+          e.data_used_cycle = cycle;
           e.next_op = 1;
           retire(op);
         end
@@ -717,6 +722,7 @@ module tb_au_mshr;
           e.addr,
           e.ops.size() - e.next_op
           ));
+    // A failed miss writes its way invalid
     if (e.go_error) begin
       check(!e.installed && write.state == StateI, $sformatf(
             "tag write of line %h after GO-Err", e.addr));
@@ -1043,7 +1049,7 @@ module tb_au_mshr;
             e = episodes[addr];
           end
         end
-        check(e != null && e.data_seen && !e.filled, $sformatf(
+        check(e != null && e.data_seen && !e.filled && !e.go_error, $sformatf(
               "evict_merge to entry %0d not due", evict_merge.id));
         if (e != null) begin
           check(evict_merge.data == e.data_value && evict_merge.poison == e.data_poison, $sformatf(
@@ -1071,8 +1077,16 @@ module tb_au_mshr;
             e.go_mismatch = (go[lane].kind == GoGrant) &&
                 !grant_fits(e.current_kind, go[lane].state);
             e.go_error = (go[lane].kind == GoError) || e.go_mismatch;
-            // A delivery that the fill path shows but has not taken stays
-            e.data_before_go = e.go_mismatch && fill_valid && !fill_ready && fill.addr == e.addr;
+            // No data of a failed entry reaches the fill path, so a failed
+            // GO never meets its data held there, and data that leaves the
+            // FIFO in the GO's own cycle is dropped
+            check(!(e.go_error && fill_held && fill_last.addr == e.addr &&
+                    fill_last.kind inside {FillLine, FillForward}), $sformatf(
+                  "failed GO of line %h met its data held on the fill path", e.addr));
+            // Data offered and not taken at a failed GO stays expected until taken
+            e.data_owed = e.go_error && data_valid && !data_ready && int'(data.id) == id;
+            check(!(e.go_error && e.data_used_cycle == cycle), $sformatf(
+                  "data of line %h used in the cycle of its failed GO", e.addr));
             e.go_state = go[lane].state;
             e.owned = !e.go_error && (go[lane].state inside {StateE, StateM});
           end
@@ -1091,17 +1105,13 @@ module tb_au_mshr;
       end
 
       // A failed GO with its data on the bus: the data is taken with it, or
-      // withdrawn as the host agent drops data that no entry expects
+      // stays offered, since the entry still expects it
       for (int lane = 0; lane < Lanes; lane++) begin
         automatic int id = int'(go[lane].id);
         if (go_valid[lane] && by_id.exists(id) && by_id[id].go_mismatch && data_valid &&
             data.id == go[lane].id) begin
-          if (data_ready) begin
-            mismatches_with_data++;
-          end else begin
-            data_valid  <= 1'b0;
-            data_driven = 1'b0;
-          end
+          if (data_ready) mismatches_with_data++;
+          else mismatches_data_owed++;
         end
       end
       if (req_valid && req_ready) check_request(req);
@@ -1239,35 +1249,40 @@ module tb_au_mshr;
       end
       mirror_stages();
 
-      // Host: up to one GO per lane and one data message
-      go_valid <= '0;
+      // Host: one data message and up to one GO per lane. A mismatched GO
+      // can go out in the cycle its data is first driven.
       begin
-        automatic int lane = 0;
-        for (int i = 0; i < host_txns.size() && lane < Lanes; i++) begin
-          automatic host_txn_c txn = host_txns[i];
-          // A mismatched GO goes out with its data, or after the data was taken
-          automatic bit with_data = data_driven && int'(data.id) == txn.id;
-          if (!txn.go_sent && txn.go_time <= cycle && $urandom_range(0, 3) != 0 &&
-              (!txn.go_mismatch || with_data || !txn.data_needed)) begin
-            go_valid[lane] <= 1'b1;
-            go[lane].id <= mshr_id_t'(txn.id);
-            go[lane].kind <= txn.go_error ? GoError : GoGrant;
-            go[lane].state <= txn.state;
-            txn.go_sent = 1'b1;
-            lane++;
+        automatic int driven_id = data_driven ? int'(data.id) : -1;
+        if (!data_driven) begin
+          data_valid <= 1'b0;
+          foreach (host_txns[i]) begin
+            if (!data_driven && host_txns[i].data_needed && host_txns[i].data_time <= cycle) begin
+              data_valid <= 1'b1;
+              data.id <= mshr_id_t'(host_txns[i].id);
+              data.data <= host_txns[i].value;
+              data.poison <= host_txns[i].poison;
+              host_txns[i].data_needed = 1'b0;
+              data_driven = 1'b1;
+              driven_id = host_txns[i].id;
+            end
           end
         end
-      end
-      if (!data_driven) begin
-        data_valid <= 1'b0;
-        foreach (host_txns[i]) begin
-          if (!data_driven && host_txns[i].data_needed && host_txns[i].data_time <= cycle) begin
-            data_valid <= 1'b1;
-            data.id <= mshr_id_t'(host_txns[i].id);
-            data.data <= host_txns[i].value;
-            data.poison <= host_txns[i].poison;
-            host_txns[i].data_needed = 1'b0;
-            data_driven = 1'b1;
+        go_valid <= '0;
+        begin
+          automatic int lane = 0;
+          for (int i = 0; i < host_txns.size() && lane < Lanes; i++) begin
+            automatic host_txn_c txn = host_txns[i];
+            // A mismatched GO goes out with its data, or after the data was taken
+            automatic bit with_data = driven_id == txn.id;
+            if (!txn.go_sent && txn.go_time <= cycle && $urandom_range(0, 3) != 0 &&
+                (!txn.go_mismatch || with_data || !txn.data_needed)) begin
+              go_valid[lane] <= 1'b1;
+              go[lane].id <= mshr_id_t'(txn.id);
+              go[lane].kind <= txn.go_error ? GoError : GoGrant;
+              go[lane].state <= txn.state;
+              txn.go_sent = 1'b1;
+              lane++;
+            end
           end
         end
       end
@@ -1294,6 +1309,15 @@ module tb_au_mshr;
         dut.entry_q[dut.merge_index].merges) begin
       close_races++;
     end
+  end
+
+  // Coverage of data meeting a failed GO: data that leaves the data FIFO in
+  // the GO's cycle, and data offered to a fill path that is not ready
+  int go_cycle_drops = 0;
+  int unready_at_failed_go = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.pop_fire && dut.pop_go_failed) go_cycle_drops++;
+    if (rst_n && dut.data_request && dut.pop_go_failed && !fill_ready) unready_at_failed_go++;
   end
 
   // The fill path never sees a request change before it is taken
@@ -1380,9 +1404,13 @@ module tb_au_mshr;
 
     check(merges_accepted > 0 && upgrades_seen > 0 && go_errors_sent > 0 && poisons_sent > 0,
           "a traffic class never occurred");
-    $display("[%0t] %0d GOs that did not fit their request, %0d taken with their data", $time,
-             mismatches_sent, mismatches_with_data);
+    $display("[%0t] %0d GOs that did not fit their request, %0d taken with their data, %0d with their data left offered",
+             $time, mismatches_sent, mismatches_with_data, mismatches_data_owed);
     check(mismatches_with_data > 0, "no GO that failed to fit arrived with its data");
+    $display("[%0t] %0d data deliveries dropped in the cycle of a failed GO, %0d met it with the fill path not ready",
+             $time, go_cycle_drops, unready_at_failed_go);
+    check(go_cycle_drops > 0, "no data left the data FIFO in the cycle of a failed GO");
+    check(unready_at_failed_go > 0, "no failed GO met its data waiting for the fill path");
     check(max_live >= int'(Mshrs) / 2, $sformatf("only %0d MSHRs were ever live", max_live));
     check(alloc_refused > 0, "the MSHR file never ran full");
     check(device_reads > 0 && device_grants > 0 && device_errors > 0,
