@@ -6,7 +6,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS au_pkg.sv au_cxl_pkg.sv au_ram_macro_pkg.sv au_snoop_pkg.sv au_prio_enc.sv au_rr_arb.sv au_ram_1r1w.sv au_snoop.sv snoop_response.sv --top snoop_response_fv
+read_slang -D SYNTHESIS au_pkg.sv au_cxl_pkg.sv au_ram_macro_pkg.sv au_snoop_pkg.sv au_prio_enc.sv au_rr_arb.sv au_fifo.sv au_ram_1r1w.sv au_snoop.sv snoop_response.sv --top snoop_response_fv
 prep -top snoop_response_fv
 
 [files]
@@ -16,6 +16,7 @@ rtl/common/au_ram_macro_pkg.sv
 rtl/snoop/au_snoop_pkg.sv
 rtl/common/au_prio_enc.sv
 rtl/common/au_rr_arb.sv
+rtl/common/au_fifo.sv
 rtl/common/au_ram_1r1w.sv
 rtl/snoop/au_snoop.sv
 rtl/include/au_assert.svh

@@ -14,12 +14,17 @@ module snoop_response_fv
     input logic          op_ready_i,
     input logic          result_valid_i,
     input snoop_result_t result_i,
+    input evict_id_t     result_evict_i,
     input logic          tag_write_valid_i,
     input line_addr_t    tag_write_addr_i,
     input logic          mshr_release_valid_i,
     input line_addr_t    mshr_release_addr_i,
     input logic          evict_answer_valid_i,
     input evict_answer_t evict_answer_i,
+    input logic          evict_answer_data_wait_i,
+    input logic          stage_ready_i,
+    input logic [AuCfgSmall.NumEvicts-1:0] evict_data_wake_i,
+    input logic [AuCfgSmall.NumBanks-1:0] slot_free_i,
     input logic          array_valid_i,
     input snoop_return_t array_i
 );
@@ -33,6 +38,8 @@ module snoop_response_fv
 
   localparam au_cfg_t Cfg = formal_cfg();
   localparam int unsigned Entries = Cfg.H2dReqCredits;
+  localparam int unsigned Evicts = Cfg.NumEvicts;
+  localparam int unsigned Banks = Cfg.NumBanks;
 
   logic req_ready;
   logic done;
@@ -43,6 +50,8 @@ module snoop_response_fv
   logic op_valid;
   pipe_op_t op;
   logic array_ready;
+  logic stage_valid;
+  evict_snoop_t stage;
   logic err_valid;
   err_event_t err;
 
@@ -66,12 +75,19 @@ module snoop_response_fv
       .op_o                (op),
       .result_valid_i      (result_valid_i),
       .result_i            (result_i),
+      .result_evict_i      (result_evict_i),
       .tag_write_valid_i   (tag_write_valid_i),
       .tag_write_addr_i    (tag_write_addr_i),
       .mshr_release_valid_i(mshr_release_valid_i),
       .mshr_release_addr_i (mshr_release_addr_i),
       .evict_answer_valid_i(evict_answer_valid_i),
+      .stage_valid_o       (stage_valid),
+      .stage_ready_i       (stage_ready_i),
+      .stage_o             (stage),
       .evict_answer_i      (evict_answer_i),
+      .evict_answer_data_wait_i(evict_answer_data_wait_i),
+      .evict_data_wake_i   (evict_data_wake_i),
+      .slot_free_i         (slot_free_i),
       .array_valid_i       (array_valid_i),
       .array_ready_o       (array_ready),
       .array_i             (array_i),
@@ -175,6 +191,21 @@ module snoop_response_fv
     end
   end
 
+  // Stage line entries, oldest first
+  int unsigned stage_waiting;
+  always_comb begin
+    stage_waiting = 0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      stage_waiting += 32'(u_snoop.track_q[entry].phase == TrackStage);
+    end
+  end
+
+  function automatic logic [1:0] stage_slot(int place);
+    int unsigned pointer;
+    pointer = (32'(u_snoop.u_stage_line.read_pointer_q) + 32'(place)) % Entries;
+    return 2'(u_snoop.u_stage_line.storage_q[pointer]);
+  endfunction
+
   // Properties
   always_comb begin
     if (rst_ni) begin
@@ -206,6 +237,25 @@ module snoop_response_fv
         assert (u_snoop.track_q[data_index].data_pending);
         assert (data.uqid == u_snoop.track_q[data_index].uqid);
       end
+      // Tie the stage line to the trackers that wait in it
+      assert (32'(u_snoop.u_stage_line.count_q) == stage_waiting);
+      assert (32'(u_snoop.u_stage_line.read_pointer_q) < Entries);
+      assert (32'(u_snoop.u_stage_line.write_pointer_q) < Entries);
+      assert (32'(u_snoop.u_stage_line.write_pointer_q) ==
+              (32'(u_snoop.u_stage_line.read_pointer_q) + 32'(u_snoop.u_stage_line.count_q)) %
+              Entries);
+      for (int place = 0; place < Entries; place++) begin
+        if (place < 32'(u_snoop.u_stage_line.count_q)) begin
+          assert (32'(stage_slot(place)) < Entries);
+          assert (u_snoop.track_q[stage_slot(place)].phase == TrackStage);
+          for (int other = place + 1; other < Entries; other++) begin
+            if (other < 32'(u_snoop.u_stage_line.count_q)) begin
+              assert (stage_slot(place) != stage_slot(other));
+            end
+          end
+        end
+      end
+
       for (int entry = 0; entry < Entries; entry++) begin
         assert (live_q[entry] == (u_snoop.track_q[entry].phase != TrackFree));
         assert (issued_q[entry] == (u_snoop.track_q[entry].phase == TrackIssued));

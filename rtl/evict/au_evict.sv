@@ -26,11 +26,13 @@ module au_evict
     input  evict_alloc_t alloc_i,
 
     // Snoops that hit an entry, from S3
-    input  logic          snoop_valid_i,
-    output logic          snoop_ready_o,
-    input  evict_snoop_t  snoop_i,
-    output logic          snoop_answer_valid_o,
-    output evict_answer_t snoop_answer_o,
+    input  logic                        snoop_valid_i,
+    output logic                        snoop_ready_o,
+    input  evict_snoop_t                snoop_i,
+    output logic                        snoop_answer_valid_o,
+    output evict_answer_t               snoop_answer_o,
+    output logic                        snoop_answer_data_wait_o,
+    output logic          [Entries-1:0] snoop_data_wake_o,
 
     // Victim data from the data array and fill data from the MSHR file
     input logic         victim_valid_i,
@@ -149,6 +151,8 @@ module au_evict
   evict_snoop_outcome_e answer_outcome_q;
   logic answer_poison_q;
   logic answer_from_victim_q;
+  logic answer_data_wait_q;
+  logic [Entries-1:0] data_wake_d, data_wake_q;
 
   // Device-memory writes
   logic [Entries-1:0] memory_due;
@@ -372,8 +376,10 @@ module au_evict
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoop_valid_q  <= 1'b0;
+      snoop_valid_q <= 1'b0;
       answer_valid_q <= 1'b0;
+      answer_data_wait_q <= 1'b0;
+      data_wake_q <= '0;
     end else begin
       if (snoop_valid_i && snoop_ready_o) begin
         snoop_valid_q <= 1'b1;
@@ -381,6 +387,8 @@ module au_evict
         snoop_valid_q <= 1'b0;
       end
       answer_valid_q <= snoop_done;
+      answer_data_wait_q <= snoop_done && snoop_match && (snoop_outcome == EvictSnoopRetry);
+      data_wake_q <= data_wake_d;
     end
   end
 
@@ -401,6 +409,20 @@ module au_evict
   assign snoop_answer_o.outcome = answer_outcome_q;
   assign snoop_answer_o.poison = answer_poison_q;
   assign snoop_answer_o.data = answer_from_victim_q ? victim_rdata : write_rdata;
+  assign snoop_answer_data_wait_o = answer_data_wait_q;
+
+  // Report the entries whose data was written, for snoops sent back before it
+  always_comb begin
+    data_wake_d = '0;
+    if (victim_valid_i) begin
+      data_wake_d[victim_index] = 1'b1;
+    end
+    if (merge_valid_q) begin
+      data_wake_d[merge_index_q] = 1'b1;
+    end
+  end
+
+  assign snoop_data_wake_o = data_wake_q;
 
   // Data port
   always_comb begin

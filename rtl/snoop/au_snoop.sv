@@ -8,7 +8,9 @@ module au_snoop
   import au_snoop_pkg::*;
 #(
     parameter au_cfg_t Cfg = AuCfgDefault,
-    localparam int unsigned Entries = Cfg.H2dReqCredits
+    localparam int unsigned Entries = Cfg.H2dReqCredits,
+    localparam int unsigned Evicts = Cfg.NumEvicts,
+    localparam int unsigned Banks = Cfg.NumBanks
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,6 +35,7 @@ module au_snoop
     output pipe_op_t      op_o,
     input  logic          result_valid_i,
     input  snoop_result_t result_i,
+    input  evict_id_t     result_evict_i,
 
     // Wake-ups: a fill tag write or an MSHR release of the line
     input logic       tag_write_valid_i,
@@ -40,18 +43,30 @@ module au_snoop
     input logic       mshr_release_valid_i,
     input line_addr_t mshr_release_addr_i,
 
-    // Answers of the eviction buffer and lines of the data array
-    input  logic          evict_answer_valid_i,
-    input  evict_answer_t evict_answer_i,
-    input  logic          array_valid_i,
-    output logic          array_ready_o,
-    input  snoop_return_t array_i,
+    // Stage line toward the eviction buffer's snoop stage
+    output logic         stage_valid_o,
+    input  logic         stage_ready_i,
+    output evict_snoop_t stage_o,
+
+    // Answers and data wake-ups of the eviction buffer
+    input logic                       evict_answer_valid_i,
+    input evict_answer_t              evict_answer_i,
+    input logic                       evict_answer_data_wait_i,
+    input logic          [Evicts-1:0] evict_data_wake_i,
+
+    // Snoop slots and lines of the data array
+    input  logic          [Banks-1:0] slot_free_i,
+    input  logic                      array_valid_i,
+    output logic                      array_ready_o,
+    input  snoop_return_t             array_i,
 
     output logic       err_valid_o,
     output err_event_t err_o
 );
 
   localparam int unsigned IdWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned BankBits = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int unsigned EvictBits = (Evicts > 1) ? $clog2(Evicts) : 1;
 
   typedef logic [IdWidth-1:0] index_t;
 
@@ -61,6 +76,8 @@ module au_snoop
   logic [Entries-1:0] ready;
   logic [Entries-1:0] urgent;
   logic [Entries-1:0] wake;
+  logic [Entries-1:0] data_wake;
+  logic [Entries-1:0] slot_wake;
   logic [Entries-1:0] done;
   logic free_found;
   index_t free_index;
@@ -80,6 +97,12 @@ module au_snoop
   index_t array_index;
   logic answer_data;
   logic array_take;
+
+  // Stage line
+  logic stage_join;
+  logic stage_join_ready;
+  logic stage_enter;
+  index_t stage_head;
 
   // Data buffer
   logic buffer_write;
@@ -120,6 +143,8 @@ module au_snoop
       urgent[i] = ready[i] && (!track_q[i].conflict || (track_q[i].age >= AgeWidth'(YieldBound)));
       wake[i]  = (tag_write_valid_i && (tag_write_addr_i == track_q[i].addr)) ||
           (mshr_release_valid_i && (mshr_release_addr_i == track_q[i].addr));
+      data_wake[i] = evict_data_wake_i[track_q[i].evict_id[EvictBits-1:0]];
+      slot_wake[i] = (Banks > 1) ? slot_free_i[track_q[i].addr[BankBits-1:0]] : slot_free_i[0];
       done[i]  = (track_q[i].phase == TrackReply) && !track_q[i].rsp_pending &&
           !track_q[i].data_wait && !track_q[i].data_pending;
     end
@@ -174,6 +199,37 @@ module au_snoop
 
   assign done_o = done_found;
 
+  // Stage line: a snoop that found the stage busy, or others in line, waits
+  // here and enters the stage directly when it is first and the stage is
+  // free. The S3 decision sees the stage busy while the line is not empty.
+  assign stage_join = result_valid_i && (result_i.action == SnoopStageWait);
+
+  au_fifo #(
+      .T    (index_t),
+      .Depth(Entries)
+  ) u_stage_line (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(stage_join),
+      .push_ready_o(stage_join_ready),
+      .push_data_i (result_index),
+      .pop_valid_o (stage_valid_o),
+      .pop_ready_i (stage_ready_i),
+      .pop_data_o  (stage_head),
+      .count_o     ()
+  );
+
+  assign stage_enter = stage_valid_o && stage_ready_i;
+
+  always_comb begin
+    stage_o = '0;
+    stage_o.id = track_q[stage_head].evict_id;
+    stage_o.addr = track_q[stage_head].addr;
+    stage_o.kind = snoop_kind(track_q[stage_head].opcode);
+    stage_o.tracker = tracker_id_t'(stage_head);
+  end
+
   // Route answers. A line from the eviction buffer takes the buffer's write
   // port, and the data array holds its line for a cycle.
   assign result_index = index_t'(result_i.tracker);
@@ -202,19 +258,13 @@ module au_snoop
         track_d[i].woken = 1'b1;
       end
 
-      // Wake every snoop waiting for the eviction buffer's snoop stage once
-      // the stage answers, because the stage is free from that cycle on
-      if (evict_answer_valid_i && (track_q[i].phase == TrackStage)) begin
+      // Wake a snoop whose eviction entry has its data, or whose bank's
+      // snoop slot is free
+      if (data_wake[i] && (track_q[i].phase == TrackData)) begin
         track_d[i].phase = TrackReady;
       end
-
-      // Count down the back-off
-      if (track_q[i].phase == TrackBackoff) begin
-        if (track_q[i].backoff == '0) begin
-          track_d[i].phase = TrackReady;
-        end else begin
-          track_d[i].backoff = track_q[i].backoff - 1'b1;
-        end
+      if (slot_wake[i] && (track_q[i].phase == TrackSlot)) begin
+        track_d[i].phase = TrackReady;
       end
     end
 
@@ -231,6 +281,11 @@ module au_snoop
       track_d[issue_index].woken = 1'b0;
     end
 
+    // Hand the first snoop in line to the free stage
+    if (stage_enter) begin
+      track_d[stage_head].phase = TrackEvict;
+    end
+
     // Apply the S3 decision; each pass through the pipeline is aged on its own
     if (result_valid_i) begin
       track_d[result_index].age = '0;
@@ -244,6 +299,7 @@ module au_snoop
         SnoopToEvict: begin
           track_d[result_index].phase = TrackEvict;
           track_d[result_index].conflict = 1'b1;
+          track_d[result_index].evict_id = result_evict_i;
         end
         SnoopWait: begin
           track_d[result_index].phase =
@@ -251,11 +307,13 @@ module au_snoop
           track_d[result_index].conflict = 1'b1;
         end
         SnoopStageWait: begin
-          track_d[result_index].phase = evict_answer_valid_i ? TrackReady : TrackStage;
+          track_d[result_index].phase = TrackStage;
           track_d[result_index].conflict = 1'b1;
+          track_d[result_index].evict_id = result_evict_i;
         end
         default: begin
-          track_d[result_index].phase = TrackReady;
+          // A retry on a line in M met a busy snoop slot, any other a tag error
+          track_d[result_index].phase = (result_i.state == StateM) ? TrackSlot : TrackReady;
         end
       endcase
     end
@@ -263,8 +321,10 @@ module au_snoop
     // Apply the eviction buffer's answer
     if (evict_answer_valid_i) begin
       if (evict_answer_i.outcome == EvictSnoopRetry) begin
-        track_d[answer_index].phase   = TrackBackoff;
-        track_d[answer_index].backoff = BackoffWidth'(BackoffCycles - 1);
+        // A data write in the cycle of the stage's decision arrives with the
+        // answer, so it is taken here
+        track_d[answer_index].phase =
+            (evict_answer_data_wait_i && !data_wake[answer_index]) ? TrackData : TrackReady;
       end else begin
         track_d[answer_index].phase = TrackReply;
         track_d[answer_index].rsp =
@@ -467,6 +527,17 @@ module au_snoop
     `AU_ASSERT(age_bounded,
                (track_q[i].phase != TrackFree && !track_q[i].conflict) |->
                (track_q[i].age < AgeWidth'(AgeBound)))
+    // Every wait ends in the cycle after its event
+    `AU_ASSERT(mshr_wait_bounded,
+               (track_q[i].phase == TrackWait && wake[i]) |=> (track_q[i].phase == TrackReady))
+    `AU_ASSERT(stage_wait_bounded,
+               (stage_wait[i] && stage_valid_o && (stage_head == index_t'(i)) &&
+                evict_answer_valid_i) |=> (track_q[i].phase == TrackEvict))
+    `AU_ASSERT(data_wait_bounded,
+               (track_q[i].phase == TrackData && data_wake[i]) |=> (track_q[i].phase == TrackReady))
+    `AU_ASSERT(slot_wait_bounded,
+               (track_q[i].phase == TrackSlot && slot_wake[i]) |=> (track_q[i].phase == TrackReady))
+    `AU_ASSERT(stage_waiter_in_line, stage_wait[i] |-> stage_valid_o)
     `AU_ASSERT(one_response,
                done[i] && done_found && (done_index == index_t'(i)) |->
                (rsp_sent_q[i] && (data_sent_q[i] == forwards(
@@ -476,7 +547,10 @@ module au_snoop
 
   `AU_ASSERT(one_snoop_per_line, alloc |-> !(|same_line))
   `AU_ASSERT_ONEHOT0(one_snoop_at_evict, at_evict)
-  `AU_ASSERT(stage_wait_has_owner, (|stage_wait) |-> (|at_evict))
+  `AU_ASSERT(stage_wait_has_owner, (|stage_wait) |-> ((|at_evict) || stage_enter))
+  `AU_ASSERT(stage_head_waits, stage_valid_o |-> stage_wait[stage_head])
+  `AU_ASSERT(stage_line_has_room, stage_join |-> stage_join_ready)
+  `AU_COVER(stage_line_two_deep, stage_valid_o && (|(stage_wait & ~(Entries'(1) << stage_head))))
   `AU_ASSERT(response_sent_once, rsp_accept |-> !rsp_sent_q[rsp_id_q])
   `AU_ASSERT(data_sent_once, data_accept |-> !data_sent_q[data_id_q])
   `AU_ASSERT(data_only_when_forwarded, data_accept |-> forwards(track_q[data_id_q].rsp))
@@ -484,7 +558,8 @@ module au_snoop
 
   `AU_ASSERT_INIT(entries_in_range, (Entries >= 1) && (Entries <= MaxTrackers))
   `AU_ASSERT_KNOWN(inputs_known, {req_valid_i, op_ready_i, result_valid_i, evict_answer_valid_i,
-                                  array_valid_i, rsp_ready_i, data_ready_i})
+                                  array_valid_i, rsp_ready_i, data_ready_i, stage_ready_i,
+                                  evict_data_wake_i, slot_free_i})
   `AU_ASSERT(never_full, req_valid_i |-> req_ready_o)
   `AU_ASSERT(result_to_issued, result_valid_i |-> (track_q[result_index].phase == TrackIssued))
   `AU_ASSERT(answer_to_evict_wait,
@@ -499,7 +574,9 @@ module au_snoop
   `AU_COVER(snoop_waits, result_valid_i && result_i.action == SnoopWait)
   `AU_COVER(snoop_to_evict, result_valid_i && result_i.action == SnoopToEvict)
   `AU_COVER(snoop_waits_for_stage, result_valid_i && result_i.action == SnoopStageWait)
-  `AU_COVER(snoop_backs_off, evict_answer_valid_i && (evict_answer_i.outcome == EvictSnoopRetry))
+  `AU_COVER(snoop_waits_for_data, evict_answer_valid_i && evict_answer_data_wait_i)
+  `AU_COVER(snoop_waits_for_slot,
+            result_valid_i && (result_i.action == SnoopRetry) && (result_i.state == StateM))
   `AU_COVER(snoop_forwards_line, array_take)
 
 endmodule

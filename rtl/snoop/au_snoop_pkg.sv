@@ -13,36 +13,33 @@ package au_snoop_pkg;
   // Cycles a ready snoop that has met a conflict gives way to snoops without one
   localparam int unsigned YieldBound = 16;
 
-  // Cycles a snoop sent back by an eviction entry waits before it runs again
-  localparam int unsigned BackoffCycles = 8;
-  localparam int unsigned BackoffWidth = $clog2(BackoffCycles);
-
   // Where a tracker is in its snoop's life
-  typedef enum logic [2:0] {
-    TrackFree = 3'd0,
-    TrackReady = 3'd1,
-    TrackIssued = 3'd2,
-    TrackWait = 3'd3,
-    TrackEvict = 3'd4,
-    TrackReply = 3'd5,
-    TrackStage = 3'd6,
-    TrackBackoff = 3'd7
+  typedef enum logic [3:0] {
+    TrackFree   = 4'd0,
+    TrackReady  = 4'd1,
+    TrackIssued = 4'd2,
+    TrackWait   = 4'd3,
+    TrackEvict  = 4'd4,
+    TrackReply  = 4'd5,
+    TrackStage  = 4'd6,
+    TrackData   = 4'd7,
+    TrackSlot   = 4'd8
   } track_phase_e;
 
   typedef struct packed {
-    track_phase_e            phase;
-    h2d_req_opcode_e         opcode;
-    uqid_t                   uqid;
-    line_addr_t              addr;
-    d2h_rsp_opcode_e         rsp;
-    logic                    rsp_pending;
-    logic                    data_wait;
-    logic                    data_pending;
-    logic                    poison;
-    logic                    woken;
-    logic                    conflict;
-    logic [AgeWidth-1:0]     age;
-    logic [BackoffWidth-1:0] backoff;
+    track_phase_e        phase;
+    h2d_req_opcode_e     opcode;
+    uqid_t               uqid;
+    line_addr_t          addr;
+    d2h_rsp_opcode_e     rsp;
+    logic                rsp_pending;
+    logic                data_wait;
+    logic                data_pending;
+    logic                poison;
+    logic                woken;
+    logic                conflict;
+    logic [AgeWidth-1:0] age;
+    evict_id_t           evict_id;
   } tracker_t;
 
   function automatic op_kind_e snoop_kind(h2d_req_opcode_e opcode);

@@ -4,7 +4,6 @@ module tb_au_snoop;
 
   import au_pkg::*;
   import au_cxl_pkg::*;
-  import au_snoop_pkg::BackoffCycles;
 
   // Take the build configuration, with the small grid point of the runner
   function automatic au_cfg_t bench_cfg();
@@ -27,6 +26,7 @@ module tb_au_snoop;
   localparam int unsigned TagBits = LineAddrWidth - SetBits;
   localparam int unsigned WayIndexWidth = $clog2(Ways);
   localparam int unsigned BankBits = $clog2(Banks);
+  localparam int unsigned Evicts = Cfg.NumEvicts;
   localparam int unsigned Lines = 24;
   localparam int unsigned Timeout = 3000;
   localparam int unsigned LatencyLimit = 12;
@@ -79,6 +79,12 @@ module tb_au_snoop;
   line_addr_t release_addr;
   logic answer_valid;
   evict_answer_t answer;
+  logic answer_data_wait;
+  logic [Evicts-1:0] data_wake;
+  logic stage_valid;
+  logic stage_ready;
+  evict_snoop_t stage;
+  logic [Banks-1:0] slot_free;
   logic array_valid;
   logic array_ready;
   snoop_return_t array_line;
@@ -111,34 +117,41 @@ module tb_au_snoop;
   au_snoop #(
       .Cfg(Cfg)
   ) u_snoop (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .req_valid_i         (req_valid),
-      .req_ready_o         (req_ready),
-      .req_i               (req),
-      .done_o              (done),
-      .rsp_valid_o         (rsp_valid),
-      .rsp_ready_i         (rsp_ready),
-      .rsp_o               (rsp),
-      .data_valid_o        (data_valid),
-      .data_ready_i        (data_ready),
-      .data_o              (data),
-      .op_valid_o          (op_valid),
-      .op_ready_i          (op_ready),
-      .op_o                (op),
-      .result_valid_i      (result_valid),
-      .result_i            (result),
-      .tag_write_valid_i   (tag_write_valid),
-      .tag_write_addr_i    (tag_write_addr),
-      .mshr_release_valid_i(release_valid),
-      .mshr_release_addr_i (release_addr),
-      .evict_answer_valid_i(answer_valid),
-      .evict_answer_i      (answer),
-      .array_valid_i       (array_valid),
-      .array_ready_o       (array_ready),
-      .array_i             (array_line),
-      .err_valid_o         (err_valid),
-      .err_o               (err)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .req_valid_i             (req_valid),
+      .req_ready_o             (req_ready),
+      .req_i                   (req),
+      .done_o                  (done),
+      .rsp_valid_o             (rsp_valid),
+      .rsp_ready_i             (rsp_ready),
+      .rsp_o                   (rsp),
+      .data_valid_o            (data_valid),
+      .data_ready_i            (data_ready),
+      .data_o                  (data),
+      .op_valid_o              (op_valid),
+      .op_ready_i              (op_ready),
+      .op_o                    (op),
+      .result_valid_i          (result_valid),
+      .result_i                (result),
+      .result_evict_i          (evict_snoop.id),
+      .tag_write_valid_i       (tag_write_valid),
+      .tag_write_addr_i        (tag_write_addr),
+      .mshr_release_valid_i    (release_valid),
+      .mshr_release_addr_i     (release_addr),
+      .stage_valid_o           (stage_valid),
+      .stage_ready_i           (stage_ready),
+      .stage_o                 (stage),
+      .evict_answer_valid_i    (answer_valid),
+      .evict_answer_i          (answer),
+      .evict_answer_data_wait_i(answer_data_wait),
+      .evict_data_wake_i       (data_wake),
+      .slot_free_i             (slot_free),
+      .array_valid_i           (array_valid),
+      .array_ready_o           (array_ready),
+      .array_i                 (array_line),
+      .err_valid_o             (err_valid),
+      .err_o                   (err)
   );
 
   au_snoop_decide #(
@@ -201,8 +214,12 @@ module tb_au_snoop;
     bit retried;
     bit waiting;
     bit stage_wait;
-    bit backoff;
-    longint unsigned backoff_from;
+    bit data_wait;
+    bit slot_wait;
+    bit slot_seen_free;
+    int slot_bank;
+    evict_id_t evict_id;
+    tracker_id_t tracker;
     bit rsp_seen;
     bit data_seen;
     bit data_due;
@@ -231,11 +248,18 @@ module tb_au_snoop;
   int port_ready_pct = 100;
   int delay_max = 3;
 
-  // Eviction buffer's snoop stage, busy from a snoop's entry to its answer
+  // Eviction buffer's snoop stage, busy from a snoop's entry to its answer,
+  // and the snoops in line for it in the order they found it busy
   bit stage_busy = 0;
   int stage_hold_pct = 25;
   int stage_waits = 0;
-  int backoffs = 0;
+  int data_waits = 0;
+  int data_races = 0;
+  int slot_waits = 0;
+  uqid_t stage_line[$];
+
+  // Snoop slots, each busy until its cycle
+  longint unsigned slot_busy_until[Banks];
 
   // Pipeline stages: the scene is sampled at S1, as the lookups are
   typedef struct {
@@ -258,12 +282,15 @@ module tb_au_snoop;
     logic poison;
     logic uncorrectable;
     line_data_t line;
+    bit data_wait;
+    evict_id_t evict_id;
   } event_t;
 
   localparam int EventWake = 0;
   localparam int EventRelease = 1;
   localparam int EventAnswer = 2;
   localparam int EventLine = 3;
+  localparam int EventData = 4;
 
   event_t events[$];
 
@@ -277,6 +304,8 @@ module tb_au_snoop;
     item.poison = 1'b0;
     item.uncorrectable = 1'b0;
     item.line = '0;
+    item.data_wait = 0;
+    item.evict_id = '0;
     return item;
   endfunction
 
@@ -290,8 +319,12 @@ module tb_au_snoop;
     snoop.retried = 0;
     snoop.waiting = 0;
     snoop.stage_wait = 0;
-    snoop.backoff = 0;
-    snoop.backoff_from = 0;
+    snoop.data_wait = 0;
+    snoop.slot_wait = 0;
+    snoop.slot_seen_free = 0;
+    snoop.slot_bank = 0;
+    snoop.evict_id = '0;
+    snoop.tracker = '0;
     snoop.rsp_seen = 0;
     snoop.data_seen = 0;
     snoop.data_due = 0;
@@ -404,8 +437,10 @@ module tb_au_snoop;
     s3_hit = 1'b0;
     s3_hit_way = '0;
     s3_error = 1'b0;
-    bank_ready = '1;
-    evict_ready = 1'b1;
+    for (int bank = 0; bank < Banks; bank++) slot_free[bank] = (cycle >= slot_busy_until[bank]);
+    bank_ready  = slot_free;
+    stage_ready = !stage_busy;
+    evict_ready = !stage_busy && !stage_valid;
     for (int way = 0; way < Ways; way++) begin
       s3_states[way] = mesi_e'($urandom_range(3));
       s3_poisons[way] = $urandom_range(1);
@@ -417,7 +452,9 @@ module tb_au_snoop;
     s3_error = (seen.tag_errors != 0);
     s3_mshr.id = mshr_id_t'($urandom);
     s3_mshr.way = way_t'(seen.way);
-    s3_evict.id = evict_id_t'($urandom);
+    foreach (snoops[key]) begin
+      if (snoops[key].active && snoops[key].addr == s3.op.addr) s3_evict.id = snoops[key].evict_id;
+    end
     case (seen.scene)
       SceneArray: begin
         s3_hit = (seen.state != StateI);
@@ -427,7 +464,12 @@ module tb_au_snoop;
           s3_poisons[seen.way] = seen.poison;
           s3_tags[seen.way] = tag_of(s3.op.addr);
         end
-        bank_ready[s3.op.addr[BankBits-1:0]] = (seen.bank_busy == 0);
+        // Hold the slot busy for a few cycles, as an access under way does
+        if (seen.state == StateM && seen.bank_busy != 0 && slot_free[s3.op.addr[BankBits-1:0]]) begin
+          slot_busy_until[s3.op.addr[BankBits-1:0]] = cycle + longint'(rand_range(1, 6));
+          slot_free[s3.op.addr[BankBits-1:0]] = 1'b0;
+          bank_ready = slot_free;
+        end
       end
       SceneUpgrade: begin
         s3_mshr.hit = 1'b1;
@@ -445,9 +487,65 @@ module tb_au_snoop;
       end
       default: begin
         s3_evict.hit = 1'b1;
-        evict_ready  = !stage_busy;
       end
     endcase
+  endtask
+
+  // Plan the eviction entry's answer to a snoop that enters the stage
+  task automatic plan_answer(uqid_t uqid, tracker_id_t tracker);
+    event_t answer_event;
+    snoop_t snoop;
+    line_addr_t addr;
+    snoop = snoops[uqid];
+    addr = snoop.addr;
+    stage_busy = 1;
+    // Hold the stage now and then, as a starved D2H data channel does
+    if ($urandom_range(99) < stage_hold_pct) begin
+      answer_event = new_event(EventAnswer, rand_range(20, 80));
+    end else begin
+      answer_event = new_event(EventAnswer, rand_range(2, 5));
+    end
+    answer_event.tracker = tracker;
+    answer_event.addr = addr;
+    answer_event.evict_id = snoop.evict_id;
+    answer_event.poison = $urandom_range(1);
+    answer_event.line = random_line();
+    if (scene[addr].retries != 0) begin
+      // Sent back before the victim data, or by an entry that has gone
+      answer_event.outcome   = EvictSnoopRetry;
+      answer_event.data_wait = $urandom_range(1);
+      scene[addr].retries--;
+    end else begin
+      answer_event.outcome = scene[addr].outcome;
+      snoop.expect_rsp = entry_response(snoop.opcode, scene[addr].outcome);
+      snoop.expect_data = (scene[addr].outcome == EvictSnoopDirty);
+      snoop.expect_poison = answer_event.poison;
+      snoop.expect_line = answer_event.line;
+    end
+    events.push_back(answer_event);
+    snoops[uqid] = snoop;
+  endtask
+
+  // Check the snoop that the engine hands to the free stage
+  task automatic check_stage();
+    uqid_t uqid;
+    if (stage_ready && stage_line.size() != 0) begin
+      check(stage_valid, "the free stage takes the first snoop in line");
+    end
+    if (!(stage_valid && stage_ready)) return;
+    if (stage_line.size() == 0) begin
+      check(0, "a snoop enters the stage with none in line");
+      return;
+    end
+    uqid = stage_line.pop_front();
+    check(snoops[uqid].stage_wait, "the snoop entering the stage waited for it");
+    check(
+        stage.tracker == snoops[uqid].tracker && stage.id == snoops[uqid].evict_id &&
+          stage.addr == snoops[uqid].addr && stage.kind == kind_of(
+        snoops[uqid].opcode), $sformatf(
+        "snoop on line %h enters the stage in line order with its entry", stage.addr));
+    snoops[uqid].stage_wait = 0;
+    plan_answer(uqid, stage.tracker);
   endtask
 
   // Check the decision against the scene, and plan what follows it
@@ -485,11 +583,15 @@ module tb_au_snoop;
       SceneArray, SceneUpgrade, SceneMiss: begin
         mesi_e state;
         state = (seen.scene == SceneMiss) ? StateI : seen.state;
-        if (seen.scene == SceneArray && state == StateM && seen.bank_busy != 0) begin
+        if (seen.scene == SceneArray && state == StateM && !bank_ready[addr[BankBits-1:0]]) begin
           check(result.action == SnoopRetry, "busy snoop slot retries");
           check(!decide_tag_write && !array_snoop_valid, "busy slot changes nothing");
-          scene[addr].bank_busy--;
+          if (scene[addr].bank_busy != 0) scene[addr].bank_busy--;
           snoops[uqid].retried = 1;
+          snoops[uqid].slot_wait = 1;
+          snoops[uqid].slot_seen_free = 0;
+          snoops[uqid].slot_bank = int'(addr[BankBits-1:0]);
+          slot_waits++;
           return;
         end
         snoop.expect_rsp  = table_response(snoop.opcode, state);
@@ -548,37 +650,20 @@ module tb_au_snoop;
                 "a snoop waiting for the stage sends nothing");
           snoop.conflict = 1;
           snoop.stage_wait = 1;
+          snoop.tracker = s3.op.tracker;
+          stage_line.push_back(uqid);
           stage_waits++;
         end else begin
-          event_t answer_event;
           check(result.action == SnoopToEvict, "eviction entry answers");
           check(
               evict_snoop_valid && evict_snoop.id == s3_evict.id && evict_snoop.addr == addr &&
                 evict_snoop.kind == kind_of(
               snoop.opcode) && evict_snoop.tracker == s3.op.tracker, "eviction request fields");
           snoop.conflict = 1;
-          stage_busy = 1;
-          // Hold the stage now and then, as a starved D2H data channel does
-          if ($urandom_range(99) < stage_hold_pct) begin
-            answer_event = new_event(EventAnswer, rand_range(20, 80));
-          end else begin
-            answer_event = new_event(EventAnswer, rand_range(2, 5));
-          end
-          answer_event.tracker = s3.op.tracker;
-          answer_event.addr = addr;
-          answer_event.poison = $urandom_range(1);
-          answer_event.line = random_line();
-          if (seen.retries != 0) begin
-            answer_event.outcome = EvictSnoopRetry;
-            scene[addr].retries--;
-          end else begin
-            answer_event.outcome = seen.outcome;
-            snoop.expect_rsp = entry_response(snoop.opcode, seen.outcome);
-            snoop.expect_data = (seen.outcome == EvictSnoopDirty);
-            snoop.expect_poison = answer_event.poison;
-            snoop.expect_line = answer_event.line;
-          end
-          events.push_back(answer_event);
+          snoop.tracker  = s3.op.tracker;
+          snoops[uqid]   = snoop;
+          plan_answer(uqid, s3.op.tracker);
+          snoop = snoops[uqid];
         end
       end
     endcase
@@ -591,6 +676,8 @@ module tb_au_snoop;
     tag_write_valid = 1'b0;
     release_valid = 1'b0;
     answer_valid = 1'b0;
+    answer_data_wait = 1'b0;
+    data_wake = '0;
     foreach (events[index]) begin
       event_t item;
       item = events[index];
@@ -598,23 +685,42 @@ module tb_au_snoop;
         keep.push_back(item);
       end else if (item.kind == EventLine) begin
         line_queue.push_back(item);
+      end else if (item.kind == EventData) begin
+        // The entry's data is written, which wakes the snoop sent back for it
+        data_wake[item.evict_id[$clog2(Evicts)-1:0]] = 1'b1;
+        foreach (snoops[key]) begin
+          if (snoops[key].active && snoops[key].addr == item.addr) snoops[key].data_wait = 0;
+        end
       end else if (item.kind == EventAnswer) begin
         if (answer_valid) begin
           keep.push_back(item);
         end else begin
-          // The stage is free from its answer on, and wakes its waiters
+          // The stage is free from its answer on
           stage_busy = 0;
-          foreach (snoops[key]) begin
-            if (snoops[key].active) snoops[key].stage_wait = 0;
+          if (item.outcome == EvictSnoopRetry && item.data_wait) begin
+            event_t data_event;
+            data_event = new_event(EventData, rand_range(1, 30));
+            data_event.addr = item.addr;
+            data_event.evict_id = item.evict_id;
+            answer_data_wait = 1'b1;
+            data_waits++;
+            if ($urandom_range(3) == 0) begin
+              // The data is written in the cycle of the stage's decision
+              data_wake[item.evict_id[$clog2(Evicts)-1:0]] = 1'b1;
+              data_races++;
+            end else begin
+              keep.push_back(data_event);
+              foreach (snoops[key]) begin
+                if (snoops[key].active && snoops[key].addr == item.addr) begin
+                  snoops[key].data_wait = 1;
+                end
+              end
+            end
           end
           if (item.outcome == EvictSnoopRetry) begin
             foreach (snoops[key]) begin
-              if (snoops[key].active && snoops[key].addr == item.addr) begin
-                snoops[key].backoff = 1;
-                snoops[key].backoff_from = cycle;
-              end
+              if (snoops[key].active && snoops[key].addr == item.addr) snoops[key].retried = 1;
             end
-            backoffs++;
           end
           answer_valid = 1'b1;
           answer.tracker = item.tracker;
@@ -680,7 +786,15 @@ module tb_au_snoop;
   // Record what the engine took and sent in this cycle
   task automatic observe();
     if (req_valid && req_ready) begin
+      bit used[Evicts];
       snoops[req.uqid] = new_snoop(req.opcode, req.addr);
+      // Give the line an eviction entry of its own, as lines never share one
+      foreach (snoops[key]) begin
+        if (snoops[key].active && key != req.uqid) used[snoops[key].evict_id] = 1;
+      end
+      do begin
+        snoops[req.uqid].evict_id = evict_id_t'($urandom_range(Evicts - 1));
+      end while (used[snoops[req.uqid].evict_id]);
       outstanding++;
       sent_count++;
       if (!scene.exists(req.addr) || $urandom_range(1)) scene[req.addr] = random_scene();
@@ -703,14 +817,13 @@ module tb_au_snoop;
       foreach (snoops[key]) begin
         if (snoops[key].active && snoops[key].addr == op.addr) begin
           check(!snoops[key].stage_wait, $sformatf(
-                "snoop on line %h waits for the stage to answer before it runs again", op.addr));
-          if (snoops[key].backoff) begin
-            check(cycle - snoops[key].backoff_from >= longint'(BackoffCycles), $sformatf(
-                  "snoop on line %h ran again %0d cycles after the entry sent it back",
-                  op.addr,
-                  cycle - snoops[key].backoff_from
-                  ));
-            snoops[key].backoff = 0;
+                "snoop on line %h in line for the stage runs through the pipeline", op.addr));
+          check(!snoops[key].data_wait, $sformatf(
+                "snoop on line %h runs again before its entry's data arrived", op.addr));
+          if (snoops[key].slot_wait) begin
+            check(snoops[key].slot_seen_free, $sformatf(
+                  "snoop on line %h runs again before its snoop slot is free", op.addr));
+            snoops[key].slot_wait = 0;
           end
         end
       end
@@ -793,11 +906,17 @@ module tb_au_snoop;
     @(negedge clk);
     drive_events();
     drive_s3();
+    foreach (snoops[key]) begin
+      if (snoops[key].active && snoops[key].slot_wait && slot_free[snoops[key].slot_bank]) begin
+        snoops[key].slot_seen_free = 1;
+      end
+    end
     offer_snoop(offer_percent);
     op_ready   = ($urandom_range(99) < op_ready_pct);
     rsp_ready  = ($urandom_range(99) < port_ready_pct);
     data_ready = ($urandom_range(99) < port_ready_pct);
     #1;
+    check_stage();
     check_s3();
     @(posedge clk);
     #0;
@@ -835,6 +954,8 @@ module tb_au_snoop;
     events.delete();
     line_queue.delete();
     stage_busy = 0;
+    stage_line.delete();
+    foreach (slot_busy_until[bank]) slot_busy_until[bank] = 0;
     snoops.delete();
     lost_count += outstanding;
     outstanding = 0;
@@ -845,6 +966,10 @@ module tb_au_snoop;
     tag_write_valid = 1'b0;
     release_valid = 1'b0;
     answer_valid = 1'b0;
+    answer_data_wait = 1'b0;
+    data_wake = '0;
+    stage_ready = 1'b0;
+    slot_free = '0;
     array_valid = 1'b0;
     s3_valid = 1'b0;
     repeat (3) @(negedge clk);
@@ -903,12 +1028,18 @@ module tb_au_snoop;
     check(err_count == expect_err_count, $sformatf(
           "%0d error events, expected %0d", err_count, expect_err_count));
     check(latency_checked > 0, "latency measured");
-    check(stage_waits > 0 && backoffs > 0, $sformatf(
-          "%0d waits for the snoop stage and %0d back-offs seen", stage_waits, backoffs));
+    check(stage_waits > 0 && data_waits > 0 && data_races > 0 && slot_waits > 0, $sformatf(
+          "%0d waits for the snoop stage, %0d for victim data (%0d with the data in the same cycle), %0d for a snoop slot",
+          stage_waits,
+          data_waits,
+          data_races,
+          slot_waits
+          ));
     $display("MEASURED snoop response latency without conflict: max %0d cycles over %0d snoops",
              latency_max, latency_checked);
     $display("%0d snoops, %0d responses, %0d lines sent", sent_count, rsp_count, data_count);
-    $display("%0d waits for the snoop stage, %0d back-offs", stage_waits, backoffs);
+    $display("%0d waits for the snoop stage, %0d for victim data, %0d for a snoop slot",
+             stage_waits, data_waits, slot_waits);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
