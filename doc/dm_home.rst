@@ -16,22 +16,28 @@ Module              Contents
                     register, held-line checks, release and error log
 ``au_dm_intake``    M2S buffers, credit return, held counts per class, free
                     tracker search, window test
-``au_dm_lookup``    Bias lookup and flip request registers
+``au_dm_lookup``    Bias lookup (with the hold for the flip engine) and flip
+                    request registers
 ``au_dm_issue``     Issue arbiter, line RAM, both issue stages, memory request
+                    queues
 ``au_dm_send``      DRS and NDR queues and S2M credits
 =================== ==========================================================
 
 Intake
 ------
 
-Each M2S channel has a buffer of exactly its credits (``M2sReqCredits`` and
-``M2sRwdCredits`` messages). The credits are returned once the reset
-sequencer has finished, and afterwards one for every message moved from a
-buffer into a tracker. In every cycle the request buffer takes the lowest free
-tracker and the write buffer the highest, so both channels can move one
-message a cycle. Each buffer may take a tracker only while its own class
-holds fewer than its share (see Tracker classes). Write data goes into the line RAM (``au_ram_1r1w``, one line
-per tracker) and the byte mask stays in flops.
+The write channel has a buffer of exactly its credits (``M2sRwdCredits``
+messages). The request channel has two, one for MemRd and one for MemInv,
+each of ``M2sReqCredits`` messages, because the two share the channel's
+credits and either can hold all of them. The credits are returned once the
+reset sequencer has finished, and afterwards one for every message moved
+from a buffer into a tracker. In every cycle the request channel takes the
+lowest free tracker for the head of one of its buffers, and the write buffer
+takes the highest, so both channels can move one message a cycle. When the
+heads of both request buffers can go, MemRd and MemInv take turns. A head
+may take a tracker only while its class holds fewer than its share (see
+Tracker classes). Write data goes into the line RAM (``au_ram_1r1w``, one
+line per tracker) and the byte mask stays in flops.
 
 The window test and the granule number are taken at intake from
 ``csr_cfg_t``, with the functions of ``au_mem_pkg``. A request outside the
@@ -52,7 +58,8 @@ state.
 ================ ============================================================
 State            Waits for
 ================ ============================================================
-``Lookup``       Its turn at the bias lookup (one per cycle, round robin)
+``Lookup``       Its turn at the bias lookup (one per cycle, round robin, none
+                 in a cycle after ``home_lookup_hold_i``)
 ``LookupWait``   The lookup answer, two cycles later
 ``Flip``         Its turn at the flip request register
 ``FlipSent``     ``home_flip_ready_i``
@@ -77,8 +84,9 @@ Device bias                       MemRd or MemInv, SnpData or SnpInv  ``Flip`` (
 Device bias                       MemRd with SnpCur or no snoop,      ``Pipe``
                                   MemWr, MemWrPtl
 Device bias                       MemInv, SnpCur or no snoop          NDR Cmp at once
-Host bias, flip to device running MemRd or MemInv, SnpData or SnpInv  ``Flip`` (cancels the flip), then
-                                                                      memory at once
+Host bias, flip to device running MemRd or MemInv, SnpData or SnpInv  Memory (MemRd) or NDR Cmp (MemInv)
+                                                                      at once: the lookup has cancelled
+                                                                      the flip
 Host bias                         Any other                           Memory (MemRd, MemWr, MemWrPtl) or
                                                                       NDR Cmp (MemInv)
 ================================= =================================== =====================================
@@ -86,44 +94,98 @@ Host bias                         Any other                           Memory (Me
 A flip end of the tracker's granule that arrives while its lookup is in
 flight makes the answer stale, and the tracker looks up again.
 
+The lookup register carries the tracker's caching flag
+(``home_lookup_caching_o``, SnpData or SnpInv). A caching lookup that finds
+a flip to device bias running in a host-bias granule cancels that flip in
+the bias block, in the cycle whose state the answer shows, so the tracker
+goes to the issue stages with the answer like any other host-bias access and
+never sends a flip request for the cancel. The flip request register holds
+only flips to host bias, asked for by caching reads of device-bias lines. A
+lookup in the cycle the flip writes device bias, or later, finds device bias
+and asks for a flip to host bias like any caching read of a device-bias
+line.
+
+A read reaches its lookup four cycles after it crosses the port at the
+earliest, so the home also raises ``m2s_cancel_o`` in the cycle a MemRd or
+MemInv with SnpData or SnpInv to a line of the flip's range
+(``(addr & block_mask_i) == block_base_i``) crosses the M2S request port,
+and the flip engine cancels a flip to device bias on it from the flip's
+setup on. A read that crosses the port from then until the flip's last GO
+has reached the engine therefore always cancels the flip, whatever holds it
+up on its way to the lookup.
+
+The bias block raises ``home_lookup_hold_i`` for one cycle when a software
+flip starts, and the home sends no lookup in the next cycle, in which the
+flip engine reads the granule's bias on the home's copy of the table (see
+the bias table's document).
+
+Hazard: the cancel behind another flip
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cancel must not wait for anything that a flip holds. Before the lookup
+cancelled the flip, a caching read that found a flip to device bias running
+sent its cancel through the single flip request register, and the flip
+engine took a request only when it was idle or for the granule of its
+running flip. While a flip to host bias of another granule, asked for by a
+caching read of a device-bias line, waited in the register, no cancel could
+be loaded, so the reads of the flipping granule waited for the flip, and
+when the host kept the flip's recalls (or the RdOwn of a host-bias miss that
+the flip waited for) behind those reads, nothing moved again.
+``dm_random_mixed`` seed 7 reached this with the MSHR send stage, before the flip fix: the
+flip of granule 2 kept three recalls unanswered for good while the register
+held granule 0's request. A cancel loaded after the flip's last cycle was
+also taken by the idle engine as the start of a flip to host bias, and the
+read was then served from memory in a granule that had just been set to
+device bias. The cancel is now made at the port and at the lookup, with no
+request.
+
 Tracker classes
 ---------------
 
-A tracker taken from the request buffer (MemRd of every snoop type, and
-MemInv) belongs to the read class, and one taken from the write buffer
-(MemWr, MemWrPtl) to the write class. The class follows the channel a request
-arrives on, not the S2M channel of its answer, so that a MemInv in the
-request buffer never waits for a write-class tracker ahead of the reads
-behind it.
+Trackers are classed by the S2M channel that answers them. A MemRd of every
+snoop type belongs to the DRS class, and a MemWr, MemWrPtl or MemInv to the
+NDR class. A MemInv that waits for an NDR-class tracker stays in its own
+buffer, so the reads behind it on the request channel go on.
 
 ================ ===================== ======= ======= ===============================
 Parameter        Value                 Large   Small   Meaning
 ================ ===================== ======= ======= ===============================
-``ReadReserve``  ``Trackers`` / 4      8       8       Trackers writes may not take
-``WriteReserve`` ``Trackers`` / 4      8       8       Trackers reads may not take
+``ReadReserve``  ``Trackers`` / 4      16      8       Trackers the NDR class may not
+                                                       take
+``WriteReserve`` ``Trackers`` / 4      16      8       Trackers the DRS class may not
+                                                       take
 ================ ===================== ======= ======= ===============================
 
-The intake keeps one held count per class. A count rises when its buffer
-moves a message into a tracker, and falls by the number of trackers of its
-class freed in the cycle (by the second issue stage, a read answer, a write
-answer and a line release, at most four). The read class may take a tracker
-while it holds fewer than ``Trackers - WriteReserve`` plus the spare DRS
-credits, and the write class while it holds fewer than
-``Trackers - ReadReserve`` plus the spare NDR credits. The spare credits of a
-channel (``drs_spare_o``, ``ndr_spare_o`` of ``au_dm_send``) are those the
-home holds beyond the messages in its S2M queue. A tracker taken past the
-share is freed without new credits, so a stream of one class can use every
-tracker while its S2M channel flows, and once the channel is starved the
-class shrinks back to its share as the spare credits are used. The counts,
-the credit counters and the queue counts are flops, so the allocation adds
-and compares registers and sums no bits of the table. A class that is at its
-share stops its buffer, and the buffer then stops returning M2S credits.
-Each reserve must be at least one, and the two together at most
-``Trackers``, which the intake checks at elaboration.
+The intake keeps one held count per class. A count rises when a buffer moves
+a message of its class into a tracker (two in one cycle for the NDR class),
+and falls by the number of trackers of its class freed in the cycle (by the
+second issue stage, a read answer, a write answer and a line release, at
+most four). The DRS class may take a tracker while it holds fewer than
+``Trackers - WriteReserve`` plus its extra, and the NDR class while it holds
+fewer than ``Trackers - ReadReserve`` plus its extra. A class's extra is its
+spare S2M credits (``drs_spare_o``, ``ndr_spare_o`` of ``au_dm_send``, the
+credits the home holds beyond the messages in its S2M queue), at most the
+other class's reserve minus one, and zero while the memory request queue of
+its kind is full. When a MemInv and a write both move in one cycle, the
+write needs room for two.
+
+A tracker taken past the share is freed without new credits, so a stream of
+one class can use all but one tracker while its S2M channel and its memory
+requests flow, and once the channel is starved the class shrinks back to its
+share as the spare credits are used. The extra is dropped while the memory
+requests of the class back up, because those trackers are then not freed.
+Requests taken in the cycles before the queue fills can still hold trackers
+past the share, and the limit on the extra keeps at least one tracker for
+the other class. The counts, the credit counters and the queue counts are
+flops, so the allocation adds and compares registers and sums no bits of
+the table. A class that is at its share stops its buffers, and a stopped
+buffer stops returning M2S credits. Each reserve must be at least one, and
+the two together at most ``Trackers``, which the intake checks at
+elaboration.
 
 While one class is starved and holds its whole share, the other class moves
-on its reserve alone. At the mean memory latency given under Throughput, 8
-trackers carry about 0.19 lines per cycle.
+on its reserve alone. At the mean memory latency given under Throughput, 16
+trackers carry about 0.36 lines per cycle and 8 about 0.18.
 
 Host operations
 ---------------
@@ -181,28 +243,39 @@ Issue stages and responses
 --------------------------
 
 The first issue stage reads the tracker's line from the RAM, and the second
-holds the result until its destination takes it: the host-path client port,
-the DRS queue or the NDR queue (two entries each). Memory read data goes to
-the DRS queue directly, with poison set for RUSER, SLVERR or DECERR, and a
-memory write answer queues an NDR Cmp. The second stage goes ahead of memory
-answers when both want a queue. Each queue sends while the controller has
-granted S2M credits, and memory answers back up into the host-path master.
+hands the result to its destination queue: the memory read queue or the
+memory write queue (four entries each), or the DRS queue or the NDR queue
+(two entries each). A pick reaches its queue three cycles later, and the
+arbiter holds a kind while its queue is full, so the memory queues have four
+entries to keep the master supplied when it takes one in every cycle. The read and
+write queues feed the host-path master's read client (``MemClientHostRead``)
+and write client (``MemClientHostWrite``), so a request that the memory
+cannot take holds up no request of the other kind. The second stage sees
+only the fill level of each queue, so the master's ready ends at the queues.
+Memory read data goes to the DRS queue directly, with poison set for RUSER,
+SLVERR or DECERR, and a memory write answer queues an NDR Cmp. The second
+stage goes ahead of memory answers when both want a queue. Each S2M queue
+sends while the controller has granted S2M credits, and memory answers back
+up into the host-path master.
 
-A starved S2M channel stops only the requests that need it:
+A starved S2M channel, or a memory that takes no more of one kind of
+request, stops only the requests that need it:
 
-* A tracker whose S2M queue is full when it reaches the second stage goes
-  back to ``Issue`` and leaves the stage to the next tracker.
-* The issue arbiter passes over trackers whose destination was stopped in
-  the previous cycle: a full DRS or NDR queue, or a memory read or write
-  answer that the home could not take. The flags are registered, so the
-  arbiter's inputs stay at flops.
+* A tracker whose queue is full when it reaches the second stage goes back
+  to ``Issue`` and leaves the stage to the next tracker. The second stage
+  never waits.
+* The issue arbiter passes over trackers whose destination is stopped: a
+  full DRS, NDR, memory read or memory write queue in the previous cycle, or
+  a memory read or write answer that the home could not take. The flags are
+  registers or queue counts, so the arbiter's inputs stay at flops.
 * The tracker classes keep a reserve for the other kind of request.
 
-A memory request in the second stage is never withdrawn, because the client
-port must hold a request until it is taken. The arbiter stops sending a kind
-of memory request only once its answers back up, so a request of that kind
-issued just before can still wait in the second stage when the memory takes
-no more of its kind (see the known issues).
+The host-path master takes one request per cycle. When the read and write
+queues offer one line in the same cycle, the write goes first and the read
+waits for its B (see Memory ports, Same-line order). Otherwise the order of a home read and a
+home write of one line is free, because the home has already answered
+neither, and the interface specification serves M2S requests outstanding at
+the same time in any order.
 
 A request outside the window is answered from the second stage: a DRS with
 poison and zero data for MemRd, an NDR Cmp for the others. It is logged as a
@@ -242,13 +315,14 @@ Cycle      Step
 1          Head of the M2S buffer, moved into a tracker
 2 to 5     Bias lookup: pick, output register, answer two cycles later
 6 to 8     Issue: pick and line RAM read, first stage, second stage
-9          AR queue of the host-path master
-9 + L      First R beat, L being the memory latency
-11 + L     Line in the master's response queue, taken into the DRS queue
-12 + L     S2M DRS
+9          Memory read queue of the home, taken by the host-path master
+10         AR queue of the host-path master
+10 + L     First R beat, L being the memory latency
+12 + L     Line in the master's response queue, taken into the DRS queue
+13 + L     S2M DRS
 ========== ===========================================================
 
-A tracker is therefore held for about 11 + L cycles. A device-bias access
+A tracker is therefore held for about 12 + L cycles. A device-bias access
 adds its host operation through the tag pipeline (pick, output register,
 four pipeline stages and the line), about 7 cycles. A write holds its
 tracker until its B. A read slot of the host-path master is held for about
@@ -291,25 +365,25 @@ Build  Memory slave Stream                 Lines    M2S to S2M   Bound
                                            per      (cycles)
                                            cycle
 ====== ============ ====================== ======== ============ =========================================
-Large  Default      MemRd, host bias       0.459    171          The slave's 16 reads
-Large  Default      MemWr, host bias       0.602    116          The slave's 70% ready on AW and W
-Large  Default      MemRd, device bias     0.447    174          The slave's 16 reads
-Large  Default      MemWr, device bias     0.593    117          The slave's 70% ready on AW and W
+Large  Default      MemRd, host bias       0.459    168          The slave's 16 reads
+Large  Default      MemWr, host bias       0.602    112          The slave's 70% ready on AW and W
+Large  Default      MemRd, device bias     0.447    171          The slave's 16 reads
+Large  Default      MemWr, device bias     0.593    113          The slave's 70% ready on AW and W
 Large  Opened       MemRd, host bias       0.999    54           The link, one M2S message per cycle
-Large  Opened       MemWr, host bias       0.999    53           The link, one M2S message per cycle
+Large  Opened       MemWr, host bias       0.999    54           The link, one M2S message per cycle
 Large  Opened       MemRd, device bias     0.999    60           The link, one M2S message per cycle
-Large  Opened       MemWr, device bias     0.998    58           The link, one M2S message per cycle
-Small  Default      MemRd, host bias       0.418    111          The slave's 16 reads
-Small  Default      MemWr, host bias       0.342    113          The slave's 70% ready on W, two beats
+Large  Opened       MemWr, device bias     0.999    59           The link, one M2S message per cycle
+Small  Default      MemRd, host bias       0.422    107          The slave's 16 reads
+Small  Default      MemWr, host bias       0.342    109          The slave's 70% ready on W, two beats
                                                                  per line
-Small  Default      MemRd, device bias     0.417    111          The slave's 16 reads
-Small  Default      MemWr, device bias     0.335    115          The slave's 70% ready on W, two beats
+Small  Default      MemRd, device bias     0.416    108          The slave's 16 reads
+Small  Default      MemWr, device bias     0.335    110          The slave's 70% ready on W, two beats
                                                                  per line
-Small  Opened       MemRd, host bias       0.500    93           The 256-bit host-path master, R busy
+Small  Opened       MemRd, host bias       0.500    91           The 256-bit host-path master, R busy
                                                                  in every cycle
-Small  Opened       MemWr, host bias       0.408    95           The 16 write table slots
-Small  Opened       MemRd, device bias     0.499    92           The 256-bit host-path master
-Small  Opened       MemWr, device bias     0.418    91           The 16 write table slots
+Small  Opened       MemWr, host bias       0.409    91           The 16 write table slots
+Small  Opened       MemRd, device bias     0.497    90           The 256-bit host-path master
+Small  Opened       MemWr, device bias     0.416    88           The 16 write table slots
 ====== ============ ====================== ======== ============ =========================================
 
 With the slave opened, the large build returned 1.000 M2S credits per cycle
@@ -325,14 +399,22 @@ build and a grid point with four trackers. The bench is the host (credits,
 M2S requests, S2M checks), the bias table (lookups two cycles later, flips to
 host bias that take a random time and flush the granule's dirty lines,
 flip ends timed to meet lookups of their granule in flight,
-cancels of flips to device bias, and software flips of idle granules back to
-device bias), the tag pipeline (random retries, dirty and clean lines) and
+cancels of flips to device bias by caching lookups, random lookup holds, and
+software flips of idle granules back to device bias), the tag pipeline (random retries, dirty and clean lines) and
 the memory behind the host-path client. Each request is compared with the
 outcome that the interface specification gives for its window position and
 bias: the data of each DRS, the bytes, mask and poison of each memory write,
 one S2M message per request, the conflict answer for held lines, the error
-events, and that a caching read waiting for a slow flip lets 150 other
-requests finish. With NDR withheld the bench sends writes until the home
+events, the port cancel of every caching read of the flip's range, no
+lookup in the cycle after a hold, no flip request for a granule
+whose flip to device bias runs, that a caching read waiting for a slow flip
+lets 150 other requests finish, and that caching reads of a granule whose
+flip to device bias runs are answered while the flip request register holds
+another granule's request that the engine does not take. With NDR withheld the bench sends writes until the home
 takes no more and then three reads per tracker, and every read must be
 answered before NDR returns. The same runs with DRS withheld and writes after
-reads.
+reads, and twice more with the memory holding the write path (every read
+answered) and the read path (every write answered). With NDR withheld the
+bench also sends MemInv requests, four more than the NDR class's share and
+the home's NDR credits cover, and then three reads per tracker, which must
+all be answered while the MemInv requests wait.

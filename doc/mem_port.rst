@@ -16,8 +16,11 @@ Clients
 A client presents a whole-line request on ``req_valid_i`` and ``req_i`` and
 holds it until ``req_ready_o``. The cache path has three clients
 (``MemClientMshr``, ``MemClientEvict``, ``MemClientDirect``) and the host path
-one. Each master picks one client per cycle in round robin among those whose
-request can go now.
+two (``MemClientHostRead``, ``MemClientHostWrite``). Each master picks one
+client per cycle in round robin among those whose request can go now, so a
+client whose request waits for a resource of its own kind (a read slot and
+AR queue entry, or a write table slot and AW and W queue entries) holds up
+no other client.
 
 .. list-table:: Cache-path clients in the top level
    :header-rows: 1
@@ -40,6 +43,20 @@ request can go now.
        read and a direct write are ordered against fills and write-backs of
        the same line by the MSHR file and the eviction buffer as every other
        access is.
+
+.. list-table:: Host-path clients in the top level
+   :header-rows: 1
+
+   * - Client
+     - Driven by
+     - Requests
+   * - ``MemClientHostRead``
+     - Device-memory home
+     - Line reads of M2S requests, tagged with the tracker number
+   * - ``MemClientHostWrite``
+     - Device-memory home
+     - Byte-masked line writes of M2S requests, tagged with the tracker
+       number
 
 .. list-table:: ``mem_req_t``
    :header-rows: 1
@@ -100,8 +117,12 @@ a write that meets a busy slot of its line waits. So a later read sees the
 write, and two writes to one line reach memory in the order they were taken.
 Requests that meet in one cycle on one line, with a write among them, go
 cache path first: the host-path request waits one cycle and then finds the
-cache-path write in the table. A write does not wait for an earlier read of
-its line.
+cache-path write in the table. In the same way a host-path read waits while a
+host-path write of its line is offered in the same cycle, so the write goes
+first and the read then waits for its B. Each of these checks compares two
+client requests, which come from registers, so no client's ready reaches
+another client's request. A write does not wait for an earlier read of its
+line.
 
 The cache master allocates table slots from the low end and the host master
 from the high end, so both can take a write in one cycle while two slots are
@@ -122,7 +143,8 @@ Verification
 ``dv/unit/memport/run.sh`` runs ``tb_au_mem_port`` on the large build, the
 small build and a grid point with four write slots and four read slots. The
 bench drives all four clients and two AXI slave models with random ready,
-random latency, reordering across IDs and interleaved R beats. A write lands
+random latency, reordering across IDs and interleaved R beats. The host-path
+clients keep to their kinds, as in the top level. A write lands
 in the slave's memory when its B is sent. The reference model keeps the line
 values in the order requests were taken and accepts, for a read, the value at
 the time it was taken or that of any write taken while it was outstanding.
@@ -130,3 +152,9 @@ It checks that no request is taken while a write to its line has no B, the
 burst shape and IDs, the memory image against the model at the memory
 address given by the interface specification, errors and poison, the write
 error events, and that the reads and writes outstanding reach their limits.
+Directed phases check the same-cycle order on a line: cache path before host
+path, and host-path write before host-path read, in four rounds, with the
+read waiting for the write's B. Two more hold the host-path slave's AW and
+then its AR, with eight requests of the held kind offered first, and each
+require 64 requests of the other kind to be taken and answered while the held
+kind still waits.

@@ -37,6 +37,8 @@ module au_dm_home
     // Bias lookup, answered two cycles later
     output logic              home_lookup_valid_o,
     output granule_id_t       home_lookup_granule_o,
+    output logic              home_lookup_caching_o,
+    input  logic              home_lookup_hold_i,
     input  logic              home_lookup_valid_i,
     input  logic              home_lookup_device_i,
     input  logic        [1:0] home_lookup_flip_i,
@@ -63,16 +65,21 @@ module au_dm_home
     output logic       release_valid_o,
     output line_addr_t release_addr_o,
 
-    // Lines held inside the granule the flip engine has blocked
+    // Lines held inside the granule the flip engine has blocked, and a caching
+    // M2S read of the flip's line range crossing the port
     input  logic       block_valid_i,
     input  line_addr_t block_base_i,
     input  line_addr_t block_mask_i,
     output logic       in_granule_o,
+    output logic       m2s_cancel_o,
 
-    // Host-path memory client
-    output logic        mem_req_valid_o,
-    input  logic        mem_req_ready_i,
-    output mem_req_t    mem_req_o,
+    // Host-path memory clients, one for reads and one for writes
+    output logic        mem_rd_req_valid_o,
+    input  logic        mem_rd_req_ready_i,
+    output mem_req_t    mem_rd_req_o,
+    output logic        mem_wr_req_valid_o,
+    input  logic        mem_wr_req_ready_i,
+    output mem_req_t    mem_wr_req_o,
     input  logic        mem_rd_rsp_valid_i,
     output logic        mem_rd_rsp_ready_o,
     input  mem_rd_rsp_t mem_rd_rsp_i,
@@ -97,7 +104,6 @@ module au_dm_home
   logic [Trackers-1:0] poison_d, poison_q;
   logic [Trackers-1:0] full_d, full_q;
   logic [Trackers-1:0] holds_line_d, holds_line_q;
-  logic [Trackers-1:0] cancel_d, cancel_q;
   logic [Trackers-1:0] end_seen_d, end_seen_q;
   mem_tag_t [Trackers-1:0] tag_q;
   line_addr_t [Trackers-1:0] addr_q;
@@ -121,7 +127,7 @@ module au_dm_home
   logic rwd_in_window;
   index_t high_free;
   logic [RetireSources-1:0] retire_valid;
-  logic [RetireSources-1:0] retire_write;
+  logic [RetireSources-1:0] retire_ndr;
   logic [$clog2(Cfg.TxMaxCredits + 1)-1:0] drs_spare;
   logic [$clog2(Cfg.TxMaxCredits + 1)-1:0] ndr_spare;
 
@@ -161,6 +167,8 @@ module au_dm_home
   index_t second_tracker;
   track_action_e second_action;
   line_data_t second_data;
+  logic read_full;
+  logic write_full;
 
   // Responses
   logic drs_ready;
@@ -201,7 +209,9 @@ module au_dm_home
       .free_i          (free),
       .ram_busy_i      (host_line_valid_i && host_line_i.dirty),
       .retire_valid_i  (retire_valid),
-      .retire_write_i  (retire_write),
+      .retire_ndr_i    (retire_ndr),
+      .read_full_i     (read_full),
+      .write_full_i    (write_full),
       .drs_spare_i     (drs_spare),
       .ndr_spare_i     (ndr_spare),
       .req_pop_o       (req_pop),
@@ -232,8 +242,8 @@ module au_dm_home
   always_comb begin
     for (int index = 0; index < Trackers; index++) begin
       case (action_q[index])
-        ActionMemRead: issue_held[index] = read_stall_q;
-        ActionMemWrite: issue_held[index] = write_stall_q;
+        ActionMemRead: issue_held[index] = read_stall_q || read_full;
+        ActionMemWrite: issue_held[index] = write_stall_q || write_full;
         ActionDrsLine, ActionDrsPoison: issue_held[index] = drs_full_q;
         default: issue_held[index] = ndr_full_q;
       endcase
@@ -261,10 +271,13 @@ module au_dm_home
       .want_lookup_i        (want_lookup),
       .want_flip_i          (want_flip),
       .granule_i            (granule_q),
+      .caching_i            (caching_q),
       .lookup_any_o         (lookup_any),
       .lookup_pick_o        (lookup_pick),
       .home_lookup_valid_o  (home_lookup_valid_o),
       .home_lookup_granule_o(home_lookup_granule_o),
+      .home_lookup_caching_o(home_lookup_caching_o),
+      .home_lookup_hold_i   (home_lookup_hold_i),
       .home_lookup_valid_i  (home_lookup_valid_i),
       .home_lookup_flip_i   (home_lookup_flip_i),
       .answer_valid_o       (answer_valid),
@@ -326,38 +339,43 @@ module au_dm_home
   au_dm_issue #(
       .Trackers(Trackers)
   ) u_issue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .want_issue_i     (want_issue),
-      .action_i         (action_q),
-      .kind_i           (kind_q),
-      .addr_i           (addr_q),
-      .poison_i         (poison_q),
-      .full_i           (full_q),
-      .mask_i           (mask_q),
-      .rwd_pop_i        (rwd_pop),
-      .rwd_tracker_i    (high_free),
-      .rwd_data_i       (rwd_head.data),
-      .host_line_valid_i(host_line_valid_i),
-      .host_line_i      (host_line_i),
-      .issue_fire_o     (issue_fire),
-      .issue_pick_o     (issue_pick),
-      .first_valid_o    (first_valid),
-      .first_tracker_o  (first_tracker),
-      .drs_ready_i      (drs_ready),
-      .ndr_ready_i      (ndr_ready),
-      .second_valid_o   (second_valid),
-      .second_leave_o   (second_leave),
-      .second_bounce_o  (second_bounce),
-      .second_mem_o     (second_mem),
-      .second_drs_o     (second_drs),
-      .second_ndr_o     (second_ndr),
-      .second_tracker_o (second_tracker),
-      .second_action_o  (second_action),
-      .second_data_o    (second_data),
-      .mem_req_valid_o  (mem_req_valid_o),
-      .mem_req_ready_i  (mem_req_ready_i),
-      .mem_req_o        (mem_req_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .want_issue_i      (want_issue),
+      .action_i          (action_q),
+      .kind_i            (kind_q),
+      .addr_i            (addr_q),
+      .poison_i          (poison_q),
+      .full_i            (full_q),
+      .mask_i            (mask_q),
+      .rwd_pop_i         (rwd_pop),
+      .rwd_tracker_i     (high_free),
+      .rwd_data_i        (rwd_head.data),
+      .host_line_valid_i (host_line_valid_i),
+      .host_line_i       (host_line_i),
+      .issue_fire_o      (issue_fire),
+      .issue_pick_o      (issue_pick),
+      .first_valid_o     (first_valid),
+      .first_tracker_o   (first_tracker),
+      .drs_ready_i       (drs_ready),
+      .ndr_ready_i       (ndr_ready),
+      .second_valid_o    (second_valid),
+      .second_leave_o    (second_leave),
+      .second_bounce_o   (second_bounce),
+      .second_mem_o      (second_mem),
+      .second_drs_o      (second_drs),
+      .second_ndr_o      (second_ndr),
+      .second_tracker_o  (second_tracker),
+      .second_action_o   (second_action),
+      .second_data_o     (second_data),
+      .read_full_o       (read_full),
+      .write_full_o      (write_full),
+      .mem_rd_req_valid_o(mem_rd_req_valid_o),
+      .mem_rd_req_ready_i(mem_rd_req_ready_i),
+      .mem_rd_req_o      (mem_rd_req_o),
+      .mem_wr_req_valid_o(mem_wr_req_valid_o),
+      .mem_wr_req_ready_i(mem_wr_req_ready_i),
+      .mem_wr_req_o      (mem_wr_req_o)
   );
 
   // Queue and send the S2M answers
@@ -409,18 +427,18 @@ module au_dm_home
   assign release_valid_o = release_any;
   assign release_addr_o = addr_q[release_pick];
 
-  // Trackers freed this cycle, for the held counts of the intake
+  // Trackers freed this cycle, classed by the S2M channel that answers them
   assign retire_valid = {
     release_any,
     wr_rsp_fire && !holds_line_q[wr_rsp_tracker],
     rd_rsp_fire && !holds_line_q[rd_rsp_tracker],
     second_leave && !second_mem && !holds_line_q[second_tracker]
   };
-  assign retire_write = {
-    kind_q[release_pick] == TrackWrite,
-    kind_q[wr_rsp_tracker] == TrackWrite,
-    kind_q[rd_rsp_tracker] == TrackWrite,
-    kind_q[second_tracker] == TrackWrite
+  assign retire_ndr = {
+    kind_q[release_pick] != TrackRead,
+    kind_q[wr_rsp_tracker] != TrackRead,
+    kind_q[rd_rsp_tracker] != TrackRead,
+    kind_q[second_tracker] != TrackRead
   };
 
   // Lines held by host accesses
@@ -432,6 +450,13 @@ module au_dm_home
       end
     end
   end
+
+  // A caching read of the flip's line range at the port cancels a flip to
+  // device bias there, so that the flip cannot end before the read's lookup.
+  // The flip engine takes it only while the range is valid.
+  assign m2s_cancel_o = m2s_req_valid_i &&
+                        ((m2s_req_i.snp_type == MemSnpData) || (m2s_req_i.snp_type == MemSnpInv)) &&
+                        ((m2s_req_i.addr & block_mask_i) == block_base_i);
 
   // Lines held inside the blocked granule
   always_comb begin
@@ -451,13 +476,11 @@ module au_dm_home
     poison_d = poison_q;
     full_d = full_q;
     holds_line_d = holds_line_q;
-    cancel_d = cancel_q;
     end_seen_d = end_seen_q;
 
     // Start a request without data
     if (req_pop) begin
       holds_line_d[low_free] = 1'b0;
-      cancel_d[low_free] = 1'b0;
       end_seen_d[low_free] = 1'b0;
       poison_d[low_free] = 1'b0;
       full_d[low_free] = 1'b1;
@@ -472,7 +495,6 @@ module au_dm_home
     // Start a write
     if (rwd_pop) begin
       holds_line_d[high_free] = 1'b0;
-      cancel_d[high_free] = 1'b0;
       end_seen_d[high_free] = 1'b0;
       poison_d[high_free] = rwd_head.poison;
       full_d[high_free] = (rwd_head.mask == '1);
@@ -513,8 +535,7 @@ module au_dm_home
         state_d[answer_tracker] = TrackFlipWait;
       end else if (home_lookup_device_i) begin
         if (caching_q[answer_tracker]) begin
-          state_d[answer_tracker]  = TrackFlip;
-          cancel_d[answer_tracker] = 1'b0;
+          state_d[answer_tracker] = TrackFlip;
         end else if (kind_q[answer_tracker] == TrackInv) begin
           state_d[answer_tracker]  = TrackIssue;
           action_d[answer_tracker] = ActionNdr;
@@ -527,13 +548,10 @@ module au_dm_home
           TrackWrite: action_d[answer_tracker] = ActionMemWrite;
           default: action_d[answer_tracker] = ActionNdr;
         endcase
-        // A caching read cancels a flip to device bias and goes on at once
-        if ((answer_flip == FlipToDevice) && caching_q[answer_tracker]) begin
-          state_d[answer_tracker]  = TrackFlip;
-          cancel_d[answer_tracker] = 1'b1;
-        end else begin
-          state_d[answer_tracker] = TrackIssue;
-        end
+        // A caching read that finds a flip to device bias running has
+        // cancelled it with its lookup, and goes on at once like every other
+        // host-bias access
+        state_d[answer_tracker] = TrackIssue;
       end
     end
 
@@ -542,7 +560,7 @@ module au_dm_home
       state_d[flip_pick] = TrackFlipSent;
     end
     if (flip_taken) begin
-      state_d[flip_tracker] = cancel_q[flip_tracker] ? TrackIssue : TrackFlipWait;
+      state_d[flip_tracker] = TrackFlipWait;
     end
 
     // Host operation loaded, and its S3 outcome
@@ -622,7 +640,6 @@ module au_dm_home
     action_q <= action_d;
     poison_q <= poison_d;
     full_q <= full_d;
-    cancel_q <= cancel_d;
     end_seen_q <= end_seen_d;
     if (req_pop) begin
       kind_q[low_free] <= (req_head.opcode == MemRd) ? TrackRead : TrackInv;

@@ -32,13 +32,15 @@ module au_dm_intake
     input logic [Trackers-1:0] free_i,
     input logic                ram_busy_i,
 
-    // Trackers freed this cycle, and whether each held a write
+    // Trackers freed this cycle, and whether each was answered on NDR
     input logic [RetireSources-1:0] retire_valid_i,
-    input logic [RetireSources-1:0] retire_write_i,
+    input logic [RetireSources-1:0] retire_ndr_i,
 
-    // S2M credits held beyond the queued messages
+    // S2M credits held beyond the queued messages, and full memory queues
     input logic [SpareWidth-1:0] drs_spare_i,
     input logic [SpareWidth-1:0] ndr_spare_i,
+    input logic                  read_full_i,
+    input logic                  write_full_i,
 
     // Requests moved into trackers
     output logic                        req_pop_o,
@@ -51,8 +53,10 @@ module au_dm_intake
     output logic     [TrackerWidth-1:0] rwd_tracker_o
 );
 
-  localparam int unsigned ReadLimit = Trackers - WriteReserve;
-  localparam int unsigned WriteLimit = Trackers - ReadReserve;
+  localparam int unsigned DrsLimit = Trackers - WriteReserve;
+  localparam int unsigned NdrLimit = Trackers - ReadReserve;
+  localparam int unsigned DrsExtraMax = WriteReserve - 1;
+  localparam int unsigned NdrExtraMax = ReadReserve - 1;
   localparam int unsigned HeldWidth = $clog2(Trackers + 1);
   localparam int unsigned ShareWidth = ((HeldWidth > SpareWidth) ? HeldWidth : SpareWidth) + 1;
 
@@ -60,8 +64,16 @@ module au_dm_intake
   typedef logic [HeldWidth-1:0] held_t;
   typedef logic [ShareWidth-1:0] share_t;
 
-  logic req_head_valid;
-  logic req_push_ready;
+  logic read_head_valid;
+  logic read_push_ready;
+  m2s_req_t read_head;
+  logic inv_head_valid;
+  logic inv_push_ready;
+  m2s_req_t inv_head;
+  logic read_ready;
+  logic inv_ready;
+  logic pick_inv;
+  logic inv_first_q;
   logic rwd_head_valid;
   logic rwd_push_ready;
   logic [Trackers-1:0] free_reversed;
@@ -70,29 +82,51 @@ module au_dm_intake
   index_t low_free;
   index_t high_free_reversed;
   index_t high_free;
-  held_t read_held_d, read_held_q;
-  held_t write_held_d, write_held_q;
-  held_t  read_retired;
-  held_t  write_retired;
-  share_t read_share;
-  share_t write_share;
-  logic   read_room;
-  logic   write_room;
+  held_t drs_held_d, drs_held_q;
+  held_t ndr_held_d, ndr_held_q;
+  held_t  drs_retired;
+  held_t  ndr_retired;
+  share_t drs_extra;
+  share_t ndr_extra;
+  share_t drs_share;
+  share_t ndr_share;
+  logic   drs_room;
+  logic   ndr_room;
+  logic   ndr_room_two;
 
-  // Buffer both M2S channels and return their credits as they drain
+  // Buffer both M2S channels and return their credits as they drain. MemRd
+  // and MemInv wait apart, so that a MemInv held back by a starved NDR
+  // channel lets the reads behind it pass. Both share the channel's credits,
+  // so each buffer is as deep as all of them.
   au_fifo #(
       .T    (m2s_req_t),
       .Depth(Cfg.M2sReqCredits)
-  ) u_req_buffer (
+  ) u_read_buffer (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(m2s_req_valid_i),
-      .push_ready_o(req_push_ready),
+      .push_valid_i(m2s_req_valid_i && (m2s_req_i.opcode == MemRd)),
+      .push_ready_o(read_push_ready),
       .push_data_i (m2s_req_i),
-      .pop_valid_o (req_head_valid),
-      .pop_ready_i (req_pop_o),
-      .pop_data_o  (req_head_o),
+      .pop_valid_o (read_head_valid),
+      .pop_ready_i (req_pop_o && !pick_inv),
+      .pop_data_o  (read_head),
+      .count_o     ()
+  );
+
+  au_fifo #(
+      .T    (m2s_req_t),
+      .Depth(Cfg.M2sReqCredits)
+  ) u_inv_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(m2s_req_valid_i && (m2s_req_i.opcode != MemRd)),
+      .push_ready_o(inv_push_ready),
+      .push_data_i (m2s_req_i),
+      .pop_valid_o (inv_head_valid),
+      .pop_ready_i (req_pop_o && pick_inv),
+      .pop_data_o  (inv_head),
       .count_o     ()
   );
 
@@ -159,46 +193,71 @@ module au_dm_intake
 
   assign high_free = index_t'(Trackers - 1) - high_free_reversed;
 
-  // Count the trackers held by each channel
+  // Count the trackers held by each S2M class
   always_comb begin
-    read_retired  = '0;
-    write_retired = '0;
+    drs_retired = '0;
+    ndr_retired = '0;
     for (int source = 0; source < RetireSources; source++) begin
-      if (retire_valid_i[source] && retire_write_i[source]) begin
-        write_retired = write_retired + 1'b1;
+      if (retire_valid_i[source] && retire_ndr_i[source]) begin
+        ndr_retired = ndr_retired + 1'b1;
       end
-      if (retire_valid_i[source] && !retire_write_i[source]) begin
-        read_retired = read_retired + 1'b1;
+      if (retire_valid_i[source] && !retire_ndr_i[source]) begin
+        drs_retired = drs_retired + 1'b1;
       end
     end
   end
 
-  assign read_held_d  = read_held_q + held_t'(req_pop_o) - read_retired;
-  assign write_held_d = write_held_q + held_t'(rwd_pop_o) - write_retired;
+  assign drs_held_d = drs_held_q + held_t'(req_pop_o && !pick_inv) - drs_retired;
+  assign ndr_held_d = ndr_held_q + held_t'(req_pop_o && pick_inv) + held_t'(rwd_pop_o) -
+      ndr_retired;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_held_q  <= '0;
-      write_held_q <= '0;
+      drs_held_q <= '0;
+      ndr_held_q <= '0;
     end else begin
-      read_held_q  <= read_held_d;
-      write_held_q <= write_held_d;
+      drs_held_q <= drs_held_d;
+      ndr_held_q <= ndr_held_d;
     end
   end
 
-  // Keep each channel out of the other one's reserve, so that a starved S2M
+  // Keep each class out of the other one's reserve, so that a starved S2M
   // channel cannot take the trackers the other kind of request needs. A
   // class may go past its share by the S2M credits already in hand, because
-  // those trackers are freed without new credits.
-  assign read_share = share_t'(ReadLimit) + share_t'(drs_spare_i);
-  assign write_share = share_t'(WriteLimit) + share_t'(ndr_spare_i);
-  assign read_room = (share_t'(read_held_q) < read_share);
-  assign write_room = (share_t'(write_held_q) < write_share);
+  // those trackers are freed without new credits. It does not while its
+  // memory requests back up, because then they are not freed, and it always
+  // leaves one tracker to the other class, because a memory that stops
+  // taking its requests is only seen once some of them wait.
+  assign drs_extra = (share_t'(drs_spare_i) > share_t'(DrsExtraMax)) ? share_t'(DrsExtraMax) :
+      share_t'(drs_spare_i);
+  assign ndr_extra = (share_t'(ndr_spare_i) > share_t'(NdrExtraMax)) ? share_t'(NdrExtraMax) :
+      share_t'(ndr_spare_i);
+  assign drs_share = share_t'(DrsLimit) + (read_full_i ? '0 : drs_extra);
+  assign ndr_share = share_t'(NdrLimit) + (write_full_i ? '0 : ndr_extra);
+  assign drs_room = (share_t'(drs_held_q) < drs_share);
+  assign ndr_room = (share_t'(ndr_held_q) < ndr_share);
+  assign ndr_room_two = (share_t'(ndr_held_q) + share_t'(1) < ndr_share);
 
-  // Hold a write while the pipeline's line return uses the RAM write port
-  assign req_pop_o = req_head_valid && low_free_valid && read_room;
-  assign rwd_pop_o = rwd_head_valid && high_free_valid && write_room && !ram_busy_i &&
-                     (!req_pop_o || (high_free != low_free));
+  // Alternate between MemRd and MemInv when both can go
+  assign read_ready = read_head_valid && drs_room;
+  assign inv_ready = inv_head_valid && ndr_room;
+  assign pick_inv = inv_ready && (!read_ready || inv_first_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_first_q <= 1'b0;
+    end else if (read_ready && inv_ready && low_free_valid) begin
+      inv_first_q <= !pick_inv;
+    end
+  end
+
+  // Hold a write while the pipeline's line return uses the RAM write port,
+  // and while a MemInv takes the last tracker of the NDR share
+  assign req_head_o = pick_inv ? inv_head : read_head;
+  assign req_pop_o = (read_ready || inv_ready) && low_free_valid;
+  assign rwd_pop_o = rwd_head_valid && high_free_valid && ndr_room && !ram_busy_i &&
+                     (!req_pop_o || (high_free != low_free)) &&
+                     (!(req_pop_o && pick_inv) || ndr_room_two);
   assign req_tracker_o = low_free;
   assign rwd_tracker_o = high_free;
 
@@ -209,12 +268,17 @@ module au_dm_intake
   `AU_ASSERT_INIT(
       reserves_fit,
       (ReadReserve >= 1) && (WriteReserve >= 1) && (ReadReserve + WriteReserve <= Trackers))
-  `AU_ASSERT(held_matches_table, 32'(read_held_q) + 32'(write_held_q) + $countones(free_i)
-             == Trackers)
-  `AU_ASSERT(retire_read_held, read_held_q >= read_retired)
-  `AU_ASSERT(retire_write_held, write_held_q >= write_retired)
+  `AU_ASSERT(held_matches_table, 32'(drs_held_q) + 32'(ndr_held_q) + $countones(free_i) == Trackers)
+  `AU_ASSERT(retire_drs_held, drs_held_q >= drs_retired)
+  `AU_ASSERT(retire_ndr_held, ndr_held_q >= ndr_retired)
+  `AU_ASSERT(ndr_takes_within_share,
+             rwd_pop_o |-> (share_t'(ndr_held_q) + share_t'(req_pop_o && pick_inv) < ndr_share))
+  `AU_ASSERT(inv_takes_within_share, (req_pop_o && pick_inv) |-> ndr_room)
+  `AU_ASSERT(drs_takes_within_share, (req_pop_o && !pick_inv) |-> drs_room)
+  `AU_ASSERT(one_tracker_left, (32'(drs_held_q) < Trackers) && (32'(ndr_held_q) < Trackers))
   `AU_ASSERT_KNOWN(control_known, {m2s_req_valid_i, m2s_rwd_valid_i, req_pop_o, rwd_pop_o})
-  `AU_ASSERT(req_buffer_room, m2s_req_valid_i |-> req_push_ready)
+  `AU_ASSERT(req_buffer_room,
+             m2s_req_valid_i |-> ((m2s_req_i.opcode == MemRd) ? read_push_ready : inv_push_ready))
   `AU_ASSERT(rwd_buffer_room, m2s_rwd_valid_i |-> rwd_push_ready)
   `AU_ASSERT(no_m2s_before_init, !init_done_i |-> !(m2s_req_valid_i || m2s_rwd_valid_i))
   `AU_ASSERT(alloc_distinct, (req_pop_o && rwd_pop_o) |-> (req_tracker_o != rwd_tracker_o))

@@ -48,13 +48,28 @@ module au_dm_issue
     output track_action_e                    second_action_o,
     output line_data_t                       second_data_o,
 
-    // Host-path memory request
-    output logic     mem_req_valid_o,
-    input  logic     mem_req_ready_i,
-    output mem_req_t mem_req_o
+    // Host-path memory requests, reads and writes on paths of their own
+    output logic     read_full_o,
+    output logic     write_full_o,
+    output logic     mem_rd_req_valid_o,
+    input  logic     mem_rd_req_ready_i,
+    output mem_req_t mem_rd_req_o,
+    output logic     mem_wr_req_valid_o,
+    input  logic     mem_wr_req_ready_i,
+    output mem_req_t mem_wr_req_o
 );
 
+  // The arbiter holds a kind while its memory queue is full, and a pick takes
+  // three cycles to reach the queue, so four entries keep the master supplied
+  // when it takes requests in consecutive cycles.
+  localparam int unsigned MemQueueDepth = 4;
+
   typedef logic [TrackerWidth-1:0] index_t;
+
+  typedef struct packed {
+    line_addr_t      addr;
+    mem_client_tag_t tag;
+  } read_entry_t;
 
   logic [Trackers-1:0] issue_grant;
   logic issue_any;
@@ -66,6 +81,15 @@ module au_dm_issue
   line_data_t second_data_q;
   logic first_advance;
   index_t line_tracker;
+
+  // Memory request queues
+  logic second_read;
+  logic second_write;
+  logic read_room;
+  logic write_room;
+  read_entry_t read_push;
+  read_entry_t read_head;
+  mem_req_t write_push;
 
   // Line RAM
   logic ram_write;
@@ -89,17 +113,23 @@ module au_dm_issue
 
   assign issue_any = |want_issue_i;
 
-  // The first stage reads the line RAM, and the second holds the result until
-  // its destination takes it
-  assign second_mem_o = (second_action_q == ActionMemRead) || (second_action_q == ActionMemWrite);
+  // The first stage reads the line RAM, and the second hands the result to
+  // its destination queue
+  assign second_read = (second_action_q == ActionMemRead);
+  assign second_write = (second_action_q == ActionMemWrite);
+  assign second_mem_o = second_read || second_write;
   assign second_drs_o = (second_action_q == ActionDrsLine) || (second_action_q == ActionDrsPoison);
   assign second_ndr_o = (second_action_q == ActionNdr);
-  assign second_leave_o = second_valid_q && ((second_mem_o && mem_req_ready_i) ||
+  assign second_leave_o = second_valid_q && ((second_read && read_room) ||
+                                             (second_write && write_room) ||
                                              (second_drs_o && drs_ready_i) ||
                                              (second_ndr_o && ndr_ready_i));
-  // Send a tracker whose S2M queue is full back to wait for its turn, so
-  // that the stages never wait for a starved S2M channel
-  assign second_bounce_o = second_valid_q && ((second_drs_o && !drs_ready_i) ||
+  // Send a tracker whose queue is full back to wait for its turn, so that
+  // the stages never wait for a starved S2M channel or a memory that takes
+  // no more of one kind
+  assign second_bounce_o = second_valid_q && ((second_read && !read_room) ||
+                                              (second_write && !write_room) ||
+                                              (second_drs_o && !drs_ready_i) ||
                                               (second_ndr_o && !ndr_ready_i));
   assign first_advance = first_valid_q && (!second_valid_q || second_leave_o || second_bounce_o);
   assign issue_fire_o = issue_any && (!first_valid_q || first_advance);
@@ -140,17 +170,61 @@ module au_dm_issue
   assign second_action_o = second_action_q;
   assign second_data_o = second_data_q;
 
-  // Memory request of the second stage
-  assign mem_req_valid_o = second_valid_q && second_mem_o;
+  // Queue the memory request of the second stage by its kind. The queues'
+  // room depends on their fill level only, so the memory master's ready
+  // stops at the queues.
+  assign read_push = '{addr: addr_i[second_tracker_q], tag: mem_client_tag_t'(second_tracker_q)};
+
   always_comb begin
-    mem_req_o = '0;
-    mem_req_o.write = (second_action_q == ActionMemWrite);
-    mem_req_o.addr = addr_i[second_tracker_q];
-    mem_req_o.tag = mem_client_tag_t'(second_tracker_q);
-    mem_req_o.poison = poison_i[second_tracker_q];
-    mem_req_o.mask = full_i[second_tracker_q] ? '1 : mask_i[second_tracker_q];
-    mem_req_o.data = second_data_q;
+    write_push = '0;
+    write_push.write = 1'b1;
+    write_push.addr = addr_i[second_tracker_q];
+    write_push.tag = mem_client_tag_t'(second_tracker_q);
+    write_push.poison = poison_i[second_tracker_q];
+    write_push.mask = full_i[second_tracker_q] ? '1 : mask_i[second_tracker_q];
+    write_push.data = second_data_q;
   end
+
+  au_fifo #(
+      .T    (read_entry_t),
+      .Depth(MemQueueDepth)
+  ) u_read_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(second_valid_q && second_read),
+      .push_ready_o(read_room),
+      .push_data_i (read_push),
+      .pop_valid_o (mem_rd_req_valid_o),
+      .pop_ready_i (mem_rd_req_ready_i),
+      .pop_data_o  (read_head),
+      .count_o     ()
+  );
+
+  au_fifo #(
+      .T    (mem_req_t),
+      .Depth(MemQueueDepth)
+  ) u_write_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(second_valid_q && second_write),
+      .push_ready_o(write_room),
+      .push_data_i (write_push),
+      .pop_valid_o (mem_wr_req_valid_o),
+      .pop_ready_i (mem_wr_req_ready_i),
+      .pop_data_o  (mem_wr_req_o),
+      .count_o     ()
+  );
+
+  always_comb begin
+    mem_rd_req_o = '0;
+    mem_rd_req_o.addr = read_head.addr;
+    mem_rd_req_o.tag = read_head.tag;
+  end
+
+  assign read_full_o  = !read_room;
+  assign write_full_o = !write_room;
 
   // Line RAM: write data at intake, the cached line at its return
   assign line_tracker = index_t'(host_line_i.tracker);
@@ -191,8 +265,11 @@ module au_dm_issue
   );
 
   // Assertions
-  `AU_ASSERT_KNOWN(control_known, {mem_req_ready_i, issue_fire_o, second_leave_o})
-  `AU_ASSERT_STABLE_VALID(mem_req_held, mem_req_valid_o, mem_req_ready_i, mem_req_o)
+  `AU_ASSERT_KNOWN(control_known, {mem_rd_req_ready_i, mem_wr_req_ready_i, issue_fire_o,
+                                   second_leave_o})
+  `AU_ASSERT_STABLE_VALID(mem_rd_req_held, mem_rd_req_valid_o, mem_rd_req_ready_i, mem_rd_req_o)
+  `AU_ASSERT_STABLE_VALID(mem_wr_req_held, mem_wr_req_valid_o, mem_wr_req_ready_i, mem_wr_req_o)
+  `AU_ASSERT(second_never_waits, second_valid_q |-> (second_leave_o || second_bounce_o))
   `AU_ASSERT(bounce_not_leave, !(second_bounce_o && second_leave_o))
   `AU_ASSERT(one_destination, second_valid_q |-> $onehot({second_mem_o, second_drs_o, second_ndr_o}
                                                             ))

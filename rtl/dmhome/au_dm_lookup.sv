@@ -16,12 +16,15 @@ module au_dm_lookup
     input logic        [Trackers-1:0] want_lookup_i,
     input logic        [Trackers-1:0] want_flip_i,
     input granule_id_t [Trackers-1:0] granule_i,
+    input logic        [Trackers-1:0] caching_i,
 
     // Bias lookup, answered two cycles later
     output logic                           lookup_any_o,
     output logic        [TrackerWidth-1:0] lookup_pick_o,
     output logic                           home_lookup_valid_o,
     output granule_id_t                    home_lookup_granule_o,
+    output logic                           home_lookup_caching_o,
+    input  logic                           home_lookup_hold_i,
     input  logic                           home_lookup_valid_i,
     input  logic        [             1:0] home_lookup_flip_i,
     output logic                           answer_valid_o,
@@ -46,6 +49,7 @@ module au_dm_lookup
   logic lookup_valid_q;
   index_t lookup_tracker_q;
   granule_id_t lookup_granule_q;
+  logic lookup_caching_q;
   logic [LookupDelay-1:0] answer_valid_q;
   index_t [LookupDelay-1:0] answer_tracker_q;
 
@@ -67,7 +71,8 @@ module au_dm_lookup
       .grant_index_o(lookup_pick_o)
   );
 
-  assign lookup_any_o = |want_lookup_i;
+  // No lookup in a cycle the flip engine holds, so that it can read the bias
+  assign lookup_any_o = (|want_lookup_i) && !home_lookup_hold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,11 +87,13 @@ module au_dm_lookup
   always_ff @(posedge clk_i) begin
     lookup_tracker_q <= lookup_pick_o;
     lookup_granule_q <= granule_i[lookup_pick_o];
+    lookup_caching_q <= caching_i[lookup_pick_o];
     answer_tracker_q <= {answer_tracker_q[LookupDelay-2:0], lookup_tracker_q};
   end
 
   assign home_lookup_valid_o = lookup_valid_q;
   assign home_lookup_granule_o = lookup_granule_q;
+  assign home_lookup_caching_o = lookup_caching_q;
   assign answer_valid_o = answer_valid_q[LookupDelay-1];
   assign answer_tracker_o = answer_tracker_q[LookupDelay-1];
   assign answer_flip_o = flip_state_e'(home_lookup_flip_i);

@@ -5,9 +5,10 @@
 lint_off -rule SYNCASYNCNET -file "*rtl/dmhome/*" -match "*rst_ni*"
 
 // The M2S buffers are sized to the credits, so no fill level is read, and
-// the S2M queues are read by their ready outputs alone
+// the S2M and memory request queues are read by their ready outputs alone
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dmhome/au_dm_intake.sv" -match "*count_o*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dmhome/au_dm_send.sv" -match "*count_o*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/dmhome/au_dm_issue.sv" -match "*count_o*"
 
 // Each picker uses the index of its grant, not the one-hot vector
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dmhome/au_dm_*.sv" -match "*_grant'*"

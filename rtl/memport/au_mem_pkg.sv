@@ -31,8 +31,14 @@ package au_mem_pkg;
     MemClientDirect = 2'd2
   } mem_cache_client_e;
 
+  // Host-path clients, both driven by the device-memory home
+  typedef enum logic {
+    MemClientHostRead  = 1'b0,
+    MemClientHostWrite = 1'b1
+  } mem_host_client_e;
+
   localparam int unsigned MemCacheClients = 3;
-  localparam int unsigned MemHostClients = 1;
+  localparam int unsigned MemHostClients = 2;
 
   // Master indices in the write table
   typedef enum logic {

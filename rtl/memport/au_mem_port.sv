@@ -160,8 +160,8 @@ module au_mem_port
   );
 
   // Requests that meet in one cycle on one line, with a write among them,
-  // go cache path first. The host path waits a cycle and then finds the
-  // write in the table.
+  // go cache path first, and host write before host read. The one held
+  // back waits a cycle and then finds the write in the table.
   always_comb begin
     for (int client = 0; client < CacheClients; client++) begin
       cache_blocked[client] = check_hit[client];
@@ -171,6 +171,12 @@ module au_mem_port
       for (int other = 0; other < CacheClients; other++) begin
         if (cache_req_valid_i[other] && (cache_req_i[other].addr == host_req_i[client].addr) &&
             (cache_req_i[other].write || host_req_i[client].write)) begin
+          host_blocked[client] = 1'b1;
+        end
+      end
+      for (int other = 0; other < HostClients; other++) begin
+        if ((other != client) && host_req_valid_i[other] && host_req_i[other].write &&
+            !host_req_i[client].write && (host_req_i[other].addr == host_req_i[client].addr)) begin
           host_blocked[client] = 1'b1;
         end
       end
@@ -311,5 +317,17 @@ module au_mem_port
                           cache_req_i[0])
   `AU_ASSERT_STABLE_VALID(host_request_held, host_req_valid_i[0], host_req_ready_o[0],
                           host_req_i[0])
+  `AU_ASSERT_STABLE_VALID(host_last_request_held, host_req_valid_i[HostClients-1],
+                          host_req_ready_o[HostClients-1], host_req_i[HostClients-1])
+  for (genvar client = 0; client < HostClients; client++) begin : g_host_write_first
+    for (genvar other = 0; other < HostClients; other++) begin : g_other
+      if (other != client) begin : g_check
+        `AU_ASSERT(write_first,
+                   (host_req_ready_o[client] && !host_req_i[client].write &&
+                    host_req_valid_i[other] && host_req_i[other].write) |->
+                       (host_req_i[other].addr != host_req_i[client].addr))
+      end
+    end
+  end
 
 endmodule

@@ -56,6 +56,8 @@ module tb_au_dm_home;
   logic         s2m_drs_credit = 1'b0;
   logic         lookup_valid;
   granule_id_t  lookup_granule;
+  logic         lookup_caching;
+  logic         lookup_hold = 1'b0;
   logic         answer_valid = 1'b0;
   logic         answer_device = 1'b0;
   logic [1:0]   answer_flip = '0;
@@ -79,9 +81,13 @@ module tb_au_dm_home;
   line_addr_t   block_base = '0;
   line_addr_t   block_mask = '0;
   logic         in_granule;
-  logic         mem_req_valid;
-  logic         mem_req_ready = 1'b0;
-  mem_req_t     mem_req;
+  logic         m2s_cancel;
+  logic         mem_rd_req_valid;
+  logic         mem_rd_req_ready = 1'b0;
+  mem_req_t     mem_rd_req;
+  logic         mem_wr_req_valid;
+  logic         mem_wr_req_ready = 1'b0;
+  mem_req_t     mem_wr_req;
   logic         mem_rd_rsp_valid = 1'b0;
   logic         mem_rd_rsp_ready;
   mem_rd_rsp_t  mem_rd_rsp = '0;
@@ -113,6 +119,8 @@ module tb_au_dm_home;
       .s2m_drs_credit_i     (s2m_drs_credit),
       .home_lookup_valid_o  (lookup_valid),
       .home_lookup_granule_o(lookup_granule),
+      .home_lookup_caching_o(lookup_caching),
+      .home_lookup_hold_i   (lookup_hold),
       .home_lookup_valid_i  (answer_valid),
       .home_lookup_device_i (answer_device),
       .home_lookup_flip_i   (answer_flip),
@@ -136,9 +144,13 @@ module tb_au_dm_home;
       .block_base_i         (block_base),
       .block_mask_i         (block_mask),
       .in_granule_o         (in_granule),
-      .mem_req_valid_o      (mem_req_valid),
-      .mem_req_ready_i      (mem_req_ready),
-      .mem_req_o            (mem_req),
+      .m2s_cancel_o         (m2s_cancel),
+      .mem_rd_req_valid_o   (mem_rd_req_valid),
+      .mem_rd_req_ready_i   (mem_rd_req_ready),
+      .mem_rd_req_o         (mem_rd_req),
+      .mem_wr_req_valid_o   (mem_wr_req_valid),
+      .mem_wr_req_ready_i   (mem_wr_req_ready),
+      .mem_wr_req_o         (mem_wr_req),
       .mem_rd_rsp_valid_i   (mem_rd_rsp_valid),
       .mem_rd_rsp_ready_o   (mem_rd_rsp_ready),
       .mem_rd_rsp_i         (mem_rd_rsp),
@@ -155,9 +167,13 @@ module tb_au_dm_home;
   int unsigned latency_max = 30;
   int unsigned flip_time = 40;
   int unsigned retry_pct = 20;
+  int unsigned hold_pct = 5;
+  bit          flip_stopped = 1'b0;
   bit          hold_s2m = 1'b0;
   bit          hold_ndr = 1'b0;
   bit          hold_drs = 1'b0;
+  bit          hold_mem_reads = 1'b0;
+  bit          hold_mem_writes = 1'b0;
   int unsigned window_units = 8;
 
   function automatic line_data_t initial_line(longint unsigned line);
@@ -429,9 +445,15 @@ module tb_au_dm_home;
     end
   end
 
-  // Bias table: lookups answered two cycles later, flips with their own time
+  // Bias table: lookups answered two cycles later, flips with their own time.
+  // A caching lookup that finds a flip to device bias of a host-bias granule
+  // cancels it, as the table does, in the cycle the answer is made. The table
+  // holds the home's lookups now and then for its own bias read.
   logic [1:0] lookup_pipe_valid;
   granule_id_t lookup_pipe_granule[2];
+  logic lookup_pipe_caching;
+  bit hold_last = 1'b0;
+  bit flip_cancel_seen[int unsigned];
 
   function automatic bit is_device(int unsigned granule);
     return device_bias.exists(granule) && device_bias[granule];
@@ -467,6 +489,17 @@ module tb_au_dm_home;
       lookup_pipe_valid <= {lookup_pipe_valid[0], lookup_valid};
       lookup_pipe_granule[0] <= lookup_granule;
       lookup_pipe_granule[1] <= lookup_pipe_granule[0];
+      lookup_pipe_caching <= lookup_valid && lookup_caching;
+      check(!(hold_last && lookup_valid), "lookup in the cycle after the table's hold");
+      hold_last = lookup_hold;
+      lookup_hold <= ($urandom_range(99) < hold_pct);
+      if (lookup_pipe_valid[0] && lookup_pipe_caching &&
+          flip_of(int'(lookup_pipe_granule[0])) == 2 && !is_device(int'(lookup_pipe_granule[0])) &&
+          !flip_cancel_seen.exists(int'(lookup_pipe_granule[0]))) begin
+        flip_cancel_seen[int'(lookup_pipe_granule[0])] = 1'b1;
+        flip_done_at[int'(lookup_pipe_granule[0])] = cycle + 1 + $urandom_range(flip_time);
+        flips_cancelled++;
+      end
       answer_valid <= lookup_pipe_valid[0];
       answer_device <= is_device(int'(lookup_pipe_granule[0]));
       answer_flip <= 2'(flip_of(int'(lookup_pipe_granule[0])));
@@ -478,16 +511,17 @@ module tb_au_dm_home;
       if (flip_valid && flip_ready) begin
         int unsigned granule;
         granule = int'(flip_granule);
-        if (flip_of(granule) == 2) begin
-          flip_done_at[granule] = cycle + 1 + $urandom_range(flip_time);
-          flips_cancelled++;
-        end else if (flip_of(granule) == 0) begin
+        // A caching read cancels a flip to device bias with its lookup and
+        // sends no flip request for it
+        check(flip_of(granule) != 2, $sformatf(
+              "flip request for granule %0d, whose flip to device bias runs", granule));
+        if (flip_of(granule) == 0) begin
           flip_state[granule] = 1;
           flip_done_at[granule] = cycle + 1 + $urandom_range(flip_time, flip_time / 2);
           flips_started++;
         end
       end
-      flip_ready <= ($urandom_range(99) < ready_pct);
+      flip_ready <= !flip_stopped && ($urandom_range(99) < ready_pct);
 
       // Count flip ends that meet a lookup of their granule in flight
       if (flip_end_valid && ((lookup_valid && lookup_granule == flip_end_granule) ||
@@ -511,6 +545,7 @@ module tb_au_dm_home;
             // A cancelled flip to device bias leaves host bias
             flip_state[granule] = 0;
             flip_done_at.delete(granule);
+            flip_cancel_seen.delete(granule);
             flip_end_valid <= 1'b1;
             flip_end_granule <= granule_id_t'(granule);
             ended = 1'b1;
@@ -531,6 +566,7 @@ module tb_au_dm_home;
   pipe_event_t lines[$];
   int unsigned holds_open = 0;
   int unsigned granule_hits = 0;
+  int unsigned port_cancels = 0;
   int unsigned stale_lookups = 0;
 
   function automatic int find_tag(longint unsigned line);
@@ -568,6 +604,13 @@ module tb_au_dm_home;
         check(in_granule == expected, $sformatf("lines held in the blocked granule %h answered %0d",
                                                 block_base, in_granule));
         if (in_granule) granule_hits++;
+        // A caching read of the flip's line range at the port
+        expected = m2s_req_valid &&
+            (m2s_req.snp_type == MemSnpData || m2s_req.snp_type == MemSnpInv) &&
+            ((m2s_req.addr & block_mask) == block_base);
+        check(m2s_cancel == expected, $sformatf("port cancel for line %h answered %0d", m2s_req.addr,
+                                                m2s_cancel));
+        if (m2s_cancel) port_cancels++;
       end
       begin
         int unsigned granule;
@@ -674,40 +717,46 @@ module tb_au_dm_home;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (mem_req_valid && mem_req_ready) begin
+      if (mem_wr_req_valid && mem_wr_req_ready) begin
         longint unsigned line;
-        line = longint'(mem_req.addr);
+        stored_t expected;
+        line_mask_t expected_mask;
+        int tag;
+        line = longint'(mem_wr_req.addr);
         check(expect_inside(line) && !is_device(expect_granule(line)) ||
               held.exists(line), $sformatf("memory access to line %h", line));
-        if (mem_req.write) begin
-          stored_t expected;
-          line_mask_t expected_mask;
-          int tag;
-          tag = find_tag(line);
-          if (expect_write.exists(line)) begin
-            expected = expect_write[line];
-            expected_mask = expect_write_mask[line];
-            expect_write.delete(line);
-          end else if (tag >= 0) begin
-            expected = '{data: outstanding[tag].data, poison: outstanding[tag].poison};
-            expected_mask = outstanding[tag].mask;
-          end
-          check(tag >= 0 && outstanding[tag].is_write, $sformatf("memory write of line %h", line));
-          check(mem_req.mask == expected_mask && mem_req.poison == expected.poison,
-                $sformatf("memory write mask and poison of line %h", line));
-          for (int b = 0; b < LineBytes; b++) begin
-            if (expected_mask[b]) begin
-              check(mem_req.data[b*8+:8] == expected.data[b*8+:8],
-                    $sformatf("memory write byte %0d of line %h", b, line));
-            end
-          end
-          mem_writes.push_back('{request: mem_req, due: cycle + 1 + $urandom_range(latency_max)});
-        end else begin
-          check(!dirty.exists(line), $sformatf("memory read of line %h with a dirty copy", line));
-          mem_reads.push_back('{request: mem_req, due: cycle + 1 + $urandom_range(latency_max)});
+        check(mem_wr_req.write, $sformatf("read of line %h on the write path", line));
+        tag = find_tag(line);
+        if (expect_write.exists(line)) begin
+          expected = expect_write[line];
+          expected_mask = expect_write_mask[line];
+          expect_write.delete(line);
+        end else if (tag >= 0) begin
+          expected = '{data: outstanding[tag].data, poison: outstanding[tag].poison};
+          expected_mask = outstanding[tag].mask;
         end
+        check(tag >= 0 && outstanding[tag].is_write, $sformatf("memory write of line %h", line));
+        check(mem_wr_req.mask == expected_mask && mem_wr_req.poison == expected.poison,
+              $sformatf("memory write mask and poison of line %h", line));
+        for (int b = 0; b < LineBytes; b++) begin
+          if (expected_mask[b]) begin
+            check(mem_wr_req.data[b*8+:8] == expected.data[b*8+:8],
+                  $sformatf("memory write byte %0d of line %h", b, line));
+          end
+        end
+        mem_writes.push_back('{request: mem_wr_req, due: cycle + 1 + $urandom_range(latency_max)});
       end
-      mem_req_ready <= ($urandom_range(99) < ready_pct);
+      if (mem_rd_req_valid && mem_rd_req_ready) begin
+        longint unsigned line;
+        line = longint'(mem_rd_req.addr);
+        check(expect_inside(line) && !is_device(expect_granule(line)) ||
+              held.exists(line), $sformatf("memory access to line %h", line));
+        check(!mem_rd_req.write, $sformatf("write of line %h on the read path", line));
+        check(!dirty.exists(line), $sformatf("memory read of line %h with a dirty copy", line));
+        mem_reads.push_back('{request: mem_rd_req, due: cycle + 1 + $urandom_range(latency_max)});
+      end
+      mem_rd_req_ready <= !hold_mem_reads && ($urandom_range(99) < ready_pct);
+      mem_wr_req_ready <= !hold_mem_writes && ($urandom_range(99) < ready_pct);
 
       if (mem_rd_rsp_valid && mem_rd_rsp_ready) mem_rd_rsp_valid <= 1'b0;
       if ((!mem_rd_rsp_valid || mem_rd_rsp_ready) && mem_reads.size() > 0 &&
@@ -805,9 +854,10 @@ module tb_au_dm_home;
     end
   endtask
 
-  // One S2M channel withheld while the host sends more requests that need it
-  // than the home has trackers, then requests of the other kind
-  task automatic starve_one_phase(bit ndr);
+  // One S2M channel withheld, or the memory stopped for one kind of request,
+  // while the host sends more requests that need it than the home has
+  // trackers, then requests of the other kind
+  task automatic starve_one_phase(bit ndr, bit at_memory = 1'b0);
     longint unsigned first_line = BaseLine + (64'(20 + 2 * int'(ndr)) << 11);
     int unsigned blocked = Trackers + Cfg.M2sReqCredits + Cfg.M2sRwdCredits + 16;
     int unsigned others = 3 * Trackers;
@@ -816,13 +866,16 @@ module tb_au_dm_home;
     int unsigned answered_before;
     int unsigned still = 0;
     int unsigned waited = 0;
-    string channel = ndr ? "NDR" : "DRS";
+    string channel = at_memory ? (ndr ? "memory write path" : "memory read path") :
+        (ndr ? "NDR" : "DRS");
     string blocked_kind = ndr ? "writes" : "reads";
     string other_kind = ndr ? "reads" : "writes";
     progress($sformatf("%s withheld: %0d host %s, then %0d %s", channel, blocked, blocked_kind,
                        others, other_kind));
-    hold_ndr = ndr;
-    hold_drs = !ndr;
+    hold_ndr = !at_memory && ndr;
+    hold_drs = !at_memory && !ndr;
+    hold_mem_writes = at_memory && ndr;
+    hold_mem_reads = at_memory && !ndr;
     for (int k = 0; k < blocked; k++) directed.push_back(simple(first_line + 64'(k), ndr, 1'b0));
 
     // Send until the home takes no more, and keep back the rest
@@ -852,6 +905,53 @@ module tb_au_dm_home;
                        other_kind, waited));
     hold_ndr = 1'b0;
     hold_drs = 1'b0;
+    hold_mem_writes = 1'b0;
+    hold_mem_reads = 1'b0;
+    drain(20000);
+  endtask
+
+  // NDR withheld while the host sends MemInv requests past the NDR class's
+  // share, then reads, which must not find the DRS share taken
+  task automatic meminv_starve_phase();
+    longint unsigned first_line = BaseLine + (64'(26) << 11);
+    int unsigned ndr_limit = Trackers - Trackers / 4;
+    int unsigned invs = ndr_limit + 8 + 4;
+    int unsigned reads = 3 * Trackers;
+    int unsigned answered_before;
+    int unsigned invs_waiting;
+    int unsigned waited = 0;
+    request_t request;
+    progress($sformatf("NDR withheld: %0d MemInv, then %0d reads", invs, reads));
+    hold_ndr = 1'b1;
+    for (int k = 0; k < invs; k++) begin
+      request = simple(first_line + 64'(k), 1'b0, 1'b0);
+      request.is_inv = 1'b1;
+      directed.push_back(request);
+    end
+    while (directed.size() > 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(directed.size() == 0, "every MemInv was sent while M2S request credits were left");
+    repeat (300) @(posedge clk);
+    answered_before = answered_count;
+    for (int k = 0; k < reads; k++) directed.push_back(simple(first_line + 64'(1024 + k), 1'b0, 1'b0));
+    waited = 0;
+    while ((answered_count - answered_before < reads) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(answered_count - answered_before == reads, $sformatf(
+          "%0d of %0d reads answered while MemInv requests waited for NDR",
+          answered_count - answered_before, reads));
+    invs_waiting = 0;
+    foreach (outstanding[tag]) begin
+      if (outstanding[tag].is_inv) invs_waiting++;
+    end
+    check(invs_waiting >= 4, $sformatf("%0d MemInv requests wait for NDR", invs_waiting));
+    progress($sformatf("  %0d reads answered in %0d cycles, %0d MemInv requests waiting",
+                       answered_count - answered_before, waited, invs_waiting));
+    hold_ndr = 1'b0;
     drain(20000);
   endtask
 
@@ -887,6 +987,7 @@ module tb_au_dm_home;
     device_bias.delete();
     flip_state.delete();
     flip_done_at.delete();
+    flip_cancel_seen.delete();
     dirty.delete();
     m2s_req_valid <= 1'b0;
     m2s_rwd_valid <= 1'b0;
@@ -898,7 +999,8 @@ module tb_au_dm_home;
     host_op_ready <= 1'b0;
     result_valid <= 1'b0;
     host_line_valid <= 1'b0;
-    mem_req_ready <= 1'b0;
+    mem_rd_req_ready <= 1'b0;
+    mem_wr_req_ready <= 1'b0;
     mem_rd_rsp_valid <= 1'b0;
     mem_wr_rsp_valid <= 1'b0;
     repeat (4) @(posedge clk);
@@ -953,7 +1055,9 @@ module tb_au_dm_home;
     // Device bias with dirty lines, flips and retries
     make_device_bias(2, 3);
     refresh_device = 1'b1;
-    run_phase("device bias: SnpCur reads, writes, caching reads that flip", 3000);
+    // Few trackers meet the device-bias cases rarely, so they get a longer phase
+    run_phase("device bias: SnpCur reads, writes, caching reads that flip",
+              (Trackers < 16) ? 12000 : 3000);
     refresh_device = 1'b0;
     check(flips_started > 0 && host_ops > 0 && retries > 0 && dirty_supplied > 0,
           $sformatf("%0d flips, %0d host operations, %0d retries, %0d dirty lines supplied",
@@ -983,11 +1087,35 @@ module tb_au_dm_home;
 
     // A caching read cancels a flip to device bias
     progress("cancel: a caching read during a flip to device bias");
+    flush_granule(7);
+    device_bias[7] = 1'b0;
     flip_state[7] = 2;
     flip_done_at[7] = cycle + 100000;
     directed.push_back(simple(pool[21], 1'b0, 1'b1));
     drain(2000);
     check(flips_cancelled == 1 && !is_device(7), "the flip to device bias was cancelled");
+
+    // The flip request register holds a flip to host bias of another granule
+    // that the engine does not take: caching reads of a granule whose flip to
+    // device bias runs cancel it with their lookups and are answered at once
+    progress("cancel: caching reads while the flip register waits for the engine");
+    flip_stopped = 1'b1;
+    make_device_bias(6, 1);
+    directed.push_back(simple(pool[18], 1'b0, 1'b1));
+    repeat (60) @(posedge clk);
+    check(flip_valid && int'(flip_granule) == 6, "flip request of granule 6 waits");
+    flip_state[7] = 2;
+    flip_done_at[7] = cycle + 100000;
+    answered_before = answered_count;
+    for (int k = 0; k < 6; k++) directed.push_back(simple(pool[21 + k % 3], 1'b0, 1'b1));
+    repeat (600) @(posedge clk);
+    check(answered_count - answered_before == 6, $sformatf(
+          "%0d of 6 caching reads answered while the flip register waits",
+          answered_count - answered_before));
+    check(flips_cancelled == 2 && flip_of(7) == 0, "the second flip to device bias was cancelled");
+    check(outstanding.num() == 1, "only the read that waits for its flip to host is left");
+    flip_stopped = 1'b0;
+    drain(20000);
 
     // Flip ends while lookups of their granule are in flight
     progress("stale lookups: flips end while reads of the granule look up the bias");
@@ -1011,6 +1139,9 @@ module tb_au_dm_home;
     drain(20000);
     starve_one_phase(1'b1);
     starve_one_phase(1'b0);
+    meminv_starve_phase();
+    starve_one_phase(1'b1, 1'b1);
+    starve_one_phase(1'b0, 1'b1);
 
     // Granule limit of the bias table
     progress("window: granules past the bias table");
@@ -1043,6 +1174,7 @@ module tb_au_dm_home;
                                                    error_events, outside_count));
     check(holds_open == 0, $sformatf("%0d lines still held", holds_open));
     check(granule_hits > 0, "a held line was found in the blocked granule");
+    check(port_cancels > 0, "a caching read of the blocked granule crossed the port");
     progress($sformatf("%0d requests, %0d outside, %0d flips, %0d cancelled, %0d host operations",
                        sent_count, outside_count, flips_started, flips_cancelled, host_ops));
     progress($sformatf("%0d retries, %0d dirty lines supplied, %0d granules set to device bias",

@@ -22,6 +22,8 @@ module tb_au_mem_port;
   localparam int unsigned CacheClients = MemCacheClients;
   localparam int unsigned HostClients = MemHostClients;
   localparam int unsigned Clients = CacheClients + HostClients;
+  localparam int unsigned HostRead = CacheClients + MemClientHostRead;
+  localparam int unsigned HostWrite = CacheClients + MemClientHostWrite;
 `ifdef AU_TB_READ_SLOTS
   localparam int unsigned CacheReadSlots = `AU_TB_READ_SLOTS;
   localparam int unsigned HostReadSlots = `AU_TB_READ_SLOTS;
@@ -223,6 +225,8 @@ module tb_au_mem_port;
   int unsigned latency_max = 40;
   int unsigned pool_lines = PoolLines;
   bit          client_on[Clients];
+  bit          hold_ar[2] = '{1'b0, 1'b0};
+  bit          hold_aw[2] = '{1'b0, 1'b0};
   int unsigned requests_left = 0;
 
   // Address of a line under the interleave rule of the interface
@@ -323,6 +327,8 @@ module tb_au_mem_port;
     line = pool[$urandom_range(pool_lines - 1)];
     request.addr = line_addr_t'(line);
     request.write = ($urandom_range(99) < write_pct);
+    if (client == HostRead) request.write = 1'b0;
+    if (client == HostWrite) request.write = 1'b1;
     request.tag = mem_client_tag_t'(next_tag[client]);
     next_tag[client] = (next_tag[client] + 1) % 1024;
     if (request.write) begin
@@ -426,10 +432,18 @@ module tb_au_mem_port;
         cache_rd_rsp_ready[client] <= ($urandom_range(99) < rsp_ready_pct);
         cache_wr_rsp_ready[client] <= ($urandom_range(99) < rsp_ready_pct);
       end
-      if (host_rd_rsp_valid[0] && host_rd_rsp_ready[0]) check_read(CacheClients, host_rd_rsp);
-      if (host_wr_rsp_valid[0] && host_wr_rsp_ready[0]) check_write(CacheClients, host_wr_rsp);
-      host_rd_rsp_ready[0] <= ($urandom_range(99) < rsp_ready_pct);
-      host_wr_rsp_ready[0] <= ($urandom_range(99) < rsp_ready_pct);
+      for (int client = 0; client < HostClients; client++) begin
+        if (host_rd_rsp_valid[client] && host_rd_rsp_ready[client]) begin
+          check(client == MemClientHostRead, "read response to the host-path write client");
+          check_read(CacheClients + client, host_rd_rsp);
+        end
+        if (host_wr_rsp_valid[client] && host_wr_rsp_ready[client]) begin
+          check(client == MemClientHostWrite, "write response to the host-path read client");
+          check_write(CacheClients + client, host_wr_rsp);
+        end
+        host_rd_rsp_ready[client] <= ($urandom_range(99) < rsp_ready_pct);
+        host_wr_rsp_ready[client] <= ($urandom_range(99) < rsp_ready_pct);
+      end
 
       // Take requests, the cache path first
       for (int client = 0; client < Clients; client++) begin
@@ -570,7 +584,7 @@ module tb_au_mem_port;
           reads_out[m]++;
           if (reads_out[m] > max_reads_out[m]) max_reads_out[m] = reads_out[m];
         end
-        arready[m] <= ($urandom_range(99) < ready_pct);
+        arready[m] <= !hold_ar[m] && ($urandom_range(99) < ready_pct);
 
         // Write address
         if (awvalid[m] && awready[m]) begin
@@ -585,7 +599,7 @@ module tb_au_mem_port;
             max_writes_total = writes_out[0] + writes_out[1];
           end
         end
-        awready[m] <= ($urandom_range(99) < ready_pct);
+        awready[m] <= !hold_aw[m] && ($urandom_range(99) < ready_pct);
 
         // Write data
         if (wvalid[m] && wready[m]) begin
@@ -750,7 +764,7 @@ module tb_au_mem_port;
     request = '0;
     request.addr = line_addr_t'(pool[5]);
     request.tag = 10'd901;
-    directed[CacheClients].push_back(request);
+    directed[HostRead].push_back(request);
     drain(5000);
     check(same_line_waits - waits_before > 100, $sformatf(
           "host-path read waited %0d cycles for the write's B", same_line_waits - waits_before));
@@ -772,11 +786,88 @@ module tb_au_mem_port;
     read_request = '0;
     read_request.addr = line_addr_t'(pool[7]);
     read_request.tag = 10'd911;
-    directed[CacheClients].push_back(write_request);
+    directed[HostWrite].push_back(write_request);
     directed[MemClientMshr].push_back(read_request);
     drain(5000);
-    check(last_take_cycle[CacheClients] > last_take_cycle[MemClientMshr],
+    check(last_take_cycle[HostWrite] > last_take_cycle[MemClientMshr],
           "same cycle: the cache path goes first");
+  endtask
+
+  // Build a whole-line directed request
+  function automatic mem_req_t line_request(bit write, longint unsigned line, int unsigned tag);
+    mem_req_t request;
+    request = '0;
+    request.write = write;
+    request.addr = line_addr_t'(line);
+    request.tag = mem_client_tag_t'(tag);
+    if (write) begin
+      request.mask = '1;
+      request.data = random_line();
+    end
+    return request;
+  endfunction
+
+  // Directed: the host path's read and write clients present one line in
+  // one cycle, and the write goes first
+  task automatic host_same_cycle_directed();
+    int unsigned waits_before;
+    progress("ordering: same-cycle host-path write and host-path read of one line");
+    latency_min = 60;
+    latency_max = 60;
+    waits_before = same_line_waits;
+    for (int round = 0; round < 4; round++) begin
+      directed[HostWrite].push_back(line_request(1'b1, pool[9+round], 920 + round));
+      directed[HostRead].push_back(line_request(1'b0, pool[9+round], 930 + round));
+      drain(5000);
+      check(last_take_cycle[HostRead] > last_take_cycle[HostWrite], $sformatf(
+            "same cycle on the host path: the write goes first (round %0d)", round));
+    end
+    check(same_line_waits - waits_before >= 4 * 40, $sformatf(
+          "host-path reads waited %0d cycles for the writes' B", same_line_waits - waits_before));
+  endtask
+
+  // Directed: the host-path memory holds AR or AW, and the other kind of
+  // request must still be taken and answered
+  task automatic host_kind_held_directed(bit hold_reads);
+    int unsigned held_client;
+    int unsigned free_client;
+    int unsigned answered_before;
+    int unsigned waited;
+    progress($sformatf("independence: host-path memory holds %s, %s go on",
+                       hold_reads ? "AR" : "AW", hold_reads ? "writes" : "reads"));
+    latency_min = 2;
+    latency_max = 20;
+    ready_pct = 100;
+    rsp_ready_pct = 100;
+    held_client = hold_reads ? HostRead : HostWrite;
+    free_client = hold_reads ? HostWrite : HostRead;
+    hold_ar[1] = hold_reads;
+    hold_aw[1] = !hold_reads;
+    // More held requests than the master can queue, on lines of their own
+    for (int index = 0; index < 8; index++) begin
+      directed[held_client].push_back(line_request(!hold_reads, BaseLine + 3000 + index,
+                                                   940 + index));
+    end
+    repeat (20) @(posedge clk);
+    answered_before = hold_reads ? writes_answered : reads_answered;
+    for (int index = 0; index < 64; index++) begin
+      directed[free_client].push_back(line_request(hold_reads, BaseLine + 4000 + index, index));
+    end
+    waited = 0;
+    while ((directed[free_client].size() != 0 ||
+            (hold_reads ? writes_answered : reads_answered) - answered_before < 64) &&
+           waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check((hold_reads ? writes_answered : reads_answered) - answered_before == 64, $sformatf(
+          "%0d of 64 host-path %s answered while memory held %s",
+          (hold_reads ? writes_answered : reads_answered) - answered_before,
+          hold_reads ? "writes" : "reads", hold_reads ? "AR" : "AW"));
+    check(directed[held_client].size() != 0, "the held kind was still waiting");
+    hold_ar[1] = 1'b0;
+    hold_aw[1] = 1'b0;
+    drain(5000);
   endtask
 
   // Fill every read slot and every write slot
@@ -798,7 +889,7 @@ module tb_au_mem_port;
     write_pct = 100;
     max_writes_total = 0;
     for (int client = 0; client < Clients; client++) begin
-      client_on[client] = (client == MemClientEvict) || (client == CacheClients);
+      client_on[client] = (client == MemClientEvict) || (client == HostWrite);
     end
     // Distinct lines only, so no write waits for another
     pool_lines = 1;
@@ -898,6 +989,9 @@ module tb_au_mem_port;
 
     ordering_directed();
     same_cycle_directed();
+    host_same_cycle_directed();
+    host_kind_held_directed(1'b0);
+    host_kind_held_directed(1'b1);
 
     latency_min = 2;
     latency_max = 40;
