@@ -36,12 +36,16 @@ an invariant or liveness violation, a deadlock, or runs out of time.
      - 66 s
    * - Device memory
      - 2
-     - 546,109
-     - 2,513,328
-     - 13 s
+     - 1,092,218
+     - 5,307,617
+     - 109 s
 
 The run times were measured on an 8-core machine that was shared with other
 jobs. Both models end with "No error found", including the liveness check.
+The device-memory figures are of the model with the second granule and the
+flip request register (below), run alone while top-level builds loaded the
+machine. Run by ``run_models.sh`` beside those builds, its liveness check
+did not finish in the 300 seconds.
 
 Host-memory model
 -----------------
@@ -143,10 +147,20 @@ M2S requests to the line (host guarantee 7).
 A flip to device bias blocks the granule, waits for the device's own
 host-bias operations, sends RdOwnNoData for each line and sets device bias
 after the last GO. A caching MemRd that arrives during the flip cancels it
-and is served at once. A caching MemRd to a device-bias granule starts a
+and is served at once: the read's bias lookup is the cancel, in one step
+with the read. A caching MemRd to a device-bias granule starts a
 flip to host bias, which writes back dirty lines, drops every copy and then
 serves the read. A SnpCur MemRd or a MemWr to a device-bias line is served
 from the device cache.
+
+The flip engine runs one flip at a time. A second granule, in device bias,
+stands for the rest of the window. Its lines are not modelled: while a flip
+to device bias of the first granule runs, the host may send one caching
+read of it, which asks for a flip to host bias through the home's flip
+request register (one request, as in the RTL). The engine takes that request
+only when it is idle, and the second granule's flip, its read and software's
+flip back to device bias are then one step. The register is therefore held
+for as long as the first granule's flip runs.
 
 Invariants
 ----------
@@ -218,6 +232,10 @@ specification follow them.
    then leaves the granule in host bias. Software sees the cancel.
 #. A SnpCur MemRd never cancels a flip to device bias, and a caching MemRd to
    a device-bias granule waits for the flip to host bias that it starts.
+#. A caching MemRd cancels a flip to device bias with its bias lookup, not
+   with a request that waits for the flip engine or for the home's flip
+   request register, so nothing that another granule's flip holds can delay
+   the cancel (``FIX_LOOKUP_CANCEL``).
 #. A MemWr to a device-bias line invalidates the device copy and writes the
    merged line to memory. A host write-back to a device-bias line is a
    protocol error.
@@ -277,6 +295,36 @@ Every scenario below is also a directed test.
        ownership (SnpInv, answered RspIHitSE from S) and writes it. The host
        answers the RdOwn with GO-Err.
      - The write gets SLVERR and A ends invalid, not S.
+   * - Flip hang of ``dm_random_mixed`` seed 7 (``FIX_LOOKUP_CANCEL`` false:
+       the cancel is a request through the flip register, taken by the engine
+       only while the flip to device bias runs, or as the start of a flip to
+       host bias when the engine is idle, as in the RTL before the fix;
+       ``LATE_CANCEL_STARTS_FLIP`` false leaves out the idle case)
+     - The accelerator makes partial writes to lines A and B of a host-bias
+       granule, which send RdOwn. Software starts a flip of the granule to
+       device bias, which waits for those two MSHRs. The CPU makes a caching
+       read of a device-bias line of another granule, and the home's request
+       for that granule's flip to host bias takes the flip register, which
+       the busy engine does not take. The CPU then reads A for ownership and
+       makes a caching read of B (MemRd SnpInv and SnpData).
+     - Deadlock: both reads wait to send their cancels through the occupied
+       register, the host keeps the RdOwn requests of A and B behind its own
+       unanswered reads, and the flip never leaves its drain. With recalls
+       instead of MSHRs (the seed 7 run) the host keeps the recalls. With
+       the fix, both reads cancel the flip with their lookups and are served
+       at once, the MSHRs complete, the flip ends cancelled, and the other
+       granule's flip runs.
+   * - Cancel that reaches an idle engine (``FIX_LOOKUP_CANCEL`` false, the
+       second granule's read disabled)
+     - Software flips the granule to device bias. Both recalls are sent and
+       answered. Before the flip ends, the CPU makes a caching read of A,
+       whose lookup sees the flip running. The flip ends with device bias,
+       and the read's cancel then reaches the idle engine.
+     - The cancel starts a flip to host bias and the read is served from
+       memory at once, so the CPU holds A in a device-bias granule
+       (invariant "no host copy survives a flip to device bias"). With the
+       fix, the lookup cancels the flip in a cycle in which it has not
+       written its bias, so the granule stays in host bias.
    * - CleanEvict answered with a drop
      - The device evicts line A from E with CleanEvict. The host answers
        GO-WritePullDrop and grants A to the peer before the GO arrives.

@@ -12,6 +12,8 @@ module bias_block_fv
     input logic                   pipe_accel_i,
     input logic                   home_lookup_valid_i,
     input granule_id_t            home_lookup_granule_i,
+    input logic                   home_lookup_caching_i,
+    input logic                   m2s_cancel_i,
     input logic                   query_valid_i,
     input granule_id_t            query_granule_i,
     input logic                   home_flip_valid_i,
@@ -43,11 +45,14 @@ module bias_block_fv
   localparam logic [2:0] FlipDrain = 3'd2;
   localparam logic [2:0] FlipWalk = 3'd3;
   localparam logic [2:0] FlipRecall = 3'd5;
+  localparam logic [2:0] FlipEnd = 3'd6;
+  localparam logic [2:0] FlipCheck = 3'd7;
 
   logic init_done;
   logic pipe_device;
   logic pipe_blocked;
   logic home_lookup_valid;
+  logic home_lookup_hold;
   logic home_lookup_device;
   logic [1:0] home_lookup_flip;
   logic query_ready;
@@ -82,6 +87,9 @@ module bias_block_fv
       .pipe_blocked_o       (pipe_blocked),
       .home_lookup_valid_i  (home_lookup_valid_i),
       .home_lookup_granule_i(home_lookup_granule_i),
+      .home_lookup_caching_i(home_lookup_caching_i),
+      .home_lookup_hold_o   (home_lookup_hold),
+      .m2s_cancel_i         (m2s_cancel_i),
       .home_lookup_valid_o  (home_lookup_valid),
       .home_lookup_device_o (home_lookup_device),
       .home_lookup_flip_o   (home_lookup_flip),
@@ -123,6 +131,13 @@ module bias_block_fv
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb assume (rst_ni == !first_q);
 
+  // The home sends no lookup in the cycle after the engine's hold
+  logic hold_q = 1'b0;
+  always_ff @(posedge clk_i) hold_q <= rst_ni && home_lookup_hold;
+  always_comb begin
+    if (rst_ni && hold_q) assume (!home_lookup_valid_i);
+  end
+
   // Reads start after the table is cleared, one lookup of the home at a
   // time, and the walker reports done only for a walk it was sent
   always_comb begin
@@ -162,14 +177,16 @@ module bias_block_fv
   // closes
   always_comb begin
     if (rst_ni) begin
-      assert (u_bias.active == (u_bias.u_flip.state_q != FlipIdle));
+      assert (u_bias.active == ((u_bias.u_flip.state_q != FlipIdle) &&
+                                (u_bias.u_flip.state_q != FlipCheck) &&
+                                !((u_bias.u_flip.state_q == FlipEnd) && u_bias.u_flip.same_q)));
       if (u_bias.active && (active_for_q != 0)) assert (u_bias.granule == granule_q);
       if (u_bias.u_flip.state_q == FlipSetup) assert (active_for_q == 0);
       if (u_bias.u_flip.state_q == FlipDrain) begin
         assert (u_bias.u_flip.drain_q <= 8);
         assert (active_for_q >= 4'd9 - u_bias.u_flip.drain_q);
       end
-      if (u_bias.u_flip.state_q > FlipDrain) assert (active_for_q >= 4'd9);
+      if ((u_bias.u_flip.state_q > FlipDrain) && u_bias.active) assert (active_for_q >= 4'd9);
       for (int stage = 2; stage <= 3; stage++) begin
         if (stage_valid_q[stage] && (stage_granule_q[stage] == u_bias.granule) &&
             (active_for_q >= stage)) begin

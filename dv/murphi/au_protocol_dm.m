@@ -8,6 +8,17 @@ const
   -- recall before its write-back has reached device memory.
   FIX_GO_AFTER_WRITEBACK : true;
 
+  -- Set false to replay the flip hang of dm_random_mixed seed 7: the cancel
+  -- of a caching M2S read is a request through the home's single flip
+  -- request register, which the flip engine takes only while the flip to
+  -- device bias runs (or, when it has ended, as the start of a flip to host
+  -- bias). With the fix, the bias lookup of the read cancels the flip.
+  FIX_LOOKUP_CANCEL : true;
+  -- With FIX_LOOKUP_CANCEL false, set false to leave out the cancel that
+  -- reaches an idle engine, so that the search shows the register's deadlock
+  -- rather than the stale host copy that such a cancel leaves.
+  LATE_CANCEL_STARTS_FLIP : true;
+
 type
   Line : scalarset(LINE_COUNT);
   Value : 0..1;
@@ -28,6 +39,10 @@ type
   Bias : enum { BIAS_HOST, BIAS_DEVICE };
   FlipState : enum { FLIP_NONE, FLIP_TO_DEVICE, FLIP_TO_HOST };
   RecallState : enum { RECALL_IDLE, RECALL_SENT, RECALL_DONE };
+  -- The home's flip request register and the caching read of a second
+  -- granule, whose lines are not modelled
+  FlipRegister : enum { REG_EMPTY, REG_OTHER, REG_CANCEL };
+  OtherRead : enum { OTHER_NONE, OTHER_SENT };
   PeerState : enum { PEER_I, PEER_S, PEER_M };
   HomePhase : enum { HOME_IDLE, HOME_MEMORY, HOME_PULL, HOME_DEVICE_OWNS };
   HomeTask : enum { TASK_PEER_READ, TASK_PEER_OWN, TASK_PEER_CURRENT, TASK_PEER_WRITEBACK,
@@ -114,6 +129,12 @@ var
   recall : array [Line] of RecallState;
   software_saw_cancel : boolean;
 
+  -- second granule, its flip to host bias, and the home's flip register
+  other_read : OtherRead;
+  flip_reg : FlipRegister;
+  flip_reg_line : Line;
+  cancel_wait : array [Line] of boolean;
+
   -- channels
   d2h_request : array [Line] of RequestQueue;
   h2d_go : array [Line] of array [Source] of GoMessage;
@@ -136,6 +157,13 @@ begin
 end;
 
 function granule_open() : boolean;
+begin
+  return flip = FLIP_NONE;
+end;
+
+-- The flip engine runs one flip at a time. The second granule's flip is a
+-- single step, so the engine is idle whenever the first granule has no flip.
+function engine_idle() : boolean;
 begin
   return flip = FLIP_NONE;
 end;
@@ -424,12 +452,18 @@ ruleset l : Line do
 
   rule "device memory serves M2S"
     m2s[l].valid
+    & !cancel_wait[l]
     & flip != FLIP_TO_HOST
     & !(bias = BIAS_DEVICE & m2s[l].op = MEM_RD & m2s[l].snoop != SNP_CUR)
   ==>
   begin
     alias request : m2s[l] do
-      if request.op = MEM_RD then
+      if !FIX_LOOKUP_CANCEL & request.op = MEM_RD & bias = BIAS_HOST
+         & flip = FLIP_TO_DEVICE & request.snoop != SNP_CUR then
+        -- Without the fix the read waits to send its cancel through the
+        -- flip register.
+        cancel_wait[l] := true;
+      elsif request.op = MEM_RD then
         if bias = BIAS_DEVICE then
           -- SnpCur: a dirty device copy supplies the data.
           if tag[l].state = ST_M then
@@ -462,10 +496,63 @@ ruleset l : Line do
     end;
   end;
 
+  -- Without the fix: the read's cancel waits for the flip register, and the
+  -- engine takes it while the flip of its granule runs. A cancel that
+  -- reaches an idle engine starts a flip to host bias, and the read goes on
+  -- at once as in the RTL.
+  rule "home loads a cancel into the flip register"
+    cancel_wait[l] & flip_reg = REG_EMPTY
+  ==>
+  begin
+    flip_reg := REG_CANCEL;
+    flip_reg_line := l;
+  end;
+
+  rule "engine takes a cancel"
+    flip_reg = REG_CANCEL & flip_reg_line = l
+    & (flip = FLIP_TO_DEVICE | (LATE_CANCEL_STARTS_FLIP & engine_idle()))
+  ==>
+  begin
+    if flip = FLIP_TO_DEVICE then
+      flip_cancelled := true;
+    elsif bias = BIAS_DEVICE then
+      flip := FLIP_TO_HOST;
+    end;
+    flip_reg := REG_EMPTY;
+    undefine flip_reg_line;
+    cancel_wait[l] := false;
+    assert tag[l].state = ST_I | bias = BIAS_DEVICE "device caches a host-bias line";
+    reply_s2m(l, S2M_DRS, dram[l]);
+  end;
+
+end;
+
+-- Second granule, in device bias: a caching host read of it asks for a flip
+-- to host bias through the flip register, which the engine takes when it is
+-- idle. The read is sent only while a flip to device bias of the first
+-- granule runs and the register is free. The second granule's flip, the read
+-- after it and software's flip back to device bias are one step. That is
+-- enough to occupy the register while the flip runs, and keeps the search
+-- small.
+
+rule "host sends a caching read to the second granule, which asks for a flip"
+  other_read = OTHER_NONE & flip = FLIP_TO_DEVICE & flip_reg = REG_EMPTY
+==>
+begin
+  other_read := OTHER_SENT;
+  flip_reg := REG_OTHER;
+end;
+
+rule "engine flips the second granule and its read is served"
+  flip_reg = REG_OTHER & engine_idle()
+==>
+begin
+  flip_reg := REG_EMPTY;
+  other_read := OTHER_NONE;
 end;
 
 rule "software starts a flip to device bias"
-  bias = BIAS_HOST & flip = FLIP_NONE
+  bias = BIAS_HOST & engine_idle() & flip_reg = REG_EMPTY
 ==>
 begin
   flip := FLIP_TO_DEVICE;
@@ -491,7 +578,7 @@ begin
 end;
 
 rule "flip to host bias starts"
-  bias = BIAS_DEVICE & flip = FLIP_NONE
+  bias = BIAS_DEVICE & engine_idle()
 ==>
 begin
   flip := FLIP_TO_HOST;
@@ -688,7 +775,10 @@ begin
   bias := BIAS_HOST;
   flip := FLIP_NONE;
   software_saw_cancel := false;
+  other_read := OTHER_NONE;
+  flip_reg := REG_EMPTY;
   for l : Line do
+    cancel_wait[l] := false;
     tag[l].state := ST_I;
     mshr[l].valid := false;
     evict[l].valid := false;
@@ -729,7 +819,7 @@ invariant "one writer or many readers"
   end;
 
 liveness "everything outstanding completes"
-  flip = FLIP_NONE
+  flip = FLIP_NONE & other_read = OTHER_NONE & flip_reg = REG_EMPTY
   & forall l : Line do
     !mshr[l].valid & !evict[l].valid & d2h_request[l].count = 0
     & home[l].phase = HOME_IDLE & !m2s[l].valid & !s2m[l].valid

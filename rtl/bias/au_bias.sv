@@ -22,9 +22,16 @@ module au_bias
     output logic        pipe_device_o,
     output logic        pipe_blocked_o,
 
-    // Device-memory home lookup, answered two cycles later
+    // Device-memory home lookup, answered two cycles later. A caching lookup
+    // that finds a flip to device bias of a host-bias granule cancels it.
+    // The home holds its lookups for a cycle while the hold is high.
     input  logic              home_lookup_valid_i,
     input  granule_id_t       home_lookup_granule_i,
+    input  logic              home_lookup_caching_i,
+    output logic              home_lookup_hold_o,
+
+    // A caching M2S read of the blocked granule crossing the port
+    input logic m2s_cancel_i,
     output logic              home_lookup_valid_o,
     output logic              home_lookup_device_o,
     output logic        [1:0] home_lookup_flip_o,
@@ -90,10 +97,13 @@ module au_bias
   logic write_valid;
   granule_id_t write_granule;
   logic write_device;
+  logic lookup_cancel;
+  logic check_read;
 
   // Lookup stages
   granule_id_t pipe_granule_q;
   logic home_valid_q;
+  logic home_caching_q;
   logic query_valid_q;
   granule_id_t home_granule_q;
   logic home_read;
@@ -140,6 +150,11 @@ module au_bias
       .home_flip_valid_i  (home_flip_valid_i),
       .home_flip_ready_o  (home_flip_ready_o),
       .home_flip_granule_i(home_flip_granule_i),
+      .lookup_cancel_i    (lookup_cancel),
+      .m2s_cancel_i       (m2s_cancel_i),
+      .check_hold_o       (home_lookup_hold_o),
+      .check_read_o       (check_read),
+      .check_device_i     (home_table_device),
       .active_o           (active),
       .block_valid_o      (block_valid_o),
       .ending_o           (ending),
@@ -168,17 +183,20 @@ module au_bias
       .err_o              (err_o)
   );
 
-  // Software queries use the home copy in cycles without a home lookup
-  assign query_ready_o = init_done_o && !home_lookup_valid_i;
+  // Software queries use the home copy in cycles without a home lookup or a
+  // bias check of the flip engine, which the home leaves a cycle free for
+  assign query_ready_o = init_done_o && !home_lookup_valid_i && !check_read;
   assign query_fire = query_valid_i && query_ready_o;
-  assign home_read = home_lookup_valid_i || query_fire;
-  assign home_read_granule = home_lookup_valid_i ? home_lookup_granule_i : query_granule_i;
+  assign home_read = home_lookup_valid_i || check_read || query_fire;
+  assign home_read_granule = home_lookup_valid_i ? home_lookup_granule_i :
+                             check_read ? granule : query_granule_i;
 
   // Hold the granules of both lookups for their answer cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pipe_granule_q <= '0;
       home_valid_q   <= 1'b0;
+      home_caching_q <= 1'b0;
       query_valid_q  <= 1'b0;
       home_granule_q <= '0;
     end else begin
@@ -186,6 +204,7 @@ module au_bias
         pipe_granule_q <= pipe_granule_i;
       end
       home_valid_q  <= home_lookup_valid_i;
+      home_caching_q <= home_lookup_valid_i && home_lookup_caching_i;
       query_valid_q <= query_fire;
       if (home_read) begin
         home_granule_q <= home_read_granule;
@@ -212,6 +231,14 @@ module au_bias
     end
   end
 
+  // A caching lookup that finds a flip to device bias running in a host-bias
+  // granule cancels it in the cycle the answer shows, without a request, so
+  // that no host read waits for the flip. The flip is still running in this
+  // cycle (the answer does not show a flip in its write cycle), so it writes
+  // no bias.
+  assign lookup_cancel = home_valid_q && home_caching_q && (home_flip == FlipToDevice) &&
+                         !home_device;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q  <= 1'b0;
@@ -237,6 +264,8 @@ module au_bias
                                    flip_end_valid_o, init_done_o})
   `AU_ASSERT(lookup_after_init, home_lookup_valid_i |-> init_done_o)
   `AU_ASSERT(one_reader, !(home_valid_q && query_valid_q))
+  `AU_ASSERT(lookup_held_for_check, $past(home_lookup_hold_o) |-> !home_lookup_valid_i)
+  `AU_ASSERT(check_alone, check_read |-> !home_lookup_valid_i && !query_fire)
   `AU_ASSERT(read_after_init, pipe_read_i |-> init_done_o)
   `AU_ASSERT(blocked_answer, $past(pipe_read_i) |-> (pipe_blocked_o == (active && (granule == $past
                              (pipe_granule_i)))))

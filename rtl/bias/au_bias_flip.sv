@@ -27,6 +27,17 @@ module au_bias_flip
     output logic        home_flip_ready_o,
     input  granule_id_t home_flip_granule_i,
 
+    // A caching home lookup that found this flip to device bias running, and
+    // a caching M2S read of the blocked granule crossing the port
+    input logic lookup_cancel_i,
+    input logic m2s_cancel_i,
+
+    // Bias check of a software flip: the home holds its lookups for a cycle,
+    // the engine reads the home copy in the next and decides on the answer
+    output logic check_hold_o,
+    output logic check_read_o,
+    input  logic check_device_i,
+
     // Running flip, its blocked lines and its end
     output logic        active_o,
     output logic        block_valid_o,
@@ -74,7 +85,8 @@ module au_bias_flip
     FlipWalk,
     FlipSettle,
     FlipRecall,
-    FlipEnd
+    FlipEnd,
+    FlipCheck
   } flip_state_e;
 
   flip_state_e state_d, state_q;
@@ -87,6 +99,7 @@ module au_bias_flip
   logic [DrainWidth-1:0] drain_d, drain_q;
   logic cancel_d, cancel_q;
   logic failed_d, failed_q;
+  logic same_d, same_q;
   logic [LineCountWidth-1:0] recall_left_d, recall_left_q;
   line_addr_t recall_addr_d, recall_addr_q;
   logic [RecallSlots-1:0] slot_busy_d, slot_busy_q;
@@ -102,6 +115,8 @@ module au_bias_flip
   logic home_cancel;
   logic home_same;
   logic software_start;
+  logic running;
+  logic m2s_cancel;
   logic [GranuleLineShift+7:0] granule_lines;
   logic [LineAddrWidth-1:0] granule_offset;
 
@@ -119,12 +134,19 @@ module au_bias_flip
   logic [((ErrInputs > 1) ? $clog2(ErrInputs) : 1)-1:0] err_pick;
 
   // Home requests: a start when idle, a cancel of a running flip to device,
-  // and nothing for a flip to host already under way
-  assign home_same = (state_q != FlipIdle) && (state_q != FlipEnd) &&
-                     (granule_q == home_flip_granule_i);
+  // and nothing for a flip to host already under way. A request for the
+  // granule of a software flip that is still checking its bias waits.
+  assign home_same = running && (state_q != FlipEnd) && (granule_q == home_flip_granule_i);
   assign home_flip_ready_o = init_done_i && ((state_q == FlipIdle) || home_same);
   assign home_start = home_flip_valid_i && home_flip_ready_o && (state_q == FlipIdle);
   assign home_cancel = home_flip_valid_i && home_flip_ready_o && home_same && to_device_q;
+
+  // A caching M2S read of the granule cancels a flip to device bias from its
+  // setup, whose line range the check has computed, until the cycle before
+  // the end, so a read that crosses the port up to the cycle after the last
+  // GO reaches the engine cancels the flip before it writes the bias
+  assign m2s_cancel = m2s_cancel_i && to_device_q &&
+                      ((state_q == FlipSetup) || (state_q == FlipDrain) || (state_q == FlipRecall));
 
   // Software waits behind the home
   assign flip_req_ready_o = init_done_i && (state_q == FlipIdle) && !home_flip_valid_i;
@@ -197,8 +219,9 @@ module au_bias_flip
     mask_d = mask_q;
     walk_sent_d = walk_sent_q;
     drain_d = drain_q;
-    cancel_d = cancel_q || home_cancel;
+    cancel_d = cancel_q || home_cancel || lookup_cancel_i || m2s_cancel;
     failed_d = failed_q || (|go_error);
+    same_d = same_q;
     recall_left_d = recall_left_q;
     recall_addr_d = recall_addr_q;
 
@@ -206,6 +229,7 @@ module au_bias_flip
       FlipIdle: begin
         cancel_d = 1'b0;
         failed_d = 1'b0;
+        same_d = 1'b0;
         walk_sent_d = 1'b0;
         if (home_start) begin
           state_d = FlipSetup;
@@ -213,10 +237,26 @@ module au_bias_flip
           software_d = 1'b0;
           granule_d = home_flip_granule_i;
         end else if (software_start) begin
-          state_d = FlipSetup;
+          state_d = FlipCheck;
           to_device_d = flip_req_i.to_device;
           software_d = 1'b1;
           granule_d = flip_req_i.granule;
+          drain_d = DrainWidth'(2);
+        end
+      end
+
+      // Hold the home's lookups, read the bias, and end at once when the
+      // granule already has the bias asked for
+      FlipCheck: begin
+        base_d = cfg_i.dm_base + granule_offset;
+        mask_d = ~((LineAddrWidth'(granule_lines) << GranuleLineShift) - 1'b1);
+        if (drain_q != '0) begin
+          drain_d = drain_q - 1'b1;
+        end else if (check_device_i == to_device_q) begin
+          state_d = FlipEnd;
+          same_d = 1'b1;
+        end else begin
+          state_d = FlipSetup;
         end
       end
 
@@ -287,6 +327,7 @@ module au_bias_flip
       drain_q <= '0;
       cancel_q <= 1'b0;
       failed_q <= 1'b0;
+      same_q <= 1'b0;
       recall_left_q <= '0;
       recall_addr_q <= '0;
       slot_busy_q <= '0;
@@ -305,6 +346,7 @@ module au_bias_flip
       drain_q <= drain_d;
       cancel_q <= cancel_d;
       failed_q <= failed_d;
+      same_q <= same_d;
       recall_left_q <= recall_left_d;
       recall_addr_q <= recall_addr_d;
       slot_busy_q <= slot_busy_d;
@@ -324,14 +366,22 @@ module au_bias_flip
     walk_req_o.last = base_q | ~mask_q;
   end
 
-  // A completed flip writes its bias, a cancelled or failed one writes nothing
-  assign write_valid_o = (state_q == FlipEnd) && !cancel_q && !failed_q;
+  // Bias check of a software flip
+  assign check_hold_o = (state_q == FlipCheck) && (drain_q == DrainWidth'(2));
+  assign check_read_o = (state_q == FlipCheck) && (drain_q == DrainWidth'(1));
+
+  // A completed flip writes its bias, a cancelled or failed one writes nothing,
+  // and neither does one that found the bias it asks for
+  assign write_valid_o = (state_q == FlipEnd) && !cancel_q && !failed_q && !same_q;
   assign write_granule_o = granule_q;
   assign write_device_o = to_device_q;
 
-  // Running flip
-  assign active_o = (state_q != FlipIdle);
-  assign block_valid_o = (state_q != FlipIdle) && (state_q != FlipSetup);
+  // Running flip: from its setup to its end, but not while a software flip
+  // checks its bias, nor when it found the bias it asks for
+  assign running = (state_q != FlipIdle) && (state_q != FlipCheck) &&
+                   !((state_q == FlipEnd) && same_q);
+  assign active_o = running;
+  assign block_valid_o = running && (state_q != FlipSetup);
   assign ending_o = (state_q == FlipEnd);
   assign to_device_o = to_device_q;
   assign granule_o = granule_q;
@@ -374,5 +424,8 @@ module au_bias_flip
   `AU_ASSERT(end_without_recalls, (state_q == FlipEnd) |-> (slot_busy_q == '0))
   `AU_ASSERT(end_without_misses, write_valid_o |-> !held)
   `AU_ASSERT(single_report, $onehot0({status_done_q, status_cancelled_q}))
+  `AU_ASSERT(lookup_cancel_running, lookup_cancel_i |-> to_device_q && ((state_q == FlipSetup) ||
+                                    (state_q == FlipDrain) || (state_q == FlipRecall)))
+  `AU_ASSERT(same_bias_quiet, same_q |-> !cancel_q && !failed_q && (slot_busy_q == '0))
 
 endmodule

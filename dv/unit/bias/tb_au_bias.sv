@@ -74,6 +74,9 @@ module tb_au_bias;
   logic                        answer_device;
   logic                        lookup_valid = 1'b0;
   granule_id_t                 lookup_granule = '0;
+  logic                        lookup_caching = 1'b0;
+  logic                        lookup_hold;
+  logic                        m2s_cancel = 1'b0;
   logic                        lookup_valid_out;
   logic                        lookup_device;
   logic        [          1:0] lookup_flip;
@@ -124,6 +127,9 @@ module tb_au_bias;
       .answer_device_o      (answer_device),
       .home_lookup_valid_i  (lookup_valid),
       .home_lookup_granule_i(lookup_granule),
+      .home_lookup_caching_i(lookup_caching),
+      .home_lookup_hold_o   (lookup_hold),
+      .m2s_cancel_i         (m2s_cancel),
       .home_lookup_valid_o  (lookup_valid_out),
       .home_lookup_device_o (lookup_device),
       .home_lookup_flip_o   (lookup_flip),
@@ -162,6 +168,13 @@ module tb_au_bias;
   bit flip_software = 0;
   int unsigned flip_granule = 0;
   longint unsigned flip_start = 0;
+  longint unsigned flip_run_from = 0;
+  bit flip_same = 0;
+  int unsigned flips_same = 0;
+  int unsigned lookup_cancels = 0;
+  int unsigned port_cancels_seen = 0;
+  bit port_cancel_at_valid = 0;
+  longint unsigned port_cancel_at = 0;
   bit flip_cancel = 0;
   longint unsigned flip_cancel_cycle = 0;
   bit flip_failed = 0;
@@ -228,6 +241,8 @@ module tb_au_bias;
   recall_t outstanding[$];
   int unsigned go_error_next = 0;
   bit go_bogus_next = 0;
+  bit go_keep_last = 0;
+  longint unsigned go_release_at = 0;
   int unsigned expect_errors = 0;
   int unsigned errors_seen = 0;
 
@@ -246,10 +261,12 @@ module tb_au_bias;
   typedef struct {
     bit valid;
     int unsigned granule;
+    bit caching;
   } read_t;
   read_t pipe_pending;
   read_t home_pending[2];
   read_t query_pending[2];
+  bit hold_q = 0;
 
   // Drive the stand-ins at the falling edge
   always @(negedge clk) begin
@@ -296,10 +313,13 @@ module tb_au_bias;
       recall_go_valid <= '0;
       for (int unsigned lane = 0; lane < RspLanes; lane++) begin
         automatic int due[$];
+        automatic bit force_go = go_keep_last && cycle == go_release_at;
         foreach (outstanding[i]) begin
-          if (outstanding[i].due <= cycle) due.push_back(i);
+          if (outstanding[i].due <= cycle || force_go) due.push_back(i);
         end
-        if (due.size() != 0 && $urandom_range(0, 3) != 0) begin
+        // Keep the flip's last GO until its release cycle, then send it
+        if (go_keep_last && outstanding.size() == 1 && !force_go) due.delete();
+        if (due.size() != 0 && (force_go || $urandom_range(0, 3) != 0)) begin
           automatic int pick;
           automatic h2d_rsp_t rsp;
           pick = due[$urandom_range(0, due.size() - 1)];
@@ -333,9 +353,19 @@ module tb_au_bias;
               "flip end granule %0d, running %0d", flip_end_granule, flip_granule));
         check(outstanding.size() == 0, $sformatf("flip ended with %0d recalls unanswered",
                                                  outstanding.size()));
-        check(!held_in(flip_granule) || flip_cancel || flip_failed,
+        check(!held_in(flip_granule) || flip_cancel || flip_failed || flip_same,
               "flip ended while a miss or eviction held a line of the granule");
-        if (flip_cancel || flip_failed) begin
+        if (flip_same) begin
+          // A flip to the bias the granule has ends at once, done, without a
+          // recall, a walk or a table write
+          check(flip_recalls == 0 && !flip_walked, "flip to the bias held sent recalls or a walk");
+          check(!flip_cancel && !flip_failed, "flip to the bias held was cancelled");
+          check(cycle == flip_start + 5, $sformatf(
+                "flip to the bias held ended %0d cycles after it was taken", cycle - flip_start));
+          check(flip_status.done && !flip_status.cancelled, "flip to the bias held reported done");
+          check(model_device[flip_granule] == flip_to_device, "bias held changed");
+          flips_same++;
+        end else if (flip_cancel || flip_failed) begin
           check(flip_software ? flip_status.cancelled : !flip_status.cancelled,
                 "cancel report follows the flip's origin");
           check(!flip_status.done, "cancelled flip reported done");
@@ -366,19 +396,29 @@ module tb_au_bias;
       if (pipe_pending.valid) begin
         check(pipe_device == model_device[pipe_pending.granule], $sformatf(
               "pipeline copy of granule %0d reads %0b", pipe_pending.granule, pipe_device));
-        check(pipe_blocked == (flip_active && flip_start < cycle &&
+        check(pipe_blocked == (flip_active && !flip_same && flip_run_from <= cycle &&
                                flip_granule == pipe_pending.granule), $sformatf(
               "pipeline blocked flag of granule %0d is %0b", pipe_pending.granule, pipe_blocked));
       end
       pipe_pending.valid = pipe_read;
       pipe_pending.granule = pipe_granule;
 
+      // The home leaves the cycle after a hold free for the engine's bias read
+      if (hold_q) check(!lookup_valid, "home lookup in the cycle after the hold");
+      if (lookup_hold) begin
+        check(flip_active && flip_software && cycle == flip_start + 1, $sformatf(
+              "hold outside the first cycle of a software flip (taken in %0d)", flip_start));
+      end
+      hold_q = lookup_hold;
+
       // Home answer of the lookup two cycles ago
       check(lookup_valid_out == home_pending[1].valid, "home answer in the second cycle");
       if (home_pending[1].valid) begin
         logic [1:0] expected_flip;
         expected_flip = 2'd0;
-        if (flip_active && flip_start + 2 <= cycle && flip_granule == home_pending[1].granule) begin
+        if (flip_active && !flip_same && flip_run_from + 1 <= cycle &&
+            flip_granule == home_pending[1].granule &&
+            (flip_to_device || model_device[flip_granule])) begin
           expected_flip = flip_to_device ? 2'd2 : 2'd1;
         end
         check(lookup_device == model_device[home_pending[1].granule], $sformatf(
@@ -386,10 +426,20 @@ module tb_au_bias;
         check(lookup_flip == expected_flip, $sformatf(
               "home flip state of granule %0d is %0d, expected %0d", home_pending[1].granule,
               lookup_flip, expected_flip));
+        // A caching lookup that shows a flip to device bias has cancelled it
+        // in the cycle before its answer
+        if (home_pending[1].caching && expected_flip == 2'd2 && !lookup_device) begin
+          lookup_cancels++;
+          if (!flip_cancel) begin
+            flip_cancel = 1;
+            flip_cancel_cycle = cycle - 1;
+          end
+        end
       end
       home_pending[1] = home_pending[0];
       home_pending[0].valid = lookup_valid;
       home_pending[0].granule = lookup_granule;
+      home_pending[0].caching = lookup_caching;
 
       // Query answer two cycles after it was taken
       check(answer_valid == query_pending[1].valid, "query answer in the second cycle");
@@ -401,7 +451,9 @@ module tb_au_bias;
       query_pending[0].valid = query_valid && query_ready;
       query_pending[0].granule = query_granule;
       if (query_valid) begin
-        check(query_ready == !lookup_valid, "query taken in every cycle without a home lookup");
+        check(query_ready == !(lookup_valid || (flip_active && flip_software &&
+                                                cycle == flip_start + 2)),
+              "query taken in every cycle without a home lookup or a bias check");
       end
 
       // An idle engine takes every flip
@@ -419,6 +471,8 @@ module tb_au_bias;
           flip_software = 0;
           flip_granule = home_flip_granule;
           flip_start = cycle;
+          flip_run_from = cycle + 1;
+          flip_same = 0;
           flip_cancel = 0;
           flip_failed = 0;
           flip_recalls = 0;
@@ -443,6 +497,8 @@ module tb_au_bias;
         flip_software = 1;
         flip_granule = flip_req.granule;
         flip_start = cycle;
+        flip_run_from = cycle + 4;
+        flip_same = (model_device[flip_req.granule] == flip_req.to_device);
         flip_cancel = 0;
         flip_failed = 0;
         flip_recalls = 0;
@@ -450,8 +506,22 @@ module tb_au_bias;
         flip_walk_done = 0;
       end
 
+      // A caching read at the M2S port cancels a flip to device bias from its
+      // setup until the cycle before its end
+      if (m2s_cancel) begin
+        port_cancels_seen++;
+        if (flip_active && flip_to_device && !flip_same && cycle >= flip_run_from &&
+            u_bias.u_flip.state_q != 6 && !flip_cancel) begin
+          flip_cancel = 1;
+          flip_cancel_cycle = cycle;
+        end
+      end
+
       // Blocked lines of the running flip
-      if (flip_active && flip_start + 1 < cycle && !flip_end_valid) begin
+      if (flip_active && flip_same) begin
+        check(!block_valid, "granule blocked by a flip to the bias it has");
+      end
+      if (flip_active && !flip_same && flip_run_from + 1 <= cycle && !flip_end_valid) begin
         check(block_valid, "granule not blocked during its flip");
         check(block_base == granule_base(flip_granule) &&
               block_mask == ~line_addr_t'(granule_lines() - 1), $sformatf(
@@ -540,13 +610,24 @@ module tb_au_bias;
     return $urandom_range(0, Granules - 1);
   endfunction
 
+  // Background lookups are caching only at caching_pct, so that most flips to
+  // device bias complete. A directed lookup goes ahead of the background, and
+  // no lookup is sent in the cycle after the engine's hold.
   bit background = 0;
+  int unsigned caching_pct = 0;
+  bit direct_lookup = 0;
+  int unsigned direct_granule = 0;
+  bit direct_caching = 0;
+  bit lookup_at_valid = 0;
+  longint unsigned lookup_at = 0;
+  bit hold_seen = 0;
   always @(negedge clk) begin
     if (rst_n && init_done && background) begin
       pipe_read <= ($urandom_range(0, 99) < background_pct);
       pipe_granule <= granule_id_t'(pick_granule());
-      lookup_valid <= ($urandom_range(0, 99) < background_pct);
+      lookup_valid <= ($urandom_range(0, 99) < background_pct) && !hold_seen;
       lookup_granule <= granule_id_t'(pick_granule());
+      lookup_caching <= ($urandom_range(0, 99) < caching_pct);
       query_valid <= ($urandom_range(0, 9) == 0);
       query_granule <= granule_id_t'(pick_granule());
     end else if (!background) begin
@@ -554,7 +635,57 @@ module tb_au_bias;
       lookup_valid <= 1'b0;
       query_valid <= 1'b0;
     end
+    if (rst_n && init_done && !hold_seen &&
+        (direct_lookup || (lookup_at_valid && cycle == lookup_at))) begin
+      lookup_valid <= 1'b1;
+      lookup_granule <= granule_id_t'(direct_granule);
+      lookup_caching <= direct_caching;
+      direct_lookup = 0;
+      lookup_at_valid = 0;
+    end
+    hold_seen = lookup_hold;
+    m2s_cancel <= rst_n && port_cancel_at_valid && cycle == port_cancel_at;
+    if (port_cancel_at_valid && cycle == port_cancel_at) port_cancel_at_valid = 0;
   end
+
+  // One home lookup at the next free negative edge
+  task automatic home_lookup(int unsigned granule, bit caching);
+    direct_granule = granule;
+    direct_caching = caching;
+    direct_lookup = 1;
+    do tick(); while (direct_lookup);
+  endtask
+
+  // Run a flip to device bias up to its last GO, which is released four
+  // cycles after the return
+  task automatic flip_to_last_go(int unsigned granule);
+    go_delay_max = 30;
+    software_flip(granule, 1);
+    while (!(u_bias.u_flip.state_q == 5 && u_bias.u_flip.recall_left_q == 0) && flip_active) begin
+      tick();
+    end
+    go_keep_last = 1;
+    while (outstanding.size() > 1) tick();
+    go_release_at = cycle + 4;
+  endtask
+
+  // Request a software flip in this cycle of an idle engine, which takes it
+  // at the cycle's end, with a caching read at the M2S port a given number
+  // of cycles later, and wait for its end
+  task automatic flip_at_once(int unsigned granule, bit to_device, int unsigned port_delay);
+    automatic int unsigned taken = software_taken;
+    wait_idle();
+    tick();
+    flip_req.granule = granule_id_t'(granule);
+    flip_req.to_device = to_device;
+    flip_req_valid = 1'b1;
+    port_cancel_at = cycle + port_delay;
+    port_cancel_at_valid = 1;
+    tick();
+    flip_req_valid = 1'b0;
+    check(software_taken == taken + 1 && flip_start == cycle - 1, "request taken at once");
+    wait_idle();
+  endtask
 
   task automatic wait_idle();
     longint unsigned start = cycle;
@@ -670,8 +801,8 @@ module tb_au_bias;
     wait_idle();
     check(model_device[5] == 0, "granule 5 back in host bias");
 
-    // Cancel by a caching host read while recalls are out
-    progress("cancel of a flip to device during its recalls");
+    // Cancel by a flip request of the home while recalls are out
+    progress("cancel of a flip to device by a home request during its recalls");
     go_delay_max = 200;
     software_flip(9, 1);
     while (flip_recalls < 40 && flip_active) tick();
@@ -680,14 +811,168 @@ module tb_au_bias;
     check(model_device[9] == 0, "cancelled granule stays in host bias");
     go_delay_max = 60;
 
-    // Cancel while the flip still waits for a miss
-    progress("cancel of a flip to device before its recalls");
+    // Cancel by a home request while the flip still waits for a miss
+    progress("cancel of a flip to device by a home request before its recalls");
     hold_lines(11, 1, 1, 300, 400);
     software_flip(11, 1);
     tick(20);
     home_flip(11);
     wait_idle();
     check(model_device[11] == 0 && flip_recalls == 0, "cancel before any recall");
+
+    // A caching home lookup cancels a flip to device bias by itself, in every
+    // phase, with no flip request of the home
+    progress("caching lookup cancels a flip to device while it waits for a miss");
+    begin
+      automatic int unsigned cancels = lookup_cancels;
+      hold_lines(13, 1, 1, 400, 500);
+      software_flip(13, 1);
+      tick(30);
+      home_lookup(13, 1'b0);
+      home_lookup(13, 1'b1);
+      wait_idle();
+      check(model_device[13] == 0 && flip_recalls == 0 && lookup_cancels == cancels + 1,
+            "lookup cancel before any recall");
+    end
+
+    progress("caching lookup cancels a flip to device during its recalls");
+    go_delay_max = 200;
+    software_flip(14, 1);
+    while (flip_recalls < 40 && flip_active) tick();
+    home_lookup(14, 1'b1);
+    wait_idle();
+    check(model_device[14] == 0 && flip_recalls < granule_lines(), "lookup cancel during recalls");
+
+    progress("caching lookup cancels a flip to device with every recall sent");
+    go_delay_max = 400;
+    recall_ready_pct = 100;
+    software_flip(15, 1);
+    while (!(u_bias.u_flip.state_q == 5 && u_bias.u_flip.recall_left_q == 0) && flip_active) tick();
+    check(outstanding.size() != 0, "GOs outstanding after the last recall");
+    home_lookup(15, 1'b1);
+    wait_idle();
+    check(model_device[15] == 0 && longint'(flip_recalls) == granule_lines(),
+          "lookup cancel after the last recall");
+    go_delay_max = 60;
+
+    progress("caching lookup that meets a flip of another granule");
+    software_flip(16, 1);
+    tick(40);
+    home_lookup(17, 1'b1);
+    wait_idle();
+    check(model_device[16] == 1, "flip of another granule completes");
+
+    // The last GO arrives in cycle X and the engine ends in X + 2: a caching
+    // lookup that the table sees up to X + 1 cancels the flip, a later one
+    // finds device bias
+    progress("caching lookups around the last GO of a flip to device");
+    for (int d = -3; d <= 3; d++) begin
+      automatic int unsigned granule = 60 + (d + 3);
+      flip_to_last_go(granule);
+      lookup_at = longint'(longint'(go_release_at) + d);
+      direct_granule = granule;
+      direct_caching = 1;
+      lookup_at_valid = 1;
+      wait_idle();
+      go_keep_last = 0;
+      check(!lookup_at_valid, "directed lookup sent");
+      check(model_device[granule] == (d >= 1), $sformatf(
+            "lookup %0d cycles from the last GO leaves granule %0d in %s bias", d, granule,
+            model_device[granule] ? "device" : "host"));
+    end
+    recall_ready_pct = 70;
+    go_delay_max = 60;
+
+    // A caching read at the M2S port cancels the flip up to the cycle after
+    // the last GO reaches the engine (X + 1); in the end cycle X + 2 it is
+    // too late, and the read's lookup then finds device bias
+    progress("caching reads at the M2S port around the last GO of a flip to device");
+    recall_ready_pct = 100;
+    for (int d = -3; d <= 3; d++) begin
+      automatic int unsigned granule = 90 + (d + 3);
+      flip_to_last_go(granule);
+      port_cancel_at = longint'(longint'(go_release_at) + d);
+      port_cancel_at_valid = 1;
+      wait_idle();
+      go_keep_last = 0;
+      check(!port_cancel_at_valid, "port cancel driven");
+      check(model_device[granule] == (d >= 2), $sformatf(
+            "port read %0d cycles from the last GO leaves granule %0d in %s bias", d, granule,
+            model_device[granule] ? "device" : "host"));
+    end
+    recall_ready_pct = 70;
+    go_delay_max = 60;
+
+    progress("caching read at the M2S port while the flip waits for a miss");
+    hold_lines(97, 1, 1, 300, 400);
+    software_flip(97, 1);
+    tick(30);
+    port_cancel_at = cycle + 1;
+    port_cancel_at_valid = 1;
+    wait_idle();
+    check(model_device[97] == 0 && flip_recalls == 0, "port cancel before any recall");
+
+    // The check computes the granule's lines, so a read at the port in the
+    // setup cycle cancels the flip
+    progress("caching read at the M2S port in the setup cycle");
+    flip_at_once(98, 1'b1, 4);
+    check(model_device[98] == 0, "port read in the setup cycle cancels");
+    // One cycle earlier, in the last cycle of the check, it does not
+    flip_at_once(99, 1'b1, 3);
+    check(model_device[99] == 1, "port read in the check does not cancel");
+
+    // Lookups from the software flip's start, through its bias check, setup
+    // and drain: only those that see the flip running cancel it. The request
+    // is set in cycle k of an idle engine and taken at its end, the check runs
+    // in k + 1 to k + 3 (the home holds its lookups in k + 2), and setup is
+    // in k + 4.
+    progress("caching lookups through the bias check, setup and drain");
+    for (int d = 0; d < 14; d++) begin
+      automatic int unsigned granule = 70 + d;
+      automatic int unsigned cancels = lookup_cancels;
+      automatic int unsigned taken = software_taken;
+      if (d == 1) continue;
+      wait_idle();
+      tick();
+      flip_req.granule = granule_id_t'(granule);
+      flip_req.to_device = 1'b1;
+      flip_req_valid = 1'b1;
+      lookup_at = longint'(cycle + 1 + d);
+      direct_granule = granule;
+      direct_caching = 1;
+      lookup_at_valid = 1;
+      tick();
+      flip_req_valid = 1'b0;
+      check(software_taken == taken + 1 && flip_start == cycle - 1, "request taken at once");
+      wait_idle();
+      check(!lookup_at_valid, "directed lookup sent");
+      lookup_at_valid = 0;
+      check(model_device[granule] == (d < 2), $sformatf(
+            "lookup %0d cycles after the start leaves granule %0d in %s bias", d, granule,
+            model_device[granule] ? "device" : "host"));
+      check((lookup_cancels != cancels) == (d >= 2), "lookup cancels only a flip it sees running");
+    end
+
+    // A flip to the bias the granule has ends at once, reported done, with no
+    // recall, walk or table write, and without waiting for held lines
+    progress("flips to the bias the granule already has");
+    hold_lines(18, 2, 1, 200, 300);
+    hold_lines(18, 1, 0, 200, 300);
+    software_flip(18, 0);
+    wait_idle();
+    check(model_device[18] == 0 && held_in(18), "flip to host of a host-bias granule ends at once");
+    software_flip(18, 1);
+    wait_idle();
+    check(model_device[18] == 1, "granule 18 in device bias");
+    software_flip(18, 1);
+    wait_idle();
+    check(model_device[18] == 1, "repeated flip to device bias ends at once");
+    // A home flip request for the granule waits behind the check, then runs
+    software_flip(18, 1);
+    home_flip(18);
+    wait_idle();
+    check(model_device[18] == 0, "home flip after a flip to the bias held");
+    check(flips_same >= 3, $sformatf("%0d flips to the bias held", flips_same));
 
     // Host access forcing a flip to host
     progress("host access forces a flip to host");
@@ -759,6 +1044,8 @@ module tb_au_bias;
                                                   expect_errors));
     progress($sformatf("%0d flips done, %0d cancelled, %0d from the host, %0d merged", flips_done,
                        flips_cancelled, flips_home, home_merges));
+    progress($sformatf("%0d flips to the bias held, %0d lookup cancels, %0d port cancels",
+                       flips_same, lookup_cancels, port_cancels_seen));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "bias unit test failed");
     $finish;
