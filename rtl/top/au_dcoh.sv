@@ -358,6 +358,11 @@ module au_dcoh
   evict_snoop_t                      evict_snoop;
   logic                              evict_answer_valid;
   evict_answer_t                     evict_answer;
+  logic                              evict_answer_data_wait;
+  logic          [Cfg.NumEvicts-1:0] evict_data_wake;
+  logic                              pipe_evict_snoop_ready;
+  logic                              stage_snoop_valid;
+  evict_snoop_t                      stage_snoop;
   logic                              mshr_snoop_valid;
   mshr_id_t                          mshr_snoop_id;
   line_addr_t                        mshr_snoop_addr;
@@ -604,7 +609,7 @@ module au_dcoh
       .array_snoop_ready_i (array_snoop_ready),
       .evict_snoop_valid_o (evict_snoop_valid),
       .evict_snoop_o       (evict_snoop),
-      .evict_snoop_ready_i (evict_snoop_ready),
+      .evict_snoop_ready_i (pipe_evict_snoop_ready),
       .mshr_snoop_valid_o  (mshr_snoop_valid),
       .mshr_snoop_id_o     (mshr_snoop_id),
       .mshr_snoop_addr_o   (mshr_snoop_addr),
@@ -722,49 +727,51 @@ module au_dcoh
   au_evict #(
       .Cfg(Cfg)
   ) u_evict (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cfg_clean_evict_i   (csr.clean_evict),
-      .lookup_addr_i       (evict_lookup_addr),
-      .lookup_o            (evict_lookup),
-      .alloc_valid_i       (evict_alloc_valid),
-      .alloc_ready_o       (evict_alloc_ready),
-      .alloc_id_o          (evict_alloc_id),
-      .alloc_i             (evict_alloc),
-      .snoop_valid_i       (evict_snoop_valid),
-      .snoop_ready_o       (evict_snoop_ready),
-      .snoop_i             (evict_snoop),
-      .snoop_answer_valid_o(evict_answer_valid),
-      .snoop_answer_o      (evict_answer),
-      .victim_valid_i      (victim_valid),
-      .victim_i            (victim),
-      .merge_valid_i       (evict_merge_valid),
-      .merge_i             (evict_merge),
-      .req_valid_o         (evict_req_valid),
-      .req_ready_i         (evict_req_ready),
-      .req_o               (evict_req),
-      .go_valid_i          (evict_go_valid),
-      .go_i                (evict_go),
-      .expect_go_o         (evict_expect_go),
-      .data_valid_o        (evict_data_valid),
-      .data_ready_i        (evict_data_ready),
-      .data_o              (evict_data),
-      .mem_req_valid_o     (evict_mem_req_valid),
-      .mem_req_ready_i     (evict_mem_req_ready),
-      .mem_req_o           (evict_mem_req),
-      .mem_rsp_valid_i     (evict_mem_rsp_valid),
-      .mem_rsp_ready_o     (evict_mem_rsp_ready),
-      .mem_rsp_i           (cache_wr_rsp),
-      .block_valid_i       (block_valid),
-      .block_base_i        (block_base),
-      .block_mask_i        (block_mask),
-      .in_granule_o        (evict_in_granule),
-      .write_done_valid_o  (write_done_valid[2]),
-      .write_done_o        (write_done[2]),
-      .release_valid_o     (evict_release_valid),
-      .release_addr_o      (evict_release_addr),
-      .err_valid_o         (evict_err_valid),
-      .err_o               (evict_err)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .cfg_clean_evict_i       (csr.clean_evict),
+      .lookup_addr_i           (evict_lookup_addr),
+      .lookup_o                (evict_lookup),
+      .alloc_valid_i           (evict_alloc_valid),
+      .alloc_ready_o           (evict_alloc_ready),
+      .alloc_id_o              (evict_alloc_id),
+      .alloc_i                 (evict_alloc),
+      .snoop_valid_i           (evict_snoop_valid || (stage_snoop_valid && evict_snoop_ready)),
+      .snoop_ready_o           (evict_snoop_ready),
+      .snoop_i                 (stage_snoop_valid ? stage_snoop : evict_snoop),
+      .snoop_answer_valid_o    (evict_answer_valid),
+      .snoop_answer_o          (evict_answer),
+      .snoop_answer_data_wait_o(evict_answer_data_wait),
+      .snoop_data_wake_o       (evict_data_wake),
+      .victim_valid_i          (victim_valid),
+      .victim_i                (victim),
+      .merge_valid_i           (evict_merge_valid),
+      .merge_i                 (evict_merge),
+      .req_valid_o             (evict_req_valid),
+      .req_ready_i             (evict_req_ready),
+      .req_o                   (evict_req),
+      .go_valid_i              (evict_go_valid),
+      .go_i                    (evict_go),
+      .expect_go_o             (evict_expect_go),
+      .data_valid_o            (evict_data_valid),
+      .data_ready_i            (evict_data_ready),
+      .data_o                  (evict_data),
+      .mem_req_valid_o         (evict_mem_req_valid),
+      .mem_req_ready_i         (evict_mem_req_ready),
+      .mem_req_o               (evict_mem_req),
+      .mem_rsp_valid_i         (evict_mem_rsp_valid),
+      .mem_rsp_ready_o         (evict_mem_rsp_ready),
+      .mem_rsp_i               (cache_wr_rsp),
+      .block_valid_i           (block_valid),
+      .block_base_i            (block_base),
+      .block_mask_i            (block_mask),
+      .in_granule_o            (evict_in_granule),
+      .write_done_valid_o      (write_done_valid[2]),
+      .write_done_o            (write_done[2]),
+      .release_valid_o         (evict_release_valid),
+      .release_addr_o          (evict_release_addr),
+      .err_valid_o             (evict_err_valid),
+      .err_o                   (evict_err)
   );
 
   // Host request agent
@@ -837,45 +844,62 @@ module au_dcoh
 
   `AU_ASSERT_INIT(snoop_trackers_below_home_bit, Cfg.H2dReqCredits <= (1 << SlotHomeBit))
 
+  // Show the snoop stage busy to S3 while snoops are in line for it, so that
+  // a new snoop neither passes them nor offers itself in the same cycle
+  assign pipe_evict_snoop_ready = evict_snoop_ready && !stage_snoop_valid;
+
+  `AU_ASSERT(one_offer_to_snoop_stage, !(evict_snoop_valid && stage_snoop_valid))
+
   // Snoop engine
   au_snoop #(
       .Cfg(Cfg)
   ) u_snoop (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .req_valid_i         (snoop_req_valid),
-      .req_ready_o         (snoop_req_ready),
-      .req_i               (snoop_req),
-      .done_o              (snoop_done),
-      .rsp_valid_o         (snoop_rsp_valid),
-      .rsp_ready_i         (snoop_rsp_ready),
-      .rsp_o               (snoop_rsp),
-      .data_valid_o        (snoop_data_valid),
-      .data_ready_i        (snoop_data_ready),
-      .data_o              (snoop_data),
-      .op_valid_o          (snoop_op_valid),
-      .op_ready_i          (snoop_op_ready),
-      .op_o                (snoop_op),
-      .result_valid_i      (snoop_result_valid),
-      .result_i            (snoop_result),
-      .tag_write_valid_i   (tag_write_valid && tag_write_ready),
-      .tag_write_addr_i    (tag_write.addr),
-      .mshr_release_valid_i(mshr_release_valid),
-      .mshr_release_addr_i (mshr_release_addr),
-      .evict_answer_valid_i(evict_answer_valid),
-      .evict_answer_i      (evict_answer),
-      .array_valid_i       (snoop_return_valid && !snoop_return.tracker[SlotHomeBit]),
-      .array_ready_o       (snoop_array_ready),
-      .array_i             (snoop_return),
-      .err_valid_o         (snoop_err_valid),
-      .err_o               (snoop_err)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .req_valid_i             (snoop_req_valid),
+      .req_ready_o             (snoop_req_ready),
+      .req_i                   (snoop_req),
+      .done_o                  (snoop_done),
+      .rsp_valid_o             (snoop_rsp_valid),
+      .rsp_ready_i             (snoop_rsp_ready),
+      .rsp_o                   (snoop_rsp),
+      .data_valid_o            (snoop_data_valid),
+      .data_ready_i            (snoop_data_ready),
+      .data_o                  (snoop_data),
+      .op_valid_o              (snoop_op_valid),
+      .op_ready_i              (snoop_op_ready),
+      .op_o                    (snoop_op),
+      .result_valid_i          (snoop_result_valid),
+      .result_i                (snoop_result),
+      .result_evict_i          (evict_snoop.id),
+      .tag_write_valid_i       (tag_write_valid && tag_write_ready),
+      .tag_write_addr_i        (tag_write.addr),
+      .mshr_release_valid_i    (mshr_release_valid),
+      .mshr_release_addr_i     (mshr_release_addr),
+      .stage_valid_o           (stage_snoop_valid),
+      .stage_ready_i           (evict_snoop_ready),
+      .stage_o                 (stage_snoop),
+      .evict_answer_valid_i    (evict_answer_valid),
+      .evict_answer_i          (evict_answer),
+      .evict_answer_data_wait_i(evict_answer_data_wait),
+      .evict_data_wake_i       (evict_data_wake),
+      .slot_free_i             (array_snoop_ready),
+      .array_valid_i           (snoop_return_valid && !snoop_return.tracker[SlotHomeBit]),
+      .array_ready_o           (snoop_array_ready),
+      .array_i                 (snoop_return),
+      .err_valid_o             (snoop_err_valid),
+      .err_o                   (snoop_err)
   );
 
   // Device-memory path: home, memory ports and the bias lookup they need
   localparam int unsigned CacheClients = au_mem_pkg::MemCacheClients;
+  localparam int unsigned HostClients = au_mem_pkg::MemHostClients;
 
   logic                                       bias_lookup_valid;
   granule_id_t                                bias_lookup_granule;
+  logic                                       bias_lookup_caching;
+  logic                                       bias_lookup_hold;
+  logic                                       m2s_flip_cancel;
   logic                                       home_lookup_answer_valid;
   logic                                       home_lookup_device;
   logic                    [             1:0] home_lookup_flip;
@@ -883,9 +907,12 @@ module au_dcoh
   logic                                       home_in_granule;
   logic                                       home_flip_valid;
   granule_id_t                                home_flip_granule;
-  logic                                       home_mem_req_valid;
-  logic                                       home_mem_req_ready;
-  au_mem_pkg::mem_req_t                       home_mem_req;
+  logic                                       home_rd_req_valid;
+  logic                                       home_rd_req_ready;
+  au_mem_pkg::mem_req_t                       home_rd_req;
+  logic                                       home_wr_req_valid;
+  logic                                       home_wr_req_ready;
+  au_mem_pkg::mem_req_t                       home_wr_req;
   logic                                       home_rd_rsp_valid;
   logic                                       home_rd_rsp_ready;
   au_mem_pkg::mem_rd_rsp_t                    home_rd_rsp;
@@ -905,6 +932,13 @@ module au_dcoh
   logic                    [CacheClients-1:0] cache_rd_rsp_ready;
   logic                    [CacheClients-1:0] cache_wr_rsp_valid;
   logic                    [CacheClients-1:0] cache_wr_rsp_ready;
+  logic                    [ HostClients-1:0] host_req_valid;
+  au_mem_pkg::mem_req_t    [ HostClients-1:0] host_req;
+  logic                    [ HostClients-1:0] host_client_ready;
+  logic                    [ HostClients-1:0] host_rd_rsp_valid;
+  logic                    [ HostClients-1:0] host_rd_rsp_ready;
+  logic                    [ HostClients-1:0] host_wr_rsp_valid;
+  logic                    [ HostClients-1:0] host_wr_rsp_ready;
 
   // The core is ready when the tag array and the bias table are both cleared
   assign init_done = tag_init_done && bias_init_done;
@@ -929,6 +963,9 @@ module au_dcoh
       .answer_device_o      (bias_answer_device),
       .home_lookup_valid_i  (bias_lookup_valid),
       .home_lookup_granule_i(bias_lookup_granule),
+      .home_lookup_caching_i(bias_lookup_caching),
+      .home_lookup_hold_o   (bias_lookup_hold),
+      .m2s_cancel_i         (m2s_flip_cancel),
       .home_lookup_valid_o  (home_lookup_answer_valid),
       .home_lookup_device_o (home_lookup_device),
       .home_lookup_flip_o   (home_lookup_flip),
@@ -1021,6 +1058,8 @@ module au_dcoh
       .s2m_drs_credit_i     (s2m_drs_credit_i),
       .home_lookup_valid_o  (bias_lookup_valid),
       .home_lookup_granule_o(bias_lookup_granule),
+      .home_lookup_caching_o(bias_lookup_caching),
+      .home_lookup_hold_i   (bias_lookup_hold),
       .home_lookup_valid_i  (home_lookup_answer_valid),
       .home_lookup_device_i (home_lookup_device),
       .home_lookup_flip_i   (home_lookup_flip),
@@ -1044,9 +1083,13 @@ module au_dcoh
       .block_base_i         (block_base),
       .block_mask_i         (block_mask),
       .in_granule_o         (home_in_granule),
-      .mem_req_valid_o      (home_mem_req_valid),
-      .mem_req_ready_i      (home_mem_req_ready),
-      .mem_req_o            (home_mem_req),
+      .m2s_cancel_o         (m2s_flip_cancel),
+      .mem_rd_req_valid_o   (home_rd_req_valid),
+      .mem_rd_req_ready_i   (home_rd_req_ready),
+      .mem_rd_req_o         (home_rd_req),
+      .mem_wr_req_valid_o   (home_wr_req_valid),
+      .mem_wr_req_ready_i   (home_wr_req_ready),
+      .mem_wr_req_o         (home_wr_req),
       .mem_rd_rsp_valid_i   (home_rd_rsp_valid),
       .mem_rd_rsp_ready_o   (home_rd_rsp_ready),
       .mem_rd_rsp_i         (home_rd_rsp),
@@ -1072,6 +1115,25 @@ module au_dcoh
     cache_wr_rsp_ready[au_mem_pkg::MemClientEvict] = evict_mem_rsp_ready;
   end
 
+  // Join the host-path clients, the home's reads and writes
+  always_comb begin
+    host_req_valid = '0;
+    host_req = '0;
+    host_rd_rsp_ready = '1;
+    host_wr_rsp_ready = '1;
+    host_req_valid[au_mem_pkg::MemClientHostRead] = home_rd_req_valid;
+    host_req[au_mem_pkg::MemClientHostRead] = home_rd_req;
+    host_rd_rsp_ready[au_mem_pkg::MemClientHostRead] = home_rd_rsp_ready;
+    host_req_valid[au_mem_pkg::MemClientHostWrite] = home_wr_req_valid;
+    host_req[au_mem_pkg::MemClientHostWrite] = home_wr_req;
+    host_wr_rsp_ready[au_mem_pkg::MemClientHostWrite] = home_wr_rsp_ready;
+  end
+
+  assign home_rd_req_ready   = host_client_ready[au_mem_pkg::MemClientHostRead];
+  assign home_wr_req_ready   = host_client_ready[au_mem_pkg::MemClientHostWrite];
+  assign home_rd_rsp_valid   = host_rd_rsp_valid[au_mem_pkg::MemClientHostRead];
+  assign home_wr_rsp_valid   = host_wr_rsp_valid[au_mem_pkg::MemClientHostWrite];
+
   assign mshr_mem_req_ready  = cache_client_ready[au_mem_pkg::MemClientMshr];
   assign mshr_mem_rsp_valid  = cache_rd_rsp_valid[au_mem_pkg::MemClientMshr];
   assign evict_mem_req_ready = cache_client_ready[au_mem_pkg::MemClientEvict];
@@ -1092,14 +1154,14 @@ module au_dcoh
       .cache_wr_rsp_valid_o(cache_wr_rsp_valid),
       .cache_wr_rsp_ready_i(cache_wr_rsp_ready),
       .cache_wr_rsp_o      (cache_wr_rsp),
-      .host_req_valid_i    (home_mem_req_valid),
-      .host_req_ready_o    (home_mem_req_ready),
-      .host_req_i          (home_mem_req),
-      .host_rd_rsp_valid_o (home_rd_rsp_valid),
-      .host_rd_rsp_ready_i (home_rd_rsp_ready),
+      .host_req_valid_i    (host_req_valid),
+      .host_req_ready_o    (host_client_ready),
+      .host_req_i          (host_req),
+      .host_rd_rsp_valid_o (host_rd_rsp_valid),
+      .host_rd_rsp_ready_i (host_rd_rsp_ready),
       .host_rd_rsp_o       (home_rd_rsp),
-      .host_wr_rsp_valid_o (home_wr_rsp_valid),
-      .host_wr_rsp_ready_i (home_wr_rsp_ready),
+      .host_wr_rsp_valid_o (host_wr_rsp_valid),
+      .host_wr_rsp_ready_i (host_wr_rsp_ready),
       .host_wr_rsp_o       (home_wr_rsp),
       .m_cache_awvalid_o   (m_cache_awvalid_o),
       .m_cache_awready_i   (m_cache_awready_i),
