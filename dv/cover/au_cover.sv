@@ -549,7 +549,7 @@ bind au_evict au_cover_evict u_cover_evict (
 bind au_mshr au_cover_mshr u_cover_mshr (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .merge_last_i   (merge_fire && (32'(merge_position) == Cfg.MshrMerges - 1)),
+    .merge_last_i   (merge_fire && (32'(u_alloc.merge_position) == Cfg.MshrMerges - 1)),
     .alloc_ready_i  (alloc_ready_o),
     .alloc_upgrade_i(alloc_fire && alloc_i.upgrade)
 );

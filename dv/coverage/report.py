@@ -60,6 +60,29 @@ def line_list(text, fallback):
     return lines or {fallback}
 
 
+# Labels of the test plan's cover points and of the design's AU_COVER points
+def cover_labels(text):
+    return set(re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", text, re.M))
+
+
+def design_cover_labels(text):
+    return set(re.findall(r"`AU_COVER\(\s*(\w+)\s*,", text))
+
+
+# Declared design cover points of every RTL source, by file and label
+def read_design_covers(root):
+    found = set()
+    for folder, _, names in os.walk(os.path.join(root, "rtl")):
+        for name in sorted(names):
+            if not name.endswith((".sv", ".svh")):
+                continue
+            path = os.path.join(folder, name)
+            with open(path, encoding="utf-8") as handle:
+                for label in design_cover_labels(handle.read()):
+                    found.add((os.path.relpath(path, root), label))
+    return found
+
+
 # Read the exclusions: FILE | TEXT [.. END TEXT] | REASON
 def read_exclusions(path, root):
     entries = []
@@ -74,25 +97,24 @@ def read_exclusions(path, root):
             file, pattern, reason = parts
             entry = {"file": file, "lines": set(), "label": None, "reason": reason,
                      "where": f"{path}:{number}", "points": 0}
-            # A cover point is excluded by its label
+            # A cover point of the test plan or of the design is excluded by its label
+            try:
+                with open(os.path.join(root, file), encoding="utf-8") as source:
+                    text_of_file = source.read()
+            except OSError:
+                fail(f"{path}:{number} names {file}, which does not exist")
             if file.startswith("dv/cover/"):
-                try:
-                    with open(os.path.join(root, file), encoding="utf-8") as source:
-                        text_of_file = source.read()
-                except OSError:
-                    fail(f"{path}:{number} names {file}, which does not exist")
-                if not re.search(rf"^\s*{re.escape(pattern)}\s*:\s*cover\s+property",
-                                 text_of_file, re.M):
+                if pattern not in cover_labels(text_of_file):
                     fail(f"{path}:{number} names no cover point of {file}")
                 entry["label"] = pattern
                 entries.append(entry)
                 continue
+            if pattern in design_cover_labels(text_of_file):
+                entry["label"] = pattern
+                entries.append(entry)
+                continue
             start, _, end = pattern.partition(" .. ")
-            try:
-                with open(os.path.join(root, file), encoding="utf-8") as source:
-                    source_lines = source.read().split("\n")
-            except OSError:
-                fail(f"{path}:{number} names {file}, which does not exist")
+            source_lines = text_of_file.split("\n")
             lines = set()
             index = 0
             while index < len(source_lines):
@@ -130,7 +152,7 @@ def read_known(path, expected):
                 fail(f"{path}:{number} needs FILE | LABEL | REASON")
             key = (fields[0], fields[1])
             if key not in expected:
-                fail(f"{path}:{number} names no cover point of the test plan")
+                fail(f"{path}:{number} names no cover point of the test plan or the design")
             known[key] = fields[2]
     return known
 
@@ -221,15 +243,19 @@ def main():
     expected = set()
     for path in arguments.covers:
         with open(os.path.join(arguments.root, path), encoding="utf-8") as handle:
-            for label in re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M):
+            for label in cover_labels(handle.read()):
                 expected.add((path, label))
     if not expected:
         fail("no cover point is declared")
+    design = read_design_covers(arguments.root)
+    if not design:
+        fail("no design cover point is declared")
     for entry in exclusions:
         if entry["label"]:
             key = (entry["file"], entry["label"])
             entry["points"] = 1
             expected.discard(key)
+            design.discard(key)
             print(f"coverage: cover point {entry['label']} excluded"
                   f" ({covers.get(key, 0)} hits): {entry['reason']}")
     missed = sorted(key for key in expected if covers.get(key, 0) == 0)
@@ -239,24 +265,24 @@ def main():
         print(f"coverage: cover point {key[1]} ({key[0]}) {state}")
     print(f"coverage: {hit} of {len(expected)} cover points hit")
 
+    # The designers' own cover points in the RTL are checked alike
+    design_missed = sorted(key for key in design if covers.get(key, 0) == 0)
+    for key in design_missed:
+        state = "not hit" if key in covers else "has no data"
+        print(f"coverage: design cover point {key[1]} ({key[0]}) {state}")
+    print(f"coverage: {len(design) - len(design_missed)} of {len(design)} design cover points hit")
+
     # Cover points listed in the known issues as not hit yet are counted
     # apart, as known test failures are, and every other miss still fails
-    known = read_known(arguments.known, expected) if arguments.known else {}
+    known = read_known(arguments.known, expected | design) if arguments.known else {}
     for key, reason in sorted(known.items()):
-        if key in missed:
+        if key in missed or key in design_missed:
             print(f"coverage: cover point {key[1]} not hit, a known miss: {reason}")
         else:
             print(f"coverage: cover point {key[1]} hit although listed as a known miss")
-    known_missed = [key for key in missed if key in known]
+    known_missed = [key for key in missed + design_missed if key in known]
     missed = [key for key in missed if key not in known]
-
-    # The designers' own cover points in the RTL are shown, not checked
-    design = sorted(key for key in covers if key[0].startswith("rtl/"))
-    for file, label in design:
-        if covers[(file, label)] == 0:
-            print(f"coverage: design cover point {label} ({file}) not hit")
-    design_hit = sum(1 for key in design if covers[key] > 0)
-    print(f"coverage: {design_hit} of {len(design)} design cover points hit (not checked)")
+    design_missed = [key for key in design_missed if key not in known]
 
     if arguments.missed:
         with open(arguments.missed, "w", encoding="utf-8") as handle:
@@ -266,7 +292,7 @@ def main():
             for (file, number, column, comment), count in sorted(branches.items()):
                 if count == 0:
                     handle.write(f"branch {file}:{number}:{column} {comment}\n")
-            for path, label in missed:
+            for path, label in missed + design_missed:
                 handle.write(f"cover {path} {label}\n")
 
     verdicts = []
@@ -276,6 +302,8 @@ def main():
         verdicts.append(f"branches {branch_figure:.1f}% below {BRANCH_TARGET:.0f}%")
     if missed:
         verdicts.append(f"{len(missed)} cover points not hit")
+    if design_missed:
+        verdicts.append(f"{len(design_missed)} design cover points not hit")
     if known_missed:
         print(f"coverage: {len(known_missed)} known misses of cover points")
     if arguments.runs_without_data:

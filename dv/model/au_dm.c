@@ -141,7 +141,9 @@ static struct {
   long long home_delay;
   long long mem_err_pct;
   long long verbose;
-} knob = {0, 0, 0, 8, 20, 15, 15, 5, 10, 10, 15, 10, 16, 0, 0};
+  long long go_hold_base;
+  long long go_hold_lines;
+} knob = {0, 0, 0, 8, 20, 15, 15, 5, 10, 10, 15, 10, 16, 0, 0, 0, 0};
 
 static struct {
   uint64_t now;
@@ -1067,7 +1069,8 @@ int au_dm_knob(const char *name, long long value) {
                {"cpu_wr_full", &knob.write_full}, {"cpu_wr_partial", &knob.write_partial},
                {"cpu_store", &knob.store},       {"cpu_evict", &knob.evict},
                {"home_delay", &knob.home_delay}, {"mem_err_pm", &knob.mem_err_pct},
-               {"dm_verbose", &knob.verbose}};
+               {"dm_verbose", &knob.verbose},     {"go_hold_base", &knob.go_hold_base},
+               {"go_hold_lines", &knob.go_hold_lines}};
   for (size_t i = 0; i < sizeof(table) / sizeof(table[0]); i++) {
     if (strcmp(name, table[i].name) == 0) {
       *table[i].field = value;
@@ -1459,6 +1462,12 @@ void au_dm_s2m_drs(int tag, int poison, const svBitVecVal *data) {
   txn_done(t);
 }
 
+/* The GO and data of a device request to the line wait while the test holds them */
+static int go_held(uint64_t line) {
+  return knob.go_hold_lines > 0 && line >= (uint64_t)knob.go_hold_base &&
+         line - (uint64_t)knob.go_hold_base < (uint64_t)knob.go_hold_lines;
+}
+
 /* Advance the host side by one cycle */
 void au_dm_tick(long long cycle) {
   dm.now = (uint64_t)cycle;
@@ -1478,7 +1487,7 @@ void au_dm_tick(long long cycle) {
         txn_done(t);
         continue;
       }
-      if (t->kind == DM_DEVICE && t->phase == PH_GO) {
+      if (t->kind == DM_DEVICE && t->phase == PH_GO && !go_held(t->line)) {
         if (!t->go_queued && dm.now >= t->go_time) {
           t->go_queued = 1;
           fifo_push(&dm.rsp_fifo, t);

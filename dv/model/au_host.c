@@ -44,6 +44,10 @@ struct line_state {
   unsigned inject_delay;
   int inject_go_mismatch;
   int inject_data_lead;
+
+  /* request held back from the line order until released */
+  int hold_opcode;
+  struct txn *parked;
 };
 
 struct txn {
@@ -811,6 +815,7 @@ static void drop_transactions(void) {
     struct txn *next = t->all_next;
     t->ls->head = NULL;
     t->ls->tail = NULL;
+    t->ls->parked = NULL;
     free(t);
     t = next;
   }
@@ -900,6 +905,7 @@ void au_host_reset(void) {
       ls->inject_snoop = 0;
       ls->inject_delay = 0;
       ls->inject_go_mismatch = 0;
+      ls->hold_opcode = 0;
     }
   }
 }
@@ -1108,6 +1114,39 @@ void au_host_inject_delay(unsigned long long line_addr, unsigned int cycles) {
   line_find(line_addr, 1)->inject_delay = cycles;
 }
 
+/*
+ * Hold the next request of an opcode to a line until au_host_release. The
+ * held request takes no part in the line order, so its GO (or GO-WritePull)
+ * waits while snoops of the line are started and answered ahead of it.
+ */
+void au_host_hold(unsigned long long line_addr, int opcode) {
+  if (in_dm_window(line_addr)) {
+    host_error("au_host_hold: line 0x%llx is device memory", line_addr);
+    return;
+  }
+  line_find(line_addr, 1)->hold_opcode = opcode;
+}
+
+int au_host_parked(unsigned long long line_addr) {
+  struct line_state *ls = line_find(line_addr, 0);
+  return ls && ls->parked;
+}
+
+/* Put a held request back in line behind the snoops started so far, or drop the hold */
+void au_host_release(unsigned long long line_addr) {
+  struct line_state *ls = line_find(line_addr, 0);
+  struct txn *t;
+  if (!ls) {
+    return;
+  }
+  ls->hold_opcode = 0;
+  t = ls->parked;
+  if (t) {
+    ls->parked = NULL;
+    line_append(t);
+  }
+}
+
 void au_host_peer_read(unsigned long long line_addr, int snoop_opcode) {
   if (snoop_opcode != AU_SNP_DATA && snoop_opcode != AU_SNP_CUR) {
     host_error("au_host_peer_read: snoop opcode %d is not SnpData or SnpCur", snoop_opcode);
@@ -1178,7 +1217,7 @@ int au_host_line_busy(unsigned long long line_addr) {
   if (!ls) {
     return 0;
   }
-  if (ls->evicts_sent > 0) {
+  if (ls->evicts_sent > 0 || ls->parked) {
     return 1;
   }
   for (struct txn *t = ls->head; t; t = t->line_next) {
@@ -1288,6 +1327,14 @@ void au_host_d2h_req(int lane, int opcode, int cqid, unsigned long long line_add
     ls->inject_delay = 0;
   }
   host.cqid_owner[cqid] = t;
+
+  /* park a held request, so that snoops started meanwhile are ordered ahead of it */
+  if (ls->hold_opcode == opcode && !ls->parked) {
+    ls->hold_opcode = 0;
+    ls->parked = t;
+    host_trace("%s cqid 0x%x line 0x%llx held", d2h_name(opcode), cqid, line_addr);
+    return;
+  }
   line_append(t);
 }
 

@@ -27,6 +27,10 @@ module au_tb_mem_slave
   longint unsigned b_hold_until = 0;
   longint unsigned b_count = 0;
 
+  // No AW or AR is taken before these cycles (hold_aw, hold_ar)
+  longint unsigned aw_hold_until = 0;
+  longint unsigned ar_hold_until = 0;
+
   // One accepted burst
   typedef struct {
     bit [7:0] id;
@@ -61,6 +65,8 @@ module au_tb_mem_slave
     if ($value$plusargs({prefix, "ready_pct=%d"}, value)) ready_pct = value;
     if ($value$plusargs({prefix, "max_reads=%d"}, value)) max_reads = value;
     if ($value$plusargs({prefix, "b_hold=%d"}, value)) b_hold_until = longint'(value);
+    if ($value$plusargs({prefix, "aw_hold=%d"}, value)) aw_hold_until = longint'(value);
+    if ($value$plusargs({prefix, "ar_hold=%d"}, value)) ar_hold_until = longint'(value);
   end
 
   function automatic void slave_error(string what);
@@ -71,6 +77,15 @@ module au_tb_mem_slave
   // Hold every B, also of writes taken later, for the next cycles
   function automatic void hold_b(int unsigned cycles);
     b_hold_until = cycle_count + longint'(cycles);
+  endfunction
+
+  // Hold AWREADY or ARREADY low for the next cycles, or release them with zero
+  function automatic void hold_aw(int unsigned cycles);
+    aw_hold_until = cycle_count + longint'(cycles);
+  endfunction
+
+  function automatic void hold_ar(int unsigned cycles);
+    ar_hold_until = cycle_count + longint'(cycles);
   endfunction
 
   function automatic int unsigned latency();
@@ -297,9 +312,10 @@ module au_tb_mem_slave
       end
 
       // Random backpressure on the request channels
-      bus.awready <= rng.percent(ready_pct);
+      bus.awready <= rng.percent(ready_pct) && cycle_count + 1 >= aw_hold_until;
       bus.wready  <= rng.percent(ready_pct);
-      bus.arready <= rng.percent(ready_pct) && read_jobs.size() < int'(max_reads);
+      bus.arready <= rng.percent(ready_pct) && read_jobs.size() < int'(max_reads) &&
+          cycle_count + 1 >= ar_hold_until;
     end
   end
 

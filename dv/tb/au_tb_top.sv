@@ -807,8 +807,11 @@ module au_tb_top
   `include "au_tb_live_tests.svh"
 `ifndef AU_TB_SELFTEST
   `include "au_tb_cov_tests.svh"
+  `include "au_tb_cover_tests.svh"
 `endif
   `include "au_tb_corner_tests.svh"
   `include "au_tb_dm_corner_tests.svh"
+  `include "au_tb_load_tests.svh"
+  `include "au_tb_flip_tests.svh"
 
 endmodule

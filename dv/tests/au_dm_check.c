@@ -31,6 +31,7 @@ int au_dm_outstanding(void);
 int au_dm_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid);
 long long au_dm_stalled(long long cycle);
 int au_dm_errors(void);
+int au_dm_knob(const char *name, long long value);
 
 static int failures;
 static int checks;
@@ -182,6 +183,25 @@ int main(void) {
   image[5] ^= 0x10u;
   expect(au_ref_check_image((long long)(BASE + 40), image) == 1,
          "a changed byte of the device-memory image is reported");
+
+  /* A recall GO held by the test waits for its release */
+  au_dm_bias_set(0, 3);
+  au_dm_knob("go_hold_base", (long long)(BASE + 50));
+  au_dm_knob("go_hold_lines", 1);
+  au_dm_d2h_req(AU_D2H_RD_OWN_NO_DATA, 7, BASE + 50);
+  for (int cycle = 400; cycle < 700; cycle++) {
+    au_dm_tick(cycle);
+  }
+  {
+    int state;
+    int cqid;
+    int uqid;
+    expect(au_dm_h2d_rsp_pop(&opcode, &state, &cqid, &uqid) == 0, "a held recall GO is not sent");
+    au_dm_knob("go_hold_lines", 0);
+    au_dm_tick(700);
+    expect(au_dm_h2d_rsp_pop(&opcode, &state, &cqid, &uqid) == 1 && cqid == 7,
+           "the recall GO is sent once released");
+  }
 
   printf("%d checks, %d failed\n", checks, failures);
   return failures != 0;

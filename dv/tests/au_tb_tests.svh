@@ -820,6 +820,10 @@
           cov_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && cover_test_exists(test_name)) begin
+          cover_run_test(test_name);
+          found = 1'b1;
+        end
 `endif
         if (!found && corner_test_exists(test_name)) begin
           corner_run_test(test_name);
@@ -827,6 +831,14 @@
         end
         if (!found && dm_corner_test_exists(test_name)) begin
           dm_corner_run_test(test_name);
+          found = 1'b1;
+        end
+        if (!found && load_test_exists(test_name)) begin
+          load_run_test(test_name);
+          found = 1'b1;
+        end
+        if (!found && flip_test_exists(test_name)) begin
+          flip_run_test(test_name);
           found = 1'b1;
         end
         if (!found) begin
