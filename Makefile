@@ -138,8 +138,9 @@ SYNTH_FLOW     = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath sy
 SYNTH_SPLIT = au_mshr au_data_bank au_axi_port au_tag_pipe au_dm_home au_req_arb au_regs \
   au_mem_port au_evict au_snoop au_bias au_host_agent au_walk au_maint au_data_array
 # Map these with the flow's area script, because the speed script does not
-# finish on the MSHR file's entry reads in a reasonable time
-SYNTH_AREA_MODULES ?= au_mshr
+# finish in a reasonable time on the MSHR file's entry reads or on the
+# memory port's write table compares
+SYNTH_AREA_MODULES ?= au_mshr au_mem_port
 # Keep the modules below these apart in their own job, so that ABC maps each
 # one alone. The large MSHR file did not finish ABC as one flat netlist.
 SYNTH_KEPT_MODULES ?= au_mshr
@@ -206,10 +207,11 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # Layout of the layout build on ASAP7, outside CI. The whole build is past
-# what routes here, and so are its port (83,558 cells), data array (58,351)
-# and eviction buffer (43,970), so the next largest units are laid out one
-# by one.
-PNR_UNITS ?= au_host_agent au_mshr au_tag_pipe au_req_arb
+# what routes here, so its units are laid out one by one, smallest first.
+# The data array is past it as well, so one bank and the array's own logic
+# are laid out apart (au_data_array stands for the logic alone).
+PNR_UNITS ?= au_maint au_req_arb au_walk au_bias au_regs au_snoop au_data_array au_tag_pipe \
+  au_evict au_mshr au_dm_home au_host_agent au_axi_port au_data_bank au_mem_port
 PNR_DIR    = $(abspath $(BUILD_DIR)/pnr)
 PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
   WORK_HOME=$(PNR_DIR) NUM_CORES=$(NUM_CORES)

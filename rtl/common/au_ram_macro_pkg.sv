@@ -2,8 +2,16 @@
 
 package au_ram_macro_pkg;
 
-  // Arrays up to this size stay in flops
+  // Arrays up to this size stay in flops. The layout build lowers the limit,
+  // because its few slots bring the line-wide arrays of the reorder buffer,
+  // write buffer, eviction buffer and home tracker under 4,096 bits, where
+  // the shipped builds hold them in macros. At 1,024 bits the snoop buffer
+  // and the write mask stay in flops, as in the shipped builds.
+`ifdef AU_BUILD_PNR
+  localparam int unsigned FlopMaxBits = 1024;
+`else
   localparam int unsigned FlopMaxBits = 4096;
+`endif
 
   // Placement halo around every macro, in nanometres
   localparam longint unsigned HaloNm = 2000;

@@ -26,3 +26,7 @@ export PRE_CTS_TCL          = $(AU_ROOT)/syn/pnr/cts_hold.tcl
 # Place pins one track apart, because a unit as the top has thousands of
 # ports on a small die
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Settings of one unit as the top, where its pins or its hold repair need
+# them, with the reason in the file
+-include $(AU_ROOT)/syn/pnr/$(AU_TOP).mk

@@ -1,0 +1,10 @@
+# Host agent as the top
+
+# Size the die for the 3,224 pins rather than the cells, because with its
+# pins two tracks apart the router still left 4,580 violations among them in
+# its second pass. The edge gives every pin four tracks (48 nm on M4 and M5),
+# and pins stay at least three tracks apart.
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 155 155
+export CORE_AREA        = 2 2 153 153
+export PLACE_PINS_ARGS  = -min_distance 3 -min_distance_in_tracks
