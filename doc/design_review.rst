@@ -4,10 +4,12 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part in
 it and read only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
-plan against the requirements added cases 12 to 16. The table keeps each
-failing case, its severity, the fix now in the design or the specification,
-and the test or run that covers it. A covering test named here exists and
-passes, and a case whose test does not exist yet says so.
+plan against the requirements added cases 12 to 16. Cases 17 and 18 were
+found in the built design and fixed by a later change to the home's memory
+paths and tracker classes, which had no separate review. The table keeps
+each failing case, its severity, the fix now in the design or the
+specification, and the test or run that covers it. A covering test named
+here exists and passes, and a case whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -178,3 +180,73 @@ passes, and a case whose test does not exist yet says so.
      - Protocol model. MSHR unit test for the rule that a failed upgrade
        writes no state. Snoop engine unit test for the I written into the
        upgrade's way. Top-level test ``snoop_go_err``.
+   * - 17
+     - The home has one request port to the host-path master. With NDR
+       starved, write answers back up, the master's write slots fill, and a
+       write issued just before waits at the port, so every read behind it
+       waits for NDR credits as well. A memory that stops taking writes does
+       the same.
+     - major
+     - The home hands memory requests to a read queue and a write queue of
+       its own, which feed two clients of the host-path master, and a tracker
+       whose queue is full goes back to wait. A host write and a host read of
+       one line offered in one cycle go write first.
+     - Memory port and device-memory home unit tests (memory holding AW, then
+       AR, and the same-cycle order). Top-level tests ``home_hold_aw`` and ``home_hold_ar``.
+   * - 18
+     - MemInv is answered on NDR but held a tracker of the read class. With
+       NDR starved, MemInv requests take the whole read share and reads stop.
+     - major
+     - Trackers are classed by the S2M channel that answers them, so MemInv
+       is in the NDR class, and it waits in a buffer of its own so that the
+       reads behind it go on.
+     - Device-memory home unit test (MemInv past the NDR share while NDR is
+       withheld). Top-level test ``home_starve_ndr``.
+   * - 19
+     - Granule G flips to device bias while a caching M2S read of a
+       device-bias line of granule H waits in the home's single flip request
+       register for a flip to host bias, which the engine takes only when it
+       is idle. Caching reads of lines of G find the flip running and wait to
+       send their cancels through that register, the host keeps the recalls
+       of those lines (or the RdOwn of misses that the flip waits for) behind
+       the reads, and the flip never ends (``dm_random_mixed`` seed 7 with the
+       MSHR send stage, before the flip fix).
+     - critical
+     - The cancel is no request: the bias block takes it from the read's
+       lookup, in the cycle whose state the answer shows, and from the M2S
+       port, where the home reports a caching read of the flip's lines in the
+       cycle it crosses. The flip register holds flips to host bias only.
+     - Protocol model (device-memory configuration, ``FIX_LOOKUP_CANCEL``).
+       Device-memory home unit test (caching reads while the register holds
+       a request the engine does not take). Bias unit test (caching lookups
+       and port reads in each phase). Top-level tests ``dm_random_mixed``
+       seed 7 (large build with the MSHR send stage, before the flip fix),
+       ``flip_phase_wait``, ``flip_phase_recalls``, ``flip_phase_gos_held``
+       and ``flip_phase_other``, which pass on both builds.
+   * - 20
+     - A caching read whose lookup sees a flip to device bias in the cycle of
+       its last GO sends its cancel after the flip has written device bias.
+       The idle engine takes the cancel as the start of a flip to host bias,
+       and the read is served from memory at once, so the host holds a copy
+       in a device-bias granule and may read data older than a device write
+       made before the new flip blocks the granule.
+     - critical
+     - As case 19. A lookup or port read seen by the cycle before the flip's
+       end cancels it, and a later one finds device bias and waits for the
+       flip back to host bias.
+     - Protocol model (``FIX_LOOKUP_CANCEL``, second counterexample). Bias
+       unit test (lookups and port reads from three cycles before to three
+       after the last GO). Top-level tests ``flip_phase_last_go``,
+       ``flip_phase_cross`` and ``flip_phase_report``, which pass on both
+       builds.
+   * - 21
+     - Software repeats a flip to device bias of a device-bias granule. The
+       flip recalls every line of the granule again and blocks it for the
+       whole time.
+     - minor
+     - A software flip first reads the granule's bias and ends at once,
+       reported done, when the granule has the bias asked for, with no
+       block, recall, walk, write-back or table write.
+     - Bias unit test (both directions, with held lines and a home request
+       waiting behind the check). Top-level test ``flip_same_bias``, which
+       passes on both builds.

@@ -48,7 +48,18 @@ entries ahead of it, counts that number down on each pop, and asserts that
 the pop which brings it to zero returns the recorded data. Because the push
 and the data are arbitrary, a proof that passes covers every entry. The
 harness also keeps its own count of entries and checks the unit's count and
-flags against it, so an entry cannot be lost or duplicated.
+flags against it, so an entry cannot be lost or duplicated. The tracked
+entry, the count and the checks of the head are in one module,
+``au_fv_queue_tracker``, which the harnesses of the FIFO and the bank queue
+both instantiate.
+
+A table of lines (the MSHR file and the eviction buffer) is checked by
+``au_fv_line_table``. It takes the valid bits and lines of the entries,
+the allocation and the S1 lookup, assumes that an allocation brings a line
+that no entry holds, and asserts that the allocation takes a free entry, that
+no two valid entries hold one line, and that the lookup hits exactly when an
+entry holds the line and names that entry. Each harness keeps the
+assumptions and properties of its own unit.
 
 A harness may read state inside the unit by hierarchical name. This is done
 for two reasons: to name an interface rule that the unit states in terms of
@@ -152,8 +163,9 @@ Proofs
      - An allocation takes an entry that is not valid, no two valid entries
        hold one line, and the S1 lookup hits exactly when an entry holds the
        line and names that entry. Data leaves the data FIFO only for the
-       valid entry that took it, and fills no way after a failed GO unless
-       the fill path already showed it before the GO.
+       valid entry that took it. No data of an entry failed by its GO is
+       taken by the fill path, also in the GO's own cycle, and a data
+       delivery held on the fill path belongs to an entry that has its GO.
      - Bounded, depth 11
      - 2 entries, 2 merges, 1 lane, 1 port
      - A21, A22, A27
@@ -472,8 +484,18 @@ data left the data FIFO, so it was freed twice and a later allocation took a
 live entry. A failed entry whose data is in the FIFO, or enters it with the
 GO, is now queued only when the data leaves the FIFO, and the data is then
 dropped. The two data properties of the harness were added with the fix.
-On the earlier design ``mshr_go_mismatch`` fails the second of them at step
+On the earlier design ``mshr_go_mismatch`` failed the second of them at step
 4, where the data of a failed entry fills its way.
+
+Data that left the FIFO in the GO's own cycle was still used as data from
+before the GO. It is now dropped as well. A delivery that the fill path held
+when a failing GO arrived was still taken into its way, because a held
+request cannot be withdrawn. Data whose entry has no GO is now offered only
+in a cycle in which the fill path takes it, so no delivery of a failed entry
+is ever held, and the harness checks every delivery the fill path takes.
+With such data offered and held as before (``data_before_go`` tied low in a
+copy, ``bash dv/formal/mutate.sh``), ``mshr_go_mismatch`` fails at step 5,
+where a data delivery is held for an entry without its GO.
 
 Not proved
 ----------

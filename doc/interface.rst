@@ -338,14 +338,20 @@ are full) until credits return. No accepted request is lost or answered
 twice, and every request completes after the credits return. Snoops and M2S
 requests are not held by the replay queue.
 
-M2S requests fall into two classes by the channel they arrive on. Requests on
-M2S request (MemRd of every snoop type, and MemInv) form the read class, and
-requests on M2S request with data (MemWr and MemWrPtl) form the write class.
-A request holds a home tracker from the cycle it leaves the block's M2S buffer
-until its S2M message is queued. A class may take a tracker while it holds
-fewer than ``HomeTrackers`` minus the other class's reserve, plus the credits
-the block holds for the class's S2M channel (DRS for reads, NDR for writes)
-beyond the messages already queued there. Trackers taken past the share are
+M2S requests fall into two classes by the S2M channel that answers them.
+MemRd of every snoop type forms the DRS class, and MemWr, MemWrPtl and
+MemInv form the NDR class. Behind the M2S request channel the block keeps
+MemRd and MemInv in separate buffers, each as deep as the channel's credits,
+and both share those credits. A MemInv that waits for a tracker therefore
+never holds up a MemRd that arrived after it. A request holds a home tracker
+from the cycle it leaves its buffer until its S2M message is queued. A class
+may take a tracker while it holds fewer than ``HomeTrackers`` minus the other
+class's reserve. It may go past that share by the credits the block holds
+for the class's S2M channel beyond the messages already queued there, at
+most by the other class's reserve minus one, and only in a cycle in which
+the home's queue of host-path memory requests of the class's kind (reads for
+the DRS class, writes for the NDR class, four requests each) is not full. A
+class therefore never holds every tracker. Trackers taken past the share are
 covered by credits in hand, so once a channel is starved its class is back
 within ``HomeTrackers`` minus the other reserve when those credits are used,
 and never holds the trackers that the other class needs:
@@ -353,23 +359,30 @@ and never holds the trackers that the other class needs:
 ============ ============================ ======= =======
 Class        Reserve                      Large   Small
 ============ ============================ ======= =======
-Read         ``HomeTrackers`` / 4          8       8
-Write        ``HomeTrackers`` / 4          8       8
+DRS          ``HomeTrackers`` / 4          16      8
+NDR          ``HomeTrackers`` / 4          16      8
 ============ ============================ ======= =======
 
-While S2M NDR is starved, host reads are taken and answered for as long as the
-host sends them, and while S2M DRS is starved, host writes are. The block
-stops returning M2S credits of the starved class once that class holds its
-share of trackers and its M2S buffer is full, and nothing is lost. The
-requests of the starved class complete after the credits return. Note that
-MemInv is in the read class but is answered on NDR: while NDR is starved,
-each MemInv the block takes holds a read-class tracker until NDR credits
-return, so reads stop once MemInv requests hold the whole read share. The
-NDR credits that MemInv requests use also leave the write class that many
-trackers past its share while NDR is starved. A host
-read of a line whose host write still waits for NDR can wait with that write,
-because the memory masters keep a read behind an earlier write to the same
-line until the write has been answered.
+While S2M NDR is starved, host reads are taken and answered for as long as
+the host sends them, and while S2M DRS is starved, host writes and MemInv
+requests are. MemInv requests that arrive while the NDR class holds its share
+wait in their buffer and keep their M2S request credits, so reads are taken
+until the host has used every M2S request credit on waiting MemInv requests.
+The block stops returning the M2S credits of a starved class once that class
+holds its share of trackers and its buffer is full, and nothing is lost. The
+requests of the starved class complete after the credits return.
+
+The same holds for the memory behind the host-path master. While it takes no
+writes (AW or W held low), host reads are taken and answered, and while it
+takes no reads (AR held low), host writes and MemInv requests are. Requests
+taken in the few cycles before the home sees the memory stop can hold
+trackers of the other class's reserve until the memory goes on, so the
+other kind of request then runs on fewer trackers, but on one at least. The home has separate read and write request paths to the
+host-path master, so a request that the memory cannot take holds up no
+request of the other kind. A host read of a line whose host write still
+waits for NDR or for the memory can wait with that write, because the memory
+masters keep a read behind an earlier write to the same line until the
+write has been answered.
 
 Tags
 ~~~~
@@ -569,12 +582,43 @@ earlier snoop, or a pipeline operation ahead of it on the line. Work on other
 lines of its set or of its data bank is load, not a conflict, and the 24-cycle
 bound holds under it.
 
-A snoop that meets an eviction entry answers from the entry one snoop at a
-time. A snoop that finds another snoop answering from an entry waits for
-it, and that snoop waits only for a D2H data credit for its line. The wait
-therefore ends once the host returns D2H data credits, and from then on
-each snoop waiting this way is answered within 48 cycles for every snoop
-ahead of it. Requests and eviction data never prolong it.
+Snoops that meet eviction entries are answered from the entries one at a
+time, in the order in which they found the eviction buffer busy with another
+snoop. A snoop that waits holds no set, so read hits to other lines of its
+set go on while it waits.
+
+The bounds below hold while every accelerator port runs reads and writes at
+full load, while every H2D request credit is in use by snoops, and while the
+host keeps D2H response and data credits available. They assume that the
+host sends the GO of a request only after the response to its own snoop of
+the line, as a host that serializes the line does. With
+N = ``H2dReqCredits``, B = ``NumBanks`` and Y = 16, a snoop's D2H response
+is valid within these numbers of cycles of its H2D request:
+
+================================== ================================ ======= =======
+What the snoop meets               Bound                            Large   Small
+================================== ================================ ======= =======
+Nothing (no conflict)              24 (target)                      24      24
+A miss or upgrade waiting for its  2N + 10                          26      26
+GO
+An eviction entry                  4N + 36 + 2Y + 2(N - 1)(2N + 2)  464     416
+                                   + 4(B + 2) + N(B + 1)
+================================== ================================ ======= =======
+
+The eviction entry bound covers a snoop that waits for the entry's victim
+data, waits twice behind every other snoop that meets an eviction entry, and
+runs a third time after the entry has left. Snoop engine, Wait bounds, derives
+each term.
+
+A snoop that meets a miss waiting for its GO passes through the pipeline
+once, and a snoop that meets an eviction entry at most three times.
+Each pass blocks its set for at most five cycles (the arbiter's pick and S1
+to S4). A read hit to another line of a set is therefore answered at most
+5 cycles later for each snoop of that set that meets a miss waiting for its
+GO, and at most 15 cycles later for each snoop of that set that meets an
+eviction entry, than a read hit under the same port load to a set that no
+snoop touches. The read hit is measured from AR to its first R beat, on an
+AXI ID that has no other read outstanding.
 
 Errors from the host
 ~~~~~~~~~~~~~~~~~~~~
@@ -709,8 +753,20 @@ A caching M2S read (SnpData or SnpInv) to a granule whose flip to device bias
 is running cancels the flip. No further recall is sent, the GOs of recalls
 already sent are still awaited, the granule stays in host bias, the cancel is
 reported to software, and the read is performed at once. A host read
-therefore never waits for a flip to device bias, and no host copy can survive
-a completed flip. Software retries a cancelled flip.
+therefore never waits for a flip to device bias of its own granule, whatever
+the flip is doing (waiting for the block's own operations, sending recalls,
+waiting for GOs) and whatever else the block is doing, and no host copy can
+survive a completed flip. Software retries a cancelled flip. A read that
+crosses the M2S port from the third cycle after ``FLIP_STATUS.PENDING``
+falls up to the cycle in which the flip's last GO arrives always cancels the
+flip. A read that crosses the port after the flip is reported
+(``FLIP_STATUS``, ``FLIP_DONE``) finds a device-bias granule and is served as
+the table above gives, and one that crosses in between may do either. A read
+that crosses earlier cancels the flip too, unless no tracker takes it before
+the flip has ended.
+A caching read of a device-bias granule waits for the flip to host bias that
+it starts, and the engine starts it once the flip it is running, which may be
+a flip to device bias of another granule, has ended.
 
 Accelerator operations to a blocked granule wait until the flip ends.
 
@@ -720,11 +776,21 @@ base is a multiple of 2 MiB, so every granule is an aligned block of lines.
 
 The flip engine runs one flip at a time. A flip requested by a host access
 goes ahead of a software request that waits, and a software request waits
-(``FLIP_STATUS.PENDING``) while any flip runs. A flip runs its whole sequence
-even when the granule already has the bias it asks for. A flip to host bias
-of a host-bias granule then finds no line to write back, and a flip to
-device bias of a device-bias granule sends its recalls again and leaves the
-device's cached lines as they are.
+(``FLIP_STATUS.PENDING``) while any flip runs.
+
+A software flip to the bias the granule already has ends at once. The engine
+takes it like any other request (``FLIP_STATUS.PENDING`` falls and ``BUSY``
+rises), reads the granule's bias, and ends the flip without the steps below:
+the granule is not blocked, and no walk, write-back, recall or other message
+is sent, and the bias is not written. The flip is reported as done, no later
+than 8 cycles after ``PENDING`` falls: ``FLIP_STATUS.BUSY`` falls,
+``LAST_GRANULE`` shows the granule, ``LAST_CANCELLED`` is 0, and the interrupt
+status bit ``FLIP_DONE`` is set (``FLIP_CANCELLED`` is not). Host accesses to
+the granule meanwhile are served as for the bias it has, and none of them
+waits for such a flip or cancels it. The device's cached lines of a
+device-bias granule, and the host's copies of a host-bias granule, stay as
+they are. A flip requested by a host access is not reported and is not
+changed by this rule.
 
 The steps of a flip, as seen at the ports, are these:
 
@@ -868,9 +934,11 @@ its data gets SLVERR.
 A write stays outstanding until its B arrives. A read or a write of the same
 line on either master is not issued before that B. When the two masters
 receive requests to one line in the same cycle and one of them is a write,
-the cache path goes first. A write does not wait for an earlier read of its
-line. A device write-back therefore stays ordered before a later host read of
-the same line.
+the cache path goes first. The host-path master has a read request path and
+a write request path from the home, and when both offer one line in the same
+cycle the write goes first, so the read is issued after the write's B. A
+write does not wait for an earlier read of its line. A device write-back
+therefore stays ordered before a later host read of the same line.
 
 The cache-path master issues the memory reads of device-bias misses in the
 order the misses were allocated. A read held back behind an outstanding

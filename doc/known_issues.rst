@@ -17,28 +17,9 @@ not part of this block.
 Failing tests
 -------------
 
-Each test below is marked as a known failure in the lists named, so it runs
-in ``make test`` and is counted apart.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 16 56
-
-   * - Test
-     - Lists
-     - Reason
-   * - ``go_mismatch_data``
-     - small, large
-     - Read misses answered with a GO whose state does not fit, with the
-       data sent from three cycles before to two cycles after the GO. It
-       fails the host agent's assertion ``mshr_data_stable`` (small build,
-       seed 1): the agent offers the data to the MSHR file, the file cannot
-       take it in that cycle, the failing GO clears the entry's data
-       expectation, and the agent withdraws the offer. A change of the
-       MSHR file that keeps such data expected until taken and then drops
-       it made the test pass on both builds, and was taken back together
-       with the MSHR send stage, because with both the large build hangs
-       in ``dm_random_mixed`` seed 7 (see the 450 MHz row).
+No test of the large, small, grid or measure lists is marked as a known
+failure. The flip phase tests and ``go_mismatch_data``, which were, pass on
+both builds with the fixes described under Weaknesses.
 
 Targets missed or not measured
 ------------------------------
@@ -50,30 +31,17 @@ Targets missed or not measured
    * - Target
      - State
    * - 450 MHz on ASAP7, whole block
-     - The small block (``make synth-small``, split by unit and timed as
-       one netlist) misses it before placement with the shipped MSHR file:
-       the second run had -132.0 ps with 168 of 124,470 endpoints failing,
-       every one in the MSHR file, from the tag pipeline's S3 MSHR lookup
-       register through the S3 decision and the eviction buffer's ready
-       into the MSHR file's allocation, its send queue and the bypass of
-       its send-information RAM copy for a read in the allocation cycle.
-       The first run had -469.9 ps. A third run, with a new MSHR entry
-       queued for its request one cycle after its allocation and the
-       bypass removed, met the clock with +214.7 ps and none of 124,215
-       endpoints failing (741,672 cells, 210,551 µm²). That change, the
-       later send of a new entry's request straight from the allocation
-       register, and the failed-entry changes were then taken back: with
-       them the large build hangs in ``dm_random_mixed`` seed 7, where a
-       flip to device bias during traffic never ends after its last recall
-       is answered (20,000 cycles without a response, 29 bursts
-       outstanding). With the MSHR file of main and every other change of
-       the same merge, the test passes. The hang itself is described under
-       Weaknesses (Flip to device bias against caching M2S reads). The
-       large block (``make synth-large``) has no slack figure: in its third
-       run every unit was synthesized (the MSHR file, with its sub-modules
-       kept apart, in 55 minutes), and the timing of the joined netlist had
-       not finished when this list was written. That run was of the MSHR
-       file with the send stage.
+     - The small block meets it (``make synth-small``: +95.1 ps, none of
+       144,271 endpoints failing). The large block misses it
+       (``make synth-large``: -312.0 ps, 3,716 of 258,802 endpoints failing),
+       in a run on the design before the MSHR send stage, the home's memory
+       paths and the flip cancel at lookup. 2,884 failing endpoints are in
+       the MSHR file, from the data FIFO's read pointer to the storage of
+       its 192-entry run queue, and 832 in the accelerator port, from the
+       tag pipeline's S3 operation register to the pending table of the
+       write response path (-159.7 ps). Neither path has been changed, and
+       the large block has not been timed on the design as shipped (see
+       Fourth run of the large block in the synthesis guide).
    * - 450 MHz, unit budgets
      - In unit runs of the large build (``make synth-large UNIT=<module>``),
        which judge port paths against the budget the constraint file
@@ -83,34 +51,31 @@ Targets missed or not measured
        ``bias_read_o`` fails by -234 ps. The tag pipeline with the walk
        range compare moved to S2 has not been synthesized.
    * - Layout (``make pnr``)
-     - The whole layout configuration synthesizes to 337,008 cells, and its
-       port, data array and eviction buffer alone are past what routes
-       here, so the other large units are laid out one by one. The
-       arbiter meets the requirement (``make pnr-au_req_arb``: 7,016 of
-       7,016 nets routed, no DRC violation, setup +32.7 ps and hold
-       +38.5 ps at the slow corner, +505.3 ps and +34.0 ps at the fast
-       corner). The tag pipeline meets it as well
-       (``make pnr-au_tag_pipe HOLD_BUFFER_PERCENT=40``: 18,130 of 18,130
-       nets routed, no DRC violation, setup +73.4 ps and hold +27.5 ps at
-       the slow corner, +517.4 ps and +8.5 ps at the fast corner), before
-       its S3 decision took the CleanEvictNoData of a scrubbed clean line,
-       which has not been laid out. The
-       host agent and the MSHR file (before the send of a new entry moved
-       one cycle later) passed clock tree synthesis and global routing with
-       no setup or hold violation, the MSHR file and the tag pipeline only
-       with the hold buffer limit raised to 40%. Neither finished detailed
-       routing, so neither has a routed figure. The host agent's run
-       resumed from an earlier global routing with its pins two tracks
-       apart, and was stopped in its second pass with 4,580 violations at
-       9.7 GB. The MSHR file's was held at its start while two others ran,
-       and stopped there. Each needs several hours of detailed routing with
-       its memory to itself.
-   * - Gate-level simulation (``make gate-sim``)
-     - ``directed_read_write`` and ``core_reset`` pass on the netlist of
-       the layout configuration, and ``make gate-reset`` passes on it. That
-       netlist was synthesized before the tag pipeline's scrub eviction, the
-       home's tracker classes and the snoop stage wait were merged, and has
-       not been made again since.
+     - The layout configuration keeps its line-wide arrays in macros and
+       synthesizes to 253,012 cells, so ``make pnr`` lays out its units one by
+       one, and the data array as one bank and its own logic. In this design
+       the maintenance engine meets the requirement (``make pnr-au_maint``:
+       2,192 of 2,192 nets routed, no DRC violation, setup +1161.0 ps and hold
+       +29.1 ps at the slow corner, +1375.7 ps and +6.6 ps at the fast corner),
+       and so do the walker (``make pnr-au_walk``: 6,664 of 6,664 nets routed,
+       no DRC violation, setup +577.1 ps and hold +36.4 ps at the slow corner,
+       +741.2 ps and +22.9 ps at the fast corner) and the snoop engine (``make
+       pnr-au_snoop``: 12,340 of 12,340 nets routed, no DRC violation, setup
+       +550.4 ps and hold +46.7 ps at the slow corner, +727.7 ps and +37.0 ps
+       at the fast corner). The eviction buffer missed hold after clock tree
+       synthesis in both attempts (``make pnr-au_evict``, then with hold
+       buffers up to 40% of its instances: 8,909 buffers, worst hold slack
+       -118.6 ps), with the repair stalled at the data inputs of its macros,
+       which its ports drive directly. It has no routed figure. The register
+       block stopped at the default hold buffer limit with ``prdata_o`` failing
+       hold by 317 ps, because its APB outputs must hold for 500 ps. Its second
+       attempt, with hold buffers up to 40%, repaired hold with 4,288 buffers
+       passed global routing with no setup or hold violation, and was stopped
+       in detailed routing, so it has no routed figure. The arbiter and the tag pipeline met the requirement in earlier
+       versions and have not been laid out again. The bias table, the data bank
+       and the array's logic, the device-memory home, the MSHR file, the host
+       agent, the accelerator port and the memory ports have not been laid out
+       in this design.
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and
@@ -130,12 +95,15 @@ Targets missed or not measured
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,036 s on
-       eight cores, inside the half hour for the whole run. Lint, test and
-       elab were not timed apart from coverage, formal and the mutants, so
-       the ten minutes for them is not shown. An earlier run took 1,389 s
-       for the large top-level build alone, most of it in Verilator's
-       single-threaded translation of the coverage build.
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,834 s on
+       eight cores, past the half hour for the whole run, with the coverage
+       check failing on ``merge_list_full_c``. Its binding is fixed, and
+       ``merge_secondaries`` and ``random_one_port`` on the small build hit
+       it again, but the full run has not been repeated. Lint, test and elab were not timed apart from
+       coverage, formal and the mutants, so the ten minutes for them is not
+       shown. The large top-level coverage build and
+       ``cover_granule_wake_in_flight`` (about 600 s on the large build) are
+       the longest jobs.
 
 Weaknesses
 ----------
@@ -147,24 +115,20 @@ Weaknesses
    * - Weakness
      - Reason
    * - Soak runs
-     - ``make soak-small`` has run all 300 runs of the small build, and
-       every one passed. ``make soak-large`` was stopped after 87 of its 300
-       runs (seeds 1 to 14 of every test and seed 15 of three), which all
-       passed. The other 213 runs of the large build have not run (see Soak
-       runs in the verification guide). Earlier soak runs found four faults,
-       all fixed. These runs were made on the design before the MSHR
-       file's send stage, the home's tracker classes, the snoop wait for the
-       eviction buffer's snoop stage and the CleanEvictNoData of a scrubbed
-       clean line were merged, and have not been repeated since.
+     - ``make soak`` has not run on this design. On the design before the
+       MSHR send stage, the home's memory paths and tracker classes, the
+       event-driven snoop waits and the flip cancel at lookup were merged,
+       ``make soak-small`` passed all 300 runs and ``make soak-large`` passed
+       the 87 of its 300 runs that ran (seeds 1 to 14 of every test and seed
+       15 of three). On this design only ``dm_random_mixed`` of the large
+       build has run at ten times its length, on seeds 1 to 20 (see Soak runs
+       in the verification guide).
    * - Parameter grid
-     - ``make grid`` passed every test on all seven points, after a fault
-       of ``starve_h2d_rsp`` was fixed in the test. Three points ran the
-       test before that fix. The five points outside CI ran on the design
-       before the changes named under Soak runs, and only the two CI points
-       have run since. Only seed 1 of each test
-       runs on a point. The directed tests of upgrades, streaming, direct
-       accesses, GO-Err, poison, the device-memory tests and the corner
-       tests run on the shipped builds only.
+     - ``make grid`` passed every test on all seven points on earlier
+       designs. On this design only the two CI points have run. Only seed 1
+       of each test runs on a point. The directed tests of upgrades,
+       streaming, direct accesses, GO-Err, poison, the device-memory tests
+       and the corner tests run on the shipped builds only.
    * - Late fill compare not reproduced
      - With the arbiter's copy of the pending fill tag write one cycle late,
        ``core_reset_snoop`` lost a line on the small build of an earlier
@@ -173,30 +137,29 @@ Weaknesses
        written to provoke the case, stays correct with it. The operation
        that slipped past the interlock is not identified. The design
        compares with the registered copy from the write's first cycle.
-   * - Fill of a failed MSHR in the GO's cycle
-     - Data that leaves the MSHR file's data FIFO in the cycle a GO that
-       does not fit its request arrives, or that the fill path already
-       shows, is still written to the way and counted as data that came
-       before the GO. Later data of the failed entry is dropped. A change
-       that drops such data was built and taken back with the send stage
-       (see ``go_mismatch_data`` and the 450 MHz row).
-   * - Flip to device bias against caching M2S reads
-     - In the hang of ``dm_random_mixed`` seed 7 with the taken-back MSHR
-       change (large build), three M2S MemRd with SnpData or SnpInv to
-       lines of granule 2 arrived while its flip to device bias was sending
-       recalls (cycles 6,829, 6,897 and 7,290). The interface specification
-       (Bias flips) says such a read cancels the flip, but recalls went on
-       to the last line of the granule, and none of the three reads was
-       answered. The testbench host keeps a D2H request to a line behind its
-       own unfinished M2S request to that line, so it held the recalls of
-       those three lines, and the flip waited for them for good. Why the
-       reads did not cancel the flip is not known, and nothing shows that
-       the shipped design cannot reach the same state with other timing.
-       This is a possible hang until it is explained.
+   * - Caching reads waiting for another granule's flip
+     - A caching M2S read of a device-bias granule waits in its home
+       tracker for the flip that the engine runs, which may be a flip to
+       device bias of another granule. The host's caching reads of that
+       flipping granule cancel it at once and are served from memory, so the
+       flip ends when the host answers the recalls it already holds. If
+       waiting reads of device-bias granules held every tracker of the read
+       class, a read of the flipping granule behind which the host keeps a
+       recall would find no tracker, and the flip and the reads would wait
+       for each other. This is a possible hang. It needs as many caching
+       reads of device-bias lines outstanding during one flip as the read
+       class may hold (device-memory home, Tracker classes), and no test
+       reaches it. The hang of ``dm_random_mixed`` seed 7, in which a
+       caching read's cancel waited behind another granule's flip request,
+       is fixed (device-memory home, Hazard).
    * - Flip of a granule that already has the bias asked for
-     - The flip runs its whole sequence. A repeated flip to device bias
-       sends a recall for every line of the granule again, which costs host
-       bandwidth but changes no data.
+     - A software flip to the bias the granule already has ends at once and
+       is reported done five cycles after the engine takes it, with no
+       recall, walk or write-back. Its bias check holds the home's bias
+       lookups for one cycle. A flip asked for by a host access skips the
+       check: it follows a lookup that found device bias, so it finds host
+       bias only when a software flip to host bias of the same granule ended
+       in between, and it then runs a flip that finds no line to write back.
    * - Scrub of a clean line without an eviction entry
      - A clean host-memory line with an uncorrectable word leaves with a
        CleanEvictNoData (interface specification, Errors). When no eviction
@@ -204,14 +167,12 @@ Weaknesses
        a later read finds it again. Only the tag pipeline's bench reaches
        this case, and no top-level test does.
    * - Snoop retries
-     - A snoop that meets a busy snoop slot in its bank or a tag error runs
-       again as soon as its set is free. Both waits are short and need no
-       channel, but the snoop holds its set for each pass. A snoop that an
-       eviction entry sends back (victim data not yet read) waits a fixed
-       eight cycles instead of a wake-up on the arrival of its data. Every
-       answer of the eviction buffer's snoop stage wakes all snoops that
-       wait for the stage, and all but one of them pass through the pipeline
-       once more and wait again.
+     - A snoop that meets a tag error runs again as soon as its set is free,
+       because S4 writes the corrected set. Every snoop that waits for the
+       same bank's snoop slot is woken when the slot is free, so when two or
+       more wait for one bank, all but one pass through the pipeline again
+       and wait once more. Two snoops rarely find their lines in M in one
+       bank while its slot is busy.
    * - Snoop in the conflict table
      - The S1 lookups do not compare with the lines of active snoops. An
        accelerator operation to a snooped line is kept in order by the set
@@ -226,6 +187,17 @@ Weaknesses
        marks its whole range as in conflict until its end is reported. The
        test is not in the grid list, because its warm-up is sized for the
        two builds.
+   * - Snoop conflict load
+     - ``perf_snoop_conflict`` checks the read-hit bound of the interface
+       specification (Snoops) on the mean of timed read pairs, not read by
+       read, because the bound compares a read with one under the same port
+       load to an untouched set, which no run can give. The number of pairs
+       over the bound one by one and the worst excess are printed and not
+       checked. The snoops keep every H2D request credit in use, but all
+       of them are unanswered together in under 2% of the cycles,
+       because a credit returns a few cycles after its snoop's response.
+       The host model's hold of a request is not covered by the host
+       self-tests.
    * - Flip report and trailing write-backs
      - The interface specification (Bias flips) has the report of a flip to
        host bias wait for the B of every write-back, so a host read after
@@ -256,7 +228,9 @@ Weaknesses
        and the snoop read's wait for queued writes never come into play.
        The protocol model has one merged operation per miss, the second
        caching agent on one of the two lines only, no poison and no GO-Err
-       on device-memory lines.
+       on device-memory lines. Its second granule has no lines: one caching
+       read of it, during a flip of the first granule, takes the flip
+       request register, and its flip is one step.
    * - Unit bench stand-ins
      - The bias bench drives the walker, host agent and the MSHR, eviction
        and home checks from stand-ins, and the walker bench decides walk
@@ -273,23 +247,16 @@ Weaknesses
      - The eviction buffer reads one line for the memory master every second
        cycle at most, and pulled D2H data takes turns with it. The rate of a
        flip's or a walk's write-backs is not measured.
-   * - Home memory requests behind a starved S2M channel
-     - The home has one request port to the host-path master for reads and
-       writes, and a request shown there must stay until it is taken. The
-       home stops issuing memory reads once a read answer waits for the DRS
-       queue, and memory writes once a write answer waits for the NDR queue,
-       but a request issued just before can reach the port when the memory
-       takes no more of its kind (its read slots, write table slots or the
-       memory's own read or write limit are held by requests whose answers
-       wait for S2M). It then holds up requests of the other kind until
-       credits return. The unit bench's memory takes every request, and the
-       top-level starvation tests did not reach the case. Separate read and
-       write ports on the host-path master would remove it.
-   * - MemInv while NDR is starved
-     - MemInv is in the read class of the home trackers and is answered on
-       NDR, so each MemInv taken while NDR is starved holds a read-class
-       tracker until credits return. Reads stop once MemInv requests hold the
-       whole read share. No test sends MemInv during an NDR starvation.
+   * - Memory stop seen late by the home tracker classes
+     - A tracker class goes past its share by spare S2M credits only while
+       its memory request queue in the home is not full, but the queue fills
+       some cycles after the memory behind the host-path master stops taking
+       that kind of request. Requests taken in those cycles keep trackers of
+       the other class's reserve until the memory goes on. The other kind of
+       request then runs on fewer trackers, and on one at least, because the
+       extra is capped at the other reserve minus one. The unit bench holds
+       each memory path from the start of a phase, so the case is not
+       measured.
    * - Yosys crash in ``make elab``
      - One run crashed in Yosys on the large build (a segmentation fault in
        ``opt_clean``) and passed when repeated. The recipe lifts the stack

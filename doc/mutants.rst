@@ -222,7 +222,12 @@ host-memory line began to take an eviction entry, M23 when the register
 block took the walk figures, and M26 when the walker took its step figures.
 M21 and M22 moved when a snoop began to wait for the eviction buffer's
 snoop stage in its tracker, and M29 and M33 when the home took its
-tracker classes.
+tracker classes. M17, M18, M21 and M22 moved when each snoop wait began to
+end on its own event, M09 to M11 when the MSHR file took its send stage
+back and was split along its stages, M24 and M25 when the flip engine took
+the cancel from a caching lookup and the check of a software flip's bias,
+and M29 and M33 once more when the home took separate memory read and
+write paths and the lookup cancel.
 
 M07 first survived and was killed by a new case in the port bench. M11
 survived both the MSHR bench and a new case in it, and is waived with the
@@ -292,19 +297,19 @@ be waived.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr.sv`` 619
+     - ``au_mshr_data.sv`` 268
      - control
      - ``const-flip``
      - killed by check
    * - M10
      - mshr
-     - ``au_mshr_runner.sv`` 211
+     - ``au_mshr_runner.sv`` 213
      - datapath
      - ``const-flip``
      - killed by check
    * - M11
      - mshr
-     - ``au_mshr_runner.sv`` 285
+     - ``au_mshr_runner.sv`` 287
      - datapath
      - ``and-or``
      - waived: only adds a cycle, see its reason in the table
@@ -316,13 +321,13 @@ be waived.
      - killed by check
    * - M13
      - tag
-     - ``au_tag_decide.sv`` 256
+     - ``au_tag_decide.sv`` 265
      - datapath
      - ``eq-ne``
      - killed by check
    * - M14
      - tag
-     - ``au_tag_decide.sv`` 246
+     - ``au_tag_decide.sv`` 255
      - datapath
      - ``const-flip``
      - killed by check
@@ -340,49 +345,49 @@ be waived.
      - killed by assertion
    * - M17
      - evict
-     - ``au_evict.sv`` 686
+     - ``au_evict.sv`` 708
      - control
      - ``index-plus-one``
      - killed by assertion
    * - M18
      - evict
-     - ``au_evict.sv`` 637
+     - ``au_evict.sv`` 659
      - datapath
      - ``const-flip``
      - killed by assertion
    * - M21
      - snoop
-     - ``au_snoop.sv`` 280
+     - ``au_snoop.sv`` 367
      - control
      - ``and-or``
      - killed by check
    * - M22
      - snoop
-     - ``au_snoop.sv`` 247
+     - ``au_snoop.sv`` 334
      - datapath
      - ``index-plus-one``
      - killed by check
    * - M23
      - regs
-     - ``au_regs.sv`` 569
+     - ``au_regs.sv`` 590
      - datapath
      - ``const-flip``
      - killed by check
    * - M24
      - bias
-     - ``au_bias_flip.sv`` 321
+     - ``au_bias_flip.sv`` 363
      - control
      - ``const-flip``
      - equivalent, proved with eqy (``dv/mutants/eqy/M24.eqy``)
    * - M25
      - bias
-     - ``au_bias_flip.sv`` 263
+     - ``au_bias_flip.sv`` 303
      - datapath
      - ``plus-minus``
      - killed by check
    * - M26
      - maint
-     - ``au_walk.sv`` 391
+     - ``au_walk.sv`` 446
      - control
      - ``eq-ne``
      - killed by watchdog
@@ -400,7 +405,7 @@ be waived.
      - killed by check
    * - M29
      - dmhome
-     - ``au_dm_issue.sv`` 165
+     - ``au_dm_issue.sv`` 244
      - control
      - ``const-flip``
      - killed by check
@@ -418,7 +423,7 @@ be waived.
      - killed by check (once the eviction and host agent bench checked the address and info of protocol errors)
    * - M33
      - dmhome
-     - ``au_dm_home.sv`` 429
+     - ``au_dm_home.sv`` 512
      - datapath
      - ``index-plus-one``
      - killed by check (once the bench ended flips while lookups of their granule were in flight)

@@ -665,9 +665,10 @@ in place. It meets 450 MHz before placement. The worst setup slack is
 120,852 endpoints between registers). It has 741,672 cells, with the same
 650 macros as the second run, and 210,551 µm². ``repair_design`` added
 76,602 buffers on 223,729 nets. The MSHR
-change of this run was taken back afterwards, because the large build
-hangs with it in ``dm_random_mixed`` seed 7 (see the known issues), so the
-shipped MSHR file keeps the bypass on which the second run failed.
+change of this run was taken back for a time, because the large build hung
+with it in ``dm_random_mixed`` seed 7. That hang was a fault of the
+device-memory home (see Hazard in the device-memory home guide), and the
+change is in the design again.
 
 .. list-table:: Worst path of each unit, third run of the small block (``make synth-small``)
    :header-rows: 1
@@ -742,6 +743,103 @@ head of the data FIFO now withdraws that entry's fill request, a path from
 ``go_valid_i`` to ``fill_valid_o``. Data that the host agent offers in the
 cycle of a failing GO stays expected. The small block has not been timed
 with them.
+
+Fourth run of the small block
+-----------------------------
+
+The small block was synthesized a fourth time (``make synth-small
+SYNTH_JOBS=2 NUM_CORES=2``) on the MSHR file with the send stage of the
+third run, the request shown from the allocation register, the GO check
+that withdraws a fill request in the GO's cycle, and data offered before
+its GO only in a cycle in which the fill path takes it. That last change
+adds a path from ``fill_ready_i`` to ``fill_valid_o``. The run elaborated
+the design before the MSHR file was split into its stage modules.
+
+The MSHR piece, with its sub-modules kept apart and the flow's area script,
+has 240,535 cells and 32,845.0 µm² and took 47 minutes of wall time (439 s
+of processor time, 0.5 GB peak) at a machine load of about 30 on eight
+cores. The run stopped in the memory port's synthesis, whose speed script
+was still in ABC, so it has no slack figure.
+
+Fifth run of the small block
+----------------------------
+
+The small block was synthesized a fifth time (``make synth-small
+SYNTH_JOBS=3 NUM_CORES=2``) on the design as shipped: the MSHR file with the
+send stage of the fourth run, split into its stage modules, the home's
+separate memory read and write paths and tracker classes, the event-driven
+snoop waits and the flip cancel at lookup. The memory port was mapped with
+the flow's area script as well as the MSHR file (``SYNTH_AREA_MODULES``),
+because its speed script had run for over 70 minutes in the large build
+without an end. The block meets 450 MHz before placement.
+
+.. list-table:: Fifth run of the small block (``make synth-small``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 893,396, of which 650 macros (576 ``fakeram_512x8``, 32
+       ``fakeregfile_128x64``, 30 ``fakeregfile_32x46``, 12
+       ``fakeregfile_64x64``)
+   * - Area
+     - 231,735.8 µm²
+   * - Worst setup slack, every path
+     - +95.1 ps, none of 144,271 endpoints failing
+   * - Worst setup slack, between registers
+     - +95.1 ps, none of 140,908 endpoints failing
+   * - Worst path
+     - From the snoop engine's tracker table into the order tracker of the
+       port's reorder buffer
+   * - MSHR file
+     - 252,397 cells, worst +149.3 ps, from the data FIFO's read pointer to
+       the run queue
+
+Fourth run of the large block
+-----------------------------
+
+The large block was synthesized and timed to the end (``make synth-large
+SYNTH_JOBS=3 NUM_CORES=2``, then again with ``SYNTH_AREA_MODULES="au_mshr
+au_mem_port"`` for the memory port alone after its speed script had run for
+over 70 minutes). The design was the one before the MSHR send stage came
+back, the home took separate memory paths and tracker classes, the snoop
+waits became event-driven and the flip cancel moved to the lookup. Joining
+and timing the netlist took about 40 minutes. ``repair_design`` inserted
+150,459 buffers on 502,780 nets.
+
+.. list-table:: Fourth run of the large block (``make synth-large``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,544,975, of which 632 macros (256 ``fakeram7_2048x39``, 312
+       ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``, 40
+       ``fakeregfile_64x64``)
+   * - Area
+     - 1,155,989.2 µm²
+   * - Worst setup slack, every path
+     - -312.0 ps, 3,716 of 258,802 endpoints failing
+   * - Worst setup slack, between registers
+     - -312.0 ps, 3,716 of 252,012 endpoints failing
+   * - MSHR file
+     - 2,884 failing endpoints, worst -312.0 ps, from the data FIFO's read
+       pointer to the run queue's storage (192 entries)
+   * - Accelerator port
+     - 832 failing endpoints, worst -159.7 ps, from the tag pipeline's S3
+       operation register to the pending table of the write response path
+   * - Every other unit
+     - No failing endpoint. The home (64 trackers, 136,558 cells) has +14.6
+       ps and the memory port (64 write table slots, 101,947 cells)
+       +310.3 ps
+
+The two failing groups are the wide versions of paths that pass in the
+small block: the MSHR file's data FIFO head decides which of 192 run queue
+entries to write, and the write response path compares the S3 operation
+with every pending write of the port. Neither has been fixed, and the large
+block has not been timed with the send stage.
 
 Third run of the large block
 ----------------------------
@@ -913,13 +1011,132 @@ block is present, at the smallest sizes its parameters allow.
      - 4
      - 16
 
-Arrays over 4,096 bits are built from the platform's macros, as in
-synthesis. ``syn/pnr/config.mk`` includes ``syn/config.mk`` and uses the
+The layout configuration builds arrays of more than 1,024 bits from the
+platform's macros, where the shipped builds keep up to 4,096 bits in flops
+(``FlopMaxBits`` in ``au_ram_macro_pkg``, lowered when ``AU_BUILD_PNR`` is
+defined). The layout configuration's few slots bring the line-wide arrays
+under 4,096 bits, and at the shipped limit they would be built from flops
+although the shipped builds hold them in macros. The table lists every
+array of the RAM wrappers and where each build keeps it.
+
+.. list-table:: RAM wrapper arrays
+   :header-rows: 1
+
+   * - Array
+     - Layout size
+     - Layout
+     - Small build
+     - Large build
+   * - Data bank rows
+     - 64 x 576 per bank
+     - Macros
+     - Macros
+     - Macros
+   * - Tag rows
+     - 64 x 100
+     - Macros
+     - Macros
+     - Macros
+   * - Memory port first beats
+     - 64 x 256, 32 x 256
+     - Macros
+     - Macros
+     - Not present
+   * - Reorder buffer, write buffer data
+     - 8 x 512 each
+     - Macros
+     - Macros
+     - Macros
+   * - Home line buffer
+     - 4 x 512
+     - Macros
+     - Macros
+     - Macros
+   * - Eviction victim and write data
+     - 4 x 512 each
+     - Macros
+     - Flops
+     - Macros
+   * - Snoop buffer
+     - 2 x 512
+     - Flops
+     - Flops
+     - Flops
+   * - Write buffer mask
+     - 8 x 64
+     - Flops
+     - Flops
+     - Flops
+   * - Bias table copies
+     - 4 x 64 each
+     - Flops
+     - Macros
+     - Macros
+   * - MSHR merge list
+     - 8 x 12
+     - Flops
+     - Macros
+     - Macros
+   * - MSHR entry tables (five)
+     - 4 x 46 to 4 x 64
+     - Flops
+     - Flops
+     - Macros
+   * - Pseudo-LRU bits
+     - 64 x 1
+     - Flops
+     - Flops
+     - Macros
+
+The last four rows stay in flops in the layout configuration although a
+shipped build holds them in macros. Each holds 64 to 256 bits, which would
+fill a small part of the smallest macro (32 words).
+
+``syn/pnr/config.mk`` includes ``syn/config.mk`` and uses the
 same constraint file, so the clocks (450 MHz core, 100 MHz APB), the
 separate minimum and maximum delays on every port and the corners
 (``CORNERS = WC BC``) are those of synthesis. It adds the define, a core
-utilization of 30%, a placement density of 0.55, and a margin of 20 ps for
-the flow's setup and hold repair.
+utilization of 30%, a placement density of 0.55, pins at least one track
+apart, and a margin of 20 ps for the flow's setup and hold repair. When the
+unit being laid out has a settings file of its own in ``syn/pnr/`` (for
+example ``au_evict.mk``), the flow reads it last. These files hold the
+following settings.
+
+.. list-table:: Settings of single units
+   :header-rows: 1
+
+   * - Unit
+     - Settings
+     - Reason
+   * - ``au_tag_pipe``
+     - Hold buffers up to 40% of the instances
+     - 880 endpoints fail hold after clock tree synthesis, more than the
+       default 20% of buffers can repair.
+   * - ``au_evict``
+     - Hold buffers up to 40% of the instances
+     - 3,204 endpoints fail hold after clock tree synthesis, the longest
+       of them into the data inputs of the victim macros. The raised limit
+       is not enough either (see Layout results).
+   * - ``au_regs``
+     - Hold buffers up to 40% of the instances
+     - 761 endpoints fail hold after clock tree synthesis, and the APB
+       outputs need 500 ps of hold delay each.
+   * - ``au_host_agent``
+     - Die of 155 µm by 155 µm, pins at least three tracks apart
+     - The 3,224 pins set the die edge. With its pins two tracks apart,
+       the router still had 4,580 violations among them in its second
+       pass. The edge now gives every pin four tracks (48 nm on M4 and M5).
+   * - ``au_mshr``
+     - Die of 200 µm by 200 µm, pins at least three tracks apart
+     - The 4,080 pins set the die edge. The die of 30% utilization leaves
+       them about two tracks each.
+   * - ``au_data_array``
+     - Banks left out of synthesis, their pins made ports of the array
+       (``syn/pnr/au_data_array.tcl``), die of 390 µm by 390 µm, pins at
+       least three tracks apart
+     - The whole array is past what routes here, and a bank is laid out
+       as a unit of its own (``au_data_bank``). The array's logic then
+       has 8,008 pins for 9,519 cells, so its pins set the die edge.
 
 The timing repair after clock tree synthesis stops with an error once its
 hold buffers reach a share of the design's instances (20% by default). A
@@ -937,6 +1154,8 @@ folders under ``build/pnr/`` in a variant named after its top module.
 
    make pnr                       # every unit in PNR_UNITS, one after another
    make pnr-au_tag_pipe           # one unit as the top
+   make pnr-au_data_array         # the data array's logic, without the banks
+   make pnr-au_data_bank          # one data bank
    make pnr-synth                 # synthesize the whole layout configuration
    make pnr NUM_CORES=3           # threads of each flow step (2 by default)
    make pnr-au_mshr HOLD_SLACK_MARGIN=0 HOLD_BUFFER_PERCENT=40
@@ -949,58 +1168,165 @@ to ``au_corners.rpt``, with recovery and removal checks included.
 violation count from its log and checks it against the violations listed in
 ``5_route_drc.rpt``. It fails when a report is missing or holds a line it
 cannot parse, and it fails the run when a net is left unrouted, a DRC
-violation remains or a slack is negative at either corner.
+violation remains or a slack is negative at either corner. Both summaries
+read the Yosys statistics with the same reader, in
+``syn/report_common.py``, so a synthesis of the layout configuration is
+counted as ``make synth`` counts it.
 
 Layout results
 --------------
 
-The whole layout configuration synthesizes to 337,008 cells with the
-flow's area script (``make pnr-synth ABC_AREA=1``, 22 minutes, 5.1 GB), of
-which 60 are macros (48 ``fakeram7_64x25``, 6 ``fakeregfile_32x46``,
-6 ``fakeregfile_64x64``), with 52,317 µm² of cell area. About 30,000 cells route here in an hour, so
-the whole configuration cannot be laid out within two hours, and
-``make pnr`` lays out units one by one. Three units are too large for that
-as well, because their widths follow the 512-bit line and no parameter
-reduces them. Their cell counts were read from the flow's synthesis of each
-unit (``make pnr-<unit>``, stopped after synthesis).
+The whole layout configuration synthesizes to 253,012 cells with the
+flow's area script (``make pnr-synth ABC_AREA=1``, 23 minutes, 3.5 GB), of
+which 120 are macros (48 ``fakeram7_64x25``, 66 ``fakeregfile_32x46``,
+6 ``fakeregfile_64x64``), with 44,911 µm² of cell and macro area. Before
+the line-wide arrays moved into macros it was 337,008 cells. About 30,000
+cells route here in an hour, so ``make pnr`` lays out the units one by
+one. The cell and pin counts below come from the flow's synthesis of each
+unit as the top (``make pnr-<unit>``).
 
 .. list-table:: Units at the layout sizes
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Laid out
-   * - ``au_axi_port``
-     - 83,558
-     - No
-   * - ``au_data_array``
-     - 58,351 (48 macros)
-     - No
+     - Cells (macros)
+     - Pins
+     - Result
+   * - ``au_maint``
+     - 1,687
+     - 200
+     - Met
+   * - ``au_req_arb``
+     - 5,328
+     - 1,019
+     - Met in an earlier version of 5,260 cells
+   * - ``au_walk``
+     - 5,689
+     - 641
+     - Met
+   * - ``au_bias``
+     - 6,595
+     - 565
+     - Not run
+   * - ``au_regs``
+     - 8,765
+     - 1,027
+     - Second attempt in detailed routing
+   * - ``au_snoop``
+     - 8,847
+     - 1,915
+     - Met
+   * - ``au_data_array`` (logic)
+     - 9,519
+     - 8,008
+     - Not run
+   * - ``au_tag_pipe``
+     - 9,660 (2)
+     - 4,271
+     - Met in an earlier version
    * - ``au_evict``
-     - 43,970
-     - No
-   * - ``au_host_agent``
-     - 22,597
-     - See below
+     - 16,510 (24)
+     - 3,818
+     - Missed hold after clock tree synthesis
    * - ``au_mshr``
      - 21,402
-     - See below
-   * - ``au_tag_pipe``
-     - 9,660 (2 macros)
-     - See below
-   * - ``au_req_arb``
-     - 5,260
-     - See below
+     - 4,080
+     - Not run
+   * - ``au_dm_home``
+     - 22,363 (12)
+     - 3,527
+     - Not run
+   * - ``au_host_agent``
+     - 22,597
+     - 3,224
+     - Not run
+   * - ``au_axi_port``
+     - 31,192 (24)
+     - 2,558
+     - Not run
+   * - ``au_data_bank``
+     - 33,190 (24)
+     - 2,486
+     - Not run
+   * - ``au_mem_port``
+     - 43,241 (10)
+     - 5,346
+     - Not run
 
-The four smaller units were laid out one target per unit, up to three at a
-time, on a machine shared with other synthesis and simulation runs at a
-load of 20 to 37. Each unit's data inputs mostly enter flops directly, and
-the minimum input delay (5% of the period, 111 ps) is less than the clock
-tree's insertion delay at the fast corner, so after clock tree synthesis
-between 202 (arbiter) and 2,796 (MSHR file) endpoints failed hold by up to
-168 ps. The flow's repair fixed them with hold buffers. In the whole block
-these inputs come from flops on the same clock tree, so the buffers are an
-artefact of laying out a unit alone.
+With the line-wide arrays in macros the port fell from 83,558 cells to
+31,192 and the eviction buffer from 43,970 to 16,510, so both are laid out
+whole. The data array stays at 58,351 cells, because its banks were in
+macros already. Most of its cells are in the bank queues, which hold four
+646-bit operations each in flops, as in the shipped builds. The array is
+therefore laid out as one bank (``au_data_bank``) and its own logic
+(``au_data_array`` with the banks left out). The table gives the largest
+sub-modules of these units from a synthesis that keeps the hierarchy
+(``SYNTH_HIERARCHICAL=1``), whose totals are higher than those of the flat
+synthesis.
+
+.. list-table:: Largest sub-modules
+   :header-rows: 1
+
+   * - Unit
+     - Sub-module
+     - Cells
+   * - ``au_data_array``
+     - Bank queue (``au_data_queue``), each of two
+     - 24,681 and 26,694
+   * - ``au_data_array``
+     - Bank logic with SECDED, each of two
+     - 7,424 and 7,414, and eight decoders of 404 to 461
+   * - ``au_data_array``
+     - Bank RAM wrapper (read data hold), each of two
+     - 1,893
+   * - ``au_data_array``
+     - Array logic and arbiters
+     - 5,771
+   * - ``au_axi_port``
+     - Reorder buffer, and its order table
+     - 8,139 and 6,573
+   * - ``au_axi_port``
+     - Write response order table
+     - 6,584
+   * - ``au_axi_port``
+     - Write data, and its address and operation queues
+     - 5,466, 1,994 and 1,331
+   * - ``au_evict``
+     - Entry logic
+     - 12,558
+   * - ``au_evict``
+     - Memory request (``au_evict_memory``)
+     - 3,870
+   * - ``au_dm_home``
+     - Home logic
+     - 6,297
+   * - ``au_dm_home``
+     - Intake, and its request-with-data buffer
+     - 1,507 and 5,748
+   * - ``au_dm_home``
+     - Send, and its data response queue
+     - 1,589 and 4,736
+   * - ``au_dm_home``
+     - Issue
+     - 4,868
+
+The memory ports (43,241 cells) are slightly past 40,000 cells and stay
+whole in ``PNR_UNITS``. Their two masters are the split if they do not
+route whole.
+
+The units were laid out one target per unit, at most two at a time with
+three threads each, on a machine shared with synthesis and simulation runs
+at a load of 20 to 35. Each unit's data inputs mostly enter flops or macros
+directly, and the minimum input delay (5% of the period, 111 ps) is less
+than the clock tree's insertion delay at the fast corner, so after clock
+tree synthesis many input paths fail hold. The flow's repair fixes them
+with hold buffers. In the whole block these inputs come from flops on the
+same clock tree, so the buffers are an artefact of laying out a unit alone.
+The tag pipeline, the MSHR file, the eviction buffer and the register
+block need more than the default 20% of buffers. In the eviction buffer the
+repair stalls at the data inputs of the macros, which its ports drive
+directly, and the register block's APB outputs must hold for 5% of the
+10 ns APB period (500 ps).
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -1008,6 +1334,75 @@ artefact of laying out a unit alone.
    * - Unit
      - Run
      - Result
+   * - ``au_maint``
+     - ``make pnr-au_maint NUM_CORES=3``
+     - Detailed routing took 42 minutes (1.8 GB peak) and ended with no
+       violation after 16 passes, the whole run 53 minutes.
+       ``syn/pnr_report.py`` on the final layout, with parasitics from its
+       extracted SPEF: every one of the 2,192 nets routed, 0 DRC
+       violations, slow corner setup +1161.0 ps and hold +29.1 ps, fast
+       corner setup +1375.7 ps and hold +6.6 ps. The maintenance engine
+       meets the layout requirement.
+   * - ``au_walk``
+     - ``make pnr-au_walk NUM_CORES=3``
+     - The die is 54 µm square. Clock tree synthesis repaired hold at 108
+       endpoints with 27 buffers, with setup met. Detailed routing took 63 minutes
+       (3.2 GB peak). Its passes left 1,406, 182, 103, one and no
+       violations. ``syn/pnr_report.py`` on the final layout, with
+       parasitics from its extracted SPEF: every one of the 6,664 nets
+       routed, 0 DRC violations, slow corner setup +577.1 ps and hold
+       +36.4 ps, fast corner setup +741.2 ps and hold +22.9 ps. The walker
+       meets the layout requirement.
+   * - ``au_bias``
+     - Not run
+     - The run did not fit beside the other layouts in the time available.
+   * - ``au_regs``
+     - ``make pnr-au_regs NUM_CORES=3``, then from clock tree synthesis
+       with ``HOLD_BUFFER_PERCENT=40``
+     - After clock tree synthesis 761 endpoints failed hold, the worst by
+       387.5 ps at ``prdata_o``, whose APB outputs must hold for 500 ps.
+       The repair stopped at the buffer limit with 2,193 hold buffers
+       (+11.1% area) and ``prdata_o[9]`` still failing by 317.1 ps, with
+       setup met. The second attempt, from clock tree synthesis with
+       ``HOLD_BUFFER_PERCENT=40`` (now in ``au_regs.mk``), repaired hold
+       with 4,288 buffers (+21.7% area) to the 20 ps margin (worst hold
+       slack +20.0 ps). Global routing (6 minutes) found no setup or hold
+       violation. The run was in detailed routing when this record was
+       written, and no routed figure exists yet.
+   * - ``au_snoop``
+     - ``make pnr-au_snoop NUM_CORES=3``
+     - The die is 68 µm square. Clock tree synthesis repaired hold at 957
+       endpoints with 663 buffers (+3.3% area) to the 20 ps margin, with
+       setup met, and global routing (19 minutes) found no setup or hold
+       violation. Detailed routing took 75 minutes (4.5 GB peak). Its
+       passes left 1,389, 99 and 28 violations, then one for nine passes,
+       and none after the thirteenth, with no antenna violation. The whole
+       run took about two hours from the start of synthesis.
+       ``syn/pnr_report.py`` on the final layout, with parasitics from its
+       extracted SPEF: every one of the 12,340 nets routed, 0 DRC
+       violations, slow corner setup +550.4 ps and hold +46.7 ps, fast
+       corner setup +727.7 ps and hold +37.0 ps. The snoop engine meets
+       the layout requirement.
+   * - ``au_evict``
+     - ``make pnr-au_evict NUM_CORES=3``, then from clock tree synthesis
+       with ``HOLD_BUFFER_PERCENT=40`` (now in ``au_evict.mk``)
+     - The die is 125 µm square at 30% utilization, with its 24 macros.
+       After clock tree synthesis 3,204 endpoints failed hold, the worst
+       by 248.5 ps (the reset of ``in_granule_o``). The repair then worked
+       mostly on the data inputs of the victim macros, which the ports
+       drive directly, and its worst endpoint stayed there. The first run stopped at the buffer limit with
+       4,457 hold buffers (+6.6% area) and the worst at -165.8 ps. The
+       second stopped at the raised limit with 8,909 hold buffers (+13.2%
+       area), the worst at -118.6 ps (``wdata_in`` of a victim macro) and
+       the total at -104,160 ps. Setup was met in both. No routed figure
+       exists, and the unit goes into the known issues.
+   * - ``au_req_arb``, ``au_data_array``, ``au_tag_pipe``, ``au_mshr``,
+       ``au_dm_home``, ``au_host_agent``, ``au_axi_port``,
+       ``au_data_bank``, ``au_mem_port``
+     - Not run in this design
+     - These runs did not fit beside the other layouts in the time
+       available. The four rows below are runs of earlier versions of the
+       host agent, the MSHR file, the tag pipeline and the arbiter.
    * - ``au_host_agent``
      - ``make pnr-au_host_agent NUM_CORES=4``, resumed at detailed routing
      - A new synthesis of the unit gave a netlist identical to that of the
@@ -1080,14 +1475,14 @@ artefact of laying out a unit alone.
        parasitics from its extracted SPEF: every one of the 7,016 nets
        routed, 0 DRC violations, slow corner setup +32.7 ps and hold
        +38.5 ps, fast corner setup +505.3 ps and hold +34.0 ps. The
-       arbiter meets the layout requirement.
+       arbiter met the layout requirement. This is the arbiter of 5,260
+       cells, before later changes to the package and the common cells
+       brought it to 5,328.
 
-The arbiter and the tag pipeline are the units with a routed figure.
-Detailed routing of these units needs far more memory than their size
-suggests (the arbiter 3.2 GB, the tag pipeline 6.0 GB, the host agent
-9.7 GB), and it grows
-through the first pass, so a run must have that memory to itself for
-several hours.
+Detailed routing needs far more memory than a unit's size suggests (the
+arbiter 3.2 GB, the tag pipeline 6.0 GB, the host agent 9.7 GB), and it
+grows through the first pass, so a large unit must have that memory to
+itself for several hours.
 
 Gate-level checks
 -----------------
@@ -1097,7 +1492,7 @@ outside CI. By default they take the netlist of the flow's area script
 (variant ``au_dcoh_area``). Each target first runs
 ``make pnr-synth ABC_AREA=1``, which synthesizes the configuration when the
 netlist is missing or older than the sources and otherwise only prints its
-summary. The synthesis takes about 30 minutes and 5.5 GB.
+summary. The synthesis takes about 25 minutes and 3.5 GB.
 
 .. code-block:: sh
 
@@ -1134,6 +1529,10 @@ that the check can fail.
 The layout configuration passes ``directed_read_write``, ``random_one_port``,
 ``core_reset`` and ``evictions`` (seed 1) in RTL simulation
 (``dv/run_top.sh --build pnr <tests>``), which has no test list of its own.
+With the line-wide arrays in macros, ``directed_read_write`` and
+``core_reset`` pass again. The RTL simulation models every RAM wrapper
+behaviourally, so it does not see where an array is kept. The gate-level
+checks do, because the netlist holds the macros.
 
 .. list-table:: Gate-level results, netlist of ``make pnr-synth ABC_AREA=1``
    :header-rows: 1
@@ -1141,20 +1540,19 @@ The layout configuration passes ``directed_read_write``, ``random_one_port``,
    * - Check
      - Result
    * - ``make gate-reset``
-     - Passed. The 30 control outputs were known on every one of the 400
+     - Passed on the netlist of 253,012 cells with the line-wide arrays in
+       macros. The 30 control outputs were known on every one of the 400
        core cycles after reset. The run without reset saw 12,000 unknown
-       samples (every output on every cycle). Both runs took 9 minutes
-       and 3.6 GB. Icarus cannot model the timing checks in the flops'
-       specify blocks and warns about them, which does not affect a
-       simulation without delays.
+       samples (every output on every cycle). Both runs took 17 minutes
+       together on the shared machine. Icarus cannot model the timing
+       checks in the flops' specify blocks and warns about them, which
+       does not affect a simulation without delays.
    * - ``make gate-sim``
      - Passed ``directed_read_write`` (2,187 cycles) and ``core_reset``
-       (10,892 cycles), seed 1, run as ``dv/run_top.sh --build gate`` with
-       the ``GATE_NETLIST`` that ``make gate-sim`` flattens. The build
-       took 1,179 s at ``-O0``. The netlist is of the layout configuration
-       before the tag pipeline's scrub eviction, the home's tracker
-       classes and the snoop stage wait were merged, because the whole
-       configuration was not synthesized again after them. The first
-       build on that netlist failed, because the cover points bound into
-       ``au_dcoh`` and the corner tests' peek into the data banks read
-       signals inside the design. Both are now left out of the gate build.
+       (10,892 cycles), seed 1, on the same netlist
+       (``make gate-sim GATE_TESTS="directed_read_write core_reset"``).
+       The build took 2,847 s at ``-O0`` on the shared machine (1,056 CPU
+       seconds), and the tests 28 s and 118 s. The cover points bound
+       into ``au_dcoh`` and the corner tests' peek into the data banks
+       read signals inside the design, so both are left out of the gate
+       build.

@@ -383,6 +383,12 @@ time of one simulation.
      - 76 to 116
      - 1,344
 
+On the design as shipped, only ``dm_random_mixed`` of the large build has
+run at ten times its length (``dv/run_top.sh --build large`` with
+``PLUSARGS="+soak=10"``, seeds 1 to 20): 20 of 20 passed, 101 to 126 CPU s
+per run. Seed 7 is the run that hung with the MSHR send stage before the
+flip cancel moved to the lookup.
+
 The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
 6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
 large build's soak was stopped after 87 of its 300 runs, for lack of time
@@ -950,6 +956,10 @@ Knob            Default Meaning
 ``max_reads``   16      Reads held at a time
 ``b_hold``      0       No B is sent before this cycle. ``hold_b(N)`` holds every
                         B for the next N cycles, also of writes taken meanwhile
+``aw_hold``     0       No AW is taken before this cycle. ``hold_aw(N)`` holds
+                        AWREADY low for the next N cycles, and ``hold_aw(0)``
+                        releases it
+``ar_hold``     0       The same for AR (``hold_ar``)
 =============== ======= =========================================================
 
 ================================ ===================================================================
@@ -1160,8 +1170,214 @@ Test                               What it checks
 The four tests gave the same outcome on seeds 2 and 3 of the small build
 (seed 3 with the version before the flip test counted the Bs still due per
 written-back line). Each takes under 20 seconds of wall time on either
-build. They are in the lists of both builds, the three failing ones marked
-as known failures.
+build. They are in the lists of both builds.
+
+Home tracker classes
+~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/au_tb_load_tests.svh`` hold one resource of the
+device-memory home and check that the other tracker class keeps moving, as
+the interface specification (Credits) states. Each sends the blocked class
+of host accesses until the block takes no more (``HomeTrackers`` plus the
+blocked channel's credits and M2S buffer, plus eight), then keeps
+``3 x HomeTrackers / 4`` accesses of the flowing class open for 3,000
+cycles and counts their S2M answers. The count must reach the flowing
+class's trackers times 3,000 / 200, which assumes that a tracker is turned
+over within 200 cycles when the memory slave answers within 60 cycles at
+70% ready. The flowing class keeps its reserve (``HomeTrackers / 4``) while
+an S2M channel is starved, and one tracker at least while the memory holds
+the other kind of request. Every flowing access must then be answered while
+the hold goes on, and every blocked one once after the release. The
+device-memory model checks each answer against the image.
+
+================================ ===================================================================
+Test                             Held resource, blocked class, flowing class
+================================ ===================================================================
+``home_starve_ndr``              S2M NDR credits. MemWr and MemWrPtl to a host-bias and a
+                                 device-bias granule, and ``M2sReqCredits / 2`` MemInv that wait
+                                 with their M2S request credits. MemRd with SnpCur or no snoop
+                                 flow
+``home_starve_drs``              S2M DRS credits. MemRd to both granules are blocked, and MemWr
+                                 and MemWrPtl flow
+``home_hold_aw``                 AWREADY of the host-path memory (``hold_aw``). MemWr, MemWrPtl and
+                                 MemInv to a host-bias granule are blocked, and MemRd flow
+``home_hold_ar``                 ARREADY of the host-path memory (``hold_ar``). MemRd to a
+                                 host-bias granule are blocked, and MemWr and MemWrPtl flow
+================================ ===================================================================
+
+On the large build of the design before the home's read and write paths
+were separated, seed 1, ``home_starve_ndr`` and ``home_starve_drs``
+passed: the block took 74 of the 96 writes (82 of the 104 reads with DRS
+starved), and 484 reads (993 writes) were answered in the window against a
+minimum of 240. ``home_hold_aw`` and ``home_hold_ar`` failed. With AWREADY
+held the write class took all 64 trackers and 8 more writes waited in the
+buffer, and no read was answered in 3,000 cycles. With ARREADY held the read
+class took all 64 trackers and 16 more reads waited in the buffer, and no
+write was answered. Those runs required the reserve (240 answers) of the memory
+tests as well, and the memory tests now require one tracker (15 answers).
+
+With the separate paths and the classes by S2M channel, all four tests
+passed on seed 1 of both builds:
+
+==================== ======================== ========================
+Test                 Large (minimum 240, 15)  Small (minimum 120, 15)
+==================== ======================== ========================
+``home_starve_ndr``  958 reads                464 reads
+``home_starve_drs``  960 writes               475 writes
+``home_hold_aw``     1,023 reads              497 reads
+``home_hold_ar``     1,031 writes             498 writes
+==================== ======================== ========================
+
+Flip phase tests
+~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/au_tb_flip_tests.svh`` send host accesses to a
+granule in each phase of its flip to device bias, and check the outcome that
+the interface specification (Bias flips) gives for that phase. Each phase
+test runs five kinds of access in turn, each on a granule of its own: MemRd
+with SnpData, with SnpInv and with SnpCur, and MemInv with SnpData and with
+SnpInv. The caching kinds must cancel a running flip, and SnpCur must not.
+
+The device-memory model can hold the GO and data of the block's D2H requests
+to a range of lines (knobs ``go_hold_base`` and ``go_hold_lines``) until the
+test releases them. Independently of the knob, it keeps a recall of a line
+behind its own unanswered M2S request to that line, as a host does, so a
+recall sent after a caching read of the same line gets its GO only once the
+read is answered. A design that holds the read until the flip ends then hangs,
+and the test fails at the bound below.
+
+The harness watches the channels and the interrupt (``IRQ_ENABLE`` set for
+``FLIP_DONE`` and ``FLIP_CANCELLED``, so the report is the cycle before
+``irq_o`` rises) and checks:
+
+* every M2S request gets exactly one S2M answer, within a bound counted from
+  the cycle the request crosses the port, and the data of every DRS matches
+  the reference model;
+* the recalls of the flip go out in ascending line order, and no recall goes
+  out more than 64 cycles after the first caching access to the granule
+  crossed the M2S port once the flip is cancelled (recalls already queued
+  for the D2H request channel are allowed);
+* the flip is reported after the GO of its last recall, with no recall open;
+* ``LAST_CANCELLED``, ``LAST_GRANULE`` and the interrupt status bits agree,
+  and ``BIAS_QUERY`` shows host bias after a cancel and device bias after a
+  completed flip;
+* the host memory and device-memory images at the end of the test.
+
+========================== ======= ================================================================
+Bound                      Cycles  Reason
+========================== ======= ================================================================
+Host access during a flip  300     The specification has the access performed at once. The
+to device bias                     testbench memory answers within 60 cycles, and the recalls
+                                   of a 1,024-line granule take longer than 300 cycles even on
+                                   two request lanes, so an access held until they end fails
+Caching access after the   8,000   The access meets a device-bias granule and waits for the flip
+report                             back to host bias, which walks the whole granule
+Recall after the cancel    64      Recalls queued for the D2H request channel when the cancel
+                                   is taken may still be sent
+Flip to the bias the       32      The specification allows 8 cycles after ``PENDING`` falls,
+granule has                        which is not seen at the ports. The bound counts from the
+                                   end of the APB write that starts the flip, with the engine
+                                   idle
+========================== ======= ================================================================
+
+=========================== ==========================================================================
+Test                        What it checks
+=========================== ==========================================================================
+``flip_phase_wait``         Phase 1. The host's answers to eight accelerator operations on the
+                            granule (RdCurr, ItoMWr and RdOwn) are held, so the flip waits for
+                            them. ``FLIP_STATUS`` must show the flip running and no recall may be
+                            sent. Three accesses follow. Caching ones must cancel the flip with
+                            no recall at all, and SnpCur ones must leave it to finish with 1,024
+                            recalls
+``flip_phase_recalls``      Phase 2. GOs take up to 300 cycles, so the recalls run for thousands
+                            of cycles. Once 96 recalls are out, three accesses arrive, one to a
+                            recalled line and two to lines ahead of the recalls. A caching access
+                            must stop the recalls
+``flip_phase_gos_held``     Phase 3. The GOs of the last 32 lines are held until every recall has
+                            been sent. Three accesses to recalled lines must be answered, the
+                            flip must not be reported while the 32 GOs are held for another 500
+                            cycles, and a caching access must make the report a cancel after the
+                            last GO
+``flip_phase_last_go``      Phase 4. The GO of the last line is held, then released with an
+                            access timed from 16 cycles before to 2 cycles after the GO. A
+                            caching access that crosses the port no later than the last GO must
+                            cancel the flip. One after it may find the flip cancelled or done
+``flip_phase_report``       Phase 5. As phase 4, with accesses timed from 2 cycles before to 24
+                            cycles after the report measured on a flip without access. A caching
+                            access after the report must find the flip done, be answered after
+                            the report, and leave the granule in host bias
+``flip_phase_other``        Phase 6. A flip waits for 32 held GOs while a software flip of a second
+                            granule is pending. Every kind of access to the pending granule and
+                            to an idle host-bias granule must be answered within the bound, the
+                            running flip must finish, and the pending one must run and finish
+                            after it
+``flip_phase_cross``        Phase 2 behind a flip back to host bias. While a flip to device bias
+                            sends recalls, a caching read of a device-bias granule needs a flip
+                            back to host bias, which must wait for the engine. Caching reads of
+                            three lines ahead of the recalls follow. They must be answered within
+                            the bound and cancel the running flip, and the device-bias read must
+                            be answered once its granule is back in host bias
+``flip_same_bias``          A software flip to device bias of a device-bias granule with dirty
+                            and clean accelerator lines, and to host bias of a host-bias granule
+                            whose lines the CPU holds in M and S, each with a host access sent
+                            just before it (SnpCur to a dirty line, SnpData to an uncached line).
+                            Each flip must be reported done within the bound with no D2H
+                            request, no recall and no memory access beyond the host-path read of
+                            the SnpData access, which must be answered within the bound. The
+                            accelerator lines must still hit with their data, and the CPU must
+                            keep its copies
+=========================== ==========================================================================
+
+.. list-table:: Results on seed 1 of the design before the flip cancel at lookup
+   :header-rows: 1
+
+   * - Test
+     - Small
+     - Large
+   * - ``flip_phase_wait``
+     - Failed. Every caching kind cancels the flip with no recall, answered
+       within 73 cycles, but ``FLIP_STATUS.BUSY`` stays set 1,092 to 1,152
+       cycles after the report
+     - Failed in the same way, with ``BUSY`` set 2,106 to 2,208 cycles after
+       the report
+   * - ``flip_phase_recalls``
+     - Passed
+     - Passed. The flip is cancelled after 98 to 100 recalls, with none
+       later than 64 cycles after the first caching access, which are
+       answered within 67 cycles
+   * - ``flip_phase_gos_held``
+     - Passed
+     - Passed, with the accesses answered within 77 cycles
+   * - ``flip_phase_last_go``
+     - Failed. Accesses 3 to 0 cycles before the last GO find the flip done
+     - Failed in the same way. At 3 and 2 cycles before the GO the access is
+       answered within 26 cycles while the granule is in device bias
+   * - ``flip_phase_report``
+     - Passed. Every caching access finds the flip done and waits for the
+       flip back to host bias (up to 1,115 cycles)
+     - Passed, with waits up to 2,140 cycles
+   * - ``flip_phase_other``
+     - Passed
+     - Passed, with the accesses answered within 79 cycles
+   * - ``flip_phase_cross``
+     - Failed. A read of the flipping granule is not answered within 300
+       cycles
+     - Not run
+   * - ``flip_same_bias``
+     - Failed. Both flips run their whole sequence
+     - Failed. The flip to device bias sends 1,024 recalls and is reported
+       1,044 cycles after its APB write, the flip to host bias 2,057 cycles
+       after it
+
+The bound and the timing of each access are printed by the test. The
+measured latencies from the release of a held GO to the GO (1 cycle), from
+the GO to the report (5 cycles) and from the model to the M2S port (1
+cycle) were the same on both builds. Seed 2 of the small build gave the same
+verdicts and the same failing offsets.
+
+With the cancel taken from a caching read's lookup and at the M2S port, and a
+software flip to the bias its granule has ended at once, all eight tests
+pass on seed 1 of both builds (``make test``).
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1304,6 +1520,110 @@ Both figures come from ``perf_snoop_latency`` on seed 1, the test that
 ``make measure`` runs for this target.
 On the large build the four ports together keep about 0.9 operations per
 cycle in the single tag pipeline, which takes one per cycle.
+
+Snoop latency under conflicts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``perf_snoop_conflict`` measures the bounds that the interface
+specification (Snoops) gives for snoops that meet a miss waiting for its GO
+or an eviction entry, and for read hits to other lines of their sets, under
+the load that the bounds assume: every port runs reads and writes at full
+load and every H2D request credit is in use by snoops.
+
+The test uses three groups of 16 sets. The snooped and the control sets
+each hold ``NumWays / 2`` lines per set, half of them read and half written
+by the ports, and the pool sets hold one line each. Every port keeps eight
+reads and eight writes queued: half the reads are misses outside the three
+groups and half are hits in the snooped or the control sets, and the writes
+are full and partial write hits.
+
+The conflicts come from streaming accesses to fresh lines of the snooped
+sets, which the host model holds (``au_host_hold``). Each port keeps 4
+reads and 2 writes of them in flight on the large build, and 8 reads and 4
+writes on the small one. A streaming read (RdCurr) and the RdOwn of a
+streaming partial write are held in their MSHRs before their GO, and an
+ItoMWr and the DirtyEvict of a streaming partial write are held in their
+eviction entries before their GO-WritePull. The held evictions take at most
+a quarter of the eviction buffer on the large build and half on the small
+one, so that the victims of the port misses keep the rest. A request is
+held for 600 to 1,199 cycles, and meanwhile the second agent snoops its
+line with two snoops queued at the host at all times, so each snoop is
+sent as soon as the one before it on the line has been answered. The
+DirtyEvicts get SnpCur in two thirds of their snoops, which forwards the
+entry's data and leaves the entry unchanged, and the other requests get SnpData, SnpInv and
+SnpCur alike. The host then answers the request behind the snoops, as a
+host that serializes the line does. The pool lines get a snoop in 3% of
+the cycles, and these measure the latency without conflict.
+
+Read hits are timed in pairs. Each port has 4 pairs (8 on the small
+build), each on two read IDs of its own, so each read is the only one
+outstanding on its ID. A pair reads the same hot line index in a snooped
+set and in its control set, one right behind the other in alternating
+order, so both meet the same port load. A read is timed from AR to its
+first R beat, and its allowance is 5 cycles for every snoop of its set that
+meets a held MSHR and 15 cycles for every one that meets a held eviction
+entry, open at any time between the two.
+
+After a warm-up of 2,000 cycles the test measures for 12,000 cycles. It
+prints the cycles in which every H2D request credit was in use (spent by
+the host and not yet returned by the block), those in which every credit's
+snoop was still unanswered, and the latencies of the snoops by what they
+met. It fails when:
+
+* every credit was in use in fewer than 90% of the cycles. The channel
+  model sends a queued snoop in the cycle after a credit returns, and the
+  test keeps two snoops queued for every held line, far more than there are
+  credits, so a credit stays with the host only where every queued snoop
+  waits for the snoop before it on its line;
+* the snoops were never all unanswered together, or a snoop of a held line
+  was not seen as a conflict by the snoop monitor;
+* fewer than 1,000 snoops met each kind of held work, fewer than 100 met no
+  conflict, or fewer than 500 read pairs were timed;
+* a snoop exceeds its bound (26 cycles for a held MSHR, 464 and 416 for an
+  eviction entry, 24 without conflict);
+* the mean of the snooped reads less their allowances exceeds the mean of
+  their control reads.
+
+The read-hit bound cannot be checked read by read as the specification
+words it, because it compares each read with a read under the same port
+load to a set that no snoop touches, and no run gives one read two loads.
+The two reads of a pair come closest, but they still differ by a few cycles
+by chance (the order in the port, the bank queues). The test therefore
+checks the bound on the means of the pairs and prints the worst pair and
+the number of pairs in which the snooped read less its allowance took
+longer than its control read.
+
+The figures below come from ``perf_snoop_conflict`` on seed 1, the test
+that ``make measure`` runs for these bounds.
+
+=============================================== ===================== =====================
+Figure                                          Large                 Small
+=============================================== ===================== =====================
+Every H2D request credit in use                 11,999 of 12,000      11,874 of 12,000
+                                                cycles                cycles
+Every credit's snoop unanswered                 183 cycles (mean      176 cycles (mean
+                                                5.45 unanswered)      5.35 unanswered)
+Snoop meeting a held MSHR (bound 26)            worst 23, mean 8.13   worst 18, mean 7.71
+                                                (5,784 snoops)        (6,142 snoops)
+Snoop meeting a held entry (bound 464, 416)     worst 28, mean 10.32  worst 20, mean 10.10
+                                                (1,538 snoops)        (1,395 snoops)
+Snoop without conflict (target 24)              worst 15, mean 7.69   worst 19, mean 7.62
+                                                (322 snoops)          (354 snoops)
+Read-hit pairs timed                            716                   830
+Snooped read, mean and worst                    50.55 and 93          19.91 and 43
+Control read, mean and worst                    49.51 and 84          19.74 and 39
+Snooped read less its allowance, mean           34.04 (allowance      12.01 (allowance
+                                                16.50)                7.90)
+Pairs over the bound one by one, worst excess   64 of 716, 23 cycles  164 of 830, 15 cycles
+Port load (reads and writes per cycle and port) 0.045 and 0.045       0.145 and 0.145
+=============================================== ===================== =====================
+
+The snoops come at about 0.65 per cycle, and the tag pipeline takes one
+operation per cycle, so the ports complete fewer operations than in ``perf_snoop_latency`` although
+every master keeps ARVALID and AWVALID high throughout the window, and the
+read hits of both groups wait longer. Seeds 2 to 5 also passed on both
+builds, with the worst snoop meeting a held MSHR at 22 cycles, a held
+eviction entry at 27 and no conflict at 20.
 
 M2S rate
 ~~~~~~~~
@@ -1467,8 +1787,8 @@ fails the check, except a test listed as a known failure, which ends in
 ``dv/coverage/report.py`` then reads the merged file and prints lines and
 branches for each unit (folder under ``rtl/``) and for the whole RTL, and
 the cover points. The check fails below 90% of lines or 90% of branches
-of the whole RTL, on any cover point of the test plan with no hit, and on a
-missing or unparsed file. The merged data and a list of every missed line,
+of the whole RTL, on any cover point of the test plan or of the design with
+no hit, and on a missing or unparsed file. The merged data and a list of every missed line,
 branch and cover point are left in ``build/coverage/``.
 
 A line counts as covered when a block that contains it ran in any instance
@@ -1491,7 +1811,7 @@ entry cannot hide new code.
    * - Where
      - Reason
    * - ``request_opcode`` in ``au_evict``, ``go_kind`` in
-       ``au_host_agent``, ``opcode_of`` in ``au_mshr``
+       ``au_host_agent``, ``opcode_of`` in ``au_mshr_send``
      - Each case arm ends in ``return``. Verilator 5.052 places such an
        arm's counter after the return, so the arm never counts although it
        runs (a small function with the same shape counted zero on every
@@ -1597,8 +1917,45 @@ from the merged data file.
        another channel moves
      - ``au_tb_cxl``, ``au_tb_m2s`` (the host's credit counts)
 
-The RTL carries a few cover points of its own (``AU_COVER``). The report
-prints their counts, and a miss does not fail the check.
+The RTL carries a few cover points of its own (``AU_COVER``), which the
+report finds in the sources under ``rtl/``. Each must be hit in some
+instance of its module, as a cover point of the test plan must. A design
+cover point that no stimulus can reach is excluded in
+``dv/coverage/exclusions.txt`` by its file and label, with the reason, and
+one that no test reaches yet is listed in ``dv/coverage/known_misses.txt``
+and the known issues. Two top-level tests of
+``dv/tests/au_tb_cover_tests.svh`` were written for design cover points, on
+both builds.
+
+.. list-table:: Tests of the design cover points
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - Cover point
+     - Stimulus
+   * - ``cover_err_queue_burst``
+     - ``event_dropped`` (``au_host_err_queue``), ``two_events_one_cycle``
+       (``au_regs_errlog``)
+     - For four cycles, an unexpected GO on every H2D response lane and
+       unexpected data, then two GOs for a free recall slot, which the flip
+       engine logs while the host agent's queue still empties. The testbench
+       drives the H2D response and data inputs itself while the block is
+       quiet, and holds back the credits they return. The test checks that
+       the error log counts every recall GO, at least four and fewer than all
+       of the other messages, and that the channels and the controller's
+       credits are as before.
+   * - ``cover_granule_wake_in_flight``
+     - ``granule_wait_woken_in_flight`` (``au_req_replay``)
+     - A host-bias line that the CPU holds modified is missed (RdCurr,
+       answered after a random delay of up to 400 cycles), a
+       device-memory-direct read of the line waits in the replay queue behind
+       the miss, and a software flip to device bias is cancelled by a caching
+       host read of another line of the granule. Over 1,000 trials the host
+       read starts 0 to 449 cycles after the flip, so that in some trials the
+       cancelled flip ends while the waiting read is between S0 and S3. The
+       line is held by the CPU because a read of it through the home releases
+       it early, and the waiting read then meets the flip long before its end.
 
 Results
 ~~~~~~~
@@ -1691,6 +2048,21 @@ hit the two S2M points and the saturated counter, and
 ``cov_m2s_credits_out`` alone hit the host's M2S request credit point,
 which makes 102 of 107 with the earlier runs. The RTL's own cover points ``granule_wait_woken_in_flight``,
 ``event_dropped`` and ``two_events_one_cycle`` were not hit either.
+
+The two tests of the design cover points were then run on the small build
+with coverage (``COVERAGE=1 bash dv/run_top.sh --build small`` with the two
+test names), and their data was merged and read by ``dv/coverage/report.py``
+as ``dv/coverage/run.sh`` does. ``cover_err_queue_burst`` hit
+``event_dropped`` twice in the host agent's queue and
+``two_events_one_cycle`` twice, with 8 protocol errors logged for 4
+unexpected GOs, 4 unexpected data messages and 2 recall GOs.
+``cover_granule_wake_in_flight`` hit ``granule_wait_woken_in_flight`` 6
+times in its 1,000 trials (861,812 cycles). Without the data of either test,
+the report names its cover points as not hit and fails. On the large build,
+``cover_err_queue_burst`` passed without coverage (8 protocol errors logged
+for 12 unexpected messages on two lanes and 2 recall GOs).
+``cover_granule_wake_in_flight`` has not been run on the large build in
+this form.
 
 ``cov_snoop_clean_no_data_held`` then failed its own check that the host
 took no request while the D2H request channel was starved, because it read
@@ -1951,6 +2323,13 @@ latency (``au_host_inject_delay``), or a snoop of the second agent ordered
 ahead of the request (``au_host_inject_snoop``). The last one reaches two
 corner cases directly: a SnpInv while a RdOwn waits for its GO, and a snoop
 that hits a DirtyEvict awaiting its WritePull.
+
+A test can also hold the next request of a given opcode to a line at the
+host (``au_host_hold``) until it releases it (``au_host_release``). The held
+request takes no part in the line's order meanwhile, so snoops started for
+the line (``au_host_peer_snoop``) are sent and answered ahead of it, and its
+GO or GO-WritePull comes only after the release. ``au_host_parked`` tells
+whether the request has arrived and is held.
 
 Self-tests
 ~~~~~~~~~~

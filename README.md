@@ -62,27 +62,36 @@ documents gives everything that is missing or open.
 | Part | State |
 |---|---|
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
-| Snoop engine | Built; unit test and top-level snoop tests pass on both builds |
+| Snoop engine | Built; unit test, top-level snoop tests and the snoop conflict measurement pass on both builds |
 | Register block: APB4 slave, register map, error log, interrupt | Built; unit test and top-level tests pass on both builds |
 | Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; dirty device-memory lines are written back to memory, and a clean keeps them in E |
-| Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways |
+| Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways, and the flip phase tests pass on both builds |
 | Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic |
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
-| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes except the known failure named in the known issues |
+| Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the arbiter and the tag pipeline are laid out, the other units are not (see the known issues); the netlist of the layout configuration passes `directed_read_write`, `core_reset` and the reset check (see the known issues) |
+| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the maintenance engine, the walker and the snoop engine meet the layout requirement, the eviction buffer misses hold, and the other units are not laid out in this design (see the known issues); the netlist of the layout configuration passes `directed_read_write`, `core_reset` and the reset check |
 
 ## Release
 
-Release 1.0 is not named yet. The requirements make a release pass
-`make pnr`, and two of the units that `make pnr` lays out one by one, the
-host agent and the MSHR file, have not finished detailed routing on this
-machine. The small block misses 450 MHz with the shipped MSHR file, and the
-large block has no whole-block timing figure. Every unit and feature is
-built. One test of the lists, `go_mismatch_data`, is a known failure, and a
-flip to device bias that caching M2S reads did not cancel hung the large
-build with an MSHR change that has been taken back, which is not explained
-yet. The known-issues list in the documents gives every open point.
+Release 1.0 is not named yet. Every unit and feature is built, and no test
+of the lists is a known failure. What a release still needs:
+
+- `make pnr`: the maintenance engine, the walker and the snoop engine meet
+  the layout requirement in this design, and the arbiter and the tag
+  pipeline did in earlier ones. The eviction buffer misses hold at clock
+  tree synthesis, and the other units have not been laid out in this
+  design.
+- `make synth`: the small block meets 450 MHz. The large block misses it
+  by -312.0 ps in the MSHR file and -159.7 ps in the accelerator port, in
+  a run on the design before this one's MSHR, home and flip changes.
+- The soak runs and the parameter grid have not been repeated on this
+  design, apart from `dm_random_mixed` on the large build.
+- One possible hang is listed and not reached by any test: caching host
+  reads of device-bias granules that wait for another granule's flip could
+  hold every read tracker of the home.
+
+The known-issues list in the documents gives every open point.
 
 ## Features
 
@@ -99,17 +108,22 @@ yet. The known-issues list in the documents gives every open point.
 - A snoop engine with one tracker per H2D request credit that answers
   SnpData, SnpInv and SnpCur against the array, the MSHRs and the eviction
   buffer, forwards dirty lines, and reads through a snoop slot in each data
-  bank ahead of its queue.
+  bank ahead of its queue. A snoop that meets a conflict waits in its
+  tracker for the event that frees it, with a stated bound for each wait.
 - APB4 register block in its own clock domain, with an error log that keeps
   the first error and a saturating counter per class, and one interrupt.
   The register header for software is `sw/au_dcoh_regs.h`.
 - Clean, invalidate and clean-and-invalidate by range or for the whole
   cache, walked through the pipeline while traffic goes on.
 - A device-memory home with 64 request trackers on the large build (32 on
-  the small one), shared by reads and writes with a reserve for each so that
-  a starved S2M channel stops only its own class, window decode with
-  two-way channel interleave, and two AXI4 memory masters that keep a write
-  ahead of a later access to the same line across both.
+  the small one), classed by the S2M channel that answers them with a
+  reserve for each, so that a starved S2M channel stops only its own class,
+  separate memory read and write paths, window decode with two-way channel
+  interleave, and two AXI4 memory masters that keep a write ahead of a
+  later access to the same line across both.
+- Bias flips in both directions. A caching host read cancels a flip to
+  device bias of its granule from its bias lookup, and a software flip to
+  the bias its granule already has ends at once.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
   8 eviction entries, four data banks.
 
@@ -159,12 +173,14 @@ one unit at full size, see Synthesis and timing in the documents).
 `make pnr` lays out the layout configuration (`AuCfgPnr` in `au_pkg`,
 every unit and feature at the smallest sizes its parameters allow) with the
 stock OpenROAD flow on ASAP7, reusing the synthesis flow configuration and
-constraints. That configuration is far past the 40,000 cells that route
-here in about two hours, and so are its accelerator port, data array and
-eviction buffer on their own. `make pnr` therefore lays out the other large
-units one by one, each as the top with the same configuration and
-constraints. `make pnr-synth` synthesizes the whole layout configuration,
-and `make gate-sim` and `make gate-reset` run a top-level test and a reset
+constraints. It keeps arrays of more than 1,024 bits in macros, so that its
+line-wide arrays sit in macros as in the shipped builds. The configuration
+(253,012 cells) is far past the 40,000 cells that route here in about two
+hours, so `make pnr` lays out its units one by one, each as the top with
+the same configuration and constraints. The data array (58,351 cells) is
+past that size on its own, and is laid out as one bank and the array's own
+logic. `make pnr-synth` synthesizes the whole layout configuration, and
+`make gate-sim` and `make gate-reset` run a top-level test and a reset
 check on its netlist (see Layout in the synthesis document).
 
 ## Measured results
@@ -180,14 +196,16 @@ after the cache is full, so every fill evicts a victim.
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.499 | `perf_read_miss_one_port` (small), `make test` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
+| Snoop meeting a miss waiting for its GO, or an eviction entry, under full port load with every H2D request credit in use, H2D request to D2H response | 26 and 464 cycles (large), 26 and 416 (small) | large: worst 23, mean 8.13 (5,784 snoops) and worst 28, mean 10.32 (1,538 snoops); small: worst 18, mean 7.71 (6,142 snoops) and worst 20, mean 10.10 (1,395 snoops); every credit in use in 11,999 and 11,874 of 12,000 cycles | `perf_snoop_conflict`, `make measure` |
+| Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 34.04 against 49.51 cycles (716 pairs); small: 12.01 against 19.74 cycles (830 pairs) | `perf_snoop_conflict`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.417 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: missed by -132.0 ps, 168 of 124,470 endpoints failing, all in the MSHR file; a send stage in the MSHR file met it (+214.7 ps, 0 failing) and was taken back because the large build hangs with it (see the known issues); large block: every unit synthesized, no slack figure | `make synth-small`, `make synth-large` |
-| Layout at both corners, every net routed, no DRC, no negative slack | pass | arbiter of the layout configuration: 7,016 of 7,016 nets routed, 0 DRC, setup and hold +32.7 and +38.5 ps (slow corner), +505.3 and +34.0 ps (fast corner); tag pipeline: 18,130 of 18,130 nets routed, 0 DRC, +73.4 and +27.5 ps (slow corner), +517.4 and +8.5 ps (fast corner); the whole configuration and the other units not laid out (see the known issues) | `make pnr-au_req_arb`, `make pnr-au_tag_pipe HOLD_BUFFER_PERCENT=40` |
-| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,893 of 1,893), branches 99.6% (1,111 of 1,116), 8 exclusions with reasons | `make coverage` |
-| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points (5 of them on the design before the latest MSHR, home, snoop and tag pipeline changes) | `make grid` |
-| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | small: 300 of 300 passed; large: 87 of 300 run, all passed (on the design before the same changes) | `make soak` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: met, +95.1 ps, 0 of 144,271 endpoints failing, 893,396 cells, 231,736 µm²; large block: missed, -312.0 ps, 3,716 of 258,802 endpoints failing (2,884 in the MSHR file, 832 in the accelerator port), 1,544,975 cells, 1,155,989 µm², on the design before the MSHR send stage, the home's memory paths and the flip cancel at lookup | `make synth-small`, `make synth-large` |
+| Layout at both corners, every net routed, no DRC, no negative slack | pass | maintenance engine: 2,192 of 2,192 nets routed, 0 DRC, setup and hold +1161.0 and +29.1 ps (slow corner), +1375.7 and +6.6 ps (fast corner); walker: 6,664 of 6,664 nets routed, 0 DRC, +577.1 and +36.4 ps (slow corner), +741.2 and +22.9 ps (fast corner); snoop engine: 12,340 of 12,340 nets routed, 0 DRC, +550.4 and +46.7 ps (slow corner), +727.7 and +37.0 ps (fast corner); eviction buffer: missed hold after clock tree synthesis, worst -118.6 ps with hold buffers up to 40% of its instances; the arbiter and the tag pipeline met it in earlier versions; the other units not laid out (see the known issues) | `make pnr-au_maint`, `make pnr-au_walk`, `make pnr-au_snoop`, `make pnr-au_evict` |
+| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,935 of 1,935), branches 99.6% (1,132 of 1,136), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
+| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points on earlier designs; on this design only the two CI points have run (see the known issues) | `make grid` |
+| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on an earlier design, small: 300 of 300 passed; large: 87 of 300 run, all passed; on this design only `dm_random_mixed` of the large build, seeds 1 to 20 at ten times its length: 20 of 20 passed | `make soak` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed in 99 s, 10 unbounded (induction or PDR) and 4 bounded | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
-| Cover points of the test plan | every point hit | 107 of 107 | `make coverage` |
-| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,036 s (359 passed, 0 failed, 2 known failures); lint, test and elab are not measured apart, and the large coverage build remains the longest job | `.ci/run` |
+| Cover points of the test plan | every point hit | 106 of 107 in the last full run; `merge_list_full_c` was missed because its binding still named a signal that the MSHR split had moved, which was fixed after that run; with the fix `merge_secondaries` and `random_one_port` on the small build hit it (3 and 1 times), and the full check has not been run again | `make coverage` |
+| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,834 s on a fresh clone, with the coverage check failing on the cover point above; lint, test and elab are not measured apart | `.ci/run` |
