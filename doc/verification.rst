@@ -77,7 +77,8 @@ once and keep the cores busy.
   cores, so it fits a 2-core machine as well as an 8-core one.
 * The top-level builds and the unit benches are started longest first
   (``TOP_BUILDS`` and ``UNIT_ORDER`` in the Makefile), so that a run ends
-  on short jobs.
+  on short jobs. For the same reason each build's test list starts with
+  its longest tests, which then start as soon as the build is done.
 * A top-level build is verilated and compiled once, and its tests run in
   parallel against it. A unit bench builds and runs its configurations in
   parallel. Each configuration sets other parameters, so each needs its
@@ -1948,14 +1949,17 @@ both builds.
    * - ``cover_granule_wake_in_flight``
      - ``granule_wait_woken_in_flight`` (``au_req_replay``)
      - A host-bias line that the CPU holds modified is missed (RdCurr,
-       answered after a random delay of up to 400 cycles), a
+       answered after a random delay of up to 96 cycles), a
        device-memory-direct read of the line waits in the replay queue behind
        the miss, and a software flip to device bias is cancelled by a caching
-       host read of another line of the granule. Over 1,000 trials the host
-       read starts 0 to 449 cycles after the flip, so that in some trials the
+       host read of another line of the granule. Over 600 trials the host
+       read starts 0 to 63 cycles after the flip, so that in some trials the
        cancelled flip ends while the waiting read is between S0 and S3. The
        line is held by the CPU because a read of it through the home releases
        it early, and the waiting read then meets the flip long before its end.
+       The flip ends about 23 cycles after the host read starts, so only a
+       miss whose delay exceeds the read's offset by about 40 cycles can
+       meet it, and longer delays and offsets only lengthen the test.
 
 Results
 ~~~~~~~

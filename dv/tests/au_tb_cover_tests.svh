@@ -100,29 +100,29 @@
   // leave the queue. The CPU holds the line modified, so that the host
   // answers the RdCurr from its cache after a random delay. A read of the
   // line through the home would release the line and wake the parked read
-  // before the miss ends.
+  // before the miss ends. The cover point is met only where the miss's delay
+  // exceeds the host read's offset by about 40 cycles, so the delay is kept
+  // short and the offsets stop below it.
   task automatic test_cover_granule_wake_in_flight();
     localparam int Granule = 6;
-    localparam int Delay = 400;
-    localparam int Span = 450;
-    localparam int Trials = 1000;
+    localparam int Delay = 96;
+    localparam int Span = 64;
+    localparam int Trials = 600;
     localparam int Lines = int'(DmGranuleLines / 2);
     dm_window();
-    void'(au_dm_knob("home_delay", Delay));
     max_cycles = cycle_count + longint'(Trials) * 4 * Delay + 200000;
     note($sformatf("%0d trials, host reads from 0 to %0d cycles after the flip start", Trials,
                    Span - 1));
     for (int trial = 0; trial < Trials; trial++) begin
-      cover_trial(Granule + trial / Lines, trial % Lines, trial % Span);
+      cover_trial(Granule + trial / Lines, trial % Lines, trial % Span, Delay);
     end
-    void'(au_dm_knob("home_delay", 16));
   endtask
 
   // One trial on line INDEX of the granule's first half, with a host read of
-  // the matching line of its second half READ_AT cycles after the flip start.
-  // Each host line is read once, because a read the CPU cache answers never
-  // reaches the block.
-  task automatic cover_trial(int granule, int index, int read_at);
+  // the matching line of its second half READ_AT cycles after the flip start
+  // and a host delay of up to DELAY cycles for the miss. Each host line is
+  // read once, because a read the CPU cache answers never reaches the block.
+  task automatic cover_trial(int granule, int index, int read_at, int delay);
     longint unsigned line_addr = dm_line(granule, index);
     longint unsigned host_line = dm_line(granule, int'(DmGranuleLines / 2) + index);
     bit cancelled;
@@ -130,6 +130,7 @@
     // Let the CPU own the line, miss it, then park a direct read of it in the replay queue
     au_dm_cpu_store(longint'(line_addr), -1);
     dm_wait_host("CPU store of the trial");
+    void'(au_dm_knob("home_delay", delay));
     read_line(0, 1, line_addr);
     clocks(12);
     read_line(0, 2, line_addr, CacheDirect);
@@ -143,6 +144,9 @@
     check(cancelled, $sformatf("granule %0d line %0d: the host read did not cancel the flip",
                                granule, index));
     if (!cancelled) dm_flip(granule, 1'b0);
+
+    // Answer the parked read quickly, since only the delay of the miss decides the trial
+    void'(au_dm_knob("home_delay", 16));
     dm_wait_host("host read of the trial");
     wait_quiet($sformatf("trial on line %0d of granule %0d", index, granule));
   endtask
