@@ -102,8 +102,10 @@ Targets missed or not measured
        it again, but the full run has not been repeated. Lint, test and elab were not timed apart from
        coverage, formal and the mutants, so the ten minutes for them is not
        shown. The large top-level coverage build and
-       ``cover_granule_wake_in_flight`` (about 600 s on the large build) are
-       the longest jobs.
+       ``cover_granule_wake_in_flight`` (about 600 s on the large build) were
+       the longest jobs. That test has since been cut to a fifth of its
+       cycles and starts first in its list, like the other long tests, but
+       ``.ci/run`` has not been repeated.
 
 Weaknesses
 ----------

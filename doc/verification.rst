@@ -2068,6 +2068,21 @@ for 12 unexpected messages on two lanes and 2 recall GOs).
 ``cover_granule_wake_in_flight`` has not been run on the large build in
 this form.
 
+On a later design, the same test (then 1,000 trials with host delays of
+up to 400 cycles and offsets of 0 to 449 cycles) hit
+``granule_wait_woken_in_flight`` once in 848,624 cycles on the small build
+with coverage and a temporary monitor of the replay queue. Without
+coverage it took 125 CPU seconds on the small build and more than 419 on
+the large build, where it ran past ``TEST_TIMEOUT`` on a loaded machine.
+The monitor showed why so few trials count: the flip ends 22
+to 24 cycles after the host read starts, and the waiting read leaves the
+queue that late only when the miss's delay exceeds the read's offset by
+about 40 cycles. Offsets above 360 could never meet it. The test was then
+cut to the form in the table above. On the small build with coverage it
+passed in 175,163 cycles and 45 CPU seconds and hit
+``granule_wait_woken_in_flight`` 9 times, which ``dv/coverage/report.py``
+counts as hit.
+
 ``cov_snoop_clean_no_data_held`` then failed its own check that the host
 took no request while the D2H request channel was starved, because it read
 the host's request count before the line's own RdShared. The host model
