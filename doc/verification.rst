@@ -1958,7 +1958,7 @@ both builds.
        line is held by the CPU because a read of it through the home releases
        it early, and the waiting read then meets the flip long before its end.
        The flip ends about 23 cycles after the host read starts, so only a
-       miss whose delay exceeds the read's offset by about 40 cycles can
+       miss whose delay exceeds the read's offset by about 30 cycles can
        meet it, and longer delays and offsets only lengthen the test.
 
 Results
@@ -2077,7 +2077,7 @@ the large build, where it ran past ``TEST_TIMEOUT`` on a loaded machine.
 The monitor showed why so few trials count: the flip ends 22
 to 24 cycles after the host read starts, and the waiting read leaves the
 queue that late only when the miss's delay exceeds the read's offset by
-about 40 cycles. Offsets above 360 could never meet it. The test was then
+about 30 cycles. Offsets above about 370 could never meet it. The test was then
 cut to the form in the table above. On the small build with coverage it
 passed in 175,163 cycles and 45 CPU seconds and hit
 ``granule_wait_woken_in_flight`` 9 times, which ``dv/coverage/report.py``

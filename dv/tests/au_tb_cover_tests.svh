@@ -101,7 +101,7 @@
   // answers the RdCurr from its cache after a random delay. A read of the
   // line through the home would release the line and wake the parked read
   // before the miss ends. The cover point is met only where the miss's delay
-  // exceeds the host read's offset by about 40 cycles, so the delay is kept
+  // exceeds the host read's offset by about 30 cycles, so the delay is kept
   // short and the offsets stop below it.
   task automatic test_cover_granule_wake_in_flight();
     localparam int Granule = 6;
