@@ -2081,7 +2081,10 @@ about 30 cycles. Offsets above about 370 could never meet it. The test was then
 cut to the form in the table above. On the small build with coverage it
 passed in 175,163 cycles and 45 CPU seconds and hit
 ``granule_wait_woken_in_flight`` 9 times, which ``dv/coverage/report.py``
-counts as hit.
+counts as hit. Without coverage it passed in 14 CPU seconds on the small
+build and in 179,021 cycles and 76 CPU seconds on the large build. The
+large build has not been run with coverage in this form, so its count of
+the cover point is not known.
 
 ``cov_snoop_clean_no_data_held`` then failed its own check that the host
 took no request while the D2H request channel was starved, because it read
