@@ -127,6 +127,11 @@ module au_axi_wr_data
   logic op_push_ready;
   line_op_t op_push_data;
 
+  // Completions registered on the way in
+  logic [DoneSources-1:0] done_valid_q;
+  index_t [DoneSources-1:0] done_slot_q;
+  logic [DoneSources-1:0] done_error_q;
+
   // Shared read port
   logic wbuf_read;
   index_t wbuf_read_slot;
@@ -294,8 +299,8 @@ module au_axi_wr_data
 
     // Release slots whose line has completed
     for (int unsigned source = 0; source < DoneSources; source++) begin
-      if (write_done_valid_i[source]) begin
-        busy_d[index_t'(write_done_i[source].slot)] = 1'b0;
+      if (done_valid_q[source]) begin
+        busy_d[done_slot_q[source]] = 1'b0;
       end
     end
   end
@@ -319,11 +324,31 @@ module au_axi_wr_data
     end
   end
 
+  // Take completions a cycle late, so that the slot lookup and the response
+  // table update start at flops. A completion comes straight from the tag
+  // pipeline's decision in S3, and the lookup and count behind it do not fit
+  // in the same cycle with 64 bursts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= '0;
+    end else begin
+      done_valid_q <= write_done_valid_i;
+    end
+  end
+
+  // Completion payload, qualified by done_valid_q
+  always_ff @(posedge clk_i) begin
+    for (int unsigned source = 0; source < DoneSources; source++) begin
+      done_slot_q[source]  <= index_t'(write_done_i[source].slot);
+      done_error_q[source] <= write_done_i[source].error;
+    end
+  end
+
   // Route completions to their bursts
   for (genvar source = 0; source < DoneSources; source++) begin : g_done
-    assign done_valid_o[source] = write_done_valid_i[source];
-    assign done_index_o[source] = slot_entry_q[index_t'(write_done_i[source].slot)];
-    assign done_error_o[source] = write_done_i[source].error;
+    assign done_valid_o[source] = done_valid_q[source];
+    assign done_index_o[source] = slot_entry_q[done_slot_q[source]];
+    assign done_error_o[source] = done_error_q[source];
   end
 
   // Line data and byte mask
@@ -389,6 +414,12 @@ module au_axi_wr_data
   for (genvar source = 0; source < DoneSources; source++) begin : g_done_check
     `AU_ASSERT(done_frees_busy_slot,
                write_done_valid_i[source] |-> busy_q[index_t'(write_done_i[source].slot)])
+    `AU_ASSERT(registered_done_busy_slot, done_valid_q[source] |-> busy_q[done_slot_q[source]])
+    for (genvar other = 0; other < DoneSources; other++) begin : g_not_repeated
+      `AU_ASSERT(done_not_repeated,
+                 write_done_valid_i[source] && done_valid_q[other] |->
+                 (write_done_i[source].slot != slot_t'(done_slot_q[other])))
+    end
     `AU_ASSERT(done_slot_in_range,
                write_done_valid_i[source] |-> (32'(write_done_i[source].slot) < Slots))
     for (genvar other = source + 1; other < DoneSources; other++) begin : g_distinct

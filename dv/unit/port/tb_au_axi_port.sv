@@ -255,12 +255,19 @@ module tb_au_axi_port;
   int b_outstanding = 0;
 
   // Generate a write burst, apply it to the reference, queue its beats
-  task automatic add_write();
+  task automatic add_write(bit one_line = 0);
     burst_t b;
     bit clash;
     int tries = 0;
     do begin
       b = make_burst(0);
+      if (one_line) begin
+        b.decerr = 0;
+        b.burst = 1;
+        b.len = 0;
+        b.size = MaxSize;
+        b.addr = (b.addr & ~longint'(BeatBytes - 1)) & ~DecErrBit;
+      end
       clash = 0;
       if (!b.decerr) begin
         for (int i = 0; i <= b.len; i++) begin
@@ -344,6 +351,8 @@ module tb_au_axi_port;
   longint ar_fire_cycle = -1;
   bit measure = 0;
   longint return_cycle = -1;
+  bit measure_write = 0;
+  longint done_cycle = -1;
 
   // One clock of the master, the checkers and the back end
   always @(posedge clk) begin
@@ -420,6 +429,10 @@ module tb_au_axi_port;
       // Check B responses against the reference
       if (bvalid && bready) begin
         last_progress = cycle;
+        if (measure_write) begin
+          check(cycle - done_cycle == 3, $sformatf(
+                "completion to BVALID took %0d cycles", cycle - done_cycle));
+        end
         if (b_expect[int'(bid)].size() == 0) begin
           check(0, $sformatf("B for idle ID %0d", bid));
         end else begin
@@ -522,6 +535,7 @@ module tb_au_axi_port;
               end
             end
             done_valid[count] <= 1;
+            done_cycle = cycle + 1;
             done[count].port  <= '0;
             done[count].slot  <= p.op.slot;
             done[count].error <= error;
@@ -689,6 +703,16 @@ module tb_au_axi_port;
       repeat (4) @(posedge clk);
     end
     measure = 0;
+
+    // Directed latency: one line write with the port idle
+    measure_write = 1;
+    b_ready_percent = 100;
+    for (int probe = 0; probe < 8; probe++) begin
+      add_write(1);
+      drain("write latency probe");
+      repeat (4) @(posedge clk);
+    end
+    measure_write = 0;
 
     // Random phases with shifting backpressure
     for (int phase = 0; phase < phases; phase++) begin
