@@ -121,6 +121,15 @@ Latency and throughput
      - 1
    * - Line data returned to RVALID through the reorder buffer
      - 3
+   * - Last line of a burst completed to BVALID, B channel idle, oldest
+       burst of its ID
+     - 3
+
+A line completion is registered as it enters the port, and the write
+response table counts it and frees its write buffer slot in the next cycle.
+The completion comes straight from the tag pipeline's decision in S3, and
+the register keeps that decision and the compare with every pending burst
+in separate cycles at 450 MHz.
 
 With a 512-bit port the port takes one W beat and sends one R beat per
 cycle, and presents one line operation per cycle when the cache takes it.
