@@ -30,14 +30,14 @@ fixes described under Weaknesses.
      - Lists
      - Reason
    * - ``flip_tracker_exhaust``
-     - large
+     - small, large
      - Hangs (seed 1), because the reads of the flipping granule find no read
        tracker (see Caching reads waiting for another granule's flip).
    * - ``flip_tracker_exhaust_snpcur``
-     - large
+     - small, large
      - Hangs in the same way (seed 1), with SnpCur reads among the reads.
    * - ``flip_tracker_exhaust_granules``
-     - large
+     - small, large
      - Hangs in the same way (seed 1), with the trackers held by reads of
        three device-bias granules.
 
