@@ -179,8 +179,16 @@ Weaknesses
        recall, walk or write-back. Its bias check holds the home's bias
        lookups for one cycle. A flip asked for by a host access skips the
        check: it follows a lookup that found device bias, so it finds host
-       bias only when a software flip to host bias of the same granule ended
+       bias only when another flip to host bias of the same granule ended
        in between, and it then runs a flip that finds no line to write back.
+       This happens to every caching read of a device-bias granule that
+       looked up device bias while the engine was busy, so such reads are
+       answered one walk apart. With ``+exhaust_reads=20``, which sends 20
+       caching reads of three device-bias granules during a flip of a fourth,
+       ``flip_tracker_exhaust_granules`` answered them about 2,100 cycles
+       apart on the large build (seed 1), which fits one walk of 1,024 lines
+       each, and 5 of the 20 were still open 32,000 cycles after they were
+       sent.
    * - Scrub of a clean line without an eviction entry
      - A clean host-memory line with an uncorrectable word leaves with a
        CleanEvictNoData (interface specification, Errors). When no eviction

@@ -1,14 +1,19 @@
 // Flip tests with the home's read trackers exhausted, included in the harness after the flip tests
 
 `ifndef AU_TB_SELFTEST
-  // Fail when no read, recall, GO or memory access moves for this long while reads are open. The
-  // longest quiet stretch of a correct run is a flip's walk between two write-backs.
+  // Fail when no M2S, S2M, D2H request or H2D response message and no cache-path write moves for
+  // this long while reads are open. The walks write back every eighth line of the device-bias
+  // granules, so a run that makes progress moves far more often.
   localparam longint unsigned ExhaustStallBound = 4000;
 
-  // Every read of the test is answered within this bound, which leaves time for the flip of
-  // the running granule to end and for one flip to host bias of each device-bias granule
+  // Every read of the test is answered within a base bound plus one flip for each caching read
+  // of a device-bias granule. A read that found device bias starts its own flip to host bias,
+  // which walks the whole granule even when an earlier read has flipped it already. A walk takes
+  // at least two cycles a step, and a step is a line or, when the granule has more lines than the
+  // cache has sets, a set.
   localparam longint unsigned ExhaustBaseBound = 8000;
-  localparam longint unsigned ExhaustGranuleBound = 8000;
+  localparam longint unsigned ExhaustWalkSteps = DmGranuleLines < NumSets ? DmGranuleLines : NumSets;
+  localparam longint unsigned ExhaustFlipBound = 3 * ExhaustWalkSteps + 1000;
 
   // Reads of the test, by line
   int exhaust_snoop[longint unsigned];
@@ -104,6 +109,8 @@
       note($sformatf("open: recall of line %h (CQID %h) without its GO", flip_recall_line[cqid],
                      cqid));
     end
+    note($sformatf("%0d recalls sent, %0d of them later than %0d cycles after the first caching read of the granule in cycle %0d",
+                   flip_recalls, flip_recalls_late, FlipCancelSlack, flip_cancel_cycle));
     note($sformatf("host holds %0d of %0d M2S request credits, last message in cycle %0d",
                    u_m2s.req_credits, Cfg.M2sReqCredits, exhaust_event));
     dm_reg_read(dm_reg("AU_FLIP_STATUS_OFFSET"), flip);
@@ -117,6 +124,10 @@
     longint unsigned start = cycle_count;
     while (exhaust_open_count(1'b1) + exhaust_open_count(1'b0) != 0) begin
       @(posedge clk);
+      if ((cycle_count - start) % 20000 == 0) begin
+        note($sformatf("%0d reads of the flipping granule and %0d of device-bias granules open",
+                       exhaust_open_count(1'b1), exhaust_open_count(1'b0)));
+      end
       foreach (exhaust_snoop[line]) begin
         if (exhaust_running[line] && exhaust_open(line) && !exhaust_flagged.exists(line) &&
             flip_access_sent[line] != 0 && cycle_count - flip_access_sent[line] > FlipReadBound) begin
@@ -151,9 +162,11 @@
     int share = int'(Cfg.HomeTrackers) - reserve;
     int most = share + (reserve - 1);
     int cap;
+    int limit = 0;
     longint unsigned calm = 0;
     longint unsigned start;
-    longint unsigned bound = ExhaustBaseBound + ExhaustGranuleBound * longint'(device_count);
+    longint unsigned bound;
+    int caching = 0;
     bit [31:0] flip;
     bit [31:0] irq_status;
     bit [31:0] report_mask = (32'h1 << dm_reg("AU_IRQ_STATUS_FLIP_DONE_SHIFT")) |
@@ -177,6 +190,11 @@
       held_snoops.push_back(DmSnpCur);
     end
     cap = int'(Cfg.HomeTrackers) - 1 + int'(Cfg.M2sReqCredits) - held_reads.size();
+
+    // Send fewer reads with +exhaust_reads, which leaves trackers free, to try the checks that
+    // follow the reads on a design that hangs with the full count
+    if ($value$plusargs("exhaust_reads=%d", limit) && limit > 0 && limit < cap) cap = limit;
+    else limit = 0;
 
     // Flip the device-bias granules, and cache lines of them dirty and clean
     for (int g = 0; g < device_count; g++) begin
@@ -220,6 +238,7 @@
         int snoop = sent % 3 == 2 ? DmSnpInv : DmSnpData;
         if (snoop_cur && sent % 4 == 3) snoop = DmSnpCur;
         exhaust_read(dm_line(granule, index), snoop);
+        if (snoop != DmSnpCur) caching++;
         sent++;
         calm = 0;
       end else begin
@@ -231,9 +250,11 @@
     waiting = exhaust_open_count(1'b0) - (int'(Cfg.M2sReqCredits) - int'(u_m2s.req_credits));
     note($sformatf("%0d reads sent, %0d answered, %0d in trackers, host holds %0d M2S credits",
                    sent, sent - exhaust_open_count(1'b0), waiting, u_m2s.req_credits));
-    check(u_m2s.req_credits == held_reads.size(), $sformatf(
-          "the host holds %0d M2S request credits after %0d reads, expected %0d", u_m2s.req_credits,
-          sent, held_reads.size()));
+    if (limit == 0) begin
+      check(u_m2s.req_credits == held_reads.size(), $sformatf(
+            "the host holds %0d M2S request credits after %0d reads, expected %0d",
+            u_m2s.req_credits, sent, held_reads.size()));
+    end
     check(waiting < int'(Cfg.HomeTrackers), $sformatf(
           "%0d reads hold trackers, but a class never holds all %0d", waiting, Cfg.HomeTrackers));
 
@@ -246,6 +267,9 @@
       @(posedge clk);
     end
     flip_hold(0, 0);
+    bound = ExhaustBaseBound + ExhaustFlipBound * longint'(caching);
+    note($sformatf("every read must be answered within %0d cycles, %0d for each of %0d caching reads",
+                   bound, ExhaustFlipBound, caching));
     exhaust_wait(bound);
 
     // The caching reads crossed the port before the last GO, so the flip is cancelled
