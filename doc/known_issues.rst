@@ -17,9 +17,29 @@ not part of this block.
 Failing tests
 -------------
 
-No test of the large, small, grid or measure lists is marked as a known
-failure. The flip phase tests and ``go_mismatch_data``, which were, pass on
-both builds with the fixes described under Weaknesses.
+Each test below is marked as a known failure in the lists named, so it runs
+in ``make test`` and is counted apart. The flip phase tests and
+``go_mismatch_data``, which were marked before, pass on both builds with the
+fixes described under Weaknesses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Test
+     - Lists
+     - Reason
+   * - ``flip_tracker_exhaust``
+     - small, large
+     - Hangs (seed 1), because the reads of the flipping granule find no read
+       tracker (see Caching reads waiting for another granule's flip).
+   * - ``flip_tracker_exhaust_snpcur``
+     - small, large
+     - Hangs in the same way (seed 1), with SnpCur reads among the reads.
+   * - ``flip_tracker_exhaust_granules``
+     - small, large
+     - Hangs in the same way (seed 1), with the trackers held by reads of
+       three device-bias granules.
 
 Targets missed or not measured
 ------------------------------
@@ -148,10 +168,11 @@ Weaknesses
        waiting reads of device-bias granules held every tracker of the read
        class, a read of the flipping granule behind which the host keeps a
        recall would find no tracker, and the flip and the reads would wait
-       for each other. This is a possible hang. It needs as many caching
-       reads of device-bias lines outstanding during one flip as the read
-       class may hold (device-memory home, Tracker classes), and no test
-       reaches it. The hang of ``dm_random_mixed`` seed 7, in which a
+       for each other. This hang needs as many caching reads of device-bias
+       lines outstanding during one flip as the read class may hold
+       (device-memory home, Tracker classes), and the
+       ``flip_tracker_exhaust`` tests reach it (see Failing tests). The hang
+       of ``dm_random_mixed`` seed 7, in which a
        caching read's cancel waited behind another granule's flip request,
        is fixed (device-memory home, Hazard).
    * - Flip of a granule that already has the bias asked for
@@ -160,8 +181,16 @@ Weaknesses
        recall, walk or write-back. Its bias check holds the home's bias
        lookups for one cycle. A flip asked for by a host access skips the
        check: it follows a lookup that found device bias, so it finds host
-       bias only when a software flip to host bias of the same granule ended
+       bias only when another flip to host bias of the same granule ended
        in between, and it then runs a flip that finds no line to write back.
+       This happens to every caching read of a device-bias granule that
+       looked up device bias while the engine was busy, so such reads are
+       answered one walk apart. With ``+exhaust_reads=20``, which sends 20
+       caching reads of three device-bias granules during a flip of a fourth,
+       ``flip_tracker_exhaust_granules`` answered them about 2,100 cycles
+       apart on the large build (seed 1), which fits one walk of 1,024 lines
+       each, and 5 of the 20 were still open 32,000 cycles after they were
+       sent.
    * - Scrub of a clean line without an eviction entry
      - A clean host-memory line with an uncorrectable word leaves with a
        CleanEvictNoData (interface specification, Errors). When no eviction
