@@ -17,9 +17,29 @@ not part of this block.
 Failing tests
 -------------
 
-No test of the large, small, grid or measure lists is marked as a known
-failure. The flip phase tests and ``go_mismatch_data``, which were, pass on
-both builds with the fixes described under Weaknesses.
+Each test below is marked as a known failure in the lists named, so it runs
+in ``make test`` and is counted apart. The flip phase tests and
+``go_mismatch_data``, which were marked before, pass on both builds with the
+fixes described under Weaknesses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Test
+     - Lists
+     - Reason
+   * - ``flip_tracker_exhaust``
+     - large
+     - Hangs (seed 1), because the reads of the flipping granule find no read
+       tracker (see Caching reads waiting for another granule's flip).
+   * - ``flip_tracker_exhaust_snpcur``
+     - large
+     - Hangs in the same way (seed 1), with SnpCur reads among the reads.
+   * - ``flip_tracker_exhaust_granules``
+     - large
+     - Hangs in the same way (seed 1), with the trackers held by reads of
+       three device-bias granules.
 
 Targets missed or not measured
 ------------------------------
@@ -146,10 +166,11 @@ Weaknesses
        waiting reads of device-bias granules held every tracker of the read
        class, a read of the flipping granule behind which the host keeps a
        recall would find no tracker, and the flip and the reads would wait
-       for each other. This is a possible hang. It needs as many caching
-       reads of device-bias lines outstanding during one flip as the read
-       class may hold (device-memory home, Tracker classes), and no test
-       reaches it. The hang of ``dm_random_mixed`` seed 7, in which a
+       for each other. This hang needs as many caching reads of device-bias
+       lines outstanding during one flip as the read class may hold
+       (device-memory home, Tracker classes), and the
+       ``flip_tracker_exhaust`` tests reach it (see Failing tests). The hang
+       of ``dm_random_mixed`` seed 7, in which a
        caching read's cancel waited behind another granule's flip request,
        is fixed (device-memory home, Hazard).
    * - Flip of a granule that already has the bias asked for

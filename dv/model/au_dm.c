@@ -77,6 +77,10 @@ struct dm_txn {
   int ref_ticket;
   int recall_write;
 
+  /* CPU read sent ahead of a recall's GO, which waits for its answer */
+  struct dm_txn *read_ahead;
+  struct dm_txn *ahead_of;
+
   struct dm_txn *next;
 };
 
@@ -741,6 +745,11 @@ static void txn_free(struct dm_txn *t) {
     }
   } else {
     dm.cpu_txns--;
+    if (t->ahead_of) {
+      /* the recall's GO follows, so the CPU keeps no copy */
+      t->ahead_of->read_ahead = NULL;
+      dl->cpu = CPU_I;
+    }
     if (dl->cpu_head == t) {
       dl->cpu_head = t->next;
       if (!dl->cpu_head) {
@@ -1121,6 +1130,28 @@ void au_dm_cpu_store(long long line, long long mask) {
 
 void au_dm_cpu_evict(long long line) { cpu_enqueue(txn_new(DM_CPU_EVICT, (uint64_t)line)); }
 
+/*
+ * Read of a line whose recall waits for its GO, sent ahead of that GO. The GO
+ * then waits for the read's S2M answer, as host guarantee 7 allows. Returns 0
+ * and sends nothing unless the line's recall is held before its GO.
+ */
+int au_dm_cpu_read_before_go(long long line, int snp) {
+  struct dm_line *dl = dm_line_find((uint64_t)line, 0);
+  struct dm_txn *recall = dl ? dl->active : NULL;
+  struct dm_txn *t;
+  if (!recall || recall->kind != DM_DEVICE || recall->opcode != AU_D2H_RD_OWN_NO_DATA ||
+      recall->phase != PH_GO || recall->go_queued || recall->read_ahead || dl->cpu_head) {
+    return 0;
+  }
+  t = txn_new(DM_CPU_READ, (uint64_t)line);
+  t->snp = snp;
+  t->ahead_of = recall;
+  recall->read_ahead = t;
+  t->ref_ticket = ref_read_begin(t->line);
+  m2s_send(t, 0, 0, snp);
+  return 1;
+}
+
 /* Write back and drop every line the CPU caches */
 void au_dm_cpu_flush(void) {
   for (unsigned slot = 0; slot < 4096; slot++) {
@@ -1487,7 +1518,7 @@ void au_dm_tick(long long cycle) {
         txn_done(t);
         continue;
       }
-      if (t->kind == DM_DEVICE && t->phase == PH_GO && !go_held(t->line)) {
+      if (t->kind == DM_DEVICE && t->phase == PH_GO && !go_held(t->line) && !t->read_ahead) {
         if (!t->go_queued && dm.now >= t->go_time) {
           t->go_queued = 1;
           fifo_push(&dm.rsp_fifo, t);
@@ -1539,10 +1570,11 @@ void au_dm_report_open(void) {
       if (t) {
         reported++;
         printf("au_dm: open %s of line 0x%llx since cycle %llu: phase %d, %s, M2S tag %d %s, "
-               "block owns the line %d\n",
+               "block owns the line %d%s\n",
                t->kind == DM_DEVICE ? "device request" : "CPU access", (unsigned long long)t->line,
                (unsigned long long)t->created, t->phase, dl->active == t ? "started" : "queued",
-               t->tag, t->m2s_sent ? "sent" : "not sent", dl->block_owns);
+               t->tag, t->m2s_sent ? "sent" : "not sent", dl->block_owns,
+               t->read_ahead ? ", GO waits for a CPU read sent ahead of it" : "");
       }
     }
   }

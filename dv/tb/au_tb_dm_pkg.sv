@@ -118,6 +118,10 @@ package au_tb_dm_pkg;
     input longint mask
   );
   import "DPI-C" function void au_dm_cpu_evict(input longint line_addr);
+  import "DPI-C" function int au_dm_cpu_read_before_go(
+    input longint line_addr,
+    input int snp
+  );
   import "DPI-C" function void au_dm_cpu_flush();
   import "DPI-C" function int au_dm_cpu_state(input longint line_addr);
   import "DPI-C" function int au_dm_cpu_copies(input longint granule);

@@ -813,5 +813,6 @@ module au_tb_top
   `include "au_tb_dm_corner_tests.svh"
   `include "au_tb_load_tests.svh"
   `include "au_tb_flip_tests.svh"
+  `include "au_tb_flip_hang_tests.svh"
 
 endmodule

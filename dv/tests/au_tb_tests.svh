@@ -841,6 +841,10 @@
           flip_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && flip_hang_test_exists(test_name)) begin
+          flip_hang_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");
