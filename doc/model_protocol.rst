@@ -35,17 +35,19 @@ an invariant or liveness violation, a deadlock, or runs out of time.
      - 7,631,536
      - 66 s
    * - Device memory
-     - 2
-     - 1,092,218
-     - 5,307,617
-     - 109 s
+     - 2, and 2 of a second granule
+     - 4,282,443
+     - 21,011,277
+     - 287 s
 
 The run times were measured on an 8-core machine that was shared with other
 jobs. Both models end with "No error found", including the liveness check.
-The device-memory figures are of the model with the second granule and the
-flip request register (below), run alone while top-level builds loaded the
-machine. Run by ``run_models.sh`` beside those builds, its liveness check
-did not finish in the 300 seconds.
+The device-memory figures are of the model with one read tracker, one M2S
+request credit and the second granule's two lines (below), generated with
+``rumur --threads 4`` and run alone while other jobs loaded the machine.
+``run_models.sh`` lets rumur use every core, and that run was not repeated
+after the model grew, so whether it stays within its 300 seconds beside
+other jobs has not been shown.
 
 Host-memory model
 -----------------
@@ -154,13 +156,26 @@ serves the read. A SnpCur MemRd or a MemWr to a device-bias line is served
 from the device cache.
 
 The flip engine runs one flip at a time. A second granule, in device bias,
-stands for the rest of the window. Its lines are not modelled: while a flip
-to device bias of the first granule runs, the host may send one caching
-read of it, which asks for a flip to host bias through the home's flip
-request register (one request, as in the RTL). The engine takes that request
-only when it is idle, and the second granule's flip, its read and software's
-flip back to device bias are then one step. The register is therefore held
-for as long as the first granule's flip runs.
+stands for the rest of the window. Its two lines have no data or tags, only
+a caching host read each. The home has one read tracker and one M2S request
+credit, shared by every MemRd of both granules. A read takes the credit when
+it crosses the port and gives it back when it moves into the tracker, which
+it holds until it is answered. A caching read of the first granule that
+crosses the port while its flip to device bias runs cancels the flip there,
+as the RTL's port cancel does. A read of the second granule in device bias
+asks for a flip to host bias through the home's flip request register (one
+request, as in the RTL) and waits in its tracker for the flip's end. The
+engine flips the second granule in one step when it is idle, and software's
+flip back to device bias is part of the step that serves the granule's last
+read.
+
+A flip request of the home preempts a flip to device bias of the first
+granule: it cancels the flip as a caching read of that granule would
+(``FIX_PREEMPT``). A cancelled flip ends without waiting for the GOs of its
+recalls (``FIX_DRAIN``). Those recalls drain after it, a GO still frees its
+recall, and the granule stays blocked for the accelerator until the last GO
+has arrived. A later flip of the granule to device bias sends no recall
+before the drain has ended, and then recalls every line again.
 
 Invariants
 ----------
@@ -239,6 +254,16 @@ specification follow them.
 #. A MemWr to a device-bias line invalidates the device copy and writes the
    merged line to memory. A host write-back to a device-bias line is a
    protocol error.
+#. A flip request of the home, which stands for a host read holding a
+   tracker, cancels a running flip to device bias of another granule
+   (``FIX_PREEMPT``). Otherwise reads of device-bias granules can hold every
+   read tracker and every M2S request credit while they wait for the engine,
+   and the host's reads of the flipping granule, behind which it keeps the
+   flip's GOs, neither cross the port nor reach a lookup.
+#. A cancelled flip to device bias frees the engine at once and leaves its
+   outstanding recalls to drain, with the granule blocked for the
+   accelerator until the last GO (``FIX_DRAIN``). Otherwise the engine waits
+   for GOs that the host keeps behind reads that have no tracker.
 
 Counterexamples
 ---------------
@@ -325,6 +350,29 @@ Every scenario below is also a directed test.
        (invariant "no host copy survives a flip to device bias"). With the
        fix, the lookup cancels the flip in a cycle in which it has not
        written its bias, so the granule stays in host bias.
+   * - Reads of another granule hold the tracker and the credit
+       (``FIX_PREEMPT`` false)
+     - The accelerator makes host-bias reads of A and B, which send RdCurr.
+       Software starts a flip to device bias, which waits for the two MSHRs.
+       The CPU makes a caching read of a line of the second granule, which
+       takes the tracker and puts its flip request in the register. The host
+       serves the RdCurr requests with MemRd SnpCur reads of A and B.
+     - Deadlock: the SnpCur reads find no tracker and cannot cancel the flip
+       anyway, so the MSHRs never get their GOs, the flip never leaves its
+       drain, and the engine never takes the second granule's request. With
+       the fix, the request cancels the flip, the second granule flips, its
+       read frees the tracker, and the SnpCur reads are served.
+   * - Cancelled flip waiting for a held GO (``FIX_DRAIN`` false)
+     - Software flips the granule to device bias, and the recall of A is
+       sent. The CPU makes a caching read of a line of the second granule,
+       which takes the tracker, and its flip request cancels the flip. The
+       CPU then makes caching reads of B, which takes the credit and waits
+       for the tracker, and of A, which waits at the host for a credit.
+     - Deadlock: the host keeps the recall of A behind its read of A, the
+       cancelled flip waits for that GO, and the engine never takes the
+       second granule's request. With the fix, the flip ends at once, the
+       second granule flips, and the reads of B and A are served in turn,
+       after which the host answers the recall and the drain ends.
    * - CleanEvict answered with a drop
      - The device evicts line A from E with CleanEvict. The host answers
        GO-WritePullDrop and grants A to the peer before the GO arrives.
@@ -355,3 +403,15 @@ The models leave out the following, each for the reason given:
   covers GO-Err on a miss and on an upgrade.
 * Maintenance operations are represented only by victims, which can be
   chosen at any time.
+* In the device-memory model, only MemRd messages take the M2S request
+  credit and the read tracker. MemWr messages, which use the other M2S
+  channel and the other tracker class with its own reserve, are served as
+  they arrive. The order of reads in the request buffer is free, which
+  includes the buffer's first-in first-out order.
+* The second granule's reads are sent only while a flip to device bias of
+  the first granule runs and has not been cancelled, and the granule's flip
+  to host bias is one step. With the reads also sent while a cancelled
+  flip's recalls drained, and that flip as two steps, the search reached
+  6.3 million states, and its liveness check was stopped about two minutes
+  later, far from done. One tracker and one credit are the smallest counts
+  at which the two hangs above appear.

@@ -19,11 +19,26 @@ const
   -- rather than the stale host copy that such a cancel leaves.
   LATE_CANCEL_STARTS_FLIP : true;
 
+  -- Home read trackers (DRS class) and M2S request credits, and the lines of
+  -- the second granule, whose caching reads wait for its flip to host bias
+  TRACKERS : 1;
+  M2S_CREDITS : 1;
+  OTHER_LINES : 2;
+
+  -- Set false to let a flip to device bias run on while a home flip request
+  -- of another granule waits for the engine.
+  FIX_PREEMPT : true;
+  -- Set false to make a cancelled flip to device bias wait for the GO of
+  -- every recall it has sent before the engine is free.
+  FIX_DRAIN : true;
+
 type
   Line : scalarset(LINE_COUNT);
+  OtherLine : scalarset(OTHER_LINES);
   Value : 0..1;
   RequestIndex : 0..REQUEST_DEPTH-1;
   RequestCount : 0..REQUEST_DEPTH;
+  ReadCount : 0..LINE_COUNT+OTHER_LINES;
 
   CacheState : enum { ST_I, ST_E, ST_M };
   RequestOp : enum { RD_CURR, RD_OWN, RD_OWN_NO_DATA, ITOM_WR, DIRTY_EVICT };
@@ -39,10 +54,14 @@ type
   Bias : enum { BIAS_HOST, BIAS_DEVICE };
   FlipState : enum { FLIP_NONE, FLIP_TO_DEVICE, FLIP_TO_HOST };
   RecallState : enum { RECALL_IDLE, RECALL_SENT, RECALL_DONE };
-  -- The home's flip request register and the caching read of a second
-  -- granule, whose lines are not modelled
+  -- The home's flip request register, and a caching read of the second
+  -- granule: in the M2S request buffer, in a tracker that wants a flip
+  -- request, or in a tracker that waits for the flip's end
   FlipRegister : enum { REG_EMPTY, REG_OTHER, REG_CANCEL };
-  OtherRead : enum { OTHER_NONE, OTHER_SENT };
+  OtherRead : enum { OTHER_NONE, OTHER_BUFFER, OTHER_WANT, OTHER_WAIT };
+  -- An M2S read waits at the host for a credit, in the request buffer for a
+  -- tracker, or in its tracker
+  M2SPlace : enum { PLACE_HOST, PLACE_BUFFER, PLACE_TRACKER };
   PeerState : enum { PEER_I, PEER_S, PEER_M };
   HomePhase : enum { HOME_IDLE, HOME_MEMORY, HOME_PULL, HOME_DEVICE_OWNS };
   HomeTask : enum { TASK_PEER_READ, TASK_PEER_OWN, TASK_PEER_CURRENT, TASK_PEER_WRITEBACK,
@@ -93,6 +112,7 @@ type
     valid : boolean;
     op : M2SOp;
     snoop : SnoopType;
+    place : M2SPlace;
     value : Value;
     kind : WriteKind;
   end;
@@ -128,9 +148,12 @@ var
   flip_cancelled : boolean;
   recall : array [Line] of RecallState;
   software_saw_cancel : boolean;
+  -- recalls of a cancelled flip still outstanding, the granule blocked
+  draining : boolean;
 
   -- second granule, its flip to host bias, and the home's flip register
-  other_read : OtherRead;
+  other_read : array [OtherLine] of OtherRead;
+  other_bias : Bias;
   flip_reg : FlipRegister;
   flip_reg_line : Line;
   cancel_wait : array [Line] of boolean;
@@ -158,7 +181,7 @@ end;
 
 function granule_open() : boolean;
 begin
-  return flip = FLIP_NONE;
+  return flip = FLIP_NONE & !draining;
 end;
 
 -- The flip engine runs one flip at a time. The second granule's flip is a
@@ -166,6 +189,40 @@ end;
 function engine_idle() : boolean;
 begin
   return flip = FLIP_NONE;
+end;
+
+function credits_used() : ReadCount;
+var count : ReadCount;
+begin
+  count := 0;
+  for l : Line do
+    if m2s[l].valid & m2s[l].op = MEM_RD & m2s[l].place = PLACE_BUFFER then
+      count := count + 1;
+    end;
+  end;
+  for o : OtherLine do
+    if other_read[o] = OTHER_BUFFER then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+function trackers_used() : ReadCount;
+var count : ReadCount;
+begin
+  count := 0;
+  for l : Line do
+    if m2s[l].valid & m2s[l].op = MEM_RD & m2s[l].place = PLACE_TRACKER then
+      count := count + 1;
+    end;
+  end;
+  for o : OtherLine do
+    if other_read[o] = OTHER_WANT | other_read[o] = OTHER_WAIT then
+      count := count + 1;
+    end;
+  end;
+  return count;
 end;
 
 function host_bias_ops_pending() : boolean;
@@ -213,6 +270,23 @@ begin
   h2d_go[l][source].valid := false;
 end;
 
+-- A read crosses the port when it has a credit, and goes on into a tracker
+-- when one is free. A caching read of the flipping granule cancels the flip
+-- as it crosses, before it has a tracker.
+procedure cross_port(l : Line);
+begin
+  if credits_used() < M2S_CREDITS then
+    if FIX_LOOKUP_CANCEL & flip = FLIP_TO_DEVICE & m2s[l].snoop != SNP_CUR then
+      flip_cancelled := true;
+    end;
+    if trackers_used() < TRACKERS then
+      m2s[l].place := PLACE_TRACKER;
+    else
+      m2s[l].place := PLACE_BUFFER;
+    end;
+  end;
+end;
+
 procedure send_m2s(l : Line; op : M2SOp; snoop : SnoopType; value : Value; kind : WriteKind);
 begin
   assert !m2s[l].valid "second M2S request outstanding";
@@ -220,6 +294,8 @@ begin
   m2s[l].op := op;
   if op = MEM_RD then
     m2s[l].snoop := snoop;
+    m2s[l].place := PLACE_HOST;
+    cross_port(l);
   else
     m2s[l].value := value;
     m2s[l].kind := kind;
@@ -257,12 +333,18 @@ begin
   undefine tag[l].value;
 end;
 
+-- Recalls still outstanding when a cancelled flip ends are drained after it
 procedure end_flip();
 begin
   flip := FLIP_NONE;
   undefine flip_cancelled;
+  draining := false;
   for l : Line do
-    undefine recall[l];
+    if recall[l] = RECALL_SENT then
+      draining := true;
+    else
+      recall[l] := RECALL_IDLE;
+    end;
   end;
 end;
 
@@ -417,7 +499,7 @@ ruleset l : Line do
 
   rule "recall sends RdOwnNoData"
     flip = FLIP_TO_DEVICE & !flip_cancelled & !host_bias_ops_pending()
-    & recall[l] = RECALL_IDLE
+    & !draining & recall[l] = RECALL_IDLE
   ==>
   begin
     recall[l] := RECALL_SENT;
@@ -428,12 +510,18 @@ ruleset l : Line do
     h2d_go[l][SRC_FLIP].valid
   ==>
   begin
-    if !(flip = FLIP_TO_DEVICE & recall[l] = RECALL_SENT)
+    if recall[l] != RECALL_SENT
        | h2d_go[l][SRC_FLIP].kind != GO | h2d_go[l][SRC_FLIP].state = GO_I then
       error "unexpected GO for a recall";
     end;
     clear_go(l, SRC_FLIP);
-    recall[l] := RECALL_DONE;
+    if draining then
+      -- A recall of the cancelled flip: a later flip recalls the line again
+      recall[l] := RECALL_IDLE;
+      draining := exists m : Line do recall[m] = RECALL_SENT end;
+    else
+      recall[l] := RECALL_DONE;
+    end;
   end;
 
   -- Flip to host bias: write back and drop every copy, no host message
@@ -450,8 +538,25 @@ ruleset l : Line do
 
   -- Device-memory home
 
+  rule "M2S read crosses the port"
+    m2s[l].valid & m2s[l].op = MEM_RD & m2s[l].place = PLACE_HOST
+    & credits_used() < M2S_CREDITS
+  ==>
+  begin
+    cross_port(l);
+  end;
+
+  rule "M2S read takes a tracker"
+    m2s[l].valid & m2s[l].op = MEM_RD & m2s[l].place = PLACE_BUFFER
+    & trackers_used() < TRACKERS
+  ==>
+  begin
+    m2s[l].place := PLACE_TRACKER;
+  end;
+
   rule "device memory serves M2S"
     m2s[l].valid
+    & (m2s[l].op = MEM_WR | m2s[l].place = PLACE_TRACKER)
     & !cancel_wait[l]
     & flip != FLIP_TO_HOST
     & !(bias = BIAS_DEVICE & m2s[l].op = MEM_RD & m2s[l].snoop != SNP_CUR)
@@ -527,28 +632,76 @@ ruleset l : Line do
 
 end;
 
--- Second granule, in device bias: a caching host read of it asks for a flip
--- to host bias through the flip register, which the engine takes when it is
--- idle. The read is sent only while a flip to device bias of the first
--- granule runs and the register is free. The second granule's flip, the read
--- after it and software's flip back to device bias are one step. That is
--- enough to occupy the register while the flip runs, and keeps the search
--- small.
+-- Second granule. A caching host read of one of its lines takes a credit and
+-- then a tracker. In device bias it asks for a flip to host bias through the
+-- flip register and waits for the flip's end, and in host bias it is served
+-- at once. The reads are sent only while a flip to device bias of the first
+-- granule runs and has not been cancelled. The flip to host bias is one step
+-- of the idle engine, and software's flip back to device bias is part of the
+-- step that serves the last read.
 
-rule "host sends a caching read to the second granule, which asks for a flip"
-  other_read = OTHER_NONE & flip = FLIP_TO_DEVICE & flip_reg = REG_EMPTY
-==>
+-- Software flips the granule back to device bias once its last read is
+-- served, in the same step.
+procedure serve_other_read(o : OtherLine);
 begin
-  other_read := OTHER_SENT;
-  flip_reg := REG_OTHER;
+  other_read[o] := OTHER_NONE;
+  if forall p : OtherLine do other_read[p] = OTHER_NONE end then
+    other_bias := BIAS_DEVICE;
+  end;
 end;
 
-rule "engine flips the second granule and its read is served"
+ruleset o : OtherLine do
+
+  rule "host sends a caching read to the second granule"
+    other_read[o] = OTHER_NONE & flip = FLIP_TO_DEVICE & !flip_cancelled
+    & credits_used() < M2S_CREDITS
+  ==>
+  begin
+    other_read[o] := OTHER_BUFFER;
+  end;
+
+  rule "second-granule read takes a tracker and looks up its bias"
+    other_read[o] = OTHER_BUFFER & trackers_used() < TRACKERS
+  ==>
+  begin
+    if other_bias = BIAS_DEVICE then
+      other_read[o] := OTHER_WANT;
+    else
+      serve_other_read(o);
+    end;
+  end;
+
+  rule "second-granule read loads the flip register"
+    other_read[o] = OTHER_WANT & flip_reg = REG_EMPTY
+  ==>
+  begin
+    flip_reg := REG_OTHER;
+    other_read[o] := OTHER_WAIT;
+  end;
+
+  rule "second-granule read is served after the flip"
+    other_read[o] = OTHER_WAIT & other_bias = BIAS_HOST
+  ==>
+  begin
+    serve_other_read(o);
+  end;
+
+end;
+
+-- The home's request preempts a flip to device bias of the first granule.
+rule "home flip request preempts a flip to device bias"
+  FIX_PREEMPT & flip_reg = REG_OTHER & flip = FLIP_TO_DEVICE & !flip_cancelled
+==>
+begin
+  flip_cancelled := true;
+end;
+
+rule "engine flips the second granule to host bias"
   flip_reg = REG_OTHER & engine_idle()
 ==>
 begin
   flip_reg := REG_EMPTY;
-  other_read := OTHER_NONE;
+  other_bias := BIAS_HOST;
 end;
 
 rule "software starts a flip to device bias"
@@ -558,15 +711,12 @@ begin
   flip := FLIP_TO_DEVICE;
   flip_cancelled := false;
   software_saw_cancel := false;
-  for l : Line do
-    recall[l] := RECALL_IDLE;
-  end;
 end;
 
 rule "flip to device bias ends"
   flip = FLIP_TO_DEVICE
-  & (forall l : Line do recall[l] != RECALL_SENT end)
-  & (flip_cancelled | forall l : Line do recall[l] = RECALL_DONE end)
+  & (flip_cancelled & (FIX_DRAIN | forall l : Line do recall[l] != RECALL_SENT end)
+     | !flip_cancelled & forall l : Line do recall[l] = RECALL_DONE end)
 ==>
 begin
   if flip_cancelled then
@@ -775,9 +925,14 @@ begin
   bias := BIAS_HOST;
   flip := FLIP_NONE;
   software_saw_cancel := false;
-  other_read := OTHER_NONE;
+  draining := false;
+  other_bias := BIAS_DEVICE;
   flip_reg := REG_EMPTY;
+  for o : OtherLine do
+    other_read[o] := OTHER_NONE;
+  end;
   for l : Line do
+    recall[l] := RECALL_IDLE;
     cancel_wait[l] := false;
     tag[l].state := ST_I;
     mshr[l].valid := false;
@@ -819,7 +974,8 @@ invariant "one writer or many readers"
   end;
 
 liveness "everything outstanding completes"
-  flip = FLIP_NONE & other_read = OTHER_NONE & flip_reg = REG_EMPTY
+  flip = FLIP_NONE & !draining & flip_reg = REG_EMPTY
+  & (forall o : OtherLine do other_read[o] = OTHER_NONE end)
   & forall l : Line do
     !mshr[l].valid & !evict[l].valid & d2h_request[l].count = 0
     & home[l].phase = HOME_IDLE & !m2s[l].valid & !s2m[l].valid
