@@ -204,7 +204,8 @@ module bias_block_fv
   always_comb begin
     if (rst_ni) begin
       if (stage_valid_q[1]) begin
-        assert (pipe_blocked == (u_bias.active && (u_bias.granule == stage_granule_q[1])));
+        assert (pipe_blocked == ((u_bias.active && (u_bias.granule == stage_granule_q[1])) ||
+                                 (u_bias.drain_valid && (u_bias.drain_granule == stage_granule_q[1]))));
       end
       for (int stage = 2; stage <= 3; stage++) begin
         if (flip_busy && stage_valid_q[stage] && !stage_blocked_q[stage]) begin

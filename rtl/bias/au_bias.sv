@@ -25,16 +25,16 @@ module au_bias
     // Device-memory home lookup, answered two cycles later. A caching lookup
     // that finds a flip to device bias of a host-bias granule cancels it.
     // The home holds its lookups for a cycle while the hold is high.
-    input  logic              home_lookup_valid_i,
-    input  granule_id_t       home_lookup_granule_i,
-    input  logic              home_lookup_caching_i,
-    output logic              home_lookup_hold_o,
+    input  logic        home_lookup_valid_i,
+    input  granule_id_t home_lookup_granule_i,
+    input  logic        home_lookup_caching_i,
+    output logic        home_lookup_hold_o,
 
     // A caching M2S read of the blocked granule crossing the port
-    input logic m2s_cancel_i,
-    output logic              home_lookup_valid_o,
-    output logic              home_lookup_device_o,
-    output logic        [1:0] home_lookup_flip_o,
+    input  logic       m2s_cancel_i,
+    output logic       home_lookup_valid_o,
+    output logic       home_lookup_device_o,
+    output logic [1:0] home_lookup_flip_o,
 
     // Bias query from the register block, answered two cycles later
     input  logic        query_valid_i,
@@ -99,6 +99,8 @@ module au_bias
   logic write_device;
   logic lookup_cancel;
   logic check_read;
+  logic drain_valid;
+  granule_id_t drain_granule;
 
   // Lookup stages
   granule_id_t pipe_granule_q;
@@ -170,6 +172,8 @@ module au_bias
       .write_device_o     (write_device),
       .flip_end_valid_o   (flip_end_valid_o),
       .flip_end_granule_o (flip_end_granule_o),
+      .drain_valid_o      (drain_valid),
+      .drain_granule_o    (drain_granule),
       .walk_req_valid_o   (walk_req_valid_o),
       .walk_req_ready_i   (walk_req_ready_i),
       .walk_req_o         (walk_req_o),
@@ -203,16 +207,19 @@ module au_bias
       if (pipe_read_i) begin
         pipe_granule_q <= pipe_granule_i;
       end
-      home_valid_q  <= home_lookup_valid_i;
+      home_valid_q   <= home_lookup_valid_i;
       home_caching_q <= home_lookup_valid_i && home_lookup_caching_i;
-      query_valid_q <= query_fire;
+      query_valid_q  <= query_fire;
       if (home_read) begin
         home_granule_q <= home_read_granule;
       end
     end
   end
 
-  assign pipe_blocked_o = active && (granule == pipe_granule_q);
+  // A cancelled flip's granule stays blocked while its recalls drain, so that
+  // no accelerator request is sent to a line whose recall is outstanding
+  assign pipe_blocked_o = (active && (granule == pipe_granule_q)) ||
+                          (drain_valid && (drain_granule == pipe_granule_q));
 
   // The home sees a flip that ends in this cycle as ended, with its new bias,
   // so that its flip end broadcast is always later than a lookup showing it
@@ -222,9 +229,10 @@ module au_bias
     if (write_valid && (write_granule == home_granule_q)) begin
       home_device = write_device;
     end
-    // A flip to host bias of a granule that is already host bias is not shown.
-    // Its drain waits for the host-bias misses of the granule, which wait for
-    // the host, whose M2S accesses would otherwise wait for the flip.
+    // A flip to host bias is shown only in a device-bias granule. The bias
+    // check ends a flip to host bias of a host-bias granule before it runs,
+    // because its drain would wait for host-bias misses whose GOs the host
+    // may keep behind M2S accesses that would wait for the flip.
     home_flip = FlipNone;
     if (active && !ending && (granule == home_granule_q) && (to_device || home_device)) begin
       home_flip = to_device ? FlipToDevice : FlipToHost;
@@ -267,8 +275,9 @@ module au_bias
   `AU_ASSERT(lookup_held_for_check, $past(home_lookup_hold_o) |-> !home_lookup_valid_i)
   `AU_ASSERT(check_alone, check_read |-> !home_lookup_valid_i && !query_fire)
   `AU_ASSERT(read_after_init, pipe_read_i |-> init_done_o)
-  `AU_ASSERT(blocked_answer, $past(pipe_read_i) |-> (pipe_blocked_o == (active && (granule == $past
-                             (pipe_granule_i)))))
+  `AU_ASSERT(blocked_answer, $past(pipe_read_i)
+                             |-> (pipe_blocked_o == ((active && (granule == $past(pipe_granule_i)
+                             )) || (drain_valid && (drain_granule == $past(pipe_granule_i))))))
   `AU_ASSERT(flip_runs_before_walk, (walk_req_valid_o || recall_valid_o) |-> ($past(active, 1)
                                     && $past(active, 2) && $past(active, 3)))
   `AU_ASSERT(end_follows_running_lookup,

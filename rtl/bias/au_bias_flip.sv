@@ -55,6 +55,10 @@ module au_bias_flip
     output logic        flip_end_valid_o,
     output granule_id_t flip_end_granule_o,
 
+    // Granule whose cancelled flip still has recalls outstanding
+    output logic        drain_valid_o,
+    output granule_id_t drain_granule_o,
+
     // Walker client
     output logic      walk_req_valid_o,
     input  logic      walk_req_ready_i,
@@ -103,6 +107,9 @@ module au_bias_flip
   logic [LineCountWidth-1:0] recall_left_d, recall_left_q;
   line_addr_t recall_addr_d, recall_addr_q;
   logic [RecallSlots-1:0] slot_busy_d, slot_busy_q;
+  logic drain_valid_d, drain_valid_q;
+  granule_id_t drain_granule_d, drain_granule_q;
+  line_addr_t drain_base_d, drain_base_q;
 
   // Report registers
   logic end_valid_q;
@@ -114,6 +121,7 @@ module au_bias_flip
   logic home_start;
   logic home_cancel;
   logic home_same;
+  logic home_preempt;
   logic software_start;
   logic running;
   logic m2s_cancel;
@@ -135,11 +143,18 @@ module au_bias_flip
 
   // Home requests: a start when idle, a cancel of a running flip to device,
   // and nothing for a flip to host already under way. A request for the
-  // granule of a software flip that is still checking its bias waits.
+  // granule of a flip that is still checking its bias waits.
   assign home_same = running && (state_q != FlipEnd) && (granule_q == home_flip_granule_i);
   assign home_flip_ready_o = init_done_i && ((state_q == FlipIdle) || home_same);
   assign home_start = home_flip_valid_i && home_flip_ready_o && (state_q == FlipIdle);
   assign home_cancel = home_flip_valid_i && home_flip_ready_o && home_same && to_device_q;
+
+  // A home request of another granule cancels a flip to device bias over the
+  // same states as a port cancel, and is taken once the engine is idle. The
+  // request stands for a host read that may hold a tracker, which the host
+  // can need for the read behind which it keeps one of this flip's GOs.
+  assign home_preempt = home_flip_valid_i && to_device_q &&
+                        ((state_q == FlipSetup) || (state_q == FlipDrain) || (state_q == FlipRecall));
 
   // A caching M2S read of the granule cancels a flip to device bias from its
   // setup, whose line range the check has computed, until the cycle before
@@ -193,7 +208,7 @@ module au_bias_flip
     assign go_unexpected[lane] = recall_go_valid_i[lane] && !go_known[lane];
     assign err_event_valid[lane] = go_error[lane] || go_unexpected[lane];
     assign err_event[lane].cls = go_unexpected[lane] ? ErrProtocol : ErrGoError;
-    assign err_event[lane].addr = base_q;
+    assign err_event[lane].addr = drain_valid_q ? drain_base_q : base_q;
     assign err_event[lane].info = {{(16 - CqidWidth) {1'b0}}, cqid};
   end
 
@@ -209,6 +224,17 @@ module au_bias_flip
     end
   end
 
+  // Keep the granule of a cancelled flip blocked until its last recall GO
+  always_comb begin
+    drain_valid_d = (drain_valid_q || (state_q == FlipEnd)) && (slot_busy_d != '0);
+    drain_granule_d = drain_granule_q;
+    drain_base_d = drain_base_q;
+    if ((state_q == FlipEnd) && !drain_valid_q) begin
+      drain_granule_d = granule_q;
+      drain_base_d = base_q;
+    end
+  end
+
   // Flip sequence
   always_comb begin
     state_d = state_q;
@@ -219,8 +245,8 @@ module au_bias_flip
     mask_d = mask_q;
     walk_sent_d = walk_sent_q;
     drain_d = drain_q;
-    cancel_d = cancel_q || home_cancel || lookup_cancel_i || m2s_cancel;
-    failed_d = failed_q || (|go_error);
+    cancel_d = cancel_q || home_cancel || home_preempt || lookup_cancel_i || m2s_cancel;
+    failed_d = failed_q || ((|go_error) && !drain_valid_q);
     same_d = same_q;
     recall_left_d = recall_left_q;
     recall_addr_d = recall_addr_q;
@@ -231,11 +257,16 @@ module au_bias_flip
         failed_d = 1'b0;
         same_d = 1'b0;
         walk_sent_d = 1'b0;
+        // A home flip is checked too, because a software flip to host bias
+        // may have ended after the lookup that asked for it. A flip of a
+        // host-bias granule would wait for its host-bias misses, whose GOs
+        // the host can keep behind reads that wait for this engine.
         if (home_start) begin
-          state_d = FlipSetup;
+          state_d = FlipCheck;
           to_device_d = 1'b0;
           software_d = 1'b0;
           granule_d = home_flip_granule_i;
+          drain_d = DrainWidth'(2);
         end else if (software_start) begin
           state_d = FlipCheck;
           to_device_d = flip_req_i.to_device;
@@ -254,7 +285,7 @@ module au_bias_flip
           drain_d = drain_q - 1'b1;
         end else if (check_device_i == to_device_q) begin
           state_d = FlipEnd;
-          same_d = 1'b1;
+          same_d  = 1'b1;
         end else begin
           state_d = FlipSetup;
         end
@@ -268,13 +299,15 @@ module au_bias_flip
         recall_left_d = granule_lines << GranuleLineShift;
       end
 
-      // Let the pipeline empty, then wait for misses and evictions of the granule
+      // Let the pipeline empty, then wait for misses and evictions of the
+      // granule. Recalls also wait until a cancelled flip's recalls have
+      // drained, so that every busy slot belongs to one flip.
       FlipDrain: begin
         if (drain_q != '0) begin
           drain_d = drain_q - 1'b1;
         end else if (cancel_q) begin
           state_d = FlipEnd;
-        end else if (!held) begin
+        end else if (!held && !(to_device_q && drain_valid_q)) begin
           state_d = to_device_q ? FlipRecall : FlipWalk;
           recall_addr_d = base_q;
         end
@@ -296,13 +329,14 @@ module au_bias_flip
         end
       end
 
-      // Stop recalling on a cancel, but collect every GO already owed
+      // End at once on a cancel or a failure, and leave the GOs still owed
+      // to the drain
       FlipRecall: begin
         if (recall_fire) begin
           recall_left_d = recall_left_q - 1'b1;
           recall_addr_d = recall_addr_q + 1'b1;
         end
-        if ((recall_left_q == '0 || cancel_q || failed_q) && (slot_busy_q == '0)) begin
+        if (cancel_q || failed_q || ((recall_left_q == '0) && (slot_busy_q == '0))) begin
           state_d = FlipEnd;
         end
       end
@@ -331,6 +365,9 @@ module au_bias_flip
       recall_left_q <= '0;
       recall_addr_q <= '0;
       slot_busy_q <= '0;
+      drain_valid_q <= 1'b0;
+      drain_granule_q <= '0;
+      drain_base_q <= '0;
       end_valid_q <= 1'b0;
       end_granule_q <= '0;
       status_done_q <= 1'b0;
@@ -350,6 +387,9 @@ module au_bias_flip
       recall_left_q <= recall_left_d;
       recall_addr_q <= recall_addr_d;
       slot_busy_q <= slot_busy_d;
+      drain_valid_q <= drain_valid_d;
+      drain_granule_q <= drain_granule_d;
+      drain_base_q <= drain_base_d;
       end_valid_q <= (state_q == FlipEnd);
       end_granule_q <= granule_q;
       status_done_q <= (state_q == FlipEnd) && software_q && !cancel_q && !failed_q;
@@ -390,6 +430,8 @@ module au_bias_flip
 
   assign flip_end_valid_o = end_valid_q;
   assign flip_end_granule_o = end_granule_q;
+  assign drain_valid_o = drain_valid_q;
+  assign drain_granule_o = drain_granule_q;
   assign flip_status_o.busy = (state_q != FlipIdle);
   assign flip_status_o.done = status_done_q;
   assign flip_status_o.cancelled = status_cancelled_q;
@@ -421,11 +463,25 @@ module au_bias_flip
   `AU_ASSERT(walk_done_expected, walk_done_i |-> (state_q == FlipWalk) && walk_sent_q)
   `AU_ASSERT(granule_range_legal, (state_q == FlipSetup) |-> (cfg_i.granule <= 3'd5))
   `AU_ASSERT(no_recall_after_cancel, cancel_q |-> !recall_valid_o)
-  `AU_ASSERT(end_without_recalls, (state_q == FlipEnd) |-> (slot_busy_q == '0))
+  `AU_ASSERT(
+      end_without_recalls,
+      ((state_q == FlipEnd) && !cancel_q && !failed_q) |-> ((slot_busy_q == '0) || drain_valid_q))
+  `AU_ASSERT(drain_holds_slots, drain_valid_q |-> (slot_busy_q != '0))
+  `AU_ASSERT(
+      busy_slots_owned,
+      (slot_busy_q != '0) |-> drain_valid_q || (state_q == FlipRecall) || (state_q == FlipEnd))
+  `AU_ASSERT(drain_only_after_cancel, (drain_valid_q && !$past(drain_valid_q)) |-> $past
+                                      (state_q == FlipEnd) && $past(cancel_q || failed_q))
+  `AU_ASSERT(drain_granule_stable, (drain_valid_q && $past(drain_valid_q)
+                                   ) |-> (drain_granule_q == $past(drain_granule_q)))
+  `AU_ASSERT(recall_not_while_draining, (state_q == FlipRecall) |-> !drain_valid_q)
+  `AU_ASSERT(preempt_cancels, home_preempt |=> cancel_q)
   `AU_ASSERT(end_without_misses, write_valid_o |-> !held)
   `AU_ASSERT(single_report, $onehot0({status_done_q, status_cancelled_q}))
-  `AU_ASSERT(lookup_cancel_running, lookup_cancel_i |-> to_device_q && ((state_q == FlipSetup) ||
-                                    (state_q == FlipDrain) || (state_q == FlipRecall)))
-  `AU_ASSERT(same_bias_quiet, same_q |-> !cancel_q && !failed_q && (slot_busy_q == '0))
+  `AU_ASSERT(
+      lookup_cancel_running,
+      lookup_cancel_i |-> to_device_q && ((state_q == FlipSetup) || (state_q == FlipDrain) || (state_q == FlipRecall)))
+  `AU_ASSERT(same_bias_quiet,
+             same_q |-> !cancel_q && !failed_q && ((slot_busy_q == '0) || drain_valid_q))
 
 endmodule

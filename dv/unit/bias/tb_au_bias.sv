@@ -187,7 +187,14 @@ module tb_au_bias;
   int unsigned home_merges = 0;
   int unsigned software_taken = 0;
   int unsigned home_taken = 0;
+  int unsigned preempts = 0;
   bit recalled[line_addr_t];
+
+  // Recalls of a cancelled flip that the engine still counts, and its granule
+  int unsigned drain_left = 0;
+  int unsigned drain_granule = 0;
+  int unsigned drain_blocks_seen = 0;
+  int unsigned drains = 0;
 
   // Granule geometry from the model's own configuration
   function automatic longint unsigned granule_lines();
@@ -242,6 +249,7 @@ module tb_au_bias;
   int unsigned go_error_next = 0;
   bit go_bogus_next = 0;
   bit go_keep_last = 0;
+  bit go_hold_all = 0;
   longint unsigned go_release_at = 0;
   int unsigned expect_errors = 0;
   int unsigned errors_seen = 0;
@@ -319,6 +327,7 @@ module tb_au_bias;
         end
         // Keep the flip's last GO until its release cycle, then send it
         if (go_keep_last && outstanding.size() == 1 && !force_go) due.delete();
+        if (go_hold_all) due.delete();
         if (due.size() != 0 && (force_go || $urandom_range(0, 3) != 0)) begin
           automatic int pick;
           automatic h2d_rsp_t rsp;
@@ -344,15 +353,38 @@ module tb_au_bias;
   end
 
   // Check what the unit did in the cycle that ends at this edge
+  // Recall GOs the engine takes in this cycle
+  function automatic int unsigned gos_in_flight();
+    int unsigned count = 0;
+    for (int unsigned lane = 0; lane < RspLanes; lane++) begin
+      if (recall_go_valid[lane] && recall_go[lane].cqid[CqidWidth-1-:2] == CqidRecall &&
+          recall_go[lane].cqid[CqidIndexWidth-1:0] < RecallSlots) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && init_done) begin
-      // Flip end, first, so that answers of this cycle see it
+      // Flip end, first, so that answers of this cycle see it. A cancelled or
+      // failed flip ends without waiting for its GOs, and its granule stays
+      // blocked until the engine has taken the last of them.
       if (flip_end_valid) begin
         check(flip_active, "flip end without a running flip");
         check(flip_end_granule == granule_id_t'(flip_granule), $sformatf(
               "flip end granule %0d, running %0d", flip_end_granule, flip_granule));
-        check(outstanding.size() == 0, $sformatf("flip ended with %0d recalls unanswered",
-                                                 outstanding.size()));
+        if (flip_cancel || flip_failed) begin
+          if (drain_left == 0 && outstanding.size() + gos_in_flight() != 0) begin
+            drain_left = outstanding.size() + gos_in_flight();
+            drain_granule = flip_granule;
+            drains++;
+          end
+        end else begin
+          check(outstanding.size() + gos_in_flight() == drain_left, $sformatf(
+                "flip ended with %0d recalls unanswered, %0d of them drain",
+                outstanding.size() + gos_in_flight(), drain_left));
+        end
         check(!held_in(flip_granule) || flip_cancel || flip_failed || flip_same,
               "flip ended while a miss or eviction held a line of the granule");
         if (flip_same) begin
@@ -362,7 +394,9 @@ module tb_au_bias;
           check(!flip_cancel && !flip_failed, "flip to the bias held was cancelled");
           check(cycle == flip_start + 5, $sformatf(
                 "flip to the bias held ended %0d cycles after it was taken", cycle - flip_start));
-          check(flip_status.done && !flip_status.cancelled, "flip to the bias held reported done");
+          check(flip_software ? flip_status.done : !flip_status.done,
+                "flip to the bias held reported done when software asked for it");
+          check(!flip_status.cancelled, "flip to the bias held reported cancelled");
           check(model_device[flip_granule] == flip_to_device, "bias held changed");
           flips_same++;
         end else if (flip_cancel || flip_failed) begin
@@ -396,9 +430,15 @@ module tb_au_bias;
       if (pipe_pending.valid) begin
         check(pipe_device == model_device[pipe_pending.granule], $sformatf(
               "pipeline copy of granule %0d reads %0b", pipe_pending.granule, pipe_device));
-        check(pipe_blocked == (flip_active && !flip_same && flip_run_from <= cycle &&
-                               flip_granule == pipe_pending.granule), $sformatf(
-              "pipeline blocked flag of granule %0d is %0b", pipe_pending.granule, pipe_blocked));
+        check(pipe_blocked == ((flip_active && !flip_same && flip_run_from <= cycle &&
+                                flip_granule == pipe_pending.granule) ||
+                               (drain_left != 0 && drain_granule == pipe_pending.granule)),
+              $sformatf("pipeline blocked flag of granule %0d is %0b", pipe_pending.granule,
+                        pipe_blocked));
+        if (drain_left != 0 && drain_granule == pipe_pending.granule && pipe_blocked &&
+            !(flip_active && flip_granule == drain_granule)) begin
+          drain_blocks_seen++;
+        end
       end
       pipe_pending.valid = pipe_read;
       pipe_pending.granule = pipe_granule;
@@ -406,8 +446,8 @@ module tb_au_bias;
       // The home leaves the cycle after a hold free for the engine's bias read
       if (hold_q) check(!lookup_valid, "home lookup in the cycle after the hold");
       if (lookup_hold) begin
-        check(flip_active && flip_software && cycle == flip_start + 1, $sformatf(
-              "hold outside the first cycle of a software flip (taken in %0d)", flip_start));
+        check(flip_active && cycle == flip_start + 1, $sformatf(
+              "hold outside the first cycle of a flip (taken in %0d)", flip_start));
       end
       hold_q = lookup_hold;
 
@@ -451,7 +491,7 @@ module tb_au_bias;
       query_pending[0].valid = query_valid && query_ready;
       query_pending[0].granule = query_granule;
       if (query_valid) begin
-        check(query_ready == !(lookup_valid || (flip_active && flip_software &&
+        check(query_ready == !(lookup_valid || (flip_active &&
                                                 cycle == flip_start + 2)),
               "query taken in every cycle without a home lookup or a bias check");
       end
@@ -471,8 +511,8 @@ module tb_au_bias;
           flip_software = 0;
           flip_granule = home_flip_granule;
           flip_start = cycle;
-          flip_run_from = cycle + 1;
-          flip_same = 0;
+          flip_run_from = cycle + 4;
+          flip_same = model_device[home_flip_granule] == 0;
           flip_cancel = 0;
           flip_failed = 0;
           flip_recalls = 0;
@@ -504,6 +544,16 @@ module tb_au_bias;
         flip_recalls = 0;
         flip_walked = 0;
         flip_walk_done = 0;
+      end
+
+      // A home request of another granule preempts a flip to device bias over
+      // the same cycles as a port cancel
+      if (home_flip_valid && !home_flip_ready && flip_active && flip_to_device && !flip_same &&
+          cycle >= flip_run_from && u_bias.u_flip.state_q != 6 && !flip_cancel) begin
+        check(home_flip_granule != granule_id_t'(flip_granule), "home request of the flip's granule refused");
+        flip_cancel = 1;
+        flip_cancel_cycle = cycle;
+        preempts++;
       end
 
       // A caching read at the M2S port cancels a flip to device bias from its
@@ -539,6 +589,7 @@ module tb_au_bias;
               "recall of line %0h outside granule %0d", recall.addr, flip_granule));
         check(!recalled.exists(recall.addr), $sformatf("line %0h recalled twice", recall.addr));
         check(!held_in(flip_granule), "recall sent while a miss or eviction holds the granule");
+        check(drain_left == 0, "recall sent while a cancelled flip's recalls drain");
         foreach (outstanding[i]) begin
           check(outstanding[i].cqid != recall.cqid, $sformatf(
                 "CQID %0h reused while outstanding", recall.cqid));
@@ -591,6 +642,12 @@ module tb_au_bias;
         end
         check(err.cls inside {ErrGoError, ErrProtocol}, $sformatf("error class %0d", err.cls));
       end
+
+      // GOs of the drain taken in this cycle
+      if (drain_left != 0) begin
+        check(gos_in_flight() <= drain_left, "more drain GOs than recalls");
+        drain_left -= gos_in_flight();
+      end
     end
   end
 
@@ -621,6 +678,8 @@ module tb_au_bias;
   bit lookup_at_valid = 0;
   longint unsigned lookup_at = 0;
   bit hold_seen = 0;
+  int unsigned direct_pipe = 0;
+  int unsigned direct_pipe_granule = 0;
   always @(negedge clk) begin
     if (rst_n && init_done && background) begin
       pipe_read <= ($urandom_range(0, 99) < background_pct);
@@ -634,6 +693,11 @@ module tb_au_bias;
       pipe_read <= 1'b0;
       lookup_valid <= 1'b0;
       query_valid <= 1'b0;
+    end
+    if (rst_n && init_done && direct_pipe != 0) begin
+      pipe_read <= 1'b1;
+      pipe_granule <= granule_id_t'(direct_pipe_granule);
+      direct_pipe--;
     end
     if (rst_n && init_done && !hold_seen &&
         (direct_lookup || (lookup_at_valid && cycle == lookup_at))) begin
@@ -729,6 +793,8 @@ module tb_au_bias;
     for (int unsigned g = 0; g < Granules; g++) model_device[g] = 0;
     flip_active = 0;
     walk_running = 0;
+    drain_left = 0;
+    go_hold_all = 0;
     recalled.delete();
     pipe_pending.valid = 0;
     home_pending[0].valid = 0;
@@ -973,6 +1039,16 @@ module tb_au_bias;
     wait_idle();
     check(model_device[18] == 0, "home flip after a flip to the bias held");
     check(flips_same >= 3, $sformatf("%0d flips to the bias held", flips_same));
+    // A home flip of a granule that has host bias ends at once too, unreported,
+    // without waiting for the misses that hold its lines
+    begin
+      automatic int unsigned same = flips_same;
+      hold_lines(26, 2, 1, 300, 400);
+      home_flip(26);
+      wait_idle();
+      check(flips_same == same + 1 && model_device[26] == 0 && held_in(26),
+            "home flip of a host-bias granule ends at once");
+    end
 
     // Host access forcing a flip to host
     progress("host access forces a flip to host");
@@ -999,6 +1075,46 @@ module tb_au_bias;
       end
     end
     wait_idle();
+
+    // A home request of another granule preempts a flip to device bias whose
+    // GOs the host holds. The engine is free at once, the other granule
+    // flips, and the preempted granule stays blocked until its last GO.
+    progress("home request preempts a flip to device with its GOs held");
+    begin
+      automatic int unsigned cancelled;
+      automatic int unsigned blocks;
+      software_flip(25, 1);
+      wait_idle();
+      check(model_device[25] == 1, "granule 25 in device bias");
+      go_hold_all = 1;
+      go_delay_max = 20;
+      software_flip(24, 1);
+      while (flip_recalls < RecallSlots && flip_active) tick();
+      tick(20);
+      cancelled = flips_cancelled;
+      home_flip(25);
+      check(flips_cancelled == cancelled + 1 && preempts != 0, "flip of granule 24 preempted");
+      check(model_device[24] == 0, "preempted granule stays in host bias");
+      check(drain_granule == 24 && drain_left == outstanding.size() && drain_left == RecallSlots,
+            $sformatf("%0d recalls drain, %0d outstanding", drain_left, outstanding.size()));
+      wait_idle();
+      check(model_device[25] == 0, "other granule flips to host while the recalls drain");
+      blocks = drain_blocks_seen;
+      direct_pipe_granule = 24;
+      direct_pipe = 5;
+      tick(8);
+      check(drain_left != 0 && drain_blocks_seen > blocks, $sformatf(
+            "draining granule answered blocked %0d times", drain_blocks_seen - blocks));
+      // A software flip of the draining granule waits for the drain
+      software_flip(24, 1);
+      tick(200);
+      check(flip_active && flip_recalls == 0 && drain_left != 0, "flip waits for the drain");
+      go_hold_all = 0;
+      wait_idle();
+      check(drain_left == 0 && model_device[24] == 1 && longint'(flip_recalls) == granule_lines(),
+            "flip of the drained granule completes");
+      go_delay_max = 60;
+    end
 
     // A recall answered with GO-Err fails the flip
     progress("GO-Err on a recall");
@@ -1046,6 +1162,8 @@ module tb_au_bias;
                        flips_cancelled, flips_home, home_merges));
     progress($sformatf("%0d flips to the bias held, %0d lookup cancels, %0d port cancels",
                        flips_same, lookup_cancels, port_cancels_seen));
+    progress($sformatf("%0d preempts, %0d drains, %0d answers blocked by a drain", preempts, drains,
+                       drain_blocks_seen));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "bias unit test failed");
     $finish;
