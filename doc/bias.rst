@@ -59,8 +59,8 @@ A home lookup answer reflects every table write up to cycle t+1. A flip
 that ends in cycle t+1 is shown as ended, with its new bias, so a lookup that
 shows a flip running is always followed, in a later cycle, by that flip's
 ``flip_end_valid_o``. The home can therefore start waiting for the end in
-the cycle after the answer without missing it. A software flip that is
-still checking its bias is not shown.
+the cycle after the answer without missing it. A flip that is still
+checking its bias is not shown.
 
 A home lookup with ``home_lookup_caching_i`` set (a read with SnpData or
 SnpInv) that shows a flip to device bias running in a host-bias granule
@@ -87,21 +87,25 @@ Flip engine
 device-memory home ahead of one from software. A home request for the
 granule of the running flip is taken at once. It cancels a flip to device
 bias and is merged into a flip to host bias. A home request for the granule
-of a software flip that is still checking its bias waits until the check
-ends. Caching reads cancel flips to device bias at the M2S port and at their
-lookup, without a request (see Lookups).
+of a flip that is still checking its bias waits until the check ends. A home
+request for another granule waits until the engine is idle, and while it
+waits it cancels a running flip to device bias from the flip's setup to the
+cycle before its end, as a port cancel does. Caching reads cancel flips to
+device bias at the M2S port and at their lookup, without a request (see
+Lookups).
 
-A software flip first checks the granule's bias (``FlipCheck``). In its
+Every flip first checks the granule's bias (``FlipCheck``). In its
 first cycle the engine raises ``home_lookup_hold_o``, in the second it reads
 the home copy, which the home leaves free, and in the third it compares the
 bit with the bias asked for. A granule that already has that bias is not
 blocked, nothing is sent or walked, the bias is not written, and the flip
-goes to ``FlipEnd`` and is reported done: ``flip_end_valid_o`` and
-``flip_status_o.done`` pulse five cycles after the request was taken. A
+goes to ``FlipEnd``: ``flip_end_valid_o`` pulses five cycles after the
+request was taken, with ``flip_status_o.done`` for a software flip. A
 granule with the other bias goes on to ``FlipSetup``. Only the engine writes
 the table, so the bit cannot change between the check and the end of the
-flip. A flip requested by the home (always to host bias, after a lookup that
-found device bias) skips the check.
+flip. A flip requested by the home always asks for host bias after a lookup
+that found device bias, so its check ends it only when a software flip to
+host bias ended in between.
 
 .. list-table:: Flip states
    :header-rows: 1
@@ -109,16 +113,18 @@ found device bias) skips the check.
    * - State
      - Work
    * - ``FlipCheck``
-     - Software flips only: holds the home's lookups for a cycle, reads the
-       granule's bias and ends the flip at once when the granule has the bias
-       asked for. The granule is not blocked, busy is set.
+     - Holds the home's lookups for a cycle, reads the granule's bias and
+       ends the flip at once when the granule has the bias asked for. The
+       granule is not blocked, busy is set.
    * - ``FlipSetup``
      - Computes the granule's first line and line mask from the window base
        and the granule size. The granule is blocked from here on.
    * - ``FlipDrain``
      - Waits ``DrainCycles`` (8) cycles, so that operations that were looked
        up before the block have left S3, then waits until no MSHR, eviction
-       entry or home access holds a line of the granule.
+       entry or home access holds a line of the granule. A flip to device
+       also waits until no cancelled flip's recall is outstanding. A
+       cancelled flip goes to ``FlipEnd`` after the count.
    * - ``FlipWalk``
      - Flip to host: asks the walker for a flush walk of the granule and
        waits for its end.
@@ -128,7 +134,7 @@ found device bias) skips the check.
        one during the walk.
    * - ``FlipRecall``
      - Flip to device: sends one RdOwnNoData per line and waits for every
-       GO.
+       GO. A cancelled or failed flip goes to ``FlipEnd`` at once.
    * - ``FlipEnd``
      - Writes the bias unless the flip was cancelled or failed or found the
        bias it asks for, and reports.
@@ -147,8 +153,67 @@ slot, and a GO frees it, so CQIDs stay unique even when GOs return out of
 order. The host request agent routes every H2D response of class
 ``CqidRecall`` to ``recall_go_valid_i``. A GO-Err marks the flip failed, and
 a GO for a free or out-of-range slot is logged as a protocol error and
-otherwise ignored. A cancel or a failure stops new recalls, and the engine
-ends only when every slot is free.
+otherwise ignored. A cancel or a failure stops new recalls and ends the flip
+without waiting for the slots that are still busy.
+
+Those slots drain after the flip. In the flip's ``FlipEnd`` cycle, when a
+slot is still busy, the engine copies the granule and its first line into
+its drain registers and raises ``drain_valid_q``, which stays high exactly
+while a slot is busy. While it is high, ``pipe_blocked_o`` also answers for
+the drain granule, and a flip to device bias waits in ``FlipDrain``, so
+every busy slot belongs to one flip. A GO-Err during the drain is logged
+with the drain granule's first line and fails no other flip. The drain is
+not a flip: the engine takes other flips, ``flip_status_o.busy`` stays low
+when nothing else runs, and the MSHR, eviction and home checks still follow
+``block_valid_o``.
+
+.. list-table:: Drain invariants (concurrent assertions)
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``drain_holds_slots``
+     - The drain is on only while a slot is busy.
+   * - ``busy_slots_owned``
+     - A busy slot belongs to the drain or to the flip in ``FlipRecall`` or
+       ``FlipEnd``.
+   * - ``drain_only_after_cancel``
+     - The drain starts only after the ``FlipEnd`` of a cancelled or failed
+       flip.
+   * - ``drain_granule_stable``
+     - The drain granule does not change while the drain is on.
+   * - ``recall_not_while_draining``
+     - No flip is in ``FlipRecall`` during a drain.
+   * - ``preempt_cancels``
+     - A home request of another granule cancels a running flip to device
+       bias in the next cycle.
+   * - ``blocked_answer``
+     - The pipeline answer is blocked for the running flip's granule and for
+       the drain granule, and for no other.
+
+Hazard: a flip to device bias behind host reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host may keep the GO of a recall, or of a host-bias miss that the flip
+waits for, until its own M2S read of the same line has been answered (host
+guarantee 7). Caching reads of device-bias granules wait in the home's read
+trackers for the engine, and the M2S request buffer returns a credit only
+when a message moves into a tracker. Enough of them, sent during a flip to
+device bias of another granule, take every read tracker and every credit,
+so the host's reads of the flipping granule neither cancel the flip at the
+port nor reach a lookup. The flip used to wait for GOs that the host kept
+behind those reads, and the engine never started the flips to host bias
+that the waiting reads needed. The same held after a cancel, because a
+cancelled flip still waited for every GO. The home's waiting flip request
+now cancels the flip, and a cancelled flip leaves its GOs to the drain, so
+the engine runs the flips to host bias, the waiting reads finish, and the
+trackers come free for the reads of the flipping granule. The drain block
+keeps accelerator requests away from lines whose recall is outstanding. A
+flip to host bias of a granule that already had host bias, which a home
+request could start when a software flip to host bias ended after its
+lookup, would wait for host-bias misses in the same way, so the bias check
+now runs for home flips too. The device-memory protocol model shows both
+hangs with its ``FIX_PREEMPT`` and ``FIX_DRAIN`` constants cleared.
 
 Reports
 -------
@@ -184,7 +249,15 @@ from the start of a software flip
 through its check, setup and drain (only those that see the flip running
 cancel it), a caching lookup of another granule, flips to the bias a granule
 already has (to host with held lines, to device twice, and with a home
-request that waits behind the check), the hold before each check, a flip
+request that waits behind the check), the hold before each check, a home
+flip of a host-bias granule that holds misses (it ends at its check), a flip
 forced by a host access with a merged second request, software flips of
-several granules in a row with host flips between them, GO-Err on a recall,
-a GO for no recall, a 2 MiB granule, and a core reset during a flip.
+several granules in a row with host flips between them (which preempt them),
+a home request that preempts a flip to device bias while the host holds
+every GO (the flip ends cancelled with every slot busy, the other granule
+flips to host bias, pipeline reads of the draining granule are answered
+blocked, and a software flip of it sends no recall until the GOs are
+released and then completes), GO-Err on a recall, a GO for no recall, a
+2 MiB granule, and a core reset during a flip. The bench's model ends a
+cancelled flip with its outstanding recalls as the drain and checks the
+blocked answer against it.

@@ -114,8 +114,8 @@ setup on. A read that crosses the port from then until the flip's last GO
 has reached the engine therefore always cancels the flip, whatever holds it
 up on its way to the lookup.
 
-The bias block raises ``home_lookup_hold_i`` for one cycle when a software
-flip starts, and the home sends no lookup in the next cycle, in which the
+The bias block raises ``home_lookup_hold_i`` for one cycle when a flip
+starts, and the home sends no lookup in the next cycle, in which the
 flip engine reads the granule's bias on the home's copy of the table (see
 the bias table's document).
 
@@ -138,6 +138,13 @@ also taken by the idle engine as the start of a flip to host bias, and the
 read was then served from memory in a granule that had just been set to
 device bias. The cancel is now made at the port and at the lookup, with no
 request.
+
+Reads that wait for the engine can still hold every read tracker and every
+M2S request credit, so that the reads of the flipping granule reach neither
+the port nor a lookup. The home's flip request then cancels the flip in the
+flip engine while it waits, and a cancelled flip no longer waits for its
+GOs (bias table and flip engine, Hazard: a flip to device bias behind host
+reads). The home itself is unchanged by this.
 
 Tracker classes
 ---------------

@@ -750,10 +750,10 @@ the host drops its copies (dirty ones are written back by M2S, which the
 granule still accepts), and sets device bias after the last GO.
 
 A caching M2S read (SnpData or SnpInv) to a granule whose flip to device bias
-is running cancels the flip. No further recall is sent, the GOs of recalls
-already sent are still awaited, the granule stays in host bias, the cancel is
-reported to software, and the read is performed at once. A host read
-therefore never waits for a flip to device bias of its own granule, whatever
+is running cancels the flip. No further recall is sent, the flip ends without
+waiting for the GOs of the recalls already sent, the granule stays in host
+bias, the cancel is reported to software, and the read is performed at once.
+A host read therefore never waits for a flip to device bias of its own granule, whatever
 the flip is doing (waiting for the block's own operations, sending recalls,
 waiting for GOs) and whatever else the block is doing, and no host copy can
 survive a completed flip. Software retries a cancelled flip. A read that
@@ -764,11 +764,28 @@ flip. A read that crosses the port after the flip is reported
 the table above gives, and one that crosses in between may do either. A read
 that crosses earlier cancels the flip too, unless no tracker takes it before
 the flip has ended.
+
 A caching read of a device-bias granule waits for the flip to host bias that
-it starts, and the engine starts it once the flip it is running, which may be
-a flip to device bias of another granule, has ended.
+it starts. While it waits for the engine, it cancels a running flip to device
+bias of another granule in the same way, from the flip's setup to the cycle
+before its end, and the engine starts the flip to host bias once the
+cancelled flip has ended. A flip to device bias therefore never holds up a
+host access, and a host access waits only for flips to host bias, which send
+no host message and wait for no GO.
 
 Accelerator operations to a blocked granule wait until the flip ends.
+
+A cancelled or failed flip to device bias leaves the recalls it has sent
+outstanding, and they drain after the flip has ended. A GO frees its recall
+as during the flip. Until the last of these GOs has arrived, the granule
+stays blocked for accelerator operations, so that the block sends no request
+to a line whose recall is outstanding, and no flip to device bias of any
+granule sends its first recall. Host accesses to the granule are served as
+accesses to a host-bias granule meanwhile, and flips to host bias run as
+usual. ``FLIP_STATUS.BUSY`` is not set by the drain. A software flip to
+device bias of the draining granule is taken, blocks the granule, and sends
+its recalls (to every line of the granule, including those already
+recalled) once the drain has ended.
 
 Granule g covers the ``1024 << BIAS_GRANULE.SHIFT`` lines that start
 ``g << BIAS_GRANULE.SHIFT`` times 64 KiB above the window base. The window
@@ -776,7 +793,8 @@ base is a multiple of 2 MiB, so every granule is an aligned block of lines.
 
 The flip engine runs one flip at a time. A flip requested by a host access
 goes ahead of a software request that waits, and a software request waits
-(``FLIP_STATUS.PENDING``) while any flip runs.
+(``FLIP_STATUS.PENDING``) while any flip runs. A software flip to device bias
+that a host access cancels is reported cancelled, and software retries it.
 
 A software flip to the bias the granule already has ends at once. The engine
 takes it like any other request (``FLIP_STATUS.PENDING`` falls and ``BUSY``
@@ -789,8 +807,10 @@ status bit ``FLIP_DONE`` is set (``FLIP_CANCELLED`` is not). Host accesses to
 the granule meanwhile are served as for the bias it has, and none of them
 waits for such a flip or cancels it. The device's cached lines of a
 device-bias granule, and the host's copies of a host-bias granule, stay as
-they are. A flip requested by a host access is not reported and is not
-changed by this rule.
+they are. A flip requested by a host access is not reported. It always asks
+for host bias, and when the granule has host bias by the time the engine
+takes it (because a software flip to host bias ended in between), it ends in
+the same way, without a report.
 
 The steps of a flip, as seen at the ports, are these:
 
@@ -826,11 +846,10 @@ responses.
 
 A caching M2S read that cancels a flip to device bias is answered from
 memory at once. Recalls already queued for the D2H request channel when the
-cancel is taken may still be sent, and their GOs are awaited like the
-others.
+cancel is taken may still be sent, and they drain like the others.
 
 A recall answered with GO-Err fails the flip. No further recall is sent, the
-GOs of the recalls already sent are awaited, the granule stays in host bias,
+recalls already sent drain, the granule stays in host bias,
 the flip is reported to software as cancelled, and a GO-Err event is logged
 with the first line of the granule as its address and the CQID as its info.
 A GO with a recall CQID that names no outstanding recall is dropped and
