@@ -116,6 +116,11 @@ module au_bias_flip
   granule_id_t end_granule_q;
   logic status_done_q;
   logic status_cancelled_q;
+  granule_id_t status_granule_q;
+  logic report_owed_d, report_owed_q;
+  logic end_owes;
+  logic end_report;
+  logic drain_report;
 
   // Intake
   logic home_start;
@@ -229,11 +234,20 @@ module au_bias_flip
     drain_valid_d = (drain_valid_q || (state_q == FlipEnd)) && (slot_busy_d != '0);
     drain_granule_d = drain_granule_q;
     drain_base_d = drain_base_q;
-    if ((state_q == FlipEnd) && !drain_valid_q) begin
+    if ((state_q == FlipEnd) && !drain_valid_q && (slot_busy_d != '0)) begin
       drain_granule_d = granule_q;
       drain_base_d = base_q;
     end
   end
+
+  // A cancelled software flip with recalls left is reported once they have
+  // drained, so that software sees its report after the last GO. A report of
+  // a flip ending in the same cycle goes first.
+  assign end_owes = (state_q == FlipEnd) && software_q && (cancel_q || failed_q) &&
+                    !drain_valid_q && (slot_busy_d != '0);
+  assign end_report = (state_q == FlipEnd) && software_q && !end_owes;
+  assign drain_report = report_owed_q && !drain_valid_q && !end_report;
+  assign report_owed_d = end_owes || (report_owed_q && !drain_report);
 
   // Flip sequence
   always_comb begin
@@ -372,6 +386,8 @@ module au_bias_flip
       end_granule_q <= '0;
       status_done_q <= 1'b0;
       status_cancelled_q <= 1'b0;
+      status_granule_q <= '0;
+      report_owed_q <= 1'b0;
     end else begin
       state_q <= state_d;
       to_device_q <= to_device_d;
@@ -392,8 +408,10 @@ module au_bias_flip
       drain_base_q <= drain_base_d;
       end_valid_q <= (state_q == FlipEnd);
       end_granule_q <= granule_q;
-      status_done_q <= (state_q == FlipEnd) && software_q && !cancel_q && !failed_q;
-      status_cancelled_q <= (state_q == FlipEnd) && software_q && (cancel_q || failed_q);
+      status_done_q <= end_report && !cancel_q && !failed_q;
+      status_cancelled_q <= (end_report && (cancel_q || failed_q)) || drain_report;
+      status_granule_q <= drain_report ? drain_granule_q : granule_q;
+      report_owed_q <= report_owed_d;
     end
   end
 
@@ -435,7 +453,7 @@ module au_bias_flip
   assign flip_status_o.busy = (state_q != FlipIdle);
   assign flip_status_o.done = status_done_q;
   assign flip_status_o.cancelled = status_cancelled_q;
-  assign flip_status_o.granule = end_granule_q;
+  assign flip_status_o.granule = status_granule_q;
 
   // Report one error per cycle, the lowest lane first
   au_prio_enc #(
@@ -478,6 +496,8 @@ module au_bias_flip
   `AU_ASSERT(preempt_cancels, home_preempt |=> cancel_q)
   `AU_ASSERT(end_without_misses, write_valid_o |-> !held)
   `AU_ASSERT(single_report, $onehot0({status_done_q, status_cancelled_q}))
+  `AU_ASSERT(one_report_owed, end_owes |-> !report_owed_q)
+  `AU_ASSERT(report_owed_drains, report_owed_q |-> drain_valid_q || drain_report || end_report)
   `AU_ASSERT(
       lookup_cancel_running,
       lookup_cancel_i |-> to_device_q && ((state_q == FlipSetup) || (state_q == FlipDrain) || (state_q == FlipRecall)))

@@ -196,6 +196,12 @@ module tb_au_bias;
   int unsigned drain_blocks_seen = 0;
   int unsigned drains = 0;
 
+  // Report of a cancelled software flip, owed until its recalls have drained
+  bit report_owed = 0;
+  int unsigned report_owed_granule = 0;
+  longint unsigned report_due = 0;
+  int unsigned reports_deferred = 0;
+
   // Granule geometry from the model's own configuration
   function automatic longint unsigned granule_lines();
     return longint'(1024) << cfg.granule;
@@ -379,6 +385,11 @@ module tb_au_bias;
             drain_left = outstanding.size() + gos_in_flight();
             drain_granule = flip_granule;
             drains++;
+            if (flip_software) begin
+              check(!report_owed, "second report owed");
+              report_owed = 1;
+              report_owed_granule = flip_granule;
+            end
           end
         end else begin
           check(outstanding.size() + gos_in_flight() == drain_left, $sformatf(
@@ -400,8 +411,9 @@ module tb_au_bias;
           check(model_device[flip_granule] == flip_to_device, "bias held changed");
           flips_same++;
         end else if (flip_cancel || flip_failed) begin
-          check(flip_software ? flip_status.cancelled : !flip_status.cancelled,
-                "cancel report follows the flip's origin");
+          check((flip_software && !(report_owed && report_owed_granule == flip_granule)) ?
+                flip_status.cancelled : !flip_status.cancelled,
+                "cancel report follows the flip's origin, after the drain");
           check(!flip_status.done, "cancelled flip reported done");
           flips_cancelled++;
         end else begin
@@ -417,11 +429,18 @@ module tb_au_bias;
           model_device[flip_granule] = flip_to_device;
           flips_done++;
         end
-        if (flip_software) begin
+        if (flip_status.done || flip_status.cancelled) begin
           check(flip_status.granule == granule_id_t'(flip_granule), "reported granule");
         end
         flip_active = 0;
         recalled.delete();
+      end else if (report_owed && flip_status.cancelled) begin
+        // The report of a cancelled flip follows the GO that ends its drain
+        check(drain_left == 0, $sformatf("cancel reported with %0d recalls draining", drain_left));
+        check(flip_status.granule == granule_id_t'(report_owed_granule), "deferred report granule");
+        check(!flip_status.done, "deferred report also done");
+        report_owed = 0;
+        reports_deferred++;
       end else begin
         check(!flip_status.done && !flip_status.cancelled, "report without a flip end");
       end
@@ -643,10 +662,14 @@ module tb_au_bias;
         check(err.cls inside {ErrGoError, ErrProtocol}, $sformatf("error class %0d", err.cls));
       end
 
-      // GOs of the drain taken in this cycle
+      // GOs of the drain taken in this cycle, and the owed report three cycles
+      // after the last at most
       if (drain_left != 0) begin
         check(gos_in_flight() <= drain_left, "more drain GOs than recalls");
         drain_left -= gos_in_flight();
+        report_due = cycle + 3;
+      end else if (report_owed) begin
+        check(cycle <= report_due, "cancel report missing after the drain");
       end
     end
   end
@@ -794,6 +817,7 @@ module tb_au_bias;
     flip_active = 0;
     walk_running = 0;
     drain_left = 0;
+    report_owed = 0;
     go_hold_all = 0;
     recalled.delete();
     pipe_pending.valid = 0;
@@ -1094,6 +1118,7 @@ module tb_au_bias;
       cancelled = flips_cancelled;
       home_flip(25);
       check(flips_cancelled == cancelled + 1 && preempts != 0, "flip of granule 24 preempted");
+      check(report_owed && report_owed_granule == 24, "cancel report waits for the drain");
       check(model_device[24] == 0, "preempted granule stays in host bias");
       check(drain_granule == 24 && drain_left == outstanding.size() && drain_left == RecallSlots,
             $sformatf("%0d recalls drain, %0d outstanding", drain_left, outstanding.size()));
@@ -1113,6 +1138,7 @@ module tb_au_bias;
       wait_idle();
       check(drain_left == 0 && model_device[24] == 1 && longint'(flip_recalls) == granule_lines(),
             "flip of the drained granule completes");
+      check(!report_owed && reports_deferred != 0, "cancel reported after the drain");
       go_delay_max = 60;
     end
 
@@ -1162,8 +1188,8 @@ module tb_au_bias;
                        flips_cancelled, flips_home, home_merges));
     progress($sformatf("%0d flips to the bias held, %0d lookup cancels, %0d port cancels",
                        flips_same, lookup_cancels, port_cancels_seen));
-    progress($sformatf("%0d preempts, %0d drains, %0d answers blocked by a drain", preempts, drains,
-                       drain_blocks_seen));
+    progress($sformatf("%0d preempts, %0d drains, %0d answers blocked by a drain, %0d reports after a drain",
+                       preempts, drains, drain_blocks_seen, reports_deferred));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "bias unit test failed");
     $finish;
