@@ -222,10 +222,14 @@ Reports
 completed, cancelled or ended by its check, with the granule on
 ``flip_end_granule_o``. ``flip_status_o.done`` and
 ``flip_status_o.cancelled`` pulse in the same cycle for flips that came from
-software only (done for a flip that found the bias it asks for), and
-``flip_status_o.busy`` is high while any flip runs, its check included. Error events (``ErrGoError`` and ``ErrProtocol``)
-leave on ``err_valid_o`` and ``err_o`` toward the error log input
-``ErrSrcBias``.
+software only (done for a flip that found the bias it asks for). A
+cancelled software flip that leaves recalls to the drain owes its report
+(``report_owed_q``) instead, and ``flip_status_o.cancelled`` pulses, with
+the drain granule, two cycles after the last GO, or three when another
+flip's report takes that cycle. ``flip_status_o.busy`` is high while any
+flip runs, its check included, and not during a drain. Error events
+(``ErrGoError`` and ``ErrProtocol``) leave on ``err_valid_o`` and ``err_o``
+toward the error log input ``ErrSrcBias``.
 
 Unit test
 ---------

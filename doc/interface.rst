@@ -771,7 +771,9 @@ bias of another granule in the same way, from the flip's setup to the cycle
 before its end, and the engine starts the flip to host bias once the
 cancelled flip has ended. A flip to device bias therefore never holds up a
 host access, and a host access waits only for flips to host bias, which send
-no host message and wait for no GO.
+no host message and wait for no GO. A read that finds no tracker, or waits
+in the M2S request buffer, behind reads that wait for flips to host bias is
+served once those flips have ended.
 
 Accelerator operations to a blocked granule wait until the flip ends.
 
@@ -782,10 +784,14 @@ stays blocked for accelerator operations, so that the block sends no request
 to a line whose recall is outstanding, and no flip to device bias of any
 granule sends its first recall. Host accesses to the granule are served as
 accesses to a host-bias granule meanwhile, and flips to host bias run as
-usual. ``FLIP_STATUS.BUSY`` is not set by the drain. A software flip to
-device bias of the draining granule is taken, blocks the granule, and sends
-its recalls (to every line of the granule, including those already
-recalled) once the drain has ended.
+usual. ``FLIP_STATUS.BUSY`` is not set by the drain. A cancelled or failed
+software flip is reported (``FLIP_STATUS.LAST_GRANULE``,
+``LAST_CANCELLED`` and ``FLIP_CANCELLED``) no earlier than the cycle after
+its last recall GO, and no later than 4 cycles after it, so
+``FLIP_STATUS.BUSY`` may fall before the report. A software flip to device
+bias of the draining granule is taken, blocks the granule, and sends its
+recalls (to every line of the granule, including those already recalled)
+once the drain has ended.
 
 Granule g covers the ``1024 << BIAS_GRANULE.SHIFT`` lines that start
 ``g << BIAS_GRANULE.SHIFT`` times 64 KiB above the window base. The window

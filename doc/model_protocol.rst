@@ -408,6 +408,8 @@ The models leave out the following, each for the reason given:
   channel and the other tracker class with its own reserve, are served as
   they arrive. The order of reads in the request buffer is free, which
   includes the buffer's first-in first-out order.
+* Software sees a cancelled flip as soon as it ends. The RTL reports it
+  after the last GO of its drain, which changes no protocol state.
 * The second granule's reads are sent only while a flip to device bias of
   the first granule runs and has not been cancelled, and the granule's flip
   to host bias is one step. With the reads also sent while a cancelled
