@@ -6,7 +6,8 @@ it and read only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second reading of the
 plan against the requirements added cases 12 to 16. Cases 17 and 18 were
 found in the built design and fixed by a later change to the home's memory
-paths and tracker classes, which had no separate review. The table keeps
+paths and tracker classes, which had no separate review. Case 22 was found
+in the built design and fixed without a separate review. The table keeps
 each failing case, its severity, the fix now in the design or the
 specification, and the test or run that covers it. A covering test named
 here exists and passes, and a case whose test does not exist yet says so.
@@ -250,3 +251,26 @@ here exists and passes, and a case whose test does not exist yet says so.
      - Bias unit test (both directions, with held lines and a home request
        waiting behind the check). Top-level test ``flip_same_bias``, which
        passes on both builds.
+   * - 22
+     - During a software flip to device bias of granule A, the host sends
+       caching reads of device-bias granules until they hold every read
+       tracker and every M2S request credit, waiting for the engine. It
+       then sends reads of lines of A and keeps their recall GOs until those
+       reads are answered. The reads of A find no tracker (or no credit, so
+       they never cancel the flip at the port), the flip waits for the GOs,
+       and the engine never starts the flips to host bias. A cancelled flip
+       also waited for every GO, so a cancel alone did not free the engine.
+     - critical
+     - A waiting flip request of the home cancels a running flip to device
+       bias of another granule. A cancelled or failed flip ends at once, and
+       its outstanding recalls drain while the granule stays blocked for
+       accelerator operations and no flip to device bias sends a recall. Its
+       report to software follows the last GO. Home flips check the bias
+       first, so no flip to host bias runs in a host-bias granule.
+     - Protocol model (``FIX_PREEMPT`` and ``FIX_DRAIN``). Bias unit test
+       (preempt with every GO held, drain block, flip of the draining
+       granule, home flip of a host-bias granule). Top-level tests
+       ``flip_tracker_exhaust``, ``flip_tracker_exhaust_snpcur`` and
+       ``flip_tracker_exhaust_granules`` no longer hang on either build, but
+       fail on a read bound that the specification does not give (see the
+       known issues).

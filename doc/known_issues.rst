@@ -17,10 +17,11 @@ not part of this block.
 Failing tests
 -------------
 
-Each test below is marked as a known failure in the lists named, so it runs
-in ``make test`` and is counted apart. The flip phase tests and
-``go_mismatch_data``, which were marked before, pass on both builds with the
-fixes described under Weaknesses.
+The ``flip_tracker_exhaust`` tests below are marked as known failures in the
+lists named, so they run in ``make test`` and are counted apart.
+``dm_random_mixed`` seed 7 is not marked and fails the large list. The flip
+phase tests and ``go_mismatch_data``, which were marked before, pass on both
+builds with the fixes described under Weaknesses.
 
 .. list-table::
    :header-rows: 1
@@ -31,15 +32,33 @@ fixes described under Weaknesses.
      - Reason
    * - ``flip_tracker_exhaust``
      - large
-     - Hangs (seed 1), because the reads of the flipping granule find no read
-       tracker (see Caching reads waiting for another granule's flip).
+     - No longer hangs (seed 1, both builds): every read is answered, 2,158
+       cycles after the last was sent on the large build and 1,434 on the
+       small one, and the flip is reported cancelled after its last GO. The
+       test fails because it expects each read of the flipping granule to be
+       answered within 300 cycles. Those reads find every read tracker held
+       by reads that wait for flips to host bias, and the interface
+       specification (Bias flips) serves them once those flips have ended.
+       The test and the specification disagree, and the test has not been
+       changed.
    * - ``flip_tracker_exhaust_snpcur``
      - large
-     - Hangs in the same way (seed 1), with SnpCur reads among the reads.
+     - As ``flip_tracker_exhaust``, with SnpCur reads among the reads (2,213
+       cycles on the large build, 1,493 on the small one).
    * - ``flip_tracker_exhaust_granules``
      - large
-     - Hangs in the same way (seed 1), with the trackers held by reads of
-       three device-bias granules.
+     - As ``flip_tracker_exhaust``, with the trackers held by reads of three
+       device-bias granules (6,496 cycles on the large build, 4,119 on the
+       small one).
+   * - ``dm_random_mixed`` seed 7
+     - large, small
+     - Fails on the large build with one scoreboard error, "a flip was
+       cancelled without a caching host read", and passes on the small one.
+       The testbench's device-memory model accepts a cancel only when a
+       caching read of the flipping granule was open. The interface
+       specification (Bias flips) now also lets a caching read of another
+       device-bias granule that waits for the flip engine cancel a flip to
+       device bias. The model has not been changed.
 
 Targets missed or not measured
 ------------------------------
@@ -158,29 +177,32 @@ Weaknesses
        that slipped past the interlock is not identified. The design
        compares with the registered copy from the write's first cycle.
    * - Caching reads waiting for another granule's flip
-     - A caching M2S read of a device-bias granule waits in its home
-       tracker for the flip that the engine runs, which may be a flip to
-       device bias of another granule. The host's caching reads of that
-       flipping granule cancel it at once and are served from memory, so the
-       flip ends when the host answers the recalls it already holds. If
-       waiting reads of device-bias granules held every tracker of the read
-       class, a read of the flipping granule behind which the host keeps a
-       recall would find no tracker, and the flip and the reads would wait
-       for each other. This hang needs as many caching reads of device-bias
-       lines outstanding during one flip as the read class may hold
-       (device-memory home, Tracker classes), and the
-       ``flip_tracker_exhaust`` tests reach it (see Failing tests). The hang
-       of ``dm_random_mixed`` seed 7, in which a
-       caching read's cancel waited behind another granule's flip request,
-       is fixed (device-memory home, Hazard).
+     - Fixed. Reads of device-bias granules that wait for the flip engine
+       could hold every read tracker and M2S request credit while a flip to
+       device bias of another granule waited for GOs that the host kept
+       behind its reads of that granule. The home's waiting flip request now
+       cancels such a flip, a cancelled flip frees the engine and leaves its
+       recalls to drain behind a granule block, and home flips check the
+       bias first (bias table and flip engine, Hazard: a flip to device bias
+       behind host reads). The device-memory protocol model shows the hang
+       with either fix removed and none with both. The
+       ``flip_tracker_exhaust`` tests no longer hang but fail on a read bound
+       (see Failing tests). The cost is that a software flip to device bias
+       is cancelled whenever a caching host read of another device-bias
+       granule waits for the engine, even when the trackers are not full, so
+       under mixed host traffic software may have to retry a flip more often
+       (in ``dm_random_mixed`` seed 7 on the large build, one cancel of the
+       flip of granule 2 came from such a read). A trigger limited to a flip that makes no progress, or
+       to a full read class, would keep more flips and is not built.
    * - Flip of a granule that already has the bias asked for
      - A software flip to the bias the granule already has ends at once and
        is reported done five cycles after the engine takes it, with no
        recall, walk or write-back. Its bias check holds the home's bias
-       lookups for one cycle. A flip asked for by a host access skips the
-       check: it follows a lookup that found device bias, so it finds host
-       bias only when a software flip to host bias of the same granule ended
-       in between, and it then runs a flip that finds no line to write back.
+       lookups for one cycle. A flip asked for by a host access is checked
+       the same way, so it adds three cycles to every flip to host bias that
+       a host access starts. It finds host bias only when a software flip to
+       host bias of the same granule ended after its lookup, and it then
+       ends at once without a report.
    * - Scrub of a clean line without an eviction entry
      - A clean host-memory line with an uncorrectable word leaves with a
        CleanEvictNoData (interface specification, Errors). When no eviction
