@@ -32,7 +32,8 @@ builds with the fixes described under Weaknesses.
      - Reason
    * - ``flip_tracker_exhaust``
      - large
-     - No longer hangs (seed 1, both builds): every read is answered, 2,158
+     - Hung on the large build before the fix (nothing moved for 4,000
+       cycles). Now (seed 1, both builds) every read is answered, 2,158
        cycles after the last was sent on the large build and 1,434 on the
        small one, and the flip is reported cancelled after its last GO. The
        test fails because it expects each read of the flipping granule to be
