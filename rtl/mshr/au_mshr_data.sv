@@ -91,6 +91,7 @@ module au_mshr_data
   logic pop_next_valid;
   index_t pop_next;
   index_t pop_index;
+  logic [Entries-1:0] head_select_d, head_select_q;
   entry_info_t pop_info;
   entry_t pop_entry;
   logic pop_fire;
@@ -120,10 +121,14 @@ module au_mshr_data
 
     // Ready to run unless the data still has to reach the array. A failed
     // entry with data waiting is queued when the data is dropped, so that it
-    // runs once and is not freed while the FIFO still holds its id.
+    // runs once and is not freed while the FIFO still holds its id. An entry
+    // whose data leaves the FIFO in this cycle is therefore never pushed
+    // here, and the run queue's GO pushes do not wait for the fill path.
     assign go_push_o[l] = go_valid_i[l] && (go_granted[l] ? (go_entry.filled || !expects_data(
         go_entry.kind
-    )) : !go_data_waits[l]) && !(pop_fire && (pop_index == go_index[l]));
+    )) : !go_data_waits[l]);
+
+    `AU_ASSERT(go_push_not_with_pop, go_push_o[l] |-> !(pop_fire && (pop_index == go_index[l])))
   end
 
   // H2D data and memory data wait here for the fill path. A GO-Err log in
@@ -196,6 +201,28 @@ module au_mshr_data
     end
   end
 
+  // Select the flops of the next head one cycle ahead. The head's entry is
+  // then an AND-OR of the entries instead of a multiplexer on the FIFO's
+  // read pointer, which starts the path from the head into the run queue.
+  always_comb begin
+    head_select_d = '0;
+    if (pop_valid && !pop_fire) begin
+      head_select_d = head_select_q;
+    end else if (data_count == 2'd2) begin
+      head_select_d[last_push_q] = 1'b1;
+    end else if (push_valid) begin
+      head_select_d[push_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_select_q <= '0;
+    end else begin
+      head_select_q <= head_select_d;
+    end
+  end
+
   // Copies of the line, eviction entry and primary for the FIFO head, and
   // of the line for the poison log of the line entering the FIFO
   au_mshr_info_ram #(
@@ -230,7 +257,10 @@ module au_mshr_data
   assign pop_index = index_t'(pop_data.id);
 
   always_comb begin
-    pop_entry = entry_i[pop_index];
+    pop_entry = '0;
+    for (int i = 0; i < Entries; i++) begin
+      pop_entry = pop_entry | (entry_i[i] & {$bits(entry_t){head_select_q[i]}});
+    end
     pop_entry.addr = pop_info.addr;
   end
 
@@ -307,6 +337,8 @@ module au_mshr_data
 
   // Assertions
   `AU_ASSERT_KNOWN(inputs_known, {go_valid_i, data_valid_i})
+  `AU_ASSERT(head_select_matches,
+             pop_valid ? (head_select_q == (Entries'(1) << pop_index)) : (head_select_q == '0))
   `AU_ASSERT(
       memory_read_answered_once,
       memory_fire |-> (entry_i[memory_rsp_index].valid && entry_i[memory_rsp_index].device && entry_i[memory_rsp_index].sent && !entry_i[memory_rsp_index].data))

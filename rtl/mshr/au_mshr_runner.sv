@@ -78,6 +78,7 @@ module au_mshr_runner
   logic [ListAddrBits-1:0] list_read_addr;
   logic b_valid_q;
   index_t b_id_q;
+  logic [Entries-1:0] b_select_q;
   op_index_t b_next_q;
   logic b_has_op_q;
   entry_t b_entry;
@@ -96,6 +97,7 @@ module au_mshr_runner
   logic c_valid_q;
   logic c_captured_q;
   index_t c_id_q;
+  logic [Entries-1:0] c_select_q;
   op_index_t c_next_q;
   port_id_t c_port_q;
   slot_t c_slot_q;
@@ -151,10 +153,37 @@ module au_mshr_runner
     end
   end
 
+  // Keep the ids of stages B and C one-hot as well, so that their entry
+  // reads are AND-OR trees that start at flops, ahead of the fill path
+  // arbitration and the requeue into the run queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_select_q <= '0;
+    end else if (!b_valid_q || b_done) begin
+      b_select_q <= '0;
+      if (run_pop) begin
+        b_select_q[run_head] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_select_q <= '0;
+    end else if (b_to_c) begin
+      c_select_q <= b_select_q;
+    end else if (c_done) begin
+      c_select_q <= '0;
+    end
+  end
+
   // Stage B: answer, read, start a write or take the upgrade step. The line
   // and the primary come from the RAM copy read in stage A.
   always_comb begin
-    b_entry = entry_q[b_id_q];
+    b_entry = '0;
+    for (int i = 0; i < Entries; i++) begin
+      b_entry = b_entry | (entry_q[i] & {$bits(entry_t){b_select_q[i]}});
+    end
     b_entry.addr = run_info_i.addr;
   end
 
@@ -283,7 +312,13 @@ module au_mshr_runner
     end
   end
 
-  assign c_entry = entry_q[c_id_q];
+  always_comb begin
+    c_entry = '0;
+    for (int i = 0; i < Entries; i++) begin
+      c_entry = c_entry | (entry_q[i] & {$bits(entry_t){c_select_q[i]}});
+    end
+  end
+
   assign c_merges_now = c_entry.merges + op_index_t'(merge_fire && (merge_index == c_id_q));
   assign c_done = c_valid_q && c_captured_q && runner_fill_fire;
 
@@ -367,6 +402,10 @@ module au_mshr_runner
                                                                               wbuf_read_slot_o})
   `AU_ASSERT(wbuf_port_exists, wbuf_read_valid_o |-> (int'(wbuf_read_port_o) < int'(Ports)))
   `AU_ASSERT(one_runner_event, !(c_valid_q && b_event.valid))
+  `AU_ASSERT(b_select_matches,
+             b_valid_q ? (b_select_q == (Entries'(1) << b_id_q)) : (b_select_q == '0))
+  `AU_ASSERT(c_select_matches,
+             c_valid_q ? (c_select_q == (Entries'(1) << c_id_q)) : (c_select_q == '0))
   `AU_ASSERT(held_data_not_cancelled, (locked_q && lock_data_q) |-> !data_cancel_i)
   `AU_ASSERT(held_data_has_go, (locked_q && lock_data_q) |-> !data_before_go_i)
 
