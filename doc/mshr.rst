@@ -155,6 +155,36 @@ take it, the id enters the queue at its head and the same request is shown
 from the queue in the next cycle. A memory read leaves two cycles after its
 allocation at the earliest.
 
+Entry selects and queue writes
+------------------------------
+
+The data FIFO's head and runner stages B and C read their entry's flops
+through a one-hot select register instead of a multiplexer on the id. The
+FIFO's select is loaded with its next head, stage B's with the run queue's
+head when stage B takes it, and stage C's with stage B's. Each is zero
+while its stage is empty. The entry is then an AND-OR tree that starts at
+flops, so that the fill path's arbitration, the data FIFO's pop and the
+runner's requeue do not wait for a multiplexer over every entry. The
+assertions ``head_select_matches``, ``b_select_matches`` and
+``c_select_matches`` check each select against its id.
+
+An id queue (``au_mshr_id_queue``) places the pushes of a cycle at its tail
+and the places after it, in port order. For the run queue that order is the
+GO of each lane, the data delivery, the runner's requeue and the memory
+grant. The places, the next tail and the next count are computed from the
+registered tail and count, and the push valids only pack the pushes into
+slots and select among those values, so no push valid passes through an
+adder or the wrap of a queue depth that is not a power of two. The
+assertion ``push_stored`` checks that every push lands at the tail plus
+the number of valid pushes before it, and ``count_matches_pointers`` that
+the count agrees with the pointers.
+
+A GO never queues the entry whose data leaves the data FIFO in the same
+cycle, because such an entry has data that has not filled its way, and the
+data delivery queues it instead (``go_push_not_with_pop``). The GO pushes
+therefore do not depend on the fill path. These changes keep the MSHR
+file's behaviour at its ports cycle for cycle.
+
 Normal operation
 ----------------
 

@@ -158,6 +158,30 @@ module mshr_line_fv
       end
       if (u_mshr.data_fill_fire) assert (!(u_mshr.pop_entry.error || u_mshr.pop_go_failed));
       if (u_mshr.u_runner.locked_q && u_mshr.u_runner.lock_data_q) assert (u_mshr.pop_entry.go);
+
+      // The one-hot selects of the FIFO head and of runner stages B and C
+      // name the ids those stages hold, and nothing while they are empty
+      if (u_mshr.pop_valid) begin
+        assert (u_mshr.u_data.head_select_q == (Entries'(1) << u_mshr.pop_index));
+      end else begin
+        assert (u_mshr.u_data.head_select_q == '0);
+      end
+      if (u_mshr.u_runner.b_valid_q) begin
+        assert (u_mshr.u_runner.b_select_q == (Entries'(1) << u_mshr.u_runner.b_id_q));
+      end else begin
+        assert (u_mshr.u_runner.b_select_q == '0);
+      end
+      if (u_mshr.u_runner.c_valid_q) begin
+        assert (u_mshr.u_runner.c_select_q == (Entries'(1) << u_mshr.u_runner.c_id_q));
+      end else begin
+        assert (u_mshr.u_runner.c_select_q == '0);
+      end
+
+      // A GO never queues the entry whose data leaves the FIFO in its cycle,
+      // which the data push does instead
+      if (u_mshr.go_push[0]) begin
+        assert (!(u_mshr.pop_fire && (u_mshr.pop_index == u_mshr.go_index[0])));
+      end
     end
   end
 

@@ -259,7 +259,7 @@ module au_mshr_data
   always_comb begin
     pop_entry = '0;
     for (int i = 0; i < Entries; i++) begin
-      pop_entry = pop_entry | (entry_i[i] & {$bits(entry_t){head_select_q[i]}});
+      pop_entry = pop_entry | (entry_i[i] & {$bits(entry_t) {head_select_q[i]}});
     end
     pop_entry.addr = pop_info.addr;
   end

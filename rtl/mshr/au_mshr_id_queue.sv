@@ -115,7 +115,7 @@ module au_mshr_id_queue #(
     end
   end
 
-  // Storage. Place j is slot n's when the tail is n places before it.
+  // Write slot n into the place n places after the tail
   for (genvar j = 0; j < Depth; j++) begin : g_place
     logic write;
     logic [IdWidth-1:0] write_id;
@@ -141,7 +141,8 @@ module au_mshr_id_queue #(
   // Assertions
   `AU_ASSERT_INIT(size_valid, (Depth >= 2) && (Pushes >= 1) && (Pushes <= Depth))
   `AU_ASSERT_KNOWN(control_known, {push_valid_i, pop_ready_i})
-  `AU_ASSERT(no_overflow, (SumWidth'(count_q) + SumWidth'(push_count)) <= (DepthSum + SumWidth'(pop_fire)))
+  `AU_ASSERT(no_overflow,
+             (SumWidth'(count_q) + SumWidth'(push_count)) <= (DepthSum + SumWidth'(pop_fire)))
   `AU_ASSERT(no_pop_when_empty, pop_fire |-> (count_q != '0))
   `AU_ASSERT(count_in_range, SumWidth'(count_q) <= DepthSum)
   `AU_ASSERT(pointers_in_range, (SumWidth'(head_q) < DepthSum) && (SumWidth'(tail_q) < DepthSum))

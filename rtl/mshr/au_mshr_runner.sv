@@ -182,7 +182,7 @@ module au_mshr_runner
   always_comb begin
     b_entry = '0;
     for (int i = 0; i < Entries; i++) begin
-      b_entry = b_entry | (entry_q[i] & {$bits(entry_t){b_select_q[i]}});
+      b_entry = b_entry | (entry_q[i] & {$bits(entry_t) {b_select_q[i]}});
     end
     b_entry.addr = run_info_i.addr;
   end
@@ -315,7 +315,7 @@ module au_mshr_runner
   always_comb begin
     c_entry = '0;
     for (int i = 0; i < Entries; i++) begin
-      c_entry = c_entry | (entry_q[i] & {$bits(entry_t){c_select_q[i]}});
+      c_entry = c_entry | (entry_q[i] & {$bits(entry_t) {c_select_q[i]}});
     end
   end
 
