@@ -166,6 +166,9 @@ Proofs
        valid entry that took it. No data of an entry failed by its GO is
        taken by the fill path, also in the GO's own cycle, and a data
        delivery held on the fill path belongs to an entry that has its GO.
+       The one-hot selects of the data FIFO's head and of runner stages B
+       and C name exactly the ids those stages hold, and a GO never queues
+       the entry whose data leaves the FIFO in its cycle.
      - Bounded, depth 11
      - 2 entries, 2 merges, 1 lane, 1 port
      - A21, A22, A27
@@ -195,8 +198,9 @@ Proofs
      - A30, A31, A32
    * - ``bias_block``
      - ``au_bias``
-     - An accelerator operation of the flipping granule is answered blocked
-       in S1, and when the flip enters its walk or recall phase no
+     - An accelerator operation of the flipping granule, or of a granule
+       whose cancelled flip still has recalls outstanding, is answered
+       blocked in S1, and when the flip enters its walk or recall phase no
        operation of its granule that passed S1 unblocked is still before its
        S3 decision.
      - k-induction, depth 2

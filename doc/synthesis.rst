@@ -796,6 +796,57 @@ without an end. The block meets 450 MHz before placement.
      - 252,397 cells, worst +149.3 ps, from the data FIFO's read pointer to
        the run queue
 
+Fifth run of the large block
+----------------------------
+
+The large block was synthesized and timed to the end (``make synth-large
+SYNTH_JOBS=4 NUM_CORES=2``) on the design of the fifth run of the small
+block: the MSHR file with its send stage, split into its stage modules, the
+home with 64 trackers in two classes and separate memory paths, the memory
+port with 64 write table slots, the event-driven snoop waits and the flip
+cancel at lookup. The MSHR file and the memory port were mapped with the
+flow's area script. The pieces took 2 minutes (data bank) to 43 minutes
+(home) of wall time each at a machine load of about 20, and joining and
+timing the netlist about 45 minutes. ``repair_design`` inserted 156,284
+buffers on 532,140 nets.
+
+.. list-table:: Fifth run of the large block (``make synth-large``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,607,255, of which 632 macros (256 ``fakeram7_2048x39``, 312
+       ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``, 40
+       ``fakeregfile_64x64``)
+   * - Area
+     - 1,162,972.8 µm²
+   * - Worst setup slack, every path
+     - -410.3 ps, 2,078 of 262,562 endpoints failing
+   * - Worst setup slack, between registers
+     - -410.3 ps, 2,078 of 255,772 endpoints failing
+   * - MSHR file (298,257 cells)
+     - 1,914 failing endpoints, worst -410.3 ps, from the data FIFO's read
+       pointer to the run queue's storage
+   * - Accelerator port (116,805 cells each)
+     - 164 failing endpoints, worst -67.6 ps, from the tag pipeline's S3
+       register to the pending table of the write response path
+   * - Home (154,094 cells)
+     - No failing endpoint, worst +92.0 ps
+   * - Memory port (109,502 cells)
+     - No failing endpoint, worst +63.2 ps
+   * - Every other unit
+     - No failing endpoint. The data array has +69.7 ps, the walker
+       +123.4 ps, the arbiter +184.7 ps, the eviction buffer +194.4 ps and
+       the tag pipeline +346.4 ps.
+
+These are the two paths of the fourth run. The send stage made the MSHR
+path worse (-410.3 ps against -312.0 ps), and the port path is shorter
+(-67.6 ps against -159.7 ps). Both are changed in the design that follows
+(see the MSHR file's guide, Entry selects and queue writes, and the
+accelerator port's guide).
+
 Fourth run of the large block
 -----------------------------
 
