@@ -13,3 +13,8 @@ export CORE_UTILIZATION =
 export DIE_AREA         = 0 0 390 390
 export CORE_AREA        = 2 2 388 388
 export PLACE_PINS_ARGS  = -min_distance 3 -min_distance_in_tracks
+
+# Allow hold buffers up to 40% of the instances, because after clock tree
+# synthesis the inputs from the banks fail hold by up to 281 ps and the
+# repair stops at the default 20% (5,878 buffers) before they are fixed
+export HOLD_BUFFER_PERCENT = 40
