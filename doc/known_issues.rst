@@ -94,28 +94,24 @@ Targets missed or not measured
      - The layout configuration keeps its line-wide arrays in macros and
        synthesizes to 253,012 cells, so ``make pnr`` lays out its units one by
        one, and the data array as one bank and its own logic. In this design
-       the maintenance engine meets the requirement (``make pnr-au_maint``:
-       2,192 of 2,192 nets routed, no DRC violation, setup +1161.0 ps and hold
-       +29.1 ps at the slow corner, +1375.7 ps and +6.6 ps at the fast corner),
-       and so do the walker (``make pnr-au_walk``: 6,664 of 6,664 nets routed,
-       no DRC violation, setup +577.1 ps and hold +36.4 ps at the slow corner,
-       +741.2 ps and +22.9 ps at the fast corner) and the snoop engine (``make
-       pnr-au_snoop``: 12,340 of 12,340 nets routed, no DRC violation, setup
-       +550.4 ps and hold +46.7 ps at the slow corner, +727.7 ps and +37.0 ps
-       at the fast corner). The eviction buffer missed hold after clock tree
-       synthesis in both attempts (``make pnr-au_evict``, then with hold
-       buffers up to 40% of its instances: 8,909 buffers, worst hold slack
-       -118.6 ps), with the repair stalled at the data inputs of its macros,
-       which its ports drive directly. It has no routed figure. The register
-       block stopped at the default hold buffer limit with ``prdata_o`` failing
-       hold by 317 ps, because its APB outputs must hold for 500 ps. Its second
-       attempt, with hold buffers up to 40%, repaired hold with 4,288 buffers
-       passed global routing with no setup or hold violation, and was stopped
-       in detailed routing, so it has no routed figure. The arbiter and the tag pipeline met the requirement in earlier
-       versions and have not been laid out again. The bias table, the data bank
-       and the array's logic, the device-memory home, the MSHR file, the host
-       agent, the accelerator port and the memory ports have not been laid out
-       in this design.
+       the maintenance engine, the walker, the snoop engine and the arbiter
+       meet the requirement (``make pnr-<unit>``, figures in the synthesis
+       guide, Layout results). The bias block met it in the version before
+       the flip preempt and the recall drain (``make pnr-au_bias``: 7,127 of
+       7,127 nets routed, no DRC violation, setup +263.7 ps and hold +44.2 ps
+       at the slow corner, +604.8 ps and +18.3 ps at the fast corner), and the
+       tag pipeline in an earlier version. Two units missed hold after clock
+       tree synthesis in both attempts, with the repair stalled at inputs that
+       the unit's ports drive directly: the eviction buffer (worst hold slack
+       -118.6 ps with 8,909 hold buffers, at the data inputs of its macros) and
+       the data array's own logic (worst -163.7 ps with 11,745 hold buffers,
+       at inputs from the banks, on a die of 390 µm sized for its 8,008 pins).
+       Neither has a routed figure. The register block's second attempt, with
+       hold buffers up to 40%, repaired hold and passed global routing with no
+       setup or hold violation, and its detailed routing has no finished
+       figure. The data bank, the home, the MSHR file, the host agent, the
+       accelerator port and the memory ports have not been laid out in this
+       design.
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and

@@ -1250,15 +1250,15 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_req_arb``
      - 5,328
      - 1,019
-     - Met in an earlier version of 5,260 cells
+     - Met
    * - ``au_walk``
      - 5,689
      - 641
      - Met
    * - ``au_bias``
-     - 6,595
+     - 6,598
      - 565
-     - Not run
+     - Met in the version before the flip preempt and recall drain
    * - ``au_regs``
      - 8,765
      - 1,027
@@ -1270,7 +1270,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_data_array`` (logic)
      - 9,519
      - 8,008
-     - Not run
+     - Missed hold after clock tree synthesis
    * - ``au_tag_pipe``
      - 9,660 (2)
      - 4,271
@@ -1405,8 +1405,36 @@ directly, and the register block's APB outputs must hold for 5% of the
        +36.4 ps, fast corner setup +741.2 ps and hold +22.9 ps. The walker
        meets the layout requirement.
    * - ``au_bias``
-     - Not run
-     - The run did not fit beside the other layouts in the time available.
+     - ``make pnr-au_bias NUM_CORES=2``
+     - This is the bias block before the flip preempt and the recall drain
+       (see the bias table's guide), 6,598 cells. Detailed routing took
+       about an hour at a machine load of about 20 and ended with no
+       violation. ``syn/pnr_report.py`` on the final layout, with
+       parasitics from its extracted SPEF: every one of the 7,127 nets
+       routed, 0 DRC violations, slow corner setup +263.7 ps and hold
+       +44.2 ps, fast corner setup +604.8 ps and hold +18.3 ps. The bias
+       block of that version meets the layout requirement. The block as
+       shipped has not been laid out.
+   * - ``au_req_arb``
+     - ``make pnr-au_req_arb NUM_CORES=3``
+     - The whole run took 36 minutes. ``syn/pnr_report.py`` on the final
+       layout, with parasitics from its extracted SPEF: every one of the
+       7,037 nets routed, 0 DRC violations, slow corner setup +82.7 ps and
+       hold +32.5 ps, fast corner setup +531.6 ps and hold +34.1 ps. The
+       arbiter meets the layout requirement.
+   * - ``au_data_array`` (own logic)
+     - ``make pnr-au_data_array NUM_CORES=2``, then from clock tree
+       synthesis with ``HOLD_BUFFER_PERCENT=40`` (now in
+       ``au_data_array.mk``)
+     - The die is 390 µm square for the 8,008 pins. After clock tree
+       synthesis the inputs from the banks failed hold, the worst by
+       281.4 ps at the snoop forward register (``forward_q``). The first
+       run stopped at the tool's buffer limit with 5,878 hold buffers
+       (+17.6% area) and the worst unchanged at -281.4 ps. The second
+       stopped at the raised limit with 11,745 hold buffers (+35.1% area),
+       the worst at -163.7 ps (the snoop slot arbiter's mask) and the total
+       at -15,748 ps. Setup was met in both. No routed figure exists, and
+       the unit goes into the known issues.
    * - ``au_regs``
      - ``make pnr-au_regs NUM_CORES=3``, then from clock tree synthesis
        with ``HOLD_BUFFER_PERCENT=40``
@@ -1447,9 +1475,8 @@ directly, and the register block's APB outputs must hold for 5% of the
        area), the worst at -118.6 ps (``wdata_in`` of a victim macro) and
        the total at -104,160 ps. Setup was met in both. No routed figure
        exists, and the unit goes into the known issues.
-   * - ``au_req_arb``, ``au_data_array``, ``au_tag_pipe``, ``au_mshr``,
-       ``au_dm_home``, ``au_host_agent``, ``au_axi_port``,
-       ``au_data_bank``, ``au_mem_port``
+   * - ``au_tag_pipe``, ``au_mshr``, ``au_dm_home``, ``au_host_agent``,
+       ``au_axi_port``, ``au_data_bank``, ``au_mem_port``
      - Not run in this design
      - These runs did not fit beside the other layouts in the time
        available. The four rows below are runs of earlier versions of the
