@@ -71,17 +71,22 @@ Targets missed or not measured
    * - Target
      - State
    * - 450 MHz on ASAP7, whole block
-     - The small block meets it (``make synth-small``: +95.1 ps, none of
-       144,271 endpoints failing). The large block misses it
-       (``make synth-large``: -312.0 ps, 3,716 of 258,802 endpoints failing),
-       in a run on the design before the MSHR send stage, the home's memory
-       paths and the flip cancel at lookup. 2,884 failing endpoints are in
-       the MSHR file, from the data FIFO's read pointer to the storage of
-       its 192-entry run queue, and 832 in the accelerator port, from the
-       tag pipeline's S3 operation register to the pending table of the
-       write response path (-159.7 ps). Neither path has been changed, and
-       the large block has not been timed on the design as shipped (see
-       Fourth run of the large block in the synthesis guide).
+     - The small block met it in its fifth run (``make synth-small``: +95.1
+       ps, none of 144,271 endpoints failing), on the design before the MSHR
+       file's one-hot selects, the port's completion register and the flip
+       preempt. The large block missed it in its fifth run on that design
+       (``make synth-large``: -410.3 ps, 2,078 of 262,562 endpoints
+       failing): 1,914 endpoints in the MSHR file, from the data FIFO's read
+       pointer to the storage of its 192-entry run queue, and 164 in the
+       accelerator port, from the tag pipeline's S3 register to the pending
+       table of the write response path (-67.6 ps). Both paths are changed
+       in the design as shipped. Unit runs of the large build show the MSHR
+       file at +663.9 ps between registers (``make synth-large UNIT=au_mshr
+       ABC_AREA=1``), with a path from ``merge_id_i`` into the run queue
+       that misses the unit run's port budget by -123.6 ps, and the port at
+       +581.9 ps between registers (``make synth-large UNIT=au_axi_port``).
+       Neither block has been timed whole on the design as shipped (see the
+       synthesis guide).
    * - 450 MHz, unit budgets
      - In unit runs of the large build (``make synth-large UNIT=<module>``),
        which judge port paths against the budget the constraint file
