@@ -271,6 +271,4 @@ here exists and passes, and a case whose test does not exist yet says so.
        (preempt with every GO held, drain block, flip of the draining
        granule, home flip of a host-bias granule). Top-level tests
        ``flip_tracker_exhaust``, ``flip_tracker_exhaust_snpcur`` and
-       ``flip_tracker_exhaust_granules`` no longer hang on either build, but
-       fail on a read bound that the specification does not give (see the
-       known issues).
+       ``flip_tracker_exhaust_granules`` pass on both builds.

@@ -17,49 +17,13 @@ not part of this block.
 Failing tests
 -------------
 
-The ``flip_tracker_exhaust`` tests below are marked as known failures in the
-lists named, so they run in ``make test`` and are counted apart.
-``dm_random_mixed`` seed 7 is not marked and fails the large list. The flip
-phase tests and ``go_mismatch_data``, which were marked before, pass on both
-builds with the fixes described under Weaknesses.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 16 56
-
-   * - Test
-     - Lists
-     - Reason
-   * - ``flip_tracker_exhaust``
-     - small, large
-     - Hung on the large build before the fix (nothing moved for 4,000
-       cycles). Now (seed 1, both builds) every read is answered, 2,158
-       cycles after the last was sent on the large build and 1,434 on the
-       small one, and the flip is reported cancelled after its last GO. The
-       test fails because it expects each read of the flipping granule to be
-       answered within 300 cycles. Those reads find every read tracker held
-       by reads that wait for flips to host bias, and the interface
-       specification (Bias flips) serves them once those flips have ended.
-       The test and the specification disagree, and the test has not been
-       changed.
-   * - ``flip_tracker_exhaust_snpcur``
-     - small, large
-     - As ``flip_tracker_exhaust``, with SnpCur reads among the reads (2,213
-       cycles on the large build, 1,493 on the small one).
-   * - ``flip_tracker_exhaust_granules``
-     - small, large
-     - As ``flip_tracker_exhaust``, with the trackers held by reads of three
-       device-bias granules (6,496 cycles on the large build, 4,119 on the
-       small one).
-   * - ``dm_random_mixed`` seed 7
-     - large, small
-     - Fails on the large build with one scoreboard error, "a flip was
-       cancelled without a caching host read", and passes on the small one.
-       The testbench's device-memory model accepts a cancel only when a
-       caching read of the flipping granule was open. The interface
-       specification (Bias flips) now also lets a caching read of another
-       device-bias granule that waits for the flip engine cancel a flip to
-       device bias. The model has not been changed.
+No test of the large and small lists is marked as a known failure, and none
+is known to fail. The flip phase tests and ``go_mismatch_data`` pass on both
+builds with the fixes described under Weaknesses. The
+``flip_tracker_exhaust`` tests pass with the read bound described in Flip
+phase tests in the verification guide, and ``dm_random_mixed`` seed 7 since
+the testbench's device-memory model accepts a cancel by a caching read of
+another granule that waits for a flip to host bias.
 
 Targets missed or not measured
 ------------------------------
@@ -188,15 +152,25 @@ Weaknesses
        recalls to drain behind a granule block, and home flips check the
        bias first (bias table and flip engine, Hazard: a flip to device bias
        behind host reads). The device-memory protocol model shows the hang
-       with either fix removed and none with both. The
-       ``flip_tracker_exhaust`` tests no longer hang but fail on a read bound
-       (see Failing tests). The cost is that a software flip to device bias
+       with either fix removed and none with both, and the
+       ``flip_tracker_exhaust`` tests pass. The specification gives no number
+       for a read that waits for a tracker behind reads that wait for flips
+       to host bias, so these tests bound such a read from the last answer
+       of the caching reads ahead of it, which follows the end of its own
+       granule's flip. The cost is that a software flip to device bias
        is cancelled whenever a caching host read of another device-bias
        granule waits for the engine, even when the trackers are not full, so
        under mixed host traffic software may have to retry a flip more often
        (in ``dm_random_mixed`` seed 7 on the large build, one cancel of the
        flip of granule 2 came from such a read). A trigger limited to a flip that makes no progress, or
        to a full read class, would keep more flips and is not built.
+   * - Cancel window of the device-memory model
+     - The model accepts a cancel by a caching read of another granule when
+       that read was unanswered at any time between the flip's request and
+       its report, because the flip's setup and end are not seen at the
+       ports. A cancel by a read that was answered before the engine took
+       the flip, or by one sent after the flip had ended but before the
+       report, is therefore not caught.
    * - Flip of a granule that already has the bias asked for
      - A software flip to the bias the granule already has ends at once and
        is reported done five cycles after the engine takes it, with no

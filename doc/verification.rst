@@ -929,7 +929,11 @@ interface specification. It checks:
   DirtyEvict of a line it does not own;
 * that every M2S request gets exactly one S2M response of the right kind,
   with poison only where an error was injected, and poison with zero data
-  outside the window.
+  outside the window;
+* that while recalls of a granule wait for their GO, the block sends no
+  other request to the granule and no recall of another granule, and that
+  the recalls of the granule keep ascending, so a new flip of a draining
+  granule starts its recalls only after the drain.
 
 Every CPU read and write of the window goes to the reference model as a
 host access, so the data of each S2M DRS and of each accelerator read is
@@ -937,7 +941,13 @@ checked against the order of all writes, and the end-of-test image check
 covers the device-memory image as well as host memory. Before the drain the
 CPU writes back and drops every line it caches. Software flips are started
 and awaited through ``FLIP_REQ``, ``FLIP_STATUS`` and ``IRQ_STATUS``, and
-the bias is read back through ``BIAS_QUERY``. Counts of the model (``cache_rd``,
+the bias is read back through ``BIAS_QUERY``. A flip must not be reported
+while one of its recalls waits for its GO. A flip reported cancelled must
+have met a caching CPU read of its own granule, or a caching CPU read of
+another granule that was sent while that granule had device bias (or was
+flipping to host bias) and was unanswered at some time between the flip's
+request and its report. The model cannot see the flip's setup and end, so
+it takes the request and the report for them. Counts of the model (``cache_rd``,
 ``cache_wr``, ``m2s_rwd``, ``recall``, ``dev_req``) and of the host model
 (D2H opcodes) show which path a request took.
 
@@ -1232,7 +1242,8 @@ Test                 Large (minimum 240, 15)  Small (minimum 120, 15)
 Flip phase tests
 ~~~~~~~~~~~~~~~~
 
-The tests in ``dv/tests/au_tb_flip_tests.svh`` send host accesses to a
+The tests in ``dv/tests/au_tb_flip_tests.svh`` and
+``dv/tests/au_tb_flip_hang_tests.svh`` send host accesses to a
 granule in each phase of its flip to device bias, and check the outcome that
 the interface specification (Bias flips) gives for that phase. Each phase
 test runs five kinds of access in turn, each on a granule of its own: MemRd
@@ -1258,7 +1269,8 @@ The harness watches the channels and the interrupt (``IRQ_ENABLE`` set for
   out more than 64 cycles after the first caching access to the granule
   crossed the M2S port once the flip is cancelled (recalls already queued
   for the D2H request channel are allowed);
-* the flip is reported after the GO of its last recall, with no recall open;
+* the flip is reported after the GO of its last recall, with no recall open,
+  and a flip cancelled before that GO is reported 1 to 4 cycles after it;
 * ``LAST_CANCELLED``, ``LAST_GRANULE`` and the interrupt status bits agree,
   and ``BIAS_QUERY`` shows host bias after a cancel and device bias after a
   completed flip;
@@ -1279,6 +1291,17 @@ Flip to the bias the       32      The specification allows 8 cycles after ``PEN
 granule has                        which is not seen at the ports. The bound counts from the
                                    end of the APB write that starts the flip, with the engine
                                    idle
+Report of a cancelled      4       The specification's bound, counted from the last recall GO
+flip                               when the cancel came before it
+Read of the flipping       300     Counted from the later of its own send and the last answer
+granule behind full                of the caching reads of device-bias granules sent ahead of
+trackers                           it. The specification serves such a read once the flips to
+                                   host bias ahead of it have ended and gives no number. A read
+                                   is answered after its own granule's flip, so the last answer
+                                   stands for the end of the flips
+No movement with reads     4,000   No M2S, S2M, D2H request, H2D response or cache-path write.
+open                               The walks write back every eighth line, so a run that makes
+                                   progress moves far more often
 ========================== ======= ================================================================
 
 =========================== ==========================================================================
@@ -1327,6 +1350,24 @@ Test                        What it checks
                             the SnpData access, which must be answered within the bound. The
                             accelerator lines must still hit with their data, and the CPU must
                             keep its copies
+``flip_tracker_exhaust``    A flip to device bias has 64 recalls out whose GOs the host holds.
+                            Caching reads of a device-bias granule then fill the read trackers
+                            and the M2S request buffer. The first caching read waits for
+                            the engine, so it must cancel the flip, and no recall may follow
+                            more than 64 cycles after it. Four caching reads of held lines of the
+                            flipping granule follow, each ahead of its GO, which the host keeps
+                            until the read is answered, and the other GOs are released. Every
+                            read must be answered with the data of the reference model, within
+                            8,000 cycles plus an allowance per caching read, and a read of the
+                            flipping granule within the bound above. The flip must be reported
+                            cancelled after its last GO, and no flip asked for by a host read
+                            may be reported. A design that holds a read behind the flip hangs
+                            and fails on the no-movement bound
+``flip_tracker_exhaust_``   As ``flip_tracker_exhaust``, after all 1,024 recalls with the GOs of
+``snpcur``                  the last 64 held, and with SnpCur reads among the reads of both
+                            granules
+``flip_tracker_exhaust_``   As ``flip_tracker_exhaust``, with the GOs of lines 480 to 543 held and
+``granules``                the reads spread over three device-bias granules
 =========================== ==========================================================================
 
 .. list-table:: Results on seed 1 of the design before the flip cancel at lookup

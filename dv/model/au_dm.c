@@ -76,6 +76,7 @@ struct dm_txn {
   uint64_t m2s_sent_at;
   int ref_ticket;
   int recall_write;
+  int flip_wait;
 
   /* CPU read sent ahead of a recall's GO, which waits for its answer */
   struct dm_txn *read_ahead;
@@ -184,6 +185,12 @@ static struct {
   /* bias per granule, as known to the testbench */
   unsigned char bias[DM_MAX_GRANULES];
   unsigned char cancel_seen[DM_MAX_GRANULES];
+  unsigned char cancel_other[DM_MAX_GRANULES];
+
+  /* recalls sent and waiting for their GO, by granule */
+  int recalls_open[DM_MAX_GRANULES];
+  uint64_t recall_last[DM_MAX_GRANULES];
+  int recalls_total;
 
   /* counters */
   unsigned long long count_m2s_req;
@@ -346,14 +353,39 @@ static int caching_read_open(uint64_t granule) {
   return 0;
 }
 
+/*
+ * Whether a caching CPU read of another granule waits for a flip to host bias:
+ * it was sent while its granule had device bias or was flipping to host bias,
+ * and it has not been answered
+ */
+static int flip_wait_open(uint64_t granule) {
+  for (unsigned slot = 0; slot < 4096; slot++) {
+    for (struct dm_line *dl = dm.lines_hash[slot]; dl; dl = dl->hash_next) {
+      if (!au_dm_in_window((long long)dl->addr) || granule_of(dl->addr) == granule) {
+        continue;
+      }
+      for (struct dm_txn *t = dl->cpu_head; t; t = t->next) {
+        if (t->m2s_sent && t->flip_wait && t->phase != PH_DONE) {
+          return 1;
+        }
+      }
+    }
+  }
+  return 0;
+}
+
 /* Bias events the test observes through the registers. A caching read still
    open when a flip to device bias is asked for may reach the block after the
-   flip has started, and then cancels it. */
+   flip has started, and then cancels it. So may a caching read of another
+   granule that waits for a flip to host bias, because it waits for the flip
+   engine. The window runs from the request to the report, which holds the
+   flip's own window from its setup to its end. */
 void au_dm_bias_set(long long granule, int state) {
   if (granule >= 0 && granule < DM_MAX_GRANULES) {
     dm.bias[granule] = (unsigned char)state;
     if (state == BIAS_TO_DEVICE) {
       dm.cancel_seen[granule] = (unsigned char)caching_read_open((uint64_t)granule);
+      dm.cancel_other[granule] = (unsigned char)flip_wait_open((uint64_t)granule);
     }
   }
 }
@@ -366,6 +398,58 @@ long long au_dm_granule(long long host_line) { return (long long)granule_of((uin
 
 int au_dm_cancel_seen(long long granule) {
   return (granule >= 0 && granule < DM_MAX_GRANULES) ? dm.cancel_seen[granule] : 0;
+}
+
+/* A caching read of another granule waited for the flip engine during the flip */
+int au_dm_cancel_other(long long granule) {
+  return (granule >= 0 && granule < DM_MAX_GRANULES) ? dm.cancel_other[granule] : 0;
+}
+
+/* Recalls of the granule sent and still waiting for their GO */
+int au_dm_recalls_open(long long granule) {
+  return (granule >= 0 && granule < DM_MAX_GRANULES) ? dm.recalls_open[granule] : 0;
+}
+
+/* Count a recall until its GO, and check that no other request meets it */
+static void recall_track(int opcode, uint64_t line) {
+  uint64_t granule;
+  if (!au_dm_in_window((long long)line)) {
+    return;
+  }
+  granule = granule_of(line);
+  if (granule >= DM_MAX_GRANULES) {
+    return;
+  }
+  if (opcode != AU_D2H_RD_OWN_NO_DATA) {
+    if (dm.recalls_open[granule] != 0) {
+      dm_error("D2H request opcode %d to line 0x%llx while %d recalls of its granule wait for "
+               "their GO", opcode, (unsigned long long)line, dm.recalls_open[granule]);
+    }
+    return;
+  }
+  if (dm.recalls_total != dm.recalls_open[granule]) {
+    dm_error("recall of line 0x%llx while %d recalls of another granule wait for their GO",
+             (unsigned long long)line, dm.recalls_total - dm.recalls_open[granule]);
+  }
+  if (dm.recalls_open[granule] != 0 && line <= dm.recall_last[granule]) {
+    dm_error("recall of line 0x%llx after line 0x%llx, whose recalls still wait for their GO",
+             (unsigned long long)line, (unsigned long long)dm.recall_last[granule]);
+  }
+  dm.recalls_open[granule]++;
+  dm.recalls_total++;
+  dm.recall_last[granule] = line;
+}
+
+static void recall_go(uint64_t line) {
+  uint64_t granule;
+  if (!au_dm_in_window((long long)line)) {
+    return;
+  }
+  granule = granule_of(line);
+  if (granule < DM_MAX_GRANULES && dm.recalls_open[granule] > 0) {
+    dm.recalls_open[granule]--;
+    dm.recalls_total--;
+  }
 }
 
 static int bias_of_line(uint64_t host_line) {
@@ -1037,6 +1121,8 @@ static void drop_all(void) {
   memset(dm.tickets, 0, sizeof(dm.tickets));
   dm.req_fifo.count = dm.rwd_fifo.count = dm.rsp_fifo.count = dm.data_fifo.count = 0;
   dm.cpu_txns = dm.dev_txns = dm.m2s_out = 0;
+  memset(dm.recalls_open, 0, sizeof(dm.recalls_open));
+  dm.recalls_total = 0;
   dm.last_progress = dm.now;
   for (unsigned slot = 0; slot < 4096; slot++) {
     for (struct mem_line *m = dm.mem_hash[slot]; m; m = m->hash_next) {
@@ -1237,6 +1323,7 @@ void au_dm_d2h_req(int opcode, int cqid, unsigned long long line) {
   if (cqid >= 0 && cqid < 4096 && dm.cqid_owner[cqid]) {
     dm_error("D2H request reuses CQID 0x%x of an unfinished device-memory request", cqid);
   }
+  recall_track(opcode, line);
   t = txn_new(DM_DEVICE, line);
   t->opcode = opcode;
   t->cqid = cqid;
@@ -1280,6 +1367,9 @@ int au_dm_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid) {
   *cqid = t->cqid;
   *uqid = t->uqid < 0 ? 0 : t->uqid;
   t->go_sent = 1;
+  if (t->kind == DM_DEVICE && t->opcode == AU_D2H_RD_OWN_NO_DATA) {
+    recall_go(t->line);
+  }
   dm.last_progress = dm.now;
   if (t->cqid >= 0 && dm.cqid_owner[t->cqid] == t && !t->want_data) {
     dm.cqid_owner[t->cqid] = NULL;
@@ -1334,6 +1424,17 @@ int au_dm_m2s_req_pop(int *opcode, int *snp, int *tag, long long *line) {
       au_dm_in_window((long long)t->line)) {
     uint64_t granule = granule_of(t->line);
     if (granule < DM_MAX_GRANULES) {
+      /* a read that waits for a flip to host bias may cancel a flip to device bias of another
+         granule */
+      if (dm.bias[granule] == BIAS_DEVICE || dm.bias[granule] == BIAS_TO_HOST) {
+        uint64_t granules = dm.lines >> (dm.granule_shift - 6);
+        t->flip_wait = 1;
+        for (uint64_t other = 0; other < granules && other < DM_MAX_GRANULES; other++) {
+          if (other != granule && dm.bias[other] == BIAS_TO_DEVICE) {
+            dm.cancel_other[other] = 1;
+          }
+        }
+      }
       if (dm.bias[granule] == BIAS_DEVICE) {
         dm.bias[granule] = BIAS_TO_HOST;
       } else if (dm.bias[granule] == BIAS_TO_DEVICE) {

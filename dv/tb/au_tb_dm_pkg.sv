@@ -18,6 +18,8 @@ package au_tb_dm_pkg;
   );
   import "DPI-C" function int au_dm_bias_get(input longint granule);
   import "DPI-C" function int au_dm_cancel_seen(input longint granule);
+  import "DPI-C" function int au_dm_cancel_other(input longint granule);
+  import "DPI-C" function int au_dm_recalls_open(input longint granule);
 
   // Image and memory slaves
   import "DPI-C" function void au_dm_image_line(

@@ -32,6 +32,9 @@ int au_dm_h2d_rsp_pop(int *opcode, int *state, int *cqid, int *uqid);
 long long au_dm_stalled(long long cycle);
 int au_dm_errors(void);
 int au_dm_knob(const char *name, long long value);
+int au_dm_cancel_seen(long long granule);
+int au_dm_cancel_other(long long granule);
+int au_dm_recalls_open(long long granule);
 
 static int failures;
 static int checks;
@@ -201,6 +204,74 @@ int main(void) {
     au_dm_tick(700);
     expect(au_dm_h2d_rsp_pop(&opcode, &state, &cqid, &uqid) == 1 && cqid == 7,
            "the recall GO is sent once released");
+  }
+
+  /* A caching read waiting for a flip to host bias may cancel a flip to device bias of another
+     granule, and nothing else may */
+  {
+    long long granule_lines = 1024;
+    long long device_line = (long long)BASE + 8 * granule_lines + 3;
+    au_dm_bias_set(8, 1);
+    au_dm_bias_set(9, 3);
+    expect(au_dm_cancel_other(9) == 0 && au_dm_cancel_seen(9) == 0,
+           "a flip to device bias with no caching read open may not be cancelled");
+    au_dm_cpu_read((long long)BASE + 10 * granule_lines + 3, 1);
+    au_dm_tick(800);
+    au_dm_m2s_req_pop(&opcode, &snp, &tag, &line);
+    au_ref_init_line(line, vec);
+    au_dm_s2m_drs(tag, 0, vec);
+    au_dm_cpu_read(device_line + 1, 2);
+    au_dm_tick(801);
+    au_dm_m2s_req_pop(&opcode, &snp, &tag, &line);
+    au_ref_init_line(line, vec);
+    au_dm_s2m_drs(tag, 0, vec);
+    expect(au_dm_cancel_other(9) == 0,
+           "a caching read of a host-bias granule and a SnpCur read of a device-bias one may not cancel");
+    au_dm_cpu_read(device_line, 1);
+    au_dm_tick(802);
+    expect(au_dm_m2s_req_pop(&opcode, &snp, &tag, &line) == 1 && line == device_line &&
+               au_dm_cancel_other(9) == 1 && au_dm_cancel_seen(9) == 0,
+           "a caching read of a device-bias granule during the flip may cancel it");
+    au_dm_bias_set(11, 3);
+    expect(au_dm_cancel_other(11) == 1,
+           "a caching read still waiting when the flip is asked for may cancel it");
+    au_ref_init_line(device_line, vec);
+    au_dm_s2m_drs(tag, 0, vec);
+    au_dm_bias_set(12, 3);
+    expect(au_dm_cancel_other(12) == 0, "an answered read may not cancel a later flip");
+  }
+
+  /* Recalls waiting for their GO hold the granule and every other granule's recalls */
+  {
+    long long first = (long long)BASE + 16 * 1024;
+    long long other = (long long)BASE + 17 * 1024;
+    int state;
+    int cqid;
+    int uqid;
+    au_dm_bias_set(16, 3);
+    au_dm_bias_set(17, 3);
+    before = au_dm_errors();
+    au_dm_d2h_req(AU_D2H_RD_OWN_NO_DATA, 20, (unsigned long long)first + 5);
+    au_dm_d2h_req(AU_D2H_RD_OWN_NO_DATA, 21, (unsigned long long)first + 6);
+    expect(errors_of(before) == 0 && au_dm_recalls_open(16) == 2, "ascending recalls pass");
+    au_dm_d2h_req(AU_D2H_RD_CURR, 22, (unsigned long long)first + 9);
+    expect(errors_of(before) == 1, "a request to a granule whose recalls wait for their GO fails");
+    before = au_dm_errors();
+    au_dm_d2h_req(AU_D2H_RD_OWN_NO_DATA, 23, (unsigned long long)first);
+    expect(errors_of(before) == 1, "a recall restarting the granule before its drain ends fails");
+    before = au_dm_errors();
+    au_dm_d2h_req(AU_D2H_RD_OWN_NO_DATA, 24, (unsigned long long)other);
+    expect(errors_of(before) == 1, "a recall while another granule's recalls wait for their GO fails");
+    for (int cycle = 900; cycle < 1000; cycle++) {
+      au_dm_tick(cycle);
+      while (au_dm_h2d_rsp_pop(&opcode, &state, &cqid, &uqid)) {
+      }
+    }
+    expect(au_dm_recalls_open(16) == 0 && au_dm_recalls_open(17) == 0,
+           "every recall GO ends its recall");
+    before = au_dm_errors();
+    au_dm_d2h_req(AU_D2H_RD_OWN_NO_DATA, 25, (unsigned long long)other + 1);
+    expect(errors_of(before) == 0, "a recall after the last GO of another granule passes");
   }
 
   printf("%d checks, %d failed\n", checks, failures);

@@ -124,9 +124,20 @@
                              dm_reg("AU_FLIP_STATUS_LAST_GRANULE_MASK"),
           $sformatf("flip reported for granule %0d, expected %0d",
                     (flip >> dm_reg("AU_FLIP_STATUS_LAST_GRANULE_SHIFT")) & 32'hffff, granule));
+    check(au_dm_recalls_open(granule) == 0, $sformatf(
+          "flip of granule %0d reported while %0d of its recalls wait for their GO", granule,
+          au_dm_recalls_open(granule)));
+
+    // A caching read of another granule that waits for its flip to host bias waits for the
+    // engine, and cancels a flip to device bias too
     if (cancelled) begin
       check(dm_flip_to_device[granule], "a flip to host bias was reported cancelled");
-      check(au_dm_cancel_seen(granule) != 0, "a flip was cancelled without a caching host read");
+      check(au_dm_cancel_seen(granule) != 0 || au_dm_cancel_other(granule) != 0,
+            "a flip was cancelled without a caching host read of its granule or one waiting for a flip to host bias");
+      if (au_dm_cancel_seen(granule) == 0) begin
+        note($sformatf("flip of granule %0d cancelled by a read waiting for a flip to host bias",
+                       granule));
+      end
     end
     if (dm_flip_to_device[granule] && !cancelled && au_dm_cancel_seen(granule) == 0) begin
       check(au_dm_cpu_copies(granule) == 0, $sformatf(

@@ -7,10 +7,9 @@
   localparam longint unsigned ExhaustStallBound = 4000;
 
   // Every read of the test is answered within a base bound plus one flip for each caching read
-  // of a device-bias granule. A read that found device bias starts its own flip to host bias,
-  // which walks the whole granule even when an earlier read has flipped it already. A walk takes
-  // at least two cycles a step, and a step is a line or, when the granule has more lines than the
-  // cache has sets, a set.
+  // of a device-bias granule. Each such read asks for its own flip to host bias, and a flip that
+  // finds host bias ends at once, so the bound is loose. A walk takes at least two cycles a step,
+  // and a step is a line or, when the granule has more lines than the cache has sets, a set.
   localparam longint unsigned ExhaustBaseBound = 8000;
   localparam longint unsigned ExhaustWalkSteps = DmGranuleLines < NumSets ? DmGranuleLines : NumSets;
   localparam longint unsigned ExhaustFlipBound = 3 * ExhaustWalkSteps + 1000;
@@ -18,7 +17,6 @@
   // Reads of the test, by line
   int exhaust_snoop[longint unsigned];
   bit exhaust_running[longint unsigned];
-  bit exhaust_flagged[longint unsigned];
   longint unsigned exhaust_event;
   longint unsigned exhaust_memory_writes;
   bit exhaust_on;
@@ -53,6 +51,9 @@
     au_dm_cpu_read(longint'(line), snoop);
     while (flip_access_sent[line] == 0 && cycle_count - start < 1000) @(posedge clk);
     if (flip_access_sent[line] == 0) dm_abort($sformatf("read of line %h not sent", line));
+
+    // Take the first caching read as the cancel, since it waits for the engine
+    if (flip_cancel_cycle == 0 && snoop != DmSnpCur) flip_cancel_cycle = flip_access_sent[line];
   endtask
 
   // Send a read of a line of the flipping granule ahead of its recall's GO, which the host then
@@ -119,7 +120,7 @@
     dm_abort(what);
   endtask
 
-  // Wait for every read, failing on a slow read of the flipping granule and on a hang
+  // Wait for every read, failing on a hang
   task automatic exhaust_wait(longint unsigned bound);
     longint unsigned start = cycle_count;
     while (exhaust_open_count(1'b1) + exhaust_open_count(1'b0) != 0) begin
@@ -127,15 +128,6 @@
       if ((cycle_count - start) % 20000 == 0) begin
         note($sformatf("%0d reads of the flipping granule and %0d of device-bias granules open",
                        exhaust_open_count(1'b1), exhaust_open_count(1'b0)));
-      end
-      foreach (exhaust_snoop[line]) begin
-        if (exhaust_running[line] && exhaust_open(line) && !exhaust_flagged.exists(line) &&
-            flip_access_sent[line] != 0 && cycle_count - flip_access_sent[line] > FlipReadBound) begin
-          exhaust_flagged[line] = 1'b1;
-          au_ref_fail($sformatf("%s: MemRd %s of line %h of the flipping granule unanswered %0d cycles after it was sent",
-                                test_name, exhaust_snoop_name(exhaust_snoop[line]), line,
-                                FlipReadBound));
-        end
       end
       if (cycle_count - exhaust_event > ExhaustStallBound) begin
         exhaust_abort($sformatf("hang: nothing moved for %0d cycles with reads open",
@@ -147,6 +139,40 @@
     end
     note($sformatf("every read answered %0d cycles after the last was sent", cycle_count - start));
   endtask
+
+  // Check that each read of the flipping granule waited at most for the flips to host bias of
+  // the caching reads ahead of it. The specification gives no number, so the test takes the
+  // answer of the last of those reads, which follows the end of its own flip to host bias, as the
+  // end of the flips, and allows a read FlipReadBound cycles after it or after its own send.
+  function automatic void exhaust_check_running();
+    longint worst = 0;
+    longint unsigned worst_line = 0;
+    foreach (exhaust_snoop[line]) begin
+      automatic longint unsigned ahead = 0;
+      automatic longint unsigned from;
+      if (!exhaust_running[line]) continue;
+      foreach (exhaust_snoop[other]) begin
+        if (!exhaust_running[other] && exhaust_snoop[other] != DmSnpCur &&
+            flip_access_sent[other] < flip_access_sent[line] && flip_access_done[other] > ahead) begin
+          ahead = flip_access_done[other];
+        end
+      end
+      from = ahead > flip_access_sent[line] ? ahead : flip_access_sent[line];
+      note($sformatf("MemRd %s of line %h: sent in cycle %0d, reads ahead answered by cycle %0d, answered in cycle %0d",
+                     exhaust_snoop_name(exhaust_snoop[line]), line, flip_access_sent[line], ahead,
+                     flip_access_done[line]));
+      check(flip_access_done[line] <= from + FlipReadBound, $sformatf(
+            "MemRd %s of line %h of the flipping granule answered %0d cycles after the reads ahead of it and its send, bound %0d",
+            exhaust_snoop_name(exhaust_snoop[line]), line, flip_access_done[line] - from,
+            FlipReadBound));
+      if (worst_line == 0 || longint'(flip_access_done[line]) - longint'(from) > worst) begin
+        worst = longint'(flip_access_done[line]) - longint'(from);
+        worst_line = line;
+      end
+    end
+    note($sformatf("reads of the flipping granule answered at most %0d cycles after the reads ahead of them and their send (line %h)",
+                   worst, worst_line));
+  endfunction
 
   // Fill the read trackers with caching reads of device-bias granules during a flip to device bias
   // of another granule, then send reads of that granule ahead of recall GOs that the host holds
@@ -271,18 +297,23 @@
     note($sformatf("every read must be answered within %0d cycles, %0d for each of %0d caching reads",
                    bound, ExhaustFlipBound, caching));
     exhaust_wait(bound);
+    exhaust_check_running();
 
-    // The caching reads crossed the port before the last GO, so the flip is cancelled
+    // The first caching read of a device-bias granule waits for the engine, and cancels the flip
+    // before the host releases the GOs. The reads of the flipping granule would cancel it too.
     dm_flip_wait(running, cancelled);
-    note($sformatf("flip %s, %0d recalls, %0d after the cancel", cancelled ? "cancelled" : "done",
-                   flip_recalls, flip_recalls_late));
+    note($sformatf("flip %s, %0d recalls, %0d after the cancel, last GO in cycle %0d, report in cycle %0d",
+                   cancelled ? "cancelled" : "done", flip_recalls, flip_recalls_late,
+                   flip_go_cycle, flip_report));
     check(cancelled, "the caching reads sent before the last recall GO did not cancel the flip");
     check(flip_recall_line.size() == 0, $sformatf("flip reported with %0d recall GOs open",
                                                   flip_recall_line.size()));
-    check(flip_report >= flip_go_cycle, $sformatf(
-          "flip reported in cycle %0d, before the last recall GO in cycle %0d", flip_report,
-          flip_go_cycle));
-    check(flip_recalls_late == 0, $sformatf("%0d recalls sent after the cancel", flip_recalls_late));
+    check(flip_report > flip_go_cycle && flip_report <= flip_go_cycle + FlipCancelReportBound,
+          $sformatf("flip reported in cycle %0d, last recall GO in cycle %0d, expected 1 to %0d cycles after it",
+                    flip_report, flip_go_cycle, FlipCancelReportBound));
+    check(flip_recalls_late == 0, $sformatf(
+          "%0d recalls sent more than %0d cycles after the first caching read in cycle %0d",
+          flip_recalls_late, FlipCancelSlack, flip_cancel_cycle));
     au_dm_bias_set(running, BiasHost);
     dm_expect_bias(running, 1'b0);
 

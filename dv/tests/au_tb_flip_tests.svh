@@ -13,6 +13,9 @@
   // read has crossed the M2S port
   localparam longint unsigned FlipCancelSlack = 64;
 
+  // A flip cancelled before its last recall GO is reported within this many cycles after that GO
+  localparam longint unsigned FlipCancelReportBound = 4;
+
   // Host accesses of the flip tests
   localparam int FlipKinds = 5;
   localparam int FlipRdData = 0;
@@ -285,6 +288,11 @@
     check(flip_recalls == 0 || flip_report >= flip_go_cycle,
           $sformatf("%s: flip reported in cycle %0d, before the last recall GO in cycle %0d",
                     flip_phase, flip_report, flip_go_cycle));
+    if (cancelled && flip_recalls != 0 && flip_cancel_cycle != 0 && flip_cancel_cycle < flip_go_cycle) begin
+      check(flip_report > flip_go_cycle && flip_report <= flip_go_cycle + FlipCancelReportBound,
+            $sformatf("%s: cancelled flip reported in cycle %0d, last recall GO in cycle %0d, expected 1 to %0d cycles after it",
+                      flip_phase, flip_report, flip_go_cycle, FlipCancelReportBound));
+    end
     if (!flip_caching(kind)) begin
       check(!cancelled, $sformatf("%s: a %s cancelled the flip", flip_phase, flip_kind_name[kind]));
       check(flip_recalls == DmGranuleLines, $sformatf("%s: %0d recalls, expected %0d", flip_phase,
