@@ -1304,71 +1304,71 @@ open                               The walks write back every eighth line, so a 
                                    progress moves far more often
 ========================== ======= ================================================================
 
-=========================== ==========================================================================
-Test                        What it checks
-=========================== ==========================================================================
-``flip_phase_wait``         Phase 1. The host's answers to eight accelerator operations on the
-                            granule (RdCurr, ItoMWr and RdOwn) are held, so the flip waits for
-                            them. ``FLIP_STATUS`` must show the flip running and no recall may be
-                            sent. Three accesses follow. Caching ones must cancel the flip with
-                            no recall at all, and SnpCur ones must leave it to finish with 1,024
-                            recalls
-``flip_phase_recalls``      Phase 2. GOs take up to 300 cycles, so the recalls run for thousands
-                            of cycles. Once 96 recalls are out, three accesses arrive, one to a
-                            recalled line and two to lines ahead of the recalls. A caching access
-                            must stop the recalls
-``flip_phase_gos_held``     Phase 3. The GOs of the last 32 lines are held until every recall has
-                            been sent. Three accesses to recalled lines must be answered, the
-                            flip must not be reported while the 32 GOs are held for another 500
-                            cycles, and a caching access must make the report a cancel after the
-                            last GO
-``flip_phase_last_go``      Phase 4. The GO of the last line is held, then released with an
-                            access timed from 16 cycles before to 2 cycles after the GO. A
-                            caching access that crosses the port no later than the last GO must
-                            cancel the flip. One after it may find the flip cancelled or done
-``flip_phase_report``       Phase 5. As phase 4, with accesses timed from 2 cycles before to 24
-                            cycles after the report measured on a flip without access. A caching
-                            access after the report must find the flip done, be answered after
-                            the report, and leave the granule in host bias
-``flip_phase_other``        Phase 6. A flip waits for 32 held GOs while a software flip of a second
-                            granule is pending. Every kind of access to the pending granule and
-                            to an idle host-bias granule must be answered within the bound, the
-                            running flip must finish, and the pending one must run and finish
-                            after it
-``flip_phase_cross``        Phase 2 behind a flip back to host bias. While a flip to device bias
-                            sends recalls, a caching read of a device-bias granule needs a flip
-                            back to host bias, which must wait for the engine. Caching reads of
-                            three lines ahead of the recalls follow. They must be answered within
-                            the bound and cancel the running flip, and the device-bias read must
-                            be answered once its granule is back in host bias
-``flip_same_bias``          A software flip to device bias of a device-bias granule with dirty
-                            and clean accelerator lines, and to host bias of a host-bias granule
-                            whose lines the CPU holds in M and S, each with a host access sent
-                            just before it (SnpCur to a dirty line, SnpData to an uncached line).
-                            Each flip must be reported done within the bound with no D2H
-                            request, no recall and no memory access beyond the host-path read of
-                            the SnpData access, which must be answered within the bound. The
-                            accelerator lines must still hit with their data, and the CPU must
-                            keep its copies
-``flip_tracker_exhaust``    A flip to device bias has 64 recalls out whose GOs the host holds.
-                            Caching reads of a device-bias granule then fill the read trackers
-                            and the M2S request buffer. The first caching read waits for
-                            the engine, so it must cancel the flip, and no recall may follow
-                            more than 64 cycles after it. Four caching reads of held lines of the
-                            flipping granule follow, each ahead of its GO, which the host keeps
-                            until the read is answered, and the other GOs are released. Every
-                            read must be answered with the data of the reference model, within
-                            8,000 cycles plus an allowance per caching read, and a read of the
-                            flipping granule within the bound above. The flip must be reported
-                            cancelled after its last GO, and no flip asked for by a host read
-                            may be reported. A design that holds a read behind the flip hangs
-                            and fails on the no-movement bound
-``flip_tracker_exhaust_``   As ``flip_tracker_exhaust``, after all 1,024 recalls with the GOs of
-``snpcur``                  the last 64 held, and with SnpCur reads among the reads of both
-                            granules
-``flip_tracker_exhaust_``   As ``flip_tracker_exhaust``, with the GOs of lines 480 to 543 held and
-``granules``                the reads spread over three device-bias granules
-=========================== ==========================================================================
+================================= ==========================================================================
+Test                              What it checks
+================================= ==========================================================================
+``flip_phase_wait``               Phase 1. The host's answers to eight accelerator operations on the
+                                  granule (RdCurr, ItoMWr and RdOwn) are held, so the flip waits for
+                                  them. ``FLIP_STATUS`` must show the flip running and no recall may be
+                                  sent. Three accesses follow. Caching ones must cancel the flip with
+                                  no recall at all, and SnpCur ones must leave it to finish with 1,024
+                                  recalls
+``flip_phase_recalls``            Phase 2. GOs take up to 300 cycles, so the recalls run for thousands
+                                  of cycles. Once 96 recalls are out, three accesses arrive, one to a
+                                  recalled line and two to lines ahead of the recalls. A caching access
+                                  must stop the recalls
+``flip_phase_gos_held``           Phase 3. The GOs of the last 32 lines are held until every recall has
+                                  been sent. Three accesses to recalled lines must be answered, the
+                                  flip must not be reported while the 32 GOs are held for another 500
+                                  cycles, and a caching access must make the report a cancel after the
+                                  last GO
+``flip_phase_last_go``            Phase 4. The GO of the last line is held, then released with an
+                                  access timed from 16 cycles before to 2 cycles after the GO. A
+                                  caching access that crosses the port no later than the last GO must
+                                  cancel the flip. One after it may find the flip cancelled or done
+``flip_phase_report``             Phase 5. As phase 4, with accesses timed from 2 cycles before to 24
+                                  cycles after the report measured on a flip without access. A caching
+                                  access after the report must find the flip done, be answered after
+                                  the report, and leave the granule in host bias
+``flip_phase_other``              Phase 6. A flip waits for 32 held GOs while a software flip of a second
+                                  granule is pending. Every kind of access to the pending granule and
+                                  to an idle host-bias granule must be answered within the bound, the
+                                  running flip must finish, and the pending one must run and finish
+                                  after it
+``flip_phase_cross``              Phase 2 behind a flip back to host bias. While a flip to device bias
+                                  sends recalls, a caching read of a device-bias granule needs a flip
+                                  back to host bias, which must wait for the engine. Caching reads of
+                                  three lines ahead of the recalls follow. They must be answered within
+                                  the bound and cancel the running flip, and the device-bias read must
+                                  be answered once its granule is back in host bias
+``flip_same_bias``                A software flip to device bias of a device-bias granule with dirty
+                                  and clean accelerator lines, and to host bias of a host-bias granule
+                                  whose lines the CPU holds in M and S, each with a host access sent
+                                  just before it (SnpCur to a dirty line, SnpData to an uncached line).
+                                  Each flip must be reported done within the bound with no D2H
+                                  request, no recall and no memory access beyond the host-path read of
+                                  the SnpData access, which must be answered within the bound. The
+                                  accelerator lines must still hit with their data, and the CPU must
+                                  keep its copies
+``flip_tracker_exhaust``          A flip to device bias has 64 recalls out whose GOs the host holds.
+                                  Caching reads of a device-bias granule then fill the read trackers
+                                  and the M2S request buffer. The first caching read waits for
+                                  the engine, so it must cancel the flip, and no recall may follow
+                                  more than 64 cycles after it. Four caching reads of held lines of the
+                                  flipping granule follow, each ahead of its GO, which the host keeps
+                                  until the read is answered, and the other GOs are released. Every
+                                  read must be answered with the data of the reference model, within
+                                  8,000 cycles plus an allowance per caching read, and a read of the
+                                  flipping granule within the bound above. The flip must be reported
+                                  cancelled after its last GO, and no flip asked for by a host read
+                                  may be reported. A design that holds a read behind the flip hangs
+                                  and fails on the no-movement bound
+``flip_tracker_exhaust_snpcur``   As ``flip_tracker_exhaust``, after all 1,024 recalls with the GOs of
+                                  the last 64 held, and with SnpCur reads among the reads of both
+                                  granules
+``flip_tracker_exhaust_granules`` As ``flip_tracker_exhaust``, with the GOs of lines 480 to 543 held and
+                                  the reads spread over three device-bias granules
+================================= ==========================================================================
 
 .. list-table:: Results on seed 1 of the design before the flip cancel at lookup
    :header-rows: 1
@@ -1420,6 +1420,15 @@ verdicts and the same failing offsets.
 With the cancel taken from a caching read's lookup and at the M2S port, and a
 software flip to the bias its granule has ended at once, all eight tests
 pass on seed 1 of both builds (``make test``).
+
+The three ``flip_tracker_exhaust`` tests pass on seed 1 of both builds. The
+first caching read of a device-bias granule cancels the flip with no recall
+after it, and the flip is reported 4 cycles after its last GO. The last read
+is answered 2,156, 2,204 and 6,496 cycles after the last was sent on the
+large build (``flip_tracker_exhaust``, ``_snpcur``, ``_granules``), and
+1,440, 1,479 and 4,161 on the small one. Every read of the flipping granule
+is answered before the last of the caching reads ahead of it, except one
+SnpCur read of the small build, 35 cycles after it.
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
