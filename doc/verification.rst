@@ -389,6 +389,11 @@ run at ten times its length (``dv/run_top.sh --build large`` with
 ``PLUSARGS="+soak=10"``, seeds 1 to 20): 20 of 20 passed, 101 to 126 CPU s
 per run. Seed 7 is the run that hung with the MSHR send stage before the
 flip cancel moved to the lookup.
+With the device-memory model's check of cancels by reads of other granules
+and of recall drains, seeds 1 to 10 passed again at ten times their length
+(101 to 130 CPU s per run). Of their 1,593 cancelled flips, one was accepted
+only because a caching read of another granule waited for a flip to host
+bias.
 
 The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
 6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
