@@ -389,6 +389,11 @@ run at ten times its length (``dv/run_top.sh --build large`` with
 ``PLUSARGS="+soak=10"``, seeds 1 to 20): 20 of 20 passed, 101 to 126 CPU s
 per run. Seed 7 is the run that hung with the MSHR send stage before the
 flip cancel moved to the lookup.
+With the device-memory model's check of cancels by reads of other granules
+and of recall drains, seeds 1 to 10 passed again at ten times their length
+(101 to 130 CPU s per run). Of their 1,593 cancelled flips, one was accepted
+only because a caching read of another granule waited for a flip to host
+bias.
 
 The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
 6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
@@ -929,7 +934,11 @@ interface specification. It checks:
   DirtyEvict of a line it does not own;
 * that every M2S request gets exactly one S2M response of the right kind,
   with poison only where an error was injected, and poison with zero data
-  outside the window.
+  outside the window;
+* that while recalls of a granule wait for their GO, the block sends no
+  other request to the granule and no recall of another granule, and that
+  the recalls of the granule keep ascending, so a new flip of a draining
+  granule starts its recalls only after the drain.
 
 Every CPU read and write of the window goes to the reference model as a
 host access, so the data of each S2M DRS and of each accelerator read is
@@ -937,7 +946,13 @@ checked against the order of all writes, and the end-of-test image check
 covers the device-memory image as well as host memory. Before the drain the
 CPU writes back and drops every line it caches. Software flips are started
 and awaited through ``FLIP_REQ``, ``FLIP_STATUS`` and ``IRQ_STATUS``, and
-the bias is read back through ``BIAS_QUERY``. Counts of the model (``cache_rd``,
+the bias is read back through ``BIAS_QUERY``. A flip must not be reported
+while one of its recalls waits for its GO. A flip reported cancelled must
+have met a caching CPU read of its own granule, or a caching CPU read of
+another granule that was sent while that granule had device bias (or was
+flipping to host bias) and was unanswered at some time between the flip's
+request and its report. The model cannot see the flip's setup and end, so
+it takes the request and the report for them. Counts of the model (``cache_rd``,
 ``cache_wr``, ``m2s_rwd``, ``recall``, ``dev_req``) and of the host model
 (D2H opcodes) show which path a request took.
 
@@ -1232,7 +1247,8 @@ Test                 Large (minimum 240, 15)  Small (minimum 120, 15)
 Flip phase tests
 ~~~~~~~~~~~~~~~~
 
-The tests in ``dv/tests/au_tb_flip_tests.svh`` send host accesses to a
+The tests in ``dv/tests/au_tb_flip_tests.svh`` and
+``dv/tests/au_tb_flip_hang_tests.svh`` send host accesses to a
 granule in each phase of its flip to device bias, and check the outcome that
 the interface specification (Bias flips) gives for that phase. Each phase
 test runs five kinds of access in turn, each on a granule of its own: MemRd
@@ -1258,7 +1274,8 @@ The harness watches the channels and the interrupt (``IRQ_ENABLE`` set for
   out more than 64 cycles after the first caching access to the granule
   crossed the M2S port once the flip is cancelled (recalls already queued
   for the D2H request channel are allowed);
-* the flip is reported after the GO of its last recall, with no recall open;
+* the flip is reported after the GO of its last recall, with no recall open,
+  and a flip cancelled before that GO is reported 1 to 4 cycles after it;
 * ``LAST_CANCELLED``, ``LAST_GRANULE`` and the interrupt status bits agree,
   and ``BIAS_QUERY`` shows host bias after a cancel and device bias after a
   completed flip;
@@ -1279,55 +1296,84 @@ Flip to the bias the       32      The specification allows 8 cycles after ``PEN
 granule has                        which is not seen at the ports. The bound counts from the
                                    end of the APB write that starts the flip, with the engine
                                    idle
+Report of a cancelled      4       The specification's bound, counted from the last recall GO
+flip                               when the cancel came before it
+Read of the flipping       300     Counted from the later of its own send and the last answer
+granule behind full                of the caching reads of device-bias granules sent ahead of
+trackers                           it. The specification serves such a read once the flips to
+                                   host bias ahead of it have ended and gives no number. A read
+                                   is answered after its own granule's flip, so the last answer
+                                   stands for the end of the flips
+No movement with reads     4,000   No M2S, S2M, D2H request, H2D response or cache-path write.
+open                               The walks write back every eighth line, so a run that makes
+                                   progress moves far more often
 ========================== ======= ================================================================
 
-=========================== ==========================================================================
-Test                        What it checks
-=========================== ==========================================================================
-``flip_phase_wait``         Phase 1. The host's answers to eight accelerator operations on the
-                            granule (RdCurr, ItoMWr and RdOwn) are held, so the flip waits for
-                            them. ``FLIP_STATUS`` must show the flip running and no recall may be
-                            sent. Three accesses follow. Caching ones must cancel the flip with
-                            no recall at all, and SnpCur ones must leave it to finish with 1,024
-                            recalls
-``flip_phase_recalls``      Phase 2. GOs take up to 300 cycles, so the recalls run for thousands
-                            of cycles. Once 96 recalls are out, three accesses arrive, one to a
-                            recalled line and two to lines ahead of the recalls. A caching access
-                            must stop the recalls
-``flip_phase_gos_held``     Phase 3. The GOs of the last 32 lines are held until every recall has
-                            been sent. Three accesses to recalled lines must be answered, the
-                            flip must not be reported while the 32 GOs are held for another 500
-                            cycles, and a caching access must make the report a cancel after the
-                            last GO
-``flip_phase_last_go``      Phase 4. The GO of the last line is held, then released with an
-                            access timed from 16 cycles before to 2 cycles after the GO. A
-                            caching access that crosses the port no later than the last GO must
-                            cancel the flip. One after it may find the flip cancelled or done
-``flip_phase_report``       Phase 5. As phase 4, with accesses timed from 2 cycles before to 24
-                            cycles after the report measured on a flip without access. A caching
-                            access after the report must find the flip done, be answered after
-                            the report, and leave the granule in host bias
-``flip_phase_other``        Phase 6. A flip waits for 32 held GOs while a software flip of a second
-                            granule is pending. Every kind of access to the pending granule and
-                            to an idle host-bias granule must be answered within the bound, the
-                            running flip must finish, and the pending one must run and finish
-                            after it
-``flip_phase_cross``        Phase 2 behind a flip back to host bias. While a flip to device bias
-                            sends recalls, a caching read of a device-bias granule needs a flip
-                            back to host bias, which must wait for the engine. Caching reads of
-                            three lines ahead of the recalls follow. They must be answered within
-                            the bound and cancel the running flip, and the device-bias read must
-                            be answered once its granule is back in host bias
-``flip_same_bias``          A software flip to device bias of a device-bias granule with dirty
-                            and clean accelerator lines, and to host bias of a host-bias granule
-                            whose lines the CPU holds in M and S, each with a host access sent
-                            just before it (SnpCur to a dirty line, SnpData to an uncached line).
-                            Each flip must be reported done within the bound with no D2H
-                            request, no recall and no memory access beyond the host-path read of
-                            the SnpData access, which must be answered within the bound. The
-                            accelerator lines must still hit with their data, and the CPU must
-                            keep its copies
-=========================== ==========================================================================
+================================= ==========================================================================
+Test                              What it checks
+================================= ==========================================================================
+``flip_phase_wait``               Phase 1. The host's answers to eight accelerator operations on the
+                                  granule (RdCurr, ItoMWr and RdOwn) are held, so the flip waits for
+                                  them. ``FLIP_STATUS`` must show the flip running and no recall may be
+                                  sent. Three accesses follow. Caching ones must cancel the flip with
+                                  no recall at all, and SnpCur ones must leave it to finish with 1,024
+                                  recalls
+``flip_phase_recalls``            Phase 2. GOs take up to 300 cycles, so the recalls run for thousands
+                                  of cycles. Once 96 recalls are out, three accesses arrive, one to a
+                                  recalled line and two to lines ahead of the recalls. A caching access
+                                  must stop the recalls
+``flip_phase_gos_held``           Phase 3. The GOs of the last 32 lines are held until every recall has
+                                  been sent. Three accesses to recalled lines must be answered, the
+                                  flip must not be reported while the 32 GOs are held for another 500
+                                  cycles, and a caching access must make the report a cancel after the
+                                  last GO
+``flip_phase_last_go``            Phase 4. The GO of the last line is held, then released with an
+                                  access timed from 16 cycles before to 2 cycles after the GO. A
+                                  caching access that crosses the port no later than the last GO must
+                                  cancel the flip. One after it may find the flip cancelled or done
+``flip_phase_report``             Phase 5. As phase 4, with accesses timed from 2 cycles before to 24
+                                  cycles after the report measured on a flip without access. A caching
+                                  access after the report must find the flip done, be answered after
+                                  the report, and leave the granule in host bias
+``flip_phase_other``              Phase 6. A flip waits for 32 held GOs while a software flip of a second
+                                  granule is pending. Every kind of access to the pending granule and
+                                  to an idle host-bias granule must be answered within the bound, the
+                                  running flip must finish, and the pending one must run and finish
+                                  after it
+``flip_phase_cross``              Phase 2 behind a flip back to host bias. While a flip to device bias
+                                  sends recalls, a caching read of a device-bias granule needs a flip
+                                  back to host bias, which must wait for the engine. Caching reads of
+                                  three lines ahead of the recalls follow. They must be answered within
+                                  the bound and cancel the running flip, and the device-bias read must
+                                  be answered once its granule is back in host bias
+``flip_same_bias``                A software flip to device bias of a device-bias granule with dirty
+                                  and clean accelerator lines, and to host bias of a host-bias granule
+                                  whose lines the CPU holds in M and S, each with a host access sent
+                                  just before it (SnpCur to a dirty line, SnpData to an uncached line).
+                                  Each flip must be reported done within the bound with no D2H
+                                  request, no recall and no memory access beyond the host-path read of
+                                  the SnpData access, which must be answered within the bound. The
+                                  accelerator lines must still hit with their data, and the CPU must
+                                  keep its copies
+``flip_tracker_exhaust``          A flip to device bias has 64 recalls out whose GOs the host holds.
+                                  Caching reads of a device-bias granule then fill the read trackers
+                                  and the M2S request buffer. The first caching read waits for
+                                  the engine, so it must cancel the flip, and no recall may follow
+                                  more than 64 cycles after it. Four caching reads of held lines of the
+                                  flipping granule follow, each ahead of its GO, which the host keeps
+                                  until the read is answered, and the other GOs are released. Every
+                                  read must be answered with the data of the reference model, within
+                                  8,000 cycles plus an allowance per caching read, and a read of the
+                                  flipping granule within the bound above. The flip must be reported
+                                  cancelled after its last GO, and no flip asked for by a host read
+                                  may be reported. A design that holds a read behind the flip hangs
+                                  and fails on the no-movement bound
+``flip_tracker_exhaust_snpcur``   As ``flip_tracker_exhaust``, after all 1,024 recalls with the GOs of
+                                  the last 64 held, and with SnpCur reads among the reads of both
+                                  granules
+``flip_tracker_exhaust_granules`` As ``flip_tracker_exhaust``, with the GOs of lines 480 to 543 held and
+                                  the reads spread over three device-bias granules
+================================= ==========================================================================
 
 .. list-table:: Results on seed 1 of the design before the flip cancel at lookup
    :header-rows: 1
@@ -1379,6 +1425,15 @@ verdicts and the same failing offsets.
 With the cancel taken from a caching read's lookup and at the M2S port, and a
 software flip to the bias its granule has ended at once, all eight tests
 pass on seed 1 of both builds (``make test``).
+
+The three ``flip_tracker_exhaust`` tests pass on seed 1 of both builds. The
+first caching read of a device-bias granule cancels the flip with no recall
+after it, and the flip is reported 4 cycles after its last GO. The last read
+is answered 2,156, 2,204 and 6,496 cycles after the last was sent on the
+large build (``flip_tracker_exhaust``, ``_snpcur``, ``_granules``), and
+1,440, 1,479 and 4,161 on the small one. Every read of the flipping granule
+is answered before the last of the caching reads ahead of it, except one
+SnpCur read of the small build, 35 cycles after it.
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
