@@ -103,6 +103,7 @@ module bias_block_fv
       .home_flip_granule_i  (home_flip_granule_i),
       .flip_end_valid_o     (flip_end_valid),
       .flip_end_granule_o   (flip_end_granule),
+      .granule_wake_o       (),
       .flip_req_valid_i     (flip_req_valid_i),
       .flip_req_ready_o     (flip_req_ready),
       .flip_req_i           (flip_req_i),

@@ -48,9 +48,10 @@ module au_bias
     output logic        home_flip_ready_o,
     input  granule_id_t home_flip_granule_i,
 
-    // Flip end broadcast
+    // Flip end broadcast, and the wake of operations waiting for a granule
     output logic        flip_end_valid_o,
     output granule_id_t flip_end_granule_o,
+    output logic        granule_wake_o,
 
     // Software flips
     input  logic         flip_req_valid_i,
@@ -101,6 +102,7 @@ module au_bias
   logic check_read;
   logic drain_valid;
   granule_id_t drain_granule;
+  logic drain_valid_q;
 
   // Lookup stages
   granule_id_t pipe_granule_q;
@@ -220,6 +222,19 @@ module au_bias
   // no accelerator request is sent to a line whose recall is outstanding
   assign pipe_blocked_o = (active && (granule == pipe_granule_q)) ||
                           (drain_valid && (drain_granule == pipe_granule_q));
+
+  // Wake the operations waiting for a granule at the end of a drain as well
+  // as at a flip end, because a drained granule is unblocked with no flip
+  // ending. The pulse comes in the first cycle the granule answers unblocked.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_valid_q <= 1'b0;
+    end else begin
+      drain_valid_q <= drain_valid;
+    end
+  end
+
+  assign granule_wake_o = flip_end_valid_o || (drain_valid_q && !drain_valid);
 
   // The home sees a flip that ends in this cycle as ended, with its new bias,
   // so that its flip end broadcast is always later than a lookup showing it

@@ -424,6 +424,7 @@ module au_dcoh
   logic                              bias_pipe_device;
   logic                              bias_pipe_blocked;
   logic                              flip_end_valid;
+  logic                              granule_wake;
   granule_id_t                       flip_end_granule;
   logic                              home_op_valid;
   logic                              home_op_ready;
@@ -551,7 +552,7 @@ module au_dcoh
       .evict_release_addr_i (evict_release_addr),
       .home_release_valid_i (home_release_valid),
       .home_release_addr_i  (home_release_addr),
-      .flip_end_valid_i     (flip_end_valid)
+      .flip_end_valid_i     (granule_wake)
   );
 
   // Tag pipeline
@@ -974,6 +975,7 @@ module au_dcoh
       .home_flip_granule_i  (home_flip_granule),
       .flip_end_valid_o     (flip_end_valid),
       .flip_end_granule_o   (flip_end_granule),
+      .granule_wake_o       (granule_wake),
       .flip_req_valid_i     (flip_req_valid),
       .flip_req_ready_o     (flip_req_ready),
       .flip_req_i           (flip_req),

@@ -138,6 +138,7 @@ module tb_au_bias;
       .home_flip_granule_i  (home_flip_granule),
       .flip_end_valid_o     (flip_end_valid),
       .flip_end_granule_o   (flip_end_granule),
+      .granule_wake_o       (),
       .flip_req_valid_i     (flip_req_valid),
       .flip_req_ready_o     (flip_req_ready),
       .flip_req_i           (flip_req),
