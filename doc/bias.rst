@@ -167,6 +167,14 @@ not a flip: the engine takes other flips, ``flip_status_o.busy`` stays low
 when nothing else runs, and the MSHR, eviction and home checks still follow
 ``block_valid_o``.
 
+Operations that the pipeline sent back blocked wait in the replay queue
+until ``granule_wake_o`` pulses. It pulses with every flip end broadcast and
+also in the first cycle after a drain, because the drain granule is
+unblocked without a flip ending. Without the second pulse, an accelerator
+read of a granule whose cancelled flip had recalls left waited for a later
+flip that might never come (``cover_granule_wake_in_flight`` hung in its
+fifth trial).
+
 .. list-table:: Drain invariants (concurrent assertions)
    :header-rows: 1
 
