@@ -77,19 +77,19 @@ documents gives everything that is missing or open.
 Release 1.0 is not named yet. Every unit and feature is built, and no test
 of the lists is a known failure. What a release still needs:
 
-- `make pnr`: the maintenance engine, the walker and the snoop engine meet
-  the layout requirement in this design, and the arbiter and the tag
-  pipeline did in earlier ones. The eviction buffer misses hold at clock
-  tree synthesis, and the other units have not been laid out in this
-  design.
-- `make synth`: the small block meets 450 MHz. The large block misses it
-  by -312.0 ps in the MSHR file and -159.7 ps in the accelerator port, in
-  a run on the design before this one's MSHR, home and flip changes.
-- The soak runs and the parameter grid have not been repeated on this
-  design, apart from `dm_random_mixed` on the large build.
-- One possible hang is listed and not reached by any test: caching host
-  reads of device-bias granules that wait for another granule's flip could
-  hold every read tracker of the home.
+- `make pnr`: the maintenance engine, the walker, the snoop engine and the
+  arbiter meet the layout requirement in this design, and the bias block
+  and the tag pipeline did in earlier versions. The eviction buffer and
+  the data array's own logic miss hold at clock tree synthesis, and the
+  other units have not been laid out in this design.
+- `make synth`: neither block has been timed whole on this design. On the
+  design before it, the small block met 450 MHz and the large block missed
+  it by -410.3 ps in the MSHR file and -67.6 ps in the accelerator port.
+  Both paths are changed, and unit runs of the large build meet the clock
+  between registers, but the MSHR file's `merge_id_i` input misses its
+  unit budget by -123.6 ps.
+- The soak runs and the parameter grid have not been repeated in full on
+  this design (see the known issues).
 
 The known-issues list in the documents gives every open point.
 
@@ -122,8 +122,10 @@ The known-issues list in the documents gives every open point.
   interleave, and two AXI4 memory masters that keep a write ahead of a
   later access to the same line across both.
 - Bias flips in both directions. A caching host read cancels a flip to
-  device bias of its granule from its bias lookup, and a software flip to
-  the bias its granule already has ends at once.
+  device bias of its granule from its bias lookup, a host read waiting for
+  the flip engine cancels a flip to device bias of another granule, and a
+  cancelled flip frees the engine while its recalls drain behind a granule
+  block. A flip to the bias its granule already has ends at once.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
   8 eviction entries, four data banks.
 
