@@ -122,17 +122,19 @@ Weaknesses
    * - Weakness
      - Reason
    * - Soak runs
-     - ``make soak`` has not run on this design. On the design before the
-       MSHR send stage, the home's memory paths and tracker classes, the
-       event-driven snoop waits and the flip cancel at lookup were merged,
-       ``make soak-small`` passed all 300 runs and ``make soak-large`` passed
-       the 87 of its 300 runs that ran (seeds 1 to 14 of every test and seed
-       15 of three). On this design only ``dm_random_mixed`` of the large
-       build has run at ten times its length, on seeds 1 to 20 (see Soak runs
-       in the verification guide).
+     - ``make soak`` has not run in full on this design. On the large build,
+       39 of its 300 runs passed: seeds 1 to 7 or 8 of the four random tests
+       with the second caching agent and seeds 1 to 6 of
+       ``maint_random_peer`` (seed 5 after a wall-clock time-out of a starved
+       first run), and ``dm_random_mixed`` seeds 1 to 10 before the granule
+       wake at the end of a drain (see Soak runs in the verification guide).
+       The small build's soak has not run on this design. On the design
+       before the MSHR send stage, ``make soak-small`` passed all 300 runs.
    * - Parameter grid
      - ``make grid`` passed every test on all seven points on earlier
-       designs. On this design only the two CI points have run. Only seed 1
+       designs. On this design only the two CI points have run, in
+       ``.ci/run``; a ``make grid`` run was started and stopped during its
+       first builds to leave the machine to the CI run. Only seed 1
        of each test runs on a point. The directed tests of upgrades,
        streaming, direct accesses, GO-Err, poison, the device-memory tests
        and the corner tests run on the shipped builds only.

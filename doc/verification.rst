@@ -384,16 +384,28 @@ time of one simulation.
      - 76 to 116
      - 1,344
 
-On the design as shipped, only ``dm_random_mixed`` of the large build has
-run at ten times its length (``dv/run_top.sh --build large`` with
-``PLUSARGS="+soak=10"``, seeds 1 to 20): 20 of 20 passed, 101 to 126 CPU s
-per run. Seed 7 is the run that hung with the MSHR send stage before the
-flip cancel moved to the lookup.
-With the device-memory model's check of cancels by reads of other granules
-and of recall drains, seeds 1 to 10 passed again at ten times their length
-(101 to 130 CPU s per run). Of their 1,593 cancelled flips, one was accepted
-only because a caching read of another granule waited for a flip to host
-bias.
+On the design as shipped, the soak has run in part, on the large build
+only, with ``make soak-large SOAK_SEEDS=10`` and the five tests other than
+``dm_random_mixed`` (``SOAK_TESTS``), at a machine load of 15 to 20 with
+the runs at the lowest priority. 34 runs finished and passed:
+``random_one_port`` seeds 1 to 8, ``random_all_ports``,
+``random_snoop_one_port`` and ``random_snoop_all_ports`` seeds 1 to 7, and
+``maint_random_peer`` seeds 1 to 4 and 6 (98 to 153 CPU s per run).
+``maint_random_peer`` seed 5 was stopped by ``TEST_TIMEOUT`` after 1,201 s
+of wall time in which it had 62 CPU s, so it counts as failed in that run.
+Run again alone (``PLUSARGS="+soak=10" dv/run_top.sh --build large
+maint_random_peer:5``) it passed in 151 CPU s. These runs were on the design
+before the granule wake at the end of a drain, which acts only after a
+cancelled flip, and none of these tests flips a granule. The soak was then
+stopped to leave the machine to the CI run. ``dm_random_mixed`` of the
+large build passed seeds 1 to 20 at ten times its length on the design
+before the flip preempt and the recall drain (101 to 126 CPU s per run).
+With the preempt and the drain, and the device-memory model's check of
+cancels by reads of other granules and of recall drains, seeds 1 to 10
+passed again at ten times their length (101 to 130 CPU s per run), before
+the granule wake at the end of a drain. Of their 1,593 cancelled flips, one
+was accepted only because a caching read of another granule waited for a
+flip to host bias. The small build's soak has not run on this design.
 
 The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
 6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
