@@ -123,7 +123,7 @@ Weaknesses
      - Reason
    * - Soak runs
      - ``make soak`` has not run in full on this design. On the large build,
-       39 of its 300 runs passed: seeds 1 to 7 or 8 of the four random tests
+       45 of its 300 runs passed: seeds 1 to 7 or 8 of the four random tests
        with the second caching agent and seeds 1 to 6 of
        ``maint_random_peer`` (seed 5 after a wall-clock time-out of a starved
        first run), and ``dm_random_mixed`` seeds 1 to 10 before the granule
