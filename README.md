@@ -198,11 +198,11 @@ after the cache is full, so every fill evicts a victim.
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.499 | `perf_read_miss_one_port` (small), `make test` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
-| Snoop meeting a miss waiting for its GO, or an eviction entry, under full port load with every H2D request credit in use, H2D request to D2H response | 26 and 464 cycles (large), 26 and 416 (small) | large: worst 23, mean 8.13 (5,784 snoops) and worst 28, mean 10.32 (1,538 snoops); small: worst 18, mean 7.71 (6,142 snoops) and worst 20, mean 10.10 (1,395 snoops); every credit in use in 11,999 and 11,874 of 12,000 cycles | `perf_snoop_conflict`, `make measure` |
-| Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 34.04 against 49.51 cycles (716 pairs); small: 12.01 against 19.74 cycles (830 pairs) | `perf_snoop_conflict`, `make measure` |
-| Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.418 (host bias), 0.417 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
+| Snoop meeting a miss waiting for its GO, or an eviction entry, under full port load with every H2D request credit in use, H2D request to D2H response | 26 and 464 cycles (large), 26 and 416 (small) | large: worst 20, mean 8.16 (5,851 snoops) and worst 26, mean 10.37 (1,456 snoops); small: worst 18, mean 7.69 (6,033 snoops) and worst 19, mean 10.06 (1,500 snoops); every credit in use in 11,949 and 11,961 of 12,000 cycles | `perf_snoop_conflict`, `make measure` |
+| Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 35.54 against 49.31 cycles (719 pairs); small: 12.10 against 20.07 cycles (808 pairs) | `perf_snoop_conflict`, `make measure` |
+| Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | small block: met, +95.1 ps, 0 of 144,271 endpoints failing, 893,396 cells, 231,736 µm²; large block: missed, -312.0 ps, 3,716 of 258,802 endpoints failing (2,884 in the MSHR file, 832 in the accelerator port), 1,544,975 cells, 1,155,989 µm², on the design before the MSHR send stage, the home's memory paths and the flip cancel at lookup | `make synth-small`, `make synth-large` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | on the design before the MSHR file's one-hot selects, the port's completion register and the flip preempt: small block met, +95.1 ps, 0 of 144,271 endpoints failing, 893,396 cells, 231,736 µm²; large block missed, -410.3 ps, 2,078 of 262,562 endpoints failing (1,914 in the MSHR file, 164 in the accelerator port), 1,607,255 cells, 1,162,973 µm²; neither block timed whole on the design as shipped, whose unit runs of the large MSHR file and port meet the clock between registers (+663.9 and +581.9 ps) | `make synth-small`, `make synth-large` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | maintenance engine: 2,192 of 2,192 nets routed, 0 DRC, setup and hold +1161.0 and +29.1 ps (slow corner), +1375.7 and +6.6 ps (fast corner); walker: 6,664 of 6,664 nets routed, 0 DRC, +577.1 and +36.4 ps (slow corner), +741.2 and +22.9 ps (fast corner); snoop engine: 12,340 of 12,340 nets routed, 0 DRC, +550.4 and +46.7 ps (slow corner), +727.7 and +37.0 ps (fast corner); eviction buffer: missed hold after clock tree synthesis, worst -118.6 ps with hold buffers up to 40% of its instances; the arbiter and the tag pipeline met it in earlier versions; the other units not laid out (see the known issues) | `make pnr-au_maint`, `make pnr-au_walk`, `make pnr-au_snoop`, `make pnr-au_evict` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,935 of 1,935), branches 99.6% (1,132 of 1,136), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points on earlier designs; on this design only the two CI points have run (see the known issues) | `make grid` |
