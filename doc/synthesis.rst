@@ -847,6 +847,25 @@ path worse (-410.3 ps against -312.0 ps), and the port path is shorter
 (see the MSHR file's guide, Entry selects and queue writes, and the
 accelerator port's guide).
 
+The changed units were synthesized alone at the large build's sizes.
+``make synth-large UNIT=au_mshr ABC_AREA=1 NUM_CORES=1`` (about 72 minutes)
+gives 240,009 cells and 37,358.1 µm² with +663.9 ps between registers and
+none of 26,640 endpoints failing. The run queue has +682.3 ps from the merge
+list RAM to its storage. Judged against the unit run's port budget, 1,524
+endpoints fail by up to -123.6 ps, all from ``merge_id_i`` through the merge
+acceptance and stage B's merge count to the run queue. In the whole block
+that input comes from the tag pipeline's ``s3_mshr_q`` register, and the
+path has not been timed there. ``make synth-large UNIT=au_axi_port
+NUM_CORES=1`` (23 minutes) gives 113,669 cells and 21,737.0 µm² with no
+failing endpoint (+67.0 ps on every path, +581.9 ps between registers). The
+new completion register reaches the write response table with +877.5 ps.
+
+A sixth run of the large block and of the small block on the design as
+shipped were started, with the large block's unchanged pieces taken from
+the fifth run (their split netlists were the same apart from Yosys's
+generated names and source line numbers), and both were stopped in their
+timing step, so neither has a figure.
+
 Fourth run of the large block
 -----------------------------
 
