@@ -100,17 +100,16 @@ Targets missed or not measured
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,834 s on
-       eight cores, past the half hour for the whole run, with the coverage
-       check failing on ``merge_list_full_c``. Its binding is fixed, and
-       ``merge_secondaries`` and ``random_one_port`` on the small build hit
-       it again, but the full run has not been repeated. Lint, test and elab were not timed apart from
-       coverage, formal and the mutants, so the ten minutes for them is not
-       shown. The large top-level coverage build and
-       ``cover_granule_wake_in_flight`` (about 600 s on the large build) were
-       the longest jobs. That test has since been cut to a fifth of its
-       cycles and starts first in its list, like the other long tests, but
-       ``.ci/run`` has not been repeated.
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 2,014 s on
+       eight cores, past the half hour for the whole run, on a machine that
+       also ran the timing of both blocks, a gate-level build and a layout.
+       Every check passed (395 passed, 0 failed, lines 100.0%, branches
+       99.7%, 107 of 107 test plan and 22 of 22 design cover points), but the
+       script then exited with status 1 before its summary, because the
+       count of known failures failed on a log with none. That is fixed and
+       the summary was checked against the same log, but ``.ci/run`` has not
+       run again. Lint, test and elab were not timed apart, so the ten
+       minutes for them is not shown.
 
 Weaknesses
 ----------

@@ -204,10 +204,10 @@ after the cache is full, so every fill evicts a victim.
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | on the design before the MSHR file's one-hot selects, the port's completion register and the flip preempt: small block met, +95.1 ps, 0 of 144,271 endpoints failing, 893,396 cells, 231,736 µm²; large block missed, -410.3 ps, 2,078 of 262,562 endpoints failing (1,914 in the MSHR file, 164 in the accelerator port), 1,607,255 cells, 1,162,973 µm²; neither block timed whole on the design as shipped, whose unit runs of the large MSHR file and port meet the clock between registers (+663.9 and +581.9 ps) | `make synth-small`, `make synth-large` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | maintenance engine: 2,192 of 2,192 nets routed, 0 DRC, setup and hold +1161.0 and +29.1 ps (slow corner), +1375.7 and +6.6 ps (fast corner); walker: 6,664 of 6,664 nets, 0 DRC, +577.1 and +36.4 ps, +741.2 and +22.9 ps; snoop engine: 12,340 of 12,340 nets, 0 DRC, +550.4 and +46.7 ps, +727.7 and +37.0 ps; arbiter: 7,037 of 7,037 nets, 0 DRC, +82.7 and +32.5 ps, +531.6 and +34.1 ps; bias block before the flip preempt: 7,127 of 7,127 nets, 0 DRC, +263.7 and +44.2 ps, +604.8 and +18.3 ps; eviction buffer and data array logic: missed hold after clock tree synthesis (worst -118.6 and -163.7 ps); the other units not laid out in this design (see the known issues) | `make pnr-au_maint`, `make pnr-au_walk`, `make pnr-au_snoop`, `make pnr-au_req_arb`, `make pnr-au_bias`, `make pnr-au_evict`, `make pnr-au_data_array` |
-| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,935 of 1,935), branches 99.6% (1,132 of 1,136), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
-| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points on earlier designs; on this design only the two CI points have run (see the known issues) | `make grid` |
-| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on an earlier design, small: 300 of 300 passed; large: 87 of 300 run, all passed; on this design only `dm_random_mixed` of the large build, seeds 1 to 20 at ten times its length: 20 of 20 passed | `make soak` |
+| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,992 of 1,992), branches 99.7% (1,156 of 1,160), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
+| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points on earlier designs; on this design only the two CI points have run (28 of 28 each) | `make grid` |
+| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on an earlier design, small: 300 of 300 passed; on this design, large: 45 of 300 run, all passed (one after a wall-clock time-out of a starved first run), small: not run | `make soak` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed in 99 s, 10 unbounded (induction or PDR) and 4 bounded | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
-| Cover points of the test plan | every point hit | 106 of 107 in the last full run; `merge_list_full_c` was missed because its binding still named a signal that the MSHR split had moved, which was fixed after that run; with the fix `merge_secondaries` and `random_one_port` on the small build hit it (3 and 1 times), and the full check has not been run again | `make coverage` |
-| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,834 s on a fresh clone, with the coverage check failing on the cover point above; lint, test and elab are not measured apart | `.ci/run` |
+| Cover points of the test plan | every point hit | 107 of 107 | `make coverage` |
+| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 2,014 s on a fresh clone beside other jobs, every check passing; lint, test and elab are not measured apart | `.ci/run` |
