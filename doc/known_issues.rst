@@ -63,8 +63,8 @@ Targets missed or not measured
      - The layout configuration keeps its line-wide arrays in macros and
        synthesizes to 253,012 cells, so ``make pnr`` lays out its units one by
        one, and the data array as one bank and its own logic. In this design
-       the maintenance engine, the walker, the snoop engine and the arbiter
-       meet the requirement (``make pnr-<unit>``, figures in the synthesis
+       the maintenance engine, the walker, the snoop engine, the arbiter and
+       the register block meet the requirement (``make pnr-<unit>``, figures in the synthesis
        guide, Layout results). The bias block met it in the version before
        the flip preempt and the recall drain (``make pnr-au_bias``: 7,127 of
        7,127 nets routed, no DRC violation, setup +263.7 ps and hold +44.2 ps
@@ -75,10 +75,10 @@ Targets missed or not measured
        -118.6 ps with 8,909 hold buffers, at the data inputs of its macros) and
        the data array's own logic (worst -163.7 ps with 11,745 hold buffers,
        at inputs from the banks, on a die of 390 µm sized for its 8,008 pins).
-       Neither has a routed figure. The register block's second attempt, with
-       hold buffers up to 40%, repaired hold and passed global routing with no
-       setup or hold violation, and its detailed routing has no finished
-       figure. The data bank, the home, the MSHR file, the host agent, the
+       Neither has a routed figure. The register block meets the requirement
+       with hold buffers up to 40% (``make pnr-au_regs``: 15,217 of 15,217
+       nets routed, no DRC violation, setup +799.6 ps and hold +51.8 ps at the
+       slow corner, +1323.3 ps and +25.4 ps at the fast corner). The data bank, the home, the MSHR file, the host agent, the
        accelerator port and the memory ports have not been laid out in this
        design.
    * - M2S rate of the large build

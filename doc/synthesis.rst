@@ -1281,7 +1281,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_regs``
      - 8,765
      - 1,027
-     - Second attempt in detailed routing
+     - Met
    * - ``au_snoop``
      - 8,847
      - 1,915
@@ -1465,8 +1465,12 @@ directly, and the register block's APB outputs must hold for 5% of the
        ``HOLD_BUFFER_PERCENT=40`` (now in ``au_regs.mk``), repaired hold
        with 4,288 buffers (+21.7% area) to the 20 ps margin (worst hold
        slack +20.0 ps). Global routing (6 minutes) found no setup or hold
-       violation. The run was in detailed routing when this record was
-       written, and no routed figure exists yet.
+       violation. A third run with the same settings went through detailed
+       routing (about 80 minutes) to no violation. ``syn/pnr_report.py`` on
+       the final layout, with parasitics from its extracted SPEF: every one
+       of the 15,217 nets routed, 0 DRC violations, slow corner setup +799.6
+       ps and hold +51.8 ps, fast corner setup +1323.3 ps and hold +25.4 ps.
+       The register block meets the layout requirement.
    * - ``au_snoop``
      - ``make pnr-au_snoop NUM_CORES=3``
      - The die is 68 µm square. Clock tree synthesis repaired hold at 957
