@@ -157,7 +157,7 @@ Each point is a Verilator build of its own, and ``make grid`` under ``-j``
 starts all seven builds at once. On a machine shared with other work, run
 the points one at a time (``make -j2 grid-<point>``) to save memory.
 
-.. list-table:: Results of ``make grid``
+.. list-table:: Results of ``make grid`` on the design as shipped
    :header-rows: 1
 
    * - Point
@@ -169,6 +169,8 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - Tests run
      - Passed
      - Failed
+     - Build CPU s
+     - Tests wall s
    * - ``grid_4_64_1_256_8`` (also ``make test``)
      - 4
      - 64
@@ -178,6 +180,8 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - 28
      - 28
      - 0
+     - in CI
+     - in CI
    * - ``grid_16_128_4_512_16`` (also ``make test``)
      - 16
      - 128
@@ -187,6 +191,8 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - 28
      - 28
      - 0
+     - in CI
+     - in CI
    * - ``grid_16_64_4_512_192``
      - 16
      - 64
@@ -196,6 +202,8 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - 28
      - 28
      - 0
+     - 735
+     - 36
    * - ``grid_8_64_2_256_32``
      - 8
      - 64
@@ -205,6 +213,8 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - 28
      - 28
      - 0
+     - 549
+     - 10
    * - ``grid_4_128_3_512_64``
      - 4
      - 128
@@ -214,6 +224,8 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - 28
      - 28
      - 0
+     - 702
+     - 21
    * - ``grid_8_32_4_256_8``
      - 8
      - 32
@@ -223,6 +235,8 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - 28
      - 28
      - 0
+     - 591
+     - 17
    * - ``grid_16_64_1_512_192``
      - 16
      - 64
@@ -232,36 +246,35 @@ the points one at a time (``make -j2 grid-<point>``) to save memory.
      - 28
      - 28
      - 0
+     - 695
+     - 20
 
-The points were run with ``make -j1 grid-<point>`` on the design before
-the MSHR file's send stage, the home's tracker classes, the snoop wait for
-the eviction buffer's snoop stage and the CleanEvictNoData of a scrubbed
-clean line were merged (the two CI points have run in CI since),
-one build at a time and beside the soak runs, on a machine loaded with
-layout and synthesis runs. A build took 430 to 660 CPU seconds, and the 28
-tests of a point 22 to 104 s of wall time.
+The five points outside CI were run with ``make -j1 grid-<point>``, one
+point after the other, so that each build had one job slot. The machine also
+ran synthesis, layout, a gate-level build and the soak runs, at a one-minute
+load average of 9 to 17 on eight cores (10 to 12 most of the time) with 7 to
+20 GiB of memory available. A build took 549 to 735 CPU seconds and 563 to
+749 s of wall time, and the 28 tests of a point ran in 10 to 36 s of wall
+time. Every test passed on its first run, and no build failed. The two CI
+points run the same 28 tests in ``make test``, and passed them in the last
+CI run on this design (see CI time in the known-issues list).
 
-On ``grid_4_128_3_512_64``, ``starve_h2d_rsp`` first failed on seed 1, and
-again when repeated, with ``GO sent on a starved channel``: it counted one
-H2D response in the starvation window, where it allows none. With
-``+host_verbose=1`` the message was the GO-I of a CleanEvictNoData, put on
-the channel by the host model in the cycle before the window opened. The
+In an earlier run on ``grid_4_128_3_512_64``, ``starve_h2d_rsp`` failed on
+seed 1, and again when repeated, with ``GO sent on a starved channel``: it
+counted one H2D response in the starvation window, where it allows none.
+With ``+host_verbose=1`` the message was the GO-I of a CleanEvictNoData, put
+on the channel by the host model in the cycle before the window opened. The
 test's port counter took it one edge later, after the window's starting
 count had been read. The block does not drive this channel, so the test was
 at fault. The starvation tests now read the starting count of a starved H2D
-channel two cycles into the window, and the point then passed every test,
-with no H2D response counted in the window and the same cycle count as
-before. ``grid_16_64_4_512_192``, ``grid_8_64_2_256_32`` and
-``grid_16_128_4_512_16`` ran with the corrected test, and
-``grid_4_64_1_256_8``, ``grid_8_32_4_256_8`` and ``grid_16_64_1_512_192``
-with the earlier one. The five starvation tests of the small build pass with
-the correction (``dv/run_top.sh small starve_d2h_req starve_d2h_rsp
-starve_d2h_data starve_h2d_rsp starve_h2d_data``). The large build's were
-not run with it.
+channel two cycles into the window. Every point above ran the corrected
+test, and the starvation tests of both shipped builds run with it in
+``make test``.
 
-The first build of ``grid_8_64_2_256_32`` was killed by the kernel for lack
-of memory (``BUILD FAILED, compiler killed``), so the target counted its 28
-tests as failed without running them. The second build passed.
+In an earlier run, the first build of ``grid_8_64_2_256_32`` was killed by
+the kernel for lack of memory (``BUILD FAILED, compiler killed``), so the
+target counted its 28 tests as failed without running them. Run the points
+one at a time on a loaded machine to avoid this.
 
 ``grid_16_64_1_512_192`` once failed every test in its first clock cycle,
 because the RAM wrappers' address checks judged their drivers' power-up
