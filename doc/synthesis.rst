@@ -1246,10 +1246,10 @@ counted as ``make synth`` counts it.
 Layout results
 --------------
 
-The whole layout configuration synthesizes to 253,012 cells with the
-flow's area script (``make pnr-synth ABC_AREA=1``, 23 minutes, 3.5 GB), of
+The whole layout configuration synthesizes to 259,148 cells with the
+flow's area script (``make pnr-synth ABC_AREA=1``, 8 minutes, 3.5 GB), of
 which 120 are macros (48 ``fakeram7_64x25``, 66 ``fakeregfile_32x46``,
-6 ``fakeregfile_64x64``), with 44,911 µm² of cell and macro area. Before
+6 ``fakeregfile_64x64``), with 46,470 µm² of cell and macro area. Before
 the line-wide arrays moved into macros it was 337,008 cells. About 30,000
 cells route here in an hour, so ``make pnr`` lays out the units one by
 one. The cell and pin counts below come from the flow's synthesis of each
@@ -1593,7 +1593,7 @@ outside CI. By default they take the netlist of the flow's area script
 (variant ``au_dcoh_area``). Each target first runs
 ``make pnr-synth ABC_AREA=1``, which synthesizes the configuration when the
 netlist is missing or older than the sources and otherwise only prints its
-summary. The synthesis takes about 25 minutes and 3.5 GB.
+summary. The synthesis took 8 minutes and 3.5 GB in its last run.
 
 .. code-block:: sh
 
@@ -1607,14 +1607,17 @@ read from the slow-corner Liberty files, and runs the named top-level tests
 (``directed_read_write`` by default) on it in Verilator through
 ``dv/run_top.sh --build gate``. The generated C++ is compiled at ``-O0``
 (``GATE_OPT``), because a compile at ``-O1`` was stopped after 24 of its
-153 files when it had run longer than the rest of the check. The RAM macros are simulated by the models
-in ``dv/gate/au_gate_macros.sv``. A one-port macro returns the old contents
-of the addressed word on every enabled access, and a register file returns
-the old contents when a word is read and written on the same edge, as the
-wrappers' behavioural models do. The netlist has no configuration
-parameter, so the testbench is built with ``AU_BUILD_PNR`` and the parameter
-it passes is ignored. The testbench backdoor into the RAM models is left
-out of this build, so the error-injection tests cannot run on it.
+153 files when it had run longer than the rest of the check. The compiles
+take their job slots from make, so you cap them with ``make -j2 gate-sim``
+(``JOBS`` applies only when ``dv/run_top.sh`` is run alone). The RAM macros
+are simulated by the models in ``dv/gate/au_gate_macros.sv``. A one-port
+macro returns the old contents of the addressed word on every enabled
+access, and a register file returns the old contents when a word is read
+and written on the same edge, as the wrappers' behavioural models do. The
+netlist has no configuration parameter, so the testbench is built with
+``AU_BUILD_PNR`` and the parameter it passes is ignored. The testbench
+backdoor into the RAM models is left out of this build, so the
+error-injection tests cannot run on it.
 
 ``make gate-reset`` simulates the netlist in Icarus with the platform's
 cell models (``*RVT*.v`` and ``empty.v``) and the same macro models. Every
@@ -1630,10 +1633,10 @@ that the check can fail.
 The layout configuration passes ``directed_read_write``, ``random_one_port``,
 ``core_reset`` and ``evictions`` (seed 1) in RTL simulation
 (``dv/run_top.sh --build pnr <tests>``), which has no test list of its own.
-With the line-wide arrays in macros, ``directed_read_write`` and
-``core_reset`` pass again. The RTL simulation models every RAM wrapper
-behaviourally, so it does not see where an array is kept. The gate-level
-checks do, because the netlist holds the macros.
+The netlist runs ``directed_read_write`` and ``core_reset`` in the same
+number of cycles as the RTL (2,190 and 11,048). The RTL simulation models
+every RAM wrapper behaviourally, so it does not see where an array is kept.
+The gate-level checks do, because the netlist holds the macros.
 
 .. list-table:: Gate-level results, netlist of ``make pnr-synth ABC_AREA=1``
    :header-rows: 1
@@ -1641,19 +1644,21 @@ checks do, because the netlist holds the macros.
    * - Check
      - Result
    * - ``make gate-reset``
-     - Passed on the netlist of 253,012 cells with the line-wide arrays in
-       macros. The 30 control outputs were known on every one of the 400
-       core cycles after reset. The run without reset saw 12,000 unknown
-       samples (every output on every cycle). Both runs took 17 minutes
-       together on the shared machine. Icarus cannot model the timing
-       checks in the flops' specify blocks and warns about them, which
-       does not affect a simulation without delays.
+     - Passed on the netlist of 259,148 cells of the design as shipped. The
+       30 control outputs were known on every one of the 400 core cycles
+       after reset. The run without reset saw 12,000 unknown samples (every
+       output on every cycle). Each run took about 2 minutes on the shared
+       machine, and the target 4 minutes in all. Icarus cannot
+       model the timing checks in the flops' specify blocks and warns about
+       them, which does not affect a simulation without delays.
    * - ``make gate-sim``
-     - Passed ``directed_read_write`` (2,187 cycles) and ``core_reset``
-       (10,892 cycles), seed 1, on the same netlist
-       (``make gate-sim GATE_TESTS="directed_read_write core_reset"``).
-       The build took 2,847 s at ``-O0`` on the shared machine (1,056 CPU
-       seconds), and the tests 28 s and 118 s. The cover points bound
-       into ``au_dcoh`` and the corner tests' peek into the data banks
-       read signals inside the design, so both are left out of the gate
-       build.
+     - Passed ``directed_read_write`` (2,190 cycles, 3,104 bytes checked)
+       and ``core_reset`` (11,048 cycles, 10,377 bytes checked), seed 1, on
+       the same netlist
+       (``make -j2 gate-sim GATE_TESTS="directed_read_write core_reset"``).
+       The build took 1,102 s at ``-O0`` with two job slots on the shared
+       machine (1,195 CPU seconds, 3.7 GB), of which 802 s were Verilator's
+       own single-threaded conversion, and the tests 2 s and 7 s. The
+       cover points bound into ``au_dcoh`` and the corner tests' peek into
+       the data banks read signals inside the design, so both are left out
+       of the gate build.
