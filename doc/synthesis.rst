@@ -192,847 +192,589 @@ that placement will add.
 Results
 -------
 
-Unit runs of the large build (``make synth-large UNIT=<module>``) were
-made for the arbiter and the tag pipeline after the fill tag write was
-registered. The arbiter has 19,878 cells, -86 ps on paths from
-``snoop_op_i`` and ``walk_op_i`` to ``issue_o`` against the port budget of
-the constraint file (it had -341 ps from the pending fill address before),
-and +827 ps between registers. The tag pipeline, with the walk range
-compare still in S3, has 60,611 cells, -387 ps on paths from the range
-input and +603 ps between registers. Port budgets are assumptions of a
-unit run, and the whole-block runs below time the same paths against
-their real drivers.
+Both builds meet 450 MHz at the slow corner before placement. The figures
+below were measured by one ``make synth`` run on the design as shipped
+(``SYNTH_JOBS=3``, ``NUM_CORES=2``), which synthesizes and times the large
+and the small block. ``make synth-large`` and ``make synth-small`` run the
+same steps for one build. Cells and area are those of the synthesized
+netlists with their macros, without the buffers of ``repair_design``.
 
-The figures below are of the first split runs on the committed design.
-Cells and area are those of the synthesized netlists, without the buffers
-of ``repair_design``. Slack is the worst setup slack at the slow corner
-before placement.
-
-.. list-table:: Whole small block, split run (``make synth-small``)
+.. list-table:: Whole block (``make synth``)
    :header-rows: 1
+   :widths: 28 36 36
 
    * - Figure
-     - Value
+     - Large
+     - Small
    * - Cells
-     - 710,367, of which 650 macros
+     - 1,586,771, of which 632 macros
+     - 892,540, of which 650 macros
    * - Area
-     - 207,176 µm²
+     - 1,161,598.2 µm²
+     - 231,713.5 µm²
    * - Macros
+     - 256 ``fakeram7_2048x39``, 312 ``fakeregfile_128x64``, 24
+       ``fakeregfile_32x46``, 40 ``fakeregfile_64x64``
      - 576 ``fakeram_512x8``, 32 ``fakeregfile_128x64``, 30
        ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
    * - Worst slack, all paths
-     - -469.9 ps, 7,741 of 120,524 endpoints failing
+     - +48.6 ps, 0 of 263,311 endpoints failing
+     - +137.0 ps, 0 of 144,564 endpoints failing
    * - Worst slack, between registers
-     - -469.9 ps, 7,741 of 117,161 endpoints failing
+     - +48.6 ps, 0 of 256,521 endpoints failing
+     - +137.0 ps, 0 of 141,201 endpoints failing
    * - Buffers added by ``repair_design``
-     - 73,297 on 209,207 nets
+     - 151,948 on 532,545 nets
+     - 74,084 on 337,663 nets
 
-Every failing endpoint of the small block lies on a path between units
-that starts at one of three registers. By unit of the endpoint, the
-eviction buffer has 1,070 failing endpoints (worst -469.9 ps), the
-device-memory home 733 (-347.8 ps), the memory port 1,841 (-223.2 ps),
-the MSHR file 194 (-191.6 ps), the accelerator port 2,726 (-136.7 ps) and
-the arbiter 1,177 (-129.1 ps). Every other unit meets 450 MHz: the data
-array with 86.7 ps to spare, the walker 129.1 ps, the tag pipeline
-186.5 ps (its S1 window and granule logic and the S3 walk range compare
-included), the snoop engine 418.8 ps, and the rest more than 700 ps. The
-unit runs could not show these paths, because they judged each unit's
-ports against the budget of the constraint file. The table names the unit
-of the endpoint, and ``ports`` stands for the block's output ports.
+The large block's margin of 48.6 ps is about 2% of the clock period.
+Placement will add the wire delay that these figures leave out (see Timing
+before placement).
 
-.. list-table:: Worst path of each unit of the small block (``make synth-small``)
+The next table gives the endpoints and the worst path of each unit, by the
+unit of the endpoint. ``ports`` stands for the block's output ports. In
+every unit the worst path between registers is also the worst over all
+paths. Each unit's worst path takes the same route in both builds, and the
+register names are those of the large build.
+
+.. list-table:: Endpoints and worst path of each unit (``make synth``)
    :header-rows: 1
-   :widths: 14 10 10 10 56
+   :widths: 13 11 8 11 8 49
 
    * - Unit
-     - Endpoints
-     - Failing
-     - Slack (ps)
+     - Large: endpoints (failing)
+     - Large: slack (ps)
+     - Small: endpoints (failing)
+     - Small: slack (ps)
      - Worst path
-   * - ``au_evict``
-     - 12,006
-     - 1,070
-     - -469.9
-     - ``u_mshr/u_memory_queue.head_q[1]`` to ``u_evict/u_write_ram.rdata_o[274]``
-   * - ``au_dm_home``
-     - 14,349
-     - 733
-     - -347.8
-     - ``u_mshr/u_memory_queue.head_q[1]`` to ``u_dm_home/state_q[35]``
-   * - ``au_mem_port``
-     - 9,510
-     - 1,841
-     - -223.2
-     - ``u_mshr/u_memory_queue.head_q[1]`` to ``u_mem_port/u_cache.u_ar_queue.storage_q[21]``
    * - ``au_mshr``
-     - 10,660
-     - 194
-     - -191.6
-     - ``u_mshr/u_memory_queue.head_q[1]`` to ``u_mshr/u_memory_queue.count_o[5]``
+     - 27,452 (0)
+     - +48.6
+     - 30,262 (0)
+     - +251.9
+     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision, the eviction buffer's
+       allocation ready and the MSHR file's allocation to an entry register
+       (``u_mshr/entry_q``)
    * - ``au_axi_port``
-     - 13,074
-     - 2,726
-     - -136.7
-     - ``u_mshr/t_id_q[1]`` to ``g_port[0].u_port/u_rob.u_slots.u_order.head_q[50]``
-   * - ``au_req_arb``
-     - 1,913
-     - 1,177
-     - -129.1
-     - ``u_walk/walk_range_o[37]`` to ``u_arb/u_replay.op_q[878]``
-   * - ``au_data_array``
-     - 29,293
-     - 0
-     - +86.7
-     - ``u_walk/walk_range_o[37]`` to ``u_data_array/gen_bank[0].u_bank/u_queue.storage_q[1][605]``
+     - 85,320 (0)
+     - +53.1
+     - 13,094 (0)
+     - +137.0
+     - ``u_snoop/track_q`` through the arbiter's port ready to the order
+       tracker of the reorder buffer (``u_rob.u_slots.u_order.head_q``), in
+       port 1 of the large build
+   * - ``au_mem_port``
+     - 12,416 (0)
+     - +79.6
+     - 9,511 (0)
+     - +309.7
+     - The home's write queue pointer
+       (``u_dm_home/u_issue.u_write_queue.read_pointer_q``) to the host-path
+       AR queue (``u_mem_port/u_host.u_ar_queue``)
    * - ``au_walk``
-     - 782
-     - 0
-     - +129.1
-     - ``u_walk/walk_range_o[37]`` to ``u_walk/u_retry.storage_q[82]``
+     - 2,259 (0)
+     - +123.4
+     - 1,129 (0)
+     - +293.5
+     - ``u_snoop/track_q`` through the arbiter to the walker's step registers
+   * - ``au_dm_home``
+     - 23,255 (0)
+     - +153.8
+     - 18,118 (0)
+     - +311.4
+     - ``u_snoop/track_q`` through the arbiter to the tracker state
+       (``u_dm_home/state_q``)
+   * - ``au_data_array``
+     - 48,641 (0)
+     - +171.9
+     - 29,305 (0)
+     - +383.8
+     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision and the eviction
+       buffer's allocation ready to a bank queue slot (``u_queue.storage_q``)
+   * - ``au_req_arb``
+     - 1,948 (0)
+     - +185.5
+     - 1,939 (0)
+     - +331.2
+     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the replay queue
+       (``u_arb/u_replay``)
+   * - ``au_evict``
+     - 8,265 (0)
+     - +194.4
+     - 12,017 (0)
+     - +405.6
+     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the eviction
+       entries and their write RAM
    * - ``au_tag_pipe``
-     - 8,641
-     - 0
-     - +186.5
-     - ``u_mshr/t_id_q[1]`` to ``u_tag_pipe/s1_op_q[72]``
-   * - ``au_snoop``
-     - 5,292
-     - 0
-     - +418.8
-     - ``u_mshr/t_id_q[1]`` to ``u_snoop/track_q[472]``
+     - 28,944 (0)
+     - +346.4
+     - 8,655 (0)
+     - +596.6
+     - ``u_snoop/track_q`` through the arbiter's issue to the S1 registers
+       (``u_tag_pipe/s1_op_q``)
    * - ``ports``
-     - 2,230
-     - 0
-     - +469.7
-     - ``u_mshr/u_send_queue.head_q[0]`` to ``d2h_req_o[23]``
+     - 4,740 (0)
+     - +376.4
+     - 2,230 (0)
+     - +584.0
+     - ``u_mshr/u_send/u_send_queue/head_q`` through the host agent to
+       ``d2h_req_o``
+   * - ``au_snoop``
+     - 5,446 (0)
+     - +425.4
+     - 5,446 (0)
+     - +625.9
+     - ``u_snoop/track_q`` through the arbiter back to the tracker table
    * - ``au_bias``
-     - 864
-     - 0
-     - +750.3
-     - ``u_regs/dm_base_q[0]`` to ``u_bias/u_table.pipe_granule_q[14]``
+     - 2,681 (0)
+     - +787.1
+     - 947 (0)
+     - +948.2
+     - The register block's window base (``u_regs/dm_base_q``) through the tag
+       pipeline's S1 window test to the bias table's read
    * - ``au_host_agent``
-     - 10,252
-     - 0
-     - +983.1
-     - ``u_host_agent/evict_go_o[14]`` to ``u_host_agent/clean_next_busy_q``
+     - 10,282 (0)
+     - +882.2
+     - 10,252 (0)
+     - +984.7
+     - Within the host agent
    * - ``au_regs``
-     - 1,466
-     - 0
-     - +1140.1
-     - ``u_regs/u_errlog.event_valid_q[1]`` to ``u_regs/u_errlog.count_o[21]``
+     - 1,470 (0)
+     - +1107.1
+     - 1,467 (0)
+     - +1171.1
+     - Within the error log
    * - ``au_maint``
-     - 192
-     - 0
+     - 192 (0)
      - +1369.3
-     - ``u_maint/cmd_q[7]`` to ``u_maint/walk_req_o[45]``
+     - 192 (0)
+     - +1369.3
+     - Within the maintenance engine
 
-In the second run the large block (``make synth-large``) had no whole-block figure. Every
-piece but the MSHR file was synthesized, and the MSHR file was still in ABC
-(area script) after about 70 minutes, 1 hour 48 minutes after its job
-started, when the run was stopped, at a load of about
-40 on eight cores, where each Yosys job got a fifth of a core. Its unit run
-at default parameters, which are those of the large build, took 57 minutes
-before. Running ``make synth-large`` again keeps the finished netlists,
-synthesizes the MSHR file and times the block.
+Most of these paths start in another unit, at one of three registers. The
+tag pipeline's S3 register of the MSHR lookup (``s3_mshr_q``) starts the S3
+decision, which asks the eviction buffer for an entry and allocates an MSHR
+in the same cycle. The worst paths of the MSHR file, the data array, the
+arbiter and the eviction buffer start there. In the large build the MSHR
+file's worst path spends about 1.1 ns in the S3 decision and enters the MSHR
+file after 1.5 ns. The snoop engine's tracker table (``track_q``) starts the
+snoop request to the arbiter, whose pick reaches the ports, the walker, the
+home and the tag pipeline's S1. The home's write queue starts the memory
+port's worst path.
 
-The tables give each piece for one instance, with how many instances the
-block has. The data array's row counts its own logic, and each of its
-banks is counted in the bank's row. The top, ``au_dcoh``, has 45 cells of
-its own in the large build and 27 in the small one.
+The paths that failed in earlier runs (see Earlier runs) meet in the large
+block. The worst endpoint of the MSHR file's run queue has +52.3 ps, on a
+path from the merge list's read register, and the worst endpoint of the
+ports' write response tables has +624.7 ps.
 
-.. list-table:: Split modules of the large build, one instance each
+A unit run (``make synth-large UNIT=<module>``) times the unit's ports
+against the budget of the constraint file, so a port path that fails there
+tells you only that the unit misses that budget. The block run times the
+same paths against their real drivers and loads. Three port paths of the large build
+missed their budget in unit runs, and all three meet in the block.
+
+- The arbiter missed by -86 ps from ``snoop_op_i`` and ``walk_op_i`` to
+  ``issue_o``. In the block ``issue_o`` ends in the tag pipeline's S1, where
+  no endpoint has less than +346.4 ps (+596.6 ps in the small build).
+- The tag pipeline missed by -234 ps from the S1 window test to
+  ``bias_read_o``. In the block no path into the bias block has less than
+  +787.1 ps (+948.2 ps), and the worst starts at the register block's window
+  base.
+- The MSHR file missed by -123.6 ps from ``merge_id_i`` through the merge
+  acceptance and stage B's merge count to the run queue. ``merge_id_i`` is
+  driven straight from ``s3_mshr_q``, and in the block no endpoint of the
+  MSHR file has less than +48.6 ps.
+
+The next tables give each piece of the split for one instance, with the
+pieces below it, as the summary's ``module`` lines print them, and how many
+instances the block has. The data array's row includes its banks. Its own
+logic has 18,089 cells and 2,025.3 µm² in the large build and 8,579 cells
+and 1,084.3 µm² in the small one. The top, ``au_dcoh``, has 187 cells
+(17.5 µm²) of its own in the large build and 169 (15.9 µm²) in the small one.
+
+.. list-table:: Pieces of the large block, one instance each (``make synth``)
    :header-rows: 1
-   :widths: 22 8 14 14 42
+   :widths: 26 8 14 14 38
 
    * - Module
      - In block
      - Cells
      - Area (µm²)
      - Macros
-   * - ``au_mshr``
+   * - ``au_data_array`` (with its banks)
      - 1
-     - not finished
-     -
-     -
-   * - ``au_data_array`` (own logic, without the black boxes)
-     - 1
-     - 17,673
-     - 1,984
-     - none
+     - 307,721
+     - 897,939.1
+     - 256 ``fakeram7_2048x39``
    * - ``au_data_bank``
      - 8
-     - 36,837
-     - 112,095
+     - 36,204
+     - 111,989.2
      - 32 ``fakeram7_2048x39``
-   * - ``au_axi_port``
-     - 4
-     - 115,731
-     - 21,805
-     - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
-   * - ``au_tag_pipe``
-     - 1
-     - 60,094
-     - 63,590
-     - 208 ``fakeregfile_128x64``
-   * - ``au_dm_home``
-     - 1
-     - 93,561
-     - 13,246
-     - 12 ``fakeregfile_32x46``
-   * - ``au_req_arb``
-     - 1
-     - 20,480
-     - 2,853
-     - none
-   * - ``au_regs``
-     - 1
-     - 8,619
-     - 1,276
-     - none
-   * - ``au_mem_port``
-     - 1
-     - 64,987
-     - 9,024
-     - none
-   * - ``au_evict``
-     - 1
-     - 64,611
-     - 9,771
-     - 24 ``fakeregfile_32x46``
-   * - ``au_snoop``
-     - 1
-     - 26,319
-     - 3,962
-     - none
-   * - ``au_bias``
-     - 1
-     - 5,188
-     - 4,944
-     - 16 ``fakeregfile_128x64``
-   * - ``au_host_agent``
-     - 1
-     - 64,345
-     - 8,467
-     - none
-   * - ``au_walk``
-     - 1
-     - 10,401
-     - 1,553
-     - none
-   * - ``au_maint``
-     - 1
-     - 1,687
-     - 223
-     - none
-   * - ``au_dcoh`` (own logic)
-     - 1
-     - 45
-     - 3
-     - none
-
-.. list-table:: Split modules of the small build, one instance each
-   :header-rows: 1
-   :widths: 22 8 14 14 42
-
-   * - Module
-     - In block
-     - Cells
-     - Area (µm²)
-     - Macros
    * - ``au_mshr``
      - 1
-     - 103,690
-     - 14,291
-     - 4 ``fakeregfile_128x64``
-   * - ``au_data_array`` (own logic, without the black boxes)
-     - 1
-     - 8,722
-     - 1,093
-     - none
-   * - ``au_data_bank``
-     - 4
-     - 35,525
-     - 29,312
-     - 144 ``fakeram_512x8``
-   * - ``au_axi_port``
-     - 1
-     - 69,179
-     - 12,108
-     - 12 ``fakeregfile_32x46``, 8 ``fakeregfile_64x64``
-   * - ``au_tag_pipe``
-     - 1
-     - 42,176
-     - 11,991
+     - 286,714
+     - 42,162.3
      - 24 ``fakeregfile_128x64``
    * - ``au_dm_home``
      - 1
-     - 95,095
-     - 13,327
-     - 12 ``fakeregfile_32x46``
-   * - ``au_req_arb``
-     - 1
-     - 19,600
-     - 2,732
-     - none
-   * - ``au_regs``
-     - 1
-     - 8,829
-     - 1,301
-     - none
+     - 154,885
+     - 22,529.1
+     - 8 ``fakeregfile_64x64``
+   * - ``au_axi_port``
+     - 4
+     - 114,080
+     - 21,738.3
+     - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
    * - ``au_mem_port``
      - 1
-     - 52,042
-     - 8,773
-     - 6 ``fakeregfile_32x46``, 4 ``fakeregfile_64x64``
+     - 109,567
+     - 14,335.3
+     - none
    * - ``au_evict``
      - 1
-     - 71,839
-     - 9,838
-     - none
-   * - ``au_snoop``
-     - 1
-     - 26,319
-     - 3,962
-     - none
-   * - ``au_bias``
-     - 1
-     - 3,092
-     - 1,463
-     - 4 ``fakeregfile_128x64``
+     - 65,734
+     - 9,837.1
+     - 24 ``fakeregfile_32x46``
    * - ``au_host_agent``
      - 1
-     - 61,097
-     - 8,145
+     - 64,345
+     - 8,467.2
+     - none
+   * - ``au_tag_pipe``
+     - 1
+     - 61,439
+     - 63,792.5
+     - 208 ``fakeregfile_128x64``
+   * - ``au_snoop``
+     - 1
+     - 30,531
+     - 4,333.8
+     - none
+   * - ``au_req_arb``
+     - 1
+     - 20,528
+     - 2,828.1
      - none
    * - ``au_walk``
      - 1
-     - 4,873
-     - 679
+     - 12,254
+     - 1,833.1
      - none
+   * - ``au_regs``
+     - 1
+     - 8,704
+     - 1,282.9
+     - none
+   * - ``au_bias``
+     - 1
+     - 6,155
+     - 5,063.9
+     - 16 ``fakeregfile_128x64``
    * - ``au_maint``
      - 1
      - 1,687
-     - 223
+     - 223.2
      - none
-   * - ``au_dcoh`` (own logic)
+
+.. list-table:: Pieces of the small block, one instance each (``make synth``)
+   :header-rows: 1
+   :widths: 26 8 14 14 38
+
+   * - Module
+     - In block
+     - Cells
+     - Area (µm²)
+     - Macros
+   * - ``au_mshr``
      - 1
-     - 27
-     - 2
+     - 250,788
+     - 33,910.2
+     - 4 ``fakeregfile_128x64``
+   * - ``au_data_array`` (with its banks)
+     - 1
+     - 153,867
+     - 118,860.0
+     - 576 ``fakeram_512x8``
+   * - ``au_data_bank``
+     - 4
+     - 36,322
+     - 29,443.9
+     - 144 ``fakeram_512x8``
+   * - ``au_dm_home``
+     - 1
+     - 116,730
+     - 16,196.7
+     - 12 ``fakeregfile_32x46``
+   * - ``au_evict``
+     - 1
+     - 70,731
+     - 9,906.9
+     - none
+   * - ``au_axi_port``
+     - 1
+     - 69,302
+     - 12,114.7
+     - 12 ``fakeregfile_32x46``, 8 ``fakeregfile_64x64``
+   * - ``au_host_agent``
+     - 1
+     - 61,097
+     - 8,145.1
+     - none
+   * - ``au_mem_port``
+     - 1
+     - 56,674
+     - 9,242.0
+     - 6 ``fakeregfile_32x46``, 4 ``fakeregfile_64x64``
+   * - ``au_tag_pipe``
+     - 1
+     - 42,175
+     - 11,994.3
+     - 24 ``fakeregfile_128x64``
+   * - ``au_snoop``
+     - 1
+     - 30,278
+     - 4,512.2
+     - none
+   * - ``au_req_arb``
+     - 1
+     - 19,604
+     - 2,753.2
+     - none
+   * - ``au_regs``
+     - 1
+     - 8,902
+     - 1,313.9
+     - none
+   * - ``au_walk``
+     - 1
+     - 6,751
+     - 963.9
+     - none
+   * - ``au_bias``
+     - 1
+     - 3,785
+     - 1,561.2
+     - 4 ``fakeregfile_128x64``
+   * - ``au_maint``
+     - 1
+     - 1,687
+     - 223.2
      - none
 
 Run times
 ---------
 
-The runs shared the eight cores and 24 GB of the development machine with
-other work at a load of 35 to 40, with three to six synthesis jobs at a
-time. Elaboration took 4 minutes 20 seconds for the large build and 1
-minute for the small one, and the split a few seconds.
+Both builds ran in one ``make synth`` with three Yosys jobs at a time, which
+took 1 hour 11 minutes of wall time from elaboration to the last summary.
+The eight cores of the development machine were shared with layout,
+simulation and soak runs at a load of 9 to 13. Elaboration took 37 s for the
+large build and 15 s for the small one, and the split a few seconds.
 
-.. list-table:: Wall time of the Yosys job of each piece
+.. list-table:: Yosys job of each piece (``make synth``)
    :header-rows: 1
 
    * - Module
-     - Large
-     - Small
+     - Large: wall
+     - Large: CPU
+     - Large: peak (MB)
+     - Small: wall
+     - Small: CPU
+     - Small: peak (MB)
    * - ``au_mshr``
-     - not finished
-     - 7 min 47 s
-   * - ``au_data_bank``
-     - 12 min 55 s
-     - 4 min 17 s
+     - 21 min 46 s
+     - 9 min 33 s
+     - 963
+     - 4 min 5 s
+     - 4 min
+     - 566
    * - ``au_axi_port``
-     - 1 h 18 min
-     - 8 min 37 s
-   * - ``au_tag_pipe``
-     - 34 min 12 s
-     - 6 min 37 s
-   * - ``au_dm_home``
-     - 35 min 41 s
-     - 11 min 8 s
-   * - ``au_req_arb``
-     - 17 min 30 s
-     - 4 min 39 s
-   * - ``au_regs``
-     - 5 min 38 s
-     - 1 min 25 s
+     - 16 min 37 s
+     - 7 min 24 s
+     - 678
+     - 2 min 47 s
+     - 2 min 51 s
+     - 451
    * - ``au_mem_port``
-     - 28 min 8 s
-     - 8 min 54 s
-   * - ``au_evict``
-     - 9 min 30 s
-     - 9 min 39 s
-   * - ``au_snoop``
-     - 3 min 29 s
-     - 3 min 14 s
-   * - ``au_bias``
-     - 34 s
-     - 28 s
-   * - ``au_host_agent``
-     - 8 min 50 s
-     - 7 min 21 s
-   * - ``au_walk``
+     - 15 min 18 s
+     - 8 min 56 s
+     - 1,082
+     - 1 min 20 s
      - 1 min 15 s
-     - 35 s
-   * - ``au_maint``
-     - 15 s
-     - 14 s
-   * - ``au_data_array``
-     - 2 min 29 s
-     - 1 min 16 s
-   * - ``au_dcoh``
-     - 10 s
-     - 9 s
-
-The small block's whole-block timing step (netlist join, link, then
-``syn/timing.tcl`` with ``repair_design``) took about 3 minutes to link and
-about 20 minutes to the reports, with only the slow corner loaded.
-
-The Yosys jobs took at most 1.4 GB each (the small MSHR file). The first
-timing run of the small block was killed by the kernel when the machine ran
-out of memory, with 3.1 GB resident, and was run again with only the slow
-corner loaded.
-
-MSHR file of the large build
-----------------------------
-
-The MSHR file now reads the line address, eviction entry and primary
-operation from RAM copies, one per reader, and the flops only for the narrow
-fields (see the MSHR file guide). ABC's input file for ``make synth-large
-UNIT=au_mshr NUM_CORES=2`` holds 217,222 gates. The change took 30,749 gates
-out, far fewer than ten whole-entry selects hold, so Yosys had most likely
-removed the bits that no reader used already. Most of the rest is probably
-the logic of each entry (the update of its fields, the compares of the
-lookup, the snoop mark and the granule check) and the id queues. That run,
-with the speed script, reached ABC after 13 minutes, and ABC had not
-finished when it was stopped after 113 minutes of wall time and 26 minutes
-of processor time. The machine ran at a load of 35 to 48 on eight cores, so
-ABC got about a fifth of a core. The run has no figure. A run with the area
-script on the same design was stopped in Yosys after 23 minutes to leave the
-processor to the first.
-
-The MSHR file of the small build (``make synth-small UNIT=au_mshr
-NUM_CORES=2``, 64 entries) went through the speed script on the same
-machine. Its 96,129 gates took ABC 597 seconds of processor time, and the
-Yosys run took 57 minutes of wall time (0.5 GB peak). Its figure is in the
-table. It meets 450 MHz with 58.5 ps to spare, on a path from ``merge_id_i``
-into a place of the run queue, which is judged against the port budget, and
-with 487.5 ps between registers. The copies of the small build (64 rows of
-at most 64 bits) stay in flops, so its four macros are the merge list. Both
-runs synthesized the design before the copies' reads were limited to cycles
-with a real id, a change of a few gates.
-
-Earlier attempts
-----------------
-
-Before the split, a flat run of the large block did not finish its coarse
-memory passes in 50 minutes, a flat run of the small block ran out of
-memory in ABC (449,076 gates, 63 MB), and a run of the small block with
-every module kept (``SYNTH_HIERARCHICAL=1``) took about 75 minutes and
-timed 784,710 cells with +56.7 ps, on a tree before the pipeline side of
-device memory was merged. Units were also run one at a time at their
-default parameters (``make synth-large UNIT=<module>``). The split runs
-replace those figures.
-
-Second run of the small block
------------------------------
-
-The small block was synthesized and timed again (``make synth-small``,
-``SYNTH_JOBS=3``, ``NUM_CORES=2``) after the walker range compare moved to
-its own register stage, the MSHR file took RAM copies of its wide fields
-and the fill tag write was registered, but before the MSHR file's memory
-read register. It has 742,759 cells (650 macros: 576 ``fakeram_512x8``,
-32 ``fakeregfile_128x64``, 30 ``fakeregfile_32x46``, 12
-``fakeregfile_64x64``) and 210,727 µm², and misses 450 MHz by -132.0 ps,
-with 168 of 124,470 endpoints failing. Every failing endpoint is in the
-MSHR file. The worst path starts at the tag pipeline's S3 register of the
-MSHR lookup, runs through the S3 decision, the eviction buffer's ready
-and the MSHR file's allocation into its send queue, and ends at the read
-register of the send-information RAM copy, which is bypassed for a read in
-the allocation cycle. Every other unit meets the clock: the eviction
-buffer with +184.0 ps, the port +214.7 ps, the arbiter +310.3 ps, the
-home +414.7 ps, the walker +420.1 ps, the data array +422.8 ps, the
-memory port +433.1 ps, the snoop engine +597.3 ps and the tag pipeline
-+632.7 ps. The failing paths of the first run are listed below.
-
-Third run of the small block
-----------------------------
-
-The small block was synthesized and timed a third time (``make
-synth-small``, ``SYNTH_JOBS=3``, ``NUM_CORES=2``) after a new MSHR entry
-was queued for its request one cycle after its allocation, which removed
-the bypass of the RAM copies, and with the MSHR file's memory read register
-in place. It meets 450 MHz before placement. The worst setup slack is
-+214.7 ps, and none of the 124,215 endpoints fails (+214.7 ps over the
-120,852 endpoints between registers). It has 741,672 cells, with the same
-650 macros as the second run, and 210,551 µm². ``repair_design`` added
-76,602 buffers on 223,729 nets. The MSHR
-change of this run was taken back for a time, because the large build hung
-with it in ``dm_random_mixed`` seed 7. That hang was a fault of the
-device-memory home (see Hazard in the device-memory home guide), and the
-change is in the design again.
-
-.. list-table:: Worst path of each unit, third run of the small block (``make synth-small``)
-   :header-rows: 1
-   :widths: 16 12 12 60
-
-   * - Unit
-     - Endpoints
-     - Slack (ps)
-     - Worst path
-   * - ``au_axi_port``
-     - 13,074
-     - +214.7
-     - ``u_snoop/track_q[236]`` to ``g_port[0].u_port/u_rob.u_slots.u_order.head_q[63]``
-   * - ``au_mshr``
-     - 14,084
-     - +251.2
-     - ``u_mshr/mem_req_o[590]`` to ``u_mshr/u_memory_info.u_ram.rdata_o[10]``
-   * - ``au_req_arb``
-     - 1,923
-     - +308.1
-     - ``u_tag_pipe/s3_mshr_q[4]`` to ``u_arb/u_replay.older_q[103]``
+     - 563
    * - ``au_dm_home``
-     - 14,349
-     - +359.1
-     - ``u_snoop/track_q[236]`` to ``u_dm_home/state_q[23]``
-   * - ``au_evict``
-     - 12,006
-     - +396.8
-     - ``u_tag_pipe/s3_mshr_q[4]`` to ``u_evict/entry_q[45]``
-   * - ``au_walk``
-     - 1,029
-     - +420.1
-     - ``u_snoop/track_q[236]`` to ``u_walk/slot_tries_q[0]``
-   * - ``au_data_array``
-     - 29,293
-     - +422.8
-     - ``u_tag_pipe/s3_mshr_q[4]`` to a bank queue slot
-   * - ``ports``
-     - 2,230
-     - +531.0
-     - ``u_mshr/u_send_queue.head_q[1]`` to ``d2h_req_o[60]``
-   * - ``au_snoop``
-     - 5,292
-     - +597.3
-     - Within the snoop trackers
-   * - ``au_mem_port``
-     - 9,510
-     - +599.4
-     - ``u_dm_home/u_issue.second_tracker_o[0]`` to the host-path AW queue
+     - 14 min 55 s
+     - 7 min 11 s
+     - 614
+     - 4 min 32 s
+     - 3 min 20 s
+     - 442
    * - ``au_tag_pipe``
-     - 8,651
-     - +632.7
-     - ``u_tag_pipe/s3_mshr_q[4]`` to ``u_tag_pipe/s4_entries_q[170]``
-   * - ``au_host_agent``, ``au_bias``, ``au_regs``, ``au_maint``
-     - 12,774
-     - +983.1 or more
-     - Within each unit, or from registers of the register block
-
-The S3 path of the second run, from ``s3_mshr_q`` through the MSHR
-allocation into its send queue, now ends at the queue's input register
-and no longer appears among the worst paths. The MSHR file's memory read
-register is timed here for the first time, and the path from it through the
-memory queue into the memory copy's read register is the file's worst.
-
-Three later changes of the MSHR file were made after this run elaborated
-the design and are not in its figures. While the send queue is empty, a
-new entry's request is now shown from the allocation register, so that it
-leaves in the cycle after its allocation again (with the request one cycle
-later the small build's read-miss rate fell from 0.499 to 0.495 in
-``perf_read_miss_one_port``, ``make test``). A GO in the cycle that fails the entry at the
-head of the data FIFO now withdraws that entry's fill request, a path from
-``go_valid_i`` to ``fill_valid_o``. Data that the host agent offers in the
-cycle of a failing GO stays expected. The small block has not been timed
-with them.
-
-Fourth run of the small block
------------------------------
-
-The small block was synthesized a fourth time (``make synth-small
-SYNTH_JOBS=2 NUM_CORES=2``) on the MSHR file with the send stage of the
-third run, the request shown from the allocation register, the GO check
-that withdraws a fill request in the GO's cycle, and data offered before
-its GO only in a cycle in which the fill path takes it. That last change
-adds a path from ``fill_ready_i`` to ``fill_valid_o``. The run elaborated
-the design before the MSHR file was split into its stage modules.
-
-The MSHR piece, with its sub-modules kept apart and the flow's area script,
-has 240,535 cells and 32,845.0 µm² and took 47 minutes of wall time (439 s
-of processor time, 0.5 GB peak) at a machine load of about 30 on eight
-cores. The run stopped in the memory port's synthesis, whose speed script
-was still in ABC, so it has no slack figure.
-
-Fifth run of the small block
-----------------------------
-
-The small block was synthesized a fifth time (``make synth-small
-SYNTH_JOBS=3 NUM_CORES=2``) on the design as shipped: the MSHR file with the
-send stage of the fourth run, split into its stage modules, the home's
-separate memory read and write paths and tracker classes, the event-driven
-snoop waits and the flip cancel at lookup. The memory port was mapped with
-the flow's area script as well as the MSHR file (``SYNTH_AREA_MODULES``),
-because its speed script had run for over 70 minutes in the large build
-without an end. The block meets 450 MHz before placement.
-
-.. list-table:: Fifth run of the small block (``make synth-small``)
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells
-     - 893,396, of which 650 macros (576 ``fakeram_512x8``, 32
-       ``fakeregfile_128x64``, 30 ``fakeregfile_32x46``, 12
-       ``fakeregfile_64x64``)
-   * - Area
-     - 231,735.8 µm²
-   * - Worst setup slack, every path
-     - +95.1 ps, none of 144,271 endpoints failing
-   * - Worst setup slack, between registers
-     - +95.1 ps, none of 140,908 endpoints failing
-   * - Worst path
-     - From the snoop engine's tracker table into the order tracker of the
-       port's reorder buffer
-   * - MSHR file
-     - 252,397 cells, worst +149.3 ps, from the data FIFO's read pointer to
-       the run queue
-
-Fifth run of the large block
-----------------------------
-
-The large block was synthesized and timed to the end (``make synth-large
-SYNTH_JOBS=4 NUM_CORES=2``) on the design of the fifth run of the small
-block: the MSHR file with its send stage, split into its stage modules, the
-home with 64 trackers in two classes and separate memory paths, the memory
-port with 64 write table slots, the event-driven snoop waits and the flip
-cancel at lookup. The MSHR file and the memory port were mapped with the
-flow's area script. The pieces took 2 minutes (data bank) to 43 minutes
-(home) of wall time each at a machine load of about 20, and joining and
-timing the netlist about 45 minutes. ``repair_design`` inserted 156,284
-buffers on 532,140 nets.
-
-.. list-table:: Fifth run of the large block (``make synth-large``)
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells
-     - 1,607,255, of which 632 macros (256 ``fakeram7_2048x39``, 312
-       ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``, 40
-       ``fakeregfile_64x64``)
-   * - Area
-     - 1,162,972.8 µm²
-   * - Worst setup slack, every path
-     - -410.3 ps, 2,078 of 262,562 endpoints failing
-   * - Worst setup slack, between registers
-     - -410.3 ps, 2,078 of 255,772 endpoints failing
-   * - MSHR file (298,257 cells)
-     - 1,914 failing endpoints, worst -410.3 ps, from the data FIFO's read
-       pointer to the run queue's storage
-   * - Accelerator port (116,805 cells each)
-     - 164 failing endpoints, worst -67.6 ps, from the tag pipeline's S3
-       register to the pending table of the write response path
-   * - Home (154,094 cells)
-     - No failing endpoint, worst +92.0 ps
-   * - Memory port (109,502 cells)
-     - No failing endpoint, worst +63.2 ps
-   * - Every other unit
-     - No failing endpoint. The data array has +69.7 ps, the walker
-       +123.4 ps, the arbiter +184.7 ps, the eviction buffer +194.4 ps and
-       the tag pipeline +346.4 ps.
-
-These are the two paths of the fourth run. The send stage made the MSHR
-path worse (-410.3 ps against -312.0 ps), and the port path is shorter
-(-67.6 ps against -159.7 ps). Both are changed in the design that follows
-(see the MSHR file's guide, Entry selects and queue writes, and the
-accelerator port's guide).
-
-The changed units were synthesized alone at the large build's sizes.
-``make synth-large UNIT=au_mshr ABC_AREA=1 NUM_CORES=1`` (about 72 minutes)
-gives 240,009 cells and 37,358.1 µm² with +663.9 ps between registers and
-none of 26,640 endpoints failing. The run queue has +682.3 ps from the merge
-list RAM to its storage. Judged against the unit run's port budget, 1,524
-endpoints fail by up to -123.6 ps, all from ``merge_id_i`` through the merge
-acceptance and stage B's merge count to the run queue. In the whole block
-that input comes from the tag pipeline's ``s3_mshr_q`` register, and the
-path has not been timed there. ``make synth-large UNIT=au_axi_port
-NUM_CORES=1`` (23 minutes) gives 113,669 cells and 21,737.0 µm² with no
-failing endpoint (+67.0 ps on every path, +581.9 ps between registers). The
-new completion register reaches the write response table with +877.5 ps.
-
-A sixth run of the large block and of the small block on the design as
-shipped were started, with the large block's unchanged pieces taken from
-the fifth run (their split netlists were the same apart from Yosys's
-generated names and source line numbers), and both were stopped in their
-timing step, so neither has a figure.
-
-Fourth run of the large block
------------------------------
-
-The large block was synthesized and timed to the end (``make synth-large
-SYNTH_JOBS=3 NUM_CORES=2``, then again with ``SYNTH_AREA_MODULES="au_mshr
-au_mem_port"`` for the memory port alone after its speed script had run for
-over 70 minutes). The design was the one before the MSHR send stage came
-back, the home took separate memory paths and tracker classes, the snoop
-waits became event-driven and the flip cancel moved to the lookup. Joining
-and timing the netlist took about 40 minutes. ``repair_design`` inserted
-150,459 buffers on 502,780 nets.
-
-.. list-table:: Fourth run of the large block (``make synth-large``)
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Figure
-     - Value
-   * - Cells
-     - 1,544,975, of which 632 macros (256 ``fakeram7_2048x39``, 312
-       ``fakeregfile_128x64``, 24 ``fakeregfile_32x46``, 40
-       ``fakeregfile_64x64``)
-   * - Area
-     - 1,155,989.2 µm²
-   * - Worst setup slack, every path
-     - -312.0 ps, 3,716 of 258,802 endpoints failing
-   * - Worst setup slack, between registers
-     - -312.0 ps, 3,716 of 252,012 endpoints failing
-   * - MSHR file
-     - 2,884 failing endpoints, worst -312.0 ps, from the data FIFO's read
-       pointer to the run queue's storage (192 entries)
-   * - Accelerator port
-     - 832 failing endpoints, worst -159.7 ps, from the tag pipeline's S3
-       operation register to the pending table of the write response path
-   * - Every other unit
-     - No failing endpoint. The home (64 trackers, 136,558 cells) has +14.6
-       ps and the memory port (64 write table slots, 101,947 cells)
-       +310.3 ps
-
-The two failing groups are the wide versions of paths that pass in the
-small block: the MSHR file's data FIFO head decides which of 192 run queue
-entries to write, and the write response path compares the S3 operation
-with every pending write of the port. Neither has been fixed, and the large
-block has not been timed with the send stage.
-
-Third run of the large block
-----------------------------
-
-The large block was synthesized again (``make synth-large``,
-``SYNTH_JOBS=3``, ``NUM_CORES=2``) on the current design, with the modules
-below the MSHR file kept apart in its job (``SYNTH_KEPT_MODULES``). The
-MSHR file then finished in 54 minutes 45 seconds of wall time (967 s of
-processor time, 1.4 GB peak) at a machine load of about 25 on eight cores.
-Every other piece finished as well, the accelerator port in 52 minutes and
-the rest in under 25. The joined block was in ``syn/timing.tcl``, after
-the flow had joined the netlists, when these figures were recorded, so the
-large block still has no slack figure.
-
-.. list-table:: Pieces of the large block (``make synth-large``), one instance each
-   :header-rows: 1
-   :widths: 24 16 16 44
-
-   * - Piece
-     - Cells
-     - Area (µm²)
-     - Macros
-   * - ``au_mshr``
-     - 266,257
-     - 39,875.9
-     - 24 ``fakeregfile_128x64``
-   * - ``au_axi_port`` (one of 4)
-     - 115,472
-     - 21,831.6
-     - 16 ``fakeregfile_128x64``, 8 ``fakeregfile_64x64``
-   * - ``au_dm_home``
-     - 94,889
-     - 13,315.3
-     - 12 ``fakeregfile_32x46``
+     - 7 min 29 s
+     - 3 min 29 s
+     - 378
+     - 1 min 42 s
+     - 1 min 45 s
+     - 289
+   * - ``au_host_agent``
+     - 4 min 54 s
+     - 2 min 57 s
+     - 339
+     - 5 min 20 s
+     - 2 min 7 s
+     - 263
    * - ``au_evict``
-     - 64,611
-     - 9,771.3
-     - 24 ``fakeregfile_32x46``
-   * - ``au_tag_pipe``
-     - 60,745
-     - 63,696.4
-     - 208 ``fakeregfile_128x64``
-   * - ``au_data_bank`` (one of 8)
-     - 36,837
-     - 112,094.5
-     - 32 ``fakeram7_2048x39``
-   * - ``au_snoop``
-     - 26,319
-     - 3,962.3
-     - None
+     - 3 min 39 s
+     - 2 min 15 s
+     - 377
+     - 4 min 26 s
+     - 2 min 22 s
+     - 281
+   * - ``au_data_bank``
+     - 3 min 28 s
+     - 1 min 20 s
+     - 294
+     - 1 min 6 s
+     - 1 min 8 s
+     - 273
    * - ``au_req_arb``
-     - 19,878
-     - 2,795.8
-     - None
+     - 2 min 37 s
+     - 1 min 28 s
+     - 210
+     - 1 min 7 s
+     - 58 s
+     - 210
+   * - ``au_snoop``
+     - 2 min 5 s
+     - 1 min 4 s
+     - 240
+     - 2 min 16 s
+     - 59 s
+     - 243
    * - ``au_walk``
-     - 11,790
-     - 1,767.4
-     - None
+     - 1 min 22 s
+     - 37 s
+     - 177
+     - 43 s
+     - 16 s
+     - 170
+   * - ``au_data_array``
+     - 1 min 2 s
+     - 40 s
+     - 232
+     - 48 s
+     - 21 s
+     - 178
    * - ``au_regs``
-     - 8,619
-     - 1,276.1
-     - None
+     - 39 s
+     - 29 s
+     - 178
+     - 29 s
+     - 26 s
+     - 178
    * - ``au_bias``
-     - 5,188
-     - 4,942.9
-     - 16 ``fakeregfile_128x64``
+     - 32 s
+     - 16 s
+     - 170
+     - 31 s
+     - 13 s
+     - 167
    * - ``au_maint``
-     - 1,687
-     - 223.2
-     - None
+     - 8 s
+     - 4 s
+     - 161
+     - 11 s
+     - 5 s
+     - 161
+   * - ``au_dcoh``
+     - 4 s
+     - 3 s
+     - 166
+     - 7 s
+     - 3 s
+     - 164
 
-The memory port, the host agent, the data array without its banks and the
-top were synthesized, and their cells were not read before these figures
-were recorded.
+CPU time is user and system time together. The Yosys jobs took 48 minutes
+of processor time in all for the large build and 22 minutes for the small
+one. Joining and timing took about 23 minutes for the large block and 15
+minutes for the small one, with only the slow corner loaded. Of that,
+linking the joined netlist took 2 min 29 s (3.9 GB peak) and 43 s (2.3 GB),
+and ``syn/timing.tcl`` with ``repair_design`` took the rest.
 
-Failing paths
--------------
+Earlier runs
+------------
 
-The failing paths of the small block, grouped by start point. The slack
-is the worst of the group, and the count is that of failing endpoints.
+A flat Yosys run of the whole block did not finish on the development
+machine, so the block is split by unit (see Whole-block runs). The large
+MSHR file did not finish ABC as one flat netlist with either script, so its
+sub-modules are kept apart and it is mapped with the area script. The
+memory port's speed script ran for over 70 minutes in the large build
+without an end, so the memory port is mapped with the area script as well.
+The first timing run of the small block ran out of memory with both corners
+loaded, and the block is now timed at the slow corner alone.
 
-.. list-table::
+Every whole-block run before this one found failing paths between units,
+which a unit run cannot show. The small block met 450 MHz in its third and
+fifth runs (+214.7 ps and +95.1 ps), and the large block missed it in every
+run before this one. The table gives each failing path with the change that
+removed it.
+
+.. list-table:: Failing paths of earlier whole-block runs
    :header-rows: 1
-   :widths: 28 34 12 26
+   :widths: 34 18 48
 
-   * - Start point
-     - End points
-     - Slack, endpoints
-     - Note
-   * - MSHR file, memory queue head (``u_mshr`` ``u_memory_queue.head_q``)
-     - Eviction buffer write and victim RAM read data registers
-       (``u_evict`` ``u_write_ram.rdata_o``, ``u_victim_ram.rdata_o``,
-       1,024 endpoints), the device-memory home's state and second-beat
-       registers (``u_dm_home`` ``state_q``, ``second_data_q``), the memory
-       port's AR and AW queues (``u_mem_port`` ``u_cache``), the eviction
-       buffer's memory arbiter and send arbiter, the MSHR file's own
-       queue and entries, the memory port's write table and host queues
-     - -469.9 ps, about 2,700
-     - The worst path (in ``au_unit_paths.rpt``) runs through 26 cells
-       of the MSHR file, where the queue head selects the memory request
-       that goes out, then 16 cells of the memory port's accept logic, and
-       back through 20 cells of the eviction buffer to the load enable of
-       its RAM read data registers, with buffer trees on the wide fanouts.
-       The request and its accept must be cut by a register on one side
-       of the memory port. The MSHR file now presents its memory read from
-       a one-entry output register, so the port's arbitration starts at
-       flops. The block has not been timed again since that change.
-   * - MSHR file, T-stage entry index (``u_mshr`` ``t_id_q``)
-     - The accelerator port's reorder buffer (``u_rob``, its slots and
-       per-ID order in ``au_axi_order``)
-     - -136.7 ps, about 2,630
-     - The entry index selects the entry whose return reaches the port,
-       and the port decides the slot release in the same cycle. In the RTL
-       the index reaches no output of the MSHR file through logic alone
-       (the tag write, release, logs and write completions leave from
-       registers), so the path needs the report of a new run to be placed.
-       It is not changed yet.
-   * - Walker range register (``u_walk`` ``walk_range_o``)
-     - The port's write response (``u_wr_resp``), the arbiter's replay
-       queue (``u_replay``), the MSHR file's send queue and entries
-     - -134.6 ps, about 1,410
-     - The range compare of every candidate runs in the cycle after the
-       register. A fix is in hand elsewhere.
+   * - Path
+     - Build, worst slack, failing endpoints
+     - Change
+   * - From the MSHR file's memory queue head through the memory port's
+       accept into the eviction buffer's RAM read registers, the home and
+       the memory port's queues
+     - Small, -469.9 ps, about 2,700
+     - The MSHR file presents its memory reads from a one-entry output
+       register, so the memory port's arbitration starts at flops (see
+       Interface notes in the MSHR file guide).
+   * - From the MSHR file's T-stage entry index (``t_id_q``) into the
+       port's reorder buffer
+     - Small, -136.7 ps, about 2,630
+     - Not found again in the next run, which had the registered fill tag
+       write and the RAM copies of the MSHR file's wide fields (see Entry
+       reads in the MSHR file guide).
+   * - From the walker's range register through the range compare of every
+       candidate into the port, the arbiter's replay queue and the MSHR file
+     - Small, -134.6 ps, about 1,410
+     - The range compare has its own stage. S2 compares every way with the
+       range, and S3 reads the registered result (see S3 decision for walk
+       steps in the walker and maintenance engine guide).
+   * - From ``s3_mshr_q`` through the S3 decision, the eviction buffer's
+       ready and the MSHR allocation into the send queue, ending at the read
+       register of the send-information copy, which was bypassed for a read
+       in the allocation cycle
+     - Small, -132.0 ps, 168
+     - A new entry joins the send queue or the memory queue one cycle after
+       its allocation, so the copies have no bypass (see Entry reads in the
+       MSHR file guide). While the send queue is empty the request is shown
+       from the allocation register, because the later request lowered the
+       small build's read-miss rate from 0.499 to 0.495.
+   * - From the MSHR file's data FIFO read pointer to the storage of the
+       run queue (192 entries)
+     - Large, -312.0 ps with 2,884, then -410.3 ps with 1,914 once the send
+       stage was back
+     - The data FIFO's head and runner stages B and C read their entry
+       through one-hot select registers, and the run queue places its
+       pushes from its registered tail and count (see Entry selects and
+       queue writes in the MSHR file guide).
+   * - From the tag pipeline's S3 operation register to the pending table
+       of the port's write response path
+     - Large, -159.7 ps with 832, then -67.6 ps with 164
+     - A line completion is registered at the port input, and the write
+       response table counts it a cycle later (see Latency and throughput
+       in the accelerator ports guide).
+
+Unit runs of the large build found one more path. The arbiter's compare
+with the pending fill tag write missed the port budget by -341 ps. The MSHR
+file now registers its fill tag write, and the arbiter loads its copy from
+the same next value (see Fill tag writes in the request arbiter and tag
+pipeline guide).
 
 Layout
 ------
