@@ -34,31 +34,6 @@ Targets missed or not measured
 
    * - Target
      - State
-   * - 450 MHz on ASAP7, whole block
-     - The small block met it in its fifth run (``make synth-small``: +95.1
-       ps, none of 144,271 endpoints failing), on the design before the MSHR
-       file's one-hot selects, the port's completion register and the flip
-       preempt. The large block missed it in its fifth run on that design
-       (``make synth-large``: -410.3 ps, 2,078 of 262,562 endpoints
-       failing): 1,914 endpoints in the MSHR file, from the data FIFO's read
-       pointer to the storage of its 192-entry run queue, and 164 in the
-       accelerator port, from the tag pipeline's S3 register to the pending
-       table of the write response path (-67.6 ps). Both paths are changed
-       in the design as shipped. Unit runs of the large build show the MSHR
-       file at +663.9 ps between registers (``make synth-large UNIT=au_mshr
-       ABC_AREA=1``), with a path from ``merge_id_i`` into the run queue
-       that misses the unit run's port budget by -123.6 ps, and the port at
-       +581.9 ps between registers (``make synth-large UNIT=au_axi_port``).
-       Neither block has been timed whole on the design as shipped (see the
-       synthesis guide).
-   * - 450 MHz, unit budgets
-     - In unit runs of the large build (``make synth-large UNIT=<module>``),
-       which judge port paths against the budget the constraint file
-       leaves, the arbiter fails by -86 ps from ``snoop_op_i`` and
-       ``walk_op_i`` to ``issue_o`` (the fill compare, -341 ps before, no
-       longer fails), and the tag pipeline's S1 window test to
-       ``bias_read_o`` fails by -234 ps. The tag pipeline with the walk
-       range compare moved to S2 has not been synthesized.
    * - Layout (``make pnr``)
      - The layout configuration keeps its line-wide arrays in macros and
        synthesizes to 253,012 cells, so ``make pnr`` lays out its units one by
@@ -95,8 +70,9 @@ Targets missed or not measured
        line per cycle past a mean latency of about 40 cycles (see Throughput
        in the device-memory home document). The large build's home, with
        twice the trackers, and its memory port, with twice the write table
-       slots for the same-line compare, have not been synthesized or timed
-       at these sizes. A stream of one class reaches every tracker
+       slots for the same-line compare, meet 450 MHz in the whole-block run
+       (``make synth``: +153.8 and +79.6 ps, see Results in the synthesis
+       guide). A stream of one class reaches every tracker
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
@@ -120,6 +96,21 @@ Weaknesses
 
    * - Weakness
      - Reason
+   * - Timing after placement
+     - Both blocks meet 450 MHz at the slow corner before placement on the
+       design as shipped (``make synth``: large +48.6 ps, small +137.0 ps,
+       no endpoint failing, see Results in the synthesis guide). Neither
+       block has been placed whole, so the wire delay that placement adds
+       to the large block's margin of about 2% of the period is not known.
+   * - Unit port budgets
+     - Unit runs of the large build (``make synth-large UNIT=<module>``)
+       miss the constraint file's port budget on three paths: the arbiter
+       by -86 ps from ``snoop_op_i`` and ``walk_op_i`` to ``issue_o``, the
+       tag pipeline by -234 ps from the S1 window test to ``bias_read_o``,
+       and the MSHR file by -123.6 ps from ``merge_id_i`` to the run queue.
+       In the whole-block run the same paths meet against their real
+       drivers, with at least +346.4, +787.1 and +48.6 ps, so only a unit
+       laid out alone against those budgets sees them.
    * - Soak runs
      - ``make soak`` has not run in full on this design. On the large build,
        45 of its 300 runs passed: seeds 1 to 7 or 8 of the four random tests
@@ -130,11 +121,10 @@ Weaknesses
        The small build's soak has not run on this design. On the design
        before the MSHR send stage, ``make soak-small`` passed all 300 runs.
    * - Parameter grid
-     - ``make grid`` passed every test on all seven points on earlier
-       designs. On this design only the two CI points have run, in
-       ``.ci/run``; a ``make grid`` run was started and stopped during its
-       first builds to leave the machine to the CI run. Only seed 1
-       of each test runs on a point. The directed tests of upgrades,
+     - On this design, ``make grid`` passed all 28 tests on each of the
+       five points outside CI, and the two CI points pass the same tests in
+       ``make test`` (see Parameter grid in the verification guide). Only
+       seed 1 of each test runs on a point. The directed tests of upgrades,
        streaming, direct accesses, GO-Err, poison, the device-memory tests
        and the corner tests run on the shipped builds only.
    * - Late fill compare not reproduced

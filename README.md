@@ -70,7 +70,7 @@ documents gives everything that is missing or open.
 | Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the maintenance engine, the walker, the snoop engine, the arbiter and the register block meet the layout requirement, the eviction buffer and the data array's own logic miss hold, and the other units are not laid out in this design (see the known issues); the netlist of the layout configuration before this design's MSHR, port and flip changes passes `directed_read_write`, `core_reset` and the reset check, and the current netlist has not been simulated |
+| Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the maintenance engine, the walker, the snoop engine, the arbiter and the register block meet the layout requirement, the eviction buffer and the data array's own logic miss hold, and the other units are not laid out in this design (see the known issues); the netlist of the layout configuration as shipped (259,148 cells) passes `directed_read_write`, `core_reset` and the reset check |
 
 ## Release
 
@@ -82,14 +82,12 @@ of the lists is a known failure. What a release still needs:
   and the tag pipeline did in earlier versions. The eviction buffer and
   the data array's own logic miss hold at clock tree synthesis, and the
   other units have not been laid out in this design.
-- `make synth`: neither block has been timed whole on this design. On the
-  design before it, the small block met 450 MHz and the large block missed
-  it by -410.3 ps in the MSHR file and -67.6 ps in the accelerator port.
-  Both paths are changed, and unit runs of the large build meet the clock
-  between registers, but the MSHR file's `merge_id_i` input misses its
-  unit budget by -123.6 ps.
-- The soak runs and the parameter grid have not been repeated in full on
-  this design (see the known issues).
+- The soak runs have not been repeated in full on this design (see the
+  known issues).
+
+Met on this design: both blocks meet 450 MHz whole in `make synth`, the
+parameter grid passes on all seven points, and the netlist of the layout
+configuration passes `make gate-sim` and `make gate-reset`.
 
 The known-issues list in the documents gives every open point.
 
@@ -177,7 +175,7 @@ every unit and feature at the smallest sizes its parameters allow) with the
 stock OpenROAD flow on ASAP7, reusing the synthesis flow configuration and
 constraints. It keeps arrays of more than 1,024 bits in macros, so that its
 line-wide arrays sit in macros as in the shipped builds. The configuration
-(253,012 cells) is far past the 40,000 cells that route here in about two
+(259,148 cells) is far past the 40,000 cells that route here in about two
 hours, so `make pnr` lays out its units one by one, each as the top with
 the same configuration and constraints. The data array (58,351 cells) is
 past that size on its own, and is laid out as one bank and the array's own
@@ -202,10 +200,10 @@ after the cache is full, so every fill evicts a victim.
 | Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 35.54 against 49.31 cycles (719 pairs); small: 12.10 against 20.07 cycles (808 pairs) | `perf_snoop_conflict`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | on the design before the MSHR file's one-hot selects, the port's completion register and the flip preempt: small block met, +95.1 ps, 0 of 144,271 endpoints failing, 893,396 cells, 231,736 µm²; large block missed, -410.3 ps, 2,078 of 262,562 endpoints failing (1,914 in the MSHR file, 164 in the accelerator port), 1,607,255 cells, 1,162,973 µm²; neither block timed whole on the design as shipped, whose unit runs of the large MSHR file and port meet the clock between registers (+663.9 and +581.9 ps) | `make synth-small`, `make synth-large` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | large block met, +48.6 ps, 0 of 263,311 endpoints failing, 1,586,771 cells, 1,161,598 µm²; small block met, +137.0 ps, 0 of 144,564 endpoints failing, 892,540 cells, 231,714 µm² | `make synth` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | maintenance engine: 2,192 of 2,192 nets routed, 0 DRC, setup and hold +1161.0 and +29.1 ps (slow corner), +1375.7 and +6.6 ps (fast corner); walker: 6,664 of 6,664 nets, 0 DRC, +577.1 and +36.4 ps, +741.2 and +22.9 ps; snoop engine: 12,340 of 12,340 nets, 0 DRC, +550.4 and +46.7 ps, +727.7 and +37.0 ps; arbiter: 7,037 of 7,037 nets, 0 DRC, +82.7 and +32.5 ps, +531.6 and +34.1 ps; register block: 15,217 of 15,217 nets, 0 DRC, +799.6 and +51.8 ps, +1323.3 and +25.4 ps; bias block before the flip preempt: 7,127 of 7,127 nets, 0 DRC, +263.7 and +44.2 ps, +604.8 and +18.3 ps; eviction buffer and data array logic: missed hold after clock tree synthesis (worst -118.6 and -163.7 ps); the other units not laid out in this design (see the known issues) | `make pnr-au_maint`, `make pnr-au_walk`, `make pnr-au_snoop`, `make pnr-au_req_arb`, `make pnr-au_regs`, `make pnr-au_bias`, `make pnr-au_evict`, `make pnr-au_data_array` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,992 of 1,992), branches 99.7% (1,156 of 1,160), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
-| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points on earlier designs; on this design only the two CI points have run (28 of 28 each) | `make grid` |
+| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points on this design (5 in `make grid`, 2 in `make test`) | `make grid`, `make test` |
 | Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on an earlier design, small: 300 of 300 passed; on this design, large: 45 of 300 run, all passed (one after a wall-clock time-out of a starved first run), small: not run | `make soak` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed in 99 s, 10 unbounded (induction or PDR) and 4 bounded | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
