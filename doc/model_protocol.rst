@@ -36,18 +36,17 @@ an invariant or liveness violation, a deadlock, or runs out of time.
      - 66 s
    * - Device memory
      - 2, and 2 of a second granule
-     - 4,282,443
-     - 21,011,277
-     - 287 s
+     - 4,252,645
+     - 20,748,584
+     - 293 s
 
 The run times were measured on an 8-core machine that was shared with other
 jobs. Both models end with "No error found", including the liveness check.
 The device-memory figures are of the model with one read tracker, one M2S
-request credit and the second granule's two lines (below), generated with
-``rumur --threads 4`` and run alone while other jobs loaded the machine.
-``run_models.sh`` lets rumur use every core, and that run was not repeated
-after the model grew, so whether it stays within its 300 seconds beside
-other jobs has not been shown.
+request credit, the second granule's two lines and the narrow preempt
+(below), generated with ``rumur --threads 1`` while other jobs loaded the
+machine. ``run_models.sh`` lets rumur use every core, and that run was not
+repeated after the preempt was narrowed.
 
 Host-memory model
 -----------------
@@ -171,7 +170,15 @@ read.
 
 A flip request of the home preempts a flip to device bias of the first
 granule: it cancels the flip as a caching read of that granule would
-(``FIX_PREEMPT``). A cancelled flip ends without waiting for the GOs of its
+(``FIX_PREEMPT``). With ``PREEMPT_NARROW`` it does so only while the intake
+is blocked, that is, while a read waits in the M2S request buffer and every
+tracker is taken. The RTL waits 256 cycles of such a block before it
+cancels, and the model may cancel at any point of the block, which covers
+that wait. With one tracker, a read of the second granule that waits for
+the engine holds the tracker, and the flip runs on until a read waits in
+the buffer behind it. With ``TRACKERS`` set to 2, a second read of the first
+granule finds a free tracker beside a waiting read, and the flip also runs
+on while the reads of both granules are served. A cancelled flip ends without waiting for the GOs of its
 recalls (``FIX_DRAIN``). Those recalls drain after it, a GO still frees its
 recall, and the granule stays blocked for the accelerator until the last GO
 has arrived. A later flip of the granule to device bias sends no recall
@@ -259,7 +266,11 @@ specification follow them.
    (``FIX_PREEMPT``). Otherwise reads of device-bias granules can hold every
    read tracker and every M2S request credit while they wait for the engine,
    and the host's reads of the flipping granule, behind which it keeps the
-   flip's GOs, neither cross the port nor reach a lookup.
+   flip's GOs, neither cross the port nor reach a lookup. The request
+   cancels only while a read waits for a tracker (``PREEMPT_NARROW``),
+   because until then every host read reaches the port cancel or a lookup.
+   A flip that meets the home's waiting request with the intake moving runs
+   on, and the waiting reads follow its end.
 #. A cancelled flip to device bias frees the engine at once and leaves its
    outstanding recalls to drain, with the granule blocked for the
    accelerator until the last GO (``FIX_DRAIN``). Otherwise the engine waits
@@ -360,19 +371,24 @@ Every scenario below is also a directed test.
      - Deadlock: the SnpCur reads find no tracker and cannot cancel the flip
        anyway, so the MSHRs never get their GOs, the flip never leaves its
        drain, and the engine never takes the second granule's request. With
-       the fix, the request cancels the flip, the second granule flips, its
-       read frees the tracker, and the SnpCur reads are served.
+       the fix, the request cancels the flip once a SnpCur read waits in the
+       buffer, the second granule flips, its read frees the tracker, and the
+       SnpCur reads are served. The search finds it with one RdCurr and its
+       SnpCur read (23,050 states), and with two trackers once both reads of
+       the second granule hold them (74,240 states).
    * - Cancelled flip waiting for a held GO (``FIX_DRAIN`` false)
      - Software flips the granule to device bias, and the recall of A is
        sent. The CPU makes a caching read of a line of the second granule,
-       which takes the tracker, and its flip request cancels the flip. The
-       CPU then makes caching reads of B, which takes the credit and waits
-       for the tracker, and of A, which waits at the host for a credit.
+       which takes the tracker and asks for its flip. The CPU then makes
+       caching reads of B, which takes the credit, cancels the flip at the
+       port and waits for the tracker, and of A, which waits at the host for
+       a credit.
      - Deadlock: the host keeps the recall of A behind its read of A, the
        cancelled flip waits for that GO, and the engine never takes the
        second granule's request. With the fix, the flip ends at once, the
        second granule flips, and the reads of B and A are served in turn,
-       after which the host answers the recall and the drain ends.
+       after which the host answers the recall and the drain ends. The
+       search finds it at 32,395 states, and with two trackers at 97,169.
    * - CleanEvict answered with a drop
      - The device evicts line A from E with CleanEvict. The host answers
        GO-WritePullDrop and grants A to the peer before the GO arrives.
@@ -410,6 +426,13 @@ The models leave out the following, each for the reason given:
   includes the buffer's first-in first-out order.
 * Software sees a cancelled flip as soon as it ends. The RTL reports it
   after the last GO of its drain, which changes no protocol state.
+* The model runs with one read tracker. With ``TRACKERS`` set to 2 the
+  search of about 19.7 million states found no error and no deadlock in
+  780 s on one thread, and its liveness check was stopped five minutes
+  later with 17.3 million states still to prove. Two cuts that were tried to
+  bring it within five minutes, answering the second granule's reads in the
+  step of its flip and letting the CPU send one M2S request at a time, still
+  passed 6 and 9 million states and were stopped.
 * The second granule's reads are sent only while a flip to device bias of
   the first granule runs and has not been cancelled, and the granule's flip
   to host bias is one step. With the reads also sent while a cancelled

@@ -20,7 +20,9 @@ const
   LATE_CANCEL_STARTS_FLIP : true;
 
   -- Home read trackers (DRS class) and M2S request credits, and the lines of
-  -- the second granule, whose caching reads wait for its flip to host bias
+  -- the second granule, whose caching reads wait for its flip to host bias.
+  -- With two trackers a read can find one free beside a waiting read, but
+  -- the search then runs far past five minutes.
   TRACKERS : 1;
   M2S_CREDITS : 1;
   OTHER_LINES : 2;
@@ -28,6 +30,10 @@ const
   -- Set false to let a flip to device bias run on while a home flip request
   -- of another granule waits for the engine.
   FIX_PREEMPT : true;
+  -- Set false for the broad preempt, which cancels whenever the home's flip
+  -- request waits. The narrow one cancels only while the intake is blocked:
+  -- a read waits in the M2S request buffer and every tracker is taken.
+  PREEMPT_NARROW : true;
   -- Set false to make a cancelled flip to device bias wait for the GO of
   -- every recall it has sent before the engine is free.
   FIX_DRAIN : true;
@@ -223,6 +229,11 @@ begin
     end;
   end;
   return count;
+end;
+
+function intake_blocked() : boolean;
+begin
+  return credits_used() > 0 & trackers_used() = TRACKERS;
 end;
 
 function host_bias_ops_pending() : boolean;
@@ -689,8 +700,11 @@ ruleset o : OtherLine do
 end;
 
 -- The home's request preempts a flip to device bias of the first granule.
+-- The RTL's wait for a blocked intake is left out, because the rule may
+-- fire at any point of the blocked interval.
 rule "home flip request preempts a flip to device bias"
   FIX_PREEMPT & flip_reg = REG_OTHER & flip = FLIP_TO_DEVICE & !flip_cancelled
+  & (!PREEMPT_NARROW | intake_blocked())
 ==>
 begin
   flip_cancelled := true;
