@@ -88,11 +88,13 @@ device-memory home ahead of one from software. A home request for the
 granule of the running flip is taken at once. It cancels a flip to device
 bias and is merged into a flip to host bias. A home request for the granule
 of a flip that is still checking its bias waits until the check ends. A home
-request for another granule waits until the engine is idle, and while it
-waits it cancels a running flip to device bias from the flip's setup to the
-cycle before its end, as a port cancel does. Caching reads cancel flips to
-device bias at the M2S port and at their lookup, without a request (see
-Lookups).
+request for another granule waits until the engine is idle. While it waits
+and the home's intake is stalled (``home_stalled_i``, see the device-memory
+home's Intake), it cancels a running flip to device bias from the flip's
+setup to the cycle before its end, as a port cancel does. While the intake
+moves, the flip goes on and the request waits for its end. Caching reads
+cancel flips to device bias at the M2S port and at their lookup, without a
+request (see Lookups).
 
 Every flip first checks the granule's bias (``FlipCheck``). In its
 first cycle the engine raises ``home_lookup_hold_o``, in the second it reads
@@ -194,7 +196,10 @@ fifth trial).
      - No flip is in ``FlipRecall`` during a drain.
    * - ``preempt_cancels``
      - A home request of another granule cancels a running flip to device
-       bias in the next cycle.
+       bias in the next cycle while the home's intake is stalled.
+   * - ``preempt_only_stalled``
+     - A flip is not cancelled in a cycle without a stalled intake, a home
+       request of its own granule, a caching lookup or a port cancel.
    * - ``blocked_answer``
      - The pipeline answer is blocked for the running flip's granule and for
        the drain granule, and for no other.
@@ -213,15 +218,35 @@ port nor reach a lookup. The flip used to wait for GOs that the host kept
 behind those reads, and the engine never started the flips to host bias
 that the waiting reads needed. The same held after a cancel, because a
 cancelled flip still waited for every GO. The home's waiting flip request
-now cancels the flip, and a cancelled flip leaves its GOs to the drain, so
-the engine runs the flips to host bias, the waiting reads finish, and the
-trackers come free for the reads of the flipping granule. The drain block
+now cancels the flip once the home's intake has stalled, and a cancelled
+flip leaves its GOs to the drain, so the engine runs the flips to host bias,
+the waiting reads finish, and the trackers come free for the reads of the
+flipping granule. The drain block
 keeps accelerator requests away from lines whose recall is outstanding. A
 flip to host bias of a granule that already had host bias, which a home
 request could start when a software flip to host bias ended after its
 lookup, would wait for host-bias misses in the same way, so the bias check
 now runs for home flips too. The device-memory protocol model shows both
 hangs with its ``FIX_PREEMPT`` and ``FIX_DRAIN`` constants cleared.
+
+The cancel used to come as soon as a home request of another granule waited,
+so under steady host reads of device-bias granules a software flip to device
+bias could be cancelled again and again while trackers were free. The hang
+needs a host read that cannot enter the home. Such a read waits in an M2S
+buffer, or at the host because the buffers hold every credit of its
+channel, so a buffer head waits for as long as the hang lasts. The home
+therefore counts how long each buffer head has waited and raises
+``home_stalled_i`` after ``StallCycles`` (256) cycles. A tracker that waits
+for memory is held about 12 + L cycles (L being the memory latency, 60 at
+most in the testbench), and 7 more with a host operation, so a head that
+waits 256 cycles waits behind trackers that wait for something other than
+memory, such as the flip engine or S2M credits. The count delays the cancel
+of a hung flip by 256 cycles, which is short beside the flips to host bias
+that the waiting reads need. While the intake moves, every host read of the
+flipping granule enters the home, where it is served at once or cancels the
+flip, so the flip cannot hang for want of a tracker. The device-memory protocol model's
+``PREEMPT_NARROW`` constant gives the narrow rule, and the model shows no
+hang with it.
 
 Reports
 -------
@@ -264,9 +289,11 @@ already has (to host with held lines, to device twice, and with a home
 request that waits behind the check), the hold before each check, a home
 flip of a host-bias granule that holds misses (it ends at its check), a flip
 forced by a host access with a merged second request, software flips of
-several granules in a row with host flips between them (which preempt them),
-a home request that preempts a flip to device bias while the host holds
-every GO (the flip ends cancelled with every slot busy, the other granule
+several granules in a row with host flips between them (which preempt them
+when the bench stalls the home's intake at random), a home request that
+waits 300 cycles beside a flip to device bias whose GOs the host holds
+without cancelling it while the intake moves, and preempts it once the intake
+stalls (the flip ends cancelled with every slot busy, the other granule
 flips to host bias, pipeline reads of the draining granule are answered
 blocked, and a software flip of it sends no recall until the GOs are
 released and then completes), GO-Err on a recall, a GO for no recall, a

@@ -43,6 +43,13 @@ The window test and the granule number are taken at intake from
 ``csr_cfg_t``, with the functions of ``au_mem_pkg``. A request outside the
 window goes straight to the issue stages.
 
+Each buffer has a counter of the cycles its head has waited for a tracker,
+cleared when the head moves or the buffer is empty and held at
+``StallCycles`` (256). ``intake_stalled_o`` is registered and high while a
+counter is at 256. The flip engine preempts a flip to device bias for the
+home's flip request only while it is high (bias table and flip engine,
+Hazard: a flip to device bias behind host reads).
+
 Trackers
 --------
 
@@ -144,7 +151,8 @@ M2S request credit, so that the reads of the flipping granule reach neither
 the port nor a lookup. The home's flip request then cancels the flip in the
 flip engine while it waits, and a cancelled flip no longer waits for its
 GOs (bias table and flip engine, Hazard: a flip to device bias behind host
-reads). The home itself is unchanged by this.
+reads). The home tells the engine when its intake is stalled, so that the
+cancel comes only when reads can be shut out (see Intake).
 
 Tracker classes
 ---------------
@@ -417,7 +425,10 @@ lookup in the cycle after a hold, no flip request for a granule
 whose flip to device bias runs, that a caching read waiting for a slow flip
 lets 150 other requests finish, and that caching reads of a granule whose
 flip to device bias runs are answered while the flip request register holds
-another granule's request that the engine does not take. With NDR withheld the bench sends writes until the home
+another granule's request that the engine does not take. It checks that
+``intake_stalled_o`` rises only after the host has had a message in one of
+the home's buffers for 256 cycles, and that it rises in each of the phases
+below, in which a channel or a memory path is withheld. With NDR withheld the bench sends writes until the home
 takes no more and then three reads per tracker, and every read must be
 answered before NDR returns. The same runs with DRS withheld and writes after
 reads, and twice more with the memory holding the write path (every read

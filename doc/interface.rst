@@ -766,14 +766,21 @@ that crosses earlier cancels the flip too, unless no tracker takes it before
 the flip has ended.
 
 A caching read of a device-bias granule waits for the flip to host bias that
-it starts. While it waits for the engine, it cancels a running flip to device
+it starts. Such reads can take every tracker of the device-memory home, and
+the host can keep a recall's GO behind a read that then finds no tracker. A
+read that waits for the engine therefore cancels a running flip to device
 bias of another granule in the same way, from the flip's setup to the cycle
-before its end, and the engine starts the flip to host bias once the
-cancelled flip has ended. A flip to device bias therefore never holds up a
-host access, and a host access waits only for flips to host bias, which send
-no host message and wait for no GO. A read that finds no tracker, or waits
-in the M2S request buffer, behind reads that wait for flips to host bias is
-served once those flips have ended.
+before its end, but only while the home's intake is stalled, that is, while
+an M2S request or write has waited at least 256 cycles in the block for a
+tracker. The host then has had fewer than all the credits of that channel
+for at least 256 cycles. The engine starts the flip to host bias once the
+cancelled flip has ended. While every M2S message moves into a tracker
+within 256 cycles, reads of other granules that wait for the engine do not
+cancel the flip, and they wait until it has ended. A host read therefore
+waits for a flip to device bias of another granule only while the block
+takes the host's messages, and a read that finds no tracker, or waits in an
+M2S buffer, behind reads that wait for flips to host bias is served once
+those flips have ended.
 
 Accelerator operations to a blocked granule wait until the flip ends.
 
@@ -801,6 +808,10 @@ The flip engine runs one flip at a time. A flip requested by a host access
 goes ahead of a software request that waits, and a software request waits
 (``FLIP_STATUS.PENDING``) while any flip runs. A software flip to device bias
 that a host access cancels is reported cancelled, and software retries it.
+Host accesses of other granules cancel it only through a stalled intake, so
+a flip that is reported cancelled, with no GO-Err and no caching read of its
+own granule, had an M2S message of the host wait in the block for 256 cycles
+or more between its request and its report.
 
 A software flip to the bias the granule already has ends at once. The engine
 takes it like any other request (``FLIP_STATUS.PENDING`` falls and ``BUSY``

@@ -43,10 +43,11 @@ module au_bias
     output logic        answer_valid_o,
     output logic        answer_device_o,
 
-    // Flips and cancels from the device-memory home
+    // Flips and cancels from the device-memory home, and its stalled intake
     input  logic        home_flip_valid_i,
     output logic        home_flip_ready_o,
     input  granule_id_t home_flip_granule_i,
+    input  logic        home_stalled_i,
 
     // Flip end broadcast, and the wake of operations waiting for a granule
     output logic        flip_end_valid_o,
@@ -154,6 +155,7 @@ module au_bias
       .home_flip_valid_i  (home_flip_valid_i),
       .home_flip_ready_o  (home_flip_ready_o),
       .home_flip_granule_i(home_flip_granule_i),
+      .home_stalled_i     (home_stalled_i),
       .lookup_cancel_i    (lookup_cancel),
       .m2s_cancel_i       (m2s_cancel_i),
       .check_hold_o       (home_lookup_hold_o),

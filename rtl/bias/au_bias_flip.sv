@@ -27,6 +27,9 @@ module au_bias_flip
     output logic        home_flip_ready_o,
     input  granule_id_t home_flip_granule_i,
 
+    // The home's intake is stalled
+    input logic home_stalled_i,
+
     // A caching home lookup that found this flip to device bias running, and
     // a caching M2S read of the blocked granule crossing the port
     input logic lookup_cancel_i,
@@ -127,6 +130,7 @@ module au_bias_flip
   logic home_cancel;
   logic home_same;
   logic home_preempt;
+  logic cancel_window;
   logic software_start;
   logic running;
   logic m2s_cancel;
@@ -154,19 +158,22 @@ module au_bias_flip
   assign home_start = home_flip_valid_i && home_flip_ready_o && (state_q == FlipIdle);
   assign home_cancel = home_flip_valid_i && home_flip_ready_o && home_same && to_device_q;
 
-  // A home request of another granule cancels a flip to device bias over the
-  // same states as a port cancel, and is taken once the engine is idle. The
-  // request stands for a host read that may hold a tracker, which the host
-  // can need for the read behind which it keeps one of this flip's GOs.
-  assign home_preempt = home_flip_valid_i && to_device_q &&
-                        ((state_q == FlipSetup) || (state_q == FlipDrain) || (state_q == FlipRecall));
+  // A flip to device bias can be cancelled from its setup, whose line range
+  // the check has computed, until the cycle before its end
+  assign cancel_window = to_device_q &&
+      ((state_q == FlipSetup) || (state_q == FlipDrain) || (state_q == FlipRecall));
 
-  // A caching M2S read of the granule cancels a flip to device bias from its
-  // setup, whose line range the check has computed, until the cycle before
-  // the end, so a read that crosses the port up to the cycle after the last
-  // GO reaches the engine cancels the flip before it writes the bias
-  assign m2s_cancel = m2s_cancel_i && to_device_q &&
-                      ((state_q == FlipSetup) || (state_q == FlipDrain) || (state_q == FlipRecall));
+  // A home request of another granule cancels a flip to device bias, but
+  // only while the home's intake is stalled. The request stands for a host
+  // read that holds a tracker, and such reads can shut out the host read
+  // behind which it keeps one of this flip's GOs. While messages still move
+  // into trackers, that read reaches the port or a lookup, so the flip goes on.
+  assign home_preempt = home_flip_valid_i && home_stalled_i && cancel_window;
+
+  // A caching M2S read of the granule cancels a flip to device bias, so a
+  // read that crosses the port up to the cycle after the last GO reaches the
+  // engine cancels the flip before it writes the bias
+  assign m2s_cancel = m2s_cancel_i && cancel_window;
 
   // Software waits behind the home
   assign flip_req_ready_o = init_done_i && (state_q == FlipIdle) && !home_flip_valid_i;
@@ -493,7 +500,10 @@ module au_bias_flip
   `AU_ASSERT(drain_granule_stable, (drain_valid_q && $past(drain_valid_q)
                                    ) |-> (drain_granule_q == $past(drain_granule_q)))
   `AU_ASSERT(recall_not_while_draining, (state_q == FlipRecall) |-> !drain_valid_q)
-  `AU_ASSERT(preempt_cancels, home_preempt |=> cancel_q)
+  `AU_ASSERT(preempt_cancels, (home_flip_valid_i && home_stalled_i && cancel_window) |=> cancel_q)
+  `AU_ASSERT(
+      preempt_only_stalled,
+      (!cancel_q && !home_same && !lookup_cancel_i && !m2s_cancel && !home_stalled_i) |=> !cancel_q)
   `AU_ASSERT(end_without_misses, write_valid_o |-> !held)
   `AU_ASSERT(single_report, $onehot0({status_done_q, status_cancelled_q}))
   `AU_ASSERT(one_report_owed, end_owes |-> !report_owed_q)

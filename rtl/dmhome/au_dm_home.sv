@@ -11,7 +11,8 @@ module au_dm_home
     parameter au_cfg_t Cfg = AuCfgDefault,
     parameter int unsigned Trackers = Cfg.HomeTrackers,
     parameter int unsigned ReadReserve = Trackers / 4,
-    parameter int unsigned WriteReserve = Trackers / 4
+    parameter int unsigned WriteReserve = Trackers / 4,
+    parameter int unsigned StallCycles = 256
 ) (
     input logic     clk_i,
     input logic     rst_ni,
@@ -72,6 +73,9 @@ module au_dm_home
     input  line_addr_t block_mask_i,
     output logic       in_granule_o,
     output logic       m2s_cancel_o,
+
+    // An M2S message has waited StallCycles cycles for a tracker
+    output logic intake_stalled_o,
 
     // Host-path memory clients, one for reads and one for writes
     output logic        mem_rd_req_valid_o,
@@ -194,7 +198,8 @@ module au_dm_home
       .Cfg         (Cfg),
       .Trackers    (Trackers),
       .ReadReserve (ReadReserve),
-      .WriteReserve(WriteReserve)
+      .WriteReserve(WriteReserve),
+      .StallCycles (StallCycles)
   ) u_intake (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -221,7 +226,8 @@ module au_dm_home
       .rwd_pop_o       (rwd_pop),
       .rwd_head_o      (rwd_head),
       .rwd_in_window_o (rwd_in_window),
-      .rwd_tracker_o   (high_free)
+      .rwd_tracker_o   (high_free),
+      .stalled_o       (intake_stalled_o)
   );
 
   // Keep trackers out of the issue stages while their destination is stopped

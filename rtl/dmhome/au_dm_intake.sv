@@ -12,6 +12,7 @@ module au_dm_intake
     parameter int unsigned Trackers = Cfg.HomeTrackers,
     parameter int unsigned ReadReserve = Trackers / 4,
     parameter int unsigned WriteReserve = Trackers / 4,
+    parameter int unsigned StallCycles = 256,
     localparam int unsigned TrackerWidth = (Trackers > 1) ? $clog2(Trackers) : 1,
     localparam int unsigned SpareWidth = $clog2(Cfg.TxMaxCredits + 1)
 ) (
@@ -50,7 +51,10 @@ module au_dm_intake
     output logic                        rwd_pop_o,
     output m2s_rwd_t                    rwd_head_o,
     output logic                        rwd_in_window_o,
-    output logic     [TrackerWidth-1:0] rwd_tracker_o
+    output logic     [TrackerWidth-1:0] rwd_tracker_o,
+
+    // A buffer head has waited StallCycles cycles for a tracker
+    output logic stalled_o
 );
 
   localparam int unsigned DrsLimit = Trackers - WriteReserve;
@@ -59,10 +63,12 @@ module au_dm_intake
   localparam int unsigned NdrExtraMax = ReadReserve - 1;
   localparam int unsigned HeldWidth = $clog2(Trackers + 1);
   localparam int unsigned ShareWidth = ((HeldWidth > SpareWidth) ? HeldWidth : SpareWidth) + 1;
+  localparam int unsigned WaitWidth = $clog2(StallCycles + 1);
 
   typedef logic [TrackerWidth-1:0] index_t;
   typedef logic [HeldWidth-1:0] held_t;
   typedef logic [ShareWidth-1:0] share_t;
+  typedef logic [WaitWidth-1:0] wait_t;
 
   logic read_head_valid;
   logic read_push_ready;
@@ -93,6 +99,10 @@ module au_dm_intake
   logic   drs_room;
   logic   ndr_room;
   logic   ndr_room_two;
+  wait_t read_wait_d, read_wait_q;
+  wait_t inv_wait_d, inv_wait_q;
+  wait_t rwd_wait_d, rwd_wait_q;
+  logic stalled_d, stalled_q;
 
   // Buffer both M2S channels and return their credits as they drain. MemRd
   // and MemInv wait apart, so that a MemInv held back by a starved NDR
@@ -264,6 +274,35 @@ module au_dm_intake
   assign req_in_window_o = in_window(req_head_o.addr, cfg_i, Cfg.BiasGranules);
   assign rwd_in_window_o = in_window(rwd_head_o.addr, cfg_i, Cfg.BiasGranules);
 
+  // Count how long each buffer head has waited for a tracker. The flip
+  // engine preempts a flip to device bias for another granule only after
+  // such a wait, because until then the host's reads still reach a lookup.
+  assign read_wait_d = (!read_head_valid || (req_pop_o && !pick_inv)) ? '0 :
+      (read_wait_q == wait_t'(StallCycles)) ? read_wait_q : read_wait_q + 1'b1;
+  assign inv_wait_d = (!inv_head_valid || (req_pop_o && pick_inv)) ? '0 :
+      (inv_wait_q == wait_t'(StallCycles)) ? inv_wait_q : inv_wait_q + 1'b1;
+  assign rwd_wait_d = (!rwd_head_valid || rwd_pop_o) ? '0 :
+      (rwd_wait_q == wait_t'(StallCycles)) ? rwd_wait_q : rwd_wait_q + 1'b1;
+  assign stalled_d = (read_wait_d == wait_t'(StallCycles)) ||
+                     (inv_wait_d == wait_t'(StallCycles)) ||
+                     (rwd_wait_d == wait_t'(StallCycles));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q <= '0;
+      inv_wait_q  <= '0;
+      rwd_wait_q  <= '0;
+      stalled_q   <= 1'b0;
+    end else begin
+      read_wait_q <= read_wait_d;
+      inv_wait_q  <= inv_wait_d;
+      rwd_wait_q  <= rwd_wait_d;
+      stalled_q   <= stalled_d;
+    end
+  end
+
+  assign stalled_o = stalled_q;
+
   // Assertions
   `AU_ASSERT_INIT(
       reserves_fit,
@@ -281,6 +320,9 @@ module au_dm_intake
              m2s_req_valid_i |-> ((m2s_req_i.opcode == MemRd) ? read_push_ready : inv_push_ready))
   `AU_ASSERT(rwd_buffer_room, m2s_rwd_valid_i |-> rwd_push_ready)
   `AU_ASSERT(no_m2s_before_init, !init_done_i |-> !(m2s_req_valid_i || m2s_rwd_valid_i))
+  `AU_ASSERT_INIT(stall_cycles_legal, StallCycles >= 1)
+  `AU_ASSERT(stalled_with_head, stalled_q |-> $past
+                                (read_head_valid || inv_head_valid || rwd_head_valid))
   `AU_ASSERT(alloc_distinct, (req_pop_o && rwd_pop_o) |-> (req_tracker_o != rwd_tracker_o))
 
 endmodule

@@ -901,6 +901,7 @@ module au_dcoh
   logic                                       bias_lookup_caching;
   logic                                       bias_lookup_hold;
   logic                                       m2s_flip_cancel;
+  logic                                       home_stalled;
   logic                                       home_lookup_answer_valid;
   logic                                       home_lookup_device;
   logic                    [             1:0] home_lookup_flip;
@@ -973,6 +974,7 @@ module au_dcoh
       .home_flip_valid_i    (home_flip_valid),
       .home_flip_ready_o    (home_flip_ready),
       .home_flip_granule_i  (home_flip_granule),
+      .home_stalled_i       (home_stalled),
       .flip_end_valid_o     (flip_end_valid),
       .flip_end_granule_o   (flip_end_granule),
       .granule_wake_o       (granule_wake),
@@ -1086,6 +1088,7 @@ module au_dcoh
       .block_mask_i         (block_mask),
       .in_granule_o         (home_in_granule),
       .m2s_cancel_o         (m2s_flip_cancel),
+      .intake_stalled_o     (home_stalled),
       .mem_rd_req_valid_o   (home_rd_req_valid),
       .mem_rd_req_ready_i   (home_rd_req_ready),
       .mem_rd_req_o         (home_rd_req),

@@ -83,6 +83,7 @@ module tb_au_bias;
   logic                        home_flip_valid = 1'b0;
   logic                        home_flip_ready;
   granule_id_t                 home_flip_granule = '0;
+  logic                        home_stalled = 1'b0;
   logic                        flip_end_valid;
   granule_id_t                 flip_end_granule;
   logic                        flip_req_valid = 1'b0;
@@ -136,6 +137,7 @@ module tb_au_bias;
       .home_flip_valid_i    (home_flip_valid),
       .home_flip_ready_o    (home_flip_ready),
       .home_flip_granule_i  (home_flip_granule),
+      .home_stalled_i       (home_stalled),
       .flip_end_valid_o     (flip_end_valid),
       .flip_end_granule_o   (flip_end_granule),
       .granule_wake_o       (),
@@ -567,9 +569,9 @@ module tb_au_bias;
       end
 
       // A home request of another granule preempts a flip to device bias over
-      // the same cycles as a port cancel
-      if (home_flip_valid && !home_flip_ready && flip_active && flip_to_device && !flip_same &&
-          cycle >= flip_run_from && u_bias.u_flip.state_q != 6 && !flip_cancel) begin
+      // the same cycles as a port cancel, while the home's intake is stalled
+      if (home_flip_valid && home_stalled && !home_flip_ready && flip_active && flip_to_device &&
+          !flip_same && cycle >= flip_run_from && u_bias.u_flip.state_q != 6 && !flip_cancel) begin
         check(home_flip_granule != granule_id_t'(flip_granule), "home request of the flip's granule refused");
         flip_cancel = 1;
         flip_cancel_cycle = cycle;
@@ -1094,20 +1096,24 @@ module tb_au_bias;
       progress($sformatf("flip %0d of granule %0d", i, granule));
       if ($urandom_range(0, 2) == 0) hold_lines(granule, 2, $urandom_range(0, 2), 5, 120);
       if (model_device[granule] && $urandom_range(0, 3) == 0) begin
+        home_stalled = 1'($urandom_range(0, 1));
         home_flip(granule);
+        home_stalled = 1'b0;
       end else begin
         software_flip(granule, !model_device[granule] || ($urandom_range(0, 3) == 0));
       end
     end
     wait_idle();
 
-    // A home request of another granule preempts a flip to device bias whose
-    // GOs the host holds. The engine is free at once, the other granule
-    // flips, and the preempted granule stays blocked until its last GO.
+    // A home request of another granule waits while the home's intake moves,
+    // and preempts a flip to device bias whose GOs the host holds once the
+    // intake stalls. The engine is free at once, the other granule flips, and
+    // the preempted granule stays blocked until its last GO.
     progress("home request preempts a flip to device with its GOs held");
     begin
       automatic int unsigned cancelled;
       automatic int unsigned blocks;
+      automatic int unsigned preempted = preempts;
       software_flip(25, 1);
       wait_idle();
       check(model_device[25] == 1, "granule 25 in device bias");
@@ -1117,8 +1123,17 @@ module tb_au_bias;
       while (flip_recalls < RecallSlots && flip_active) tick();
       tick(20);
       cancelled = flips_cancelled;
+      home_flip_granule = granule_id_t'(25);
+      home_flip_valid = 1'b1;
+      hot_granules.push_back(25);
+      tick(300);
+      check(flip_active && flip_granule == 24 && !u_bias.u_flip.cancel_q &&
+            flips_cancelled == cancelled && preempts == preempted,
+            "flip of granule 24 not preempted while the intake moves");
+      home_stalled = 1'b1;
       home_flip(25);
-      check(flips_cancelled == cancelled + 1 && preempts != 0, "flip of granule 24 preempted");
+      home_stalled = 1'b0;
+      check(flips_cancelled == cancelled + 1 && preempts == preempted + 1, "flip of granule 24 preempted");
       check(report_owed && report_owed_granule == 24, "cancel report waits for the drain");
       check(model_device[24] == 0, "preempted granule stays in host bias");
       check(drain_granule == 24 && drain_left == outstanding.size() && drain_left == RecallSlots,

@@ -82,6 +82,7 @@ module tb_au_dm_home;
   line_addr_t   block_mask = '0;
   logic         in_granule;
   logic         m2s_cancel;
+  logic         intake_stalled;
   logic         mem_rd_req_valid;
   logic         mem_rd_req_ready = 1'b0;
   mem_req_t     mem_rd_req;
@@ -145,6 +146,7 @@ module tb_au_dm_home;
       .block_mask_i         (block_mask),
       .in_granule_o         (in_granule),
       .m2s_cancel_o         (m2s_cancel),
+      .intake_stalled_o     (intake_stalled),
       .mem_rd_req_valid_o   (mem_rd_req_valid),
       .mem_rd_req_ready_i   (mem_rd_req_ready),
       .mem_rd_req_o         (mem_rd_req),
@@ -379,6 +381,29 @@ module tb_au_dm_home;
                          tag: mem_tag_t'(tag), addr: line_addr_t'(request.line)};
           end
         end
+      end
+    end
+  end
+
+  // The intake may report a stall only once the host has had a message in
+  // one of the home's M2S buffers for 256 cycles
+  localparam longint unsigned StallCycles = 256;
+  longint unsigned req_held_from = 0;
+  longint unsigned rwd_held_from = 0;
+  int unsigned stalled_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_held_from = cycle;
+      rwd_held_from = cycle;
+    end else begin
+      if (req_credits == Cfg.M2sReqCredits) req_held_from = cycle;
+      if (rwd_credits == Cfg.M2sRwdCredits) rwd_held_from = cycle;
+      if (intake_stalled) begin
+        stalled_cycles++;
+        check(cycle - req_held_from >= StallCycles || cycle - rwd_held_from >= StallCycles,
+              $sformatf("intake stalled with M2S messages held for %0d and %0d cycles",
+                        cycle - req_held_from, cycle - rwd_held_from));
       end
     end
   end
@@ -866,6 +891,7 @@ module tb_au_dm_home;
     int unsigned answered_before;
     int unsigned still = 0;
     int unsigned waited = 0;
+    int unsigned stalled_before = stalled_cycles;
     string channel = at_memory ? (ndr ? "memory write path" : "memory read path") :
         (ndr ? "NDR" : "DRS");
     string blocked_kind = ndr ? "writes" : "reads";
@@ -903,6 +929,8 @@ module tb_au_dm_home;
     check(outstanding.num() > 0, "the requests that need the withheld channel still wait");
     progress($sformatf("  %0d %s answered in %0d cycles", answered_count - answered_before,
                        other_kind, waited));
+    check(stalled_cycles > stalled_before, $sformatf("intake not reported stalled while %s was withheld",
+                                                     channel));
     hold_ndr = 1'b0;
     hold_drs = 1'b0;
     hold_mem_writes = 1'b0;
@@ -920,6 +948,7 @@ module tb_au_dm_home;
     int unsigned answered_before;
     int unsigned invs_waiting;
     int unsigned waited = 0;
+    int unsigned stalled_before = stalled_cycles;
     request_t request;
     progress($sformatf("NDR withheld: %0d MemInv, then %0d reads", invs, reads));
     hold_ndr = 1'b1;
@@ -949,6 +978,7 @@ module tb_au_dm_home;
       if (outstanding[tag].is_inv) invs_waiting++;
     end
     check(invs_waiting >= 4, $sformatf("%0d MemInv requests wait for NDR", invs_waiting));
+    check(stalled_cycles > stalled_before, "intake not reported stalled while MemInv requests waited");
     progress($sformatf("  %0d reads answered in %0d cycles, %0d MemInv requests waiting",
                        answered_count - answered_before, waited, invs_waiting));
     hold_ndr = 1'b0;
