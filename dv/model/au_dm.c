@@ -13,6 +13,9 @@
 #define DM_TICKETS 4096
 #define DM_MAX_GRANULES 65536
 
+/* Cycles an M2S message waits for a home tracker before the intake stalls */
+#define DM_STALL_CYCLES 256
+
 /* Host hooks, absent in the behavioral builds */
 extern int au_host_uqid_take(void) __attribute__((weak));
 extern void au_host_uqid_give(int uqid) __attribute__((weak));
@@ -186,6 +189,13 @@ static struct {
   unsigned char bias[DM_MAX_GRANULES];
   unsigned char cancel_seen[DM_MAX_GRANULES];
   unsigned char cancel_other[DM_MAX_GRANULES];
+
+  /* M2S messages the block holds in its buffers, at most, and the last cycle
+     in which each channel held none */
+  int m2s_req_held;
+  int m2s_rwd_held;
+  uint64_t m2s_req_empty_at;
+  uint64_t m2s_rwd_empty_at;
 
   /* recalls sent and waiting for their GO, by granule */
   int recalls_open[DM_MAX_GRANULES];
@@ -376,16 +386,48 @@ static int flip_wait_open(uint64_t granule) {
 
 /* Bias events the test observes through the registers. A caching read still
    open when a flip to device bias is asked for may reach the block after the
-   flip has started, and then cancels it. So may a caching read of another
-   granule that waits for a flip to host bias, because it waits for the flip
-   engine. The window runs from the request to the report, which holds the
-   flip's own window from its setup to its end. */
+   flip has started, and then cancels it. A caching read of another granule
+   that waits for a flip to host bias may cancel it only while the home's
+   intake is stalled (see stall_cancels). The window runs from the request to
+   the report, which holds the flip's own window from its setup to its end. */
 void au_dm_bias_set(long long granule, int state) {
   if (granule >= 0 && granule < DM_MAX_GRANULES) {
     dm.bias[granule] = (unsigned char)state;
     if (state == BIAS_TO_DEVICE) {
       dm.cancel_seen[granule] = (unsigned char)caching_read_open((uint64_t)granule);
-      dm.cancel_other[granule] = (unsigned char)flip_wait_open((uint64_t)granule);
+      dm.cancel_other[granule] = 0;
+    }
+  }
+}
+
+/* Messages the block holds in its M2S buffers, at most: the credits of each
+   channel that the host does not hold. Called once a cycle before the tick. */
+void au_dm_m2s_held(int requests, int writes) {
+  dm.m2s_req_held = requests;
+  dm.m2s_rwd_held = writes;
+}
+
+/* The home's intake stalls once a message has waited DM_STALL_CYCLES for a
+   tracker, and only then may a read of another granule that waits for a flip
+   to host bias cancel a flip to device bias. A message held that long has
+   kept its channel's count above zero for that long. */
+static void stall_cancels(void) {
+  uint64_t granules;
+  if (dm.m2s_req_held <= 0) {
+    dm.m2s_req_empty_at = dm.now;
+  }
+  if (dm.m2s_rwd_held <= 0) {
+    dm.m2s_rwd_empty_at = dm.now;
+  }
+  if (!dm.configured || (dm.now - dm.m2s_req_empty_at < DM_STALL_CYCLES &&
+                         dm.now - dm.m2s_rwd_empty_at < DM_STALL_CYCLES)) {
+    return;
+  }
+  granules = dm.lines >> (dm.granule_shift - 6);
+  for (uint64_t granule = 0; granule < granules && granule < DM_MAX_GRANULES; granule++) {
+    if (dm.bias[granule] == BIAS_TO_DEVICE && !dm.cancel_other[granule] &&
+        flip_wait_open(granule)) {
+      dm.cancel_other[granule] = 1;
     }
   }
 }
@@ -1145,6 +1187,8 @@ void au_dm_init(unsigned int seed) {
 void au_dm_reset(void) {
   drop_all();
   memset(dm.bias, BIAS_HOST, sizeof(dm.bias));
+  dm.m2s_req_held = 0;
+  dm.m2s_rwd_held = 0;
   if (dm.configured) {
     dm.configured = 0;
     if (au_host_dm_window) {
@@ -1425,15 +1469,9 @@ int au_dm_m2s_req_pop(int *opcode, int *snp, int *tag, long long *line) {
     uint64_t granule = granule_of(t->line);
     if (granule < DM_MAX_GRANULES) {
       /* a read that waits for a flip to host bias may cancel a flip to device bias of another
-         granule */
+         granule while the home's intake is stalled */
       if (dm.bias[granule] == BIAS_DEVICE || dm.bias[granule] == BIAS_TO_HOST) {
-        uint64_t granules = dm.lines >> (dm.granule_shift - 6);
         t->flip_wait = 1;
-        for (uint64_t other = 0; other < granules && other < DM_MAX_GRANULES; other++) {
-          if (other != granule && dm.bias[other] == BIAS_TO_DEVICE) {
-            dm.cancel_other[other] = 1;
-          }
-        }
       }
       if (dm.bias[granule] == BIAS_DEVICE) {
         dm.bias[granule] = BIAS_TO_HOST;
@@ -1603,6 +1641,7 @@ static int go_held(uint64_t line) {
 /* Advance the host side by one cycle */
 void au_dm_tick(long long cycle) {
   dm.now = (uint64_t)cycle;
+  stall_cancels();
   cpu_generate();
 
   /* finish transactions that needed no message, and queue due answers */

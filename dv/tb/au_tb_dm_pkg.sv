@@ -76,6 +76,7 @@ package au_tb_dm_pkg;
     input longint value
   );
   import "DPI-C" function void au_dm_tick(input longint cycle);
+  import "DPI-C" function void au_dm_m2s_held(input int requests, input int writes);
   import "DPI-C" function int au_dm_m2s_req_pop(
     output int opcode,
     output int snp,

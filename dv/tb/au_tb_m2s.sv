@@ -231,7 +231,9 @@ module au_tb_m2s
         end
       end
 
-      // Advance the host side
+      // Advance the host side, telling it how many messages the block may hold
+      au_dm_m2s_held(int'(Cfg.M2sReqCredits) - int'(req_held),
+                     int'(Cfg.M2sRwdCredits) - int'(rwd_held));
       au_dm_tick(longint'(au_tb_axi_pkg::cycle_count));
 
       // Send at most one message per channel

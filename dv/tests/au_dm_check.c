@@ -34,6 +34,7 @@ int au_dm_errors(void);
 int au_dm_knob(const char *name, long long value);
 int au_dm_cancel_seen(long long granule);
 int au_dm_cancel_other(long long granule);
+void au_dm_m2s_held(int requests, int writes);
 int au_dm_recalls_open(long long granule);
 
 static int failures;
@@ -230,15 +231,44 @@ int main(void) {
     au_dm_cpu_read(device_line, 1);
     au_dm_tick(802);
     expect(au_dm_m2s_req_pop(&opcode, &snp, &tag, &line) == 1 && line == device_line &&
-               au_dm_cancel_other(9) == 1 && au_dm_cancel_seen(9) == 0,
-           "a caching read of a device-bias granule during the flip may cancel it");
+               au_dm_cancel_other(9) == 0 && au_dm_cancel_seen(9) == 0,
+           "a caching read of a device-bias granule may not cancel while the intake moves");
+    /* The block holds an M2S message from cycle 803 on, so the intake may
+       stall in cycle 1058 */
+    au_dm_m2s_held(1, 0);
+    for (int cycle = 803; cycle < 1058; cycle++) {
+      au_dm_tick(cycle);
+    }
+    expect(au_dm_cancel_other(9) == 0,
+           "a caching read may not cancel before a message has waited 256 cycles");
+    au_dm_tick(1058);
+    expect(au_dm_cancel_other(9) == 1 && au_dm_cancel_seen(9) == 0,
+           "a caching read of a device-bias granule may cancel once the intake may stall");
     au_dm_bias_set(11, 3);
+    au_dm_tick(1059);
     expect(au_dm_cancel_other(11) == 1,
-           "a caching read still waiting when the flip is asked for may cancel it");
+           "a caching read still waiting when the flip is asked for may cancel it in a stall");
+    au_dm_m2s_held(0, 0);
+    au_dm_tick(1060);
+    au_dm_bias_set(13, 3);
+    au_dm_m2s_held(0, 2);
+    for (int cycle = 1061; cycle < 1400; cycle++) {
+      au_dm_m2s_held(0, cycle % 100 == 0 ? 0 : 2);
+      au_dm_tick(cycle);
+    }
+    expect(au_dm_cancel_other(13) == 0,
+           "a caching read may not cancel while each held message leaves within 256 cycles");
+    au_dm_m2s_held(0, 0);
     au_ref_init_line(device_line, vec);
     au_dm_s2m_drs(tag, 0, vec);
     au_dm_bias_set(12, 3);
+    au_dm_m2s_held(3, 0);
+    for (int cycle = 1400; cycle < 1700; cycle++) {
+      au_dm_tick(cycle);
+    }
     expect(au_dm_cancel_other(12) == 0, "an answered read may not cancel a later flip");
+    au_dm_m2s_held(0, 0);
+    au_dm_tick(1700);
   }
 
   /* Recalls waiting for their GO hold the granule and every other granule's recalls */
@@ -262,7 +292,7 @@ int main(void) {
     before = au_dm_errors();
     au_dm_d2h_req(AU_D2H_RD_OWN_NO_DATA, 24, (unsigned long long)other);
     expect(errors_of(before) == 1, "a recall while another granule's recalls wait for their GO fails");
-    for (int cycle = 900; cycle < 1000; cycle++) {
+    for (int cycle = 1800; cycle < 1900; cycle++) {
       au_dm_tick(cycle);
       while (au_dm_h2d_rsp_pop(&opcode, &state, &cqid, &uqid)) {
       }
