@@ -1369,9 +1369,10 @@ Test                              What it checks
                                   keep its copies
 ``flip_tracker_exhaust``          A flip to device bias has 64 recalls out whose GOs the host holds.
                                   Caching reads of a device-bias granule then fill the read trackers
-                                  and the M2S request buffer. The first caching read waits for
-                                  the engine, so it must cancel the flip, and no recall may follow
-                                  more than 64 cycles after it. Four caching reads of held lines of the
+                                  and the M2S request buffer, so the home's intake stalls and the
+                                  flip must be cancelled before the host releases the GOs. Every
+                                  recall slot is busy until then, and no recall may follow more than
+                                  64 cycles after the first caching read. Four caching reads of held lines of the
                                   flipping granule follow, each ahead of its GO, which the host keeps
                                   until the read is answered, and the other GOs are released. Every
                                   read must be answered with the data of the reference model, within
@@ -1385,6 +1386,16 @@ Test                              What it checks
                                   granules
 ``flip_tracker_exhaust_granules`` As ``flip_tracker_exhaust``, with the GOs of lines 480 to 543 held and
                                   the reads spread over three device-bias granules
+``flip_tracker_exhaust_stall``    As ``flip_tracker_exhaust``, with SnpCur reads of the held lines, which
+                                  cancel nothing, so only the stalled intake can cancel the flip. No
+                                  recall may follow more than 64 cycles after the intake has stalled,
+                                  taken as 256 cycles after the last read of the device-bias granule
+``flip_trackers_free``            A flip to device bias runs with GOs delayed by 200 cycles. Caching
+                                  reads of a device-bias granule follow every 1,536 / N cycles while
+                                  it runs, up to N, half the read class's trackers, so the host never runs
+                                  out of M2S request credits. At least eight reads must be sent, the
+                                  flip must be reported done with all 1,024 recalls, and every read
+                                  must be answered after the report and within 8,000 cycles of it
 ================================= ==========================================================================
 
 .. list-table:: Results on seed 1 of the design before the flip cancel at lookup
@@ -1438,14 +1449,25 @@ With the cancel taken from a caching read's lookup and at the M2S port, and a
 software flip to the bias its granule has ended at once, all eight tests
 pass on seed 1 of both builds (``make test``).
 
-The three ``flip_tracker_exhaust`` tests pass on seed 1 of both builds. The
-first caching read of a device-bias granule cancels the flip with no recall
-after it, and the flip is reported 4 cycles after its last GO. The last read
-is answered 2,156, 2,204 and 6,496 cycles after the last was sent on the
-large build (``flip_tracker_exhaust``, ``_snpcur``, ``_granules``), and
-1,440, 1,479 and 4,161 on the small one. Every read of the flipping granule
-is answered before the last of the caching reads ahead of it, except one
-SnpCur read of the small build, 35 cycles after it.
+The four ``flip_tracker_exhaust`` tests and ``flip_trackers_free`` pass on
+seed 1 of both builds. In the first three the flip is cancelled with no
+recall after it, by the stalled intake or by the caching reads of the held
+lines at the port, and it is reported 4 cycles after its last GO. In
+``flip_tracker_exhaust_stall`` the recalls go on after the host releases
+the GOs, and the stalled intake cancels the flip after 291 recalls on both
+builds, none of them later than 64 cycles after the stall. The last read is
+answered 2,326, 2,314, 6,639 and 2,560 cycles after the last was sent on
+the large build (``flip_tracker_exhaust``, ``_snpcur``, ``_granules``,
+``_stall``), and 1,510, 1,533, 4,242 and 1,740 on the small one. Every read
+of the flipping granule is answered before the last of the caching reads
+ahead of it, except one read of the small build's ``_snpcur``, 24 cycles
+after it.
+In ``flip_trackers_free`` 24 reads on the large build and 12 on the small
+one wait beside the flip, the host keeps at least 15 of its 16 M2S request
+credits, the flip is reported done with 1,024 recalls, and every read is
+answered within 2,190 and 1,123 cycles of the report. No flip of the
+``dm_random_mixed`` runs of seeds 1 to 5 and 7 is cancelled by a read of
+another granule on either build.
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

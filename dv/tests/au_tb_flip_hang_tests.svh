@@ -52,7 +52,9 @@
     while (flip_access_sent[line] == 0 && cycle_count - start < 1000) @(posedge clk);
     if (flip_access_sent[line] == 0) dm_abort($sformatf("read of line %h not sent", line));
 
-    // Take the first caching read as the cancel, since it waits for the engine
+    // Count late recalls from the first caching read. Every recall slot is then busy with a held
+    // GO, and the caching reads of the flipping granule cancel the flip at the port before the
+    // host releases those GOs. The stall variant moves the reference to the stall.
     if (flip_cancel_cycle == 0 && snoop != DmSnpCur) flip_cancel_cycle = flip_access_sent[line];
   endtask
 
@@ -174,10 +176,17 @@
                    worst, worst_line));
   endfunction
 
+  // An M2S message that waits this long for a home tracker stalls the home's intake, and only
+  // then may a read waiting for the engine cancel a flip to device bias of another granule
+  localparam longint unsigned ExhaustStallCycles = 256;
+
   // Fill the read trackers with caching reads of device-bias granules during a flip to device bias
-  // of another granule, then send reads of that granule ahead of recall GOs that the host holds
+  // of another granule, then send reads of that granule ahead of recall GOs that the host holds.
+  // With stall_only the reads of the flipping granule are SnpCur reads, which cancel nothing, so
+  // only the stalled intake can cancel the flip.
   task automatic test_flip_tracker_exhaust(int device_count, bit snoop_cur, int held_first,
-                                           int held_lines, bit wait_all_recalls);
+                                           int held_lines, bit wait_all_recalls,
+                                           bit stall_only = 1'b0);
     int running = 2;
     int device[$];
     longint unsigned held_reads[$];
@@ -209,7 +218,8 @@
     // Pick the reads of the flipping granule, ahead of the GOs the host holds
     for (int k = 0; k < 4; k++) begin
       held_reads.push_back(dm_line(running, held_first + 10 + 10 * k));
-      held_snoops.push_back(k % 2 == 0 ? DmSnpData : DmSnpInv);
+      if (stall_only) held_snoops.push_back(DmSnpCur);
+      else held_snoops.push_back(k % 2 == 0 ? DmSnpData : DmSnpInv);
     end
     if (snoop_cur) begin
       held_reads.push_back(dm_line(running, held_first + 55));
@@ -284,6 +294,13 @@
     check(waiting < int'(Cfg.HomeTrackers), $sformatf(
           "%0d reads hold trackers, but a class never holds all %0d", waiting, Cfg.HomeTrackers));
 
+    // The buffer has held reads since the last one was sent at the latest, so the intake has
+    // stalled ExhaustStallCycles later, and recalls may go on until then
+    if (stall_only) begin
+      flip_cancel_cycle = cycle_count + ExhaustStallCycles;
+      note($sformatf("the intake stalls by cycle %0d", flip_cancel_cycle));
+    end
+
     // Send the reads of the flipping granule, then let the host answer the other recalls
     note($sformatf("%0d reads of the flipping granule ahead of held GOs", held_reads.size()));
     foreach (held_reads[i]) exhaust_read_held(held_reads[i], held_snoops[i]);
@@ -299,8 +316,8 @@
     exhaust_wait(bound);
     exhaust_check_running();
 
-    // The first caching read of a device-bias granule waits for the engine, and cancels the flip
-    // before the host releases the GOs. The reads of the flipping granule would cancel it too.
+    // The reads fill the read class and wait, so the intake stalls and the waiting flip request
+    // cancels the flip. The caching reads of the flipping granule cancel it at the port too.
     dm_flip_wait(running, cancelled);
     note($sformatf("flip %s, %0d recalls, %0d after the cancel, last GO in cycle %0d, report in cycle %0d",
                    cancelled ? "cancelled" : "done", flip_recalls, flip_recalls_late,
@@ -333,6 +350,77 @@
     exhaust_on = 1'b0;
   endtask
 
+  // Caching reads of a device-bias granule keep arriving during a flip to device bias of another
+  // granule, but fewer than half the read class's trackers are in use, so the home's intake never
+  // stalls. The reads wait for the engine without cancelling the flip, which must complete, and
+  // are answered once it has ended and their granule is back in host bias.
+  task automatic test_flip_trackers_free();
+    int running = 3;
+    int device = 6;
+    int reserve = int'(Cfg.HomeTrackers) / 4;
+    int most_open = (int'(Cfg.HomeTrackers) - reserve) / 2;
+    int gap = 1536 / most_open;
+    int sent = 0;
+    int most = 0;
+    int least_credits = int'(Cfg.M2sReqCredits);
+    longint unsigned last_send = 0;
+    longint unsigned start;
+    bit cancelled;
+    dm_window();
+    flip_monitor_start();
+    set_backpressure(100, 100);
+    flip_phase = "caching reads of another granule with trackers free";
+    exhaust_on = 1'b1;
+    dm_flip(device, 1'b1);
+
+    // Slow GOs keep the flip running for thousands of cycles
+    flip_watch(running);
+    void'(au_dm_knob("home_delay", 200));
+    dm_flip_start(running, 1'b1);
+    flip_wait_recalls(64, 64);
+    flip_expect_busy();
+
+    // Spread the reads over the flip, up to half the read class
+    note($sformatf("caching reads of granule %0d every %0d cycles, at most %0d open", device, gap,
+                   most_open));
+    flip_bound = 64'd1 << 40;
+    start = cycle_count;
+    while (flip_report == 0 && cycle_count - start < dm_flip_timeout) begin
+      if (cycle_count - last_send >= gap && exhaust_open_count(1'b0) < most_open) begin
+        exhaust_read(dm_line(device, 4 * sent), sent % 2 == 0 ? DmSnpData : DmSnpInv);
+        sent++;
+        last_send = cycle_count;
+      end else begin
+        @(posedge clk);
+      end
+      if (exhaust_open_count(1'b0) > most) most = exhaust_open_count(1'b0);
+      if (int'(u_m2s.req_credits) < least_credits) least_credits = int'(u_m2s.req_credits);
+    end
+    note($sformatf("%0d reads sent during the flip, at most %0d open, host held at least %0d M2S request credits",
+                   sent, most, least_credits));
+    check(sent >= 8, $sformatf("only %0d reads sent while the flip ran", sent));
+    check(least_credits > 0, "the host ran out of M2S request credits");
+
+    // The flip completes, and the reads follow it
+    dm_flip_wait(running, cancelled);
+    note($sformatf("flip %s, %0d recalls, report in cycle %0d", cancelled ? "cancelled" : "done",
+                   flip_recalls, flip_report));
+    check(!cancelled, "reads of another granule cancelled the flip while trackers were free");
+    check(flip_recalls == DmGranuleLines, $sformatf("%0d recalls, expected %0d", flip_recalls,
+                                                    DmGranuleLines));
+    void'(au_dm_knob("home_delay", 16));
+    exhaust_wait(FlipBackBound);
+    foreach (exhaust_snoop[line]) begin
+      check(flip_access_done[line] > flip_report && flip_access_done[line] <= flip_report + FlipBackBound,
+            $sformatf("read of line %h answered in cycle %0d, report in cycle %0d", line,
+                      flip_access_done[line], flip_report));
+    end
+    dm_expect_bias(running, 1'b1);
+    dm_expect_bias(device, 1'b0);
+    flip_monitor_on = 1'b0;
+    exhaust_on = 1'b0;
+  endtask
+
   function automatic int exhaust_sent_count();
     int count = 0;
     foreach (exhaust_snoop[line]) begin
@@ -343,7 +431,8 @@
 
   function automatic bit flip_hang_test_exists(string name);
     case (name)
-      "flip_tracker_exhaust", "flip_tracker_exhaust_snpcur", "flip_tracker_exhaust_granules":
+      "flip_tracker_exhaust", "flip_tracker_exhaust_snpcur", "flip_tracker_exhaust_granules",
+          "flip_tracker_exhaust_stall", "flip_trackers_free":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -354,6 +443,8 @@
       "flip_tracker_exhaust": test_flip_tracker_exhaust(1, 1'b0, 0, 64, 1'b0);
       "flip_tracker_exhaust_snpcur": test_flip_tracker_exhaust(1, 1'b1, 960, 64, 1'b1);
       "flip_tracker_exhaust_granules": test_flip_tracker_exhaust(3, 1'b0, 480, 64, 1'b0);
+      "flip_tracker_exhaust_stall": test_flip_tracker_exhaust(1, 1'b0, 0, 64, 1'b0, 1'b1);
+      "flip_trackers_free": test_flip_trackers_free();
       default: ;
     endcase
   endtask
