@@ -176,9 +176,9 @@ tracker is taken. The RTL waits 256 cycles of such a block before it
 cancels, and the model may cancel at any point of the block, which covers
 that wait. With one tracker, a read of the second granule that waits for
 the engine holds the tracker, and the flip runs on until a read waits in
-the buffer behind it. With ``TRACKERS`` set to 2, a second read of the first
-granule finds a free tracker beside a waiting read, and the flip also runs
-on while the reads of both granules are served. A cancelled flip ends without waiting for the GOs of its
+the buffer behind it. With ``TRACKERS`` set to 2, a read of the first
+granule finds a free tracker beside a waiting read and is served while the
+flip runs on. A cancelled flip ends without waiting for the GOs of its
 recalls (``FIX_DRAIN``). Those recalls drain after it, a GO still frees its
 recall, and the granule stays blocked for the accelerator until the last GO
 has arrived. A later flip of the granule to device bias sends no recall
@@ -429,10 +429,10 @@ The models leave out the following, each for the reason given:
 * The model runs with one read tracker. With ``TRACKERS`` set to 2 the
   search of about 19.7 million states found no error and no deadlock in
   780 s on one thread, and its liveness check was stopped five minutes
-  later with 17.3 million states still to prove. Two cuts that were tried to
-  bring it within five minutes, answering the second granule's reads in the
-  step of its flip and letting the CPU send one M2S request at a time, still
-  passed 6 and 9 million states and were stopped.
+  later with 17.3 million states still to prove. Answering the second
+  granule's reads in the step of its flip, alone and with the CPU sending
+  one M2S read or one M2S request at a time, was tried to bring that search
+  within five minutes, and each try was stopped past 6 million states.
 * The second granule's reads are sent only while a flip to device bias of
   the first granule runs and has not been cancelled, and the granule's flip
   to host bias is one step. With the reads also sent while a cancelled
