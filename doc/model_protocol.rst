@@ -427,12 +427,12 @@ The models leave out the following, each for the reason given:
 * Software sees a cancelled flip as soon as it ends. The RTL reports it
   after the last GO of its drain, which changes no protocol state.
 * The model runs with one read tracker. With ``TRACKERS`` set to 2 the
-  search of about 19.7 million states found no error and no deadlock in
-  780 s on one thread, and its liveness check was stopped five minutes
-  later with 17.3 million states still to prove. Answering the second
-  granule's reads in the step of its flip, alone and with the CPU sending
-  one M2S read or one M2S request at a time, was tried to bring that search
-  within five minutes, and each try was stopped past 6 million states.
+  search ends with "No error found", liveness included, after 19,699,089
+  states and 103,639,555 rules in 699 s (``rumur --threads 2``), far past
+  the five minutes of ``make model``. Answering the second granule's reads
+  in the step of its flip, alone and with the CPU sending one M2S read or
+  one M2S request at a time, was tried to bring that search within five
+  minutes, and each try was stopped past 6 million states.
 * The second granule's reads are sent only while a flip to device bias of
   the first granule runs and has not been cancelled, and the granule's flip
   to host bias is one step. With the reads also sent while a cancelled
