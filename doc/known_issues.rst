@@ -139,30 +139,38 @@ Weaknesses
      - Fixed. Reads of device-bias granules that wait for the flip engine
        could hold every read tracker and M2S request credit while a flip to
        device bias of another granule waited for GOs that the host kept
-       behind its reads of that granule. The home's waiting flip request now
-       cancels such a flip, a cancelled flip frees the engine and leaves its
-       recalls to drain behind a granule block, and home flips check the
-       bias first (bias table and flip engine, Hazard: a flip to device bias
-       behind host reads). The device-memory protocol model shows the hang
-       with either fix removed and none with both, and the
-       ``flip_tracker_exhaust`` tests pass. The specification gives no number
-       for a read that waits for a tracker behind reads that wait for flips
-       to host bias, so these tests bound such a read from the last answer
-       of the caching reads ahead of it, which follows the end of its own
-       granule's flip. The cost is that a software flip to device bias
-       is cancelled whenever a caching host read of another device-bias
-       granule waits for the engine, even when the trackers are not full, so
-       under mixed host traffic software may have to retry a flip more often
-       (in ``dm_random_mixed`` seed 7 on the large build, one cancel of the
-       flip of granule 2 came from such a read). A trigger limited to a flip that makes no progress, or
-       to a full read class, would keep more flips and is not built.
+       behind its reads of that granule. The home's waiting flip request
+       now cancels such a flip, but only once an M2S message has waited 256
+       cycles in the home for a tracker (interface specification, Bias
+       flips). A cancelled flip frees the engine and leaves its recalls to
+       drain behind a granule block, and home flips check the bias first
+       (bias table and flip engine, Hazard: a flip to device bias behind
+       host reads). The device-memory protocol model shows the hang with
+       the preempt or the drain removed and none with the stall-gated
+       preempt, with one tracker and with two. The ``flip_tracker_exhaust``
+       tests pass, ``flip_tracker_exhaust_stall`` among them, in which only
+       the stalled intake can cancel the flip. While messages still enter
+       the home, host reads of other granules do not cancel a software flip
+       (``flip_trackers_free``), and in ``dm_random_mixed`` seeds 1 to 5
+       and 7 no flip is cancelled that way. The specification gives no
+       number for a read that waits for a tracker behind reads that wait
+       for flips to host bias, so these tests bound such a read from the
+       last answer of the caching reads ahead of it, which follows the end
+       of its own granule's flip. A stall with another cause, such as a
+       withheld S2M channel or a slow memory, still lets a waiting read
+       cancel a flip, and a hung flip is cancelled 256 cycles after the
+       stall begins.
    * - Cancel window of the device-memory model
-     - The model accepts a cancel by a caching read of another granule when
-       that read was unanswered at any time between the flip's request and
-       its report, because the flip's setup and end are not seen at the
-       ports. A cancel by a read that was answered before the engine took
-       the flip, or by one sent after the flip had ended but before the
-       report, is therefore not caught.
+     - The model accepts a cancel by a caching read of another granule only
+       when that read, waiting for a flip to host bias, was unanswered in a
+       cycle between the flip's request and its report in which one M2S
+       channel had kept fewer than all its credits at the host for the
+       previous 256 cycles. It sees neither the flip's setup and end nor
+       which message waits at a buffer head. It therefore does not catch a
+       cancel by a read answered before the engine took the flip, or sent
+       after the flip had ended but before the report. Nor does it catch a
+       cancel on a busy channel whose credits never all came back, although
+       every message moved into a tracker within 256 cycles.
    * - Flip of a granule that already has the bias asked for
      - A software flip to the bias the granule already has ends at once and
        is reported done five cycles after the engine takes it, with no

@@ -121,8 +121,9 @@ The known-issues list in the documents gives every open point.
   later access to the same line across both.
 - Bias flips in both directions. A caching host read cancels a flip to
   device bias of its granule from its bias lookup, a host read waiting for
-  the flip engine cancels a flip to device bias of another granule, and a
-  cancelled flip frees the engine while its recalls drain behind a granule
+  the flip engine cancels a flip to device bias of another granule once an
+  M2S message has waited 256 cycles for a home tracker, and a cancelled flip
+  frees the engine while its recalls drain behind a granule
   block. A flip to the bias its granule already has ends at once.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
   8 eviction entries, four data banks.
