@@ -1110,6 +1110,15 @@ Test                                What it checks
                                     the flip-done interrupt rises, the CPU reads and writes the
                                     recalled lines by M2S and the accelerator reads them: all
                                     complete with no D2H message and no further recall
+``corner_scrub_no_evict_entry``     Read misses to full sets of dirty lines and a clean of a run of
+                                    dirty lines, with every DirtyEvict held by the host before its
+                                    pull, until the block sends no further eviction. Two bits are
+                                    then flipped in one clean way of a full set. Two reads of that
+                                    line answer SLVERR and are logged with its way and word, and no
+                                    request of the line is sent. Once the host answers the evictions,
+                                    the line is still held, the next read answers SLVERR and gives it
+                                    up with exactly one CleanEvictNoData, the other ways still hit,
+                                    the line is fetched again, and every dirty line keeps its data
 =================================== =================================================================
 
 All of them passed on seed 1 of the large and the small build
@@ -1119,6 +1128,17 @@ All of them passed on seed 1 of the large and the small build
 ``dm_flip_writes_in_flight`` also on seeds 2 and 3 of the large build. The
 large runs were made before the tag pipeline stopped reading the bias of
 lines outside the window and were not repeated.
+
+``corner_scrub_no_evict_entry`` passed on seeds 1 to 3 of both builds. At
+most 30 DirtyEvicts were outstanding on the large build (32 entries) and 6
+on the small build (8 entries). The last two misses and every write-back of
+the clean waited until the host answered, and neither read of the line sent
+a message. The specification does not say which requests the other two
+entries are kept for, so the test takes the point at which the block sends
+no further eviction as the state with no free entry (see Questions to the
+specification from verification). It also gives no bound for when the scrub
+runs after its read, and the test allows 1,000 cycles after each read, with
+the pipeline otherwise idle.
 
 Device-memory corner tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

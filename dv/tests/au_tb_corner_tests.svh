@@ -437,6 +437,235 @@
     end
   endtask
 
+  // D2H requests of one line, by opcode
+  longint unsigned watch_line;
+  int unsigned watch_requests[16];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < ReqLanes; lane++) begin
+        if (d2h_req_valid[lane] && longint'(d2h_req[lane].addr) == watch_line) begin
+          watch_requests[int'(d2h_req[lane].opcode)]++;
+        end
+      end
+    end
+  end
+
+  function automatic void watch_start(longint unsigned line_addr);
+    watch_line = line_addr;
+    for (int opcode = 0; opcode < 16; opcode++) watch_requests[opcode] = 0;
+  endfunction
+
+  function automatic int unsigned watch_total();
+    int unsigned total = 0;
+    for (int opcode = 0; opcode < 16; opcode++) total += watch_requests[opcode];
+    return total;
+  endfunction
+
+  // Wait for one read of a line to be taken and answered while the host holds other work
+  task automatic wait_line_read(longint unsigned line_addr, string what);
+    longint unsigned start = cycle_count;
+    while (au_ref_line_busy(longint'(line_addr)) == 0 && cycle_count - start < 1000) @(posedge clk);
+    while (au_ref_line_busy(longint'(line_addr)) != 0 && cycle_count - start < 4000) @(posedge clk);
+    check(cycle_count - start < 4000, {what, ": not answered within 4,000 cycles"});
+  endtask
+
+  // DirtyEvicts of a group of sets that the host holds before their pull
+  function automatic int held_evicts(longint unsigned base, int sets);
+    int parked = 0;
+    for (int j = 0; j < sets; j++) begin
+      for (int k = 0; k < int'(NumWays); k++) parked += au_host_parked(set_line(base + longint'(j), k));
+    end
+    return parked;
+  endfunction
+
+  // DirtyEvicts of a run of lines that the host holds before their pull
+  function automatic int held_run(longint unsigned base, int lines);
+    int parked = 0;
+    for (int k = 0; k < lines; k++) parked += au_host_parked(base + longint'(k));
+    return parked;
+  endfunction
+
+  task automatic wait_held(longint unsigned victim_base, int victim_sets, longint unsigned walk_base,
+                           int walk_lines, int target, output int held);
+    longint unsigned changed = cycle_count;
+    int last = -1;
+    held = 0;
+    while (held < target && cycle_count - changed < 1000) begin
+      @(posedge clk);
+      held = held_evicts(victim_base, victim_sets) + held_run(walk_base, walk_lines);
+      if (held != last) changed = cycle_count;
+      last = held;
+    end
+  endtask
+
+  // Uncorrectable word in a clean line read while the eviction entries hold DirtyEvicts and a
+  // clean waits for one, then again after the entries have drained
+  task automatic test_corner_scrub_no_evict_entry();
+    longint unsigned base = 'h18_0031;
+    longint unsigned victim_base = 'h18_1005;
+    longint unsigned walk_base = 'h18_3040;
+    int entries = int'(Cfg.NumEvicts);
+    int victim_sets = (entries + int'(NumWays) - 1) / int'(NumWays);
+    int target = int'(NumWays) - 3;
+    int word = 3;
+    int hold_window = 1000;
+    longint unsigned line_addr = set_line(base, target);
+    longint unsigned dirty;
+    longint unsigned clean_no_data;
+    longint unsigned clean_with_data;
+    longint unsigned requests;
+    longint unsigned reads;
+    longint unsigned start_cycle;
+    bit [31:0] status;
+    int errors_before;
+    int misses = 0;
+    int held;
+    int victims_held;
+    bit [511:0] values[];
+    bit [511:0] dirty_values[];
+    int way;
+    set_backpressure(100, 100);
+    fill_clean(base, values);
+    way_of_line(line_addr, values[target], way);
+
+    // Every way of the victim sets dirty, a run of dirty lines for a clean, every DirtyEvict held
+    for (int j = 0; j < victim_sets; j++) fill_dirty(victim_base + longint'(j), dirty_values);
+    for (int k = 0; k < entries; k++) write_line(k % Ports, k % 16, walk_base + longint'(k));
+    wait_quiet("dirty lines for the clean");
+    for (int j = 0; j < victim_sets; j++) begin
+      for (int k = 0; k < int'(NumWays); k++) begin
+        au_host_hold(set_line(victim_base + longint'(j), k), int'(D2hDirtyEvict));
+      end
+    end
+    for (int k = 0; k < entries; k++) au_host_hold(walk_base + longint'(k), int'(D2hDirtyEvict));
+
+    // Consecutive misses to a full set take every way in turn, so each one evicts a dirty line
+    note($sformatf("%0d read misses to %0d sets of dirty lines", entries, victim_sets));
+    dirty = count_of("dirty_evict");
+    reads = reads_total();
+    start_cycle = cycle_count;
+    for (int j = 0; j < victim_sets; j++) begin
+      for (int k = 0; k < int'(NumWays) && misses < entries; k++) begin
+        read_line(misses % Ports, misses % 16, set_line(victim_base + longint'(j), int'(NumWays) + k));
+        misses++;
+      end
+    end
+    wait_held(victim_base, victim_sets, walk_base, entries, entries, victims_held);
+    note($sformatf("%0d DirtyEvicts of victims held, %0d of %0d reads answered, after %0d cycles",
+                   victims_held, reads_total() - reads, misses, cycle_count - start_cycle));
+
+    // A clean of the dirty run takes whatever entries the victims leave. Its steps wait only for
+    // misses on their lines, fills and free entries, so write-backs still unsent once the count
+    // stops growing show that no entry is free.
+    apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
+    apb_write(reg_const("MAINT_BASE_LO"), 32'(walk_base << 6));
+    apb_write(reg_const("MAINT_BASE_HI"), 32'(walk_base >> 26));
+    apb_write(reg_const("MAINT_LINES_LO"), 32'(entries));
+    apb_write(reg_const("MAINT_LINES_HI"), 32'h0);
+    walk_start(walk_base, longint'(entries));
+    apb_write(reg_const("MAINT_CMD"), reg_const("MAINT_OP_CLEAN") | reg_const("MAINT_CMD_START"));
+    wait_held(victim_base, victim_sets, walk_base, entries, entries, held);
+    note($sformatf("%0d DirtyEvicts held in all, %0d of them of the clean, %0d of %0d entries",
+                   held, held - victims_held, held, entries));
+    check(held > 0 && held <= entries,
+          $sformatf("%0d DirtyEvicts held for %0d eviction entries", held, entries));
+    check(held_run(walk_base, entries) < entries,
+          "the clean sent every write-back, so the eviction entries never ran out");
+    expect_delta("dirty_evict", dirty, longint'(held));
+
+    note($sformatf("line %h in way %0d of a full set, two bits flipped in word %0d", line_addr,
+                   way, word));
+    error_log_start(reg_const("CLASS_DATA_UNCORRECT"));
+    watch_start(line_addr);
+    clean_no_data = count_of("clean_evict_no_data");
+    clean_with_data = count_of("clean_evict");
+    backdoor_data_flip_way(line_addr, way, word, 2);
+    au_ref_expect_error(longint'(line_addr), 1, 2);
+    errors_before = au_ref_error_count(longint'(line_addr));
+
+    // Each read answers SLVERR, and its scrub finds no entry
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      read_line(0, 1 + attempt, line_addr);
+      wait_line_read(line_addr, $sformatf("read %0d of the line", attempt + 1));
+      clocks(hold_window);
+    end
+    note($sformatf("%0d SLVERR beats, %0d requests of the line while the entries were held",
+                   au_ref_error_count(longint'(line_addr)) - errors_before, watch_total()));
+    check(au_ref_error_count(longint'(line_addr)) - errors_before >= 2,
+          "reads of the line did not answer SLVERR");
+    check(watch_total() == 0, "a request of the line was sent while no eviction entry was free");
+    expect_delta("clean_evict_no_data", clean_no_data, 0);
+    expect_delta("clean_evict", clean_with_data, 0);
+    expect_delta("dirty_evict", dirty, longint'(held));
+    check(au_host_device_holds(line_addr) != 0,
+          "the host no longer counts the line as held, although no eviction was sent");
+    expect_record(line_addr, reg_const("CLASS_DATA_UNCORRECT"), reg_const("SOURCE_ARRAY"),
+                  "read with the entries held");
+    expect_info_way(way, word, "read with the entries held");
+    expect_count(reg_const("CLASS_DATA_UNCORRECT"), 2, "uncorrectable data count");
+    expect_irq("read with the entries held");
+
+    note("host releases the DirtyEvicts");
+    for (int j = 0; j < victim_sets; j++) begin
+      for (int k = 0; k < int'(NumWays); k++) au_host_release(set_line(victim_base + longint'(j), k));
+    end
+    for (int k = 0; k < entries; k++) au_host_release(walk_base + longint'(k));
+    start_cycle = cycle_count;
+    do begin
+      apb_read(reg_const("MAINT_STATUS"), status);
+    end while ((status & (reg_const("MAINT_STATUS_PENDING") | reg_const("MAINT_STATUS_BUSY"))) != 0
+               && cycle_count - start_cycle < 20000);
+    check((status & reg_const("MAINT_STATUS_BUSY")) == 0, "the clean did not end after the release");
+    walk_active = 1'b0;
+    apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
+    wait_quiet("evictions");
+    expect_delta("dirty_evict", dirty, longint'(misses + entries));
+    check(watch_total() == 0, "a request of the line was sent after the release without a read");
+    check(au_host_device_holds(line_addr) != 0, "the line left the cache without a read");
+
+    note("read of the line with entries free");
+    error_log_start(reg_const("CLASS_DATA_UNCORRECT"));
+    au_ref_expect_error(longint'(line_addr), 1, 1);
+    errors_before = au_ref_error_count(longint'(line_addr));
+    read_line(0, 3, line_addr);
+    wait_quiet("read and scrub");
+    check(au_ref_error_count(longint'(line_addr)) > errors_before,
+          "read after the release did not answer SLVERR");
+    au_ref_expect_error(longint'(line_addr), 0, 0);
+    check(watch_requests[int'(D2hCleanEvictNoData)] == 1 && watch_total() == 1,
+          $sformatf("%0d requests of the line after the read, expected one CleanEvictNoData",
+                    watch_total()));
+    check(au_host_device_holds(line_addr) == 0, "the host still counts the scrubbed line as held");
+    expect_record(line_addr, reg_const("CLASS_DATA_UNCORRECT"), reg_const("SOURCE_ARRAY"),
+                  "read with entries free");
+    expect_info_way(way, word, "read with entries free");
+    expect_count(reg_const("CLASS_DATA_UNCORRECT"), 1, "uncorrectable data count");
+    expect_count(reg_const("CLASS_VICTIM_POISONED"), 0, "poisoned victim count");
+    expect_irq("read with entries free");
+
+    note("the other ways still hit, the scrubbed line is fetched again");
+    requests = count_of("d2h_req");
+    for (int k = 0; k < int'(NumWays); k++) begin
+      if (k != target) read_line(0, k % 16, set_line(base, k));
+    end
+    wait_quiet("reads of the other ways");
+    expect_delta("d2h_req", requests, 0);
+    read_line(0, 4, line_addr);
+    wait_quiet("refetch");
+    expect_delta("d2h_req", requests, 1);
+    check(watch_requests[int'(D2hRdShared)] == 1, "the scrubbed line was not fetched again");
+
+    note("every dirty line read back, from the cache or from host memory");
+    for (int j = 0; j < victim_sets; j++) begin
+      for (int k = 0; k < int'(NumWays); k++) begin
+        read_line(k % Ports, 32 + k % 16, set_line(victim_base + longint'(j), k));
+      end
+    end
+    for (int k = 0; k < entries; k++) read_line(k % Ports, 48 + k % 16, walk_base + longint'(k));
+    wait_quiet("reads of the dirty lines");
+  endtask
+
   // Accelerator traffic beside a starved or held CXL.mem channel
   task automatic corner_background(longint unsigned host_lines, int granule, int count);
     for (int k = 0; k < count; k++) begin
@@ -840,7 +1069,7 @@
           "corner_err_fill_race", "corner_err_read_device_line", "corner_starve_s2m_ndr", "corner_starve_s2m_drs",
           "corner_hold_m2s_req", "corner_hold_m2s_rwd", "corner_snoop_credits_full",
           "corner_clean_evict_drop", "corner_flip_host_read", "corner_recall_m2s",
-          "perf_m2s_rate":
+          "corner_scrub_no_evict_entry", "perf_m2s_rate":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -863,6 +1092,7 @@
       "corner_clean_evict_drop": test_corner_clean_evict_drop();
       "corner_flip_host_read": test_corner_flip_host_read();
       "corner_recall_m2s": test_corner_recall_m2s();
+      "corner_scrub_no_evict_entry": test_corner_scrub_no_evict_entry();
       "perf_m2s_rate": test_perf_m2s_rate();
       default: ;
     endcase

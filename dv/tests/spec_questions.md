@@ -1,6 +1,6 @@
 # Questions to the specification from verification
 
-Every question below has been answered in the interface specification. Failures of tests against the design are listed in the known-issues list of the documents, not here.
+Every question below has been answered in the interface specification, except the last one, on the eviction entries that evictions can hold. Failures of tests against the design are listed in the known-issues list of the documents, not here.
 
 ## Question: CQID reuse while H2D data is still due
 
@@ -135,3 +135,9 @@ Expected: the device-memory home document, section Issue stages and responses, s
 Seen: the writes take every tracker and no read is answered until the credits return. The tests require the reads to go on, as the device-memory home document reads. If the specification instead lets the starved channel stop the other requests once every tracker is held, the tests would require that the other requests go on while trackers are left, that the block then holds back M2S credits without losing a request, and that everything completes after the release.
 
 Answered in the interface specification, section Credits: M2S requests form a read class (MemRd of every snoop type, and MemInv, the M2S request channel) and a write class (MemWr and MemWrPtl, the M2S request-with-data channel), and each class keeps a reserve of home trackers (a quarter on both builds) that the other class cannot take. While NDR is starved reads are taken and answered for as long as the host sends them, and while DRS is starved writes are. The starved class stops getting M2S credits back once it holds its share and its buffer is full, nothing is lost, and its requests complete after the release. The tests' expectation stands as written.
+
+## Question: eviction entries that evictions can hold
+
+Stimulus: the host holds every DirtyEvict before its GO-WritePull, while read misses to full sets of dirty lines and a clean of a run of dirty lines need eviction entries, and a read then finds an uncorrectable word in a clean line (`corner_scrub_no_evict_entry`).
+Expected: the interface specification, section Builds and parameters, gives the eviction buffer `NumEvicts` entries (32 on the large build, 8 on the small one), and section Errors drops the scrub of a clean line only when it finds no free eviction entry. It does not say that some entries are kept from victims, from the write-backs of a walk or from scrubs.
+Seen: at most `NumEvicts - 2` DirtyEvicts were outstanding (30 on the large build, 6 on the small one, seeds 1 to 3). The last two misses sent no RdShared, the clean sent none of its write-backs, and the scrub sent no CleanEvictNoData until the host answered the held evictions. The test takes the point at which the block sends no further eviction as the state with no free entry, and checks only that at most `NumEvicts` DirtyEvicts are outstanding. Proposed reading: the specification gives the number of entries that host evictions can hold at once, or names the requests that the other entries are kept for, so that a test can tell when a scrub must find a free entry.
