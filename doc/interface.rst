@@ -45,6 +45,13 @@ MSHRs, one to four ports, and 256- or 512-bit port data. ``NumWays``,
 ``NumSets`` and ``NumBanks`` must be powers of two, and ``NumSets`` must be a
 multiple of ``NumBanks``.
 
+Two of the ``NumEvicts`` eviction entries are kept for write-backs of
+device-memory lines (``EvictDmReserve``), so that a flip never waits behind
+host evictions. At most ``NumEvicts - 2`` entries therefore hold host-memory
+lines at once: victims, write-backs of a clean and scrubs of clean lines
+all wait, or a scrub is dropped (see Errors), while that many host-memory
+evictions are outstanding.
+
 The set of a line is given by the low ``log2(NumSets)`` bits of its line
 address (address bits 6 and up), so lines ``NumSets`` lines apart share a
 set. The data bank is given by the low ``log2(NumBanks)`` bits of the set.

@@ -184,8 +184,10 @@ Weaknesses
      - A clean host-memory line with an uncorrectable word leaves with a
        CleanEvictNoData (interface specification, Errors). When no eviction
        entry is free, the scrub is dropped and the line keeps the word until
-       a later read finds it again. Only the tag pipeline's bench reaches
-       this case, and no top-level test does.
+       a later read finds it again, which answers SLVERR again and sends
+       the CleanEvictNoData. ``corner_scrub_no_evict_entry`` covers this on
+       both builds, with ``NumEvicts - 2`` DirtyEvicts held by the host,
+       because two entries are kept for device-memory write-backs.
    * - Snoop retries
      - A snoop that meets a tag error runs again as soon as its set is free,
        because S4 writes the corrected set. Every snoop that waits for the

@@ -1142,14 +1142,14 @@ All of them passed on seed 1 of the large and the small build
 large runs were made before the tag pipeline stopped reading the bias of
 lines outside the window and were not repeated.
 
-``corner_scrub_no_evict_entry`` passed on seeds 1 to 3 of both builds. At
-most 30 DirtyEvicts were outstanding on the large build (32 entries) and 6
-on the small build (8 entries). The last two misses and every write-back of
-the clean waited until the host answered, and neither read of the line sent
-a message. The specification does not say which requests the other two
-entries are kept for, so the test takes the point at which the block sends
-no further eviction as the state with no free entry (see Questions to the
-specification from verification). It also gives no bound for when the scrub
+``corner_scrub_no_evict_entry`` passed on seeds 1 to 3 of both builds.
+Exactly ``NumEvicts - 2`` DirtyEvicts were held when the block stopped
+sending evictions (30 of 32 entries on the large build, 6 of 8 on the
+small build), because two entries are kept for device-memory write-backs
+(interface specification, Builds and parameters), and the test requires
+that number. The last two misses and every write-back of the clean waited
+until the host answered, and neither read of the line sent a message. The
+specification gives no bound for when the scrub
 runs after its read, and the test allows 1,000 cycles after each read, with
 the pipeline otherwise idle.
 

@@ -568,8 +568,9 @@
     wait_held(victim_base, victim_sets, walk_base, entries, entries, held);
     note($sformatf("%0d DirtyEvicts held in all, %0d of them of the clean, %0d of %0d entries",
                    held, held - victims_held, held, entries));
-    check(held > 0 && held <= entries,
-          $sformatf("%0d DirtyEvicts held for %0d eviction entries", held, entries));
+    check(held == entries - int'(Cfg.EvictDmReserve),
+          $sformatf("%0d DirtyEvicts held for %0d eviction entries, %0d kept for device memory",
+                    held, entries, Cfg.EvictDmReserve));
     check(held_run(walk_base, entries) < entries,
           "the clean sent every write-back, so the eviction entries never ran out");
     expect_delta("dirty_evict", dirty, longint'(held));

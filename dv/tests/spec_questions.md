@@ -141,3 +141,5 @@ Answered in the interface specification, section Credits: M2S requests form a re
 Stimulus: the host holds every DirtyEvict before its GO-WritePull, while read misses to full sets of dirty lines and a clean of a run of dirty lines need eviction entries, and a read then finds an uncorrectable word in a clean line (`corner_scrub_no_evict_entry`).
 Expected: the interface specification, section Builds and parameters, gives the eviction buffer `NumEvicts` entries (32 on the large build, 8 on the small one), and section Errors drops the scrub of a clean line only when it finds no free eviction entry. It does not say that some entries are kept from victims, from the write-backs of a walk or from scrubs.
 Seen: at most `NumEvicts - 2` DirtyEvicts were outstanding (30 on the large build, 6 on the small one, seeds 1 to 3). The last two misses sent no RdShared, the clean sent none of its write-backs, and the scrub sent no CleanEvictNoData until the host answered the held evictions. The test takes the point at which the block sends no further eviction as the state with no free entry, and checks only that at most `NumEvicts` DirtyEvicts are outstanding. Proposed reading: the specification gives the number of entries that host evictions can hold at once, or names the requests that the other entries are kept for, so that a test can tell when a scrub must find a free entry.
+
+Answered in the interface specification, section Builds and parameters: two entries are kept for write-backs of device-memory lines (`EvictDmReserve`), so at most `NumEvicts - 2` entries hold host-memory lines at once, and victims, write-backs of a clean and scrubs wait, or a scrub is dropped, while that many are outstanding. The test now requires exactly `NumEvicts - 2` held DirtyEvicts at the point where the block sends no further eviction.
