@@ -226,8 +226,10 @@ tracker classes. M17, M18, M21 and M22 moved when each snoop wait began to
 end on its own event, M09 to M11 when the MSHR file took its send stage
 back and was split along its stages, M24 and M25 when the flip engine took
 the cancel from a caching lookup and the check of a software flip's bias,
-and M29 and M33 once more when the home took separate memory read and
-write paths and the lookup cancel.
+M29 and M33 once more when the home took separate memory read and
+write paths and the lookup cancel, and M24, M25 and M33 when the flip
+preempt began to wait for a stalled home intake. M24 was proved equivalent
+again on its moved line.
 
 M07 first survived and was killed by a new case in the port bench. M11
 survived both the MSHR bench and a new case in it, and is waived with the
@@ -297,19 +299,19 @@ be waived.
      - killed by check
    * - M09
      - mshr
-     - ``au_mshr_data.sv`` 268
+     - ``au_mshr_data.sv`` 298
      - control
      - ``const-flip``
      - killed by check
    * - M10
      - mshr
-     - ``au_mshr_runner.sv`` 213
+     - ``au_mshr_runner.sv`` 242
      - datapath
      - ``const-flip``
      - killed by check
    * - M11
      - mshr
-     - ``au_mshr_runner.sv`` 287
+     - ``au_mshr_runner.sv`` 322
      - datapath
      - ``and-or``
      - waived: only adds a cycle, see its reason in the table
@@ -375,13 +377,13 @@ be waived.
      - killed by check
    * - M24
      - bias
-     - ``au_bias_flip.sv`` 363
+     - ``au_bias_flip.sv`` 428
      - control
      - ``const-flip``
      - equivalent, proved with eqy (``dv/mutants/eqy/M24.eqy``)
    * - M25
      - bias
-     - ``au_bias_flip.sv`` 303
+     - ``au_bias_flip.sv`` 358
      - datapath
      - ``plus-minus``
      - killed by check
@@ -423,7 +425,7 @@ be waived.
      - killed by check (once the eviction and host agent bench checked the address and info of protocol errors)
    * - M33
      - dmhome
-     - ``au_dm_home.sv`` 512
+     - ``au_dm_home.sv`` 518
      - datapath
      - ``index-plus-one``
      - killed by check (once the bench ended flips while lookups of their granule were in flight)
