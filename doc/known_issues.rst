@@ -71,7 +71,7 @@ Targets missed or not measured
        in the device-memory home document). The large build's home, with
        twice the trackers, and its memory port, with twice the write table
        slots for the same-line compare, meet 450 MHz in the whole-block run
-       (``make synth``: +153.8 and +79.6 ps, see Results in the synthesis
+       (``make synth``: +183.6 and +79.3 ps, see Results in the synthesis
        guide). A stream of one class reaches every tracker
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
@@ -98,7 +98,7 @@ Weaknesses
      - Reason
    * - Timing after placement
      - Both blocks meet 450 MHz at the slow corner before placement on the
-       design as shipped (``make synth``: large +48.6 ps, small +137.0 ps,
+       design as shipped (``make synth``: large +52.0 ps, small +137.0 ps,
        no endpoint failing, see Results in the synthesis guide). Neither
        block has been placed whole, so the wire delay that placement adds
        to the large block's margin of about 2% of the period is not known.
@@ -109,7 +109,7 @@ Weaknesses
        tag pipeline by -234 ps from the S1 window test to ``bias_read_o``,
        and the MSHR file by -123.6 ps from ``merge_id_i`` to the run queue.
        In the whole-block run the same paths meet against their real
-       drivers, with at least +346.4, +787.1 and +48.6 ps, so only a unit
+       drivers, with at least +346.4, +789.3 and +52.0 ps, so only a unit
        laid out alone against those budgets sees them.
    * - Soak runs
      - ``make soak`` has not run in full on this design. On the large build,

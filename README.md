@@ -201,7 +201,7 @@ after the cache is full, so every fill evicts a victim.
 | Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 35.54 against 49.31 cycles (719 pairs); small: 12.10 against 20.07 cycles (808 pairs) | `perf_snoop_conflict`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | large block met, +48.6 ps, 0 of 263,311 endpoints failing, 1,586,771 cells, 1,161,598 µm²; small block met, +137.0 ps, 0 of 144,564 endpoints failing, 892,540 cells, 231,714 µm² | `make synth` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | large block met, +52.0 ps, 0 of 263,339 endpoints failing, 1,587,091 cells, 1,161,562 µm²; small block met, +137.0 ps, 0 of 144,592 endpoints failing, 893,959 cells, 231,817 µm² | `make synth` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | maintenance engine: 2,192 of 2,192 nets routed, 0 DRC, setup and hold +1161.0 and +29.1 ps (slow corner), +1375.7 and +6.6 ps (fast corner); walker: 6,664 of 6,664 nets, 0 DRC, +577.1 and +36.4 ps, +741.2 and +22.9 ps; snoop engine: 12,340 of 12,340 nets, 0 DRC, +550.4 and +46.7 ps, +727.7 and +37.0 ps; arbiter: 7,037 of 7,037 nets, 0 DRC, +82.7 and +32.5 ps, +531.6 and +34.1 ps; register block: 15,217 of 15,217 nets, 0 DRC, +799.6 and +51.8 ps, +1323.3 and +25.4 ps; bias block before the flip preempt: 7,127 of 7,127 nets, 0 DRC, +263.7 and +44.2 ps, +604.8 and +18.3 ps; eviction buffer and data array logic: missed hold after clock tree synthesis (worst -118.6 and -163.7 ps); the other units not laid out in this design (see the known issues) | `make pnr-au_maint`, `make pnr-au_walk`, `make pnr-au_snoop`, `make pnr-au_req_arb`, `make pnr-au_regs`, `make pnr-au_bias`, `make pnr-au_evict`, `make pnr-au_data_array` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,992 of 1,992), branches 99.7% (1,156 of 1,160), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points on this design (5 in `make grid`, 2 in `make test`) | `make grid`, `make test` |
