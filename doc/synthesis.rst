@@ -193,11 +193,22 @@ Results
 -------
 
 Both builds meet 450 MHz at the slow corner before placement. The figures
-below were measured by one ``make synth`` run on the design as shipped
+below were measured by a ``make synth`` run on the design as shipped
 (``SYNTH_JOBS=3``, ``NUM_CORES=2``), which synthesizes and times the large
 and the small block. ``make synth-large`` and ``make synth-small`` run the
 same steps for one build. Cells and area are those of the synthesized
 netlists with their macros, without the buffers of ``repair_design``.
+
+That run repeated an earlier one after a change to two units. The flip
+engine's preempt for a waiting home request now also waits for the home's
+intake to stall, and the intake gained a wait counter per M2S buffer and a
+registered stalled flag, which the top connects to the bias block. The block
+was elaborated and split again, and every piece whose netlist differed from
+the earlier split only in source locations and generated names kept its
+synthesized netlist from the earlier run. Only ``au_bias``, ``au_dm_home``
+and the top were synthesized again, in both builds, before both blocks were
+joined and timed. The earlier run, on the design before that change, gave
++48.6 ps for the large block and +137.0 ps for the small one.
 
 .. list-table:: Whole block (``make synth``)
    :header-rows: 1
@@ -207,27 +218,27 @@ netlists with their macros, without the buffers of ``repair_design``.
      - Large
      - Small
    * - Cells
-     - 1,586,771, of which 632 macros
-     - 892,540, of which 650 macros
+     - 1,587,091, of which 632 macros
+     - 893,959, of which 650 macros
    * - Area
-     - 1,161,598.2 µm²
-     - 231,713.5 µm²
+     - 1,161,562.2 µm²
+     - 231,816.9 µm²
    * - Macros
      - 256 ``fakeram7_2048x39``, 312 ``fakeregfile_128x64``, 24
        ``fakeregfile_32x46``, 40 ``fakeregfile_64x64``
      - 576 ``fakeram_512x8``, 32 ``fakeregfile_128x64``, 30
        ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
    * - Worst slack, all paths
-     - +48.6 ps, 0 of 263,311 endpoints failing
-     - +137.0 ps, 0 of 144,564 endpoints failing
+     - +52.0 ps, 0 of 263,339 endpoints failing
+     - +137.0 ps, 0 of 144,592 endpoints failing
    * - Worst slack, between registers
-     - +48.6 ps, 0 of 256,521 endpoints failing
-     - +137.0 ps, 0 of 141,201 endpoints failing
+     - +52.0 ps, 0 of 256,549 endpoints failing
+     - +137.0 ps, 0 of 141,229 endpoints failing
    * - Buffers added by ``repair_design``
-     - 151,948 on 532,545 nets
-     - 74,084 on 337,663 nets
+     - 151,439 on 537,447 nets
+     - 74,147 on 337,891 nets
 
-The large block's margin of 48.6 ps is about 2% of the clock period.
+The large block's margin of 52.0 ps is about 2% of the clock period.
 Placement will add the wire delay that these figures leave out (see Timing
 before placement).
 
@@ -249,7 +260,7 @@ register names are those of the large build.
      - Worst path
    * - ``au_mshr``
      - 27,452 (0)
-     - +48.6
+     - +52.0
      - 30,262 (0)
      - +251.9
      - ``u_tag_pipe/s3_mshr_q`` through the S3 decision, the eviction buffer's
@@ -265,7 +276,7 @@ register names are those of the large build.
        port 1 of the large build
    * - ``au_mem_port``
      - 12,416 (0)
-     - +79.6
+     - +79.3
      - 9,511 (0)
      - +309.7
      - The home's write queue pointer
@@ -277,30 +288,30 @@ register names are those of the large build.
      - 1,129 (0)
      - +293.5
      - ``u_snoop/track_q`` through the arbiter to the walker's step registers
-   * - ``au_dm_home``
-     - 23,255 (0)
-     - +153.8
-     - 18,118 (0)
-     - +311.4
-     - ``u_snoop/track_q`` through the arbiter to the tracker state
-       (``u_dm_home/state_q``)
+   * - ``au_req_arb``
+     - 1,948 (0)
+     - +179.5
+     - 1,939 (0)
+     - +326.5
+     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the replay queue
+       (``u_arb/u_replay``)
    * - ``au_data_array``
      - 48,641 (0)
-     - +171.9
+     - +180.8
      - 29,305 (0)
      - +383.8
      - ``u_tag_pipe/s3_mshr_q`` through the S3 decision and the eviction
        buffer's allocation ready to a bank queue slot (``u_queue.storage_q``)
-   * - ``au_req_arb``
-     - 1,948 (0)
-     - +185.5
-     - 1,939 (0)
-     - +331.2
-     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the replay queue
-       (``u_arb/u_replay``)
+   * - ``au_dm_home``
+     - 23,283 (0)
+     - +183.6
+     - 18,146 (0)
+     - +297.2
+     - ``u_snoop/track_q`` through the arbiter to the tracker state
+       (``u_dm_home/state_q``)
    * - ``au_evict``
      - 8,265 (0)
-     - +194.4
+     - +200.6
      - 12,017 (0)
      - +405.6
      - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the eviction
@@ -327,9 +338,9 @@ register names are those of the large build.
      - ``u_snoop/track_q`` through the arbiter back to the tracker table
    * - ``au_bias``
      - 2,681 (0)
-     - +787.1
+     - +789.3
      - 947 (0)
-     - +948.2
+     - +954.8
      - The register block's window base (``u_regs/dm_base_q``) through the tag
        pipeline's S1 window test to the bias table's read
    * - ``au_host_agent``
@@ -378,12 +389,12 @@ missed their budget in unit runs, and all three meet in the block.
   no endpoint has less than +346.4 ps (+596.6 ps in the small build).
 - The tag pipeline missed by -234 ps from the S1 window test to
   ``bias_read_o``. In the block no path into the bias block has less than
-  +787.1 ps (+948.2 ps), and the worst starts at the register block's window
+  +789.3 ps (+954.8 ps), and the worst starts at the register block's window
   base.
 - The MSHR file missed by -123.6 ps from ``merge_id_i`` through the merge
   acceptance and stage B's merge count to the run queue. ``merge_id_i`` is
   driven straight from ``s3_mshr_q``, and in the block no endpoint of the
-  MSHR file has less than +48.6 ps.
+  MSHR file has less than +52.0 ps.
 
 The next tables give each piece of the split for one instance, with the
 pieces below it, as the summary's ``module`` lines print them, and how many
@@ -418,8 +429,8 @@ and 1,084.3 µm² in the small one. The top, ``au_dcoh``, has 187 cells
      - 24 ``fakeregfile_128x64``
    * - ``au_dm_home``
      - 1
-     - 154,885
-     - 22,529.1
+     - 155,312
+     - 22,499.8
      - 8 ``fakeregfile_64x64``
    * - ``au_axi_port``
      - 4
@@ -468,8 +479,8 @@ and 1,084.3 µm² in the small one. The top, ``au_dcoh``, has 187 cells
      - none
    * - ``au_bias``
      - 1
-     - 6,155
-     - 5,063.9
+     - 6,048
+     - 5,057.2
      - 16 ``fakeregfile_128x64``
    * - ``au_maint``
      - 1
@@ -503,8 +514,8 @@ and 1,084.3 µm² in the small one. The top, ``au_dcoh``, has 187 cells
      - 144 ``fakeram_512x8``
    * - ``au_dm_home``
      - 1
-     - 116,730
-     - 16,196.7
+     - 118,168
+     - 16,308.3
      - 12 ``fakeregfile_32x46``
    * - ``au_evict``
      - 1
@@ -553,8 +564,8 @@ and 1,084.3 µm² in the small one. The top, ``au_dcoh``, has 187 cells
      - none
    * - ``au_bias``
      - 1
-     - 3,785
-     - 1,561.2
+     - 3,766
+     - 1,553.0
      - 4 ``fakeregfile_128x64``
    * - ``au_maint``
      - 1
@@ -565,11 +576,17 @@ and 1,084.3 µm² in the small one. The top, ``au_dcoh``, has 187 cells
 Run times
 ---------
 
-Both builds ran in one ``make synth`` with three Yosys jobs at a time, which
-took 1 hour 11 minutes of wall time from elaboration to the last summary.
-The eight cores of the development machine were shared with layout,
-simulation and soak runs at a load of 9 to 13. Elaboration took 37 s for the
-large build and 15 s for the small one, and the split a few seconds.
+The earlier run synthesized every piece of both builds in one ``make
+synth`` with three Yosys jobs at a time, which took 1 hour 11 minutes of
+wall time from elaboration to the last summary. The eight cores of the
+development machine were shared with layout, simulation and soak runs at a
+load of 9 to 13. Elaboration took 37 s for the large build and 15 s for the
+small one, and the split a few seconds. The repeated run took 23 minutes
+from its first Yosys job to the last summary.
+
+The table gives the Yosys job of each piece. The rows of ``au_dm_home``,
+``au_bias`` and ``au_dcoh`` are those of the repeated run. Every other row
+is that of the earlier run, whose netlist the repeated run reused.
 
 .. list-table:: Yosys job of each piece (``make synth``)
    :header-rows: 1
@@ -602,13 +619,6 @@ large build and 15 s for the small one, and the split a few seconds.
      - 1 min 20 s
      - 1 min 15 s
      - 563
-   * - ``au_dm_home``
-     - 14 min 55 s
-     - 7 min 11 s
-     - 614
-     - 4 min 32 s
-     - 3 min 20 s
-     - 442
    * - ``au_tag_pipe``
      - 7 min 29 s
      - 3 min 29 s
@@ -616,6 +626,13 @@ large build and 15 s for the small one, and the split a few seconds.
      - 1 min 42 s
      - 1 min 45 s
      - 289
+   * - ``au_dm_home`` (repeated run)
+     - 6 min 56 s
+     - 4 min 26 s
+     - 627
+     - 2 min 47 s
+     - 2 min 11 s
+     - 437
    * - ``au_host_agent``
      - 4 min 54 s
      - 2 min 57 s
@@ -672,13 +689,13 @@ large build and 15 s for the small one, and the split a few seconds.
      - 29 s
      - 26 s
      - 178
-   * - ``au_bias``
-     - 32 s
-     - 16 s
+   * - ``au_bias`` (repeated run)
+     - 12 s
+     - 9 s
      - 170
-     - 31 s
-     - 13 s
-     - 167
+     - 10 s
+     - 7 s
+     - 166
    * - ``au_maint``
      - 8 s
      - 4 s
@@ -686,20 +703,22 @@ large build and 15 s for the small one, and the split a few seconds.
      - 11 s
      - 5 s
      - 161
-   * - ``au_dcoh``
-     - 4 s
-     - 3 s
+   * - ``au_dcoh`` (repeated run)
+     - 2 s
+     - 2 s
      - 166
-     - 7 s
      - 3 s
+     - 2 s
      - 164
 
-CPU time is user and system time together. The Yosys jobs took 48 minutes
-of processor time in all for the large build and 22 minutes for the small
-one. Joining and timing took about 23 minutes for the large block and 15
-minutes for the small one, with only the slow corner loaded. Of that,
-linking the joined netlist took 2 min 29 s (3.9 GB peak) and 43 s (2.3 GB),
-and ``syn/timing.tcl`` with ``repair_design`` took the rest.
+CPU time is user and system time together. The Yosys jobs of the earlier
+run took 48 minutes of processor time in all for the large build and 22
+minutes for the small one, and the three jobs of the repeated run took
+4 min 37 s and 2 min 20 s. In the repeated run, joining and timing took
+about 16 minutes for the large block and 10 minutes for the small one, with
+only the slow corner loaded. Of that, linking the joined netlist took
+1 min 15 s (3.9 GB peak) and 50 s (2.3 GB), and ``syn/timing.tcl`` with
+``repair_design`` took the rest.
 
 Earlier runs
 ------------
