@@ -732,11 +732,11 @@ without an end, so the memory port is mapped with the area script as well.
 The first timing run of the small block ran out of memory with both corners
 loaded, and the block is now timed at the slow corner alone.
 
-Every whole-block run before this one found failing paths between units,
-which a unit run cannot show. The small block met 450 MHz in its third and
-fifth runs (+214.7 ps and +95.1 ps), and the large block missed it in every
-run before this one. The table gives each failing path with the change that
-removed it.
+The whole-block runs before the design as shipped found failing paths
+between units, which a unit run cannot show. The small block met 450 MHz
+in its third and fifth runs (+214.7 ps and +95.1 ps), and the large block
+first met it on the design before the stall-gated flip preempt (+48.6 ps).
+The table gives each failing path with the change that removed it.
 
 .. list-table:: Failing paths of earlier whole-block runs
    :header-rows: 1
