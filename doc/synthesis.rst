@@ -1275,9 +1275,9 @@ unit as the top (``make pnr-<unit>``).
      - 641
      - Met
    * - ``au_bias``
-     - 6,598
-     - 565
-     - Met in the version before the flip preempt and recall drain
+     - 7,163
+     - 569
+     - Met
    * - ``au_regs``
      - 8,765
      - 1,027
@@ -1386,7 +1386,9 @@ route whole.
 
 The units were laid out one target per unit, at most two at a time with
 three threads each, on a machine shared with synthesis and simulation runs
-at a load of 20 to 35. Each unit's data inputs mostly enter flops or macros
+at a load of 20 to 35. From the bias block on, the units were laid out
+one at a time with two threads each, beside a synthesis of the whole block,
+at a load of 10 to 13. Each unit's data inputs mostly enter flops or macros
 directly, and the minimum input delay (5% of the period, 111 ps) is less
 than the clock tree's insertion delay at the fast corner, so after clock
 tree synthesis many input paths fail hold. The flow's repair fixes them
@@ -1425,15 +1427,18 @@ directly, and the register block's APB outputs must hold for 5% of the
        meets the layout requirement.
    * - ``au_bias``
      - ``make pnr-au_bias NUM_CORES=2``
-     - This is the bias block before the flip preempt and the recall drain
-       (see the bias table's guide), 6,598 cells. Detailed routing took
-       about an hour at a machine load of about 20 and ended with no
-       violation. ``syn/pnr_report.py`` on the final layout, with
-       parasitics from its extracted SPEF: every one of the 7,127 nets
-       routed, 0 DRC violations, slow corner setup +263.7 ps and hold
-       +44.2 ps, fast corner setup +604.8 ps and hold +18.3 ps. The bias
-       block of that version meets the layout requirement. The block as
-       shipped has not been laid out.
+     - The die is 58 µm square. Clock tree synthesis repaired hold at 77
+       endpoints with 33 buffers, with setup met. Global routing took
+       4 minutes. Detailed routing took 22 minutes (3.3 GB peak), and its
+       passes left 1,944, 212, 95 and no violations, with no antenna
+       violation. The whole run took 32 minutes from the start of synthesis.
+       ``syn/pnr_report.py`` on the final layout, with parasitics from its
+       extracted SPEF: every one of the 7,754 nets routed, 0 DRC
+       violations, slow corner setup +234.5 ps and hold +34.0 ps, fast
+       corner setup +584.4 ps and hold +19.0 ps. The bias block meets the
+       layout requirement. An earlier version, before the flip preempt and
+       the recall drain, met it as well (7,127 nets, slow corner +263.7 and
+       +44.2 ps, fast corner +604.8 and +18.3 ps).
    * - ``au_req_arb``
      - ``make pnr-au_req_arb NUM_CORES=3``
      - The whole run took 36 minutes. ``syn/pnr_report.py`` on the final
