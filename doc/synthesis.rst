@@ -1180,8 +1180,8 @@ following settings.
      - Reason
    * - ``au_tag_pipe``
      - Hold buffers up to 40% of the instances
-     - 880 endpoints fail hold after clock tree synthesis, more than the
-       default 20% of buffers can repair.
+     - 973 endpoints fail hold after clock tree synthesis, and their repair
+       takes 3,509 buffers, more than the default 20% of the instances.
    * - ``au_evict``
      - Hold buffers up to 40% of the instances
      - 3,204 endpoints fail hold after clock tree synthesis, the longest
@@ -1291,9 +1291,9 @@ unit as the top (``make pnr-<unit>``).
      - 8,008
      - Missed hold after clock tree synthesis
    * - ``au_tag_pipe``
-     - 9,660 (2)
+     - 9,780 (2)
      - 4,271
-     - Met in an earlier version
+     - Met
    * - ``au_evict``
      - 16,510 (24)
      - 3,818
@@ -1503,12 +1503,28 @@ directly, and the register block's APB outputs must hold for 5% of the
        area), the worst at -118.6 ps (``wdata_in`` of a victim macro) and
        the total at -104,160 ps. Setup was met in both. No routed figure
        exists, and the unit goes into the known issues.
-   * - ``au_tag_pipe``, ``au_mshr``, ``au_dm_home``, ``au_host_agent``,
-       ``au_axi_port``, ``au_data_bank``, ``au_mem_port``
+   * - ``au_tag_pipe``
+     - ``make pnr-au_tag_pipe NUM_CORES=2``, with hold buffers up to 40%
+       (``au_tag_pipe.mk``)
+     - The die is 78 µm square. After clock tree synthesis 973 endpoints
+       failed hold, the worst by 142.4 ps (``s3_wdata_q``). The repair fixed
+       them with 3,509 buffers (+12.5% area) to the 20 ps margin, with setup
+       met. Global routing took 5 minutes and left 128,558 µm of wire, and
+       the repair after it found no setup or hold violation. Detailed
+       routing took 53 minutes (5.4 GB peak). Its passes left 4,049, 631,
+       392 and 5 violations, then two for most of the next 18 passes, and
+       none after the 23rd, with no antenna violation. The whole run took
+       68 minutes from the start of synthesis. ``syn/pnr_report.py`` on the
+       final layout, with parasitics from its extracted SPEF: every one of
+       the 18,193 nets routed, 0 DRC violations, slow corner setup +73.8 ps
+       and hold +35.1 ps, fast corner setup +519.5 ps and hold +12.7 ps. The
+       tag pipeline meets the layout requirement.
+   * - ``au_mshr``, ``au_dm_home``, ``au_host_agent``, ``au_axi_port``,
+       ``au_data_bank``, ``au_mem_port``
      - Not run in this design
-     - These runs did not fit beside the other layouts in the time
-       available. The four rows below are runs of earlier versions of the
-       host agent, the MSHR file, the tag pipeline and the arbiter.
+     - These runs did not fit in the time available. The three rows below
+       are runs of earlier versions of the host agent, the MSHR file and
+       the arbiter.
    * - ``au_host_agent``
      - ``make pnr-au_host_agent NUM_CORES=4``, resumed at detailed routing
      - A new synthesis of the unit gave a netlist identical to that of the
@@ -1544,34 +1560,6 @@ directly, and the register block's APB outputs must hold for 5% of the
        detailed routing, and the run was stopped there by hand an hour
        later, because at the host agent's pace it could not have finished
        in the time left. No routed figure exists.
-   * - ``au_tag_pipe``
-     - ``make pnr-au_tag_pipe NUM_CORES=3``, then with
-       ``HOLD_BUFFER_PERCENT=40``
-     - The first run found 880 endpoints failing hold after clock tree
-       synthesis (worst -138.9 ps) and stopped at the tool's buffer limit
-       (2,814 hold buffers, worst hold slack -34.5 ps). The second, from
-       clock tree synthesis on, repaired hold with 3,528 buffers (+12.7%
-       area) to the 20 ps margin (worst hold slack +20.05 ps), with setup
-       met (+59.9 ps). Global routing took 12 minutes (0.8 GB peak) and
-       left 145,890 µm of wire. The repair after it added one hold buffer
-       and found no setup violation (worst setup slack +38.1 ps). In
-       detailed routing, pin access took 11 minutes. The first five passes
-       took 43, 45, 25, 10 and 2 minutes and left 4,384, 1,052, 783, 152
-       and 48 violations. The 48 (shorts, end-of-line and spacing
-       violations on M1 to M3) lay in one corner of the die, among the
-       pins of ``wbuf_data_i`` and ``evict_alloc_o``. The sixth pass left
-       them, and the seventh (stubborn tiles, 15 minutes) removed them all,
-       with no antenna violation. Detailed routing took 2 hours 35 minutes
-       at a peak of 6.0 GB, and the whole run about 3 hours 20 minutes
-       from the start of synthesis.
-       ``syn/pnr_report.py`` on the final layout, with parasitics from its
-       extracted SPEF: every one of the 18,130 nets routed, 0 DRC
-       violations, slow corner setup +73.4 ps and hold +27.5 ps, fast
-       corner setup +517.4 ps and hold +8.5 ps. The tag pipeline meets
-       the layout requirement. This is the tag pipeline before a scrubbed
-       clean host-memory line took an eviction entry for its
-       CleanEvictNoData, a change of the S3 decision that has not been
-       laid out.
    * - ``au_req_arb``
      - ``make pnr-au_req_arb``
      - Clock tree synthesis repaired hold with 161 buffers. The repair
