@@ -1197,9 +1197,13 @@ following settings.
        the router still had 4,580 violations among them in its second
        pass. The edge now gives every pin four tracks (48 nm on M4 and M5).
    * - ``au_mshr``
-     - Die of 200 µm by 200 µm, pins at least three tracks apart
+     - Die of 170 µm by 170 µm, pins at least three tracks apart, hold
+       buffers up to 80% of the instances
      - The 4,080 pins set the die edge. The die of 30% utilization leaves
-       them about two tracks each.
+       them about two tracks each, and a die of 200 µm needed six levels of
+       clock buffers, with hold failing by up to 290 ps. The repair takes
+       about 20,500 hold buffers. Global routing is still congested in one
+       corner (see Layout results).
    * - ``au_data_array``
      - Banks left out of synthesis, their pins made ports of the array
        (``syn/pnr/au_data_array.tcl``), die of 390 µm by 390 µm, pins at
@@ -1299,9 +1303,9 @@ unit as the top (``make pnr-<unit>``).
      - 3,818
      - Missed hold after clock tree synthesis
    * - ``au_mshr``
-     - 21,402
+     - 19,983
      - 4,080
-     - Not run
+     - Congested in global routing
    * - ``au_dm_home``
      - 22,363 (12)
      - 3,527
@@ -1519,7 +1523,30 @@ directly, and the register block's APB outputs must hold for 5% of the
        the 18,193 nets routed, 0 DRC violations, slow corner setup +73.8 ps
        and hold +35.1 ps, fast corner setup +519.5 ps and hold +12.7 ps. The
        tag pipeline meets the layout requirement.
-   * - ``au_mshr``, ``au_dm_home``, ``au_host_agent``, ``au_axi_port``,
+   * - ``au_mshr``
+     - ``make pnr-au_mshr NUM_CORES=2`` on a die of 200 µm with hold
+       buffers up to 40%, then from the floorplan on a die of 170 µm with
+       hold buffers up to 80% (now in ``au_mshr.mk``)
+     - The first run, on the die of 200 µm that gives every pin four
+       tracks, needed six levels of clock buffers. After clock tree
+       synthesis 3,188 endpoints failed hold, the worst by 290.2 ps at the
+       data FIFO and the runner's data register, which the data, memory
+       response and write buffer inputs feed directly. The repair stopped at the raised limit
+       with 10,945 hold buffers (+24.6% area), the worst at -148.7 ps and
+       the total at -83,277 ps, with setup met. That run took 7 minutes
+       (0.9 GB peak). The second run shrank the die to 170 µm, which leaves
+       3.4 tracks per pin, and raised the limit to 80%, because the repair
+       had still been converging. Its clock tree had five levels, 2,875
+       endpoints failed hold (worst -285.0 ps), and the repair fixed them
+       with 20,531 buffers (+46.8% area) to the 20 ps margin, with setup
+       met. Global routing then stopped with congestion after 10 minutes
+       (1.3 GB peak), at 12.6% average use and 374,124 µm of wire, with an
+       overflow of 620 tracks in 335 routing cells. Every one of them lies
+       in one corner of the die, about 18 µm on a side, among the pins of
+       ``wbuf_data_i``, ``mem_rsp_i`` and ``fill_o``. That run took
+       16 minutes from the floorplan. No routed figure exists, and the unit
+       goes into the known issues.
+   * - ``au_dm_home``, ``au_host_agent``, ``au_axi_port``,
        ``au_data_bank``, ``au_mem_port``
      - Not run in this design
      - These runs did not fit in the time available. The three rows below

@@ -2,9 +2,16 @@
 
 # Size the die for the 4,080 pins rather than the cells, because the die of
 # 30% utilization leaves about two tracks per pin, where the host agent's
-# router failed. The edge gives every pin four tracks (48 nm on M4 and M5),
-# and pins stay at least three tracks apart.
+# router failed. Pins stay at least three tracks apart, and the edge leaves
+# about 3.4 tracks per pin (48 nm on M4 and M5). A die of 200 µm, with four
+# tracks per pin, needed six levels of clock buffers to reach the flops by
+# the pins, and hold failed by up to 290 ps after clock tree synthesis.
 export CORE_UTILIZATION =
-export DIE_AREA         = 0 0 200 200
-export CORE_AREA        = 2 2 198 198
+export DIE_AREA         = 0 0 170 170
+export CORE_AREA        = 2 2 168 168
 export PLACE_PINS_ARGS  = -min_distance 3 -min_distance_in_tracks
+
+# Allow hold buffers up to 80% of the instances, because after clock tree
+# synthesis 3,188 input paths fail hold, and at 40% the repair stopped with
+# 10,945 buffers while still converging (worst -148.7 ps, from -290.2 ps)
+export HOLD_BUFFER_PERCENT = 80
