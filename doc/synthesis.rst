@@ -1191,6 +1191,12 @@ following settings.
      - Hold buffers up to 40% of the instances
      - 761 endpoints fail hold after clock tree synthesis, and the APB
        outputs need 500 ps of hold delay each.
+   * - ``au_dm_home``
+     - Hold buffers up to 100% of the instances
+     - 3,972 endpoints fail hold after clock tree synthesis, by up to
+       307 ps, and the repair stopped at the default 20% with 58% of the
+       total negative slack left. With the raised limit it takes 31,064
+       buffers, which detailed placement cannot place (see Layout results).
    * - ``au_host_agent``
      - Die of 155 µm by 155 µm, pins at least three tracks apart
      - The 3,224 pins set the die edge. With its pins two tracks apart,
@@ -1307,9 +1313,10 @@ unit as the top (``make pnr-<unit>``).
      - 4,080
      - Congested in global routing
    * - ``au_dm_home``
-     - 22,363 (12)
-     - 3,527
-     - Not run
+     - 37,998 (12)
+     - 4,166
+     - Missed hold after clock tree synthesis, then failed detailed
+       placement
    * - ``au_host_agent``
      - 22,597
      - 3,224
@@ -1398,8 +1405,8 @@ than the clock tree's insertion delay at the fast corner, so after clock
 tree synthesis many input paths fail hold. The flow's repair fixes them
 with hold buffers. In the whole block these inputs come from flops on the
 same clock tree, so the buffers are an artefact of laying out a unit alone.
-The tag pipeline, the MSHR file, the eviction buffer and the register
-block need more than the default 20% of buffers. In the eviction buffer the
+The tag pipeline, the MSHR file, the eviction buffer, the register
+block and the home need more than the default 20% of buffers. In the eviction buffer the
 repair stalls at the data inputs of the macros, which its ports drive
 directly, and the register block's APB outputs must hold for 5% of the
 10 ns APB period (500 ps).
@@ -1546,8 +1553,25 @@ directly, and the register block's APB outputs must hold for 5% of the
        ``wbuf_data_i``, ``mem_rsp_i`` and ``fill_o``. That run took
        16 minutes from the floorplan. No routed figure exists, and the unit
        goes into the known issues.
-   * - ``au_dm_home``, ``au_host_agent``, ``au_axi_port``,
-       ``au_data_bank``, ``au_mem_port``
+   * - ``au_dm_home``
+     - ``make pnr-au_dm_home NUM_CORES=2``, then from clock tree synthesis
+       with hold buffers up to 100% (now in ``au_dm_home.mk``)
+     - The unit now synthesizes to 37,998 cells with 4,166 pins, against
+       22,363 cells and 3,527 pins in an earlier synthesis. The die is 149 µm square at 30% utilization, which leaves
+       2.9 tracks per pin. The clock tree had six levels. After clock tree
+       synthesis 3,972 endpoints failed hold, the worst by 307.1 ps at the
+       reset of a read queue pointer (``u_issue``), with setup met. The first run stopped
+       at the tool's buffer limit with 8,529 hold buffers (+9.0% area), the
+       worst at -232.9 ps (``wdata_in`` of a line buffer macro) and the
+       total at -456,919 ps of -792,788 ps. It took 13 minutes from the
+       start of synthesis (1.0 GB peak). The second, from clock tree
+       synthesis on, repaired hold with 31,064 buffers (+32.9% area) to the
+       20 ps margin, but the detailed placement after the repair could not
+       place 756 instances, all of them hold buffers but one clock load
+       cell, and the step stopped with an error after 7 minutes (0.9 GB
+       peak). No routed figure exists, and the unit goes into the known
+       issues.
+   * - ``au_host_agent``, ``au_axi_port``, ``au_data_bank``, ``au_mem_port``
      - Not run in this design
      - These runs did not fit in the time available. The three rows below
        are runs of earlier versions of the host agent, the MSHR file and
