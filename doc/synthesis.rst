@@ -1406,10 +1406,10 @@ tree synthesis many input paths fail hold. The flow's repair fixes them
 with hold buffers. In the whole block these inputs come from flops on the
 same clock tree, so the buffers are an artefact of laying out a unit alone.
 The tag pipeline, the MSHR file, the eviction buffer, the register
-block and the home need more than the default 20% of buffers. In the eviction buffer the
-repair stalls at the data inputs of the macros, which its ports drive
-directly, and the register block's APB outputs must hold for 5% of the
-10 ns APB period (500 ps).
+block and the home need more than the default 20% of buffers. In the
+eviction buffer the repair stalls at the data inputs of the macros, which
+its ports drive directly, and the register block's APB outputs must hold
+for 5% of the 10 ns APB period (500 ps).
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -1534,43 +1534,41 @@ directly, and the register block's APB outputs must hold for 5% of the
      - ``make pnr-au_mshr NUM_CORES=2`` on a die of 200 µm with hold
        buffers up to 40%, then from the floorplan on a die of 170 µm with
        hold buffers up to 80% (now in ``au_mshr.mk``)
-     - The first run, on the die of 200 µm that gives every pin four
-       tracks, needed six levels of clock buffers. After clock tree
-       synthesis 3,188 endpoints failed hold, the worst by 290.2 ps at the
-       data FIFO and the runner's data register, which the data, memory
-       response and write buffer inputs feed directly. The repair stopped at the raised limit
-       with 10,945 hold buffers (+24.6% area), the worst at -148.7 ps and
-       the total at -83,277 ps, with setup met. That run took 7 minutes
-       (0.9 GB peak). The second run shrank the die to 170 µm, which leaves
-       3.4 tracks per pin, and raised the limit to 80%, because the repair
-       had still been converging. Its clock tree had five levels, 2,875
-       endpoints failed hold (worst -285.0 ps), and the repair fixed them
-       with 20,531 buffers (+46.8% area) to the 20 ps margin, with setup
-       met. Global routing then stopped with congestion after 10 minutes
-       (1.3 GB peak), at 12.6% average use and 374,124 µm of wire, with an
-       overflow of 620 tracks in 335 routing cells. Every one of them lies
-       in one corner of the die, about 18 µm on a side, among the pins of
-       ``wbuf_data_i``, ``mem_rsp_i`` and ``fill_o``. That run took
-       16 minutes from the floorplan. No routed figure exists, and the unit
-       goes into the known issues.
+     - The first run, on the die of 200 µm that gives every pin four tracks,
+       needed six levels of clock buffers. After clock tree synthesis 3,188
+       endpoints failed hold, the worst by 290.2 ps at the data FIFO and the
+       runner's data register, which the data, memory response and write buffer
+       inputs feed directly. The repair stopped at the raised limit with 10,945
+       hold buffers (+24.6% area), the worst at -148.7 ps and the total at
+       -83,277 ps, with setup met. That run took 7 minutes (0.9 GB peak). The
+       second run shrank the die to 170 µm, which leaves 3.4 tracks per pin,
+       and raised the limit to 80%, because the repair had still been
+       converging. Its clock tree had five levels, 2,875 endpoints failed hold
+       (worst -285.0 ps), and the repair fixed them with 20,531 buffers (+46.8%
+       area) to the 20 ps margin, with setup met. Global routing then stopped
+       with congestion after 10 minutes (1.3 GB peak), at 12.6% average use and
+       374,124 µm of wire, with an overflow of 620 tracks in 335 routing cells.
+       Every one of them lies in one corner of the die, about 18 µm on a side,
+       among the pins of ``wbuf_data_i``, ``mem_rsp_i`` and ``fill_o``. That
+       run took 16 minutes from the floorplan. No routed figure exists, and the
+       unit goes into the known issues.
    * - ``au_dm_home``
      - ``make pnr-au_dm_home NUM_CORES=2``, then from clock tree synthesis
        with hold buffers up to 100% (now in ``au_dm_home.mk``)
-     - The unit now synthesizes to 37,998 cells with 4,166 pins, against
-       22,363 cells and 3,527 pins in an earlier synthesis. The die is 149 µm square at 30% utilization, which leaves
-       2.9 tracks per pin. The clock tree had six levels. After clock tree
-       synthesis 3,972 endpoints failed hold, the worst by 307.1 ps at the
-       reset of a read queue pointer (``u_issue``), with setup met. The first run stopped
-       at the tool's buffer limit with 8,529 hold buffers (+9.0% area), the
-       worst at -232.9 ps (``wdata_in`` of a line buffer macro) and the
-       total at -456,919 ps of -792,788 ps. It took 13 minutes from the
-       start of synthesis (1.0 GB peak). The second, from clock tree
-       synthesis on, repaired hold with 31,064 buffers (+32.9% area) to the
-       20 ps margin, but the detailed placement after the repair could not
-       place 756 instances, all of them hold buffers but one clock load
-       cell, and the step stopped with an error after 7 minutes (0.9 GB
-       peak). No routed figure exists, and the unit goes into the known
-       issues.
+     - The unit now synthesizes to 37,998 cells with 4,166 pins, against 22,363
+       cells and 3,527 pins in an earlier synthesis. The die is 149 µm square
+       at 30% utilization, which leaves 2.9 tracks per pin. The clock tree had
+       six levels. After clock tree synthesis 3,972 endpoints failed hold, the
+       worst by 307.1 ps at the reset of a read queue pointer (``u_issue``),
+       with setup met. The first run stopped at the tool's buffer limit with
+       8,529 hold buffers (+9.0% area), the worst at -232.9 ps (``wdata_in`` of
+       a line buffer macro) and the total at -456,919 ps of -792,788 ps. It
+       took 13 minutes from the start of synthesis (1.0 GB peak). The second,
+       from clock tree synthesis on, repaired hold with 31,064 buffers (+32.9%
+       area) to the 20 ps margin, but the detailed placement after the repair
+       could not place 756 instances, all of them hold buffers but one clock
+       load cell, and the step stopped with an error after 7 minutes (0.9 GB
+       peak). No routed figure exists, and the unit goes into the known issues.
    * - ``au_host_agent``, ``au_axi_port``, ``au_data_bank``, ``au_mem_port``
      - Not run in this design
      - These runs did not fit in the time available. The three rows below
