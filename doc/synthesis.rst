@@ -941,8 +941,8 @@ following settings.
      - Reason
    * - ``au_tag_pipe``
      - Hold buffers up to 40% of the instances
-     - 880 endpoints fail hold after clock tree synthesis, more than the
-       default 20% of buffers can repair.
+     - 973 endpoints fail hold after clock tree synthesis, and their repair
+       takes 3,509 buffers, more than the default 20% of the instances.
    * - ``au_evict``
      - Hold buffers up to 40% of the instances
      - 3,204 endpoints fail hold after clock tree synthesis, the longest
@@ -952,15 +952,25 @@ following settings.
      - Hold buffers up to 40% of the instances
      - 761 endpoints fail hold after clock tree synthesis, and the APB
        outputs need 500 ps of hold delay each.
+   * - ``au_dm_home``
+     - Hold buffers up to 100% of the instances
+     - 3,972 endpoints fail hold after clock tree synthesis, by up to
+       307 ps, and the repair stopped at the default 20% with 58% of the
+       total negative slack left. With the raised limit it takes 31,064
+       buffers, which detailed placement cannot place (see Layout results).
    * - ``au_host_agent``
      - Die of 155 µm by 155 µm, pins at least three tracks apart
      - The 3,224 pins set the die edge. With its pins two tracks apart,
        the router still had 4,580 violations among them in its second
        pass. The edge now gives every pin four tracks (48 nm on M4 and M5).
    * - ``au_mshr``
-     - Die of 200 µm by 200 µm, pins at least three tracks apart
+     - Die of 170 µm by 170 µm, pins at least three tracks apart, hold
+       buffers up to 80% of the instances
      - The 4,080 pins set the die edge. The die of 30% utilization leaves
-       them about two tracks each.
+       them about two tracks each, and a die of 200 µm needed six levels of
+       clock buffers, with hold failing by up to 290 ps. The repair takes
+       about 20,500 hold buffers. Global routing is still congested in one
+       corner (see Layout results).
    * - ``au_data_array``
      - Banks left out of synthesis, their pins made ports of the array
        (``syn/pnr/au_data_array.tcl``), die of 390 µm by 390 µm, pins at
@@ -1036,9 +1046,9 @@ unit as the top (``make pnr-<unit>``).
      - 641
      - Met
    * - ``au_bias``
-     - 6,598
-     - 565
-     - Met in the version before the flip preempt and recall drain
+     - 7,163
+     - 569
+     - Met
    * - ``au_regs``
      - 8,765
      - 1,027
@@ -1052,21 +1062,22 @@ unit as the top (``make pnr-<unit>``).
      - 8,008
      - Missed hold after clock tree synthesis
    * - ``au_tag_pipe``
-     - 9,660 (2)
+     - 9,780 (2)
      - 4,271
-     - Met in an earlier version
+     - Met
    * - ``au_evict``
      - 16,510 (24)
      - 3,818
      - Missed hold after clock tree synthesis
    * - ``au_mshr``
-     - 21,402
+     - 19,983
      - 4,080
-     - Not run
+     - Congested in global routing
    * - ``au_dm_home``
-     - 22,363 (12)
-     - 3,527
-     - Not run
+     - 37,998 (12)
+     - 4,166
+     - Missed hold after clock tree synthesis, then failed detailed
+       placement
    * - ``au_host_agent``
      - 22,597
      - 3,224
@@ -1147,17 +1158,19 @@ route whole.
 
 The units were laid out one target per unit, at most two at a time with
 three threads each, on a machine shared with synthesis and simulation runs
-at a load of 20 to 35. Each unit's data inputs mostly enter flops or macros
+at a load of 20 to 35. From the bias block on, the units were laid out
+one at a time with two threads each, beside a synthesis of the whole block,
+at a load of 10 to 13. Each unit's data inputs mostly enter flops or macros
 directly, and the minimum input delay (5% of the period, 111 ps) is less
 than the clock tree's insertion delay at the fast corner, so after clock
 tree synthesis many input paths fail hold. The flow's repair fixes them
 with hold buffers. In the whole block these inputs come from flops on the
 same clock tree, so the buffers are an artefact of laying out a unit alone.
-The tag pipeline, the MSHR file, the eviction buffer and the register
-block need more than the default 20% of buffers. In the eviction buffer the
-repair stalls at the data inputs of the macros, which its ports drive
-directly, and the register block's APB outputs must hold for 5% of the
-10 ns APB period (500 ps).
+The tag pipeline, the MSHR file, the eviction buffer, the register
+block and the home need more than the default 20% of buffers. In the
+eviction buffer the repair stalls at the data inputs of the macros, which
+its ports drive directly, and the register block's APB outputs must hold
+for 5% of the 10 ns APB period (500 ps).
 
 .. list-table:: Unit layouts
    :header-rows: 1
@@ -1186,15 +1199,18 @@ directly, and the register block's APB outputs must hold for 5% of the
        meets the layout requirement.
    * - ``au_bias``
      - ``make pnr-au_bias NUM_CORES=2``
-     - This is the bias block before the flip preempt and the recall drain
-       (see the bias table's guide), 6,598 cells. Detailed routing took
-       about an hour at a machine load of about 20 and ended with no
-       violation. ``syn/pnr_report.py`` on the final layout, with
-       parasitics from its extracted SPEF: every one of the 7,127 nets
-       routed, 0 DRC violations, slow corner setup +263.7 ps and hold
-       +44.2 ps, fast corner setup +604.8 ps and hold +18.3 ps. The bias
-       block of that version meets the layout requirement. The block as
-       shipped has not been laid out.
+     - The die is 58 µm square. Clock tree synthesis repaired hold at 77
+       endpoints with 33 buffers, with setup met. Global routing took
+       4 minutes. Detailed routing took 22 minutes (3.3 GB peak), and its
+       passes left 1,944, 212, 95 and no violations, with no antenna
+       violation. The whole run took 32 minutes from the start of synthesis.
+       ``syn/pnr_report.py`` on the final layout, with parasitics from its
+       extracted SPEF: every one of the 7,754 nets routed, 0 DRC
+       violations, slow corner setup +234.5 ps and hold +34.0 ps, fast
+       corner setup +584.4 ps and hold +19.0 ps. The bias block meets the
+       layout requirement. An earlier version, before the flip preempt and
+       the recall drain, met it as well (7,127 nets, slow corner +263.7 and
+       +44.2 ps, fast corner +604.8 and +18.3 ps).
    * - ``au_req_arb``
      - ``make pnr-au_req_arb NUM_CORES=3``
      - The whole run took 36 minutes. ``syn/pnr_report.py`` on the final
@@ -1259,12 +1275,66 @@ directly, and the register block's APB outputs must hold for 5% of the
        area), the worst at -118.6 ps (``wdata_in`` of a victim macro) and
        the total at -104,160 ps. Setup was met in both. No routed figure
        exists, and the unit goes into the known issues.
-   * - ``au_tag_pipe``, ``au_mshr``, ``au_dm_home``, ``au_host_agent``,
-       ``au_axi_port``, ``au_data_bank``, ``au_mem_port``
+   * - ``au_tag_pipe``
+     - ``make pnr-au_tag_pipe NUM_CORES=2``, with hold buffers up to 40%
+       (``au_tag_pipe.mk``)
+     - The die is 78 µm square. After clock tree synthesis 973 endpoints
+       failed hold, the worst by 142.4 ps (``s3_wdata_q``). The repair fixed
+       them with 3,509 buffers (+12.5% area) to the 20 ps margin, with setup
+       met. Global routing took 5 minutes and left 128,558 µm of wire, and
+       the repair after it found no setup or hold violation. Detailed
+       routing took 53 minutes (5.4 GB peak). Its passes left 4,049, 631,
+       392 and 5 violations, then two for most of the next 18 passes, and
+       none after the 23rd, with no antenna violation. The whole run took
+       68 minutes from the start of synthesis. ``syn/pnr_report.py`` on the
+       final layout, with parasitics from its extracted SPEF: every one of
+       the 18,193 nets routed, 0 DRC violations, slow corner setup +73.8 ps
+       and hold +35.1 ps, fast corner setup +519.5 ps and hold +12.7 ps. The
+       tag pipeline meets the layout requirement.
+   * - ``au_mshr``
+     - ``make pnr-au_mshr NUM_CORES=2`` on a die of 200 µm with hold
+       buffers up to 40%, then from the floorplan on a die of 170 µm with
+       hold buffers up to 80% (now in ``au_mshr.mk``)
+     - The first run, on the die of 200 µm that gives every pin four tracks,
+       needed six levels of clock buffers. After clock tree synthesis 3,188
+       endpoints failed hold, the worst by 290.2 ps at the data FIFO and the
+       runner's data register, which the data, memory response and write buffer
+       inputs feed directly. The repair stopped at the raised limit with 10,945
+       hold buffers (+24.6% area), the worst at -148.7 ps and the total at
+       -83,277 ps, with setup met. That run took 7 minutes (0.9 GB peak). The
+       second run shrank the die to 170 µm, which leaves 3.4 tracks per pin,
+       and raised the limit to 80%, because the repair had still been
+       converging. Its clock tree had five levels, 2,875 endpoints failed hold
+       (worst -285.0 ps), and the repair fixed them with 20,531 buffers (+46.8%
+       area) to the 20 ps margin, with setup met. Global routing then stopped
+       with congestion after 10 minutes (1.3 GB peak), at 12.6% average use and
+       374,124 µm of wire, with an overflow of 620 tracks in 335 routing cells.
+       Every one of them lies in one corner of the die, about 18 µm on a side,
+       among the pins of ``wbuf_data_i``, ``mem_rsp_i`` and ``fill_o``. That
+       run took 16 minutes from the floorplan. No routed figure exists, and the
+       unit goes into the known issues.
+   * - ``au_dm_home``
+     - ``make pnr-au_dm_home NUM_CORES=2``, then from clock tree synthesis
+       with hold buffers up to 100% (now in ``au_dm_home.mk``)
+     - The unit now synthesizes to 37,998 cells with 4,166 pins, against 22,363
+       cells and 3,527 pins in an earlier synthesis. The die is 149 µm square
+       at 30% utilization, which leaves 2.9 tracks per pin. The clock tree had
+       six levels. After clock tree synthesis 3,972 endpoints failed hold, the
+       worst by 307.1 ps at the reset of a read queue pointer (``u_issue``),
+       with setup met. The first run stopped at the tool's buffer limit with
+       8,529 hold buffers (+9.0% area), the worst at -232.9 ps (``wdata_in`` of
+       a line buffer macro) and the total at -456,919 ps of -792,788 ps. It
+       took 13 minutes from the start of synthesis (1.0 GB peak). The second,
+       from clock tree synthesis on, repaired hold with 31,064 buffers (+32.9%
+       area) to the 20 ps margin, but the detailed placement after the repair
+       could not place 756 instances, all of them hold buffers but one clock
+       load cell, and the step stopped with an error after 7 minutes (0.9 GB
+       peak). No routed figure exists, and the unit goes into the known issues.
+   * - ``au_host_agent``, ``au_axi_port``, ``au_data_bank``, ``au_mem_port``
      - Not run in this design
-     - These runs did not fit beside the other layouts in the time
-       available. The four rows below are runs of earlier versions of the
-       host agent, the MSHR file, the tag pipeline and the arbiter.
+     - These runs did not fit in the time available. The three rows below
+       are runs of earlier versions of the host agent, the MSHR file and
+       the arbiter.
    * - ``au_host_agent``
      - ``make pnr-au_host_agent NUM_CORES=4``, resumed at detailed routing
      - A new synthesis of the unit gave a netlist identical to that of the
@@ -1300,34 +1370,6 @@ directly, and the register block's APB outputs must hold for 5% of the
        detailed routing, and the run was stopped there by hand an hour
        later, because at the host agent's pace it could not have finished
        in the time left. No routed figure exists.
-   * - ``au_tag_pipe``
-     - ``make pnr-au_tag_pipe NUM_CORES=3``, then with
-       ``HOLD_BUFFER_PERCENT=40``
-     - The first run found 880 endpoints failing hold after clock tree
-       synthesis (worst -138.9 ps) and stopped at the tool's buffer limit
-       (2,814 hold buffers, worst hold slack -34.5 ps). The second, from
-       clock tree synthesis on, repaired hold with 3,528 buffers (+12.7%
-       area) to the 20 ps margin (worst hold slack +20.05 ps), with setup
-       met (+59.9 ps). Global routing took 12 minutes (0.8 GB peak) and
-       left 145,890 µm of wire. The repair after it added one hold buffer
-       and found no setup violation (worst setup slack +38.1 ps). In
-       detailed routing, pin access took 11 minutes. The first five passes
-       took 43, 45, 25, 10 and 2 minutes and left 4,384, 1,052, 783, 152
-       and 48 violations. The 48 (shorts, end-of-line and spacing
-       violations on M1 to M3) lay in one corner of the die, among the
-       pins of ``wbuf_data_i`` and ``evict_alloc_o``. The sixth pass left
-       them, and the seventh (stubborn tiles, 15 minutes) removed them all,
-       with no antenna violation. Detailed routing took 2 hours 35 minutes
-       at a peak of 6.0 GB, and the whole run about 3 hours 20 minutes
-       from the start of synthesis.
-       ``syn/pnr_report.py`` on the final layout, with parasitics from its
-       extracted SPEF: every one of the 18,130 nets routed, 0 DRC
-       violations, slow corner setup +73.4 ps and hold +27.5 ps, fast
-       corner setup +517.4 ps and hold +8.5 ps. The tag pipeline meets
-       the layout requirement. This is the tag pipeline before a scrubbed
-       clean host-memory line took an eviction entry for its
-       CleanEvictNoData, a change of the S3 decision that has not been
-       laid out.
    * - ``au_req_arb``
      - ``make pnr-au_req_arb``
      - Clock tree synthesis repaired hold with 161 buffers. The repair
