@@ -36,26 +36,29 @@ Targets missed or not measured
      - State
    * - Layout (``make pnr``)
      - The layout configuration keeps its line-wide arrays in macros and
-       synthesizes to 253,012 cells, so ``make pnr`` lays out its units one by
-       one, and the data array as one bank and its own logic. In this design
-       the maintenance engine, the walker, the snoop engine, the arbiter and
-       the register block meet the requirement (``make pnr-<unit>``, figures in the synthesis
-       guide, Layout results). The bias block met it in the version before
-       the flip preempt and the recall drain (``make pnr-au_bias``: 7,127 of
-       7,127 nets routed, no DRC violation, setup +263.7 ps and hold +44.2 ps
-       at the slow corner, +604.8 ps and +18.3 ps at the fast corner), and the
-       tag pipeline in an earlier version. Two units missed hold after clock
-       tree synthesis in both attempts, with the repair stalled at inputs that
-       the unit's ports drive directly: the eviction buffer (worst hold slack
-       -118.6 ps with 8,909 hold buffers, at the data inputs of its macros) and
-       the data array's own logic (worst -163.7 ps with 11,745 hold buffers,
-       at inputs from the banks, on a die of 390 µm sized for its 8,008 pins).
-       Neither has a routed figure. The register block meets the requirement
-       with hold buffers up to 40% (``make pnr-au_regs``: 15,217 of 15,217
-       nets routed, no DRC violation, setup +799.6 ps and hold +51.8 ps at the
-       slow corner, +1323.3 ps and +25.4 ps at the fast corner). The data bank, the home, the MSHR file, the host agent, the
-       accelerator port and the memory ports have not been laid out in this
-       design.
+       synthesizes to 259,148 cells, so ``make pnr`` lays out its units one
+       by one, and the data array as one bank and its own logic. In this
+       design the maintenance engine, the walker, the snoop engine, the
+       arbiter, the register block, the bias block and the tag pipeline meet
+       the requirement (``make pnr-<unit>``, figures in the synthesis guide,
+       Layout results). Four units miss it in two attempts each and have no
+       routed figure, all four because inputs that their ports drive straight
+       into flops or macros fail hold after clock tree synthesis when the
+       unit is laid out alone. The eviction buffer (worst hold slack -118.6
+       ps with 8,909 hold buffers, at the data inputs of its macros) and the
+       data array's own logic (worst -163.7 ps with 11,745 hold buffers, at
+       inputs from the banks) stop in the hold repair. The MSHR file repairs
+       hold with 20,531 buffers on a die of 170 µm sized for its 4,080 pins,
+       but global routing then stops with congestion (an overflow of 620
+       tracks) in one corner among the pins of ``wbuf_data_i``,
+       ``mem_rsp_i`` and ``fill_o``. The home (37,998 cells, before its stall
+       counters) misses hold by up to 232.9 ps at the default buffer limit,
+       and with hold buffers up to 100% of the instances detailed placement
+       cannot place 756 of its 31,064 hold buffers. The data bank missed
+       hold in its one attempt (worst -217.2 ps with 7,359 buffers, at the
+       bank queue's inputs, where the repair reached the tool's buffer
+       limit). The host agent, the accelerator port and the memory ports
+       have not been laid out in this design.
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and

@@ -1046,7 +1046,7 @@ unit as the top (``make pnr-<unit>``).
      - 641
      - Met
    * - ``au_bias``
-     - 7,163
+     - 7,429
      - 569
      - Met
    * - ``au_regs``
@@ -1089,7 +1089,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_data_bank``
      - 33,190 (24)
      - 2,486
-     - Not run
+     - Missed hold after clock tree synthesis, one attempt
    * - ``au_mem_port``
      - 43,241 (10)
      - 5,346
@@ -1199,18 +1199,20 @@ for 5% of the 10 ns APB period (500 ps).
        meets the layout requirement.
    * - ``au_bias``
      - ``make pnr-au_bias NUM_CORES=2``
-     - The die is 58 µm square. Clock tree synthesis repaired hold at 77
-       endpoints with 33 buffers, with setup met. Global routing took
-       4 minutes. Detailed routing took 22 minutes (3.3 GB peak), and its
-       passes left 1,944, 212, 95 and no violations, with no antenna
-       violation. The whole run took 32 minutes from the start of synthesis.
-       ``syn/pnr_report.py`` on the final layout, with parasitics from its
-       extracted SPEF: every one of the 7,754 nets routed, 0 DRC
-       violations, slow corner setup +234.5 ps and hold +34.0 ps, fast
-       corner setup +584.4 ps and hold +19.0 ps. The bias block meets the
-       layout requirement. An earlier version, before the flip preempt and
-       the recall drain, met it as well (7,127 nets, slow corner +263.7 and
-       +44.2 ps, fast corner +604.8 and +18.3 ps).
+     - On the design as shipped, with the stall-gated flip preempt (7,429
+       cells after synthesis), clock tree synthesis repaired hold with 53
+       buffers, with setup met. Detailed routing passes left 1,892, 223,
+       122, one, one and no violations. The whole run took 27 minutes (3.7
+       GB peak). ``syn/pnr_report.py`` on the final layout, with
+       parasitics from its extracted SPEF: every one of the 8,037 nets
+       routed, 0 DRC violations, slow corner setup +315.0 ps and hold +40.2
+       ps, fast corner setup +633.3 ps and hold +18.6 ps. The bias block
+       meets the layout requirement. The version before the stall gate
+       (7,163 cells, die 58 µm square) met it as well: 7,754 nets, slow
+       corner +234.5 and +34.0 ps, fast corner +584.4 and +19.0 ps, in 32
+       minutes (3.3 GB), and so did the version before the flip preempt and
+       the recall drain (7,127 nets, slow corner +263.7 and +44.2 ps, fast
+       corner +604.8 and +18.3 ps).
    * - ``au_req_arb``
      - ``make pnr-au_req_arb NUM_CORES=3``
      - The whole run took 36 minutes. ``syn/pnr_report.py`` on the final
@@ -1316,7 +1318,8 @@ for 5% of the 10 ns APB period (500 ps).
    * - ``au_dm_home``
      - ``make pnr-au_dm_home NUM_CORES=2``, then from clock tree synthesis
        with hold buffers up to 100% (now in ``au_dm_home.mk``)
-     - The unit now synthesizes to 37,998 cells with 4,166 pins, against 22,363
+     - These runs were made on the home before its stall counters, which add
+       three counters and a flag. The unit synthesized to 37,998 cells with 4,166 pins, against 22,363
        cells and 3,527 pins in an earlier synthesis. The die is 149 µm square
        at 30% utilization, which leaves 2.9 tracks per pin. The clock tree had
        six levels. After clock tree synthesis 3,972 endpoints failed hold, the
@@ -1330,7 +1333,18 @@ for 5% of the 10 ns APB period (500 ps).
        could not place 756 instances, all of them hold buffers but one clock
        load cell, and the step stopped with an error after 7 minutes (0.9 GB
        peak). No routed figure exists, and the unit goes into the known issues.
-   * - ``au_host_agent``, ``au_axi_port``, ``au_data_bank``, ``au_mem_port``
+   * - ``au_data_bank``
+     - ``make pnr-au_data_bank NUM_CORES=2``
+     - The die was sized at 30% utilization. With setup met, 3,281 endpoints
+       failed hold after clock tree synthesis, the worst by 321.0 ps, all at
+       the bank queue's storage (``u_queue.storage_q``), which the bank's
+       operation inputs feed directly. The repair inserted 7,359 hold buffers
+       (+8.2% area) and stopped with the tool's error for the buffer limit
+       (RSZ-0060), the worst at -217.2 ps. The run took 19 minutes to that
+       point. A second attempt, with a raised buffer limit as for the array's
+       own logic, did not fit in the time available, and no routed figure
+       exists.
+   * - ``au_host_agent``, ``au_axi_port``, ``au_mem_port``
      - Not run in this design
      - These runs did not fit in the time available. The three rows below
        are runs of earlier versions of the host agent, the MSHR file and
