@@ -296,11 +296,15 @@ A run passes only when it exits with status 0 and prints its ``PASSED``
 line. A crash, a run past ``TEST_TIMEOUT`` or a run that leaves no verdict
 counts as failed, and no known-failure mark applies.
 
-The table gives the last soak of each build, on the design before the
-changes named for the grid above, run
-with ``make -j2 soak-small`` and then ``make -j2 soak-large`` on a machine
-shared with layout and synthesis runs. CPU seconds are the user and system
-time of one simulation.
+The table gives the soak of both builds on the design with the granule
+wake at the end of a drain, before the flip preempt was limited to a
+stalled home intake. It was run with ``make -j2 soak-small`` and then
+``make -j2 soak-large`` on a machine shared with a whole-block synthesis,
+a layout and other test runs, at a one-minute load average of 4 to 15 on
+eight cores (7 to 13 most of the time). Every one of the 600 runs passed
+on its first try. The longest took 152 s of wall time, against a
+``TEST_TIMEOUT`` of 1,200 s. CPU seconds are the user and system time of
+one simulation.
 
 .. list-table:: Results of ``make soak``
    :header-rows: 1
@@ -317,115 +321,103 @@ time of one simulation.
      - 1 to 50
      - 50
      - 0
-     - 4 to 8
-     - 305
+     - 3 to 7
+     - 239
    * - Small
      - ``random_all_ports``
      - 1 to 50
      - 50
      - 0
-     - 3 to 5
-     - 198
+     - 2 to 4
+     - 165
    * - Small
      - ``random_snoop_one_port``
      - 1 to 50
      - 50
      - 0
-     - 5 to 8
-     - 319
+     - 3 to 7
+     - 245
    * - Small
      - ``random_snoop_all_ports``
      - 1 to 50
      - 50
      - 0
-     - 3 to 5
-     - 196
+     - 2 to 5
+     - 169
    * - Small
      - ``dm_random_mixed``
      - 1 to 50
      - 50
      - 0
-     - 41 to 61
-     - 2,731
+     - 16 to 26
+     - 1,048
    * - Small
      - ``maint_random_peer``
      - 1 to 50
      - 50
      - 0
-     - 18 to 24
-     - 1,045
+     - 9 to 18
+     - 675
    * - Large
      - ``random_one_port``
-     - 1 to 15
-     - 15
+     - 1 to 50
+     - 50
      - 0
-     - 22 to 31
-     - 391
+     - 15 to 28
+     - 972
    * - Large
      - ``random_all_ports``
-     - 1 to 15
-     - 15
+     - 1 to 50
+     - 50
      - 0
-     - 56 to 63
-     - 876
+     - 34 to 64
+     - 2,175
    * - Large
      - ``random_snoop_one_port``
-     - 1 to 15
-     - 15
+     - 1 to 50
+     - 50
      - 0
-     - 23 to 31
-     - 396
+     - 15 to 29
+     - 1,000
    * - Large
      - ``random_snoop_all_ports``
-     - 1 to 14
-     - 14
+     - 1 to 50
+     - 50
      - 0
-     - 49 to 63
-     - 827
+     - 35 to 61
+     - 2,200
    * - Large
      - ``dm_random_mixed``
-     - 1 to 14
-     - 14
+     - 1 to 50
+     - 50
      - 0
-     - 110 to 159
-     - 1,860
+     - 44 to 80
+     - 2,738
    * - Large
      - ``maint_random_peer``
-     - 1 to 14
-     - 14
+     - 1 to 50
+     - 50
      - 0
-     - 76 to 116
-     - 1,344
+     - 52 to 110
+     - 3,479
 
-On the design as shipped, the soak has run in part, on the large build
-only, with ``make soak-large SOAK_SEEDS=10`` and the five tests other than
-``dm_random_mixed`` (``SOAK_TESTS``), at a machine load of 15 to 20 with
-the runs at the lowest priority. 34 runs finished and passed:
-``random_one_port`` seeds 1 to 8, ``random_all_ports``,
-``random_snoop_one_port`` and ``random_snoop_all_ports`` seeds 1 to 7, and
-``maint_random_peer`` seeds 1 to 4 and 6 (98 to 153 CPU s per run).
-``maint_random_peer`` seed 5 was stopped by ``TEST_TIMEOUT`` after 1,201 s
-of wall time in which it had 62 CPU s, so it counts as failed in that run.
-Run again alone (``PLUSARGS="+soak=10" dv/run_top.sh --build large
-maint_random_peer:5``) it passed in 151 CPU s. These runs were on the design
-before the granule wake at the end of a drain, which acts only after a
-cancelled flip, and none of these tests flips a granule. The soak was then
-stopped to leave the machine to the CI run. ``dm_random_mixed`` of the
-large build passed seeds 1 to 20 at ten times its length on the design
-before the flip preempt and the recall drain (101 to 126 CPU s per run).
-With the preempt and the drain, and the device-memory model's check of
-cancels by reads of other granules and of recall drains, seeds 1 to 10
-passed again at ten times their length (101 to 130 CPU s per run), before
-the granule wake at the end of a drain. Of their 1,593 cancelled flips, one
-was accepted only because a caching read of another granule waited for a
-flip to host bias. The small build's soak has not run on this design.
+The small build's soak took 2,329 s of wall time, of which the build took
+562 s (635 CPU s) and the 300 runs 1,767 s (2,541 CPU s). The large build's
+took 7,538 s, of which the build took 869 s (973 CPU s) and the 300 runs
+6,668 s (12,564 CPU s). The ``dm_random_mixed`` runs asked for 10,074
+software flips on the small build and 10,065 on the large one, of which
+7,953 and 7,944 were cancelled, and the device-memory model found no error
+in them.
 
-The small build passed all 300 runs, in 4,794 CPU seconds of simulation and
-6,843 s of wall time with two jobs, after a build of 486 CPU seconds. The
-large build's soak was stopped after 87 of its 300 runs, for lack of time
-on the shared machine, and every one of them passed (5,693 CPU seconds).
-Seeds 16 to 50 of three tests and 15 to 50 of the other three have not run
-on the large build.
+The soak has not run on the design as shipped, in which a waiting home
+request cancels a flip to device bias of another granule only while the
+home's intake is stalled, and the device-memory model accepts such a cancel
+only after a stall. The change touches the bias block and the home, and of
+the soak tests only ``dm_random_mixed`` flips granules.
+
+On earlier designs the small build passed all 300 runs, and the large build
+passed every one of the 87 runs it finished before it was stopped for lack
+of time on the shared machine.
 
 Earlier soak runs, on seeds 1 to 10 of the small build and 1 to 6 of the
 large build, found four faults, all fixed before the runs above:
