@@ -79,16 +79,12 @@ Targets missed or not measured
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 2,014 s on
-       eight cores, past the half hour for the whole run, on a machine that
-       also ran the timing of both blocks, a gate-level build and a layout.
-       Every check passed (395 passed, 0 failed, lines 100.0%, branches
-       99.7%, 107 of 107 test plan and 22 of 22 design cover points), but the
-       script then exited with status 1 before its summary, because the
-       count of known failures failed on a log with none. That is fixed and
-       the summary was checked against the same log, but ``.ci/run`` has not
-       run again. Lint, test and elab were not timed apart, so the ten
-       minutes for them is not shown.
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 780 s on
+       eight cores, within the half hour for the whole run, beside two
+       soak jobs: 401 checks passed and none failed, lines 100.0%, branches
+       99.7%, 107 of 107 test plan and 22 of 22 design cover points. Lint,
+       test and elab are not timed apart, so the ten minutes for them is
+       not shown.
 
 Weaknesses
 ----------
@@ -114,15 +110,6 @@ Weaknesses
        In the whole-block run the same paths meet against their real
        drivers, with at least +346.4, +789.3 and +52.0 ps, so only a unit
        laid out alone against those budgets sees them.
-   * - Soak runs
-     - ``make soak`` has not run in full on this design. On the large build,
-       45 of its 300 runs passed: seeds 1 to 7 or 8 of the four random tests
-       with the second caching agent and seeds 1 to 6 of
-       ``maint_random_peer`` (seed 5 after a wall-clock time-out of a starved
-       first run), and ``dm_random_mixed`` seeds 1 to 10 before the granule
-       wake at the end of a drain (see Soak runs in the verification guide).
-       The small build's soak has not run on this design. On the design
-       before the MSHR send stage, ``make soak-small`` passed all 300 runs.
    * - Parameter grid
      - On this design, ``make grid`` passed all 28 tests on each of the
        five points outside CI, and the two CI points pass the same tests in

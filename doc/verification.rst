@@ -409,11 +409,43 @@ software flips on the small build and 10,065 on the large one, of which
 7,953 and 7,944 were cancelled, and the device-memory model found no error
 in them.
 
-The soak has not run on the design as shipped, in which a waiting home
-request cancels a flip to device bias of another granule only while the
-home's intake is stalled, and the device-memory model accepts such a cancel
-only after a stall. The change touches the bias block and the home, and of
-the soak tests only ``dm_random_mixed`` flips granules.
+The soak was then repeated on the design as shipped, in which a waiting
+home request cancels a flip to device bias of another granule only while
+the home's intake is stalled, and the device-memory model accepts such a
+cancel only after a stall. The same runs as ``make soak`` (``dv/run_top.sh``
+with ``PLUSARGS=+soak=10``, 50 seeds of each test) were made in two parts:
+``dm_random_mixed`` on both builds with three jobs, and then the other five
+tests on the small build with two jobs and on the large build with seven.
+All 600 runs passed. The table gives their CPU seconds per run.
+
+.. list-table:: Soak of the design as shipped
+   :header-rows: 1
+
+   * - Test
+     - Large: passed of 50, CPU s per run
+     - Small: passed of 50, CPU s per run
+   * - ``random_one_port``
+     - 50, 15 to 20
+     - 50, 3 to 4
+   * - ``random_all_ports``
+     - 50, 34 to 43
+     - 50, 2 to 3
+   * - ``random_snoop_one_port``
+     - 50, 16 to 22
+     - 50, 3 to 5
+   * - ``random_snoop_all_ports``
+     - 50, 35 to 46
+     - 50, 2 to 3
+   * - ``dm_random_mixed``
+     - 50, 45 to 53
+     - 50, 12 to 15
+   * - ``maint_random_peer``
+     - 50, 53 to 75
+     - 50, 7 to 11
+
+Seeds 29 to 50 of the large build also ran a second time on the design
+before the stall gate, in a separate run beside the soak above, and all
+137 runs that finished passed.
 
 On earlier designs the small build passed all 300 runs, and the large build
 passed every one of the 87 runs it finished before it was stopped for lack
