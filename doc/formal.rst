@@ -184,7 +184,7 @@ Proofs
      - An allocation takes an entry that is not valid, no two valid entries
        hold one line, the S1 lookup hits exactly when an entry holds the line
        and names that entry, and the free count matches the valid entries.
-     - Bounded, depth 11
+     - k-induction, depth 1
      - 3 entries, 1 reserved for device memory, 1 lane
      - A28, A29
    * - ``evict_memory_order``
@@ -476,6 +476,14 @@ does not close.
      - ``au_evict_memory``: the entry on its way to the port may be picked
        again
      - Fails (an entry read twice for one write)
+   * - ``evict_line``
+     - ``au_evict``: a device-memory allocation is taken while no entry is
+       free
+     - Fails at a bounded depth of 11 (an allocation takes a valid entry)
+   * - ``evict_line``
+     - ``au_evict``: a released entry is not added back to the free count
+     - Fails at a bounded depth of 11 (the free count no longer matches the
+       valid entries)
 
 GO that does not fit its request
 --------------------------------

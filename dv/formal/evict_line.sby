@@ -1,6 +1,6 @@
 [options]
-mode bmc
-depth 11
+mode prove
+depth 1
 
 [engines]
 smtbmc yices
