@@ -147,6 +147,196 @@ module mshr_line_fv
     end
   end
 
+  // Places an entry id can be in, for the invariants below
+  localparam int unsigned IdBits = $clog2(Entries);
+  typedef logic [IdBits-1:0] index_t;
+
+  function automatic int unsigned slot_hits(index_t [Entries-1:0] slots, int unsigned head,
+                                            int unsigned count, index_t id);
+    int unsigned hits;
+    hits = 0;
+    for (int place = 0; place < Entries; place++) begin
+      if ((place < count) && (slots[(head+place)%Entries] == id)) hits++;
+    end
+    return hits;
+  endfunction
+
+  index_t [Entries-1:0] free_slots;
+  index_t [Entries-1:0] send_slots;
+  index_t [Entries-1:0] memory_slots;
+  index_t [Entries-1:0] run_slots;
+  index_t [Entries-1:0] finish_slots;
+  index_t [1:0] data_slots;
+  always_comb begin
+    for (int place = 0; place < Entries; place++) begin
+      free_slots[place] = u_mshr.u_alloc.u_free_list.storage_q[place];
+      send_slots[place] = u_mshr.u_send.u_send_queue.storage_q[place];
+      memory_slots[place] = u_mshr.u_send.u_memory_queue.storage_q[place];
+      run_slots[place] = u_mshr.u_run_queue.storage_q[place];
+      finish_slots[place] = u_mshr.u_finish.u_finish_queue.storage_q[place];
+    end
+    for (int place = 0; place < 2; place++) begin
+      data_slots[place] = index_t'(u_mshr.u_data.u_data_fifo.storage_q[place].id);
+    end
+  end
+
+  int unsigned in_free[Entries];
+  int unsigned in_send[Entries];
+  int unsigned in_memory[Entries];
+  int unsigned in_run[Entries];
+  int unsigned in_finish[Entries];
+  int unsigned in_data[Entries];
+  int unsigned places[Entries];
+  logic [Entries-1:0] in_queue_register;
+  logic [Entries-1:0] in_stage_b;
+  logic [Entries-1:0] in_stage_c;
+  logic [Entries-1:0] in_stage_t;
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      in_free[entry] = slot_hits(free_slots, 32'(u_mshr.u_alloc.u_free_list.read_pointer_q),
+                                 32'(u_mshr.u_alloc.u_free_list.count_q), index_t'(entry));
+      in_send[entry] = slot_hits(send_slots, 32'(u_mshr.u_send.u_send_queue.head_q),
+                                 32'(u_mshr.u_send.u_send_queue.count_q), index_t'(entry));
+      in_memory[entry] = slot_hits(memory_slots, 32'(u_mshr.u_send.u_memory_queue.head_q),
+                                   32'(u_mshr.u_send.u_memory_queue.count_q), index_t'(entry));
+      in_run[entry] = slot_hits(run_slots, 32'(u_mshr.u_run_queue.head_q),
+                                32'(u_mshr.u_run_queue.count_q), index_t'(entry));
+      in_finish[entry] = slot_hits(finish_slots, 32'(u_mshr.u_finish.u_finish_queue.head_q),
+                                   32'(u_mshr.u_finish.u_finish_queue.count_q), index_t'(entry));
+      in_data[entry] = 0;
+      for (int place = 0; place < 2; place++) begin
+        if ((place < 32'(u_mshr.u_data.u_data_fifo.count_q)) &&
+            (data_slots[(32'(u_mshr.u_data.u_data_fifo.read_pointer_q) + place) % 2] ==
+             index_t'(entry))) begin
+          in_data[entry]++;
+        end
+      end
+      in_queue_register[entry] = u_mshr.u_alloc.queue_valid_q &&
+          (u_mshr.u_alloc.queue_index_q == index_t'(entry));
+      in_stage_b[entry] = u_mshr.u_runner.b_valid_q && (u_mshr.u_runner.b_id_q == index_t'(entry));
+      in_stage_c[entry] = u_mshr.u_runner.c_valid_q && (u_mshr.u_runner.c_id_q == index_t'(entry));
+      in_stage_t[entry] = u_mshr.u_finish.t_valid_q && (u_mshr.u_finish.t_id_q == index_t'(entry));
+      places[entry] = 32'(in_queue_register[entry]) + in_send[entry] + in_memory[entry] +
+          in_run[entry] + 32'(in_stage_b[entry]) + 32'(in_stage_c[entry]) + in_finish[entry] +
+          32'(in_stage_t[entry]);
+    end
+  end
+
+  // Tie the queues, stages and free list to the entries, so that induction
+  // closes. An id is either free or valid, and a valid entry waits in at
+  // most one queue or stage, which its flags agree with.
+  always_comb begin
+    if (rst_ni) begin
+      assert (32'(u_mshr.u_alloc.fresh_q) <= Entries);
+      assert (32'(u_mshr.u_alloc.u_free_list.count_q) <= Entries);
+      assert (32'(u_mshr.u_alloc.u_free_list.write_pointer_q) ==
+              (32'(u_mshr.u_alloc.u_free_list.read_pointer_q) +
+               32'(u_mshr.u_alloc.u_free_list.count_q)) % Entries);
+      assert (32'(u_mshr.u_data.u_data_fifo.count_q) <= 2);
+      assert (32'(u_mshr.u_data.u_data_fifo.write_pointer_q) ==
+              (32'(u_mshr.u_data.u_data_fifo.read_pointer_q) +
+               32'(u_mshr.u_data.u_data_fifo.count_q)) % 2);
+      if (u_mshr.u_data.u_data_fifo.count_q == 2'd2) begin
+        assert (u_mshr.u_data.last_push_q ==
+                data_slots[(32'(u_mshr.u_data.u_data_fifo.read_pointer_q) + 1) % 2]);
+      end
+      assert (32'(u_mshr.u_send.u_send_queue.count_q) <= Entries);
+      assert (32'(u_mshr.u_send.u_send_queue.tail_q) ==
+              (32'(u_mshr.u_send.u_send_queue.head_q) +
+               32'(u_mshr.u_send.u_send_queue.count_q)) % Entries);
+      assert (32'(u_mshr.u_send.u_memory_queue.count_q) <= Entries);
+      assert (32'(u_mshr.u_send.u_memory_queue.tail_q) ==
+              (32'(u_mshr.u_send.u_memory_queue.head_q) +
+               32'(u_mshr.u_send.u_memory_queue.count_q)) % Entries);
+      assert (32'(u_mshr.u_run_queue.count_q) <= Entries);
+      assert (32'(u_mshr.u_run_queue.tail_q) ==
+              (32'(u_mshr.u_run_queue.head_q) + 32'(u_mshr.u_run_queue.count_q)) % Entries);
+      assert (32'(u_mshr.u_finish.u_finish_queue.count_q) <= Entries);
+      assert (32'(u_mshr.u_finish.u_finish_queue.tail_q) ==
+              (32'(u_mshr.u_finish.u_finish_queue.head_q) +
+               32'(u_mshr.u_finish.u_finish_queue.count_q)) % Entries);
+
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (!u_mshr.entry_q[entry].valid) begin
+          assert (u_mshr.entry_q[entry] == '0);
+          assert (places[entry] == 0);
+          assert (in_data[entry] == 0);
+          assert (in_free[entry] == 32'(entry < 32'(u_mshr.u_alloc.fresh_q)));
+        end else begin
+          assert (entry < 32'(u_mshr.u_alloc.fresh_q));
+          assert (in_free[entry] == 0);
+          assert (places[entry] <= 1);
+          assert (in_data[entry] <= 1);
+
+          // Flags that hold in every phase
+          if (u_mshr.entry_q[entry].filled) assert (u_mshr.entry_q[entry].data);
+          if (u_mshr.entry_q[entry].data_owed) assert (u_mshr.entry_q[entry].error);
+          if (u_mshr.entry_q[entry].protocol) assert (u_mshr.entry_q[entry].error);
+          if (u_mshr.entry_q[entry].error) assert (u_mshr.entry_q[entry].go);
+          if (u_mshr.entry_q[entry].step) assert (!u_mshr.entry_q[entry].error);
+          if (u_mshr.entry_q[entry].go && !u_mshr.entry_q[entry].device) begin
+            assert (u_mshr.entry_q[entry].sent);
+          end
+          if (u_mshr.entry_q[entry].device) begin
+            assert (u_mshr.entry_q[entry].go == u_mshr.entry_q[entry].data);
+          end
+
+          // Data in the FIFO
+          if (in_data[entry] != 0) begin
+            assert (u_mshr.entry_q[entry].data && !u_mshr.entry_q[entry].filled);
+            assert (places[entry] == 0);
+            if (!u_mshr.entry_q[entry].device) begin
+              assert (expects_data(u_mshr.entry_q[entry].kind));
+            end
+          end else if (u_mshr.entry_q[entry].data && !u_mshr.entry_q[entry].filled) begin
+            assert (u_mshr.entry_q[entry].go);
+            assert (u_mshr.entry_q[entry].error || !expects_data(u_mshr.entry_q[entry].kind));
+          end
+
+          // Queue and stage phases
+          if (in_queue_register[entry] || (in_send[entry] != 0) || (in_memory[entry] != 0)) begin
+            assert (!u_mshr.entry_q[entry].sent && !u_mshr.entry_q[entry].go);
+            assert (!u_mshr.entry_q[entry].data && !u_mshr.entry_q[entry].filled);
+            assert (!u_mshr.entry_q[entry].closing && !u_mshr.entry_q[entry].step);
+          end
+          if (in_queue_register[entry]) begin
+            assert (u_mshr.entry_q[entry].device == u_mshr.u_alloc.queue_device_q);
+          end
+          if (in_memory[entry] != 0) assert (u_mshr.entry_q[entry].device);
+          if ((in_run[entry] != 0) || in_stage_b[entry] || in_stage_c[entry]) begin
+            assert (u_mshr.entry_q[entry].go);
+            assert (!u_mshr.entry_q[entry].closing && !u_mshr.entry_q[entry].step);
+          end
+          assert (((in_finish[entry] != 0) || in_stage_t[entry]) ==
+                  (u_mshr.entry_q[entry].closing || u_mshr.entry_q[entry].step));
+          if ((in_finish[entry] != 0) || in_stage_t[entry]) begin
+            assert (u_mshr.entry_q[entry].go);
+            assert (u_mshr.entry_q[entry].closing != u_mshr.entry_q[entry].step);
+          end
+          if ((places[entry] != 0) && u_mshr.entry_q[entry].go) begin
+            assert (u_mshr.entry_q[entry].filled || !expects_data(u_mshr.entry_q[entry].kind) ||
+                    (u_mshr.entry_q[entry].error &&
+                     !(u_mshr.entry_q[entry].data_owed && !u_mshr.entry_q[entry].data)));
+          end
+
+          // Without a queue or stage an entry waits for its GO, its memory
+          // read or its data
+          if (places[entry] == 0) begin
+            if (!u_mshr.entry_q[entry].go) begin
+              assert (u_mshr.entry_q[entry].sent);
+            end else if (u_mshr.entry_q[entry].error) begin
+              assert ((in_data[entry] != 0) || u_mshr.entry_q[entry].data_owed);
+            end else begin
+              assert (!u_mshr.entry_q[entry].filled);
+              assert ((in_data[entry] != 0) || (!u_mshr.entry_q[entry].data &&
+                      expects_data(u_mshr.entry_q[entry].kind)));
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_ni) begin
