@@ -169,14 +169,14 @@ Proofs
        The one-hot selects of the data FIFO's head and of runner stages B
        and C name exactly the ids those stages hold, and a GO never queues
        the entry whose data leaves the FIFO in its cycle.
-     - Bounded, depth 11
+     - k-induction, depth 2
      - 2 entries, 2 merges, 1 lane, 1 port
      - A21, A22, A27
    * - ``mshr_go_mismatch``
      - ``au_mshr``
      - As ``mshr_line``, with GOs whose kind or state does not fit the
        request allowed, also in the cycle the request's data is taken.
-     - Bounded, depth 11
+     - k-induction, depth 2
      - As ``mshr_line``
      - A21, A22, A27 without its second half
    * - ``evict_line``
@@ -476,6 +476,18 @@ does not close.
      - ``au_evict_memory``: the entry on its way to the port may be picked
        again
      - Fails (an entry read twice for one write)
+   * - ``mshr_line``
+     - ``au_mshr_alloc``: an allocation is taken while no entry is free
+     - Fails at a bounded depth of 11 (an allocation takes a valid entry)
+   * - ``mshr_go_mismatch``
+     - ``au_mshr_data``: a failing GO queues its entry while the entry's
+       data still waits in the data FIFO
+     - Fails at a bounded depth of 11 (a GO queues the entry whose data
+       leaves the FIFO in its cycle)
+   * - ``mshr_go_mismatch``
+     - ``au_mshr_data``: ``data_before_go`` tied low
+     - Fails at a bounded depth of 11 (a data delivery is held for an entry
+       without its GO)
    * - ``evict_line``
      - ``au_evict``: a device-memory allocation is taken while no entry is
        free
