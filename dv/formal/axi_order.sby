@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 6
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS au_pkg.sv au_axi_order.sv axi_order.sv --top axi_order_fv

@@ -80,4 +80,72 @@ module axi_order_fv
     if (rst_ni) assert (head == expected_head);
   end
 
+  // Tie the harness to the tracker's lists, so that induction closes. An
+  // entry the harness has released stays live in the tracker until its
+  // registered release is applied. Every live entry is a head or follows
+  // exactly one live entry of its ID, and the tail table names the youngest
+  // live entry of each ID in use.
+  localparam int unsigned Ids = 2 ** AxiIdWidth;
+  localparam int unsigned IndexWidth = $clog2(Entries);
+
+  logic [Entries-1:0] leaving;
+  logic [Entries-1:0][Entries-1:0] follows;
+  logic [Entries-1:0] has_before;
+  logic [Ids-1:0] id_in_use;
+  always_comb begin
+    leaving = '0;
+    if (u_order.release_valid_q) leaving[u_order.release_index_q] = 1'b1;
+    for (int entry = 0; entry < Entries; entry++) begin
+      for (int other = 0; other < Entries; other++) begin
+        follows[entry][other] = u_order.live_q[other] && u_order.has_next_q[other] &&
+            (u_order.next_q[other] == IndexWidth'(entry));
+      end
+      has_before[entry] = (follows[entry] != '0);
+    end
+    id_in_use = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (u_order.live_q[entry]) id_in_use[u_order.id_q[entry]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (u_order.live_q == (live_q | leaving));
+      assert ((live_q & leaving) == '0);
+      if (u_order.release_valid_q) assert (u_order.head_q[u_order.release_index_q]);
+      assert ((u_order.head_q & ~u_order.live_q) == '0);
+      assert (u_order.tail_valid_q == id_in_use);
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (u_order.live_q[entry]) begin
+          assert (u_order.head_q[entry] == !has_before[entry]);
+          assert (u_order.live_q[u_order.tail_q[u_order.id_q[entry]]]);
+          assert (u_order.id_q[u_order.tail_q[u_order.id_q[entry]]] == u_order.id_q[entry]);
+          assert (!u_order.has_next_q[u_order.tail_q[u_order.id_q[entry]]]);
+          if (u_order.has_next_q[entry]) begin
+            assert (u_order.next_q[entry] != IndexWidth'(entry));
+            assert (u_order.live_q[u_order.next_q[entry]]);
+            assert (u_order.id_q[u_order.next_q[entry]] == u_order.id_q[entry]);
+          end
+        end else begin
+          assert (!u_order.has_next_q[entry]);
+        end
+        if (live_q[entry]) begin
+          assert (u_order.id_q[entry] == id_q[entry]);
+          assert ((older_q[entry] & ~live_q) == '0);
+          assert (!older_q[entry][entry]);
+        end
+        for (int other = 0; other < Entries; other++) begin
+          if ((other != entry) && u_order.live_q[entry] && u_order.live_q[other] &&
+              (u_order.id_q[other] == u_order.id_q[entry])) begin
+            assert (follows[entry][other] != follows[other][entry]);
+          end
+          if ((other != entry) && live_q[entry] && live_q[other] &&
+              (id_q[other] == id_q[entry])) begin
+            assert (older_q[entry][other] == follows[entry][other]);
+          end
+        end
+      end
+    end
+  end
+
 endmodule

@@ -54,7 +54,7 @@ if [ "${#names[@]}" -eq 0 ]; then
 fi
 
 # Check the tools before starting
-for tool in sby yosys yosys-abc yices-smt2; do
+for tool in sby yosys yosys-abc yices-smt2 bitwuzla; do
   if ! command -v "$tool" >/dev/null; then
     echo "=== formal: required tool '$tool' is not available"
     echo "formal: 0 passed, ${#names[@]} failed"
