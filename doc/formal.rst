@@ -33,8 +33,9 @@ with ``formal: N passed, M failed``. A proof whose ``.sby`` file begins with
 apart and does not fail the target, as with the known failures of the
 top-level tests. If such a proof passes, the runner says that the mark can
 go. It fails at once, with every proof
-counted as failed, when ``sby``, ``yosys-abc`` or ``yices-smt2`` is missing,
-and ``.ci/run`` checks for the same tools before it starts.
+counted as failed, when ``sby``, ``yosys-abc``, ``yices-smt2`` or
+``bitwuzla`` is missing, and ``.ci/run`` checks for the same tools before it
+starts.
 
 How a harness is built
 ----------------------
@@ -68,12 +69,29 @@ tracker in the issued phase), and, for the proofs by k-induction, to tie the
 harness's tracking state to the unit's state so that the induction step
 closes. These extra assertions are properties too, and they are proved.
 
+The MSHR harness counts, for every entry id, the places that hold it: the
+free list, the allocation register, the send, memory, run and finish
+queues, runner stages B and C, the tag stage and the data FIFO. It asserts
+that an id is either free (in the free list once, or not yet handed out)
+or valid, that a valid entry is in at most one queue or stage, that the
+entry's flags fit that place, and that an entry in none of them waits for
+its GO, its memory read or its data. The order tracker's harness asserts
+that the tracker's live entries are the harness's live entries plus the one
+whose registered release is pending, that every live entry is a head
+exactly when no live entry links to it, that two live entries of one ID are
+linked one way, that the harness's order of two entries of one ID is the
+tracker's link, and that the tail table is valid exactly for the IDs of
+live entries and names a live entry of that ID without a successor.
+
 The proofs use two engines. ``abc pdr`` finds its own inductive invariant
 and proves the property for every depth. ``smtbmc`` in prove mode runs
 k-induction with the depth given in the table, and the proof again holds
-for every depth. Where neither closes in the time available, the proof is a
-bounded model check (``smtbmc`` in bmc mode), which shows that no run from
-reset of at most the stated number of cycles breaks the property.
+for every depth. It uses the Yices solver, except for ``axi_order``, where
+Yices took about seven minutes on the induction step over the
+256-entry tail table and Bitwuzla takes seconds. Where neither engine
+closes in the time available, a proof is a bounded model check (``smtbmc``
+in bmc mode), which shows that no run from reset of at most the stated
+number of cycles breaks the property.
 
 Proofs
 ------
@@ -118,7 +136,7 @@ Proofs
      - ``au_axi_order``
      - An entry of the order tracker is a head exactly when no older live
        entry has its AXI ID, for every ID.
-     - Bounded, depth 6
+     - k-induction, depth 2 (Bitwuzla)
      - 2 entries, full 8-bit ID
      - A6, A7
    * - ``credit_loop``
@@ -471,7 +489,13 @@ does not close.
      - Fails at a bounded depth of 8 (two writes in one slot)
    * - ``axi_order``
      - ``au_axi_order``: every new entry becomes a head
-     - Fails (a head behind an older live entry of its ID)
+     - Fails at a bounded depth of 6 (an entry that follows a live entry of
+       its ID is a head)
+   * - ``axi_order``
+     - ``au_axi_order``: a new entry links behind the tail of its ID also
+       when that tail's release is pending
+     - Fails at a bounded depth of 6 (an entry is not a head after the
+       older entry of its ID has left)
    * - ``evict_memory_order``
      - ``au_evict_memory``: the entry on its way to the port may be picked
        again
@@ -524,72 +548,43 @@ where a data delivery is held for an entry without its GO.
 Not proved
 ----------
 
-The reorder buffer ``au_axi_rob`` is not proved end to end; the proof
-covers its order tracker, and only to a depth of 6, because neither abc pdr
-nor k-induction closed on the tracker's tail table, which is indexed by the
-full 8-bit AXI ID. ``mshr_line``, ``mshr_go_mismatch`` and ``evict_line``
-are bounded as well. Induction was not tried on them, since it would need
-invariants over the MSHR file's free list and queues and over the eviction
-buffer's entry phases. The arbiter's set interlock, on which A21 and A28 rest, is
+Every proof of the table holds for every depth. The reorder buffer
+``au_axi_rob`` is not proved end to end, because the proof covers its order
+tracker only. The arbiter's set interlock, on which A21 and A28 rest, is
 checked in simulation only (``issue_clear_of_stage``), and ``bias_block``
 follows operations through a model of S1 to S3, not through the tag
 pipeline. Progress is proved only for the credit return and the
 round-robin arbiter.
 
+``abc pdr`` did not close ``evict_line``, ``mshr_line``,
+``mshr_go_mismatch`` or ``axi_order`` within ten minutes each, with the
+harnesses as they were before the invariants of the MSHR file and the order
+tracker were added. The eviction buffer's properties closed by k-induction
+at depth 1 without extra assertions.
+
 Run time
 --------
 
 The proofs were timed on a shared eight-core machine whose load average,
-from other work, stayed between 35 and 48 throughout, so every figure below
-is slower than a free machine would give. The target for the whole of
-``make formal`` is a few minutes on eight cores, under five minutes of wall
-time with eight job slots. It was not shown on this machine.
-
-``make -j8 formal`` took 484 s of wall time and 128 s of user CPU time.
-Every proof passed except ``mshr_go_mismatch``, then a known failure, and
-``apb_crossing``, which was stopped at the limit of 480 s and so failed the
-run. Each proof also ran alone, one at a time, with the wall times below.
+from other work, was between 7 and 10. Each proof ran alone, one at a time,
+with the wall times below, which include the Yosys front end.
 
 .. list-table:: Wall time of each proof run alone (``bash dv/formal/run.sh NAME``)
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 60 40
 
    * - Proof
      - Wall time
-     - Run with eight slots
-   * - ``fifo_order``, ``credit_loop``, ``rr_arb_progress``
+   * - ``bias_block``, ``fifo_order``, ``credit_loop``, ``evict_line``,
+       ``evict_memory_order``, ``mshr_line``, ``rr_arb_progress``
+     - 1 s or less each
+   * - ``data_queue_order``, ``mshr_go_mismatch``
      - 2 s each
-     - 56 s, 61 s, 20 s
-   * - ``data_queue_order``
-     - 6 s
-     - 127 s
-   * - ``snoop_response``
-     - 16 s
-     - 215 s
-   * - ``replay_order``
-     - 18 s
-     - 253 s
-   * - ``bias_block``
-     - 19 s
-     - 85 s
-   * - ``evict_memory_order``
-     - 25 s
-     - 73 s
+   * - ``replay_order``, ``snoop_response``
+     - 4 s each
    * - ``mem_write_table``
-     - 37 s
-     - 469 s
-   * - ``evict_line``
-     - 50 s
-     - 137 s
-   * - ``apb_crossing``
-     - 100 s
-     - stopped at 480 s
-   * - ``mshr_go_mismatch`` (then failing as known)
-     - 116 s
-     - 313 s
-   * - ``mshr_line``
-     - 131 s
-     - 340 s
+     - 8 s
    * - ``axi_order``
-     - 168 s
-     - 383 s
+     - 9 s
+   * - ``apb_crossing``
+     - 16 s

@@ -227,13 +227,9 @@ Weaknesses
        the tag entries being in way order. Errors in the eviction buffer's
        data RAM, the MSHR merge lists and the write buffers are not made.
    * - Formal proofs
-     - ``axi_order``, ``mshr_line``, ``mshr_go_mismatch`` and
-       ``evict_line`` are bounded (see Formal proofs for their depths).
-       Induction did not close on the order tracker, whose tail table is
-       indexed by the full 8-bit AXI ID, and was not tried on the MSHR file
-       and the eviction buffer. The reorder buffer is proved through its
-       order tracker only, and the bias block proof follows operations
-       through a model of S1 to S3.
+     - Every proof is unbounded, by PDR or k-induction. The reorder
+       buffer is proved through its order tracker only, and the bias block
+       proof follows operations through a model of S1 to S3.
    * - Model sizes
      - At the size that finishes within five minutes, the pipeline model
        leaves out upgrades and the S state, and the replay admission rule

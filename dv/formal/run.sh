@@ -7,7 +7,7 @@ out="$au_build/formal"
 limit=${FORMAL_TIMEOUT:-480}
 
 # The longest proofs start first, so that a run ends on short ones
-long_proofs=(axi_order mshr_line mshr_go_mismatch apb_crossing evict_line mem_write_table)
+long_proofs=(apb_crossing axi_order mem_write_table replay_order snoop_response)
 
 # Run one proof, as a job of the parallel run below, and leave its verdict
 # in OUT/NAME.result
