@@ -566,8 +566,10 @@ Run time
 --------
 
 The proofs were timed on a shared eight-core machine whose load average,
-from other work, was between 7 and 10. Each proof ran alone, one at a time,
-with the wall times below, which include the Yosys front end.
+from other work, was between 7 and 10. ``make -j2 formal`` passed all 14
+proofs in 30 s of wall time and 49 s of user CPU time. Each proof also ran
+alone, one at a time, with the wall times below, which include the Yosys
+front end.
 
 .. list-table:: Wall time of each proof run alone (``bash dv/formal/run.sh NAME``)
    :header-rows: 1
