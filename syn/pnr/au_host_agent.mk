@@ -8,3 +8,9 @@ export CORE_UTILIZATION =
 export DIE_AREA         = 0 0 155 155
 export CORE_AREA        = 2 2 153 153
 export PLACE_PINS_ARGS  = -min_distance 3 -min_distance_in_tracks
+
+# Allow hold buffers up to 100% of the instances, because after clock tree
+# synthesis 2,842 input and reset paths fail hold by up to 226 ps, and the
+# repair stopped at the default 20% (5,669 buffers) with the worst at -150.6
+# ps. The die sized for the pins leaves the cells at 15% utilization.
+export HOLD_BUFFER_PERCENT = 100
