@@ -117,14 +117,31 @@ Weaknesses
        seed 1 of each test runs on a point. The directed tests of upgrades,
        streaming, direct accesses, GO-Err, poison, the device-memory tests
        and the corner tests run on the shipped builds only.
-   * - Late fill compare not reproduced
-     - With the arbiter's copy of the pending fill tag write one cycle late,
-       ``core_reset_snoop`` lost a line on the small build of an earlier
-       tree. On the current tree the same late copy passes the whole small
-       list and seeds 1 to 5 of that test, and ``pipe_fill_first_cycle``,
-       written to provoke the case, stays correct with it. The operation
-       that slipped past the interlock is not identified. The design
-       compares with the registered copy from the write's first cycle.
+   * - Line lost with the late fill compare
+     - Explained, and not a fault of the design. With the arbiter's copy of
+       the pending fill tag write one cycle late, ``core_reset_snoop`` (small
+       build, seed 1) of an earlier tree found line 0x10003b wrong in the
+       final image check. The block had handled the line correctly. Its last
+       accelerator write left with a SnpData answer at cycle 2630, and the
+       drain's RdCurr read the same data back at cycle 4494. The second
+       caching agent, still running during the drain, wrote the line in the
+       cycle of the image check (4728), and the check read host memory
+       before the harness had passed that write to the reference model. This
+       is the race described under Second caching agent in random tests in
+       the verification guide, and that tree did not yet switch the agent
+       off before the check. With that step added, the same tree with the
+       late copy passes seeds 1 to 5. In the failing run one operation was
+       picked beside a new fill tag write of its set (a port write to line
+       0x10000b at cycle 1840), and the tag pipeline performed the write in
+       that cycle, so the operation read the written set. On the current
+       tree with the late copy, ``core_reset_snoop`` seeds 1 to 5 and
+       ``pipe_fill_first_cycle`` seeds 1 to 3 pass on the small build with
+       up to 18 such picks per run, each written in its first cycle. The
+       unit bench of the arbiter and tag pipeline passes on all three of its
+       configurations with 248 to 331 such picks, of which 4 to 6 made the
+       write wait until the operation had left S3 (see Fill tag write in its
+       first cycle in the request arbiter and tag pipeline guide). The
+       design keeps the exact copy.
    * - Caching reads waiting for another granule's flip
      - Fixed. Reads of device-bias granules that wait for the flip engine
        could hold every read tracker and M2S request credit while a flip to

@@ -234,22 +234,24 @@ From its first cycle the arbiter's fill copy keeps new operations away from
 the set, so the wait is at most four cycles. ``fill_pending_o`` passes the
 write on to the arbiter, which checks its copy against it.
 
-Hazard: a fill tag write in its first cycle
--------------------------------------------
+Fill tag write in its first cycle
+---------------------------------
 
 The tag pipeline can perform a fill tag write in the first cycle in which
-the MSHR file presents it, so the interlock must cover the write from that
-cycle on. A copy of the pending write that lags by one cycle lets an
-operation of the set be picked while the write is already pending, which
-breaks the rule that no operation of a set enters S1 beside its pending
-fill tag write. With such a copy ``core_reset_snoop`` lost a line on the small build
-(seed 1) of an earlier tree.
-
-The interlock is kept exact instead. The MSHR file registers the write, and
-the arbiter loads its copy from the same next value, so the copy and the
-write the tag pipeline sees are equal in every cycle (assertions
+the MSHR file presents it. The MSHR file registers the write, and the
+arbiter loads its copy from the same next value, so the copy and the write
+the tag pipeline sees are equal in every cycle (assertions
 ``fill_copy_valid`` and ``fill_copy_addr`` of the arbiter). No operation of
 the set is issued while the write is pending (``issue_clear_of_fill``).
+
+A copy that lagged by one cycle would let an operation of the set be picked
+in the first cycle of the write. That would lose no data, because the tag
+pipeline checks S1 to S3 itself. When the set is clear and S4 does not write
+the tag array, the write is performed in that cycle, and the operation reads
+the written set in S1. Otherwise the write waits, and the operation holds it
+until it has left S3, like an operation picked just before the write became
+pending. The exact copy is kept because it lets the arbiter assert the
+interlock and bounds the write's wait at four cycles.
 
 Replay queue
 ------------
