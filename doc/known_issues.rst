@@ -217,10 +217,18 @@ Weaknesses
        table at the top level. Only the memory port bench checks that the
        table holds a read of a line until the B of its write.
    * - Busy-set hold
-     - The walker's own bench does not exercise the hold of a busy set.
-       ``walk_busy_set`` reaches it at the top level and checks the longest
-       step wait and the busy-set retries in ``WALK_STATS``, but no longer
-       counts the steps of the walk, which only the unit bench does.
+     - The walker bench compares ``walk_hold_o`` with the rules of Busy sets
+       in every cycle and holds set and line steps until they take it (see
+       Tests in the walker document), but its stand-in for S3 only stops
+       opening misses in the held set. That S3 replays the accelerator
+       operations of the held set is seen only at the top level, where
+       ``walk_busy_set`` checks the longest step wait and the busy-set
+       retries in ``WALK_STATS`` but does not count the steps of the walk.
+       The bound of Busy sets holds only for a step turned back for MSHRs
+       alone. Retries for other reasons (an eviction entry, or another way
+       of the set) come between the counted ones, and in the bench's walk
+       under miss and eviction traffic on the large build one step took the
+       hold 883 cycles after its first issue, after 22 such retries.
    * - Error injection at the top level
      - Data and tag errors are made only through the testbench backdoor into
        the RAM models, which relies on the data array's row layout and on

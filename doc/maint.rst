@@ -168,11 +168,14 @@ stand-in for the tag pipeline decides each step three cycles after the
 arbiter takes it, with rules like those above (except that a clean keeps a
 device-memory line in E and an E line reads no data), over a cache model filled with lines
 in random states, and models MSHRs that reserve ways and an eviction buffer
-that releases its entries after random delays. At the end of every walk the
-bench checks that every line or set step was done exactly once, that no
-write-back of the walk is still in the eviction buffer, that every line of
-the range is clean (or gone after a flush), that every dirty line of the
-range was written back exactly once, and that every line outside the range
+that releases its entries after random delays. While ``walk_hold_o`` is
+raised, the stand-in opens no miss in the held set. At the end of every walk
+the bench checks that every line or set step was done exactly once and none
+is left waiting for its retry, that no write-back of the walk is still in
+the eviction buffer, that every line of the range is clean (or gone after a
+flush), that every line of the range that needed an eviction entry was
+handed over exactly once and every dirty one written back exactly once,
+that no line was handed over twice, and that every line outside the range
 is unchanged. The walks cover one line, a short range across a set wrap, one
 line short of the set count, exactly the set count, an unaligned range past
 it and a range larger than the cache, with both operations, under miss and
@@ -188,6 +191,82 @@ step from the first cycle the walker offers it to its done result, expects
 the figures and checks that both read zero. One walk holds its only step
 past both counter ranges, first not taken for 66,000 cycles and then turned
 back for an MSHR 33,000 times, and both figures must read saturated.
+
+In every walk the bench follows each step and the hold through the
+walker's ports. A step may be issued again only after a retry result,
+never while it is in the pipeline or after it is done, and a step that
+waited for a resource no earlier than ``RetryGap`` cycles after its result.
+The bench predicts ``walk_hold_o`` and ``walk_hold_addr_o`` from Busy sets
+and compares them in every cycle. The hold rises in the cycle after the
+``HoldRetries``-th ``WaitMshr`` result of a step while no set is held, or
+after a later ``WaitMshr`` result of a step that has reached the count once
+the hold is free, and falls in the cycle after the held step's done result.
+A step that takes the hold with its count, and was turned back for nothing
+but MSHRs, must take it within the 416 cycles of Busy sets from its first
+issue. Retries for other reasons (a resource, or another way of the set)
+come between the counted ones and are not bounded, so the check leaves such
+steps out.
+
+Two walks are aimed at busy sets:
+
+* A flush by set over twice the set count, in which a stream of misses on
+  the two top ways keeps sets 1, 2, 3 and the last set reserved until the
+  walker holds them. Each of the four steps must take the hold exactly once
+  and at least one of them only after waiting for another set's hold, and
+  the stand-in must have turned misses away from a held set.
+* A clean of 12 lines through the maintenance engine, in which the second,
+  third and fourth line wait for misses that end 500, 1,100 and 1,700
+  cycles after the command. Each of the three line steps must take the hold
+  exactly once, two of them after waiting.
+
+The step figures check that follows each of them compares ``BUSY_RETRIES``
+with the ``WaitMshr`` results. On seed 1 the two walks gave:
+
+.. list-table:: Busy-set walks of the unit bench, seed 1
+   :header-rows: 1
+
+   * - Configuration
+     - Walk
+     - Holds
+     - Taken after waiting
+     - ``BUSY_RETRIES``
+     - Longest wait to a hold taken at once (cycles)
+   * - large
+     - Set steps
+     - 4
+     - 2
+     - 24
+     - 115
+   * - large
+     - Line steps
+     - 3
+     - 2
+     - 130
+     - 80
+   * - small
+     - Set steps
+     - 4
+     - 2
+     - 25
+     - 91
+   * - small
+     - Line steps
+     - 3
+     - 2
+     - 125
+     - 93
+   * - grid point
+     - Set steps
+     - 4
+     - 2
+     - 20
+     - 87
+   * - grid point
+     - Line steps
+     - 3
+     - 2
+     - 129
+     - 84
 
 Three top-level tests issue commands through the registers.
 ``maint_clean_range`` cleans a range of dirty lines and checks with the host

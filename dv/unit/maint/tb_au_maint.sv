@@ -26,6 +26,12 @@ module tb_au_maint;
   localparam int unsigned Evicts = Cfg.NumEvicts;
   localparam int unsigned SetBits = $clog2(Sets);
   localparam int unsigned S3Latency = 3;
+
+  // Step limits and the busy-set hold of the walker document
+  localparam int unsigned MaxSteps = 4;
+  localparam int unsigned RetryGap = 16;
+  localparam int unsigned HoldRetries = 4;
+  localparam longint unsigned HoldBound = HoldRetries * MaxSteps * (RetryGap + 10);
   localparam longint unsigned WalkTimeout = 400000;
 
   // Lines of the cache come from a region a few cache sizes wide
@@ -88,6 +94,8 @@ module tb_au_maint;
   walk_req_t                 maint_walk;
   logic                      stats_clear = 1'b0;
   walk_stats_t               stats;
+  logic                      walk_hold;
+  line_addr_t                walk_hold_addr;
 
   assign req_valid = {maint_walk_valid, flip_walk_valid};
   assign req = {maint_walk, flip_walk};
@@ -107,6 +115,8 @@ module tb_au_maint;
       .walk_op_ready_i(walk_op_ready),
       .walk_op_o      (walk_op),
       .walk_range_o   (walk_range),
+      .walk_hold_o    (walk_hold),
+      .walk_hold_addr_o(walk_hold_addr),
       .result_valid_i (result_valid),
       .result_i       (result),
       .wb_valid_i     (wb_valid),
@@ -176,17 +186,25 @@ module tb_au_maint;
   int unsigned retries = 0;
   int unsigned handed = 0;
   int unsigned written_back[line_addr_t];
+  int unsigned handed_lines[line_addr_t];
 
   // Snapshot of the cache before the walk
   bit snap_valid[Sets][Ways];
   line_addr_t snap_line[Sets][Ways];
   mesi_e snap_state[Sets][Ways];
+  bit snap_device[Sets][Ways];
 
   // Traffic knobs
   int unsigned op_ready_pct = 60;
   bit force_busy = 0;
   int unsigned miss_pct = 0;
   int unsigned evict_noise_pct = 0;
+
+  // Sets kept busy by a stream of misses on their two top ways, and the
+  // misses the held set turned away
+  int unsigned stream_sets[$];
+  int unsigned stream_refused = 0;
+  localparam int unsigned StreamSlice = 2 * Ways + 2;
 
   function automatic bit in_walk(line_addr_t addr);
     return addr >= walk_expect.base && addr <= walk_expect.last;
@@ -195,6 +213,18 @@ module tb_au_maint;
   function automatic bit set_reserved(int unsigned set);
     foreach (misses[i]) begin
       if (set_of(misses[i].addr) == set) return 1;
+    end
+    return 0;
+  endfunction
+
+  // S3 turns away every miss of the held set
+  function automatic bit set_held(int unsigned set);
+    return walk_hold && (set_of(walk_hold_addr) == set);
+  endfunction
+
+  function automatic bit way_missing(int unsigned set, int unsigned way);
+    foreach (misses[i]) begin
+      if (set_of(misses[i].addr) == set && misses[i].way == way) return 1;
     end
     return 0;
   endfunction
@@ -253,7 +283,7 @@ module tb_au_maint;
       int unsigned set = set_of(op.addr);
       if (line_missing(op.addr)) begin
         outcome = OutcomeRetry;
-        reason  = WaitLine;
+        reason  = WaitMshr;
         return;
       end
       for (int unsigned way = 0; way < Ways; way++) begin
@@ -324,7 +354,10 @@ module tb_au_maint;
         result <= decision;
         wb_valid <= wb;
         wb_addr <= addr;
-        if (wb) handed++;
+        if (wb) begin
+          handed++;
+          handed_lines[addr]++;
+        end
         if (outcome == OutcomeRetry) begin
           retries++;
         end else if (walk_range.by_set) begin
@@ -358,6 +391,19 @@ module tb_au_maint;
         end
       end
 
+      // Refill the streams of busy sets, which the hold stops
+      foreach (stream_sets[i]) begin
+        for (int unsigned way = Ways - 2; way < Ways; way++) begin
+          if (!way_missing(stream_sets[i], way)) begin
+            if (set_held(stream_sets[i])) begin
+              stream_refused++;
+            end else begin
+              stream_miss(stream_sets[i], way);
+            end
+          end
+        end
+      end
+
       // Other traffic: new misses outside the walk, and eviction entries
       if ($urandom_range(0, 99) < miss_pct) new_miss(0);
       if ($urandom_range(0, 99) < evict_noise_pct && evicts.size() < evict_capacity) begin
@@ -379,6 +425,7 @@ module tb_au_maint;
     if (walk_active && (in_walk(addr) != in_range)) return;
     if (line_missing(addr)) return;
     set = set_of(addr);
+    if (set_held(set)) return;
     for (int unsigned way = 0; way < Ways; way++) begin
       if (tag_valid[set][way] && tag_line[set][way] == addr) return;
     end
@@ -395,6 +442,19 @@ module tb_au_maint;
         return;
       end
     end
+  endfunction
+
+  // Open a stream miss on a top way, which drops the stream line it holds.
+  // Stream lines lie above every line that fill_cache places.
+  function automatic void stream_miss(int unsigned set, int unsigned way);
+    miss_t miss;
+    tag_valid[set][way] = 0;
+    tag_state[set][way] = StateI;
+    miss.addr = Region + line_addr_t'(set) + line_addr_t'(Sets) * line_addr_t'(StreamSlice + way);
+    miss.way = way;
+    miss.state = StateE;
+    miss.release_cycle = cycle + longint'($urandom_range(20, 60));
+    misses.push_back(miss);
   endfunction
 
   // Check the walker at the rising edge
@@ -421,6 +481,130 @@ module tb_au_maint;
     end
   end
 
+  // Every step of the walk is in the pipeline, waits for its retry or is
+  // done. It is issued again only after a retry, and a step that waits for a
+  // resource no earlier than RetryGap cycles after its result.
+  typedef enum int {
+    StepInPipe,
+    StepRetry,
+    StepDone
+  } step_phase_e;
+  step_phase_e step_phase[line_addr_t];
+  longint unsigned step_retry_cycle[line_addr_t];
+  wait_reason_e step_retry_reason[line_addr_t];
+  longint unsigned step_issue_cycle[line_addr_t];
+  int unsigned step_busy_tries[line_addr_t];
+  int unsigned step_other_tries[line_addr_t];
+  int unsigned step_reissues = 0;
+
+  // Hold of the walker document: raised with the HoldRetries-th WaitMshr
+  // result of a step while no set is held, or with a later one once the
+  // hold is free, and dropped after that step's done result
+  bit hold_expected = 0;
+  line_addr_t hold_expected_addr = '0;
+  bit hold_agrees;
+  bit hold_differed = 0;
+  int unsigned held_steps[line_addr_t];
+  int unsigned holds_taken = 0;
+  int unsigned holds_deferred = 0;
+  longint unsigned longest_to_hold = 0;
+  int unsigned bounded_holds = 0;
+  longint unsigned longest_mixed_to_hold = 0;
+  int unsigned longest_mixed_tries = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_expected = 0;
+      hold_differed = 0;
+      step_phase.delete();
+      step_issue_cycle.delete();
+      step_busy_tries.delete();
+      step_other_tries.delete();
+    end else begin
+      bit hold_next;
+      line_addr_t hold_next_addr;
+      line_addr_t addr;
+      hold_next = hold_expected;
+      hold_next_addr = hold_expected_addr;
+
+      // Compare the hold with the model of the previous edge, and report a
+      // difference once until they agree again
+      hold_agrees = (walk_hold == hold_expected) &&
+          (!hold_expected || walk_hold_addr == hold_expected_addr);
+      if (hold_agrees || !hold_differed) begin
+        check(hold_agrees, $sformatf("walker hold %0d for step %0h, expected %0d for step %0h",
+                                     walk_hold, walk_hold_addr, hold_expected,
+                                     hold_expected_addr));
+      end
+      hold_differed = !hold_agrees;
+
+      // Follow each step from its first issue
+      if (walk_op_valid && walk_op_ready) begin
+        addr = walk_op.addr;
+        if (!step_issue_cycle.exists(addr)) step_issue_cycle[addr] = cycle;
+        if (step_phase.exists(addr)) begin
+          check(step_phase[addr] == StepRetry, $sformatf("step %0h issued again while %s", addr,
+                                                         (step_phase[addr] == StepDone) ?
+                                                         "done" : "in the pipeline"));
+          if (step_phase[addr] == StepRetry && step_retry_reason[addr] != WaitNone) begin
+            check(cycle - step_retry_cycle[addr] >= RetryGap, $sformatf(
+                  "step %0h issued again %0d cycles after its retry", addr,
+                  cycle - step_retry_cycle[addr]));
+          end
+          step_reissues++;
+        end
+        step_phase[addr] = StepInPipe;
+      end
+
+      // Results, and the hold they raise or drop
+      if (result_valid && result.op.source == SrcWalk) begin
+        addr = result.op.addr;
+        check(step_phase.exists(addr) && step_phase[addr] == StepInPipe, $sformatf(
+              "result of step %0h, which is not in the pipeline", addr));
+        if (result.outcome == OutcomeDone) begin
+          step_phase[addr] = StepDone;
+          if (hold_expected && hold_expected_addr == addr) hold_next = 0;
+        end else begin
+          step_phase[addr] = StepRetry;
+          step_retry_cycle[addr] = cycle;
+          step_retry_reason[addr] = result.reason;
+          if (result.reason != WaitMshr) begin
+            step_other_tries[addr] = step_other_tries.exists(addr) ? step_other_tries[addr] + 1 : 1;
+          end else begin
+            step_busy_tries[addr] = step_busy_tries.exists(addr) ? step_busy_tries[addr] + 1 : 1;
+            if (step_busy_tries[addr] >= HoldRetries && !hold_expected) begin
+              hold_next = 1;
+              hold_next_addr = addr;
+              holds_taken++;
+              held_steps[addr] = held_steps.exists(addr) ? held_steps[addr] + 1 : 1;
+              // A step that takes the hold with its count, and was turned back
+              // for nothing but MSHRs, waited within the bound once the
+              // arbiter took it. Retries for other reasons come between the
+              // counted ones and are not bounded.
+              if (step_busy_tries[addr] == HoldRetries && !step_other_tries.exists(addr)) begin
+                if (cycle - step_issue_cycle[addr] > longest_to_hold) begin
+                  longest_to_hold = cycle - step_issue_cycle[addr];
+                end
+                check(cycle - step_issue_cycle[addr] <= HoldBound, $sformatf(
+                      "step %0h reached the hold %0d cycles after its first issue", addr,
+                      cycle - step_issue_cycle[addr]));
+                bounded_holds++;
+              end else if (step_busy_tries[addr] == HoldRetries &&
+                           cycle - step_issue_cycle[addr] > longest_mixed_to_hold) begin
+                longest_mixed_to_hold = cycle - step_issue_cycle[addr];
+                longest_mixed_tries = step_other_tries[addr];
+              end
+            end else if (step_busy_tries[addr] == HoldRetries && hold_expected_addr != addr) begin
+              holds_deferred++;
+            end
+          end
+        end
+      end
+      hold_expected = hold_next;
+      hold_expected_addr = hold_next_addr;
+    end
+  end
+
   function automatic void start_walk(int unsigned client, walk_req_t request);
     check(!walk_active, "walk granted while another runs");
     walk_active = 1;
@@ -430,6 +614,12 @@ module tb_au_maint;
     line_done.delete();
     set_done.delete();
     written_back.delete();
+    handed_lines.delete();
+    step_phase.delete();
+    step_issue_cycle.delete();
+    step_busy_tries.delete();
+    step_other_tries.delete();
+    held_steps.delete();
     handed = 0;
     retries = 0;
     for (int unsigned set = 0; set < Sets; set++) begin
@@ -437,6 +627,7 @@ module tb_au_maint;
         snap_valid[set][way] = tag_valid[set][way];
         snap_line[set][way]  = tag_line[set][way];
         snap_state[set][way] = tag_state[set][way];
+        snap_device[set][way] = tag_device[set][way];
       end
     end
   endfunction
@@ -447,8 +638,14 @@ module tb_au_maint;
     int unsigned bad_steps = 0;
     int unsigned bad_lines = 0;
     int unsigned lost = 0;
+    int unsigned unfinished = 0;
+    int unsigned handed_wrong = 0;
     check(walk_active && client == walk_client, $sformatf("done for client %0d", client));
     check(steps.size() == 0, "walk ended with steps in the pipeline");
+    foreach (step_phase[addr]) begin
+      if (step_phase[addr] != StepDone) unfinished++;
+    end
+    check(unfinished == 0, $sformatf("walk ended with %0d steps not done", unfinished));
     foreach (evicts[i]) begin
       check(!evicts[i].walk, $sformatf("walk ended before the write-back of %0h", evicts[i].addr));
     end
@@ -483,6 +680,14 @@ module tb_au_maint;
                 written_back[snap_line[set][way]] != 1)) begin
           lost++;
         end
+        // Lines of the range that needed an eviction entry got exactly one
+        if (snap_valid[set][way] && in_walk(snap_line[set][way]) &&
+            (snap_state[set][way] == StateM ||
+             (walk_expect.kind == OpWalkFlush && !snap_device[set][way])) &&
+            (!handed_lines.exists(snap_line[set][way]) ||
+             handed_lines[snap_line[set][way]] != 1)) begin
+          handed_wrong++;
+        end
         // Lines outside the range keep their state
         if (snap_valid[set][way] && !in_walk(snap_line[set][way]) &&
             (!tag_valid[set][way] || tag_line[set][way] != snap_line[set][way] ||
@@ -497,6 +702,12 @@ module tb_au_maint;
     end
     check(bad_lines == 0, $sformatf("%0d lines in the wrong state after the walk", bad_lines));
     check(lost == 0, $sformatf("%0d dirty lines not written back exactly once", lost));
+    check(handed_wrong == 0, $sformatf("%0d lines of the range not handed over exactly once",
+                                       handed_wrong));
+    foreach (handed_lines[addr]) begin
+      check(handed_lines[addr] == 1, $sformatf("line %0h handed over %0d times", addr,
+                                               handed_lines[addr]));
+    end
     walk_active = 0;
     walks_done++;
   endfunction
@@ -529,6 +740,17 @@ module tb_au_maint;
       tick();
     end
     check(!walk_active && !walk_busy, "walk hangs");
+
+    // Name the steps that a hung walk turned back and never issued again
+    if (walk_active) begin
+      int unsigned lost = 0;
+      foreach (step_phase[addr]) begin
+        if (step_phase[addr] == StepRetry && cycle - step_retry_cycle[addr] > WalkTimeout / 2) begin
+          lost++;
+        end
+      end
+      check(lost == 0, $sformatf("%0d steps turned back and not issued again", lost));
+    end
     check_stats();
   endtask
 
@@ -540,6 +762,7 @@ module tb_au_maint;
   longint unsigned bench_retries = 0;
   int unsigned bench_steps_done = 0;
   int unsigned stats_checks = 0;
+  int unsigned last_busy_retries = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -585,6 +808,7 @@ module tb_au_maint;
     check(longint'(stats.busy_retries) == retries_expected, $sformatf(
           "busy-set retries %0d, bench saw %0d", stats.busy_retries, bench_retries));
     stats_checks++;
+    last_busy_retries = stats.busy_retries;
     stats_clear = 1'b1;
     tick();
     stats_clear = 1'b0;
@@ -703,6 +927,100 @@ module tb_au_maint;
     wait_walk();
   endtask
 
+  // Set steps of a flush walk meet sets that a stream of misses keeps
+  // reserved until the walker holds them: three sets among the first steps,
+  // so that two of them reach the count while another set is held, and the
+  // last set. Each of these steps must take the hold exactly once.
+  task automatic busy_set_walk();
+    int unsigned hot[$];
+    int unsigned holds_before = holds_taken;
+    int unsigned deferred_before = holds_deferred;
+    int unsigned refused_before = stream_refused;
+    int unsigned reissues_before = step_reissues;
+    int unsigned bounded_before = bounded_holds;
+    fill_cache();
+    hot = '{1, 2, 3, Sets - 1};
+    foreach (hot[i]) begin
+      for (int unsigned way = Ways - 2; way < Ways; way++) begin
+        tag_valid[hot[i]][way] = 0;
+        tag_state[hot[i]][way] = StateI;
+      end
+    end
+    stream_sets = hot;
+    longest_to_hold = 0;
+    tick(4);
+    flip_client_walk(OpWalkFlush, Region, Region + line_addr_t'(2 * Sets - 1));
+    wait_walk();
+    stream_sets.delete();
+    foreach (hot[i]) begin
+      check(held_steps.exists(hot[i]) && held_steps[hot[i]] == 1, $sformatf(
+            "busy set %0d held %0d times", hot[i],
+            held_steps.exists(hot[i]) ? held_steps[hot[i]] : 0));
+      check(step_busy_tries.exists(hot[i]) && step_busy_tries[hot[i]] >= HoldRetries, $sformatf(
+            "busy set %0d turned back fewer than %0d times", hot[i], HoldRetries));
+    end
+    check(holds_taken - holds_before == hot.size(), $sformatf(
+          "%0d holds for %0d busy sets", holds_taken - holds_before, hot.size()));
+    check(holds_deferred - deferred_before >= 1,
+          "no busy set reached the count while another was held");
+    check(bounded_holds - bounded_before == hot.size() - (holds_deferred - deferred_before),
+          $sformatf("%0d holds taken at once within the bound", bounded_holds - bounded_before));
+    check(stream_refused > refused_before, "the held set turned away no miss");
+    progress($sformatf("  %0d holds, %0d deferred, %0d steps issued again, %0d busy-set retries",
+                       holds_taken - holds_before, holds_deferred - deferred_before,
+                       step_reissues - reissues_before, last_busy_retries));
+    progress($sformatf("  longest wait from a first issue to a hold taken at once %0d, bound %0d",
+                       longest_to_hold, HoldBound));
+  endtask
+
+  // Line steps of a clean by range whose lines have long misses in flight,
+  // each ending well after the one before, so that every step takes the hold
+  // once, the second and third after waiting for it
+  task automatic busy_line_walk();
+    line_addr_t base = Region + 200;
+    line_addr_t hot[$];
+    int unsigned holds_before = holds_taken;
+    int unsigned deferred_before = holds_deferred;
+    int unsigned bounded_before = bounded_holds;
+    fill_cache();
+    for (int unsigned k = 0; k < 3; k++) begin
+      miss_t miss;
+      line_addr_t addr = base + line_addr_t'(k + 1);
+      int unsigned set = set_of(addr);
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (tag_line[set][way] == addr) tag_valid[set][way] = 0;
+      end
+      tag_valid[set][0] = 0;
+      tag_state[set][0] = StateI;
+      miss.addr = addr;
+      miss.way = 0;
+      miss.state = (k == 1) ? StateE : StateM;
+      miss.release_cycle = cycle + 500 + 600 * k;
+      misses.push_back(miss);
+      hot.push_back(addr);
+    end
+    longest_to_hold = 0;
+    maint_command(MaintClean, 0, base, line_addr_t'(12));
+    wait_walk();
+    foreach (hot[i]) begin
+      check(held_steps.exists(hot[i]) && held_steps[hot[i]] == 1, $sformatf(
+            "line step %0h held %0d times", hot[i],
+            held_steps.exists(hot[i]) ? held_steps[hot[i]] : 0));
+    end
+    check(holds_taken - holds_before == 3, $sformatf("%0d holds for 3 busy lines",
+                                                     holds_taken - holds_before));
+    check(holds_deferred - deferred_before == 2, $sformatf(
+          "%0d busy lines reached the count while another was held",
+          holds_deferred - deferred_before));
+    check(bounded_holds - bounded_before == 1, $sformatf("%0d holds taken at once within the bound",
+                                                         bounded_holds - bounded_before));
+    progress($sformatf("  %0d holds, %0d deferred, %0d busy-set retries",
+                       holds_taken - holds_before, holds_deferred - deferred_before,
+                       last_busy_retries));
+    progress($sformatf("  longest wait from a first issue to a hold taken at once %0d, bound %0d",
+                       longest_to_hold, HoldBound));
+  endtask
+
   initial begin
     progress($sformatf("walker and maintenance unit test: %0d sets, %0d ways, %0d evictions", Sets,
                        Ways, Evicts));
@@ -773,6 +1091,12 @@ module tb_au_maint;
     join
     wait_walk();
 
+    // Busy sets and lines held until their steps are done
+    progress("busy sets: set steps held for a stream of misses");
+    busy_set_walk();
+    progress("busy sets: line steps held for long misses");
+    busy_line_walk();
+
     // A step held far past both counter ranges: first never taken, then
     // turned back for an MSHR on every try
     progress("step figures saturate");
@@ -804,6 +1128,10 @@ module tb_au_maint;
 
     progress($sformatf("%0d walks done, step figures checked %0d times", walks_done,
                        stats_checks));
+    progress($sformatf("%0d holds, %0d of them after waiting for another, %0d steps issued again",
+                       holds_taken, holds_deferred, step_reissues));
+    progress($sformatf("longest wait to a hold taken at once after other retries %0d (%0d retries)",
+                       longest_mixed_to_hold, longest_mixed_tries));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "walker and maintenance unit test failed");
     $finish;
