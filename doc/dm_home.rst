@@ -436,3 +436,143 @@ answered) and the read path (every write answered). With NDR withheld the
 bench also sends MemInv requests, four more than the NDR class's share and
 the home's NDR credits cover, and then three reads per tracker, which must
 all be answered while the MemInv requests wait.
+
+Four more phases stop one memory path in mid-stream while both kinds of
+request flow. The stopped kind's memory answers 150 cycles late, so that its
+class fills its share and its extra, and the other kind is sent in 3% of
+the cycles. The memory then stops taking requests of the stopped kind, and
+in two of the phases it also holds its answers. From then on the other kind
+is sent in every cycle with 40 cycles more memory latency. The bench counts
+the trackers of each class at the ports, one taken for every M2S credit
+returned and one freed for every memory answer taken, and the requests that
+the memory has not taken. Once the memory has answered what it will (400
+cycles after the stop), it checks over 2,000 cycles that the stopped class
+frees no tracker, that it takes one past its share only while fewer of its
+requests wait in the home than the memory queue holds (four), and then no
+more than its spare S2M credits allow, and that it never holds more than its
+share plus the other class's reserve minus one. The other kind must reach
+every tracker left to it, every one of its requests must be answered while
+the memory stays stopped, and every request must complete once the memory
+goes on. The bench prints how many trackers of the other class's reserve the
+stopped class held at most in the 400 cycles after the stop and how many
+once settled. On seed 1:
+
+.. list-table:: Memory path stopped in mid-stream, unit bench, seed 1
+   :header-rows: 1
+
+   * - Build
+     - Stopped path
+     - Answers held
+     - Held after the stop, at most (share)
+     - Not in memory once settled
+     - Reserve taken, at most and once settled
+     - Trackers left to the other kind
+     - Other kind answered while stopped
+   * - large
+     - Write
+     - Yes
+     - 54 (48)
+     - 7
+     - 6 and 6 of 16
+     - 10
+     - 299 reads
+   * - large
+     - Read
+     - Yes
+     - 56 (48)
+     - 9
+     - 8 and 8 of 16
+     - 8
+     - 241 writes
+   * - large
+     - Write
+     - No
+     - 53 (48)
+     - 27
+     - 5 and 0 of 16
+     - 37
+     - 1,006 reads
+   * - large
+     - Read
+     - No
+     - 56 (48)
+     - 48
+     - 8 and 0 of 16
+     - 16
+     - 463 writes
+   * - small
+     - Write
+     - Yes
+     - 30 (24)
+     - 0
+     - 6 and 6 of 8
+     - 2
+     - 80 reads
+   * - small
+     - Read
+     - Yes
+     - 31 (24)
+     - 0
+     - 7 and 7 of 8
+     - 1
+     - 40 writes
+   * - small
+     - Write
+     - No
+     - 31 (24)
+     - 3
+     - 7 and 0 of 8
+     - 29
+     - 716 reads
+   * - small
+     - Read
+     - No
+     - 31 (24)
+     - 24
+     - 7 and 0 of 8
+     - 8
+     - 235 writes
+   * - four trackers
+     - Write
+     - Yes
+     - 2 (3)
+     - 0
+     - 0 and 0 of 1
+     - 2
+     - 76 reads
+   * - four trackers
+     - Read
+     - Yes
+     - 3 (3)
+     - 0
+     - 0 and 0 of 1
+     - 1
+     - 39 writes
+   * - four trackers
+     - Write
+     - No
+     - 3 (3)
+     - 1
+     - 0 and 0 of 1
+     - 3
+     - 110 reads
+   * - four trackers
+     - Read
+     - No
+     - 3 (3)
+     - 3
+     - 0 and 0 of 1
+     - 1
+     - 39 writes
+
+With the answers held, the trackers past the share stay taken until the
+memory goes on, and most of them were taken before the stop, on spare S2M
+credits. On the large build enough requests wait in the home to fill the
+memory queue, so the extra is dropped and only the trackers taken before
+that stay past the share. On the small build every request of the stopped
+class had been taken by the memory, so its queue in the home never fills,
+the class keeps the extra it had (6 and 7 trackers of the reserve of 8) and
+the other kind runs on two trackers and on one for as long as the memory
+stays stopped. When the memory still answers what it took, those answers free the
+trackers past the share within the latency of the memory, and the other
+kind then has its reserve at least.

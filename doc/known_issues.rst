@@ -269,14 +269,21 @@ Weaknesses
        flip's or a walk's write-backs is not measured.
    * - Memory stop seen late by the home tracker classes
      - A tracker class goes past its share by spare S2M credits only while
-       its memory request queue in the home is not full, but the queue fills
-       some cycles after the memory behind the host-path master stops taking
-       that kind of request. Requests taken in those cycles keep trackers of
-       the other class's reserve until the memory goes on. The other kind of
-       request then runs on fewer trackers, and on one at least, because the
-       extra is capped at the other reserve minus one. The unit bench holds
-       each memory path from the start of a phase, so the case is not
-       measured.
+       its memory request queue in the home is not full, and that queue
+       fills only once the memory behind the host-path master stops taking
+       that kind of request and enough of them wait in the home. The home's
+       unit bench stops one memory path in mid-stream (see Verification in
+       the device-memory home document). When the memory also holds its
+       answers, the trackers that the class held past its share stay taken
+       until the memory goes on. With the write path and with the read path
+       stopped, they were 6 and 8 of the other class's 16 reserve trackers
+       on the large build, and 6 and 7 of 8 on the small one, where
+       the memory had taken every request of the class, so the queue never
+       filled and the extra was never dropped. The other kind then runs on
+       two trackers and on one there. When the memory still answers what it
+       took, up to 8 and 7 reserve trackers are taken for at most the memory
+       latency. The other kind kept one tracker at least, and every request
+       completed once the memory went on.
    * - Yosys crash in ``make elab``
      - One run crashed in Yosys on the large build (a segmentation fault in
        ``opt_clean``) and passed when repeated. The recipe lifts the stack

@@ -1273,7 +1273,10 @@ over within 200 cycles when the memory slave answers within 60 cycles at
 an S2M channel is starved, and one tracker at least while the memory holds
 the other kind of request. Every flowing access must then be answered while
 the hold goes on, and every blocked one once after the release. The
-device-memory model checks each answer against the image.
+device-memory model checks each answer against the image. The home's unit
+bench also stops a memory path in mid-stream and measures how many trackers
+of the other class's reserve stay taken (see Verification in the
+device-memory home document).
 
 ================================ ===================================================================
 Test                             Held resource, blocked class, flowing class

@@ -15,6 +15,13 @@ module tb_au_dm_home;
 `endif
   localparam longint unsigned BaseLine = 64'h0000_0008_0000_0000 >> 6;
 
+  // Tracker classes of the device-memory home document
+  localparam int unsigned ReadReserve = Trackers / 4;
+  localparam int unsigned WriteReserve = Trackers / 4;
+  localparam int unsigned DrsLimit = Trackers - WriteReserve;
+  localparam int unsigned NdrLimit = Trackers - ReadReserve;
+  localparam int unsigned MemQueueDepth = 4;
+
   // Bookkeeping
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -176,6 +183,13 @@ module tb_au_dm_home;
   bit          hold_drs = 1'b0;
   bit          hold_mem_reads = 1'b0;
   bit          hold_mem_writes = 1'b0;
+  bit          stop_mem_reads = 1'b0;
+  bit          stop_mem_writes = 1'b0;
+  int unsigned read_latency_extra = 0;
+  int unsigned write_latency_extra = 0;
+  bit          stream_reads = 1'b0;
+  bit          stream_writes = 1'b0;
+  int unsigned stream_pct[2] = '{100, 100};
   int unsigned window_units = 8;
 
   function automatic line_data_t initial_line(longint unsigned line);
@@ -300,6 +314,32 @@ module tb_au_dm_home;
   endfunction
 
   request_t directed[$];
+  bit req_sent = 1'b0;
+  bit rwd_sent = 1'b0;
+
+  // Stream lines: reads in granule 28 and writes in granule 30, one after
+  // another round the granule
+  int unsigned stream_next[2] = '{0, 0};
+
+  function automatic longint unsigned stream_line(bit is_write);
+    longint unsigned line;
+    line = BaseLine + (64'(is_write ? 30 : 28) << (10 + int'(csr.granule))) +
+        64'(stream_next[is_write]);
+    stream_next[is_write] = (stream_next[is_write] + 1) % (1 << (10 + int'(csr.granule)));
+    return line;
+  endfunction
+
+  function automatic int unsigned stream_record(request_t request);
+    int unsigned tag;
+    tag = next_tag;
+    next_tag = (next_tag + 1) % 65536;
+    request.sent = cycle;
+    outstanding[tag] = request;
+    line_busy[request.line] = 1'b1;
+    sent_count++;
+    return tag;
+  endfunction
+
   bit refresh_device = 1'b0;
   int unsigned device_flips = 0;
 
@@ -326,6 +366,8 @@ module tb_au_dm_home;
       check(init_done || !(m2s_req_credit || m2s_rwd_credit), "M2S credit before the sequencer ends");
       m2s_req_valid <= 1'b0;
       m2s_rwd_valid <= 1'b0;
+      req_sent = 1'b0;
+      rwd_sent = 1'b0;
 
       // Software flips an idle granule back to device bias now and then
       if (refresh_device && (cycle % 40 == 0)) begin
@@ -369,6 +411,7 @@ module tb_au_dm_home;
           if (!request.in_window) outside_count++;
           if (request.is_write) begin
             rwd_credits--;
+            rwd_sent = 1'b1;
             m2s_rwd_valid <= 1'b1;
             m2s_rwd <= '{opcode: (request.mask == '1) ? MemWr : MemWrPtl,
                          snp_type: snoop_type(request), tag: mem_tag_t'(tag),
@@ -376,10 +419,38 @@ module tb_au_dm_home;
                          mask: request.mask, data: request.data};
           end else begin
             req_credits--;
+            req_sent = 1'b1;
             m2s_req_valid <= 1'b1;
             m2s_req <= '{opcode: request.is_inv ? MemInv : MemRd, snp_type: snoop_type(request),
                          tag: mem_tag_t'(tag), addr: line_addr_t'(request.line)};
           end
+        end
+      end
+
+      // Streams of MemRd and MemWr, each on a channel left free in this cycle
+      if (stream_reads && !req_sent && req_credits > 0 && $urandom_range(99) < stream_pct[0]) begin
+        request_t request;
+        int unsigned tag;
+        request = simple(stream_line(1'b0), 1'b0, 1'b0);
+        if (!line_busy.exists(request.line) || !line_busy[request.line]) begin
+          tag = stream_record(request);
+          req_credits--;
+          m2s_req_valid <= 1'b1;
+          m2s_req <= '{opcode: MemRd, snp_type: MemSnpNone, tag: mem_tag_t'(tag),
+                       addr: line_addr_t'(request.line)};
+        end
+      end
+      if (stream_writes && !rwd_sent && rwd_credits > 0 && $urandom_range(99) < stream_pct[1]) begin
+        request_t request;
+        int unsigned tag;
+        request = simple(stream_line(1'b1), 1'b1, 1'b0);
+        if (!line_busy.exists(request.line) || !line_busy[request.line]) begin
+          tag = stream_record(request);
+          rwd_credits--;
+          m2s_rwd_valid <= 1'b1;
+          m2s_rwd <= '{opcode: MemWr, snp_type: MemSnpNone, tag: mem_tag_t'(tag),
+                       addr: line_addr_t'(request.line), poison: 1'b0, mask: request.mask,
+                       data: request.data};
         end
       end
     end
@@ -410,8 +481,9 @@ module tb_au_dm_home;
 
   // Host: check S2M responses and return their credits
   // The controller's initial S2M credits, returned after reset
-  int unsigned ndr_credit_owed = 8;
-  int unsigned drs_credit_owed = 8;
+  localparam int unsigned S2mCredits = 8;
+  int unsigned ndr_credit_owed = S2mCredits;
+  int unsigned drs_credit_owed = S2mCredits;
 
   function automatic void finish_request(int unsigned tag);
     line_busy[outstanding[tag].line] = 1'b0;
@@ -769,7 +841,8 @@ module tb_au_dm_home;
                   $sformatf("memory write byte %0d of line %h", b, line));
           end
         end
-        mem_writes.push_back('{request: mem_wr_req, due: cycle + 1 + $urandom_range(latency_max)});
+        mem_writes.push_back('{request: mem_wr_req,
+                               due: cycle + 1 + write_latency_extra + $urandom_range(latency_max)});
       end
       if (mem_rd_req_valid && mem_rd_req_ready) begin
         longint unsigned line;
@@ -778,13 +851,14 @@ module tb_au_dm_home;
               held.exists(line), $sformatf("memory access to line %h", line));
         check(!mem_rd_req.write, $sformatf("write of line %h on the read path", line));
         check(!dirty.exists(line), $sformatf("memory read of line %h with a dirty copy", line));
-        mem_reads.push_back('{request: mem_rd_req, due: cycle + 1 + $urandom_range(latency_max)});
+        mem_reads.push_back('{request: mem_rd_req,
+                              due: cycle + 1 + read_latency_extra + $urandom_range(latency_max)});
       end
-      mem_rd_req_ready <= !hold_mem_reads && ($urandom_range(99) < ready_pct);
-      mem_wr_req_ready <= !hold_mem_writes && ($urandom_range(99) < ready_pct);
+      mem_rd_req_ready <= !hold_mem_reads && !stop_mem_reads && ($urandom_range(99) < ready_pct);
+      mem_wr_req_ready <= !hold_mem_writes && !stop_mem_writes && ($urandom_range(99) < ready_pct);
 
       if (mem_rd_rsp_valid && mem_rd_rsp_ready) mem_rd_rsp_valid <= 1'b0;
-      if ((!mem_rd_rsp_valid || mem_rd_rsp_ready) && mem_reads.size() > 0 &&
+      if ((!mem_rd_rsp_valid || mem_rd_rsp_ready) && !stop_mem_reads && mem_reads.size() > 0 &&
           mem_reads[0].due <= cycle) begin
         mem_pending_t pending;
         stored_t value;
@@ -798,7 +872,7 @@ module tb_au_dm_home;
       end
 
       if (mem_wr_rsp_valid && mem_wr_rsp_ready) mem_wr_rsp_valid <= 1'b0;
-      if ((!mem_wr_rsp_valid || mem_wr_rsp_ready) && mem_writes.size() > 0 &&
+      if ((!mem_wr_rsp_valid || mem_wr_rsp_ready) && !stop_mem_writes && mem_writes.size() > 0 &&
           mem_writes[0].due <= cycle) begin
         mem_pending_t pending;
         stored_t value;
@@ -812,6 +886,70 @@ module tb_au_dm_home;
       end
     end
   end
+
+  // Trackers held by each class, seen at the ports. A message moved into a
+  // tracker returns its M2S credit two cycles later, and the memory answer of
+  // a host-bias access frees its tracker, so the counts never run ahead.
+  longint unsigned read_moves = 0;
+  longint unsigned write_moves = 0;
+  longint unsigned read_frees = 0;
+  longint unsigned write_frees = 0;
+  longint unsigned read_takes = 0;
+  longint unsigned write_takes = 0;
+  longint unsigned moves_base[2];
+  longint unsigned frees_base[2];
+  longint unsigned takes_base[2];
+  bit class_watch = 1'b0;
+  longint unsigned class_held[2];
+  longint unsigned class_peak[2];
+  longint unsigned class_low[2];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m2s_req_credit) read_moves++;
+      if (m2s_rwd_credit) write_moves++;
+      if (mem_rd_rsp_valid && mem_rd_rsp_ready) read_frees++;
+      if (mem_wr_rsp_valid && mem_wr_rsp_ready) write_frees++;
+      if (mem_rd_req_valid && mem_rd_req_ready) read_takes++;
+      if (mem_wr_req_valid && mem_wr_req_ready) write_takes++;
+      class_held[0] = (read_moves - moves_base[0]) - (read_frees - frees_base[0]);
+      class_held[1] = (write_moves - moves_base[1]) - (write_frees - frees_base[1]);
+      if (class_watch) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          if (class_held[kind] > class_peak[kind]) class_peak[kind] = class_held[kind];
+          if (class_held[kind] < class_low[kind]) class_low[kind] = class_held[kind];
+        end
+      end
+    end
+  end
+
+  // Start the port counts of both classes with every tracker free and every
+  // M2S credit at the host
+  function automatic void class_start();
+    moves_base[0] = read_moves;
+    moves_base[1] = write_moves;
+    frees_base[0] = read_frees;
+    frees_base[1] = write_frees;
+    takes_base[0] = read_takes;
+    takes_base[1] = write_takes;
+  endfunction
+
+  // Requests of one class in trackers that the memory has not taken
+  function automatic longint unsigned class_in_home(int kind);
+    longint unsigned taken;
+    longint unsigned freed;
+    taken = (kind == 0) ? read_takes - takes_base[0] : write_takes - takes_base[1];
+    freed = (kind == 0) ? read_frees - frees_base[0] : write_frees - frees_base[1];
+    return class_held[kind] - (taken - freed);
+  endfunction
+
+  function automatic void class_watch_start();
+    for (int kind = 0; kind < 2; kind++) begin
+      class_peak[kind] = class_held[kind];
+      class_low[kind]  = class_held[kind];
+    end
+    class_watch = 1'b1;
+  endfunction
 
   // Error events
   always @(posedge clk) begin
@@ -985,6 +1123,162 @@ module tb_au_dm_home;
     drain(20000);
   endtask
 
+  // Both kinds of request flow, with the stopped kind's memory slow enough
+  // that its class fills its share and its extra. That memory path then
+  // stops in mid-stream, taking no request, and with answers_stop giving no
+  // answer either. Trackers taken before the class's memory queue filled
+  // can stay past its share, and the other kind must run on the trackers
+  // left, one at least, until every one of its requests is answered. All
+  // requests complete once the memory goes on.
+  task automatic late_stop_phase(bit stop_writes, bit answers_stop);
+    int unsigned stopped = stop_writes ? 1 : 0;
+    int unsigned other = stop_writes ? 0 : 1;
+    int unsigned share = stop_writes ? NdrLimit : DrsLimit;
+    int unsigned reserve = stop_writes ? ReadReserve : WriteReserve;
+    string stopped_kind = stop_writes ? "writes" : "reads";
+    string other_kind = stop_writes ? "reads" : "writes";
+    string path = stop_writes ? "write" : "read";
+    string answers = answers_stop ? " with its answers" : "";
+    int unsigned answered_before;
+    int unsigned other_answered;
+    int unsigned other_waiting;
+    int unsigned stopped_waiting;
+    int unsigned waited;
+    longint unsigned held_at_stop;
+    longint unsigned moves_at_stop;
+    longint unsigned late_moves;
+    longint unsigned late_peak;
+    longint unsigned late_taken;
+    longint unsigned held_first;
+    longint unsigned held;
+    longint unsigned taken;
+    longint unsigned in_home;
+    bit queue_full;
+    int unsigned extra_max = (S2mCredits < reserve - 1) ? S2mCredits : reserve - 1;
+    progress($sformatf("memory %s path stopped in mid-stream%s, %s flowing", path, answers,
+                       other_kind));
+    check(outstanding.num() == 0, "every tracker free before the stream");
+    class_start();
+
+    // Both streams, the other kind's a light one, and the stopped kind's
+    // memory answering late
+    if (stop_writes) write_latency_extra = 150;
+    else read_latency_extra = 150;
+    stream_pct[other] = 3;
+    answered_before = answered_count;
+    stream_reads  = 1'b1;
+    stream_writes = 1'b1;
+    repeat (1200) @(posedge clk);
+    check(answered_count - answered_before > 0, "requests answered before the stop");
+
+    // Stop the memory path of one kind in mid-stream
+    stop_mem_writes = answers_stop && stop_writes;
+    stop_mem_reads = answers_stop && !stop_writes;
+    hold_mem_writes = !answers_stop && stop_writes;
+    hold_mem_reads = !answers_stop && !stop_writes;
+    @(posedge clk);
+    held_at_stop = class_held[stopped];
+    moves_at_stop = stop_writes ? write_moves : read_moves;
+    class_watch_start();
+    check((stop_writes ? mem_writes.size() : mem_reads.size()) > 0, $sformatf(
+          "%s in the memory when it stops", stopped_kind));
+
+    // Send the other kind in every cycle, with a longer memory latency, so
+    // that it keeps every tracker it can get busy, and let the classes settle.
+    // The memory answers what it took before the stop within 400 cycles.
+    stream_pct[other] = 100;
+    if (stop_writes) read_latency_extra = 40;
+    else write_latency_extra = 40;
+    repeat (400) @(posedge clk);
+    class_watch = 1'b0;
+    late_peak = class_peak[stopped];
+    late_taken = (late_peak > share) ? late_peak - share : 0;
+    late_moves = (stop_writes ? write_moves : read_moves) - moves_at_stop;
+    answered_before = answered_count;
+    held_first = class_held[stopped];
+    in_home = class_in_home(stopped);
+    queue_full = (in_home >= MemQueueDepth);
+    class_watch_start();
+    repeat (2000) @(posedge clk);
+    class_watch = 1'b0;
+    held = class_peak[stopped];
+    taken = (held > share) ? held - share : 0;
+    progress($sformatf("  %s held %0d trackers at the stop, took %0d after it and held %0d at most",
+                       stopped_kind, held_at_stop, late_moves, late_peak));
+    progress($sformatf("  %s hold %0d trackers once settled, share %0d, %0d not yet in memory",
+                       stopped_kind, held, share, in_home));
+    progress($sformatf("  %s reserve of %0d: %0d taken at most after the stop, %0d once settled",
+                       other_kind, reserve, late_taken, taken));
+    progress($sformatf("  trackers left to the %s: %0d", other_kind, class_peak[other]));
+
+    // The stopped class frees nothing and leaves one tracker at least. It
+    // takes no tracker past its share while its memory queue is full, which
+    // it is once as many of its requests as the queue holds wait in the home,
+    // and no more than its spare S2M credits past it otherwise.
+    check(class_low[stopped] == held_first, $sformatf(
+          "%s held %0d trackers while stopped, %0d before", stopped_kind, class_low[stopped],
+          held_first));
+    if (queue_full) begin
+      check(held == held_first || held <= share, $sformatf(
+            "%s grew from %0d to %0d trackers with their memory queue full, share %0d",
+            stopped_kind, held_first, held, share));
+    end else begin
+      check(held <= share + extra_max, $sformatf(
+            "%s grew from %0d to %0d trackers, share %0d and %0d S2M credits", stopped_kind,
+            held_first, held, share, S2mCredits));
+    end
+    check(held <= share + reserve - 1 && late_peak <= share + reserve - 1, $sformatf(
+          "%s hold %0d trackers, %0d at most after the stop, share %0d, %s reserve %0d",
+          stopped_kind, held, late_peak, share, other_kind, reserve));
+
+    // The other kind runs on every tracker left, one at least
+    check(class_peak[other] >= Trackers - held && class_peak[other] <= Trackers - held_first,
+          $sformatf("%s ran on %0d trackers, %0d to %0d were left by the %s", other_kind,
+                    class_peak[other], Trackers - held, Trackers - held_first, stopped_kind));
+    check(class_peak[other] >= 1, $sformatf("%s kept no tracker", other_kind));
+
+    // Every request of the other kind is answered while the memory stays stopped
+    if (stop_writes) stream_reads = 1'b0;
+    else stream_writes = 1'b0;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      other_waiting = 0;
+      stopped_waiting = 0;
+      foreach (outstanding[tag]) begin
+        if (outstanding[tag].is_write == stop_writes) stopped_waiting++;
+        else other_waiting++;
+      end
+    end while (other_waiting > 0 && waited < 5000);
+    other_answered = answered_count - answered_before;
+    check(other_waiting == 0, $sformatf("%0d %s unanswered while the memory %s path is stopped",
+                                        other_waiting, other_kind, path));
+    check(stopped_waiting > 0, $sformatf("%s wait for the stopped memory", stopped_kind));
+    check(class_held[stopped] >= held &&
+              (queue_full ? (class_held[stopped] == held || class_held[stopped] <= share) :
+                            (class_held[stopped] <= share + extra_max)), $sformatf(
+          "%s hold %0d trackers once the %s have left, %0d before, share %0d", stopped_kind,
+          class_held[stopped], other_kind, held, share));
+    progress($sformatf("  %0d %s answered while stopped, %0d %s waiting", other_answered,
+                       other_kind, stopped_waiting, stopped_kind));
+
+    // The memory goes on, and every request completes
+    stream_reads = 1'b0;
+    stream_writes = 1'b0;
+    stop_mem_writes = 1'b0;
+    stop_mem_reads = 1'b0;
+    hold_mem_writes = 1'b0;
+    hold_mem_reads = 1'b0;
+    read_latency_extra = 0;
+    write_latency_extra = 0;
+    drain(20000);
+    repeat (4) @(posedge clk);
+    check(class_held[0] == 0 && class_held[1] == 0, $sformatf(
+          "trackers held after the drain, %0d by reads and %0d by writes", class_held[0],
+          class_held[1]));
+  endtask
+
   // Core reset in mid-traffic: every peer model starts again with the block
   task automatic core_reset_phase();
     int unsigned first_credit;
@@ -1004,8 +1298,8 @@ module tb_au_dm_home;
     rwd_credits = 0;
     req_credits_total = 0;
     rwd_credits_total = 0;
-    ndr_credit_owed = 8;
-    drs_credit_owed = 8;
+    ndr_credit_owed = S2mCredits;
+    drs_credit_owed = S2mCredits;
     results.delete();
     lines.delete();
     held.delete();
@@ -1172,6 +1466,10 @@ module tb_au_dm_home;
     meminv_starve_phase();
     starve_one_phase(1'b1, 1'b1);
     starve_one_phase(1'b0, 1'b1);
+    late_stop_phase(1'b1, 1'b1);
+    late_stop_phase(1'b0, 1'b1);
+    late_stop_phase(1'b1, 1'b0);
+    late_stop_phase(1'b0, 1'b0);
 
     // Granule limit of the bias table
     progress("window: granules past the bias table");
