@@ -234,10 +234,18 @@ Weaknesses
        table at the top level. Only the memory port bench checks that the
        table holds a read of a line until the B of its write.
    * - Busy-set hold
-     - The walker's own bench does not exercise the hold of a busy set.
-       ``walk_busy_set`` reaches it at the top level and checks the longest
-       step wait and the busy-set retries in ``WALK_STATS``, but no longer
-       counts the steps of the walk, which only the unit bench does.
+     - The walker bench compares ``walk_hold_o`` with the rules of Busy sets
+       in every cycle and holds set and line steps until they take it (see
+       Tests in the walker document), but its stand-in for S3 only stops
+       opening misses in the held set. That S3 replays the accelerator
+       operations of the held set is seen only at the top level, where
+       ``walk_busy_set`` checks the longest step wait and the busy-set
+       retries in ``WALK_STATS`` but does not count the steps of the walk.
+       The bound of Busy sets holds only for a step turned back for MSHRs
+       alone. Retries for other reasons (an eviction entry, or another way
+       of the set) come between the counted ones, and in the bench's walk
+       under miss and eviction traffic on the large build one step took the
+       hold 883 cycles after its first issue, after 22 such retries.
    * - Error injection at the top level
      - Data and tag errors are made only through the testbench backdoor into
        the RAM models, which relies on the data array's row layout and on
@@ -274,14 +282,21 @@ Weaknesses
        flip's or a walk's write-backs is not measured.
    * - Memory stop seen late by the home tracker classes
      - A tracker class goes past its share by spare S2M credits only while
-       its memory request queue in the home is not full, but the queue fills
-       some cycles after the memory behind the host-path master stops taking
-       that kind of request. Requests taken in those cycles keep trackers of
-       the other class's reserve until the memory goes on. The other kind of
-       request then runs on fewer trackers, and on one at least, because the
-       extra is capped at the other reserve minus one. The unit bench holds
-       each memory path from the start of a phase, so the case is not
-       measured.
+       its memory request queue in the home is not full, and that queue
+       fills only once the memory behind the host-path master stops taking
+       that kind of request and enough of them wait in the home. The home's
+       unit bench stops one memory path in mid-stream (see Verification in
+       the device-memory home document). When the memory also holds its
+       answers, the trackers that the class held past its share stay taken
+       until the memory goes on. With the write path and with the read path
+       stopped, they were 6 and 8 of the other class's 16 reserve trackers
+       on the large build, and 6 and 7 of 8 on the small one, where
+       the memory had taken every request of the class, so the queue never
+       filled and the extra was never dropped. The other kind then runs on
+       two trackers and on one there. When the memory still answers what it
+       took, up to 8 and 7 reserve trackers are taken for at most the memory
+       latency. The other kind kept one tracker at least, and every request
+       completed once the memory went on.
    * - Yosys crash in ``make elab``
      - One run crashed in Yosys on the large build (a segmentation fault in
        ``opt_clean``) and passed when repeated. The recipe lifts the stack
