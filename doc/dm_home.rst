@@ -187,11 +187,13 @@ write needs room for two.
 A tracker taken past the share is freed without new credits, so a stream of
 one class can use all but one tracker while its S2M channel and its memory
 requests flow, and once the channel is starved the class shrinks back to its
-share as the spare credits are used. The extra is dropped while the memory
-requests of the class back up, because those trackers are then not freed.
-Requests taken in the cycles before the queue fills can still hold trackers
-past the share, and the limit on the extra keeps at least one tracker for
-the other class. The counts, the credit counters and the queue counts are
+share as the spare credits are used. The extra is dropped while the
+class's memory request queue in the home is full, because those trackers
+are then not freed. A memory that stops answering after it has taken every
+request of the class leaves that queue empty, so the class keeps its extra
+for as long as the stop lasts. Requests taken in the cycles before the
+queue fills can still hold trackers past the share, and in every case the
+limit on the extra keeps at least one tracker for the other class. The counts, the credit counters and the queue counts are
 flops, so the allocation adds and compares registers and sums no bits of
 the table. A class that is at its share stops its buffers, and a stopped
 buffer stops returning M2S credits. Each reserve must be at least one, and

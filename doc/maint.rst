@@ -55,10 +55,13 @@ Hits, merges into existing MSHRs and operations of other sets go on.
 One set is held at a time. A step that reaches the count while another
 set is held takes the hold when it is free.
 
-The wait of a step is therefore bounded. Before the hold it is at most
-``HoldRetries`` retries, each ``RetryGap`` cycles plus one trip through the
-pipeline, and as the retry gap is shared by the ``MaxSteps`` steps in
-flight, at most ``HoldRetries * MaxSteps * (RetryGap + 10)`` (416) cycles.
+The wait of a step for MSHRs is therefore bounded. Before the hold it is
+at most ``HoldRetries`` retries, each ``RetryGap`` cycles plus one trip
+through the pipeline, and as the retry gap is shared by the ``MaxSteps``
+steps in flight, at most ``HoldRetries * MaxSteps * (RetryGap + 10)`` (416)
+cycles. Only ``WaitMshr`` results count towards the hold, so a step that is
+also turned back for other resources, such as a full eviction buffer, can
+wait longer before it takes the hold.
 After the hold the step waits only for the fills of the misses that held
 ways of its set, one host round trip, and for an eviction entry.
 
