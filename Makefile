@@ -208,10 +208,13 @@ clean:
 
 # Layout of the layout build on ASAP7, outside CI. The whole build is past
 # what routes here, so its units are laid out one by one, smallest first.
-# The data array is past it as well, so one bank and the array's own logic
-# are laid out apart (au_data_array stands for the logic alone).
+# The data array and the memory ports are past it as well, so one bank and
+# the array's own logic are laid out apart (au_data_array stands for the
+# logic alone), and so are the two memory masters and the memory ports' own
+# logic (au_mem_port).
 PNR_UNITS ?= au_maint au_req_arb au_walk au_bias au_regs au_snoop au_data_array au_tag_pipe \
-  au_evict au_mshr au_dm_home au_host_agent au_axi_port au_data_bank au_mem_port
+  au_evict au_mshr au_dm_home au_host_agent au_axi_port au_data_bank au_mem_port \
+  au_mem_master_cache au_mem_master_host
 PNR_DIR    = $(abspath $(BUILD_DIR)/pnr)
 PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
   WORK_HOME=$(PNR_DIR) NUM_CORES=$(NUM_CORES)
