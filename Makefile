@@ -210,10 +210,9 @@ clean:
 # what routes here, so its units are laid out one by one, smallest first.
 # The data array and the memory ports are past it as well, so one bank and
 # the array's own logic are laid out apart (au_data_array stands for the
-# logic alone), and so are the two memory masters and the memory ports' own
-# logic (au_mem_port).
+# logic alone), and so are the memory ports' two masters and write table.
 PNR_UNITS ?= au_maint au_req_arb au_walk au_bias au_regs au_snoop au_data_array au_tag_pipe \
-  au_evict au_mshr au_dm_home au_host_agent au_axi_port au_data_bank au_mem_port \
+  au_evict au_mshr au_dm_home au_host_agent au_axi_port au_data_bank au_mem_write_table \
   au_mem_master_cache au_mem_master_host
 PNR_DIR    = $(abspath $(BUILD_DIR)/pnr)
 PNR_FLOW   = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
