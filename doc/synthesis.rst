@@ -959,10 +959,13 @@ following settings.
        total negative slack left. With the raised limit it takes 31,064
        buffers, which detailed placement cannot place (see Layout results).
    * - ``au_host_agent``
-     - Die of 155 µm by 155 µm, pins at least three tracks apart
+     - Die of 155 µm by 155 µm, pins at least three tracks apart, hold
+       buffers up to 100% of the instances
      - The 3,224 pins set the die edge. With its pins two tracks apart,
        the router still had 4,580 violations among them in its second
        pass. The edge now gives every pin four tracks (48 nm on M4 and M5).
+       2,842 endpoints fail hold after clock tree synthesis, and their
+       repair takes 8,378 buffers, more than the default 20%.
    * - ``au_mshr``
      - Die of 170 µm by 170 µm, pins at least three tracks apart, hold
        buffers up to 80% of the instances
@@ -978,6 +981,36 @@ following settings.
      - The whole array is past what routes here, and a bank is laid out
        as a unit of its own (``au_data_bank``). The array's logic then
        has 8,008 pins for 9,519 cells, so its pins set the die edge.
+   * - ``au_data_array``
+     - Hold buffers up to 40% of the instances
+     - The inputs from the banks fail hold after clock tree synthesis by up
+       to 281 ps. The raised limit is not enough either (see Layout
+       results).
+   * - ``au_data_bank``
+     - Hold buffers up to 100% of the instances, core utilization of 20%,
+       placement density of 0.45
+     - 3,134 endpoints of the bank queue fail hold after clock tree
+       synthesis, and their repair takes 27,974 buffers. The lower density
+       leaves the buffers room, because detailed placement could not place
+       the home's buffers at 30% and 0.55.
+   * - ``au_axi_port``
+     - Hold buffers up to 100% of the instances, core utilization of 20%,
+       placement density of 0.45, detailed placement distance of 100 µm
+       (``AU_DPL_MAX_DISPLACEMENT``)
+     - 6,282 endpoints fail hold after clock tree synthesis, most of them
+       at the data inputs of the reorder and write data macros, and their
+       repair takes 18,793 buffers. At the tool's default distance of about
+       27 µm detailed placement could not place 471 of them.
+   * - ``au_mem_master_cache``, ``au_mem_master_host``,
+       ``au_mem_write_table``
+     - The memory master ``au_mem_master`` or the write table
+       ``au_mem_write_table`` as the top, with the parameters that the memory
+       ports give it (``VERILOG_TOP_PARAMS``), hold buffers up to 100% of the
+       instances
+     - The whole memory ports are past 40,000 cells, so each master and the
+       write table are laid out as units of their own. Their ports feed their
+       storage directly, as in the host agent, whose repair needed more than
+       the default 20%.
 
 The timing repair after clock tree synthesis stops with an error once its
 hold buffers reach a share of the design's instances (20% by default). A
@@ -986,7 +1019,8 @@ hold buffers (see below). You can raise the limit with
 ``HOLD_BUFFER_PERCENT``, which ``syn/pnr/cts_hold.tcl`` passes to the repair
 (``-max_buffer_percent``). You can lower the hold margin with
 ``HOLD_SLACK_MARGIN``. Neither setting lets a negative hold slack pass the
-summary.
+summary. ``AU_DPL_MAX_DISPLACEMENT``, also read by ``syn/pnr/cts_hold.tcl``,
+sets how far the detailed placement of that step may move a cell, in µm.
 
 You can run the layout with the following targets. Each run writes the flow's
 folders under ``build/pnr/`` in a variant named after its top module.
@@ -1344,11 +1378,51 @@ for 5% of the 10 ns APB period (500 ps).
        point. A second attempt, with a raised buffer limit as for the array's
        own logic, did not fit in the time available, and no routed figure
        exists.
-   * - ``au_host_agent``, ``au_axi_port``, ``au_mem_port``
-     - Not run in this design
-     - These runs did not fit in the time available. The three rows below
-       are runs of earlier versions of the host agent, the MSHR file and
-       the arbiter.
+   * - ``au_host_agent``
+     - ``make pnr-au_host_agent NUM_CORES=3``, then from clock tree
+       synthesis with hold buffers up to 100% (now in ``au_host_agent.mk``)
+     - The die is 155 µm square for the 3,224 pins, with the cells at 15%
+       utilization. After clock tree synthesis 2,842 endpoints failed hold,
+       the worst by 226.2 ps at the reset of the D2H response credit counter
+       (``u_rsp_credits``), then at the snoop and data buffers, which the
+       ports feed directly. The first run stopped at the tool's buffer limit
+       with 5,669 hold buffers (+12.0% area), the worst at -150.6 ps. The
+       second, from clock tree synthesis on, repaired hold with 8,378 buffers
+       (+17.7% area) to the 20 ps margin, with setup met. Global routing took
+       6 minutes (1.2 GB peak) and left 299,758 µm of wire, and the repair
+       after it found no setup or hold violation. Detailed routing took 36
+       minutes (15.9 GB peak). Its passes left 747, 411, 8 and then no
+       violations, with no antenna violation. The second run took 55 minutes.
+       ``syn/pnr_report.py`` on the final layout, with parasitics from its
+       extracted SPEF: every one of the 35,627 nets routed, 0 DRC
+       violations, slow corner setup +84.8 ps and hold +43.3 ps, fast corner
+       setup +486.4 ps and hold +23.6 ps. The host agent meets the layout
+       requirement.
+   * - ``au_axi_port``
+     - ``make pnr-au_axi_port NUM_CORES=3`` with hold buffers up to 100% at
+       20% utilization and a placement density of 0.45, then from clock
+       tree synthesis with a detailed placement distance of 100 µm (now in
+       ``au_axi_port.mk``)
+     - The unit synthesized to 31,248 cells with 24 macros and 2,558 pins.
+       After clock tree synthesis 6,282 endpoints failed hold, the worst by
+       341.1 ps (``u_wr_data.done_slot_q``). The repair fixed them with
+       18,793 buffers (+19.6% area) to the 20 ps margin, with setup met, the
+       last of them at the data inputs of the reorder macros. In the first
+       run the detailed placement after the repair could not place 471 of
+       these buffers within the tool's distance of about 27 µm, and the step
+       stopped with an error after 6 minutes. The second, from clock tree
+       synthesis on, placed every cell at the longer distance, but global
+       routing ended with congestion after 23 minutes (1.7 GB peak), at
+       18.8% average use and 623,761 µm of wire, with an overflow of 519
+       tracks. The overflow is one or two tracks in each of many routing
+       cells across the die, among the nets of the 512-bit write data
+       outputs (``pipe_wbuf_data_o``, ``mshr_wbuf_data_o``), the write data
+       input and the reorder RAM's read data. No routed figure exists, and
+       the unit goes into the known issues.
+   * - ``au_host_agent``, ``au_mshr``, ``au_req_arb``
+     - Earlier versions
+     - The three rows below are runs of earlier versions of the host agent,
+       the MSHR file and the arbiter.
    * - ``au_host_agent``
      - ``make pnr-au_host_agent NUM_CORES=4``, resumed at detailed routing
      - A new synthesis of the unit gave a netlist identical to that of the
