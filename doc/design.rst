@@ -68,7 +68,7 @@ S0        The arbiter picks one source: snoop, host access, walk step,
           scrub, replay queue, then the ports in round robin. It issues
           nothing to a set that has an operation in S1 to S4 or a fill tag
           write pending, and admits a port operation only while the free
-          replay slots outnumber the port operations in S0 to S3.
+          replay slots outnumber the port operations in S1 to S3.
 S1        The tag set, the PLRU bits and the bias bit are read. The line
           address is compared with every MSHR, eviction entry, replay entry
           and line held by the device-memory home, and the port's write

@@ -29,7 +29,7 @@ here exists and passes, and a case whose test does not exist yet says so.
      - critical
      - Only accelerator operations use the replay queue, and a port operation
        is admitted only while the free replay slots outnumber the port
-       operations in S0 to S3. Snoops, host accesses and walk steps retry from
+       operations in S1 to S3. Snoops, host accesses and walk steps retry from
        their own tracker entries.
      - Top-level test ``replay_pressure``; tag pipeline unit test,
        scarce-resources phase. The pipeline model runs at a size at which
@@ -114,8 +114,9 @@ here exists and passes, and a case whose test does not exist yet says so.
      - S0 only picks, the conflict CAMs run in S1 beside the tag read, and S2
        compares raw tags while the syndromes are computed. A nonzero syndrome
        re-runs the operation after S4 writes the corrected set.
-     - Tag pipeline unit test with injected tag errors. Synthesis and timing
-       of the full design are not run yet.
+     - Tag pipeline unit test with injected tag errors. Both builds meet
+       450 MHz whole before placement (``make synth``, see Results in the
+       synthesis guide).
    * - 10
      - Read-hit latency adds up to 13 cycles once the CAM stage and a pass
        through the reorder RAM are counted.
@@ -129,7 +130,7 @@ here exists and passes, and a case whose test does not exist yet says so.
      - major
      - Clean victims read no data, and each bank queue takes a pipeline
        request and a fill request in the same cycle.
-     - ``perf_read_miss_all_ports``: 0.98 lines per cycle with every fill
+     - ``perf_read_miss_all_ports``: 0.985 lines per cycle with every fill
        evicting a victim.
    * - 12
      - Line L is host-bias device memory. The accelerator writes 8 bytes of
@@ -262,13 +263,20 @@ here exists and passes, and a case whose test does not exist yet says so.
        also waited for every GO, so a cancel alone did not free the engine.
      - critical
      - A waiting flip request of the home cancels a running flip to device
-       bias of another granule. A cancelled or failed flip ends at once, and
-       its outstanding recalls drain while the granule stays blocked for
-       accelerator operations and no flip to device bias sends a recall. Its
-       report to software follows the last GO. Home flips check the bias
-       first, so no flip to host bias runs in a host-bias granule.
-     - Protocol model (``FIX_PREEMPT`` and ``FIX_DRAIN``). Bias unit test
+       bias of another granule, but only while the home's intake is
+       stalled, that is, while an M2S request or write has waited at least
+       256 cycles in the block for a tracker. A cancelled or failed flip
+       ends at once, and its outstanding recalls drain while the granule
+       stays blocked for accelerator operations and no flip to device bias
+       sends a recall. Its report to software follows the last GO. Home
+       flips check the bias first, so no flip to host bias runs in a
+       host-bias granule.
+     - Protocol model (``FIX_PREEMPT`` with ``PREEMPT_NARROW``, and
+       ``FIX_DRAIN``). Bias unit test
        (preempt with every GO held, drain block, flip of the draining
        granule, home flip of a host-bias granule). Top-level tests
-       ``flip_tracker_exhaust``, ``flip_tracker_exhaust_snpcur`` and
-       ``flip_tracker_exhaust_granules`` pass on both builds.
+       ``flip_tracker_exhaust``, ``flip_tracker_exhaust_snpcur``,
+       ``flip_tracker_exhaust_granules``, ``flip_tracker_exhaust_stall``
+       (only the stalled intake can cancel the flip) and
+       ``flip_trackers_free`` (no cancel while messages still reach
+       trackers) pass on both builds.

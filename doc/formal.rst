@@ -365,7 +365,7 @@ ID.
      - A GO-Err never meets data for its request, before it or in its
        cycle. Every other GO grants a state that fits the request.
      - The host sends no H2D data for a request it answers with GO-Err
-       (interface specification, host channels), and grants the state a
+       (interface specification, Messages), and grants the state a
        request asks for. ``mshr_go_mismatch`` drops the second half.
    * - A28
      - S3 allocates only a line that no entry holds, and a device-memory

@@ -72,10 +72,10 @@ Targets missed or not measured
        memory's mean latency of 32 cycles and would bound the rate below one
        line per cycle past a mean latency of about 40 cycles (see Throughput
        in the device-memory home document). The large build's home, with
-       twice the trackers, and its memory port, with twice the write table
-       slots for the same-line compare, meet 450 MHz in the whole-block run
-       (``make synth``: +183.6 and +79.3 ps, see Results in the synthesis
-       guide). A stream of one class reaches every tracker
+       twice the trackers, and its memory port, with four times the write
+       table slots for the same-line compare, meet 450 MHz in the
+       whole-block run (``make synth``: +183.6 and +79.3 ps, see Results in
+       the synthesis guide). A stream of one class reaches every tracker
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
@@ -261,9 +261,10 @@ Weaknesses
        and the snoop read's wait for queued writes never come into play.
        The protocol model has one merged operation per miss, the second
        caching agent on one of the two lines only, no poison and no GO-Err
-       on device-memory lines. Its second granule has no lines: one caching
-       read of it, during a flip of the first granule, takes the flip
-       request register, and its flip is one step.
+       on device-memory lines. The device-memory model's second granule
+       has two lines without data or tags. Each gets one caching host read,
+       sent only while a flip to device bias of the first granule runs, and
+       the second granule's flip to host bias is one step.
    * - Unit bench stand-ins
      - The bias bench drives the walker, host agent and the MSHR, eviction
        and home checks from stand-ins, and the walker bench decides walk

@@ -9,11 +9,12 @@ and the test that must catch it. Every row is a deliberate test bug. It is
 applied to a copy of the RTL under the build folder and never to the files
 that ship.
 
-A unit's mutants are drawn once, in the landing where its own tests first
-pass, and the table is committed before they are run. Later draws only add
-rows. A row leaves the table only when its mutant does not build or its line
-no longer holds the old text. An edit that moves a drawn line without changing its
-text keeps the row, and the row's line number is updated to follow it.
+A unit's mutants are drawn once, in the change to the main branch in which
+its own tests first pass, and the table is committed before they are run.
+Later draws only add rows. A row leaves the table only when its mutant does
+not build or its line no longer holds the old text. An edit that moves a
+drawn line without changing its text keeps the row, and the row's line
+number is updated to follow it.
 When rows have left, ``python3 dv/mutants/draw.py UNIT --top-up`` draws the
 rows that the unit lacks of its share, class by class, in the same seeded
 order, skipping the lines that rows already hold. The new rows take the next
@@ -154,7 +155,7 @@ Operator           Fault
 Adding a unit
 -------------
 
-When a unit's own tests first pass, you add its mutants in the same landing:
+When a unit's own tests first pass, you add its mutants in the same change:
 
 #. Check its row in ``units.tsv``: the RTL folder and the test command. In the
    command, ``{cell}`` is replaced by the mutated file's name without ``au_``

@@ -6,7 +6,7 @@ The data width is 512 bits in the large build and 256 bits in the small
 build. The port cuts every burst into line operations of 64 bytes, keeps the
 write data of each line in a write buffer until the cache has taken it, and
 reorders read lines so that the responses of one ID come back in the order
-of their addresses.
+in which their bursts were accepted.
 
 The port raises no AWREADY, WREADY or ARREADY while the core is in reset or
 while the cache is being initialized after reset. The readies rise in the
@@ -92,11 +92,11 @@ its W beats have been accepted.
 Ordering
 --------
 
-Responses of one ID are returned in the order of their addresses. B is sent
-once every line operation of the burst has completed. Responses of different
-IDs are independent. R bursts of different IDs can interleave at line
-boundaries, so a master sees at most the beats of one line from one ID
-before another ID can take the channel.
+R bursts of one ID are returned in AR order, and B responses of one ID in AW
+order. B is sent once every line operation of the burst has completed.
+Responses of different IDs are independent. R bursts of different IDs can
+interleave at line boundaries, so a master sees at most the beats of one
+line from one ID before another ID can take the channel.
 
 Write operations of the port are issued in the order of their AW, and the
 line operations of one burst in beat order. A read and a write of the same

@@ -832,9 +832,9 @@ block is present, at the smallest sizes its parameters allow.
    * - Snoop trackers (H2D request credits), H2D response and data credits
      - 2, 4, 4
      - 8, 16, 16
-   * - Home trackers (M2S request credits), M2S request-with-data credits
-     - 2, 2
-     - 16, 8
+   * - Home trackers, M2S request credits, M2S request-with-data credits
+     - 4, 2, 2
+     - 32, 16, 8
    * - Bias table granules
      - 256
      - 16,384
@@ -1398,7 +1398,7 @@ for 5% of the 10 ns APB period (500 ps).
        brought it to 5,328.
 
 Detailed routing needs far more memory than a unit's size suggests (the
-arbiter 3.2 GB, the tag pipeline 6.0 GB, the host agent 9.7 GB), and it
+walker 3.2 GB, the tag pipeline 5.4 GB, the host agent 9.7 GB), and it
 grows through the first pass, so a large unit must have that memory to
 itself for several hours.
 

@@ -66,8 +66,9 @@ How the runs are organized
 
 Nearly all of the time of ``make test`` goes into compiling the C++ that
 Verilator writes. A top-level build compiles for minutes, and its tests then
-run for 1 to 16 seconds each. The runners therefore compile every simulation
-once and keep the cores busy.
+run for seconds each (in the last CI run, with coverage, most of them took
+under 10 seconds and the longest 69). The runners therefore compile every
+simulation once and keep the cores busy.
 
 * ``make`` runs every lint, elaboration, unit bench, top-level build and
   mutant as a job of its own. The runners take their compile jobs and test
@@ -444,8 +445,8 @@ All 600 runs passed. The table gives their CPU seconds per run.
      - 50, 7 to 11
 
 Seeds 29 to 50 of the large build also ran a second time on the design
-before the stall gate, in a separate run beside the soak above, and all
-137 runs that finished passed.
+before the stall gate, in a separate run beside the soak above, and every
+run that finished passed.
 
 On earlier designs the small build passed all 300 runs, and the large build
 passed every one of the 87 runs it finished before it was stopped for lack
@@ -495,9 +496,11 @@ idle machine, and the load average is given with each. CPU seconds (user
 and system time of every process of a run) depend much less on the load
 than wall time and are the better guide for a machine of another size.
 Almost all of the CPU time is compilation, so no random test was
-shortened. The longest passing top-level test takes about 20 CPU seconds
-(``perf_read_miss_one_port`` on the large build), and the longest unit
-bench run 11 (the snoop bench on the small build).
+shortened. In the last CI run, with coverage, the longest top-level test
+took 69 CPU seconds (``cover_granule_wake_in_flight`` on the large build),
+followed by ``cov_err_saturate`` and the two read-miss measurements of the
+large build at 43 to 44, and the longest unit bench run took 9 (the MSHR
+file bench, large configuration).
 
 .. list-table:: One build, in CPU seconds
    :header-rows: 1
@@ -547,66 +550,20 @@ CI run
 
 ``.ci/run`` prints the wall and CPU seconds of every build, configuration,
 test and mutant, and ends with the wall and CPU time of ``make ci`` and
-the peak size of the build folder. The last run on the committed design,
-from a fresh clone with an empty ``HOME`` (so a cold object cache) and
-``CI=true`` on all 8 cores of the development machine, took 1,036 s of wall
-time and 7,839 CPU seconds (7,320 user, 519 system), peaked at 1,856 MiB
-of build folder and closed with every target passing: 359 checks passed,
-none failed, and ``go_mismatch_data`` failed on both builds as a known
-failure. The longest chain is the large top-level build with coverage,
-835 s of wall time (902 CPU seconds), followed by its 104 tests in 192 s
-and the coverage merge. The small build took 539 s. So the half hour for
-the whole run is met. Lint, test and elab were not timed apart, so the ten
+the peak size of the build folder. The last run, from a fresh clone with an
+empty ``HOME`` (so a cold object cache) on all 8 cores of the development
+machine beside two soak jobs, took 780 s of wall time and 5,194 CPU seconds
+(4,777 user, 417 system), peaked at 3,074 MiB of build folder and closed
+with ``401 passed, 0 failed`` and no known failure. The longest chain is
+the large top-level build with coverage, 667 s of wall time (656 CPU
+seconds), followed by its 124 tests in 108 s and the coverage merge. The
+small build took 531 s and its 122 tests 126 s. So the half hour for the
+whole run is met. Lint, test and elab were not timed apart, so the ten
 minutes for them is not shown.
 
-The breakdown below is
-of an earlier run, made from a fresh clone with ``JOBS=4`` on the 8-core
-development machine under a load average of 19 to 26 from other work, so
-each process got about a third of a core and the wall times are about three
-times what 4 idle cores would give. It closed with ``148 passed, 2
-failed``: lint failed on both builds (see the known-issues list), the small
-top-level build was stopped from outside, and every other check passed.
-
-.. list-table:: Where the CPU time of make ci goes
-   :header-rows: 1
-
-   * - Part
-     - CPU seconds
-     - Notes
-   * - Top-level builds
-     - 1,071
-     - large 461, grid_16_128_4_512_16 296, grid_4_64_1_256_8 236,
-       selftest 78. The small build was stopped from outside in this run
-       and is not counted (its build is about as large as a grid point's)
-   * - Top-level tests
-     - 958
-     - 794 of them in the 11 known failures of the large build, which run
-       to their cycle limit or watchdog (``dm_random_mixed`` 112 s alone).
-       The 52 passing tests of the large build took 155 s
-   * - Unit bench builds
-     - 2,173
-     - 39 configurations: evict 418, data 313, maint 248, tag 206,
-       mshr 197, snoop 176, common 141, memport 135, regs 119, dmhome 113,
-       port 77, bias 30 (the last builds take part of their objects from
-       the cache)
-   * - Unit bench runs
-     - 50
-     - snoop 24 and mshr 14, every other bench under 5
-   * - Mutants
-     - 1,083
-     - 30 mutants, 15 to 273 s of wall time each, about 12 minutes for
-       the whole stage. The waived M27 is the longest in CPU (131 s),
-       because it runs the whole memory port bench
-   * - Whole ``make ci``
-     - 5,563
-     - 5,165 user and 398 system seconds in 4,005 s of wall time. Lint
-       and elaboration make up most of the 228 s not listed above. Peak
-       size of the build folder 1,556 MiB, object cache included
-
-Compilation is nearly all of the CPU time, and the generated C++ of the
-unit benches is now the largest share, because each configuration is its
-own Verilator build. Simulation is about a tenth, most of it in the known
-failures that run to their cycle limit.
+Compilation is most of the CPU time. In that run the five top-level builds
+took 1,957 CPU seconds and their tests 1,085, and each unit bench
+configuration and each mutant is a Verilator build of its own.
 
 Environment
 -----------
@@ -1158,13 +1115,13 @@ Test                                What it checks
                                     the line is fetched again, and every dirty line keeps its data
 =================================== =================================================================
 
-All of them passed on seed 1 of the large and the small build
-(``dv/run_top.sh --build large --list ci`` and ``--build small``), and
+The device-memory and corner tests above are in the lists of both builds,
+and every one passed on seed 1 of both in the last CI run (``make test``).
 ``dm_device_rw``, ``dm_host_bias_no_alloc``, ``dm_host_dirty_line``,
 ``dm_flip_recall_dirty``, ``dm_maint_device`` and
-``dm_flip_writes_in_flight`` also on seeds 2 and 3 of the large build. The
-large runs were made before the tag pipeline stopped reading the bias of
-lines outside the window and were not repeated.
+``dm_flip_writes_in_flight`` also passed on seeds 2 and 3 of the large
+build, on a design before the tag pipeline stopped reading the bias of
+lines outside the window.
 
 ``corner_scrub_no_evict_entry`` passed on seeds 1 to 3 of both builds.
 Exactly ``NumEvicts - 2`` DirtyEvicts were held when the block stopped
@@ -1190,16 +1147,17 @@ Test                               What it checks
 ``dm_starve_s2m_ndr_trackers``     The host returns no S2M NDR credit and sends writes to a
                                    host-bias and a device-bias granule, eight more than the NDR
                                    credits, the home trackers and the M2S request-with-data buffer
-                                   hold together (64 on the small build). Once the block takes no
-                                   more writes, ``2 x M2sReqCredits`` reads arrive. While
-                                   the channel stays starved for 3,000 cycles every read must be
-                                   answered, the accelerator reads, writes and device-bias fills
-                                   and 16 snoops must go on, and no more NDR than credits may be
-                                   sent. After the release every write is answered once
+                                   hold together (64 on the small build, 96 on the large build).
+                                   Once the block takes no more writes, ``2 x M2sReqCredits``
+                                   reads arrive. While the channel stays starved for 3,000 cycles
+                                   every read must be answered, the accelerator reads, writes and
+                                   device-bias fills and 16 snoops must go on, and no more NDR than
+                                   credits may be sent. After the release every write is answered
+                                   once
 ``dm_starve_s2m_drs_trackers``     The same with S2M DRS starved, eight more reads than the DRS
                                    credits, the trackers and the M2S request buffer hold (72 on the
-                                   small build), and then ``2 x M2sRwdCredits`` writes that must be
-                                   answered
+                                   small build, 104 on the large build), and then
+                                   ``2 x M2sRwdCredits`` writes that must be answered
 ``dm_flip_trailing_writeback``     Dirty lines of a device-bias granule (half the eviction entries,
                                    at most 16), then a software flip to host bias while the
                                    cache-path memory holds every B for 6,000 cycles
@@ -1230,27 +1188,32 @@ Test                               What it checks
      - Passed. The block took 50 of the 64 writes (16 answered, 2 in the
        NDR queue, 24 trackers, 8 in the buffer), then took and answered all
        32 reads while NDR stayed starved
-     - Passed, with the same counts as the small build (50 of 64 writes
-       taken, all 32 reads answered)
+     - Passed. The block took 74 of the 96 writes and sent its 16 NDR
+       credits, then took and answered all 32 reads while NDR stayed
+       starved
    * - ``dm_starve_s2m_drs_trackers``
      - Passed. The block took 58 of the 72 reads (16 answered, 2 in the DRS
        queue, 24 trackers, 16 in the buffer), then took and answered all 16
        writes while DRS stayed starved
-     - Passed, with the same counts as the small build (58 of 72 reads
-       taken, all 16 writes answered), before the shares took spare S2M
-       credits into account. Not run on the large build since
+     - Passed. The block took 82 of the 104 reads and sent its 16 DRS
+       credits, then took and answered all 16 writes while DRS stayed
+       starved
    * - ``dm_flip_trailing_writeback``
      - Passed. The hold ran to cycle 7,932, the flip was reported at
        cycle 7,946 with no write-back waiting for its B, and the four
        reads returned the written-back data 73 cycles after the report
-     - Not run since the specification was settled. Before, the flip was
-       reported 26 cycles after the hold ended, with no write-back waiting
-       for its B, and the 16 reads returned the written-back data
+     - Passed. The hold ran to cycle 9,504, the flip was reported at
+       cycle 9,530 with no write-back waiting for its B, and the 16 reads
+       returned the written-back data 87 cycles after the report
    * - ``dm_meminv_snoop_types``
      - Passed. The 16 MemInv without a caching snoop were answered within
        26 cycles
      - Passed. The 16 MemInv without a caching snoop were answered within
        26 cycles
+
+The large build's figures of the first three tests were printed by
+``dv/run_top.sh large`` with their names on the design as shipped, and
+each run ended in the same cycle as in the last CI run.
 
 The four tests gave the same outcome on seeds 2 and 3 of the small build
 (seed 3 with the version before the flip test counted the Bs still due per
@@ -1749,31 +1712,28 @@ that ``make measure`` runs for these bounds.
 =============================================== ===================== =====================
 Figure                                          Large                 Small
 =============================================== ===================== =====================
-Every H2D request credit in use                 11,999 of 12,000      11,874 of 12,000
+Every H2D request credit in use                 11,949 of 12,000      11,961 of 12,000
                                                 cycles                cycles
-Every credit's snoop unanswered                 183 cycles (mean      176 cycles (mean
-                                                5.45 unanswered)      5.35 unanswered)
-Snoop meeting a held MSHR (bound 26)            worst 23, mean 8.13   worst 18, mean 7.71
-                                                (5,784 snoops)        (6,142 snoops)
-Snoop meeting a held entry (bound 464, 416)     worst 28, mean 10.32  worst 20, mean 10.10
-                                                (1,538 snoops)        (1,395 snoops)
-Snoop without conflict (target 24)              worst 15, mean 7.69   worst 19, mean 7.62
-                                                (322 snoops)          (354 snoops)
-Read-hit pairs timed                            716                   830
-Snooped read, mean and worst                    50.55 and 93          19.91 and 43
-Control read, mean and worst                    49.51 and 84          19.74 and 39
-Snooped read less its allowance, mean           34.04 (allowance      12.01 (allowance
-                                                16.50)                7.90)
-Pairs over the bound one by one, worst excess   64 of 716, 23 cycles  164 of 830, 15 cycles
-Port load (reads and writes per cycle and port) 0.045 and 0.045       0.145 and 0.145
+Snoop meeting a held MSHR (bound 26)            worst 20, mean 8.16   worst 18, mean 7.69
+                                                (5,851 snoops)        (6,033 snoops)
+Snoop meeting a held entry (bound 464, 416)     worst 26, mean 10.37  worst 19, mean 10.06
+                                                (1,456 snoops)        (1,500 snoops)
+Read-hit pairs timed                            719                   808
+Snooped read less its allowance, mean           35.54                 12.10
+Control read, mean                              49.31                 20.07
 =============================================== ===================== =====================
 
-The snoops come at about 0.65 per cycle, and the tag pipeline takes one
-operation per cycle, so the ports complete fewer operations than in ``perf_snoop_latency`` although
-every master keeps ARVALID and AWVALID high throughout the window, and the
-read hits of both groups wait longer. Seeds 2 to 5 also passed on both
-builds, with the worst snoop meeting a held MSHR at 22 cycles, a held
-eviction entry at 27 and no conflict at 20.
+The snoops take a large share of the tag pipeline's one operation per
+cycle, so the ports complete fewer operations than in
+``perf_snoop_latency`` although every master keeps ARVALID and AWVALID
+high throughout the window, and the read hits of both groups wait longer.
+For the run above, the cycles in which the snoops of every credit were
+all unanswered and the snoops without conflict are not recorded. On an
+earlier design they were unanswered together in 183 and 176 of the 12,000
+cycles (large, small), and 322 and 354 snoops met no conflict, worst 15
+and 19 cycles. On that design seeds 2 to 5 also passed on both builds,
+with the worst snoop meeting a held MSHR at 22 cycles, a held eviction
+entry at 27 and no conflict at 20.
 
 M2S rate
 ~~~~~~~~
@@ -1880,11 +1840,11 @@ small               613 ps           961 passed, 0 failed
 The faster APB clock runs more checks because PREADY is checked in every
 APB cycle while the reset sequencer runs after power-up.
 
-Planned tests
--------------
+Tests from the review and the models
+------------------------------------
 
 Each directed test below comes from a design-review case or a model
-counterexample, and each is already checked by a Murphi model. The
+counterexample, and each case is also checked by a Murphi model. The
 counterexamples of the protocol model that involve a snoop run as these
 top-level tests. Those of the device-memory model run as the ``dm_`` tests
 listed with the device-memory side of the testbench.
@@ -1902,19 +1862,7 @@ Upgrade fails after an invalidating snoop                   ``snoop_go_err``
 CleanEvict answered with a drop                             ``corner_clean_evict_drop``
 =========================================================== =========================
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 50 20
-
-   * - Test
-     - Stimulus and expected outcome
-     - Waits for
-   * - CleanEvict answered with a drop
-     - The block evicts an E line with CleanEvict, the host answers
-       GO-WritePullDrop and grants the line to the second agent. The entry
-       is freed on the GO and sends nothing, and no snoop reaches the block
-       before the GO.
-     - Register block (selection of CleanEvict)
+Every test of the table is in the lists of both builds.
 
 Coverage
 --------
@@ -2067,6 +2015,54 @@ from the merged data file.
        another channel moves
      - ``au_tb_cxl``, ``au_tb_m2s`` (the host's credit counts)
 
+The ``cov_`` tests (``dv/tests/au_tb_cov_tests.svh``) were written for
+cover points of the test plan that the other tests did not reach. They
+run on both builds.
+
+.. list-table:: Tests of the test plan's cover points
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - Cover points
+     - Stimulus
+   * - ``cov_err_saturate``
+     - ``err_counter_saturated_c``
+     - 300 rounds of 256 read misses answered GO-Err. The GO-Err counter
+       must read 0xFFFF, and after a clear one more failed read must count
+       one.
+   * - ``cov_snoop_clean_evict``
+     - ``snp_<type>_clean_evict_no_data_c``, ``snp_<type>_clean_evict_c``
+     - For each snoop type, a line in E is evicted as CleanEvictNoData and,
+       with ``CACHE_CTRL.CLEAN_EVICT`` set, as CleanEvict, and the host
+       snoops it while the entry waits for its GO. Every snoop must be
+       answered.
+   * - ``cov_snoop_clean_no_data_held``
+     - ``snp_<type>_clean_evict_no_data_c`` on an entry not yet sent,
+       ``d2h_req_no_credit_c``
+     - The D2H request channel is starved for 2,000 cycles, and misses of
+       other sets use up every request credit, which the test checks.
+       For each snoop type, a line in E is then evicted and snooped by the
+       second caching agent while its CleanEvictNoData waits for a credit.
+       The snoop must be answered in the window (RspIHitSE, RspIHitSE,
+       RspVHitV), the host must take no request in it, and the
+       CleanEvictNoData must leave only after it. The host's request count
+       is read after the line's own RdShared, because the host model counts
+       a request when it takes it out of the controller's buffer.
+   * - ``cov_s2m_starve``
+     - ``s2m_ndr_no_credit_c``, ``s2m_drs_no_credit_c``
+     - S2M NDR and then S2M DRS are starved for 3,000 cycles each while the
+       CPU model sends M2S traffic to 96 lines of the window and every port
+       runs random traffic. M2S requests and writes must go on around each
+       window.
+   * - ``cov_m2s_credits_out``
+     - ``m2s_req_no_credit_c``
+     - With S2M DRS starved for 4,000 cycles, the CPU model sends more
+       SnpCur reads of one granule than the home trackers, the M2S request
+       buffer and the S2M credits can hold, then 8 writes. The host must
+       run out of M2S request credits, and once DRS is released the block
+       must send one DRS per read and one NDR per write.
+
 The RTL carries a few cover points of its own (``AU_COVER``), which the
 report finds in the sources under ``rtl/``. Each must be hit in some
 instance of its module, as a cover point of the test plan must. A design
@@ -2113,149 +2109,72 @@ both builds.
 Results
 ~~~~~~~
 
-The figures below were measured before every run of ``make test`` had
-data. They merge the 71 tests of the small build, built with coverage and
-the cover points but without the three ``cov_`` tests, with the unit
-benches of the common blocks, the data array, the eviction buffer and host
-agent, the maintenance engine, and some configurations of the MSHR file
-(large), snoop engine (tiny and large) and tag pipeline (tiny), merged with
-``verilator_coverage`` and read by ``dv/coverage/report.py`` as
-``make coverage`` does. The large build, the two grid points of
-``make test`` and the other unit benches (memory port, registers,
-device-memory home, accelerator port, bias table) were not merged, and a
-full ``make coverage`` has not been run. Adding runs can only raise the
-figures, since a point counts once it is hit anywhere.
+The figures below come from the last ``make coverage``, run in the CI run
+described above. It merged 343 data files: every test of the large and
+small builds and of the two grid points of ``make test``, and every run of
+the twelve unit benches.
 
-.. list-table:: Lines and branches per unit, small build and seven unit benches
+.. list-table:: Lines and branches per unit
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
    * - ``arb``
-     - 102 of 102 (100.0%)
+     - 105 of 105 (100.0%)
      - 26 of 26 (100.0%)
    * - ``bias``
-     - 71 of 71 (100.0%)
-     - 55 of 56 (98.2%)
+     - 89 of 89 (100.0%)
+     - 66 of 66 (100.0%)
    * - ``common``
-     - 65 of 65 (100.0%)
-     - 45 of 46 (97.8%)
+     - 77 of 77 (100.0%)
+     - 55 of 56 (98.2%)
    * - ``data``
      - 128 of 128 (100.0%)
      - 60 of 60 (100.0%)
    * - ``dmhome``
-     - 119 of 122 (97.5%)
-     - 110 of 110 (100.0%)
+     - 142 of 142 (100.0%)
+     - 142 of 142 (100.0%)
    * - ``evict``
-     - 121 of 121 (100.0%)
-     - 82 of 82 (100.0%)
+     - 123 of 123 (100.0%)
+     - 86 of 86 (100.0%)
    * - ``host``
      - 94 of 94 (100.0%)
-     - 59 of 60 (98.3%)
+     - 60 of 60 (100.0%)
    * - ``maint``
-     - 87 of 87 (100.0%)
-     - 58 of 58 (100.0%)
+     - 117 of 117 (100.0%)
+     - 84 of 84 (100.0%)
    * - ``memport``
-     - 101 of 101 (100.0%)
-     - 40 of 40 (100.0%)
+     - 106 of 106 (100.0%)
+     - 44 of 44 (100.0%)
    * - ``mshr``
-     - 182 of 182 (100.0%)
-     - 125 of 126 (99.2%)
+     - 271 of 271 (100.0%)
+     - 170 of 170 (100.0%)
    * - ``port``
-     - 127 of 127 (100.0%)
-     - 126 of 128 (98.4%)
+     - 138 of 138 (100.0%)
+     - 134 of 134 (100.0%)
    * - ``regs``
-     - 190 of 190 (100.0%)
-     - 63 of 70 (90.0%)
+     - 194 of 194 (100.0%)
+     - 71 of 72 (98.6%)
    * - ``snoop``
-     - 78 of 78 (100.0%)
-     - 64 of 64 (100.0%)
+     - 94 of 94 (100.0%)
+     - 77 of 78 (98.7%)
    * - ``tag``
-     - 269 of 269 (100.0%)
+     - 270 of 270 (100.0%)
      - 93 of 94 (98.9%)
    * - ``top``
-     - 34 of 34 (100.0%)
+     - 45 of 45 (100.0%)
      - 2 of 2 (100.0%)
    * - whole RTL
-     - 1768 of 1771 (99.8%)
-     - 1008 of 1022 (98.6%)
+     - 1,993 of 1,993 (100.0%)
+     - 1,170 of 1,174 (99.7%)
 
-Lines are 99.8% and branches 98.6% of the whole RTL, against the target
-of 90% for each. Of the 107 cover points of the test plan that are not
-excluded, 95 were hit. The twelve not hit were the six snoops against
-CleanEvictNoData and CleanEvict entries, the saturated error counter, the
-D2H request channel without credits, the S2M NDR and DRS channels without
-credits, and the host with no H2D data or M2S request credit. The
-``cov_`` tests (``dv/tests/au_tb_cov_tests.svh``) were written for the
-first seven of these and for the S2M channels. A later run of the small
-build with them reached the three snoops against CleanEvict entries
-(answered RspIHitSE, RspIHitSE and RspVHitV), which made 98 of 107, and
-missed the rest (see the known-issues list). ``cov_snoop_clean_no_data_held``
-and ``cov_m2s_credits_out`` were then written for the CleanEvictNoData
-points, the D2H request channel and the host's M2S request credits, and
-``cov_err_saturate`` was corrected. A partial merge of eleven small-build
-tests with coverage (the five corner tests of the S2M and M2S channels and
-of the snoop credits, the three ``cov_`` tests and three corrected tests)
-hit the two S2M points and the saturated counter, and
-``cov_m2s_credits_out`` alone hit the host's M2S request credit point,
-which makes 102 of 107 with the earlier runs. The RTL's own cover points ``granule_wait_woken_in_flight``,
-``event_dropped`` and ``two_events_one_cycle`` were not hit either.
-
-The two tests of the design cover points were then run on the small build
-with coverage (``COVERAGE=1 bash dv/run_top.sh --build small`` with the two
-test names), and their data was merged and read by ``dv/coverage/report.py``
-as ``dv/coverage/run.sh`` does. ``cover_err_queue_burst`` hit
-``event_dropped`` twice in the host agent's queue and
-``two_events_one_cycle`` twice, with 8 protocol errors logged for 4
-unexpected GOs, 4 unexpected data messages and 2 recall GOs.
-``cover_granule_wake_in_flight`` hit ``granule_wait_woken_in_flight`` 6
-times in its 1,000 trials (861,812 cycles). Without the data of either test,
-the report names its cover points as not hit and fails. On the large build,
-``cover_err_queue_burst`` passed without coverage (8 protocol errors logged
-for 12 unexpected messages on two lanes and 2 recall GOs).
-``cover_granule_wake_in_flight`` has not been run on the large build in
-this form.
-
-On a later design, the same test (then 1,000 trials with host delays of
-up to 400 cycles and offsets of 0 to 449 cycles) hit
-``granule_wait_woken_in_flight`` once in 848,624 cycles on the small build
-with coverage and a temporary monitor of the replay queue. Without
-coverage it took 125 CPU seconds on the small build and more than 419 on
-the large build, where it ran past ``TEST_TIMEOUT`` on a loaded machine.
-The monitor showed why so few trials count: the flip ends 22
-to 24 cycles after the host read starts, and the waiting read leaves the
-queue that late only when the miss's delay exceeds the read's offset by
-about 30 cycles. Offsets above about 370 could never meet it. The test was then
-cut to the form in the table above. On the small build with coverage it
-passed in 175,163 cycles and 45 CPU seconds and hit
-``granule_wait_woken_in_flight`` 9 times, which ``dv/coverage/report.py``
-counts as hit. Without coverage it passed in 14 CPU seconds on the small
-build and in 179,021 cycles and 76 CPU seconds on the large build. The
-large build has not been run with coverage in this form, so its count of
-the cover point is not known.
-
-``cov_snoop_clean_no_data_held`` then failed its own check that the host
-took no request while the D2H request channel was starved, because it read
-the host's request count before the line's own RdShared. The host model
-counts a request when it takes it out of the controller's buffer, and the
-starved window stops that together with the credit returns, while the block
-may still send as many requests as it holds credits. The corrected test
-reads the count after the RdShared, checks that the block holds no request
-credit before the line is evicted, and checks at the D2H request port that
-the CleanEvictNoData leaves only after the snoop is answered. Run with
-coverage on its own on both builds, it hits the three snoops against an
-unsent CleanEvictNoData and ``d2h_req_no_credit_c``, so no cover point is
-listed as a known miss. The starvation tests before it never reach zero
-request credits, because the controller model grants 32 and they leave at
-most 16 misses waiting. A whole ``make coverage`` has not been run since.
-
-The lines not hit are three lines of ``au_dm_home`` that answer a MemInv
-without a snoop to a device-bias granule. The CPU model of the testbench
-then sent MemInv with SnpInv only. ``dm_meminv_snoop_types`` now sends
-MemInv with every snoop type, and its coverage has not been merged yet. Most
-of the branches not hit are in the register block, whose own bench was not
-merged.
+Lines are 100.0% and branches 99.7% of the whole RTL, against the target
+of 90% for each, with the eight exclusions above. The four branches not
+hit are one each in ``au_ram_1rw``, ``au_regs``, ``au_snoop`` and
+``au_tag_decide``. All 107 cover points of the test plan that are not
+excluded were hit, and all 22 design cover points, so no cover point is
+listed as a known miss.
 
 Cost of coverage
 ~~~~~~~~~~~~~~~~
@@ -2292,16 +2211,16 @@ Coverage adds about a tenth to the compile time of a top-level build and
 slows the simulation down about 2.3 times. Compilation is most of the CPU
 time of ``make test``, so the run as a whole grows far less than its
 simulations. For the large build, the grid points and the unit benches no
-comparison was made. Applied to the last CI breakdown above (an earlier
-commit, without coverage), where simulation took about 1,000 CPU seconds
-and Verilator builds about 3,200, these ratios estimate about 1,600 more
-CPU seconds, or roughly three and a half minutes on 8 cores. The whole
-``make ci`` with coverage has not been run, so its time against the half
-hour of the requirements is not known.
+comparison was made. The last CI run, with coverage in every build of
+``make test``, took 780 s of wall time on eight cores (see CI run), within
+the half hour of the requirements. No ``make ci`` without coverage was run
+on the same design, so what coverage adds to the whole run is not
+measured.
 
 The mutants are built with coverage too, so that the object cache filled
 by ``make unit`` serves their builds. Without it, the first mutant of every
 bench configuration would compile from an empty cache.
+
 Host side of the testbench
 --------------------------
 

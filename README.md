@@ -67,7 +67,7 @@ documents gives everything that is missing or open.
 | Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; dirty device-memory lines are written back to memory, and a clean keeps them in E |
 | Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways, and the flip phase and read tracker exhaustion tests pass on both builds |
 | Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic |
-| Protocol models (host memory, device memory) and tag pipeline model | Run with no error (`make model`) |
+| Protocol models (host memory, device memory) and tag pipeline model | Built; the host-memory and tag pipeline models end with no error found, and so does the device-memory model run with `rumur --threads 1`; `make model` has not been run since the home's flip preempt was narrowed (see Protocol model in the documents) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
 | Layout flow and gate-level checks | Built (`make pnr`, `make gate-sim`, `make gate-reset`); the maintenance engine, the walker, the snoop engine, the arbiter, the register block, the bias block and the tag pipeline meet the layout requirement, the eviction buffer, the data array's own logic, the data bank, the MSHR file and the home miss it, and the other units are not laid out in this design (see the known issues); the netlist of the layout configuration as shipped (259,148 cells) passes `directed_read_write`, `core_reset` and the reset check |
@@ -178,8 +178,8 @@ every unit and feature at the smallest sizes its parameters allow) with the
 stock OpenROAD flow on ASAP7, reusing the synthesis flow configuration and
 constraints. It keeps arrays of more than 1,024 bits in macros, so that its
 line-wide arrays sit in macros as in the shipped builds. The configuration
-(259,148 cells) is far past the 40,000 cells that route here in about two
-hours, so `make pnr` lays out its units one by one, each as the top with
+(259,148 cells) is far past the roughly 30,000 cells that route here in an
+hour, so `make pnr` lays out its units one by one, each as the top with
 the same configuration and constraints. The data array (58,351 cells) is
 past that size on its own, and is laid out as one bank and the array's own
 logic. `make pnr-synth` synthesizes the whole layout configuration, and
@@ -206,7 +206,7 @@ after the cache is full, so every fill evicts a victim.
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | large block met, +52.0 ps, 0 of 263,339 endpoints failing, 1,587,091 cells, 1,161,562 µm²; small block met, +137.0 ps, 0 of 144,592 endpoints failing, 893,959 cells, 231,817 µm² | `make synth` |
 | Layout at both corners, every net routed, no DRC, no negative slack | pass | maintenance engine: 2,192 of 2,192 nets routed, 0 DRC, setup and hold +1161.0 and +29.1 ps (slow corner), +1375.7 and +6.6 ps (fast corner); walker: 6,664 of 6,664 nets, 0 DRC, +577.1 and +36.4 ps, +741.2 and +22.9 ps; snoop engine: 12,340 of 12,340 nets, 0 DRC, +550.4 and +46.7 ps, +727.7 and +37.0 ps; arbiter: 7,037 of 7,037 nets, 0 DRC, +82.7 and +32.5 ps, +531.6 and +34.1 ps; register block: 15,217 of 15,217 nets, 0 DRC, +799.6 and +51.8 ps, +1323.3 and +25.4 ps; bias block: 8,037 of 8,037 nets, 0 DRC, +315.0 and +40.2 ps, +633.3 and +18.6 ps; tag pipeline: 18,193 of 18,193 nets, 0 DRC, +73.8 and +35.1 ps, +519.5 and +12.7 ps; eviction buffer, data array logic and data bank: missed hold after clock tree synthesis (worst -118.6, -163.7 and -217.2 ps); MSHR file: congested in global routing after hold repair; home: missed hold at the default buffer limit (worst -232.9 ps) and failed detailed placement at the raised one; the host agent, the accelerator port and the memory ports not laid out in this design (see the known issues) | `make pnr-au_maint`, `make pnr-au_walk`, `make pnr-au_snoop`, `make pnr-au_req_arb`, `make pnr-au_regs`, `make pnr-au_bias`, `make pnr-au_tag_pipe`, `make pnr-au_evict`, `make pnr-au_data_array`, `make pnr-au_data_bank`, `make pnr-au_mshr`, `make pnr-au_dm_home` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,993 of 1,993), branches 99.7% (1,170 of 1,174), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
-| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points on this design (5 in `make grid`, 2 in `make test`) | `make grid`, `make test` |
+| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points of `make grid` on this design, the first two of them in `make test` | `make grid`, `make test` |
 | Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, large: 300 of 300 passed, small: 300 of 300 passed | `make soak` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 30 s with two job slots | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |

@@ -118,7 +118,7 @@ Stimulus: a streaming partial write completes (RdOwn, merge, B) just before soft
 Expected: the interface specification, section Cache maintenance, says a write whose B was sent before the command was taken is covered and its line written back, and that the command ends when every write-back it started has left the eviction buffer. It does not say whether a write-back started by the write itself, not by the command, must have left too.
 Seen: `maint_random_peer` does not check such a line at the end of the command while its write-back is at the host, and would report it as stale if the block had not sent the DirtyEvict yet. This has not been seen.
 
-Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged), section Host guarantees (guarantee 8 applies to lines the block evicts, not to recalled lines, whose later M2S requests are ordinary device-bias accesses), section Bias flips (a flip to host bias is reported once every write-back has been accepted by the memory masters, without waiting for the B responses, and the write table keeps a later host read of the line behind its write). The testbench host applies guarantee 8 to RdOwn only and lets M2S requests to recalled lines go at once; `corner_recall_m2s` sends them in the first cycles after the flip is reported, and `corner_flip_host_read` reads every written-back line right after a flip to host bias is reported. On the small build (seed 1, B latencies from 4 to 300 cycles) every flip was reported only after all 16 write-backs had their B, so the read behind a trailing write-back has not been exercised, and the large build has not run the test. `dm_flip_trailing_writeback` holds every B of the cache-path memory through the flip and finds that the report waits for all of them (see the known-issues list).
+Answered in the interface specification: section Window and address layout (the channel is address bit 51 and the interleave bit is removed), section M2S requests and S2M responses (MemInv gets NDR Cmp and changes no data, MemInv with SnpData or SnpInv flips a device-bias granule, MemSnpNone is treated as SnpCur, a request outside the window gets a poisoned DRS of zeros or NDR Cmp and is logged), section Host guarantees (guarantee 8 applies to lines the block evicts, not to recalled lines, whose later M2S requests are ordinary device-bias accesses), section Bias flips (a flip to host bias is reported once every write-back of the granule has its B from the cache-path master, so a host read issued right after the report returns the written-back data). The testbench host applies guarantee 8 to RdOwn only and lets M2S requests to recalled lines go at once; `corner_recall_m2s` sends them in the first cycles after the flip is reported, and `corner_flip_host_read` reads every written-back line right after a flip to host bias is reported. On the small build (seed 1, B latencies from 4 to 300 cycles) every flip was reported only after all 16 write-backs had their B, so the read behind a trailing write-back has not been exercised. The test passes on both builds. `dm_flip_trailing_writeback` holds every B of the cache-path memory through the flip and finds on both builds that the report waits for all of them (see the known-issues list).
 
 Answered again in the interface specification, section Bias flips: `dm_flip_trailing_writeback` showed that the report waits for the B of every write-back, because an eviction entry holds its line until its B and step 3 of the flip waits for every entry of the granule. The section said both, and now says that the report comes after the last B. The test requires exactly that and reads every written-back line in the cycle of the report.
 
