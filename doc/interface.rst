@@ -152,8 +152,11 @@ addresses. A burst must not cross a 4 KiB boundary, and the reserved burst
 type must not be used. A master that breaks these AXI rules gets undefined
 results, and the simulation assertions flag it.
 
-The block splits each burst into one operation per 64-byte line it touches.
-A FIXED burst touches one line. Its write beats merge into the line in beat
+The block splits each burst into operations of one 64-byte line each, in
+beat order, one per line it touches. A WRAP burst that spans lines and starts
+inside a line is the exception: its beats return to the starting line after
+the wrap, so that line gets a second operation for the beats before the
+start address. A FIXED burst touches one line. Its write beats merge into the line in beat
 order, so a byte written by two beats holds the later beat's value, and its
 read beats all return the same copy of the line.
 
