@@ -180,9 +180,10 @@ constraints. It keeps arrays of more than 1,024 bits in macros, so that its
 line-wide arrays sit in macros as in the shipped builds. The configuration
 (259,148 cells) is far past the roughly 30,000 cells that route here in an
 hour, so `make pnr` lays out its units one by one, each as the top with
-the same configuration and constraints. The data array (58,351 cells) is
-past that size on its own, and is laid out as one bank and the array's own
-logic. `make pnr-synth` synthesizes the whole layout configuration, and
+the same configuration and constraints. The data array (58,351 cells) and
+the memory ports (45,350 cells) are past 40,000 cells on their own, so the
+data array is laid out as one bank and the array's own logic, and the memory
+ports as their two masters and their write table. `make pnr-synth` synthesizes the whole layout configuration, and
 `make gate-sim` and `make gate-reset` run a top-level test and a reset
 check on its netlist (see Layout in the synthesis document).
 
