@@ -1071,6 +1071,10 @@ unit as the top (``make pnr-<unit>``).
      - 1,687
      - 200
      - Met
+   * - ``au_mem_write_table``
+     - 2,792
+     - 609
+     - Met
    * - ``au_req_arb``
      - 5,328
      - 1,019
@@ -1103,31 +1107,36 @@ unit as the top (``make pnr-<unit>``).
      - 16,510 (24)
      - 3,818
      - Missed hold after clock tree synthesis
+   * - ``au_mem_master_host``
+     - 19,886 (6)
+     - 3,015
+     - @HOST@
    * - ``au_mshr``
      - 19,983
      - 4,080
      - Congested in global routing
+   * - ``au_host_agent``
+     - 22,597
+     - 3,224
+     - Met
+   * - ``au_mem_master_cache``
+     - 23,078 (4)
+     - 3,656
+     - @CACHE@
+   * - ``au_axi_port``
+     - 31,248 (24)
+     - 2,558
+     - Failed detailed placement after hold repair, then congested in
+       global routing
+   * - ``au_data_bank``
+     - 33,190 (24)
+     - 2,486
+     - @BANK@
    * - ``au_dm_home``
      - 37,998 (12)
      - 4,166
      - Missed hold after clock tree synthesis, then failed detailed
        placement
-   * - ``au_host_agent``
-     - 22,597
-     - 3,224
-     - Not run
-   * - ``au_axi_port``
-     - 31,192 (24)
-     - 2,558
-     - Not run
-   * - ``au_data_bank``
-     - 33,190 (24)
-     - 2,486
-     - Missed hold after clock tree synthesis, one attempt
-   * - ``au_mem_port``
-     - 43,241 (10)
-     - 5,346
-     - Not run
 
 With the line-wide arrays in macros the port fell from 83,558 cells to
 31,192 and the eviction buffer from 43,970 to 16,510, so both are laid out
@@ -1186,9 +1195,15 @@ synthesis.
      - Issue
      - 4,868
 
-The memory ports (43,241 cells) are slightly past 40,000 cells and stay
-whole in ``PNR_UNITS``. Their two masters are the split if they do not
-route whole.
+The memory ports synthesize to 45,350 cells as the top, past 40,000, so they
+are laid out as their parts. Each master is ``au_mem_master`` as the top with
+the parameters that the ports give it (three clients and 64 read slots for the
+cache path, two clients and 32 read slots for the host path), and the write
+table is ``au_mem_write_table`` with its four slots and five address checks.
+The ports' own same-line compare between the clients and the masters is
+combinational and is not laid out apart. Laying out the ports with the
+masters left out, as for the data array, would give 13,294 pins, which would
+need a die of about 640 µm.
 
 The units were laid out one target per unit, at most two at a time with
 three threads each, on a machine shared with synthesis and simulation runs
@@ -1419,6 +1434,18 @@ for 5% of the 10 ns APB period (500 ps).
        outputs (``pipe_wbuf_data_o``, ``mshr_wbuf_data_o``), the write data
        input and the reorder RAM's read data. No routed figure exists, and
        the unit goes into the known issues.
+   * - ``au_mem_write_table``
+     - ``make pnr-au_mem_write_table NUM_CORES=2``
+     - The die was sized at 30% utilization. Clock tree synthesis repaired
+       hold at 10 endpoints with 8 buffers, with setup met. Global routing
+       left 24,483 µm of wire. Detailed routing took 5 minutes (3.3 GB peak),
+       and its passes left 610, 100, 48, one, one and no violations. The
+       whole run took 9 minutes. ``syn/pnr_report.py`` on the final layout,
+       with parasitics from its extracted SPEF: every one of the 3,529 nets
+       routed, 0 DRC violations, slow corner setup +483.1 ps and hold +27.3
+       ps, fast corner setup +707.0 ps and hold +12.4 ps. The write table
+       meets the layout requirement.
+@MASTERS@
    * - ``au_host_agent``, ``au_mshr``, ``au_req_arb``
      - Earlier versions
      - The three rows below are runs of earlier versions of the host agent,
