@@ -1122,7 +1122,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_mem_master_cache``
      - 23,078 (4)
      - 3,656
-     - @CACHE@
+     - Met
    * - ``au_axi_port``
      - 31,248 (24)
      - 2,558
@@ -1445,7 +1445,23 @@ for 5% of the 10 ns APB period (500 ps).
        routed, 0 DRC violations, slow corner setup +483.1 ps and hold +27.3
        ps, fast corner setup +707.0 ps and hold +12.4 ps. The write table
        meets the layout requirement.
-@MASTERS@
+   * - ``au_mem_master_cache``
+     - ``make pnr-au_mem_master_cache NUM_CORES=2`` to global routing, then
+       ``NUM_CORES=4`` from detailed routing
+     - The die was sized at 30% utilization. The clock tree had five levels.
+       After clock tree synthesis 2,463 endpoints failed hold, the worst by
+       209.8 ps at the data input of the first beat macro. The repair fixed
+       them with 13,213 buffers (+21.3% area) to the 20 ps margin, with setup
+       met. Global routing took 7 minutes (1.3 GB peak) and left 259,391 µm
+       of wire, and the repair after it fixed the eight setup endpoints that
+       failed (``wr_alloc_o``). Detailed routing took 33 minutes (12.3 GB
+       peak). Its passes left 9,005, 1,539, 1,169, 14, one, one and no
+       violations, with no antenna violation. ``syn/pnr_report.py`` on the
+       final layout, with parasitics from its extracted SPEF: every one of
+       the 41,279 nets routed, 0 DRC violations, slow corner setup +85.0 ps
+       and hold +84.7 ps, fast corner setup +485.7 ps and hold +37.6 ps. The
+       cache-path master meets the layout requirement.
+@HOSTROW@
    * - ``au_host_agent``, ``au_mshr``, ``au_req_arb``
      - Earlier versions
      - The three rows below are runs of earlier versions of the host agent,
