@@ -28,7 +28,7 @@ TOP_BUILDS   := large small grid_16_128_4_512_16 grid_4_64_1_256_8 selftest
 GRID_POINTS := grid_4_64_1_256_8 grid_16_128_4_512_16 grid_16_64_4_512_192 \
 	grid_8_64_2_256_32 grid_4_128_3_512_64 grid_8_32_4_256_8 grid_16_64_1_512_192
 
-.PHONY: all ci lint test elab coverage formal model unit top measure mutants synth clean
+.PHONY: all ci lint test elab coverage formal model unit top measure peer mutants synth clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 .PHONY: $(addprefix unit-,$(UNIT_BENCHES)) $(addprefix top-,$(TOP_BUILDS))
 .PHONY: grid $(addprefix grid-,$(GRID_POINTS))
@@ -85,6 +85,11 @@ coverage: test
 measure:
 	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build large --list measure
 	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build small --list measure
+
+# Test lists with the second caching agent on, outside CI
+peer:
+	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build large --list peer
+	+BUILD_DIR=$(BUILD_DIR) bash dv/run_top.sh --build small --list peer
 
 # Grid test list on every grid point, outside CI
 grid: $(addprefix grid-,$(GRID_POINTS))

@@ -6,8 +6,9 @@
 #   grid_WAYS_SETS_PORTS_WIDTH_MSHRS. Without tests, the list
 #   dv/tests/cases/list_BUILD.txt is run (list_grid.txt for grid points), or
 #   with --list NAME other than ci, dv/tests/cases/list_NAME_BUILD.txt.
-#   SEED defaults to 1. The tests run in parallel, in the job slots of a
-#   calling make or on JOBS cores.
+#   SEED defaults to 1. A list line that starts with + is a plusarg given to
+#   every test of the list, after those of PLUSARGS. The tests run in
+#   parallel, in the job slots of a calling make or on JOBS cores.
 set -u
 source "$(dirname "$0")/lib.sh"
 root=$au_root
@@ -129,7 +130,12 @@ else
     list="$root/dv/tests/cases/list_${list_name}_$build.txt"
     [ -f "$list" ] || list="$root/dv/tests/cases/list_$list_name.txt"
   fi
-  mapfile -t tests < <(grep -v '^\s*#' "$list" | grep -v '^\s*$')
+  mapfile -t tests < <(grep -v '^\s*#' "$list" | grep -v '^\s*$' | grep -v '^\s*+')
+  mapfile -t list_plusargs < <(grep '^\s*+' "$list")
+  if [ ${#list_plusargs[@]} -gt 0 ]; then
+    export PLUSARGS="${PLUSARGS:-} ${list_plusargs[*]}"
+    echo "=== top_$build: plusargs of the list:${PLUSARGS}"
+  fi
 fi
 
 # Wait for another run of the same build, such as make grid beside make test

@@ -197,6 +197,35 @@ int au_host_errors(void);
 unsigned long long au_host_count(const char *name);
 
 /*
+ * Messages of the device that a random transaction of the second agent
+ * caused, counted apart so that directed tests can keep exact counts with the
+ * agent on (snoops that tests start themselves are not counted):
+ *   peer_took        random snoops that took a line the device held
+ *   peer_downgraded  random SnpData that left an owned line in S
+ *   peer_d2h_req     requests caused by them: the first request of a line
+ *                    after a random snoop took it, and an upgrade of a line
+ *                    in S only because of the random agent (a random
+ *                    downgrade, or GO-S granted at grant_s_pct 0 because a
+ *                    random read shares the line)
+ *   peer_<opcode>    the same by opcode (peer_rd_shared, peer_rd_own, ...),
+ *                    and peer_clean_evict_no_data also counts evictions of
+ *                    lines in S only because of the random agent
+ * Every one of them stays 0 while the agent is off.
+ */
+
+/*
+ * The same for one line: peer_took, peer_downgraded, and the evictions of
+ * the line that random snoops took away, dirty_lost (dirty data forwarded to
+ * the host with no DirtyEvict after it) and clean_lost (a clean copy taken
+ * with no clean eviction after it, less the clean evictions of dirty lines
+ * that a random SnpData left in S). An eviction queued before the snoop and
+ * sent after it cancels the loss. peer_shared_held is 1 while the device
+ * holds the line in S only because of the random agent, and
+ * clean_substituted counts its CleanEvictNoData sent from such an S state.
+ */
+long long au_host_line_count(unsigned long long line_addr, const char *name);
+
+/*
  * End-of-test check: every transaction finished and the directory agrees
  * with itself. Returns the total error count, including earlier ones.
  */
@@ -247,6 +276,13 @@ void au_host_inject_delay(unsigned long long line_addr, unsigned int cycles);
  */
 void au_host_peer_snoop(unsigned long long line_addr, int snoop_opcode);
 
+/*
+ * Keep the random transactions of the second agent off a line (avoid 1) or
+ * let them pick it again (avoid 0), for a line whose state a directed test
+ * must find unchanged. Up to 64 lines. Directed transactions are not affected.
+ */
+void au_host_peer_avoid(unsigned long long line_addr, int avoid);
+
 /* Queue a read of the line with SnpData or SnpCur toward the device */
 void au_host_peer_read(unsigned long long line_addr, int snoop_opcode);
 
@@ -275,6 +311,9 @@ int au_host_peer_log_pop(unsigned long long *line_addr, svBitVecVal *data,
  */
 int au_host_observe_pop(unsigned long long *line_addr, svBitVecVal *data, int *has_data,
                         int *poison, unsigned long long *start, unsigned long long *end);
+
+/* 1 while the snoop with this UQID belongs to a random transaction of the second agent */
+int au_host_snoop_random(int uqid);
 
 /*
  * 1 while the home has an unfinished transaction of the device on the line

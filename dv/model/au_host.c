@@ -13,10 +13,12 @@
 #define RECENT_LINES 256
 #define PEER_LOG_DEPTH 65536
 #define PEER_MAX_INFLIGHT 8
+#define PEER_AVOID_LINES 64
 
 enum dev_state { DEV_I = 0, DEV_S = 1, DEV_OWNED = 2 };
 enum txn_kind { TXN_DEVICE = 0, TXN_PEER = 1 };
 enum peer_op { PEER_READ = 0, PEER_WRITE = 1 };
+enum random_loss { LOSS_NONE = 0, LOSS_DIRTY = 1, LOSS_CLEAN = 2 };
 
 struct txn;
 
@@ -27,6 +29,7 @@ struct line_state {
   uint64_t words[AU_LINE_WORDS];
   int dev;
   int peer_shared;
+  int peer_shared_random;
   int snooped_out;
   int snooped_fwd;
   int dev_dirty;
@@ -48,6 +51,16 @@ struct line_state {
   /* request held back from the line order until released */
   int hold_opcode;
   struct txn *parked;
+
+  /* what the random second agent changed on the line */
+  int random_took;
+  int random_shared;
+  int random_loss;
+  long long random_takes;
+  long long random_downgrades;
+  long long dirty_lost;
+  long long clean_lost;
+  long long clean_substituted;
 };
 
 struct txn {
@@ -92,6 +105,7 @@ struct txn {
 
   /* snoop of a second-agent transaction */
   int peer_op;
+  int random;
   int snp_op;
   int snp_uqid;
   int snp_needed;
@@ -171,6 +185,10 @@ struct counters {
   unsigned long long by_response[8];
   unsigned long long snoop_unneeded;
   unsigned long long go_released;
+  unsigned long long peer_took;
+  unsigned long long peer_downgraded;
+  unsigned long long peer_d2h_req;
+  unsigned long long peer_by_opcode[16];
 };
 
 static struct knobs knob = {180, 24, 0, 0, 50, 0, 20, 50, 25, 8, 0, 0, 0};
@@ -216,6 +234,8 @@ static struct {
   unsigned recent_next;
   uint64_t dm_base;
   uint64_t dm_lines;
+  uint64_t avoid[PEER_AVOID_LINES];
+  unsigned avoid_count;
   struct peer_log_entry *peer_log;
   unsigned peer_log_head;
   unsigned peer_log_count;
@@ -549,6 +569,82 @@ static int evict_check(struct txn *t) {
   return 1;
 }
 
+/*
+ * Account for what a random transaction of the second agent did to the
+ * device's copy, so that directed tests can tell the messages it caused from
+ * their own. The first request for a line after a random snoop took it is a
+ * refetch, and an upgrade of a line that is in S only because of the random
+ * agent is counted the same way. An eviction after the take was queued
+ * before the snoop, so the eviction that the take seemed to forfeit is sent
+ * after all.
+ */
+static void random_attribute(struct txn *t) {
+  struct line_state *ls = t->ls;
+  int caused = 0;
+  if (is_evict(t->opcode)) {
+    /* an E line left in S by the random agent leaves without data */
+    if (t->opcode == AU_D2H_CLEAN_EVICT_NO_DATA && ls->dev == DEV_S && ls->random_shared) {
+      host.count.peer_by_opcode[t->opcode]++;
+      ls->clean_substituted++;
+    }
+    if (ls->dev == DEV_I && ls->random_took) {
+      if (ls->random_loss == LOSS_DIRTY && t->opcode == AU_D2H_DIRTY_EVICT) {
+        ls->dirty_lost--;
+        ls->random_loss = LOSS_NONE;
+      } else if (ls->random_loss == LOSS_CLEAN && t->opcode != AU_D2H_DIRTY_EVICT) {
+        ls->clean_lost--;
+        ls->random_loss = LOSS_NONE;
+      }
+    }
+    return;
+  }
+  if (ls->random_took) {
+    caused = 1;
+  } else if (ls->random_shared && ls->dev == DEV_S &&
+             (t->opcode == AU_D2H_RD_OWN || t->opcode == AU_D2H_RD_OWN_NO_DATA)) {
+    caused = 1;
+  }
+  if (caused) {
+    host.count.peer_d2h_req++;
+    host.count.peer_by_opcode[t->opcode]++;
+  }
+  ls->random_took = 0;
+  ls->random_shared = 0;
+  ls->random_loss = LOSS_NONE;
+}
+
+/* Record the directory change of a snoop response of the random second agent */
+static void random_response(struct line_state *ls, int opcode) {
+  int taken = opcode == AU_RSP_I_HIT_I || opcode == AU_RSP_I_HIT_SE || opcode == AU_RSP_I_FWD_M;
+  int answered_by_eviction = ls->evicts_sent > 0;
+  if (ls->dev == DEV_I) {
+    return;
+  }
+  if (taken) {
+    ls->random_took = 1;
+    ls->random_shared = 0;
+    ls->random_takes++;
+    host.count.peer_took++;
+    ls->random_loss = LOSS_NONE;
+    if (!answered_by_eviction && opcode == AU_RSP_I_FWD_M) {
+      ls->dirty_lost++;
+      ls->random_loss = LOSS_DIRTY;
+    } else if (!answered_by_eviction && opcode == AU_RSP_I_HIT_SE) {
+      ls->clean_lost++;
+      ls->random_loss = LOSS_CLEAN;
+    }
+  } else if ((opcode == AU_RSP_S_HIT_SE || opcode == AU_RSP_S_FWD_M) && ls->dev == DEV_OWNED) {
+    ls->random_shared = 1;
+    ls->random_downgrades++;
+    host.count.peer_downgraded++;
+    /* a dirty line left in S is evicted clean later */
+    if (opcode == AU_RSP_S_FWD_M) {
+      ls->dirty_lost++;
+      ls->clean_lost--;
+    }
+  }
+}
+
 static void device_activate(struct txn *t) {
   struct line_state *ls = t->ls;
   uint64_t go_latency = draw_latency();
@@ -569,6 +665,7 @@ static void device_activate(struct txn *t) {
   if (is_evict(t->opcode) && ls->evicts_sent > 0) {
     ls->evicts_sent--;
   }
+  random_attribute(t);
 
   if (t->go_err) {
     t->go_op = AU_H2D_GO_ERR;
@@ -585,6 +682,11 @@ static void device_activate(struct txn *t) {
       if (ls->peer_shared || rng_pct(knob.grant_s_pct)) {
         t->go_state = AU_STATE_S;
         ls->dev = DEV_S;
+        /* S only because a random read of the second agent shares the line. No grant is
+         * drawn for the case, so the agent's choices stay those of earlier runs. */
+        if (ls->peer_shared_random && knob.grant_s_pct == 0) {
+          ls->random_shared = 1;
+        }
       } else {
         t->go_state = AU_STATE_E;
         ls->dev = DEV_OWNED;
@@ -600,6 +702,7 @@ static void device_activate(struct txn *t) {
       ls->dev = DEV_OWNED;
       ls->dev_dirty = 1;
       ls->peer_shared = 0;
+      ls->peer_shared_random = 0;
       ls->snooped_out = 0;
       ls->snooped_fwd = 0;
       break;
@@ -609,6 +712,7 @@ static void device_activate(struct txn *t) {
       ls->dev = DEV_OWNED;
       ls->dev_dirty = 1;
       ls->peer_shared = 0;
+      ls->peer_shared_random = 0;
       ls->snooped_out = 0;
       ls->snooped_fwd = 0;
       break;
@@ -618,6 +722,7 @@ static void device_activate(struct txn *t) {
       t->want_pull = 1;
       t->pull_writes = 1;
       ls->peer_shared = 0;
+      ls->peer_shared_random = 0;
       ls->dev = DEV_I;
       ls->snooped_out = 0;
       ls->snooped_fwd = 0;
@@ -783,11 +888,17 @@ static void peer_complete(struct txn *t) {
     }
     line_write(ls, words, 0);
     ls->peer_shared = 0;
+    ls->peer_shared_random = 0;
     peer_log_push(t->line, words);
     host.count.peer_write++;
     host_trace("peer write line 0x%llx", (unsigned long long)t->line);
   } else {
     if (t->snp_op == AU_SNP_DATA) {
+      if (!ls->peer_shared) {
+        ls->peer_shared_random = t->random;
+      } else if (!t->random) {
+        ls->peer_shared_random = 0;
+      }
       ls->peer_shared = 1;
     }
     host.count.peer_read++;
@@ -852,6 +963,7 @@ void au_host_init(unsigned int seed, unsigned int rtt_mean) {
   memset(&host.count, 0, sizeof(host.count));
   host.recent_count = 0;
   host.recent_next = 0;
+  host.avoid_count = 0;
   host.now = 0;
   host.errors = 0;
   host.uqid_next = 0;
@@ -906,6 +1018,9 @@ void au_host_reset(void) {
       ls->inject_delay = 0;
       ls->inject_go_mismatch = 0;
       ls->hold_opcode = 0;
+      ls->random_took = 0;
+      ls->random_shared = 0;
+      ls->random_loss = LOSS_NONE;
     }
   }
 }
@@ -1034,10 +1149,36 @@ unsigned long long au_host_count(const char *name) {
   if (strcmp(name, "latency_count") == 0) return c->latency_count;
   if (strcmp(name, "snoop_unneeded") == 0) return c->snoop_unneeded;
   if (strcmp(name, "go_released") == 0) return c->go_released;
+  if (strcmp(name, "peer_took") == 0) return c->peer_took;
+  if (strcmp(name, "peer_downgraded") == 0) return c->peer_downgraded;
+  if (strcmp(name, "peer_d2h_req") == 0) return c->peer_d2h_req;
+  if (strncmp(name, "peer_", 5) == 0) {
+    for (int i = 1; i <= 8; i++) {
+      if (strcmp(name + 5, opcode_names[i]) == 0) {
+        return c->peer_by_opcode[i];
+      }
+    }
+  }
   for (int i = 0; i <= AU_RSP_V_FWD_V; i++) {
     if (strcmp(name, response_counter_names[i]) == 0) {
       return c->by_response[i];
     }
+  }
+  return 0;
+}
+
+long long au_host_line_count(unsigned long long line_addr, const char *name) {
+  struct line_state *ls = line_find(line_addr, 0);
+  if (!ls) {
+    return 0;
+  }
+  if (strcmp(name, "peer_took") == 0) return ls->random_takes;
+  if (strcmp(name, "peer_downgraded") == 0) return ls->random_downgrades;
+  if (strcmp(name, "dirty_lost") == 0) return ls->dirty_lost;
+  if (strcmp(name, "clean_lost") == 0) return ls->clean_lost;
+  if (strcmp(name, "clean_substituted") == 0) return ls->clean_substituted;
+  if (strcmp(name, "peer_shared_held") == 0) {
+    return ls->random_shared && ls->dev == DEV_S && ls->evicts_sent == 0;
   }
   return 0;
 }
@@ -1210,6 +1351,11 @@ void au_host_peer_snoop(unsigned long long line_addr, int snoop_opcode) {
     return;
   }
   peer_start(line_addr, snoop_opcode == AU_SNP_INV ? PEER_WRITE : PEER_READ, snoop_opcode, 1);
+}
+
+int au_host_snoop_random(int uqid) {
+  struct txn *t = (uqid >= 0 && uqid < UQID_SPACE) ? host.uqid_owner[uqid] : NULL;
+  return t && t != &dm_uqid_owner && t->kind == TXN_PEER && t->random;
 }
 
 int au_host_line_busy(unsigned long long line_addr) {
@@ -1469,6 +1615,10 @@ void au_host_d2h_rsp(int opcode, int uqid) {
   }
   host.count.by_response[opcode & 7]++;
 
+  if (t->random) {
+    random_response(ls, opcode);
+  }
+
   /* update the directory */
   if (opcode == AU_RSP_I_HIT_I || opcode == AU_RSP_I_HIT_SE || opcode == AU_RSP_I_FWD_M) {
     if (ls->dev != DEV_I) {
@@ -1575,6 +1725,31 @@ void au_host_d2h_data(int uqid, int bogus, int poison, const svBitVecVal *data) 
  * Time and messages to the block
  * ------------------------------------------------------------------------ */
 
+static int peer_avoided(uint64_t line) {
+  for (unsigned i = 0; i < host.avoid_count; i++) {
+    if (host.avoid[i] == line) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+void au_host_peer_avoid(unsigned long long line_addr, int avoid) {
+  unsigned i = 0;
+  while (i < host.avoid_count && host.avoid[i] != line_addr) {
+    i++;
+  }
+  if (avoid && i == host.avoid_count) {
+    if (host.avoid_count == PEER_AVOID_LINES) {
+      host_error("au_host_peer_avoid: more than %d lines", PEER_AVOID_LINES);
+      return;
+    }
+    host.avoid[host.avoid_count++] = line_addr;
+  } else if (!avoid && i < host.avoid_count) {
+    host.avoid[i] = host.avoid[--host.avoid_count];
+  }
+}
+
 static void peer_generate(void) {
   uint64_t line;
   int peer_op;
@@ -1591,13 +1766,13 @@ static void peer_generate(void) {
   } else {
     return;
   }
-  if (in_dm_window(line)) {
+  if (in_dm_window(line) || peer_avoided(line)) {
     return;
   }
   peer_op = rng_pct(knob.peer_write_pct) ? PEER_WRITE : PEER_READ;
   snp_op = peer_op == PEER_WRITE ? AU_SNP_INV
                                  : (rng_pct(knob.peer_cur_pct) ? AU_SNP_CUR : AU_SNP_DATA);
-  peer_start(line, peer_op, snp_op, 0);
+  peer_start(line, peer_op, snp_op, 0)->random = 1;
 }
 
 void au_host_tick(void) {

@@ -33,6 +33,10 @@ module au_tb_top
   import "DPI-C" function int au_host_errors();
   import "DPI-C" function int au_host_final_check();
   import "DPI-C" function longint unsigned au_host_count(input string name);
+  import "DPI-C" function longint au_host_line_count(
+    input longint unsigned line_addr,
+    input string name
+  );
   import "DPI-C" function void au_host_inject_go_err(input longint unsigned line_addr);
   import "DPI-C" function void au_host_inject_go_mismatch(input longint unsigned line_addr,
                                                           input int data_lead);
@@ -63,9 +67,15 @@ module au_tb_top
     input int snoop_opcode
   );
   import "DPI-C" function void au_host_peer_write(input longint unsigned line_addr);
+  import "DPI-C" function void au_host_peer_avoid(
+    input longint unsigned line_addr,
+    input int avoid
+  );
   import "DPI-C" function void au_host_error(input string message);
   import "DPI-C" function int au_host_line_poisoned(input longint unsigned line_addr);
   import "DPI-C" function int au_host_line_busy(input longint unsigned line_addr);
+  import "DPI-C" function int au_host_snoop_random(input int uqid);
+  import "DPI-C" function int au_host_peer_log_pending(input longint unsigned line_addr);
   import "DPI-C" function int au_host_observe_pop(
     output longint unsigned line_addr,
     output bit [511:0] data,
@@ -562,6 +572,7 @@ module au_tb_top
   } peer_event_t;
 
   bit [511:0] peer_last_write[longint unsigned];
+  longint unsigned peer_write_cycle[longint unsigned];
   peer_event_t peer_seen[$];
   peer_event_t peer_written[$];
 
@@ -591,6 +602,7 @@ module au_tb_top
         event_entry = peer_written.pop_front();
         au_ref_peer_write(longint'(event_entry.line), event_entry.data, longint'(cycle_count));
         peer_last_write[event_entry.line] = event_entry.data;
+        peer_write_cycle[event_entry.line] = cycle_count;
       end else begin
         event_entry = peer_seen.pop_front();
         void'(au_ref_peer_observe(longint'(event_entry.line), event_entry.data,
@@ -599,6 +611,10 @@ module au_tb_top
       end
     end
   end
+
+  function automatic bit peer_wrote_since(longint unsigned line, longint unsigned since);
+    return peer_write_cycle.exists(line) && peer_write_cycle[line] >= since;
+  endfunction
 
   // Lines under a maintenance command or a flip, set by the tests while one runs. The steps
   // are not seen at the ports, so the whole range counts as walked until the end is reported.
@@ -629,6 +645,7 @@ module au_tb_top
     longint unsigned line;
     longint unsigned sent;
     bit conflict;
+    bit random;
   } snoop_track_t;
 
   snoop_track_t snoop_track[UqidCount];
@@ -638,6 +655,7 @@ module au_tb_top
   bit [511:0] snoop_fwd_data[longint unsigned];
   bit snoop_fwd_poison[longint unsigned];
   longint unsigned snoop_measured;
+  longint unsigned snoop_own_measured;
   longint unsigned snoop_latency_sum;
   longint unsigned snoop_conflicts;
   int unsigned snoop_worst;
@@ -653,6 +671,7 @@ module au_tb_top
 
   function automatic void clear_snoop_stats();
     snoop_measured = 0;
+    snoop_own_measured = 0;
     snoop_latency_sum = 0;
     snoop_conflicts = 0;
     snoop_worst = 0;
@@ -714,6 +733,7 @@ module au_tb_top
         snoop_track[uqid].open = 1'b1;
         snoop_track[uqid].line = line;
         snoop_track[uqid].sent = cycle_count;
+        snoop_track[uqid].random = au_host_snoop_random(int'(uqid)) != 0;
         snoop_track[uqid].conflict = earlier_snoop || au_host_line_busy(line) != 0 ||
             au_ref_line_busy(line) != 0 || walk_on_line(line) || home_on_line(line);
         snoop_on_line[line] = uqid;
@@ -729,20 +749,25 @@ module au_tb_top
       // Snoop data and responses
       if (d2h_data_valid && snoop_data_line.exists(int'(d2h_data.uqid))) begin
         automatic longint unsigned line = snoop_data_line[int'(d2h_data.uqid)];
-        snoop_fwd_data[line] = d2h_data.data;
-        snoop_fwd_poison[line] = d2h_data.poison;
+        // Keep the answers of the tests' own snoops, which random ones of the second agent would
+        // otherwise overwrite
+        if (!snoop_track[int'(d2h_data.uqid)].random) begin
+          snoop_fwd_data[line] = d2h_data.data;
+          snoop_fwd_poison[line] = d2h_data.poison;
+        end
         snoop_data_line.delete(int'(d2h_data.uqid));
       end
       if (d2h_rsp_valid && snoop_track[int'(d2h_rsp.uqid)].open) begin
         automatic int unsigned uqid = int'(d2h_rsp.uqid);
         automatic longint unsigned line = snoop_track[uqid].line;
         automatic int unsigned latency = int'(cycle_count - snoop_track[uqid].sent);
-        snoop_last_rsp[line] = int'(d2h_rsp.opcode);
+        if (!snoop_track[uqid].random) snoop_last_rsp[line] = int'(d2h_rsp.opcode);
         snoop_last_latency = latency;
         if (snoop_track[uqid].conflict) begin
           snoop_conflicts++;
         end else begin
           snoop_measured++;
+          if (!snoop_track[uqid].random) snoop_own_measured++;
           snoop_latency_sum += latency;
           if (latency > snoop_worst) snoop_worst = latency;
         end

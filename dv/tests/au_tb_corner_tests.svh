@@ -141,8 +141,15 @@
     longint unsigned line_addr = set_line(base, target);
     longint unsigned poison = count_of("poison_data");
     longint unsigned dirty = count_of("dirty_evict");
+    longint unsigned filled = cycle_count;
+    longint unsigned set_lines[$];
+    longint dirty_lost;
     bit [511:0] values[];
     int way;
+    for (int k = 0; k < int'(NumWays); k++) set_lines.push_back(set_line(base, k));
+    dirty_lost = lost_evictions(set_lines, "dirty_evict");
+    // A random snoop of the second agent would take the error away with the line
+    peer_avoid(line_addr);
     error_log_start(reg_const("CLASS_VICTIM_POISONED"));
     fill_dirty(base, values);
     way_of_line(line_addr, values[target], way);
@@ -153,14 +160,19 @@
     // Twice the ways of clean lines push every dirty line out
     for (int k = 1; k <= 2 * int'(NumWays); k++) read_line(0, k % 16, set_line(base + 'h4_0000, k));
     wait_quiet("evictions");
-    expect_delta("dirty_evict", dirty, longint'(NumWays));
+    expect_evictions("dirty_evict", dirty, dirty_lost, set_lines, longint'(NumWays));
     expect_delta("poison_data", poison, 1);
     check(au_host_line_poisoned(line_addr) != 0, "host holds the evicted line without poison");
     for (int k = 0; k < int'(NumWays); k++) begin
       if (k != target) begin
-        check(au_host_line_poisoned(set_line(base, k)) == 0,
-              $sformatf("line %h of another way arrived poisoned", set_line(base, k)));
-        expect_line(image_line(set_line(base, k)), values[k], "line of another way at the host");
+        longint unsigned other = set_line(base, k);
+        bit [511:0] value;
+        check(au_host_line_poisoned(other) == 0,
+              $sformatf("line %h of another way arrived poisoned", other));
+        // A line that the second agent wrote after the fill holds its write
+        settled_image(other, value);
+        expect_line(value, peer_wrote_since(other, filled) ? peer_last_write[other] : values[k],
+                    "line of another way at the host");
       end
     end
     expect_record(line_addr, reg_const("CLASS_DATA_UNCORRECT"), reg_const("SOURCE_ARRAY"),
@@ -180,15 +192,17 @@
     longint unsigned requests;
     bit [511:0] values[];
     int way;
+    // A random snoop of the second agent would take the error away with the line
+    peer_avoid(line_addr);
     error_log_start(reg_const("CLASS_DATA_CORRECTED"));
     fill_clean(base, values);
     way_of_line(line_addr, values[target], way);
     note($sformatf("line %h in way %0d of a full set, one bit flipped in word 6", line_addr, way));
     backdoor_data_flip_way(line_addr, way, 6, 1);
-    requests = count_of("d2h_req");
+    requests = own_count("d2h_req");
     for (int k = 0; k < int'(NumWays); k++) read_line(0, k % 16, set_line(base, k));
     wait_quiet("reads of every way");
-    expect_delta("d2h_req", requests, 0);
+    expect_own_delta("d2h_req", requests, 0);
     expect_record(line_addr, reg_const("CLASS_DATA_CORRECTED"), reg_const("SOURCE_ARRAY"),
                   "corrected read");
     expect_info_way(way, 6, "corrected read");
@@ -204,6 +218,8 @@
     longint unsigned requests;
     bit [511:0] values[];
     int way;
+    // The test's own snoop must find the error, not a random one of the second agent
+    peer_avoid(line_addr);
     host_knob("snoop_delay", 0);
     error_log_start(reg_const("CLASS_DATA_UNCORRECT"));
     fill_dirty(base, values);
@@ -224,12 +240,12 @@
     expect_irq("snoop read");
 
     note("the other ways keep their data and still hit");
-    requests = count_of("d2h_req");
+    requests = own_count("d2h_req");
     for (int k = 0; k < int'(NumWays); k++) begin
       if (k != target) read_line(0, k % 16, set_line(base, k));
     end
     wait_quiet("reads of the other ways");
-    expect_delta("d2h_req", requests, 0);
+    expect_own_delta("d2h_req", requests, 0);
     au_ref_forget_line(longint'(line_addr));
   endtask
 
@@ -244,6 +260,8 @@
     longint unsigned clean_with_data;
     bit [511:0] values[];
     int way;
+    // A random snoop of the second agent would take the error away with the line
+    peer_avoid(line_addr);
     error_log_start(reg_const("CLASS_DATA_UNCORRECT"));
     fill_clean(base, values);
     way_of_line(line_addr, values[target], way);
@@ -271,12 +289,12 @@
     expect_irq("uncorrectable read");
 
     note("the other ways still hit, the dropped line is fetched again");
-    requests = count_of("d2h_req");
+    requests = own_count("d2h_req");
     for (int k = 0; k < int'(NumWays); k++) begin
       if (k != target) read_line(0, k % 16, set_line(base, k));
     end
     wait_quiet("reads of the other ways");
-    expect_delta("d2h_req", requests, 0);
+    expect_own_delta("d2h_req", requests, 0);
     reads = count_of("rd_shared");
     read_line(0, 2, line_addr);
     wait_quiet("refetch");
@@ -329,6 +347,8 @@
       longint unsigned requests;
       bit [511:0] values[];
       int way;
+      // A random snoop of the second agent would take the error away with the line
+      peer_avoid(line_addr);
       error_log_start(cls);
       fill_clean(base, values);
       way_of_line(line_addr, values[target], way);
@@ -344,13 +364,13 @@
       expect_info_way(way, -1, "tag error");
       expect_count(cls, 1, "tag error count");
       expect_irq("tag error");
-      requests = count_of("d2h_req");
+      requests = own_count("d2h_req");
       for (int k = 0; k < int'(NumWays); k++) begin
         if (k != target) read_line(0, k % 16, set_line(base, k));
       end
       read_line(0, 2, line_addr);
       wait_quiet("reads of every way after the repair");
-      expect_delta("d2h_req", requests, 0);
+      expect_own_delta("d2h_req", requests, 0);
     end
   endtask
 
@@ -382,7 +402,10 @@
         bit used[];
         int free_way = -1;
 
-        // Every way but one holds a known line, so the fill takes the free way
+        // Every way but one holds a known line, so the fill takes the free way. The backdoor
+        // search needs every line of the set where it was filled, which random snoops of the
+        // second agent would take.
+        for (int j = 0; j < int'(NumWays); j++) peer_avoid(set_line(base, j));
         values = new[NumWays];
         used = new[NumWays];
         for (int w = 0; w < int'(NumWays); w++) used[w] = 1'b0;
@@ -420,6 +443,7 @@
         end
         read_line(0, 2, line_addr);
         wait_quiet("read of the filled line");
+        for (int j = 0; j + 1 < int'(NumWays); j++) peer_avoid(set_line(base, j), 1'b0);
       end
       note($sformatf("%0d-bit flips: %0d of 8 came after the fill wrote the row", bits,
                      landed[bits-1]));
@@ -433,6 +457,9 @@
         end
         wait_quiet("reads after the uncorrectable flips");
         expect_delta("rd_shared", reads, longint'(landed[1]));
+      end
+      for (int k = 0; k < 8; k++) begin
+        peer_avoid(set_line('h14_0520 + longint'(bits * 8 + k), int'(NumWays) - 1), 1'b0);
       end
     end
   endtask
@@ -870,6 +897,18 @@
     longint unsigned drops = count_of("go_pull_drop");
     longint unsigned pulls = count_of("go_pull");
     longint unsigned pull_data = count_of("pull_data");
+    longint unsigned drop_lines[$];
+    longint lost;
+    longint substituted;
+    longint line_lost[];
+    line_lost = new[lines];
+    for (int k = 0; k < lines; k++) begin
+      longint unsigned one_line[$] = '{base + longint'(k)};
+      drop_lines.push_back(base + longint'(k));
+      line_lost[k] = lost_evictions(one_line, "clean_evict");
+    end
+    lost = lost_evictions(drop_lines, "clean_evict");
+    substituted = lines_count(drop_lines, "clean_substituted");
     apb_write(reg_const("CACHE_CTRL"), reg_const("CLEAN_EVICT"));
     host_knob("grant_s_pct", 0);
     set_backpressure(100, 100);
@@ -879,14 +918,17 @@
     for (int k = 0; k < lines; k++) begin
       longint unsigned line_addr = base + longint'(k);
       longint unsigned sent = count_of("clean_evict");
+      longint unsigned one_line[$] = '{line_addr};
       au_host_inject_pull_drop(line_addr);
       au_host_inject_delay(line_addr, 200);
       evict_by_set(line_addr, k);
-      while (au_host_line_busy(line_addr) == 0 && count_of("clean_evict") < sent + 4 * NumWays) begin
+      // A line that a random snoop of the second agent took has no eviction to wait for
+      while (au_host_line_busy(line_addr) == 0 && count_of("clean_evict") < sent + 4 * NumWays &&
+             lost_evictions(one_line, "clean_evict") == line_lost[k]) begin
         @(posedge clk);
       end
-      check(au_host_line_busy(line_addr) != 0, $sformatf("no eviction of line %h was sent",
-                                                          line_addr));
+      check(au_host_line_busy(line_addr) != 0 || lost_evictions(one_line, "clean_evict") != line_lost[k],
+            $sformatf("no eviction of line %h was sent", line_addr));
       // The peer takes the line before the drop reaches the block
       au_host_peer_write(line_addr);
     end
@@ -894,7 +936,10 @@
     note($sformatf("%0d CleanEvicts, %0d GO-WritePullDrop, %0d GO-WritePull, %0d pulled lines",
                    count_of("clean_evict") - clean, count_of("go_pull_drop") - drops,
                    count_of("go_pull") - pulls, count_of("pull_data") - pull_data));
-    expect_at_least("go_pull_drop", drops, longint'(lines));
+    // A line that a random SnpData left in S leaves with CleanEvictNoData, which has no pull
+    substituted = lines_count(drop_lines, "clean_substituted") - substituted;
+    expect_evictions("go_pull_drop", drops - longint'(substituted), lost, drop_lines, longint'(lines),
+                     1'b1, "clean_evict");
     check(count_of("pull_data") - pull_data == count_of("go_pull") - pulls,
           "data was sent for a CleanEvict answered with a drop");
 

@@ -47,6 +47,8 @@
         longint unsigned snoops = count_of("snoop");
         string what = $sformatf("%s against a %s entry", snoop_names[snoop],
                                 clean != 0 ? "CleanEvict" : "CleanEvictNoData");
+        // The test's own snoops need the state it built, which random ones of the second agent change
+        peer_avoid(line_addr);
         read_line(0, 1, line_addr);
         wait_quiet("line in E");
         clear_response(line_addr);
@@ -102,6 +104,8 @@
       longint unsigned evicts = count_of("clean_evict_no_data");
       longint unsigned requests;
       string what = {snoop_names[snoop], " against a CleanEvictNoData entry not yet sent"};
+      // The test's own snoops need the state it built, which random ones of the second agent change
+      peer_avoid(line_addr);
       read_line(0, 1, line_addr);
       wait_quiet("line in E");
 

@@ -71,6 +71,16 @@
     note($sformatf("maintenance %s ended after %0d cycles", op, cycle_count - start));
   endtask
 
+  // Compare the host memory image of a run of lines with the model while the second agent runs
+  task automatic host_image_errors(longint unsigned base, int lines, output int errors);
+    bit [511:0] value;
+    errors = 0;
+    for (int k = 0; k < lines; k++) begin
+      settled_image(base + k, value);
+      errors += au_ref_check_image(longint'(base + k), value);
+    end
+  endtask
+
   // Compare the memory image of a run of lines with the model
   function automatic int image_errors(longint unsigned base, int lines);
     int errors = 0;
@@ -88,27 +98,36 @@
     int outside = 4;
     longint unsigned dirty;
     longint unsigned prior;
+    longint unsigned range[$];
+    longint lost;
+    longint shared;
+    int errors;
+    for (int k = 0; k < lines; k++) range.push_back(base + longint'(k));
 
     note("dirty lines inside and outside the range");
+    lost = lost_evictions(range, "dirty_evict");
     for (int k = 0; k < lines + outside; k++) write_line(k % Ports, k % 16, base + longint'(k));
     wait_quiet("writes");
     dirty = count_of("dirty_evict");
     maint_command("CLEAN", 1'b0, base, longint'(lines));
     wait_quiet("write-backs");
-    expect_delta("dirty_evict", dirty, lines);
-    check(image_errors(base, lines) == 0, "cleaned lines reached host memory");
+    expect_evictions("dirty_evict", dirty, lost, range, lines);
+    host_image_errors(base, lines, errors);
+    check(errors == 0, "cleaned lines reached host memory");
 
     note("lines outside the range still hit");
-    prior = count_of("d2h_req");
+    prior = own_count("d2h_req");
     for (int k = 0; k < outside; k++) read_line(0, k, base + longint'(lines + k));
     wait_quiet("reads outside the range");
-    expect_delta("d2h_req", prior, 0);
+    expect_own_delta("d2h_req", prior, 0);
 
+    // A line that a random SnpData left clean in S is not touched by the clean, so it still hits
     note("cleaned host-memory lines were given up");
+    shared = lines_count(range, "peer_shared_held");
     prior = count_of("rd_shared");
     for (int k = 0; k < lines; k++) read_line(k % Ports, k % 16, base + longint'(k));
     wait_quiet("reads of the range");
-    expect_delta("rd_shared", prior, lines);
+    expect_delta("rd_shared", prior, lines - shared);
   endtask
 
   // Invalidate of the whole cache: dirty lines are written back, clean ones
@@ -120,8 +139,17 @@
     longint unsigned dirty;
     longint unsigned clean;
     longint unsigned prior;
+    longint unsigned dirty_lines[$];
+    longint unsigned all_lines[$];
+    longint dirty_lost;
+    longint clean_lost;
+    for (int k = 0; k < written; k++) dirty_lines.push_back(base + longint'(k) * 37);
+    all_lines = dirty_lines;
+    for (int k = 0; k < read; k++) all_lines.push_back(base + 'h1000 + longint'(k) * 41);
 
     note("dirty and clean lines across many sets");
+    dirty_lost = lost_evictions(dirty_lines, "dirty_evict");
+    clean_lost = lost_evictions(all_lines, "clean_evict");
     for (int k = 0; k < written; k++) write_line(k % Ports, k % 16, base + longint'(k) * 37);
     for (int k = 0; k < read; k++) read_line(k % Ports, k % 16, base + 'h1000 + longint'(k) * 41);
     wait_quiet("fills");
@@ -129,12 +157,18 @@
     clean = count_of("clean_evict_no_data") + count_of("clean_evict");
     maint_command("INVALIDATE", 1'b1, 0, 0);
     wait_quiet("evictions");
-    expect_delta("dirty_evict", dirty, written);
-    check(count_of("clean_evict_no_data") + count_of("clean_evict") - clean == longint'(read),
-          "every clean line given up once");
+    expect_evictions("dirty_evict", dirty, dirty_lost, dirty_lines, written);
+    // A random snoop that took a clean line counts as its eviction, and a dirty line that a
+    // random SnpData left in S leaves as a clean line
+    clean_lost = lost_evictions(all_lines, "clean_evict") - clean_lost;
+    check(longint'(count_of("clean_evict_no_data") + count_of("clean_evict") - clean) + clean_lost
+          == longint'(read), $sformatf("every clean line given up once (%0d taken by the second agent)",
+                                     clean_lost));
     for (int k = 0; k < written; k++) begin
-      check(au_ref_check_image(longint'(base + longint'(k) * 37), image_line(base + longint'(k) * 37))
-            == 0, "invalidated dirty line reached host memory");
+      bit [511:0] value;
+      settled_image(base + longint'(k) * 37, value);
+      check(au_ref_check_image(longint'(base + longint'(k) * 37), value) == 0,
+            "invalidated dirty line reached host memory");
     end
 
     note("every line misses after the invalidate");

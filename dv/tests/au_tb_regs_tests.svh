@@ -260,39 +260,45 @@
     longint unsigned base = 'h48_0000;
     int extra = 4;
     longint unsigned clean = count_of("clean_evict");
-    longint unsigned no_data = count_of("clean_evict_no_data");
+    longint unsigned no_data = own_count("clean_evict_no_data");
+    longint unsigned shared_victims = host_count("peer_clean_evict_no_data");
+    longint unsigned lines[3][$];
+    longint lost[3];
     bit [31:0] data;
+    for (int step = 0; step < 3; step++) begin
+      for (int k = 0; k < NumWays + extra; k++) lines[step].push_back(base + step + longint'(k) * NumSets);
+      lost[step] = lost_evictions(lines[step], "clean_evict");
+    end
 
+    // A victim that a random snoop of the second agent took counts as evicted, and an E line
+    // that a random SnpData left in S leaves without data
     note("CleanEvict selected, E victims");
     apb_write(reg_const("CACHE_CTRL"), reg_const("CLEAN_EVICT"));
     expect_reg(reg_const("CACHE_CTRL"), reg_const("CLEAN_EVICT"), "CLEAN_EVICT set");
-    for (int k = 0; k < NumWays + extra; k++) read_line(0, k % 16, base + longint'(k) * NumSets);
+    for (int k = 0; k < NumWays + extra; k++) read_line(0, k % 16, lines[0][k]);
     wait_quiet("E victims");
-    expect_at_least("clean_evict", clean, extra);
-    expect_delta("clean_evict_no_data", no_data, 0);
+    expect_evictions("clean_evict", clean - (host_count("peer_clean_evict_no_data") - shared_victims),
+                     lost[0], lines[0], extra, 1'b1);
+    expect_own_delta("clean_evict_no_data", no_data, 0);
 
     note("CleanEvict selected, S victims still send no data");
     host_knob("grant_s_pct", 100);
     clean = count_of("clean_evict");
     no_data = count_of("clean_evict_no_data");
-    for (int k = 0; k < NumWays + extra; k++) begin
-      read_line(0, k % 16, base + 1 + longint'(k) * NumSets);
-    end
+    for (int k = 0; k < NumWays + extra; k++) read_line(0, k % 16, lines[1][k]);
     wait_quiet("S victims");
     expect_delta("clean_evict", clean, 0);
-    expect_at_least("clean_evict_no_data", no_data, extra);
+    expect_evictions("clean_evict_no_data", no_data, lost[1], lines[1], extra, 1'b1);
 
     note("CleanEvict cleared, E victims send no data");
     host_knob("grant_s_pct", 0);
     apb_write(reg_const("CACHE_CTRL"), 32'h0);
     clean = count_of("clean_evict");
     no_data = count_of("clean_evict_no_data");
-    for (int k = 0; k < NumWays + extra; k++) begin
-      read_line(0, k % 16, base + 2 + longint'(k) * NumSets);
-    end
+    for (int k = 0; k < NumWays + extra; k++) read_line(0, k % 16, lines[2][k]);
     wait_quiet("E victims after the clear");
     expect_delta("clean_evict", clean, 0);
-    expect_at_least("clean_evict_no_data", no_data, extra);
+    expect_evictions("clean_evict_no_data", no_data, lost[2], lines[2], extra, 1'b1);
   endtask
 
   // Testbench backdoor: flip bits in the behavioural models of the data and tag RAMs
@@ -402,6 +408,8 @@
     longint unsigned line_addr = 'h13_0005;
     longint unsigned poison = count_of("poison_data");
     longint unsigned dirty = count_of("dirty_evict");
+    // A random snoop of the second agent would take the error away with the line
+    peer_avoid(line_addr);
     error_log_start(reg_const("CLASS_VICTIM_POISONED"));
     note("dirty line with two bits flipped in one word, then evicted");
     write_line(0, 1, line_addr);
@@ -428,6 +436,8 @@
   task automatic test_err_data_correctable();
     longint unsigned line_addr = 'h13_0106;
     longint unsigned requests;
+    // A random snoop of the second agent would take the error away with the line
+    peer_avoid(line_addr);
     error_log_start(reg_const("CLASS_DATA_CORRECTED"));
     read_line(0, 1, line_addr);
     wait_quiet("clean line");
@@ -447,6 +457,8 @@
   task automatic test_err_read_uncorrectable();
     longint unsigned line_addr = 'h13_0207;
     longint unsigned reads;
+    // A random snoop of the second agent would take the error away with the line
+    peer_avoid(line_addr);
     error_log_start(reg_const("CLASS_DATA_UNCORRECT"));
     read_line(0, 1, line_addr);
     wait_quiet("clean line");
@@ -471,6 +483,8 @@
   // Uncorrectable data error under a partial write
   task automatic test_err_partial_write();
     longint unsigned line_addr = 'h13_0308;
+    // A random snoop of the second agent would take the error away with the line
+    peer_avoid(line_addr);
     error_log_start(reg_const("CLASS_DATA_UNCORRECT"));
     write_line(0, 1, line_addr);
     wait_quiet("dirty line");
@@ -500,6 +514,8 @@
     longint unsigned line_addr = fatal ? 'h13_040a : 'h13_0409;
     longint unsigned requests;
     int unsigned cls = fatal ? reg_const("CLASS_TAG_FATAL") : reg_const("CLASS_TAG_CORRECTED");
+    // A random snoop of the second agent would take the error away with the line
+    peer_avoid(line_addr);
     error_log_start(cls);
     read_line(0, 1, line_addr);
     wait_quiet("clean line");

@@ -126,6 +126,8 @@
         longint unsigned line_addr = base + longint'(snoop * 4 + state);
         longint unsigned prior;
         string what = $sformatf("%s in %s", snoop_names[snoop], state_names[state]);
+        // The test's own snoops need the state it built, which random ones of the second agent change
+        peer_avoid(line_addr);
         make_state(line_addr, state, 1);
         clear_response(line_addr);
         au_host_peer_snoop(line_addr, snoop);
@@ -167,6 +169,8 @@
   task automatic test_snoop_pending_miss();
     longint unsigned base = 'hd1_0000;
     au_tb_axi_txn txn;
+    // The test's own snoops need the state it built, which random ones of the second agent change
+    for (int k = 0; k < 3; k++) peer_avoid(base + longint'(k));
     host_knob("rtt", 200);
 
     note("SnpInv while a RdOwn waits for its GO");
@@ -211,6 +215,8 @@
       au_tb_axi_txn txn;
       bit [511:0] value;
       string what = {snoop_names[snoop], " against a DirtyEvict"};
+      // The test's own snoops need the state it built, which random ones of the second agent change
+      peer_avoid(line_addr);
       txn = write_bytes(0, 1, line_addr, '1);
       wait_quiet("dirty line");
       value = apply_write(image_line(line_addr), txn);
@@ -259,6 +265,8 @@
     longint unsigned prior;
     longint unsigned requests;
     au_tb_axi_txn txn;
+    // The test's own snoops need the state it built, which random ones of the second agent change
+    for (int k = 0; k < 3; k++) peer_avoid(base + longint'(k));
     host_knob("grant_s_pct", 100);
     host_knob("rtt", 300);
     host_knob("snoop_delay", 0);
@@ -314,6 +322,8 @@
   // Design review case 7: snoops against a pending ItoMWr
   task automatic test_snoop_itomwr();
     longint unsigned base = 'hd5_0000;
+    // The test's own snoops need the state it built, which random ones of the second agent change
+    for (int k = 0; k < 2; k++) peer_avoid(base + longint'(k));
     host_knob("rtt", 150);
     for (int k = 0; k < 2; k++) begin
       longint unsigned line_addr = base + longint'(k);
@@ -334,6 +344,8 @@
   task automatic test_snoop_bank_queue();
     longint unsigned base = 'hd6_0000;
     int rounds = 24;
+    // The test's own snoops need the state it built, which random ones of the second agent change
+    peer_avoid(base + 16 * NumBanks);
     host_knob("rtt", 100);
     host_knob("snoop_delay", 0);
     set_backpressure(100, 100);
@@ -360,7 +372,8 @@
     end
     note($sformatf("%0d snoops measured, %0d with a conflict, worst %0d cycles", snoop_measured,
                    snoop_conflicts, snoop_worst));
-    check(snoop_measured == longint'(rounds), "a snoop of the target met a conflict");
+    // Random snoops of the second agent are measured beside the target's own
+    check(snoop_own_measured == longint'(rounds), "a snoop of the target met a conflict");
     check(snoop_worst <= SnoopLatencyTarget, "snoop behind the bank queue took over 24 cycles");
   endtask
 
@@ -368,6 +381,8 @@
   task automatic test_snoop_go_err();
     longint unsigned line_addr = 'hd7_0000;
     longint unsigned prior;
+    // The test's own snoops need the state it built, which random ones of the second agent change
+    peer_avoid(line_addr);
     make_state(line_addr, 1, 1);
     clear_response(line_addr);
     au_host_inject_snoop(line_addr, int'(SnpInv));
@@ -387,6 +402,8 @@
   // Snoops of a poisoned line carry the poison with the data
   task automatic test_snoop_poison();
     longint unsigned base = 'hd8_0000;
+    // The test's own snoops need the state it built, which random ones of the second agent change
+    for (int k = 0; k < 2; k++) peer_avoid(base + longint'(k));
     for (int k = 0; k < 2; k++) begin
       longint unsigned line_addr = base + longint'(k);
       string what = k == 0 ? "SnpData of a poisoned dirty line" : "SnpCur of a poisoned dirty line";
@@ -411,6 +428,8 @@
   // Model counterexample: a snoop between the GO of a RdOwn and its data
   task automatic test_snoop_fill_wait();
     longint unsigned base = 'hd9_0000;
+    // The test's own snoops need the state it built, which random ones of the second agent change
+    for (int k = 0; k < 16; k++) peer_avoid(base + longint'(k));
     host_knob("rtt", 200);
     host_knob("jitter", 150);
     host_knob("go_order", 1);
@@ -442,6 +461,8 @@
     longint unsigned prior;
     bit [511:0] value;
     au_tb_axi_txn txn;
+    // The test's own snoops need the state it built, which random ones of the second agent change
+    peer_avoid(line_addr);
     txn = write_bytes(0, 1, line_addr, '1);
     wait_quiet("dirty line");
     value = apply_write('0, txn);
@@ -599,6 +620,10 @@
     host_knob("rtt", 100);
     host_knob("snoop_delay", 0);
     set_backpressure(100, 100);
+    // The hits and the test's own snoops need the lines as warmed, which random snoops of the
+    // second agent would change
+    for (int k = 1; k < 32; k++) peer_avoid(clean + longint'(k));
+    for (int k = 1; k <= 24; k++) peer_avoid(dirty + longint'(k));
 
     // Clean lines to hit and snoop, dirty lines to snoop, dirty victims to evict
     note($sformatf("%0d MSHRs and %0d replay slots: %0d read and %0d write misses while starved",

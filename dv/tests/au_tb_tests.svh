@@ -107,6 +107,77 @@
 `endif
   endfunction
 
+  // Requests of the block less those that random snoops of the second agent caused (a line
+  // they took fetched again, or an upgrade of a line they left in S). Equal to count_of while
+  // the agent is off.
+  function automatic longint unsigned own_count(string name);
+`ifndef AU_TB_SELFTEST
+    return host_count(name) - host_count({"peer_", name});
+`else
+    return 0;
+`endif
+  endfunction
+
+  function automatic void expect_own_delta(string name, longint unsigned prior,
+                                           longint unsigned delta);
+`ifndef AU_TB_SELFTEST
+    longint unsigned now = own_count(name);
+    if (now - prior != delta) begin
+      au_ref_fail($sformatf("%s: host counter %s moved by %0d, expected %0d (%0d caused by the second agent so far)",
+                            test_name, name, now - prior, delta,
+                            host_count({"peer_", name})));
+    end
+`endif
+  endfunction
+
+  // What the random second agent did to one line, summed over lines (see au_host_line_count)
+  function automatic longint lines_count(longint unsigned lines[$], string name);
+    longint total = 0;
+`ifndef AU_TB_SELFTEST
+    foreach (lines[i]) total += au_host_line_count(lines[i], name);
+`endif
+    return total;
+  endfunction
+
+  // Evictions of a kind that random snoops took away from the given lines
+  function automatic longint lost_evictions(longint unsigned lines[$], string kind);
+    return lines_count(lines, kind == "dirty_evict" ? "dirty_lost" : "clean_lost");
+  endfunction
+
+  // Expect evictions of a kind to move by an amount, where an eviction of one of the lines that
+  // a random snoop of the second agent took away counts as sent. lost_prior is lost_evictions
+  // of the same lines when prior was read.
+  function automatic void expect_evictions(string kind, longint unsigned prior, longint lost_prior,
+                                           longint unsigned lines[$], longint unsigned delta,
+                                           bit at_least = 1'b0, string lost_kind = "");
+`ifndef AU_TB_SELFTEST
+    longint lost = lost_evictions(lines, lost_kind == "" ? kind : lost_kind) - lost_prior;
+    longint moved = longint'(host_count(kind) - prior) + lost;
+    if (at_least ? moved < longint'(delta) : moved != longint'(delta)) begin
+      au_ref_fail($sformatf("%s: host counter %s moved by %0d with %0d taken by the second agent, expected %s%0d",
+                            test_name, kind, host_count(kind) - prior, lost,
+                            at_least ? "at least " : "", delta));
+    end
+`endif
+  endfunction
+
+  // Image of a host-memory line once the harness has taken every write of the second agent to it.
+  // The writes reach host memory in the channel model's clock process, which can run before the
+  // harness takes the log in the same cycle.
+  task automatic settled_image(longint unsigned line_addr, output bit [511:0] value);
+`ifndef AU_TB_SELFTEST
+    while (au_host_peer_log_pending(line_addr) != 0) @(posedge clk);
+`endif
+    value = image_line(line_addr);
+  endtask
+
+  // Keep the random second agent off a line whose state the test must find unchanged
+  function automatic void peer_avoid(longint unsigned line_addr, bit avoid = 1'b1);
+`ifndef AU_TB_SELFTEST
+    au_host_peer_avoid(line_addr, int'(avoid));
+`endif
+  endfunction
+
   // Hold the core in reset with every peer model, then release it
   task automatic core_reset(int cycles);
     @(negedge clk);
@@ -244,18 +315,18 @@
     read_line(0, 1, base);
     wait_quiet("read miss");
     expect_delta("rd_shared", prior, 1);
-    requests = count_of("d2h_req");
+    requests = own_count("d2h_req");
     read_line(0, 1, base);
     wait_quiet("read hit");
-    expect_delta("d2h_req", requests, 0);
+    expect_own_delta("d2h_req", requests, 0);
 
     note("partial write hit, then read");
-    requests = count_of("d2h_req");
+    requests = own_count("d2h_req");
     write_line(0, 2, base, CacheWriteBack, 1'b0);
     wait_quiet("write hit");
     read_line(0, 3, base);
     wait_quiet("read after write");
-    expect_delta("d2h_req", requests, 0);
+    expect_own_delta("d2h_req", requests, 0);
 
     note("full-line write miss");
     prior = count_of("rd_own_no_data");
@@ -273,12 +344,12 @@
 
 `ifndef AU_TB_SELFTEST
     note("read and write above the physical address range");
-    requests = count_of("d2h_req");
+    requests = own_count("d2h_req");
     read_line(0, 6, longint'(1) << 46);
     write_line(0, 6, (longint'(1) << 46) + 1);
     read_line(0, 6, base);
     wait_quiet("DECERR bursts");
-    expect_delta("d2h_req", requests, 0);
+    expect_own_delta("d2h_req", requests, 0);
 `endif
 
     note("narrow and wrapping bursts over the same lines");
@@ -395,22 +466,35 @@
     longint unsigned clean = count_of("clean_evict_no_data");
     longint unsigned dirty = count_of("dirty_evict");
     longint unsigned drop = count_of("go_pull_drop");
+    longint unsigned clean_lines[$];
+    longint unsigned dirty_lines[$];
+    longint unsigned dropped_line[$] = '{base + 2};
+    longint clean_lost;
+    longint dirty_lost;
+    longint dropped_lost;
     int extra = 4;
+    for (int k = 0; k < NumWays + extra; k++) begin
+      clean_lines.push_back(base + longint'(k) * NumSets);
+      dirty_lines.push_back(base + 1 + longint'(k) * NumSets);
+    end
+    clean_lost = lost_evictions(clean_lines, "clean_evict_no_data");
+    dirty_lost = lost_evictions(dirty_lines, "dirty_evict");
 
     // Lines one set apart are assumed to share a set (low line-address bits index the set)
     note("clean victims from reads of one set");
-    for (int k = 0; k < NumWays + extra; k++) read_line(0, k % 16, base + longint'(k) * NumSets);
+    for (int k = 0; k < NumWays + extra; k++) read_line(0, k % 16, clean_lines[k]);
     wait_quiet("clean victims");
-    expect_at_least("clean_evict_no_data", clean, extra);
+    expect_evictions("clean_evict_no_data", clean, clean_lost, clean_lines, extra, 1'b1);
 
     note("dirty victims from writes of one set");
     for (int k = 0; k < NumWays + extra; k++) begin
-      write_line(0, k % 16, base + 1 + longint'(k) * NumSets, CacheWriteBack, 1'b0);
+      write_line(0, k % 16, dirty_lines[k], CacheWriteBack, 1'b0);
     end
     wait_quiet("dirty victims");
-    expect_at_least("dirty_evict", dirty, extra);
+    expect_evictions("dirty_evict", dirty, dirty_lost, dirty_lines, extra, 1'b1);
 
     note("dirty victim answered with GO-WritePullDrop");
+    dropped_lost = lost_evictions(dropped_line, "dirty_evict");
     write_line(0, 1, base + 2);
     wait_quiet("dirty line");
 `ifndef AU_TB_SELFTEST
@@ -419,7 +503,8 @@
     au_ref_forget_line(longint'(base + 2));
     for (int k = 1; k <= NumWays; k++) read_line(0, k % 16, base + 2 + longint'(k) * NumSets);
     wait_quiet("dropped victim");
-    expect_at_least("go_pull_drop", drop, 1);
+    // A random snoop that took the dirty line leaves no DirtyEvict to drop
+    expect_evictions("go_pull_drop", drop, dropped_lost, dropped_line, 1, 1'b1, "dirty_evict");
     read_line(0, 3, base + 2);
   endtask
 
@@ -607,8 +692,12 @@
     longint unsigned base = 'hc0_0000;
     longint unsigned window = 4000;
     longint unsigned start_cycle;
+    longint unsigned warm_lines[$];
+    longint taken;
     int hits_before;
-    for (int i = 0; i < 16; i++) read_line(i % Ports, i, base + longint'(i));
+    for (int i = 0; i < 16; i++) warm_lines.push_back(base + longint'(i));
+    taken = lines_count(warm_lines, "peer_took");
+    for (int i = 0; i < 16; i++) read_line(i % Ports, i, warm_lines[i]);
     wait_quiet("warm lines");
     start_cycle = cycle_count;
 `ifndef AU_TB_SELFTEST
@@ -628,8 +717,11 @@
     begin
       int hits_after = 0;
       for (int p = 0; p < Ports; p++) hits_after += reads_done[p];
-      note($sformatf("%0d reads completed while the channel was starved", hits_after - hits_before));
-      check(hits_after - hits_before >= 16, "read hits waited behind a starved request channel");
+      // A warm line that a random snoop took is read as a miss, which waits for a credit
+      taken = lines_count(warm_lines, "peer_took") - taken;
+      note($sformatf("%0d reads completed while the channel was starved, %0d warm lines taken by the second agent",
+                     hits_after - hits_before, taken));
+      check(hits_after - hits_before >= 16 - taken, "read hits waited behind a starved request channel");
     end
     check(cycle_count - start_cycle < window, "starvation window ended before the hits were checked");
   endtask
@@ -703,16 +795,27 @@
   // Unloaded read-hit latency from AR to the first R beat
   task automatic test_perf_read_hit();
     longint unsigned line_addr = 'hb0_0000;
+    longint unsigned requests;
     int unsigned worst = 0;
+    int hits = 0;
     set_backpressure(100, 100);
     for (int i = 0; i < 8; i++) read_line(0, i, line_addr + longint'(i));
     wait_quiet("fills");
+    requests = own_count("d2h_req");
     for (int i = 0; i < 8; i++) begin
+      // A read of a line that a random snoop took is a miss and is not timed
+      longint unsigned caused = host_count("peer_d2h_req");
       read_line(0, i, line_addr + longint'(i));
       wait_quiet("read hit");
-      if (last_read_latency[0] > worst) worst = last_read_latency[0];
+      if (host_count("peer_d2h_req") == caused) begin
+        hits++;
+        if (last_read_latency[0] > worst) worst = last_read_latency[0];
+      end
     end
-    note($sformatf("MEASURED read-hit latency %0d cycles from AR to first R (target 12)", worst));
+    expect_own_delta("d2h_req", requests, 0);
+    note($sformatf("MEASURED read-hit latency %0d cycles from AR to first R over %0d hits (target 12)",
+                   worst, hits));
+    check(hits > 0, "no read hit was timed");
     check(worst <= 12, "read-hit latency above 12 cycles");
   endtask
 
