@@ -583,9 +583,10 @@ static void random_attribute(struct txn *t) {
   int caused = 0;
   if (is_evict(t->opcode)) {
     /* an E line left in S by the random agent leaves without data */
-    if (t->opcode == AU_D2H_CLEAN_EVICT_NO_DATA && ls->dev == DEV_S && ls->random_shared) {
+    if (t->opcode == AU_D2H_CLEAN_EVICT_NO_DATA && ls->random_shared) {
       host.count.peer_by_opcode[t->opcode]++;
       ls->clean_substituted++;
+      ls->random_shared = 0;
     }
     if (ls->dev == DEV_I && ls->random_took) {
       if (ls->random_loss == LOSS_DIRTY && t->opcode == AU_D2H_DIRTY_EVICT) {
@@ -616,8 +617,8 @@ static void random_attribute(struct txn *t) {
 /* Record the directory change of a snoop response of the random second agent */
 static void random_response(struct line_state *ls, int opcode) {
   int taken = opcode == AU_RSP_I_HIT_I || opcode == AU_RSP_I_HIT_SE || opcode == AU_RSP_I_FWD_M;
-  int answered_by_eviction = ls->evicts_sent > 0;
-  if (ls->dev == DEV_I) {
+  /* A snoop answered by an eviction already sent takes nothing that the line would keep */
+  if (ls->dev == DEV_I || ls->evicts_sent > 0) {
     return;
   }
   if (taken) {
@@ -626,10 +627,10 @@ static void random_response(struct line_state *ls, int opcode) {
     ls->random_takes++;
     host.count.peer_took++;
     ls->random_loss = LOSS_NONE;
-    if (!answered_by_eviction && opcode == AU_RSP_I_FWD_M) {
+    if (opcode == AU_RSP_I_FWD_M) {
       ls->dirty_lost++;
       ls->random_loss = LOSS_DIRTY;
-    } else if (!answered_by_eviction && opcode == AU_RSP_I_HIT_SE) {
+    } else if (opcode == AU_RSP_I_HIT_SE) {
       ls->clean_lost++;
       ls->random_loss = LOSS_CLEAN;
     }
