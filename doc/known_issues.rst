@@ -18,8 +18,11 @@ Failing tests
 -------------
 
 No test of the large and small lists is marked as a known failure, and none
-is known to fail. The flip phase tests and ``go_mismatch_data`` pass on both
-builds with the fixes described under Weaknesses. The
+is known to fail. The peer lists, which run the same tests with the second
+caching agent on outside CI, mark three tests as known (see Second caching
+agent in the directed tests under Weaknesses). The flip phase tests and
+``go_mismatch_data`` pass on both builds with the fixes described under
+Weaknesses. The
 ``flip_tracker_exhaust`` tests pass with the read bound described in Flip
 phase tests in the verification guide, and ``dm_random_mixed`` seed 7 since
 the testbench's device-memory model accepts a cancel by a caching read of
@@ -252,9 +255,23 @@ Weaknesses
        either. The register unit test sweeps the reset time and requires
        both.
    * - Second caching agent in the directed tests
-     - With ``+peer=1`` the directed tests written before the snoop engine
-       fail their message-count checks, which assume no second agent. The
-       random tests run with the agent on.
+     - ``make peer`` (outside CI) runs every test of the CI lists with
+       ``+peer=1``. The directed tests count the messages that random snoops
+       of the agent caused apart from their own and keep their checks exact
+       (Directed tests with the second caching agent, in the verification
+       guide). Three tests are marked known in the peer lists and fail with
+       the agent on, because their checks rest on resources or lines that
+       random snoops share. In ``snoop_evict_busy`` and
+       ``corner_snoop_credits_full`` the test's own snoops must hold exactly
+       the D2H data or H2D request credits, and random snoops take some of
+       them. ``snoop_evict_busy`` also waits until its deadline for a
+       DirtyEvict that a random snoop took away, after which the hang
+       watchdog fires on its next read. ``corner_scrub_no_evict_entry`` needs
+       exactly ``NumEvicts - 2`` held DirtyEvicts, and random snoops take
+       victims before they are evicted. The agent is kept off the lines with
+       injected errors and off the targets of the tests' own snoops, so on
+       those lines the directed tests do not see its snoops. The peer lists
+       have run on seed 1, and 13 of the changed tests on further seeds.
    * - Device-memory write rate of the eviction buffer
      - The eviction buffer reads one line for the memory master every second
        cycle at most, and pulled D2H data takes turns with it. The rate of a

@@ -43,6 +43,13 @@ in ``PLUSARGS``, for example ``PLUSARGS=+grant_s_pct=50``.
 Every test is run with ``+verilator+rand+reset+2`` and is built with
 ``--x-initial unique --x-assign unique`` and ``--assert``.
 
+A line of a test list that starts with ``+`` is a plusarg that the script
+adds to every test of that list, after ``PLUSARGS``. ``make peer`` runs
+``dv/tests/cases/list_peer_large.txt`` and ``list_peer_small.txt``
+(``dv/run_top.sh large --list peer``), which hold every test of the CI list
+of the build with ``+peer=1`` (see Directed tests with the second caching
+agent). It is not part of CI.
+
 ========================= ============================================================
 Plusarg                   Meaning
 ========================= ============================================================
@@ -792,8 +799,8 @@ Test                             What it checks
                                  ``NumSets`` + 8 cycles and complete; traffic then resumes
 ``catch_corruption``             One byte of the memory image is flipped before a read, and the
                                  scoreboard must report it (a check of the checker)
-``perf_read_hit_latency``        Unloaded read hits; fails when the first R beat comes more than
-                                 12 cycles after AR
+``perf_read_hit_latency``        Unloaded read hits, which send no request; fails when the first R
+                                 beat comes more than 12 cycles after AR
 ``perf_read_miss_one_port``      Random-address full-line read misses on port 0 at the build's
                                  round trip (180 cycles large, 112 small); fails below the target
 ``perf_read_miss_all_ports``     The same on every port
@@ -1576,6 +1583,97 @@ first reset edge. Both checks are now held off in reset, and seeds 10 and 12
 run in the lists. No run failed the image check or any other check of the
 scoreboard. Since then the two tests switch the second agent on themselves,
 at 20 per mille of cycles (the snoop variants use 60), in every list.
+
+Directed tests with the second caching agent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``+peer=1`` the second agent runs at its default knobs in every test,
+on the lines the block requested last. Its snoops legitimately change the
+messages that a directed test counts: a line it took is fetched again, an
+owned line it left in S is upgraded, and an eviction that the test expects
+does not happen when the line has already gone to the host. The host model
+therefore counts what its random transactions caused, apart from the
+transactions that tests start themselves, and every counter stays 0 while
+the agent is off (``au_host_count`` and ``au_host_line_count``):
+
+======================== ===========================================================
+Counter                  What it counts
+======================== ===========================================================
+``peer_d2h_req``,        The first request of a line after a random snoop took it,
+``peer_<opcode>``        and an upgrade of a line that is in S only because of the
+                         agent (a random SnpData downgrade, or GO-S granted at
+                         ``grant_s_pct`` 0 because a random read shares the line).
+                         ``peer_clean_evict_no_data`` also counts the eviction of
+                         such an S line.
+``dirty_lost`` (line)    Dirty data that a random snoop forwarded with no DirtyEvict
+                         of the line after it (RspIFwdM, or RspSFwdM, which leaves the
+                         line clean)
+``clean_lost`` (line)    A clean copy that a random snoop took with no clean eviction
+                         after it, less one for each dirty line left in S, which then
+                         leaves with CleanEvictNoData
+``peer_shared_held``     1 while the device holds the line in S only because of the
+(line)                   agent
+======================== ===========================================================
+
+A random snoop that an eviction already sent answers is not counted, and
+an eviction queued before the snoop and sent after it cancels the loss,
+because the host then receives it after all. The tests use these counts as
+follows, so that each check stays exact with the agent on and is unchanged
+with it off:
+
+* A check that a hit sends no message counts the block's own requests, the
+  total less ``peer_d2h_req`` (``expect_own_delta``).
+* A check of the evictions of a set of lines adds the evictions that random
+  snoops took away from those lines (``expect_evictions``). A check of the
+  misses after a clean leaves out the lines in ``peer_shared_held``, which
+  the clean does not touch.
+* ``starve_credit`` requires a hit for every warm line that no random snoop
+  took, and ``perf_read_hit_latency`` times only the reads that sent no
+  request and requires that every request in its loop was caused by the
+  agent.
+* The harness keeps the response and data of the tests' own snoops apart
+  from those of random snoops (``au_host_snoop_random``), so that a later
+  random snoop of the line does not hide them, and ``snoop_bank_queue``
+  counts only its own snoops as measured.
+
+Where a check needs a line in the state the test built, the random agent is
+kept off that line (``au_host_peer_avoid``) and works on the test's other
+lines: the line with an injected data or tag error, whose error a random
+snoop would take away with the line, the lines of the set that
+``corner_err_fill_race`` searches through the backdoor, and the target of a
+test's own snoop in the snoop tests, the starved-channel tests and the two
+coverage tests of CleanEvict entries. The snoops of such a line are the
+subject of the snoop tests themselves, with the states they build. A check
+of the host image in mid-test waits until the harness has taken every write
+of the agent to the line (``settled_image``), because the write can reach
+host memory in the cycle of the check.
+
+The results are in the table below. A test marked ``known`` in the peer
+lists still fails with the agent on, for the reason given in the known
+issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - Peer lists on the tests that assumed no second agent, seed 1
+     - Large 90 passed, 34 failed; small 86 passed, 36 failed. Every failure
+       was a message count, an error-log check, a snoop answer or an image
+       check that the agent's snoops changed, and none was a fault of the
+       block.
+   * - Peer lists (``make peer``), seed 1
+     - Large 121 passed, 3 known; small 119 passed, 3 known
+   * - CI lists with the agent off, seed 1
+     - Large 124 passed; small 122 passed; ``selftest`` 14 passed
+   * - Seeds 2 and 3 of ``directed_read_write``, ``evictions``,
+       ``starve_credit``, ``maint_clean_range``, ``maint_invalidate_whole``,
+       ``clean_evict``, ``perf_read_hit_latency``,
+       ``corner_clean_evict_drop``, ``corner_err_victim_full_set``,
+       ``corner_err_fill_race`` and ``snoop_bank_queue``, and seed 2 of
+       ``starve_d2h_req`` and ``starve_h2d_data``, with the agent on
+     - Large 24 passed; small 24 passed
 
 Maintenance under traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2439,7 +2537,12 @@ not compared.
 
 ``au_host_peer_snoop`` queues a transaction of the agent that snoops the
 block whatever the directory holds, which the directed snoop tests use to
-reach a line in a chosen state.
+reach a line in a chosen state. Transactions started this way, or with
+``au_host_peer_read``, ``au_host_peer_write`` and ``au_host_inject_snoop``,
+are directed. Only those that the agent starts by itself at ``peer_rate``
+are random, are kept off the lines given to ``au_host_peer_avoid`` (up to
+64), and are counted in the counters of Directed tests with the second
+caching agent.
 
 Knobs and injection
 ~~~~~~~~~~~~~~~~~~~
