@@ -209,6 +209,7 @@ after the cache is full, so every fill evicts a victim.
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,993 of 1,993), branches 99.7% (1,170 of 1,174), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | 28 of 28 grid tests passed on each of the 7 points of `make grid` on this design, the first two of them in `make test` | `make grid`, `make test` |
 | Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, large: 300 of 300 passed, small: 300 of 300 passed | `make soak` |
+| Directed and random tests of the CI lists with the second caching agent on, seed 1 | no target | large: 121 of 124 passed, small: 119 of 122 passed, three tests on each marked known (see the known issues) | `make peer` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 30 s with two job slots | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
 | Cover points of the test plan | every point hit | 107 of 107 | `make coverage` |
