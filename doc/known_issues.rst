@@ -40,15 +40,18 @@ Targets missed or not measured
    * - Layout (``make pnr``)
      - The layout configuration keeps its line-wide arrays in macros and
        synthesizes to 259,148 cells, so ``make pnr`` lays out its units one
-       by one, and the data array as one bank and its own logic. In this
-       design the maintenance engine, the walker, the snoop engine, the
-       arbiter, the register block, the bias block and the tag pipeline meet
-       the requirement (``make pnr-<unit>``, figures in the synthesis guide,
-       Layout results). Four units miss it in two attempts each and have no
-       routed figure, all four because inputs that their ports drive straight
-       into flops or macros fail hold after clock tree synthesis when the
-       unit is laid out alone. The eviction buffer (worst hold slack -118.6
-       ps with 8,909 hold buffers, at the data inputs of its macros) and the
+       by one, the data array as one bank and its own logic, and the memory
+       ports as their two masters and their write table. In this design the
+       maintenance engine, the walker, the snoop engine, the arbiter, the
+       register block, the bias block, the tag pipeline, the host agent, the
+       memory ports' write table and cache-path master@MEMMET@ meet the
+       requirement (``make pnr-<unit>``, figures in the synthesis guide,
+       Layout results). Five units miss it in two attempts each and have no
+       routed figure. Every miss is at inputs that the unit's ports drive
+       straight into flops or macros, which fail hold after clock tree
+       synthesis when the unit is laid out alone, or at the hold buffers
+       that repair them. The eviction buffer (worst hold slack -118.6 ps
+       with 8,909 hold buffers, at the data inputs of its macros) and the
        data array's own logic (worst -163.7 ps with 11,745 hold buffers, at
        inputs from the banks) stop in the hold repair. The MSHR file repairs
        hold with 20,531 buffers on a die of 170 µm sized for its 4,080 pins,
@@ -57,11 +60,18 @@ Targets missed or not measured
        ``mem_rsp_i`` and ``fill_o``. The home (37,998 cells, before its stall
        counters) misses hold by up to 232.9 ps at the default buffer limit,
        and with hold buffers up to 100% of the instances detailed placement
-       cannot place 756 of its 31,064 hold buffers. The data bank missed
-       hold in its one attempt (worst -217.2 ps with 7,359 buffers, at the
-       bank queue's inputs, where the repair reached the tool's buffer
-       limit). The host agent, the accelerator port and the memory ports
-       have not been laid out in this design.
+       cannot place 756 instances, all but one of them hold buffers. The
+       accelerator port repairs hold with 18,793 buffers, which detailed
+       placement cannot place (471 of them) at the tool's distance, and at a
+       distance of 100 µm global routing ends with congestion (an overflow of
+       519 tracks, one or two in each of many routing cells among the
+       512-bit write data nets). @BANKMISS@The same-line compare of the
+       memory ports, which is combinational and sits between the clients and
+       the masters, is not laid out apart. Hold at the unit inputs comes from
+       the constraint file's minimum input delay (5% of the period), which
+       is less than the clock tree's insertion delay of a unit laid out
+       alone, while in the block the same inputs come from flops on the same
+       clock tree.
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and
@@ -82,9 +92,10 @@ Targets missed or not measured
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 780 s on
-       eight cores, within the half hour for the whole run, beside two
-       soak jobs: 401 checks passed and none failed, lines 100.0%, branches
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 900 s on
+       eight cores, within the half hour for the whole run, beside a
+       layout's detailed routing: 401 checks passed and none failed, lines
+       100.0%, branches
        99.7%, 107 of 107 test plan and 22 of 22 design cover points. Lint,
        test and elab are not timed apart, so the ten minutes for them is
        not shown.

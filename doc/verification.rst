@@ -559,17 +559,18 @@ CI run
 test and mutant, and ends with the wall and CPU time of ``make ci`` and
 the peak size of the build folder. The last run, from a fresh clone with an
 empty ``HOME`` (so a cold object cache) on all 8 cores of the development
-machine beside two soak jobs, took 780 s of wall time and 5,194 CPU seconds
-(4,777 user, 417 system), peaked at 3,074 MiB of build folder and closed
-with ``401 passed, 0 failed`` and no known failure. The longest chain is
-the large top-level build with coverage, 667 s of wall time (656 CPU
-seconds), followed by its 124 tests in 108 s and the coverage merge. The
-small build took 531 s and its 122 tests 126 s. So the half hour for the
-whole run is met. Lint, test and elab were not timed apart, so the ten
-minutes for them is not shown.
+machine beside a layout's detailed routing on four threads, took 900 s of
+wall time and 4,959 CPU seconds (4,550 user, 409 system), peaked at 1,099
+MiB of build folder and closed with ``401 passed, 0 failed`` and no known
+failure. The longest chain is the large top-level build with coverage, 750 s
+of wall time (607 CPU seconds), followed by its 124 tests in 145 s and the
+coverage merge. The small build took 517 s and its 122 tests 200 s. So the
+half hour for the whole run is met. Lint, test and elab were not timed
+apart, so the ten minutes for them is not shown.
 
-Compilation is most of the CPU time. In that run the five top-level builds
-took 1,957 CPU seconds and their tests 1,085, and each unit bench
+Compilation is most of the CPU time. In the previous run (780 s of wall time,
+beside two soak jobs), the five top-level builds took
+1,957 CPU seconds and their tests 1,085, and each unit bench
 configuration and each mutant is a Verilator build of its own.
 
 Environment
@@ -2310,7 +2311,7 @@ slows the simulation down about 2.3 times. Compilation is most of the CPU
 time of ``make test``, so the run as a whole grows far less than its
 simulations. For the large build, the grid points and the unit benches no
 comparison was made. The last CI run, with coverage in every build of
-``make test``, took 780 s of wall time on eight cores (see CI run), within
+``make test``, took 900 s of wall time on eight cores (see CI run), within
 the half hour of the requirements. No ``make ci`` without coverage was run
 on the same design, so what coverage adds to the whole run is not
 measured.

@@ -213,4 +213,4 @@ after the cache is full, so every fill evicts a victim.
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 30 s with two job slots | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
 | Cover points of the test plan | every point hit | 107 of 107 | `make coverage` |
-| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 780 s on a fresh clone with an empty `HOME`, beside two soak jobs, every check passing (401 passed, 0 failed); lint, test and elab are not measured apart | `.ci/run` |
+| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 900 s on a fresh clone with an empty `HOME`, beside a layout's detailed routing, every check passing (401 passed, 0 failed); lint, test and elab are not measured apart | `.ci/run` |
