@@ -1110,7 +1110,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_mem_master_host``
      - 19,886 (6)
      - 3,015
-     - @HOST@
+     - Met
    * - ``au_mshr``
      - 19,983
      - 4,080
@@ -1461,7 +1461,25 @@ for 5% of the 10 ns APB period (500 ps).
        the 41,279 nets routed, 0 DRC violations, slow corner setup +85.0 ps
        and hold +84.7 ps, fast corner setup +485.7 ps and hold +37.6 ps. The
        cache-path master meets the layout requirement.
-@HOSTROW@
+   * - ``au_mem_master_host``
+     - ``make pnr-au_mem_master_host NUM_CORES=2`` to global routing, then
+       ``NUM_CORES=4`` from detailed routing
+     - The die was sized at 30% utilization. The clock tree had four levels.
+       After clock tree synthesis 2,373 endpoints failed hold, the worst by
+       197.2 ps at the data input of the first beat macro. The repair fixed
+       them to the 20 ps margin with about 11,300 buffers (+22.3% area), with
+       setup met. Its own count of inserted buffers restarted once during
+       the repair, at 10,350, and ended at 983, so the number comes from the
+       instance counts before and after the step. Global routing took 6
+       minutes (1.2 GB peak) and left 202,606 µm of wire, and the repair
+       after it found no setup or hold violation. Detailed routing took 34
+       minutes (10.9 GB peak). Its passes left 8,352, 1,949, 1,626, 117 and
+       12 violations, then one or two for 17 passes, and none after the 24th,
+       with no antenna violation. ``syn/pnr_report.py`` on the final layout,
+       with parasitics from its extracted SPEF: every one of the 35,323 nets
+       routed, 0 DRC violations, slow corner setup +118.4 ps and hold +73.9
+       ps, fast corner setup +516.5 ps and hold +44.8 ps. The host-path
+       master meets the layout requirement.
    * - ``au_host_agent``, ``au_mshr``, ``au_req_arb``
      - Earlier versions
      - The three rows below are runs of earlier versions of the host agent,
