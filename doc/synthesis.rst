@@ -1474,7 +1474,7 @@ for 5% of the 10 ns APB period (500 ps).
        minutes (1.2 GB peak) and left 202,606 µm of wire, and the repair
        after it found no setup or hold violation. Detailed routing took 34
        minutes (10.9 GB peak). Its passes left 8,352, 1,949, 1,626, 117 and
-       12 violations, then one or two for 17 passes, and none after the 24th,
+       12 violations, then one or two for 18 passes, and none in the 24th,
        with no antenna violation. ``syn/pnr_report.py`` on the final layout,
        with parasitics from its extracted SPEF: every one of the 35,323 nets
        routed, 0 DRC violations, slow corner setup +118.4 ps and hold +73.9
