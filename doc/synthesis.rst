@@ -1209,14 +1209,19 @@ The units were laid out one target per unit, at most two at a time with
 three threads each, on a machine shared with synthesis and simulation runs
 at a load of 20 to 35. From the bias block on, the units were laid out
 one at a time with two threads each, beside a synthesis of the whole block,
-at a load of 10 to 13. Each unit's data inputs mostly enter flops or macros
+at a load of 10 to 13. The host agent, the accelerator port, the memory
+ports' parts and the data bank's second attempt were laid out at most two
+at a time, with two to four threads each and never two in detailed routing
+at once, beside unit and top-level simulations and one CI run, at a load
+of 7 to 12. The data bank's detailed routing ran alone on eight threads. Each unit's data inputs mostly enter flops or macros
 directly, and the minimum input delay (5% of the period, 111 ps) is less
 than the clock tree's insertion delay at the fast corner, so after clock
 tree synthesis many input paths fail hold. The flow's repair fixes them
 with hold buffers. In the whole block these inputs come from flops on the
 same clock tree, so the buffers are an artefact of laying out a unit alone.
 The tag pipeline, the MSHR file, the eviction buffer, the register
-block and the home need more than the default 20% of buffers. In the
+block, the home, the host agent, the data bank, the accelerator port and
+the memory masters need more than the default 20% of buffers. In the
 eviction buffer the repair stalls at the data inputs of the macros, which
 its ports drive directly, and the register block's APB outputs must hold
 for 5% of the 10 ns APB period (500 ps).
