@@ -1538,9 +1538,10 @@ for 5% of the 10 ns APB period (500 ps).
        brought it to 5,328.
 
 Detailed routing needs far more memory than a unit's size suggests (the
-walker 3.2 GB, the tag pipeline 5.4 GB, the host agent 9.7 GB), and it
-grows through the first pass, so a large unit must have that memory to
-itself for several hours.
+walker 3.2 GB, the tag pipeline 5.4 GB, the host-path master 10.9 GB, the
+cache-path master 12.3 GB, the host agent 15.9 GB), and it grows through
+the first pass, so two large units cannot be in detailed routing at once
+on a machine of 23 GB.
 
 Gate-level checks
 -----------------
