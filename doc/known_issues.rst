@@ -44,7 +44,7 @@ Targets missed or not measured
        ports as their two masters and their write table. In this design the
        maintenance engine, the walker, the snoop engine, the arbiter, the
        register block, the bias block, the tag pipeline, the host agent, the
-       memory ports' write table and cache-path master@MEMMET@ meet the
+       memory ports' write table and two masters, and the data bank meet the
        requirement (``make pnr-<unit>``, figures in the synthesis guide,
        Layout results). Five units miss it in two attempts each and have no
        routed figure. Every miss is at inputs that the unit's ports drive
@@ -65,7 +65,7 @@ Targets missed or not measured
        placement cannot place (471 of them) at the tool's distance, and at a
        distance of 100 µm global routing ends with congestion (an overflow of
        519 tracks, one or two in each of many routing cells among the
-       512-bit write data nets). @BANKMISS@The same-line compare of the
+       512-bit write data nets). The same-line compare of the
        memory ports, which is combinational and sits between the clients and
        the masters, is not laid out apart. Hold at the unit inputs comes from
        the constraint file's minimum input delay (5% of the period), which

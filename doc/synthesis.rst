@@ -1131,7 +1131,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_data_bank``
      - 33,190 (24)
      - 2,486
-     - @BANK@
+     - Met
    * - ``au_dm_home``
      - 37,998 (12)
      - 4,166
@@ -1388,16 +1388,29 @@ for 5% of the 10 ns APB period (500 ps).
        load cell, and the step stopped with an error after 7 minutes (0.9 GB
        peak). No routed figure exists, and the unit goes into the known issues.
    * - ``au_data_bank``
-     - ``make pnr-au_data_bank NUM_CORES=2``
-     - The die was sized at 30% utilization. With setup met, 3,281 endpoints
-       failed hold after clock tree synthesis, the worst by 321.0 ps, all at
-       the bank queue's storage (``u_queue.storage_q``), which the bank's
-       operation inputs feed directly. The repair inserted 7,359 hold buffers
-       (+8.2% area) and stopped with the tool's error for the buffer limit
-       (RSZ-0060), the worst at -217.2 ps. The run took 19 minutes to that
-       point. A second attempt, with a raised buffer limit as for the array's
-       own logic, did not fit in the time available, and no routed figure
-       exists.
+     - ``make pnr-au_data_bank NUM_CORES=2``, then from the floorplan with
+       hold buffers up to 100% at 20% utilization and a placement density
+       of 0.45 (now in ``au_data_bank.mk``), ``NUM_CORES=3`` to global
+       routing and ``NUM_CORES=8`` from detailed routing
+     - In the first run the die was sized at 30% utilization. With setup met,
+       3,281 endpoints failed hold after clock tree synthesis, the worst by
+       321.0 ps, all at the bank queue's storage (``u_queue.storage_q``),
+       which the bank's operation inputs feed directly. The repair inserted
+       7,359 hold buffers (+8.2% area) and stopped with the tool's error for
+       the buffer limit (RSZ-0060), the worst at -217.2 ps. The second run
+       took the first run's synthesis, whose sources had not changed. After
+       clock tree synthesis 3,134 endpoints failed hold, the worst by 341.3
+       ps, and the repair fixed them with 27,974 buffers (+30.8% area) to the
+       20 ps margin, with setup met. Global routing took 8 minutes (1.7 GB
+       peak) and left 395,407 µm of wire, and the repair after it found no
+       setup or hold violation. Detailed routing, started again alone on
+       eight threads after a few minutes, took 19 minutes (22.0 GB peak). Its
+       passes left 8,264, 963, 408 and then no violations, with no antenna
+       violation. ``syn/pnr_report.py`` on the final layout, with parasitics
+       from its extracted SPEF: every one of the 64,261 nets routed, 0 DRC
+       violations, slow corner setup +214.9 ps and hold +92.0 ps, fast corner
+       setup +1037.6 ps and hold +41.6 ps. The data bank meets the layout
+       requirement.
    * - ``au_host_agent``
      - ``make pnr-au_host_agent NUM_CORES=3``, then from clock tree
        synthesis with hold buffers up to 100% (now in ``au_host_agent.mk``)
@@ -1539,9 +1552,9 @@ for 5% of the 10 ns APB period (500 ps).
 
 Detailed routing needs far more memory than a unit's size suggests (the
 walker 3.2 GB, the tag pipeline 5.4 GB, the host-path master 10.9 GB, the
-cache-path master 12.3 GB, the host agent 15.9 GB), and it grows through
-the first pass, so two large units cannot be in detailed routing at once
-on a machine of 23 GB.
+cache-path master 12.3 GB, the host agent 15.9 GB, the data bank 22.0 GB
+on eight threads), and it grows through the first pass, so two large units
+cannot be in detailed routing at once on a machine of 23 GB.
 
 Gate-level checks
 -----------------
