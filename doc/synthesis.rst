@@ -953,11 +953,17 @@ following settings.
      - 761 endpoints fail hold after clock tree synthesis, and the APB
        outputs need 500 ps of hold delay each.
    * - ``au_dm_home``
-     - Hold buffers up to 100% of the instances
-     - 3,972 endpoints fail hold after clock tree synthesis, by up to
-       307 ps, and the repair stopped at the default 20% with 58% of the
-       total negative slack left. With the raised limit it takes 31,064
-       buffers, which detailed placement cannot place (see Layout results).
+     - Hold buffers up to 100% of the instances, core utilization of 20%,
+       placement density of 0.45, detailed placement distance of 100 µm,
+       global routing that passes a remaining overflow on to detailed
+       routing (``-allow_congestion`` in ``GLOBAL_ROUTE_ARGS``)
+     - About 4,000 endpoints fail hold after clock tree synthesis, by up to
+       364 ps, and the repair stopped at the default 20% with 58% of the
+       total negative slack left. With the raised limit it takes about
+       30,000 buffers, which detailed placement could not place at 30% and
+       0.55. At the lower density and the longer distance every cell is
+       placed, and global routing then left an overflow of 21 tracks (see
+       Layout results).
    * - ``au_host_agent``
      - Die of 155 µm by 155 µm, pins at least three tracks apart, hold
        buffers up to 100% of the instances

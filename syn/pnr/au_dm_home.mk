@@ -16,6 +16,6 @@ export AU_DPL_MAX_DISPLACEMENT = 100 100
 
 # Let global routing hand an overflow of a few tracks on to detailed routing,
 # because with the settings above it ended with an overflow of 21 tracks of
-# 4.8 million, which detailed routing can repair and the layout summary
-# still checks
+# 4.8 million. Detailed routing then works on it, and the layout summary
+# still fails any net it leaves unrouted or any violation it leaves.
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
