@@ -1393,6 +1393,21 @@ for 5% of the 10 ns APB period (500 ps).
        could not place 756 instances, all of them hold buffers but one clock
        load cell, and the step stopped with an error after 7 minutes (0.9 GB
        peak). No routed figure exists, and the unit goes into the known issues.
+   * - ``au_dm_home``
+     - On the design as shipped: ``make pnr-au_dm_home NUM_CORES=6`` with the
+       settings now in ``au_dm_home.mk`` but the last, then ``NUM_CORES=8``
+       from global routing with all of them
+     - With its stall counters the home synthesized to 38,372 cells with
+       12 macros and 4,167 pins. The third run took the data bank's
+       utilization and density and the accelerator port's placement
+       distance. The clock tree had five levels. After clock tree synthesis
+       4,079 endpoints failed hold, the worst by 363.8 ps at the intake's
+       request-with-data buffer (``u_intake.u_rwd_buffer``). The repair fixed
+       them with 29,940 buffers (+31.2% area) to the 20 ps margin, with setup
+       met, and detailed placement placed every cell. Global routing then
+       ended with congestion after 8 minutes, at 17.5% average use and
+       591,891 µm of wire, with an overflow of 21 tracks, most of them among
+       the nets of ``host_line_i`` and ``mem_rd_rsp_i``. @DM4@
    * - ``au_data_bank``
      - ``make pnr-au_data_bank NUM_CORES=2``, then from the floorplan with
        hold buffers up to 100% at 20% utilization and a placement density
