@@ -1406,7 +1406,7 @@ for 5% of the 10 ns APB period (500 ps).
        them with 29,940 buffers (+31.2% area) to the 20 ps margin, with setup
        met, and detailed placement placed every cell. Global routing then
        ended with congestion after 8 minutes, at 17.5% average use and
-       591,891 µm of wire, with an overflow of 21 tracks, most of them among
+       591,891 µm of wire, with an overflow of 21 tracks, some of them among
        the nets of ``host_line_i`` and ``mem_rd_rsp_i``. @DM4@
    * - ``au_data_bank``
      - ``make pnr-au_data_bank NUM_CORES=2``, then from the floorplan with
