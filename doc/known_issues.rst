@@ -57,10 +57,15 @@ Targets missed or not measured
        hold with 20,531 buffers on a die of 170 µm sized for its 4,080 pins,
        but global routing then stops with congestion (an overflow of 620
        tracks) in one corner among the pins of ``wbuf_data_i``,
-       ``mem_rsp_i`` and ``fill_o``. The home (37,998 cells, before its stall
-       counters) misses hold by up to 232.9 ps at the default buffer limit,
-       and with hold buffers up to 100% of the instances detailed placement
-       cannot place 756 instances, all but one of them hold buffers. The
+       ``mem_rsp_i`` and ``fill_o``. The home missed hold by up to 232.9 ps at
+       the default buffer limit, and with hold buffers up to 100% of the
+       instances detailed placement could not place 756 instances, all but
+       one of them hold buffers, both on the version before its stall
+       counters. On the design as shipped, at a lower density and a longer
+       placement distance, it repairs hold with 29,940 buffers and places
+       them, but global routing leaves an overflow of 21 tracks, and when
+       that overflow is passed on, the incremental global routing after the
+       design repair stops with congestion. The
        accelerator port repairs hold with 18,793 buffers, which detailed
        placement cannot place (471 of them) at the tool's distance, and at a
        distance of 100 µm global routing ends with congestion (an overflow of

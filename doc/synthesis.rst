@@ -1407,7 +1407,13 @@ for 5% of the 10 ns APB period (500 ps).
        met, and detailed placement placed every cell. Global routing then
        ended with congestion after 8 minutes, at 17.5% average use and
        591,891 µm of wire, with an overflow of 21 tracks, some of them among
-       the nets of ``host_line_i`` and ``mem_rd_rsp_i``. @DM4@
+       the nets of ``host_line_i`` and ``mem_rd_rsp_i``. The fourth run, from global routing on, let global routing pass the
+       overflow on (``-allow_congestion``). Global routing ended with the same
+       overflow and a warning, but after the repair of slew and capacitance
+       that follows it, the incremental global routing stopped with the
+       error that routing congestion is too high (GRT-0232), 28 minutes
+       after the step began (2.0 GB peak). No routed figure exists, and the
+       unit goes into the known issues.
    * - ``au_data_bank``
      - ``make pnr-au_data_bank NUM_CORES=2``, then from the floorplan with
        hold buffers up to 100% at 20% utilization and a placement density
