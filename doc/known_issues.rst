@@ -46,7 +46,7 @@ Targets missed or not measured
        register block, the bias block, the tag pipeline, the host agent, the
        memory ports' write table and two masters, and the data bank meet the
        requirement (``make pnr-<unit>``, figures in the synthesis guide,
-       Layout results). Five units miss it in two attempts each and have no
+       Layout results). Five units miss it in two or more attempts each and have no
        routed figure. Every miss is at inputs that the unit's ports drive
        straight into flops or macros, which fail hold after clock tree
        synthesis when the unit is laid out alone, or at the hold buffers

@@ -82,7 +82,7 @@ of the CI lists is a known failure. What a release still needs:
   agent, the data bank, and the memory ports' two masters and write table
   meet the layout requirement in this design. The eviction buffer, the data
   array's own logic, the MSHR file, the home and the accelerator port miss
-  it in two attempts each, at the inputs that their ports drive straight
+  it in two or more attempts each, at the inputs that their ports drive straight
   into flops or macros (hold after clock tree synthesis, or the placement
   and routing of the hold buffers that repair it).
 
