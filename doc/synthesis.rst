@@ -1199,10 +1199,10 @@ parasitics.
 Layout results
 --------------
 
-The whole layout configuration synthesizes to 259,148 cells with the
-flow's area script (``make pnr-synth ABC_AREA=1``, 8 minutes, 3.5 GB), of
+The whole layout configuration synthesizes to 263,499 cells with the
+flow's area script (``make pnr-synth ABC_AREA=1``, 6 minutes, 3.7 GB), of
 which 120 are macros (48 ``fakeram7_64x25``, 66 ``fakeregfile_32x46``,
-6 ``fakeregfile_64x64``), with 46,470 µm² of cell and macro area. Before
+6 ``fakeregfile_64x64``), with 46,743.7 µm² of cell and macro area. Before
 the line-wide arrays moved into macros it was 337,008 cells. About 30,000
 cells route here in an hour, so ``make pnr`` lays out the units one by
 one. The cell and pin counts below come from the flow's synthesis of each
@@ -1488,7 +1488,7 @@ outside CI. By default they take the netlist of the flow's area script
 (variant ``au_dcoh_area``). Each target first runs
 ``make pnr-synth ABC_AREA=1``, which synthesizes the configuration when the
 netlist is missing or older than the sources and otherwise only prints its
-summary. The synthesis took 8 minutes and 3.5 GB in its last run.
+summary. The synthesis took 6 minutes and 3.7 GB in its last run.
 
 .. code-block:: sh
 
@@ -1539,11 +1539,13 @@ The gate-level checks do, because the netlist holds the macros.
    * - Check
      - Result
    * - ``make gate-reset``
-     - Passed on the netlist of 259,148 cells of the design as shipped. The
+     - Passed on the netlist of 263,499 cells of the design as shipped,
+       in which a flip to device bias holds its granule until the home's
+       host-bias accesses have reached memory. The
        30 control outputs were known on every one of the 400 core cycles
        after reset. The run without reset saw 12,000 unknown samples (every
-       output on every cycle). Each run took about 2 minutes on the shared
-       machine, and the target 4 minutes in all. Icarus cannot
+       output on every cycle). The target took 2 min 45 s in all (2.9 GB)
+       on the shared machine. Icarus cannot
        model the timing checks in the flops' specify blocks and warns about
        them, which does not affect a simulation without delays.
    * - ``make gate-sim``
@@ -1551,9 +1553,9 @@ The gate-level checks do, because the netlist holds the macros.
        and ``core_reset`` (11,048 cycles, 10,377 bytes checked), seed 1, on
        the same netlist
        (``make -j2 gate-sim GATE_TESTS="directed_read_write core_reset"``).
-       The build took 1,102 s at ``-O0`` with two job slots on the shared
-       machine (1,195 CPU seconds, 3.7 GB), of which 802 s were Verilator's
-       own single-threaded conversion, and the tests 2 s and 7 s. The
+       The build took 1,131 s at ``-O0`` with two job slots on the shared
+       machine (1,247 CPU seconds, 4.0 GB), of which 840 s were Verilator's
+       own single-threaded conversion, and the tests 2 s and 4 s. The
        cover points bound into ``au_dcoh`` and the corner tests' peek into
        the data banks read signals inside the design, so both are left out
        of the gate build.
