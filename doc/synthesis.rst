@@ -1035,10 +1035,18 @@ following settings.
      - Hold buffers up to 100% of the instances, core utilization of 20%,
        placement density of 0.45, detailed placement distance of 100 µm
        (``AU_DPL_MAX_DISPLACEMENT``)
-     - 6,282 endpoints fail hold after clock tree synthesis, most of them
-       at the data inputs of the reorder and write data macros, and their
-       repair takes 18,793 buffers. At the tool's default distance of about
-       27 µm detailed placement could not place 471 of them.
+     - About 3,700 endpoints fail hold after clock tree synthesis, most of
+       them at the data inputs of the reorder and write data macros, and
+       their repair takes 8,000 to 14,000 buffers. The lower density and
+       the longer distance were set for the 18,793 buffers of the earlier
+       constraints, when detailed placement could not place 471 of them at
+       the tool's default distance of about 27 µm, and were kept.
+   * - ``au_axi_port``
+     - Each line-wide bus on an edge of its own, its bits spread along the
+       edge (``IO_CONSTRAINTS``, ``syn/pnr/au_axi_port_pins.tcl``)
+     - With the pins placed freely, global routing overflowed in the corner
+       of the write data macros among the write data buses (see Layout
+       results).
    * - ``au_mem_master_cache``, ``au_mem_master_host``,
        ``au_mem_write_table``
      - The memory master ``au_mem_master`` or the write table
@@ -1455,6 +1463,23 @@ global routing had put the same path at +32.6 ps. The second run, from
 clock tree synthesis with a margin of 65 ps (``au_mshr.mk``), needed twice
 the hold buffers and met.
 
+The accelerator port's first run, at 20% utilization and a placement
+density of 0.45, repaired hold with 7,833 buffers for 3,647 endpoints (worst
+-235.9 ps), against 18,793 in the earlier run, and detailed placement placed
+every cell. Global routing still ended with congestion, an overflow of 63
+tracks in 62 routing cells, at 14.7% average use and 482,381 µm of wire.
+Every one of them lay in the corner of the write data macros, which the
+macro placer had put along the bottom and left edges, among the nets of
+``mshr_wbuf_data_o``, ``pipe_wbuf_data_o``, ``s_axi_wdata_i`` and the write
+masks, whose pins the pin placer had put on the same two edges beside the
+macros. The second run gives each line-wide bus an edge of its own and
+spreads its bits along the edge (``syn/pnr/au_axi_port_pins.tcl``): the
+write data outputs to the pipeline on the bottom edge, those to the MSHR
+file on the left, the AXI write data on the top, and the read returns and
+AXI read data on the right. Its hold repair took 13,752 buffers for 3,804
+endpoints (worst -330.7 ps, at the data input of a reorder macro), and
+global routing had no overflow (477,748 µm, 8 minutes).
+
 The data array's own logic misses setup at its outputs in both runs. Its
 die is 390 µm wide for the 8,008 pins, and the returns to the ports, the
 eviction buffer and the snoop engine are combinational from the banks'
@@ -1479,6 +1504,12 @@ was stopped before detailed routing, because routing does not recover a
 setup miss of this size. The unit is listed as missed, and the path is left
 to the design: a register on these returns, or a budget for them that
 reflects the banks in the block, would remove it.
+
+Detailed routing needs far more memory than a unit's size suggests (with
+four threads, the eviction buffer 10.1 GB, the MSHR file 17.5 GB with 8,646
+hold buffers and 18.6 GB with 17,657), and it grows through the first pass,
+so two large units cannot be in detailed routing at once on a machine of
+23 GB.
 
 Gate-level checks
 -----------------
