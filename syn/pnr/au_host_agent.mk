@@ -14,3 +14,10 @@ export PLACE_PINS_ARGS  = -min_distance 3 -min_distance_in_tracks
 # repair stopped at the default 20% (5,669 buffers) with the worst at -150.6
 # ps. The die sized for the pins leaves the cells at 15% utilization.
 export HOLD_BUFFER_PERCENT = 100
+
+# Repair hold to a margin of 65 ps, because with the default 20 ps the
+# registered outputs (evict_go_o, recall_go_o and three credit returns),
+# which must hold 100 ps of port clock latency and 111 ps of output delay,
+# failed by up to 13.3 ps at the fast corner after routing. The repair after
+# global routing sees the clock tree later than the extracted layout does.
+export HOLD_SLACK_MARGIN = 65

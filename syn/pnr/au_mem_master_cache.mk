@@ -10,3 +10,11 @@ export VERILOG_TOP_PARAMS = Clients 3 ReadSlots 64 Master au_mem_pkg::MemMasterC
 # master's storage directly, and the host agent, laid out alone, stopped at
 # the default 20% and needed 8,378 hold buffers
 export HOLD_BUFFER_PERCENT = 100
+
+# Repair hold to a margin of 65 ps, because the registered outputs must hold
+# 100 ps of port clock latency and 111 ps of output delay, and the repair
+# after global routing sees the clock tree later than the extracted layout
+# does. At the default 20 ps this unit's outputs (err_o) were left at
+# +28.3 ps after global routing, where those of the MSHR file and the host
+# agent failed after routing.
+export HOLD_SLACK_MARGIN = 65

@@ -1,7 +1,15 @@
 # Register block as the top
 
-# Allow hold buffers up to 40% of the instances, because the APB outputs
+# Allow hold buffers up to 60% of the instances, because the APB outputs
 # must hold for 5% of the 10 ns APB period (500 ps), which takes long buffer
 # chains, and the repair stops at the default 20% with prdata_o failing by
-# 317 ps
-export HOLD_BUFFER_PERCENT = 40
+# 317 ps. The margin below takes more buffers still.
+export HOLD_BUFFER_PERCENT = 60
+
+# Repair hold to a margin of 65 ps, because the registered outputs must hold
+# 100 ps of port clock latency and 111 ps of output delay, and the repair
+# after global routing sees the clock tree later than the extracted layout
+# does. At the default 20 ps this unit's outputs (csr_o) were left at
+# +20.0 ps after global routing, where those of the MSHR file and the host
+# agent failed after routing.
+export HOLD_SLACK_MARGIN = 65
