@@ -1214,7 +1214,9 @@ which 120 are macros (48 ``fakeram7_64x25``, 66 ``fakeregfile_32x46``,
 the line-wide arrays moved into macros it was 337,008 cells. About 30,000
 cells route here in an hour, so ``make pnr`` lays out the units one by
 one. The cell and pin counts below come from the flow's synthesis of each
-unit as the top (``make pnr-<unit>``).
+unit as the top (``make pnr-<unit>``). The result is that of the layout
+against the port clock where one has been made (see below), and otherwise
+that of the earlier runs, which timed the ports against an ideal clock.
 
 .. list-table:: Units at the layout sizes
    :header-rows: 1
@@ -1226,31 +1228,31 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_maint``
      - 1,687
      - 200
-     - Met
+     - Met in the earlier runs, not yet laid out again
    * - ``au_mem_write_table``
      - 2,792
      - 609
-     - Met
+     - Met in the earlier runs, routing pending
    * - ``au_req_arb``
      - 5,328
      - 1,019
-     - Met
+     - Met in the earlier runs, not yet laid out again
    * - ``au_walk``
      - 5,689
      - 641
-     - Met
+     - Stopped at the hold buffer limit, second run pending
    * - ``au_bias``
      - 7,429
      - 569
-     - Met
+     - Met in the earlier runs, before the flip fence, not yet laid out again
    * - ``au_regs``
      - 8,765
      - 1,027
-     - Met
+     - Restarted before routing with a margin of 65 ps, pending
    * - ``au_snoop``
-     - 8,847
-     - 1,915
-     - Met
+     - 9,105
+     - 1,993
+     - Stopped at the hold buffer limit, second run pending
    * - ``au_data_array`` (logic)
      - 9,519
      - 8,008
@@ -1258,7 +1260,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_tag_pipe``
      - 9,780 (2)
      - 4,271
-     - Met
+     - Restarted before routing with a margin of 65 ps, pending
    * - ``au_evict``
      - 16,443 (24)
      - 3,823
@@ -1266,7 +1268,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_mem_master_host``
      - 19,886 (6)
      - 3,015
-     - Met
+     - Restarted before routing with a margin of 65 ps, pending
    * - ``au_mshr``
      - 19,983
      - 4,080
@@ -1274,25 +1276,24 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_host_agent``
      - 22,597
      - 3,224
-     - Met
+     - Missed hold at outputs by 13.3 ps, second run pending
    * - ``au_mem_master_cache``
      - 23,078 (4)
      - 3,656
-     - Met
+     - Restarted before routing with a margin of 65 ps, pending
    * - ``au_axi_port``
      - 31,248 (24)
      - 2,558
-     - Failed detailed placement after hold repair, then congested in
-       global routing
+     - Second run in detailed routing
    * - ``au_data_bank``
      - 33,190 (24)
      - 2,486
-     - Met
+     - Routing pending
    * - ``au_dm_home``
      - 37,998 (12)
      - 4,166
-     - Missed hold after clock tree synthesis, then failed detailed
-       placement
+     - Missed in the earlier runs, before the flip fence, not yet laid out
+       again
 
 With the line-wide arrays in macros the port fell from 83,558 cells to
 31,192 and the eviction buffer from 43,970 to 16,510, so both are laid out
@@ -1399,6 +1400,11 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 17,141 (+39.1% area) for 3,724 endpoints, worst -193.8 ps, and 516
        more after global routing
      - No overflow and 325,306 µm in 11 minutes, then 43 minutes and 18.6 GB
+   * - ``au_host_agent``
+     - First, on its die of 155 µm
+     - 130.6 to 176.6, 217.6 to 279.4
+     - 3,076 (+6.5% area) for 2,434 endpoints, worst -196.6 ps
+     - No overflow and 280,513 µm in 6 minutes, then 27 minutes and 15.0 GB
    * - ``au_data_array`` (own logic)
      - Second, with the pins of each data bit placed together
      - Not measured
@@ -1426,6 +1432,12 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - +230.8, +116.9
      - +582.3, +5.8
      - Met
+   * - ``au_host_agent``
+     - 30,302 of 30,302
+     - 0
+     - +25.9, +42.9
+     - +500.7, -13.3
+     - Missed hold
    * - ``au_data_array`` (own logic)
      - Not routed
      -
@@ -1462,6 +1474,24 @@ clock arrives at 134.6 ps in the extracted layout, and the repair after
 global routing had put the same path at +32.6 ps. The second run, from
 clock tree synthesis with a margin of 65 ps (``au_mshr.mk``), needed twice
 the hold buffers and met.
+
+The host agent's first run missed hold at the fast corner by up to 13.3 ps
+at 27 outputs, every one of them driven straight from a flop
+(``evict_go_o`` and ``recall_go_o``, twelve bits each, and three credit
+returns), as in the MSHR file. Its second run repairs hold to a margin of
+65 ps (``au_host_agent.mk``). The snoop engine and the walker stopped in the
+hold repair after clock tree synthesis at the tool's buffer limit (20% of
+the instances), the snoop engine with 2,318 buffers at a margin of 20 ps
+and the walker with 1,383 at 40 ps, in both with registered outputs still
+failing (``data_o``, ``err_o``, ``walk_op_o``, ``walk_range_o``). Their
+second runs allow up to 60% and repair to 65 ps. The tag pipeline, the
+register block and the two memory masters reached global routing at the
+default margin with their registered outputs at +19.7, +20.0, +28.3 and
++20.0 ps, where the outputs of the MSHR file and the host agent failed after
+routing, so they were restarted from clock tree synthesis with a margin of
+65 ps before detailed routing. The data bank's outputs were at +85.0 ps and
+the write table's at +55.4 ps (its margin is 55 ps), and both go on to
+detailed routing as they are.
 
 The accelerator port's first run, at 20% utilization and a placement
 density of 0.45, repaired hold with 7,833 buffers for 3,647 endpoints (worst
