@@ -955,15 +955,27 @@ following settings.
    * - Unit
      - Settings
      - Reason
-   * - ``au_maint``, ``au_mem_write_table``, ``au_req_arb``, ``au_bias``,
-       ``au_walk``
-     - Hold margin of 65, 55, 50, 40 and 40 ps
+   * - ``au_maint``, ``au_mem_write_table``, ``au_req_arb``, ``au_bias``
+     - Hold margin of 65, 55, 50 and 40 ps
      - Their clock trees start before the port clock's 100 ps at the fast
        corner (see Port clock).
+   * - ``au_walk``
+     - Hold margin of 65 ps, hold buffers up to 60% of the instances
+     - Its clock tree starts before the port clock's 100 ps, and its
+       registered outputs need the margin as well (see Port clock). At
+       40 ps and the default 20% the repair stopped at its buffer limit.
+   * - ``au_snoop``, ``au_host_agent``, ``au_mem_master_cache``,
+       ``au_mem_master_host``
+     - Hold margin of 65 ps, and for the snoop engine hold buffers up to 60%
+       of the instances
+     - Registered outputs hold against 100 ps of port clock latency, and
+       the repair after global routing sees the clock tree later than the
+       extracted layout (see Port clock).
    * - ``au_tag_pipe``
-     - Hold buffers up to 40% of the instances
-     - 973 endpoints fail hold after clock tree synthesis, and their repair
-       takes 3,509 buffers, more than the default 20% of the instances.
+     - Hold buffers up to 60% of the instances, hold margin of 65 ps
+     - 1,534 endpoints fail hold after clock tree synthesis, and their
+       repair to the margin, which the registered outputs need (see Port
+       clock), takes more than the default 20% of the instances.
    * - ``au_evict``
      - Hold buffers up to 40% of the instances, a fixed die of 125 µm by
        125 µm, macros kept 8 µm inside the die edge (``RTLMP_FENCE_LX`` to
@@ -974,9 +986,10 @@ following settings.
        edge, global routing overflowed in the strips between them and the
        pins. The die is the one that 30% utilization gave.
    * - ``au_regs``
-     - Hold buffers up to 40% of the instances
-     - 761 endpoints fail hold after clock tree synthesis, and the APB
-       outputs need 500 ps of hold delay each.
+     - Hold buffers up to 60% of the instances, hold margin of 65 ps
+     - 606 endpoints fail hold after clock tree synthesis, the APB outputs
+       need 500 ps of hold delay each, and the registered core outputs need
+       the margin (see Port clock).
    * - ``au_dm_home``
      - Hold buffers up to 100% of the instances, core utilization of 20%,
        placement density of 0.45, detailed placement distance of 100 µm,
@@ -1186,7 +1199,9 @@ routing sees the unit's tree later at the fast corner than the extracted
 layout does, by 33 ps in the eviction buffer and 44 ps in the MSHR file
 (in the MSHR file 63 ps against 43 ps at the root buffer alone). An output
 that the repair leaves at its 20 ps margin can therefore fail after
-routing, and the MSHR file's did. Its settings raise the margin to 65 ps.
+routing, and the MSHR file's and the host agent's did. The settings of
+these two units, the snoop engine, the walker, the tag pipeline, the
+register block and the memory masters raise the margin to 65 ps.
 
 The margin only steers the repair. The check that counts is made on the
 finished layout: where a unit's earliest sink at a corner, read from its
