@@ -1385,8 +1385,10 @@ in the eviction buffer and 11,745 in the data array's logic, where it
 stopped at its limit with hold still failing, 20,531 in the MSHR file and
 18,793 in the accelerator port, after which global routing ended with
 congestion, and 29,940 in the home, whose global routing then failed as
-well. The runs below replace every earlier figure. They were made with the
-port clock (see Port clock) and the settings in ``syn/pnr/`` as committed.
+well. The runs below replace the earlier figures of the units laid out
+again. They were made with the port clock (see Port clock) and the settings
+in ``syn/pnr/`` as committed. The units still to be laid out against the
+port clock are marked in the table above.
 
 Each unit was run in two steps on the shared eight-core machine: the flow
 up to global routing on two threads, then ``make pnr-<unit> NUM_CORES=4``
