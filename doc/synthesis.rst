@@ -1125,10 +1125,14 @@ The figure comes from the clock trees of the units, built without the timing
 repair that follows clock tree synthesis (``make pnr-tree-<unit>``, below).
 Every unit of more than 8,000 cells has its earliest sink at 101.6 ps or
 later at the fast corner, and every unit has it at 111.2 ps or later at the
-slow corner. 100 ps is therefore never later than the tree of such a unit,
-and a hold check at its inputs is never credited with latency that the unit's
-own tree lacks. The larger units' trees start far later, so their inputs
-still need hold buffers (see Layout results).
+slow corner. The larger units' trees start far later, so their inputs still
+need hold buffers (see Layout results). These figures take their parasitics
+from the placement, and the extracted layouts put the same trees about 40%
+earlier: at the fast corner the eviction buffer's earliest sink is at 118.9
+ps against 185.9 ps, the MSHR file's at 134.1 ps against 225.5 ps and the
+host agent's at 130.6 ps against 207.9 ps. A unit whose tree starts near
+100 ps in the table may therefore start before it once routed, and the
+second hold check below covers that case.
 
 .. list-table:: Clock tree insertion delay without timing repair (``make pnr-tree-<unit>``)
    :header-rows: 1
@@ -1204,11 +1208,12 @@ these two units, the snoop engine, the walker, the tag pipeline, the
 register block and the memory masters raise the margin to 65 ps.
 
 The margin only steers the repair. The check that counts is made on the
-finished layout: where a unit's earliest sink at a corner, read from its
-extracted layout, is earlier than 100 ps, ``syn/pnr_corners.tcl`` times hold
-again with the port clock's latency lowered to that sink, and the summary
-prints that slack and fails the layout if it is negative. For every other
-unit the summary prints only the insertion delay.
+finished layout of every unit: where the unit's earliest sink at a corner,
+read from its extracted layout, is earlier than 100 ps,
+``syn/pnr_corners.tcl`` times hold again with the port clock's latency
+lowered to that sink, and the summary prints that slack and fails the
+layout if it is negative. Otherwise the summary prints only the insertion
+delay.
 
 ``make pnr-tree-<unit>`` builds a unit's clock tree in the variant
 ``tree_<unit>``, with the timing repair of the clock tree step skipped
