@@ -1112,8 +1112,8 @@ Port clock
 ----------
 
 A unit laid out alone builds a clock tree of its own, and its flops and
-macros see the clock 60 to 770 ps after it enters ``clk_i``, by unit and
-corner. In the block, the flops that drive the unit's inputs and take its
+macros see the clock tens to hundreds of picoseconds after it enters
+``clk_i``, by unit and corner. In the block, the flops that drive the unit's inputs and take its
 outputs hang on the same tree. The layout flow therefore sets
 ``AU_PORT_CLOCK_LATENCY`` to 100 ps in ``syn/pnr/config.mk``, and the
 constraint file times every core port of the unit against the virtual clock
