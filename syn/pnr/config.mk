@@ -16,11 +16,13 @@ export MACRO_PLACE_HALO  = 2 2
 
 # Give the core ports against a clock of 100 ps latency, which stands for
 # the clock tree that drives them in the block (see the constraint file).
-# The clock tree reports of the units (make pnr-tree-<unit>) put the
-# earliest sink of every unit of more than 8,000 cells at the fast corner at
-# 101.6 ps or later, and of every unit at the slow corner at 111.2 ps or
-# later. The smaller units' trees start earlier, and their settings raise
-# the hold margin by the difference.
+# The clock tree reports of the units (make pnr-tree-<unit>, with parasitics
+# from the placement) put the earliest sink of every unit of more than 8,000
+# cells at the fast corner at 101.6 ps or later, and of every unit at the
+# slow corner at 111.2 ps or later. The smaller units' trees start earlier,
+# and their settings raise the hold margin by the difference. Extracted
+# layouts put the trees about 40% earlier, and the corner report times hold
+# again against a unit's own earliest sink where that is before 100 ps.
 export AU_PORT_CLOCK_LATENCY = 100
 
 # Repair hold at the fast corner and setup at the slow one, with a margin
