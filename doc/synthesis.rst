@@ -1504,8 +1504,8 @@ returns), as in the MSHR file. Its second run repairs hold to a margin of
 65 ps (``au_host_agent.mk``). The snoop engine and the walker stopped in the
 hold repair after clock tree synthesis at the tool's buffer limit (20% of
 the instances), the snoop engine with 2,318 buffers at a margin of 20 ps
-and the walker with 1,383 at 40 ps, in both with registered outputs still
-failing (``data_o``, ``err_o``, ``walk_op_o``, ``walk_range_o``). Their
+and the walker with 1,383 at 40 ps, in both with registered outputs short
+of the margin (``data_o``, ``err_o``, ``walk_op_o``, ``walk_range_o``). Their
 second runs allow up to 60% and repair to 65 ps. The tag pipeline, the
 register block and the two memory masters reached global routing at the
 default margin with their registered outputs at +19.7, +20.0, +28.3 and
