@@ -1304,7 +1304,7 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_axi_port``
      - 31,248 (24)
      - 2,558
-     - Second run in detailed routing
+     - Met
    * - ``au_data_bank``
      - 33,190 (24)
      - 2,486
@@ -1422,6 +1422,11 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 17,141 (+39.1% area) for 3,724 endpoints, worst -193.8 ps, and 516
        more after global routing
      - No overflow and 325,306 µm in 11 minutes, then 43 minutes and 18.6 GB
+   * - ``au_axi_port``
+     - Second, with each line-wide bus on an edge of its own
+     - 137.7 to 248.5, 215.6 to 369.3
+     - 13,752 (+14.1% area) for 3,804 endpoints, worst -330.7 ps
+     - No overflow and 477,748 µm in 8 minutes, then 41 minutes and 20.3 GB
    * - ``au_host_agent``
      - First, on its die of 155 µm
      - 130.6 to 176.6, 217.6 to 279.4
@@ -1453,6 +1458,12 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 0
      - +230.8, +116.9
      - +582.3, +5.8
+     - Met
+   * - ``au_axi_port``
+     - 49,606 of 49,606
+     - 0
+     - +186.1, +81.8
+     - +790.0, +36.9
      - Met
    * - ``au_host_agent``
      - 30,302 of 30,302
@@ -1530,7 +1541,9 @@ write data outputs to the pipeline on the bottom edge, those to the MSHR
 file on the left, the AXI write data on the top, and the read returns and
 AXI read data on the right. Its hold repair took 13,752 buffers for 3,804
 endpoints (worst -330.7 ps, at the data input of a reorder macro), and
-global routing had no overflow (477,748 µm, 8 minutes).
+global routing had no overflow (477,748 µm, 8 minutes). Detailed routing
+left 10,427, 1,872, 1,171, 108, 3, 3 and then no violations, and the port
+met the layout requirement.
 
 The data array's own logic misses setup at its outputs in both runs. Its
 die is 390 µm wide for the 8,008 pins, and the returns to the ports, the
@@ -1558,8 +1571,9 @@ to the design: a register on these returns, or a budget for them that
 reflects the banks in the block, would remove it.
 
 Detailed routing needs far more memory than a unit's size suggests (with
-four threads, the eviction buffer 10.1 GB, the MSHR file 17.5 GB with 8,646
-hold buffers and 18.6 GB with 17,657), and it grows through the first pass,
+four threads, the eviction buffer 10.1 GB, the host agent 15.0 GB, the MSHR
+file 17.5 GB with 8,646 hold buffers and 18.6 GB with 17,657, the
+accelerator port 20.3 GB), and it grows through the first pass,
 so two large units cannot be in detailed routing at once on a machine of
 23 GB.
 

@@ -1,10 +1,11 @@
 # Register block as the top
 
-# Allow hold buffers up to 60% of the instances, because the APB outputs
+# Allow hold buffers up to 100% of the instances, because the APB outputs
 # must hold for 5% of the 10 ns APB period (500 ps), which takes long buffer
 # chains, and the repair stops at the default 20% with prdata_o failing by
-# 317 ps. The margin below takes more buffers still.
-export HOLD_BUFFER_PERCENT = 60
+# 317 ps. The margin below takes more buffers still, and at 60% the tag
+# pipeline's repair to it stopped at the limit.
+export HOLD_BUFFER_PERCENT = 100
 
 # Repair hold to a margin of 65 ps, because the registered outputs must hold
 # 100 ps of port clock latency and 111 ps of output delay, and the repair

@@ -1,9 +1,9 @@
 # Tag pipeline as the top
 
-# Allow hold buffers up to 60% of the instances, because after clock tree
-# synthesis 1,534 paths fail hold, and their repair to the margin below
-# takes more than the default 20%
-export HOLD_BUFFER_PERCENT = 60
+# Allow hold buffers up to 100% of the instances, because after clock tree
+# synthesis 3,662 paths fail hold against the margin below, and at 60% the
+# repair stopped at its limit (8,494 buffers) with the worst at +51.4 ps
+export HOLD_BUFFER_PERCENT = 100
 
 # Repair hold to a margin of 65 ps, because the registered outputs must hold
 # 100 ps of port clock latency and 111 ps of output delay, and the repair
