@@ -972,10 +972,10 @@ following settings.
        the repair after global routing sees the clock tree later than the
        extracted layout (see Port clock).
    * - ``au_tag_pipe``
-     - Hold buffers up to 60% of the instances, hold margin of 65 ps
+     - Hold buffers up to 100% of the instances, hold margin of 65 ps
      - 1,534 endpoints fail hold after clock tree synthesis, and their
        repair to the margin, which the registered outputs need (see Port
-       clock), takes more than the default 20% of the instances.
+       clock), stopped at 60% of the instances (8,494 buffers).
    * - ``au_evict``
      - Hold buffers up to 40% of the instances, a fixed die of 125 µm by
        125 µm, macros kept 8 µm inside the die edge (``RTLMP_FENCE_LX`` to
@@ -986,7 +986,7 @@ following settings.
        edge, global routing overflowed in the strips between them and the
        pins. The die is the one that 30% utilization gave.
    * - ``au_regs``
-     - Hold buffers up to 60% of the instances, hold margin of 65 ps
+     - Hold buffers up to 100% of the instances, hold margin of 65 ps
      - 606 endpoints fail hold after clock tree synthesis, the APB outputs
        need 500 ps of hold delay each, and the registered core outputs need
        the margin (see Port clock).
