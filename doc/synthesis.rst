@@ -1252,7 +1252,7 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_mem_write_table``
      - 2,792
      - 609
-     - Met in the earlier runs, routing pending
+     - Met
    * - ``au_req_arb``
      - 5,328
      - 1,019
@@ -1422,6 +1422,11 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 17,141 (+39.1% area) for 3,724 endpoints, worst -193.8 ps, and 516
        more after global routing
      - No overflow and 325,306 µm in 11 minutes, then 43 minutes and 18.6 GB
+   * - ``au_mem_write_table``
+     - First, at 30% utilization with a hold margin of 55 ps
+     - 58.1 to 66.7, 113.4 to 128.0
+     - 2,497 (+43.5% area) for 251 endpoints, worst -76.9 ps
+     - No overflow and 32,382 µm in 1 minute, then 4 minutes and 2.8 GB
    * - ``au_axi_port``
      - Second, with each line-wide bus on an edge of its own
      - 137.7 to 248.5, 215.6 to 369.3
@@ -1458,6 +1463,12 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 0
      - +230.8, +116.9
      - +582.3, +5.8
+     - Met
+   * - ``au_mem_write_table``
+     - 6,018 of 6,018
+     - 0
+     - +385.4, +86.0
+     - +659.3, +41.4 (+59.7 with the port clock at the tree's 58.1 ps)
      - Met
    * - ``au_axi_port``
      - 49,606 of 49,606
