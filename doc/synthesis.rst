@@ -1534,8 +1534,8 @@ default margin with their registered outputs at +19.7, +20.0, +28.3 and
 +20.0 ps, where the outputs of the MSHR file and the host agent failed after
 routing, so they were restarted from clock tree synthesis with a margin of
 65 ps before detailed routing. The data bank's outputs were at +85.0 ps and
-the write table's at +55.4 ps (its margin is 55 ps), and both go on to
-detailed routing as they are.
+the write table's at +55.4 ps (its margin is 55 ps), so both went on to
+detailed routing as they were, and the write table met the requirement.
 
 The accelerator port's first run, at 20% utilization and a placement
 density of 0.45, repaired hold with 7,833 buffers for 3,647 endpoints (worst
