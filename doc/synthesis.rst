@@ -983,15 +983,27 @@ following settings.
    * - Unit
      - Settings
      - Reason
-   * - ``au_maint``, ``au_mem_write_table``, ``au_req_arb``, ``au_bias``,
-       ``au_walk``
-     - Hold margin of 65, 55, 50, 40 and 40 ps
+   * - ``au_maint``, ``au_mem_write_table``, ``au_req_arb``, ``au_bias``
+     - Hold margin of 65, 55, 50 and 40 ps
      - Their clock trees start before the port clock's 100 ps at the fast
        corner (see Port clock).
+   * - ``au_walk``
+     - Hold margin of 65 ps, hold buffers up to 60% of the instances
+     - Its clock tree starts before the port clock's 100 ps, and its
+       registered outputs need the margin as well (see Port clock). At
+       40 ps and the default 20% the repair stopped at its buffer limit.
+   * - ``au_snoop``, ``au_host_agent``, ``au_mem_master_cache``,
+       ``au_mem_master_host``
+     - Hold margin of 65 ps, and for the snoop engine hold buffers up to 60%
+       of the instances
+     - Registered outputs hold against 100 ps of port clock latency, and
+       the repair after global routing sees the clock tree later than the
+       extracted layout (see Port clock).
    * - ``au_tag_pipe``
-     - Hold buffers up to 40% of the instances
-     - 973 endpoints fail hold after clock tree synthesis, and their repair
-       takes 3,509 buffers, more than the default 20% of the instances.
+     - Hold buffers up to 100% of the instances, hold margin of 65 ps
+     - 1,534 endpoints fail hold after clock tree synthesis, and their
+       repair to the margin, which the registered outputs need (see Port
+       clock), stopped at 60% of the instances (8,494 buffers).
    * - ``au_evict``
      - Hold buffers up to 40% of the instances, a fixed die of 125 µm by
        125 µm, macros kept 8 µm inside the die edge (``RTLMP_FENCE_LX`` to
@@ -1002,9 +1014,10 @@ following settings.
        edge, global routing overflowed in the strips between them and the
        pins. The die is the one that 30% utilization gave.
    * - ``au_regs``
-     - Hold buffers up to 40% of the instances
-     - 761 endpoints fail hold after clock tree synthesis, and the APB
-       outputs need 500 ps of hold delay each.
+     - Hold buffers up to 100% of the instances, hold margin of 65 ps
+     - 606 endpoints fail hold after clock tree synthesis, the APB outputs
+       need 500 ps of hold delay each, and the registered core outputs need
+       the margin (see Port clock).
    * - ``au_dm_home``
      - Hold buffers up to 100% of the instances, core utilization of 20%,
        placement density of 0.45, detailed placement distance of 100 µm,
@@ -1063,10 +1076,18 @@ following settings.
      - Hold buffers up to 100% of the instances, core utilization of 20%,
        placement density of 0.45, detailed placement distance of 100 µm
        (``AU_DPL_MAX_DISPLACEMENT``)
-     - 6,282 endpoints fail hold after clock tree synthesis, most of them
-       at the data inputs of the reorder and write data macros, and their
-       repair takes 18,793 buffers. At the tool's default distance of about
-       27 µm detailed placement could not place 471 of them.
+     - About 3,700 endpoints fail hold after clock tree synthesis, most of
+       them at the data inputs of the reorder and write data macros, and
+       their repair takes 8,000 to 14,000 buffers. The lower density and
+       the longer distance were set for the 18,793 buffers of the earlier
+       constraints, when detailed placement could not place 471 of them at
+       the tool's default distance of about 27 µm, and were kept.
+   * - ``au_axi_port``
+     - Each line-wide bus on an edge of its own, its bits spread along the
+       edge (``IO_CONSTRAINTS``, ``syn/pnr/au_axi_port_pins.tcl``)
+     - With the pins placed freely, global routing overflowed in the corner
+       of the write data macros among the write data buses (see Layout
+       results).
    * - ``au_mem_master_cache``, ``au_mem_master_host``,
        ``au_mem_write_table``
      - The memory master ``au_mem_master`` or the write table
@@ -1119,8 +1140,8 @@ Port clock
 ----------
 
 A unit laid out alone builds a clock tree of its own, and its flops and
-macros see the clock 60 to 770 ps after it enters ``clk_i``, by unit and
-corner. In the block, the flops that drive the unit's inputs and take its
+macros see the clock tens to hundreds of picoseconds after it enters
+``clk_i``, by unit and corner. In the block, the flops that drive the unit's inputs and take its
 outputs hang on the same tree. The layout flow therefore sets
 ``AU_PORT_CLOCK_LATENCY`` to 100 ps in ``syn/pnr/config.mk``, and the
 constraint file times every core port of the unit against the virtual clock
@@ -1132,10 +1153,14 @@ The figure comes from the clock trees of the units, built without the timing
 repair that follows clock tree synthesis (``make pnr-tree-<unit>``, below).
 Every unit of more than 8,000 cells has its earliest sink at 101.6 ps or
 later at the fast corner, and every unit has it at 111.2 ps or later at the
-slow corner. 100 ps is therefore never later than the tree of such a unit,
-and a hold check at its inputs is never credited with latency that the unit's
-own tree lacks. The larger units' trees start far later, so their inputs
-still need hold buffers (see Layout results).
+slow corner. The larger units' trees start far later, so their inputs still
+need hold buffers (see Layout results). These figures take their parasitics
+from the placement, and the extracted layouts put the same trees about 40%
+earlier: at the fast corner the eviction buffer's earliest sink is at 118.9
+ps against 185.9 ps, the MSHR file's at 134.1 ps against 225.5 ps and the
+host agent's at 130.6 ps against 207.9 ps. A unit whose tree starts near
+100 ps in the table may therefore start before it once routed, and the
+second hold check below covers that case.
 
 .. list-table:: Clock tree insertion delay without timing repair (``make pnr-tree-<unit>``)
    :header-rows: 1
@@ -1206,14 +1231,17 @@ routing sees the unit's tree later at the fast corner than the extracted
 layout does, by 33 ps in the eviction buffer and 44 ps in the MSHR file
 (in the MSHR file 63 ps against 43 ps at the root buffer alone). An output
 that the repair leaves at its 20 ps margin can therefore fail after
-routing, and the MSHR file's did. Its settings raise the margin to 65 ps.
+routing, and the MSHR file's and the host agent's did. The settings of
+these two units, the snoop engine, the walker, the tag pipeline, the
+register block and the memory masters raise the margin to 65 ps.
 
 The margin only steers the repair. The check that counts is made on the
-finished layout: where a unit's earliest sink at a corner, read from its
-extracted layout, is earlier than 100 ps, ``syn/pnr_corners.tcl`` times hold
-again with the port clock's latency lowered to that sink, and the summary
-prints that slack and fails the layout if it is negative. For every other
-unit the summary prints only the insertion delay.
+finished layout of every unit: where the unit's earliest sink at a corner,
+read from its extracted layout, is earlier than 100 ps,
+``syn/pnr_corners.tcl`` times hold again with the port clock's latency
+lowered to that sink, and the summary prints that slack and fails the
+layout if it is negative. Otherwise the summary prints only the insertion
+delay.
 
 ``make pnr-tree-<unit>`` builds a unit's clock tree in the variant
 ``tree_<unit>``, with the timing repair of the clock tree step skipped
@@ -1228,14 +1256,15 @@ Layout results
 --------------
 
 The whole layout configuration synthesizes to 263,499 cells with the
-flow's area script (``make pnr-synth ABC_AREA=1``, 8 minutes, 3.5 GB), of
+flow's area script (``make pnr-synth ABC_AREA=1``, 6 minutes, 3.7 GB), of
 which 120 are macros (48 ``fakeram7_64x25``, 66 ``fakeregfile_32x46``,
-6 ``fakeregfile_64x64``), with 46,743.7 µm² of cell and macro area, on the
-design with the fence after a flip to device bias (259,148 cells before it). Before
+6 ``fakeregfile_64x64``), with 46,743.7 µm² of cell and macro area. Before
 the line-wide arrays moved into macros it was 337,008 cells. About 30,000
 cells route here in an hour, so ``make pnr`` lays out the units one by
 one. The cell and pin counts below come from the flow's synthesis of each
-unit as the top (``make pnr-<unit>``).
+unit as the top (``make pnr-<unit>``). The result is that of the layout
+against the port clock where one has been made (see below), and otherwise
+that of the earlier runs, which timed the ports against an ideal clock.
 
 .. list-table:: Units at the layout sizes
    :header-rows: 1
@@ -1247,7 +1276,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_maint``
      - 1,687
      - 200
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Met in the earlier runs, not yet laid out again
    * - ``au_mem_write_table``
      - 2,792
      - 609
@@ -1255,23 +1284,23 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_req_arb``
      - 5,328
      - 1,019
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Met in the earlier runs, not yet laid out again
    * - ``au_walk``
      - 5,689
      - 641
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Stopped at the hold buffer limit, second run pending
    * - ``au_bias``
      - 7,429
      - 569
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Met in the earlier runs, before the flip fence, not yet laid out again
    * - ``au_regs``
      - 8,765
      - 1,027
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Restarted before routing with a margin of 65 ps, pending
    * - ``au_snoop``
-     - 8,847
-     - 1,915
-     - Not yet laid out with the port clock (met with the ideal one)
+     - 9,105
+     - 1,993
+     - Stopped at the hold buffer limit, second run pending
    * - ``au_data_array`` (logic)
      - 9,519
      - 8,008
@@ -1279,7 +1308,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_tag_pipe``
      - 9,780 (2)
      - 4,271
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Restarted before routing with a margin of 65 ps, pending
    * - ``au_evict``
      - 16,443 (24)
      - 3,823
@@ -1287,7 +1316,7 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_mem_master_host``
      - 19,886 (6)
      - 3,015
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Restarted before routing with a margin of 65 ps, pending
    * - ``au_mshr``
      - 19,983
      - 4,080
@@ -1295,24 +1324,24 @@ unit as the top (``make pnr-<unit>``).
    * - ``au_host_agent``
      - 22,597
      - 3,224
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Missed hold at outputs by 13.3 ps, second run pending
    * - ``au_mem_master_cache``
      - 23,078 (4)
      - 3,656
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Restarted before routing with a margin of 65 ps, pending
    * - ``au_axi_port``
      - 31,248 (24)
      - 2,558
-     - Missed with the port clock in its first attempt, congested in
-       global routing; second attempt not finished
+     - Met
    * - ``au_data_bank``
      - 33,190 (24)
      - 2,486
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Routing pending
    * - ``au_dm_home``
      - 37,998 (12)
      - 4,166
-     - Not yet laid out with the port clock (missed with the ideal one)
+     - Missed in the earlier runs, before the flip fence, not yet laid out
+       again
 
 With the line-wide arrays in macros the port fell from 83,558 cells to
 31,192 and the eviction buffer from 43,970 to 16,510, so both are laid out
@@ -1389,8 +1418,10 @@ in the eviction buffer and 11,745 in the data array's logic, where it
 stopped at its limit with hold still failing, 20,531 in the MSHR file and
 18,793 in the accelerator port, after which global routing ended with
 congestion, and 29,940 in the home, whose global routing then failed as
-well. The runs below replace every earlier figure. They were made with the
-port clock (see Port clock) and the settings in ``syn/pnr/`` as committed.
+well. The runs below replace the earlier figures of the units laid out
+again. They were made with the port clock (see Port clock) and the settings
+in ``syn/pnr/`` as committed. The units still to be laid out against the
+port clock are marked in the table above.
 
 Each unit was run in two steps on the shared eight-core machine: the flow
 up to global routing on two threads, then ``make pnr-<unit> NUM_CORES=4``
@@ -1419,6 +1450,21 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 17,141 (+39.1% area) for 3,724 endpoints, worst -193.8 ps, and 516
        more after global routing
      - No overflow and 325,306 µm in 11 minutes, then 43 minutes and 18.6 GB
+   * - ``au_mem_write_table``
+     - First, at 30% utilization with a hold margin of 55 ps
+     - 58.1 to 66.7, 113.4 to 128.0
+     - 2,497 (+43.5% area) for 251 endpoints, worst -76.9 ps
+     - No overflow and 32,382 µm in 1 minute, then 4 minutes and 2.8 GB
+   * - ``au_axi_port``
+     - Second, with each line-wide bus on an edge of its own
+     - 137.7 to 248.5, 215.6 to 369.3
+     - 13,752 (+14.1% area) for 3,804 endpoints, worst -330.7 ps
+     - No overflow and 477,748 µm in 8 minutes, then 41 minutes and 20.3 GB
+   * - ``au_host_agent``
+     - First, on its die of 155 µm
+     - 130.6 to 176.6, 217.6 to 279.4
+     - 3,076 (+6.5% area) for 2,434 endpoints, worst -196.6 ps
+     - No overflow and 280,513 µm in 6 minutes, then 27 minutes and 15.0 GB
    * - ``au_data_array`` (own logic)
      - Second, with the pins of each data bit placed together
      - Not measured
@@ -1446,6 +1492,24 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - +230.8, +116.9
      - +582.3, +5.8
      - Met
+   * - ``au_mem_write_table``
+     - 6,018 of 6,018
+     - 0
+     - +385.4, +86.0
+     - +659.3, +41.4 (+59.7 with the port clock at the tree's 58.1 ps)
+     - Met
+   * - ``au_axi_port``
+     - 49,606 of 49,606
+     - 0
+     - +186.1, +81.8
+     - +790.0, +36.9
+     - Met
+   * - ``au_host_agent``
+     - 30,302 of 30,302
+     - 0
+     - +25.9, +42.9
+     - +500.7, -13.3
+     - Missed hold
    * - ``au_data_array`` (own logic)
      - Not routed
      -
@@ -1483,6 +1547,43 @@ global routing had put the same path at +32.6 ps. The second run, from
 clock tree synthesis with a margin of 65 ps (``au_mshr.mk``), needed twice
 the hold buffers and met.
 
+The host agent's first run missed hold at the fast corner by up to 13.3 ps
+at 27 outputs, every one of them driven straight from a flop
+(``evict_go_o`` and ``recall_go_o``, twelve bits each, and three credit
+returns), as in the MSHR file. Its second run repairs hold to a margin of
+65 ps (``au_host_agent.mk``). The snoop engine and the walker stopped in the
+hold repair after clock tree synthesis at the tool's buffer limit (20% of
+the instances), the snoop engine with 2,318 buffers at a margin of 20 ps
+and the walker with 1,383 at 40 ps, in both with registered outputs short
+of the margin (``data_o``, ``err_o``, ``walk_op_o``, ``walk_range_o``). Their
+second runs allow up to 60% and repair to 65 ps. The tag pipeline, the
+register block and the two memory masters reached global routing at the
+default margin with their registered outputs at +19.7, +20.0, +28.3 and
++20.0 ps, where the outputs of the MSHR file and the host agent failed after
+routing, so they were restarted from clock tree synthesis with a margin of
+65 ps before detailed routing. The data bank's outputs were at +85.0 ps and
+the write table's at +55.4 ps (its margin is 55 ps), so both went on to
+detailed routing as they were, and the write table met the requirement.
+
+The accelerator port's first run, at 20% utilization and a placement
+density of 0.45, repaired hold with 7,833 buffers for 3,647 endpoints (worst
+-235.9 ps), against 18,793 in the earlier run, and detailed placement placed
+every cell. Global routing still ended with congestion, an overflow of 63
+tracks in 62 routing cells, at 14.7% average use and 482,381 µm of wire.
+Every one of them lay in the corner of the write data macros, which the
+macro placer had put along the bottom and left edges, among the nets of
+``mshr_wbuf_data_o``, ``pipe_wbuf_data_o``, ``s_axi_wdata_i`` and the write
+masks, whose pins the pin placer had put on the same two edges beside the
+macros. The second run gives each line-wide bus an edge of its own and
+spreads its bits along the edge (``syn/pnr/au_axi_port_pins.tcl``): the
+write data outputs to the pipeline on the bottom edge, those to the MSHR
+file on the left, the AXI write data on the top, and the read returns and
+AXI read data on the right. Its hold repair took 13,752 buffers for 3,804
+endpoints (worst -330.7 ps, at the data input of a reorder macro), and
+global routing had no overflow (477,748 µm, 8 minutes). Detailed routing
+left 10,427, 1,872, 1,171, 108, 3, 3 and then no violations, and the port
+met the layout requirement.
+
 The data array's own logic misses setup at its outputs in both runs. Its
 die is 390 µm wide for the 8,008 pins, and the returns to the ports, the
 eviction buffer and the snoop engine are combinational from the banks'
@@ -1508,6 +1609,13 @@ setup miss of this size. The unit is listed as missed, and the path is left
 to the design: a register on these returns, or a budget for them that
 reflects the banks in the block, would remove it.
 
+Detailed routing needs far more memory than a unit's size suggests (with
+four threads, the eviction buffer 10.1 GB, the host agent 15.0 GB, the MSHR
+file 17.5 GB with 8,646 hold buffers and 18.6 GB with 17,657, the
+accelerator port 20.3 GB), and it grows through the first pass,
+so two large units cannot be in detailed routing at once on a machine of
+23 GB.
+
 Gate-level checks
 -----------------
 
@@ -1516,7 +1624,7 @@ outside CI. By default they take the netlist of the flow's area script
 (variant ``au_dcoh_area``). Each target first runs
 ``make pnr-synth ABC_AREA=1``, which synthesizes the configuration when the
 netlist is missing or older than the sources and otherwise only prints its
-summary. The synthesis took 8 minutes and 3.5 GB in its last run.
+summary. The synthesis took 6 minutes and 3.7 GB in its last run.
 
 .. code-block:: sh
 
@@ -1567,21 +1675,23 @@ The gate-level checks do, because the netlist holds the macros.
    * - Check
      - Result
    * - ``make gate-reset``
-     - Passed on the netlist of 263,499 cells of the design with the fence
-       after a flip to device bias. The 30 control outputs were known on
-       every one of the 400 core cycles after reset. The run without reset
-       saw 12,000 unknown samples (every output on every cycle). The target
-       took about 3 minutes beside layout runs. Icarus cannot model the
-       timing checks in the flops' specify blocks and warns about them,
-       which does not affect a simulation without delays. The netlist of
-       259,148 cells of the design before the fence passed the same way.
+     - Passed on the netlist of 263,499 cells of the design as shipped,
+       in which a flip to device bias holds its granule until the home's
+       host-bias accesses have reached memory. The
+       30 control outputs were known on every one of the 400 core cycles
+       after reset. The run without reset saw 12,000 unknown samples (every
+       output on every cycle). The target took 2 min 45 s in all (2.9 GB)
+       on the shared machine. Icarus cannot
+       model the timing checks in the flops' specify blocks and warns about
+       them, which does not affect a simulation without delays.
    * - ``make gate-sim``
      - Passed ``directed_read_write`` (2,190 cycles, 3,104 bytes checked)
        and ``core_reset`` (11,048 cycles, 10,377 bytes checked), seed 1, on
        the same netlist
-       (``make -j2 gate-sim GATE_TESTS="directed_read_write core_reset"``),
-       in the same number of cycles as on the netlist before the fence. The
-       build took 1,131 s at ``-O0`` on the shared machine (1,247 CPU
-       seconds). The cover points bound into ``au_dcoh`` and the corner
-       tests' peek into the data banks read signals inside the design, so
-       both are left out of the gate build.
+       (``make -j2 gate-sim GATE_TESTS="directed_read_write core_reset"``).
+       The build took 1,131 s at ``-O0`` with two job slots on the shared
+       machine (1,247 CPU seconds, 4.0 GB), of which 840 s were Verilator's
+       own single-threaded conversion, and the tests 2 s and 4 s. The
+       cover points bound into ``au_dcoh`` and the corner tests' peek into
+       the data banks read signals inside the design, so both are left out
+       of the gate build.
