@@ -64,27 +64,30 @@ Targets missed or not measured
        ports as their two masters and their write table. The units are
        being laid out again with their core ports against the port clock of
        100 ps latency (synthesis guide, Layout), so that every figure of a
-       release comes from one constraint file. With it the eviction buffer
-       and the MSHR file meet the requirement, which both missed before.
-       The data array's own logic misses in two attempts: after global
-       routing, setup fails by up to 183.2 ps at 863 endpoints, on the
-       combinational paths from the banks' result ports across the die to
-       its own result ports (``victim_o``, ``read_return_o``,
-       ``snoop_return_o``), which the 30% input and 30% output budgets leave
-       40% of a period and the port clock 100 ps less. In the block these
-       paths start inside the data array, at its banks, and they meet in the
-       whole-block timing of ``make synth``. Laid out without its banks, the
-       logic sees them as paths from port to port under both budgets. The
-       accelerator port
-       missed its first attempt with global routing congested at its write
-       data macros (an overflow of 63 tracks). Its second attempt, with each
-       line-wide bus on an edge of its own, had not finished. The other
-       twelve units (the data bank, the host agent, both memory masters and
-       the write table, the tag pipeline, the snoop engine, the register
-       block, the walker, the arbiter, the maintenance engine, the bias
-       block and the home) have not yet been laid out against the port
-       clock. Their figures in the synthesis guide come from the ideal port
-       clock, with which the home missed and the others met. Figures and
+       release comes from one constraint file. With it seven units meet
+       the requirement: the eviction buffer, the MSHR file (second run),
+       the accelerator port (second run, each line-wide bus on an edge of
+       its own), the write table, the host agent (second run, hold margin
+       65 ps), the snoop engine (second run) and the data bank. The data
+       array's own logic misses in two attempts: after global routing,
+       setup fails by up to 183.2 ps at 863 endpoints (``victim_o``,
+       ``read_return_o``, ``snoop_return_o``). The worst path runs from a
+       bank's ``result_valid_o`` port through the return arbiter's grant
+       and its select buffers, which fan out to the 512 data bits across
+       the 390 µm die, to an output port, and takes 1,072 ps of the 889 ps
+       (40% of a period) that the 30% input and 30% output budgets leave a
+       path from port to port. The returns are combinational from the banks
+       to the array's outputs, so this is a design cause: registering them
+       would give each side of the register 70% of a period, at one more
+       cycle of read hit latency (8 cycles now, 12 allowed). That change
+       has not been made. The walker's second run was stopped in detailed
+       routing. The register block, both memory masters and the arbiter
+       reached global routing, and their detailed routing has not been run.
+       The maintenance engine and the bias block stopped at the hold buffer
+       limit (20% of the instances) in their first runs, the tag pipeline's
+       second run ended congested in global routing with up to 100% hold
+       buffers, and the home has not been laid out against the port clock
+       (it missed with the ideal one, before the flip fence). Figures and
        settings are in the synthesis guide, Layout results.
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines

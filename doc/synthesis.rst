@@ -1276,7 +1276,8 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_maint``
      - 1,687
      - 200
-     - Met in the earlier runs, not yet laid out again
+     - Stopped at the hold buffer limit in clock tree synthesis (20%),
+       second run not started
    * - ``au_mem_write_table``
      - 2,792
      - 609
@@ -1284,23 +1285,25 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_req_arb``
      - 5,328
      - 1,019
-     - Met in the earlier runs, not yet laid out again
+     - Reached global routing, detailed routing not run
    * - ``au_walk``
      - 5,689
      - 641
-     - Stopped at the hold buffer limit, second run pending
+     - Second run stopped in detailed routing, not finished
    * - ``au_bias``
      - 7,429
      - 569
-     - Met in the earlier runs, before the flip fence, not yet laid out again
+     - Stopped at the hold buffer limit in clock tree synthesis (20%),
+       second run not started
    * - ``au_regs``
      - 8,765
      - 1,027
-     - Restarted before routing with a margin of 65 ps, pending
+     - Reached global routing with a margin of 65 ps, detailed routing
+       not run
    * - ``au_snoop``
      - 9,105
      - 1,993
-     - Stopped at the hold buffer limit, second run pending
+     - Met with the port clock
    * - ``au_data_array`` (logic)
      - 9,519
      - 8,008
@@ -1308,7 +1311,8 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_tag_pipe``
      - 9,780 (2)
      - 4,271
-     - Restarted before routing with a margin of 65 ps, pending
+     - Congested in global routing with a margin of 65 ps and up to 100%
+       hold buffers, not routed
    * - ``au_evict``
      - 16,443 (24)
      - 3,823
@@ -1316,7 +1320,8 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_mem_master_host``
      - 19,886 (6)
      - 3,015
-     - Restarted before routing with a margin of 65 ps, pending
+     - Reached global routing with a margin of 65 ps, detailed routing
+       not run
    * - ``au_mshr``
      - 19,983
      - 4,080
@@ -1324,11 +1329,12 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_host_agent``
      - 22,597
      - 3,224
-     - Missed hold at outputs by 13.3 ps, second run pending
+     - Met with the port clock (second run)
    * - ``au_mem_master_cache``
      - 23,078 (4)
      - 3,656
-     - Restarted before routing with a margin of 65 ps, pending
+     - Reached global routing with a margin of 65 ps, detailed routing
+       not run
    * - ``au_axi_port``
      - 31,248 (24)
      - 2,558
@@ -1336,12 +1342,12 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_data_bank``
      - 33,190 (24)
      - 2,486
-     - Routing pending
+     - Met with the port clock
    * - ``au_dm_home``
      - 37,998 (12)
      - 4,166
-     - Missed in the earlier runs, before the flip fence, not yet laid out
-       again
+     - Not yet laid out with the port clock (missed with the ideal one,
+       before the flip fence)
 
 With the line-wide arrays in macros the port fell from 83,558 cells to
 31,192 and the eviction buffer from 43,970 to 16,510, so both are laid out
@@ -1465,6 +1471,22 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 130.6 to 176.6, 217.6 to 279.4
      - 3,076 (+6.5% area) for 2,434 endpoints, worst -196.6 ps
      - No overflow and 280,513 µm in 6 minutes, then 27 minutes and 15.0 GB
+   * - ``au_host_agent``
+     - Second, from clock tree synthesis with a hold margin of 65 ps
+     - 132.0 to 177.1, 220.1 to 279.9
+     - 10,941 (+23.2% area) for 3,983 endpoints
+     - No overflow and 292,606 µm, then 25 minutes and 16.5 GB
+   * - ``au_snoop``
+     - Second, up to 60% hold buffers with a hold margin of 65 ps
+     - 81.8 to 103.6, 148.5 to 180.7
+     - 6,806 (+32.8% area) for 2,497 endpoints
+     - No overflow and 66,972 µm, then 15 minutes and 6.8 GB
+   * - ``au_data_bank``
+     - First, at the default margin (outputs at +85.0 ps after global
+       routing)
+     - 122.3 to 220.4, 163.8 to 349.4
+     - 14,957 (+16.4% area) for 2,709 endpoints, worst -235.3 ps
+     - No overflow and 363,824 µm in 8 minutes, then 31 minutes and 19.4 GB
    * - ``au_data_array`` (own logic)
      - Second, with the pins of each data bit placed together
      - Not measured
@@ -1510,6 +1532,24 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - +25.9, +42.9
      - +500.7, -13.3
      - Missed hold
+   * - ``au_host_agent`` (second run)
+     - 38,317 of 38,317
+     - 0
+     - +80.2, +114.9
+     - +525.1, +10.2
+     - Met
+   * - ``au_snoop``
+     - 19,276 of 19,276
+     - 0
+     - +449.5, +95.7
+     - +659.1, +34.4 (+52.6 with the port clock at the tree's 81.8 ps)
+     - Met
+   * - ``au_data_bank``
+     - 51,250 of 51,250
+     - 0
+     - +221.3, +79.0
+     - +1,073.8, +34.0
+     - Met
    * - ``au_data_array`` (own logic)
      - Not routed
      -
@@ -1546,6 +1586,12 @@ clock arrives at 134.6 ps in the extracted layout, and the repair after
 global routing had put the same path at +32.6 ps. The second run, from
 clock tree synthesis with a margin of 65 ps (``au_mshr.mk``), needed twice
 the hold buffers and met.
+
+The host agent's second run, the snoop engine's second and the data bank's
+first met the requirement (``make pnr-au_host_agent``,
+``make pnr-au_snoop``, ``make pnr-au_data_bank``). The snoop engine's own
+tree starts at 81.8 ps at the fast corner, earlier than the 108.0 ps of its
+probe, so the summary timed hold again at that latency.
 
 The host agent's first run missed hold at the fast corner by up to 13.3 ps
 at 27 outputs, every one of them driven straight from a flop

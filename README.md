@@ -71,20 +71,21 @@ documents gives everything that is missing or open.
 | Back-invalidate (later work) | Specified (interface specification, Back-invalidate) with its protocol model, the testbench host's side and the reference model's rules, which pass their self-tests. Not built: no RTL, ports or top-level tests exist yet (see the known issues) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock the eviction buffer and the MSHR file meet the layout requirement, the data array's own logic misses it in two attempts, the accelerator port missed its first, and twelve units have not been laid out yet (see the known issues). The netlist of the layout configuration (263,499 cells) passes `directed_read_write`, `core_reset` and the reset check |
+| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock seven units meet the layout requirement, the data array's own logic misses it in two attempts, and nine units have not been laid out to the end (see the known issues). The netlist of the layout configuration (263,499 cells) passes `directed_read_write`, `core_reset` and the reset check |
 
 ## Release
 
 Release 1.0 is not named yet. Every unit and feature is built, and no test
 of the CI lists is a known failure. What a release still needs:
 
-- `make pnr` against the layout port clock on every unit. The eviction
-  buffer and the MSHR file meet the layout requirement with it, which both
-  missed before. The data array's own logic misses it in two attempts
-  (setup on its paths from the banks' ports to its own). The accelerator
-  port missed its first attempt (global routing congested at its write
-  data macros), and its second had not finished. The other twelve units
-  have not yet been laid out against the port clock.
+- `make pnr` against the layout port clock on every unit. Seven units meet
+  the layout requirement with it: the eviction buffer, the MSHR file, the
+  accelerator port, the write table, the host agent, the snoop engine and
+  the data bank. The data array's own logic misses it in two attempts
+  (setup on its combinational returns from the banks' ports to its own).
+  The walker, the register block, both memory masters, the arbiter, the
+  maintenance engine, the bias block, the tag pipeline and the home have
+  not yet been laid out to the end against the port clock.
 - `make synth` of both blocks, `make grid` and the large build's soak on
   the design with the fence after a flip to device bias. The whole-block
   timing and the grid below were run on the design before it, and the
@@ -212,7 +213,7 @@ after the cache is full, so every fill evicts a victim.
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | on the design before the fence after a flip to device bias: large block met, +52.0 ps, 0 of 263,339 endpoints failing, 1,587,091 cells, 1,161,562 µm²; small block met, +137.0 ps, 0 of 144,592 endpoints failing, 893,959 cells, 231,817 µm². The two units the fence changed meet in unit runs of the large build: bias block +303.9 ps, home +122.6 ps | `make synth`, `make synth-large UNIT=au_bias`, `make synth-large UNIT=au_dm_home` |
-| Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | eviction buffer met: 31,436 of 31,436 nets routed, 0 DRC, setup and hold +248.8 and +82.9 ps (slow corner), +609.6 and +2.9 ps (fast corner); MSHR file met: 42,578 of 42,578 nets, 0 DRC, +230.8 and +116.9 ps, +582.3 and +5.8 ps; data array logic missed in two attempts (setup -183.2 ps after global routing); accelerator port missed its first attempt (global routing overflow of 63 tracks), second not finished; the other twelve units not yet laid out against the port clock, their earlier figures with the ideal port clock in the synthesis guide (see the known issues) | `make pnr-au_evict`, `make pnr-au_mshr`, `make pnr-au_data_array`, `make pnr-au_axi_port` |
+| Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | met (slow corner setup and hold, fast corner setup and hold, ps): eviction buffer +248.8 +82.9, +609.6 +2.9; MSHR file +230.8 +116.9, +582.3 +5.8; accelerator port +186.1 +81.8, +790.0 +36.9; write table +385.4 +86.0, +659.3 +41.4; host agent +80.2 +114.9, +525.1 +10.2; snoop engine +449.5 +95.7, +659.1 +34.4; data bank +221.3 +79.0, +1,073.8 +34.0, each with every net routed and 0 DRC; data array logic missed in two attempts (setup -183.2 ps after global routing); nine units not yet laid out to the end against the port clock (see the known issues) | `make pnr-<unit>` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,998 of 1,998), branches 99.7% (1,178 of 1,182), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the first two points pass in `make test` and the other five have not been run | `make grid`, `make test` |
 | Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, small: 300 of 300 passed; large: `dm_random_mixed` and `maint_random_peer` 100 of 100 passed, the other four tests not run on this design (on the design before the fence, 300 of 300) | `make soak` |
