@@ -4,3 +4,8 @@
 # unit's own clock tree, whose earliest sink is at 59.5 ps at the fast
 # corner, so that hold at the inputs also holds against that sink
 export HOLD_SLACK_MARGIN = 65
+
+# Allow hold buffers up to 100% of the instances, because with the margin
+# above the repair after clock tree synthesis stopped at the default limit
+# (20%) with hold still failing
+export HOLD_BUFFER_PERCENT = 100

@@ -12,3 +12,12 @@ export HOLD_BUFFER_PERCENT = 100
 # +19.7 ps after global routing, where those of the MSHR file and the host
 # agent failed after routing.
 export HOLD_SLACK_MARGIN = 65
+
+# Size the die for the 4,271 pins and the hold buffers, as for the MSHR
+# file, because at 30% utilization global routing ended congested (GRT-0116)
+# once the repair had added its buffers. Pins stay at least three tracks
+# apart.
+export CORE_UTILIZATION =
+export DIE_AREA         = 0 0 175 175
+export CORE_AREA        = 2 2 173 173
+export PLACE_PINS_ARGS  = -min_distance 3 -min_distance_in_tracks
