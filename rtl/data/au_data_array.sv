@@ -69,6 +69,8 @@ module au_data_array
   logic [Banks-1:0] snoop_grant;
   logic [BankIndexWidth-1:0] snoop_index;
   logic [Banks-1:0] snoop_taken;
+  logic snoop_return_free;
+  logic snoop_return_load;
 
   // Bank outputs
   logic [Banks-1:0] result_valid;
@@ -92,9 +94,20 @@ module au_data_array
   logic [Banks-1:0] event_grant;
   logic [BankIndexWidth-1:0] event_index;
   bank_event_t event_selected;
+  logic event_selected_valid;
   logic scrub_push;
   logic scrub_push_ready;
   logic [ScrubCountWidth-1:0] scrub_count;
+
+  // Output registers
+  logic read_return_valid_d, read_return_valid_q;
+  read_return_t read_return_d, read_return_q;
+  logic victim_valid_d, victim_valid_q;
+  victim_data_t victim_d, victim_q;
+  logic snoop_return_valid_d, snoop_return_valid_q;
+  snoop_return_t snoop_return_d, snoop_return_q;
+  logic err_valid_d, err_valid_q;
+  err_event_t err_d, err_q;
 
   // Select the bank from the low set index bits
   assign req_bank   = (Banks > 1) ? req_i.addr[BankIndexWidth-1:0] : '0;
@@ -242,13 +255,13 @@ module au_data_array
   );
 
   always_comb begin
-    read_return_valid_o = |return_request;
-    read_return_o = forward_q & {$bits(read_return_t) {return_grant[ForwardInput]}};
+    read_return_valid_d = |return_request;
+    read_return_d = forward_q & {$bits(read_return_t) {return_grant[ForwardInput]}};
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      read_return_o.port |= result[bank].port & {$bits(port_id_t) {return_grant[bank]}};
-      read_return_o.slot |= result[bank].slot & {$bits(slot_t) {return_grant[bank]}};
-      read_return_o.error |= result[bank].error & return_grant[bank];
-      read_return_o.data |= result[bank].data & {LineBits{return_grant[bank]}};
+      read_return_d.port |= result[bank].port & {$bits(port_id_t) {return_grant[bank]}};
+      read_return_d.slot |= result[bank].slot & {$bits(slot_t) {return_grant[bank]}};
+      read_return_d.error |= result[bank].error & return_grant[bank];
+      read_return_d.data |= result[bank].data & {LineBits{return_grant[bank]}};
     end
   end
 
@@ -265,38 +278,82 @@ module au_data_array
   );
 
   always_comb begin
-    victim_valid_o = |victim_request;
-    victim_o = '0;
+    victim_valid_d = |victim_request;
+    victim_d = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      victim_o.id |= result[bank].evict & {$bits(evict_id_t) {victim_grant[bank]}};
-      victim_o.uncorrectable |= result[bank].error & victim_grant[bank];
-      victim_o.data |= result[bank].data & {LineBits{victim_grant[bank]}};
+      victim_d.id |= result[bank].evict & {$bits(evict_id_t) {victim_grant[bank]}};
+      victim_d.uncorrectable |= result[bank].error & victim_grant[bank];
+      victim_d.data |= result[bank].data & {LineBits{victim_grant[bank]}};
     end
   end
 
+  // Take the bank result in its grant cycle, since both outputs have no ready
   assign result_taken = return_grant[Banks-1:0] | victim_grant;
 
-  // Arbitrate the snoop lines among banks
+  // Register the read return and victim outputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_return_valid_q <= 1'b0;
+      victim_valid_q <= 1'b0;
+    end else begin
+      read_return_valid_q <= read_return_valid_d;
+      victim_valid_q <= victim_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_return_q <= read_return_d;
+    victim_q <= victim_d;
+  end
+
+  assign read_return_valid_o = read_return_valid_q;
+  assign read_return_o = read_return_q;
+  assign victim_valid_o = victim_valid_q;
+  assign victim_o = victim_q;
+
+  // Arbitrate the snoop lines among banks while the output register can load
+  assign snoop_return_free = !snoop_return_valid_q || snoop_return_ready_i;
+  assign snoop_return_load = (|snoop_result_valid) && snoop_return_free;
+
   au_rr_arb #(
       .Inputs(Banks)
   ) u_snoop_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (snoop_result_valid),
-      .advance_i    ((|snoop_result_valid) && snoop_return_ready_i),
+      .advance_i    (snoop_return_load),
       .grant_o      (snoop_grant),
       .grant_index_o(snoop_index)
   );
 
+  assign snoop_taken = snoop_grant & {Banks{snoop_return_free}};
+
   always_comb begin
-    snoop_return_valid_o = |snoop_result_valid;
-    snoop_return_o = '0;
+    snoop_return_d = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      snoop_return_o |= snoop_result[bank] & {$bits(snoop_return_t) {snoop_grant[bank]}};
+      snoop_return_d |= snoop_result[bank] & {$bits(snoop_return_t) {snoop_grant[bank]}};
     end
   end
 
-  assign snoop_taken = snoop_return_ready_i ? snoop_grant : '0;
+  // Register the snoop return, held until the consumer takes it
+  assign snoop_return_valid_d = snoop_return_load || (snoop_return_valid_q && !snoop_return_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_return_valid_q <= 1'b0;
+    end else begin
+      snoop_return_valid_q <= snoop_return_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snoop_return_load) begin
+      snoop_return_q <= snoop_return_d;
+    end
+  end
+
+  assign snoop_return_valid_o = snoop_return_valid_q;
+  assign snoop_return_o = snoop_return_q;
 
   // Arbitrate the error events among banks
   au_rr_arb #(
@@ -317,13 +374,31 @@ module au_data_array
     end
   end
 
-  assign err_valid_o = |event_valid;
-  assign err_o = event_selected.err;
+  assign event_selected_valid = |event_valid;
 
-  // Queue scrub requests. A request that finds the queue full is dropped: the
-  // read has already answered with an error and the next read of the line will
-  // ask again.
-  assign scrub_push = err_valid_o && event_selected.scrub;
+  // Register the error event
+  assign err_valid_d = event_selected_valid;
+  assign err_d = event_selected.err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= err_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    err_q <= err_d;
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Queue scrub requests from the selected event, a cycle ahead of err_o. A
+  // request that finds the queue full is dropped: the read has already
+  // answered with an error and the next read of the line will ask again.
+  assign scrub_push = event_selected_valid && event_selected.scrub;
 
   au_fifo #(
       .T    (scrub_t),
@@ -344,23 +419,34 @@ module au_data_array
   // Assertions
   `AU_ASSERT_INIT(banks_supported, (Banks >= 1) && (Banks <= MaxBanks))
   `AU_ASSERT_KNOWN(request_valid_known, {req_valid_i, fill_valid_i, scrub_ready_i})
-  `AU_ASSERT_KNOWN(output_valid_known, {read_return_valid_o, victim_valid_o, scrub_valid_o,
-                                        err_valid_o, bank_ready_o, fill_ready_o})
+  `AU_ASSERT_KNOWN(output_valid_known, {read_return_valid_o, victim_valid_o, snoop_return_valid_o,
+                                        scrub_valid_o, err_valid_o, bank_ready_o, fill_ready_o})
+  `AU_ASSERT(snoop_return_ready_known, snoop_return_valid_o |-> !$isunknown(snoop_return_ready_i))
   `AU_ASSERT(request_to_ready_bank, req_valid_i |-> bank_ready_o[req_bank])
   `AU_ASSERT(snoop_to_ready_bank, snoop_valid_i |-> snoop_ready_o[snoop_bank])
   `AU_ASSERT_ONEHOT0(one_snoop_return, snoop_grant)
-  `AU_ASSERT(snoop_return_granted, snoop_return_valid_o |-> (|snoop_grant))
+  `AU_ASSERT(snoop_load_granted, snoop_return_load |-> (|snoop_grant))
+  `AU_ASSERT(snoop_taken_when_free, (|snoop_taken) |-> snoop_return_free)
+  `AU_ASSERT(snoop_return_not_overwritten,
+             (snoop_return_valid_o && !snoop_return_ready_i) |-> !snoop_return_load)
+  `AU_ASSERT_STABLE_VALID(snoop_return_stable, snoop_return_valid_o, snoop_return_ready_i,
+                          snoop_return_o)
   `AU_ASSERT(request_kind_legal, req_valid_i |-> (req_i.kind != array_kind_e'(2'd3)))
   `AU_ASSERT_STABLE_VALID(fill_stable, fill_valid_i, fill_ready_o, fill_i)
   `AU_ASSERT_ONEHOT0(one_read_return, return_grant)
   `AU_ASSERT_ONEHOT0(one_victim, victim_grant)
   `AU_ASSERT_ONEHOT0(one_event, event_grant)
-  `AU_ASSERT(return_granted, read_return_valid_o |-> (|return_grant))
-  `AU_ASSERT(victim_granted, victim_valid_o |-> (|victim_grant))
-  `AU_ASSERT(event_granted, err_valid_o |-> (|event_grant))
+  `AU_ASSERT(return_granted, read_return_valid_d |-> (|return_grant))
+  `AU_ASSERT(victim_granted, victim_valid_d |-> (|victim_grant))
+  `AU_ASSERT(event_granted, err_valid_d |-> (|event_grant))
+  `AU_ASSERT(return_registered, read_return_valid_o == $past(|return_grant))
+  `AU_ASSERT(victim_registered, victim_valid_o == $past(|victim_grant))
+  `AU_ASSERT(event_registered, err_valid_o == $past(|event_grant))
   `AU_ASSERT(return_and_victim_apart, (return_grant[Banks-1:0] & victim_grant) == '0)
   `AU_ASSERT(scrub_count_in_range, scrub_count <= ScrubCountWidth'(ScrubDepth))
   `AU_COVER(scrub_dropped, scrub_push && !scrub_push_ready)
+  `AU_COVER(snoop_return_held,
+            snoop_return_valid_o && !snoop_return_ready_i && (|snoop_result_valid))
   `AU_COVER(fill_held_by_forward, fill_valid_i && fill_needs_forward && !forward_free)
 
 endmodule

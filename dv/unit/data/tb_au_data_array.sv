@@ -627,7 +627,7 @@ module tb_au_data_array;
     req_valid = 1'b0;
     drain();
     latency = int'((last_return_time - start) / ClockPeriod);
-    check(latency <= 3, $sformatf("read returned %0d cycles after the request cycle", latency));
+    check(latency <= 4, $sformatf("read returned %0d cycles after the request cycle", latency));
 
     $display("directed: single-bit error on a read");
     inject(index, 3, 17, -1);
