@@ -74,9 +74,10 @@ a word was uncorrectable or the request was marked ``poisoned``.
 Timing and throughput
 ---------------------
 
-A read to an idle bank spends one cycle in the queue, one in the RAM and one in
-correction, and its line is presented on ``read_return_o`` three cycles after
-the request cycle. Every bank performs one RAM access per cycle.
+A read to an idle bank spends one cycle in the queue, one in the RAM, one in
+correction and one in the output register, and its line is presented on
+``read_return_o`` four cycles after the request cycle. Every bank performs one
+RAM access per cycle.
 
 A write whose mask covers every touched word completely is a plain write. A
 write that covers only part of a word is a read-modify-write: the bank reads
@@ -86,8 +87,8 @@ entry stays at the head until the write-back. Words that the mask covers
 completely are encoded from the new data alone.
 
 The read return and the victim output each carry at most one line per cycle
-and have no ready. Each bank has one output register, and the banks and the
-forward register are served round-robin. A bank whose output register is still
+and have no ready. Each bank has one result register, and the banks and the
+forward register are served round-robin. A bank whose result register is still
 waiting does not start another read, but it can still perform queued plain
 writes, because the RAM holds its read data until the next read.
 
@@ -98,6 +99,46 @@ no access queued after it can overtake it. Its corrected line leaves on
 ``snoop_return_o`` with valid and ready, round robin among the banks. The
 slot is described with the snoop engine (Snoop engine, Snoop slot in the data
 array).
+
+Output registers
+----------------
+
+Every output that carries a line or an event leaves the array from a
+register placed after its round-robin select. Without it, the path from a
+bank's result register through the arbiter's grant and the line-wide select
+crosses the whole width of the array and ends at a port, and in layout it
+did not fit in the part of the clock period that is left for a path from an
+input straight to an output. The registers add one cycle to every read
+return, victim line, snoop line and data error event. They do not change
+throughput, because each one can load in every cycle.
+
+.. list-table:: Output registers
+   :header-rows: 1
+
+   * - Output
+     - Ready
+     - Loading
+   * - ``read_return_valid_o``, ``read_return_o``
+     - None
+     - Every cycle, from the granted bank or the forward register. The bank's
+       result is taken in its grant cycle.
+   * - ``victim_valid_o``, ``victim_o``
+     - None
+     - Every cycle, from the granted bank. The bank's result is taken in its
+       grant cycle.
+   * - ``snoop_return_valid_o``, ``snoop_return_o``
+     - ``snoop_return_ready_i``
+     - Only while the register is empty or is being emptied. The valid bit and
+       the line stay unchanged while valid is high and ready is low, and a
+       bank's snoop line is taken, and the arbiter moves on, only in a cycle
+       in which the register loads.
+   * - ``err_valid_o``, ``err_o``
+     - None
+     - Every cycle, from the granted bank event.
+
+Only the valid bits are reset. The line and event fields are not reset and
+keep their last value while their valid bit is low, so you must not use them
+then.
 
 Error handling
 --------------
@@ -129,8 +170,9 @@ Events leave on ``err_o`` one per cycle, served round-robin among the banks. A
 bank with an event still waiting does not complete another access.
 
 An uncorrectable word found by an ``ArrayRead`` also raises a scrub request
-with the line address and way. Scrub requests wait in a two-entry queue toward
-the arbiter. When that queue is full the request is dropped. The read still
+with the line address and way. The request is queued from the selected event,
+one cycle before that event leaves on ``err_o``. Scrub requests wait in a
+two-entry queue toward the arbiter. When that queue is full the request is dropped. The read still
 answers with an error, and the next read of the line asks again.
 
 A read-modify-write that finds an uncorrectable word which it does not cover

@@ -90,9 +90,10 @@ MSHR's tag write, which writes S before an in-place upgrade is sent, so no
 pipeline slot is needed for them.
 
 A read hit reaches the data array three cycles after S0. The data array
-returns the corrected line within three more cycles, and the port forwards
-the oldest line of an ID straight to its R register, so the first R beat
-follows AR after eight cycles (measured by ``make measure``).
+returns the corrected line from its output register within four more
+cycles, and the port forwards the oldest line of an ID straight to its R
+register, so the first R beat follows AR after nine cycles (measured by
+``make measure``).
 
 Decisions from the models
 -------------------------

@@ -131,7 +131,7 @@ here exists and passes, and a case whose test does not exist yet says so.
      - major
      - The port takes one cycle, and the corrected data of the oldest
        outstanding read of an ID goes straight to the R register.
-     - ``perf_read_hit_latency``: 8 cycles.
+     - ``perf_read_hit_latency``: 9 cycles.
    * - 11
      - Fills lose bank arbitration to victim reads, capping random read
        misses at 0.889 lines per cycle.

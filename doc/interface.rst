@@ -625,7 +625,7 @@ What the snoop meets               Bound                            Large   Smal
 Nothing (no conflict)              24 (target)                      24      24
 A miss or upgrade waiting for its  2N + 10                          26      26
 GO
-An eviction entry                  4N + 36 + 2Y + 2(N - 1)(2N + 2)  464     416
+An eviction entry                  4N + 37 + 2Y + 2(N - 1)(2N + 2)  465     417
                                    + 4(B + 2) + N(B + 1)
 ================================== ================================ ======= =======
 

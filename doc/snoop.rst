@@ -113,7 +113,7 @@ Y = ``YieldBound``, while the host keeps D2H credits available:
      - (N - 1)(2N + 2)
    * - Victim data
      - The entry's data written
-     - 4(B + 2) + N(B + 1) + 3
+     - 4(B + 2) + N(B + 1) + 4
    * - Snoop slot
      - The slot's read issued
      - 4(B + 2) + 1
@@ -133,8 +133,8 @@ eviction entry. At most three accesses are ahead of it in its bank's queue,
 and each of those and the victim read itself takes at most two RAM cycles and
 waits at most B cycles for its output register. At most N snoop reads go
 ahead of them, each taking one RAM cycle and waiting at most B cycles for the
-snoop return. Three more cycles cover the queue, the correction and the
-victim output. A slot read waits in the same way for at most four queued
+snoop return. Four more cycles cover the queue, the correction, the victim
+select and the array's victim output register. A slot read waits in the same way for at most four queued
 accesses of its bank.
 
 The bounds of the interface specification (Snoops) follow from these. A
@@ -146,7 +146,7 @@ because it gives way to snoops without a conflict for at most Y cycles. A
 snoop that meets an eviction entry waits at most once for the entry's victim
 data, at most twice in the stage line, and runs a third time when the entry
 has left, and its response register is loaded behind at most N - 1 others.
-Together these give 4N + 36 + 2Y + 2(N - 1)(2N + 2) + 4(B + 2) + N(B + 1)
+Together these give 4N + 37 + 2Y + 2(N - 1)(2N + 2) + 4(B + 2) + N(B + 1)
 cycles. A snoop that meets a miss waiting for its GO is answered at its first
 S3 decision, so its response is valid at most 2N + 10 cycles after its H2D
 request.

@@ -37,7 +37,7 @@ Stages
      - The tag set and the pseudo-LRU bits are written when they change.
 
 A read hit reaches the data array three cycles after S0, so with the port
-cycle and the three data array cycles the first R beat leaves eight cycles
+cycle and the four data array cycles the first R beat leaves nine cycles
 after AR when the R channel is idle.
 
 Source priority

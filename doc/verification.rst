@@ -1848,7 +1848,7 @@ met. It fails when:
   was not seen as a conflict by the snoop monitor;
 * fewer than 1,000 snoops met each kind of held work, fewer than 100 met no
   conflict, or fewer than 500 read pairs were timed;
-* a snoop exceeds its bound (26 cycles for a held MSHR, 464 and 416 for an
+* a snoop exceeds its bound (26 cycles for a held MSHR, 465 and 417 for an
   eviction entry, 24 without conflict);
 * the mean of the snooped reads less their allowances exceeds the mean of
   their control reads.
@@ -1868,24 +1868,24 @@ that ``make measure`` runs for these bounds.
 =============================================== ===================== =====================
 Figure                                          Large                 Small
 =============================================== ===================== =====================
-Every H2D request credit in use                 11,949 of 12,000      11,961 of 12,000
+Every H2D request credit in use                 12,000 of 12,000      11,912 of 12,000
                                                 cycles                cycles
-Snoop meeting a held MSHR (bound 26)            worst 20, mean 8.16   worst 18, mean 7.69
-                                                (5,851 snoops)        (6,033 snoops)
-Snoop meeting a held entry (bound 464, 416)     worst 26, mean 10.37  worst 19, mean 10.06
-                                                (1,456 snoops)        (1,500 snoops)
-Read-hit pairs timed                            719                   808
-Snooped read less its allowance, mean           35.54                 12.10
-Control read, mean                              49.31                 20.07
+Snoop meeting a held MSHR (bound 26)            worst 22, mean 8.24   worst 20, mean 7.82
+                                                (5,620 snoops)        (5,641 snoops)
+Snoop meeting a held entry (bound 465, 417)     worst 24, mean 10.43  worst 27, mean 10.14
+                                                (1,611 snoops)        (1,800 snoops)
+Read-hit pairs timed                            729                   846
+Snooped read less its allowance, mean           33.48                 11.81
+Control read, mean                              50.03                 20.46
 =============================================== ===================== =====================
 
 The snoops take a large share of the tag pipeline's one operation per
 cycle, so the ports complete fewer operations than in
 ``perf_snoop_latency`` although every master keeps ARVALID and AWVALID
 high throughout the window, and the read hits of both groups wait longer.
-For the run above, the cycles in which the snoops of every credit were
-all unanswered and the snoops without conflict are not recorded. On an
-earlier design they were unanswered together in 183 and 176 of the 12,000
+In the run above the snoops of every credit were all unanswered together
+in 230 and 246 of the 12,000 cycles (large, small), and 332 and 324 snoops
+met no conflict, worst 23 and 15 cycles. On an earlier design they were unanswered together in 183 and 176 of the 12,000
 cycles (large, small), and 322 and 354 snoops met no conflict, worst 15
 and 19 cycles. On that design seeds 2 to 5 also passed on both builds,
 with the worst snoop meeting a held MSHR at 22 cycles, a held eviction

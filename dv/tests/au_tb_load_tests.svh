@@ -183,7 +183,7 @@
   // Bounds of the interface specification (Snoops), N = H2dReqCredits, B = NumBanks, Y = 16
   localparam int unsigned LoadN = Cfg.H2dReqCredits;
   localparam int unsigned MshrSnoopBound = 2 * LoadN + 10;
-  localparam int unsigned EntrySnoopBound = 4 * LoadN + 36 + 2 * 16 + 2 * (LoadN - 1) * (2 * LoadN + 2)
+  localparam int unsigned EntrySnoopBound = 4 * LoadN + 37 + 2 * 16 + 2 * (LoadN - 1) * (2 * LoadN + 2)
       + 4 * (NumBanks + 2) + LoadN * (NumBanks + 1);
   localparam int unsigned MshrPassDelay = 5;
   localparam int unsigned EntryPassDelay = 15;

@@ -204,12 +204,12 @@ after the cache is full, so every fill evicts a victim.
 | Figure | Target | Measured | Test and make target |
 |---|---|---|---|
 | Large build, random read misses, four ports, 180-cycle round trip | 0.90 lines per cycle | 0.985 | `perf_read_miss_all_ports`, `make measure` |
-| Large build, random read misses, one port | 0.90 lines per cycle | 0.980 | `perf_read_miss_one_port`, `make measure` |
+| Large build, random read misses, one port | 0.90 lines per cycle | 0.983 | `perf_read_miss_one_port`, `make measure` |
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.499 | `perf_read_miss_one_port` (small), `make test` |
-| Unloaded read hit, AR to first R beat | 12 cycles | 8 | `perf_read_hit_latency`, `make measure` |
-| Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,984 snoops); small: worst 12, mean 7.02 (1,922 snoops) | `perf_snoop_latency`, `make measure` |
-| Snoop meeting a miss waiting for its GO, or an eviction entry, under full port load with every H2D request credit in use, H2D request to D2H response | 26 and 464 cycles (large), 26 and 416 (small) | large: worst 20, mean 8.16 (5,851 snoops) and worst 26, mean 10.37 (1,456 snoops); small: worst 18, mean 7.69 (6,033 snoops) and worst 19, mean 10.06 (1,500 snoops); every credit in use in 11,949 and 11,961 of 12,000 cycles | `perf_snoop_conflict`, `make measure` |
-| Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 35.54 against 49.31 cycles (719 pairs); small: 12.10 against 20.07 cycles (808 pairs) | `perf_snoop_conflict`, `make measure` |
+| Unloaded read hit, AR to first R beat | 12 cycles | 9 | `perf_read_hit_latency`, `make measure` |
+| Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,923 snoops); small: worst 12, mean 7.02 (1,964 snoops) | `perf_snoop_latency`, `make measure` |
+| Snoop meeting a miss waiting for its GO, or an eviction entry, under full port load with every H2D request credit in use, H2D request to D2H response | 26 and 465 cycles (large), 26 and 417 (small) | large: worst 22, mean 8.24 (5,620 snoops) and worst 24, mean 10.43 (1,611 snoops); small: worst 20, mean 7.82 (5,641 snoops) and worst 27, mean 10.14 (1,800 snoops); every credit in use in 12,000 and 11,912 of 12,000 cycles | `perf_snoop_conflict`, `make measure` |
+| Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 33.48 against 50.03 cycles (729 pairs); small: 11.81 against 20.46 cycles (846 pairs) | `perf_snoop_conflict`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | on the design before the fence after a flip to device bias: large block met, +52.0 ps, 0 of 263,339 endpoints failing, 1,587,091 cells, 1,161,562 µm²; small block met, +137.0 ps, 0 of 144,592 endpoints failing, 893,959 cells, 231,817 µm². The two units the fence changed meet in unit runs of the large build: bias block +303.9 ps, home +122.6 ps | `make synth`, `make synth-large UNIT=au_bias`, `make synth-large UNIT=au_dm_home` |
