@@ -1276,12 +1276,11 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_maint``
      - 1,687
      - 200
-     - Stopped at the hold buffer limit in clock tree synthesis (20%),
-       second run not started
+     - Met with the port clock (second run)
    * - ``au_mem_write_table``
      - 2,792
      - 609
-     - Not yet laid out with the port clock (met with the ideal one)
+     - Met with the port clock
    * - ``au_req_arb``
      - 5,328
      - 1,019
@@ -1289,17 +1288,16 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_walk``
      - 5,689
      - 641
-     - Second run stopped in detailed routing, not finished
+     - Met with the port clock (second run)
    * - ``au_bias``
-     - 7,429
+     - 7,103
      - 569
-     - Stopped at the hold buffer limit in clock tree synthesis (20%),
-       second run not started
+     - Met with the port clock (second run)
    * - ``au_regs``
      - 8,765
      - 1,027
-     - Reached global routing with a margin of 65 ps, detailed routing
-       not run
+     - Met with the port clock (from clock tree synthesis with a margin
+       of 65 ps)
    * - ``au_snoop``
      - 9,105
      - 1,993
@@ -1492,6 +1490,26 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - Not measured
      - 8,554, and 591 more after global routing
      - No overflow and 272,072 µm in 11 minutes, then not run
+   * - ``au_maint``
+     - Second, up to 100% hold buffers with a hold margin of 65 ps
+     - 50.8 to 70.2, 103.0 to 131.2
+     - 1,272 (repair count), and 1 more after global routing
+     - No overflow and 11,389 µm, then 4 minutes and 2.1 GB
+   * - ``au_bias``
+     - Second, up to 100% hold buffers with a hold margin of 40 ps
+     - 67.4 to 84.5, 121.8 to 147.5
+     - 1,719 (repair count), and 19 more after global routing
+     - No overflow and 45,057 µm, then 26 minutes and 4.0 GB
+   * - ``au_walk``
+     - Second, up to 60% hold buffers with a hold margin of 65 ps
+     - 65.8 to 78.2, 119.4 to 137.9
+     - 3,092 (repair count), and 19 more after global routing
+     - No overflow and 39,823 µm, then 7 minutes and 3.8 GB
+   * - ``au_regs``
+     - Second, up to 100% hold buffers with a hold margin of 65 ps
+     - 79.8 to 103.5, 142.4 to 181.9
+     - 5,118 (repair count), and 45 more after global routing
+     - No overflow and 84,232 µm, then 14 minutes and 5.3 GB
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1556,6 +1574,30 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - -183.2 after global routing
      -
      - Missed setup
+   * - ``au_maint``
+     - 3,346 of 3,346
+     - 0
+     - +914.3, +96.7
+     - +1,277.2, +52.8 (+58.5 with the port clock at the tree's 50.8 ps)
+     - Met
+   * - ``au_bias``
+     - 9,442 of 9,442
+     - 0
+     - +201.6, +71.9
+     - +578.8, +11.2 (+37.1 with the port clock at the tree's 67.4 ps)
+     - Met
+   * - ``au_walk``
+     - 9,747 of 9,747
+     - 0
+     - +600.2, +89.5
+     - +752.9, +36.1 (+60.7 with the port clock at the tree's 65.8 ps)
+     - Met
+   * - ``au_regs``
+     - 16,092 of 16,092
+     - 0
+     - +726.2, +85.2
+     - +1,249.0, +38.7 (+58.9 with the port clock at the tree's 79.8 ps)
+     - Met
 
 The clock tree columns give the insertion delay of the earliest and the
 latest sink, read from the extracted layout (``au_clock_tree_BC.rpt`` and

@@ -20,8 +20,9 @@ export PLACE_PINS_ARGS  = -min_distance 3 -min_distance_in_tracks
 # edges (see the file)
 export IO_CONSTRAINTS = $(AU_ROOT)/syn/pnr/au_data_array_pins.tcl
 
-# Allow hold buffers up to 40% of the instances, because the clock tree of
+# Allow hold buffers up to 100% of the instances, because the clock tree of
 # the wide die starts at 328 ps at the fast corner, and the inputs from the
-# banks and the requests then fail hold at 750 endpoints, whose repair takes
-# 8,489 buffers, more than the default 20%
-export HOLD_BUFFER_PERCENT = 40
+# banks and the requests then fail hold. With the outputs registered, the
+# line-wide results of the banks end at flops as well, and at 40% the repair
+# stopped at its limit (10,859 buffers) with hold failing by up to 428 ps
+export HOLD_BUFFER_PERCENT = 100
