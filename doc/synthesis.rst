@@ -1060,11 +1060,12 @@ following settings.
        and the pin placer had put the two ends of a path on opposite edges
        of the 390 µm die (see Layout results).
    * - ``au_data_array``
-     - Hold buffers up to 40% of the instances
+     - Hold buffers up to 100% of the instances
      - The clock tree of the wide die starts at 328 ps at the fast corner,
        and the inputs from the banks and the requests fail hold by up to
-       591 ps. Their repair takes about 9,000 buffers, more than the
-       default 20%.
+       600 ps. With the outputs registered, the line-wide results of the
+       banks end at flops as well, and at 40% the repair stopped at its
+       limit (10,859 buffers) with hold still failing.
    * - ``au_data_bank``
      - Hold buffers up to 100% of the instances, core utilization of 20%,
        placement density of 0.45
@@ -1305,7 +1306,9 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_data_array`` (logic)
      - 9,519
      - 8,008
-     - Missed with the port clock in two attempts, setup at the returns
+     - Missed with the port clock: setup at the returns in two attempts,
+       and hold at the new output registers in a third run of the
+       registered design
    * - ``au_tag_pipe``
      - 9,780 (2)
      - 4,271
@@ -1510,6 +1513,14 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 79.8 to 103.5, 142.4 to 181.9
      - 5,118 (repair count), and 45 more after global routing
      - No overflow and 84,232 µm, then 14 minutes and 5.3 GB
+   * - ``au_data_array`` (own logic)
+     - Third, with the outputs registered, up to 40% and then 100% hold
+       buffers
+     - Not measured
+     - 3,028 endpoints, worst -600.1 ps. At 40% stopped at 10,859
+       buffers, at 100% ended at +72.9% area with hold failing by up to
+       428.0 ps
+     - Stopped in global routing
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1598,6 +1609,12 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - +726.2, +85.2
      - +1,249.0, +38.7 (+58.9 with the port clock at the tree's 79.8 ps)
      - Met
+   * - ``au_data_array`` (own logic, third run)
+     - Not routed
+     -
+     - Not timed
+     - Hold -428.0 after clock tree synthesis
+     - Missed hold
 
 The clock tree columns give the insertion delay of the earliest and the
 latest sink, read from the extracted layout (``au_clock_tree_BC.rpt`` and
@@ -1696,6 +1713,26 @@ was stopped before detailed routing, because routing does not recover a
 setup miss of this size. The unit is listed as missed, and the path is left
 to the design: a register on these returns, or a budget for them that
 reflects the banks in the block, would remove it.
+
+The design now registers these returns and the error event at the array's
+outputs (see the data array document, Output registers), so each side of
+the register has 70% of a period, at one more cycle of read hit latency.
+The third run laid out that design with the second run's pins. It moves the
+hold problem to the new registers: their data inputs come straight from the
+banks' result pins, whose port clock arrives at 100 ps, while the registers'
+own clock arrives 328 to 575 ps after the clock pin at the fast corner.
+After clock tree synthesis 3,028 endpoints failed hold, worst -600.1 ps, at
+``victim_o``, ``read_return_o``, ``snoop_return_o``, ``forward_q`` and
+``err_o``. At up to 40% hold buffers the repair stopped at its limit
+(10,859 buffers), and at up to 100% it ended at +72.9% of the cell area with
+hold still failing by up to 428.0 ps (total -502,847 ps), the worst at
+``err_o``, and made no progress in its last 150 iterations. The run was
+stopped in global routing. In the block, the banks' result registers hang on
+the same tree as the array's, so the path is a short one between flops of
+one tree. Laid out alone, the array's logic needs either its own tree's
+latency on the bank ports, which the single port clock does not give, or
+the banks beside it, as abstracts of the bank's own layout. Neither was
+done, and the unit is listed as missed.
 
 Detailed routing needs far more memory than a unit's size suggests (with
 four threads, the eviction buffer 10.1 GB, the host agent 15.0 GB, the MSHR
