@@ -984,9 +984,16 @@ following settings.
      - Settings
      - Reason
    * - ``au_maint``, ``au_mem_write_table``, ``au_req_arb``, ``au_bias``
-     - Hold margin of 65, 55, 50 and 40 ps
+     - Hold margin of 65, 55, 50 and 40 ps, and for the maintenance engine
+       and the bias block hold buffers up to 100% of the instances
      - Their clock trees start before the port clock's 100 ps at the fast
-       corner (see Port clock).
+       corner (see Port clock). With the raised margin the repair of the
+       maintenance engine and the bias block stopped at the default limit
+       of 20%.
+   * - ``au_req_arb``
+     - Pins at least three tracks apart
+     - At one track, detailed routing kept two spacing violations between
+       the clock pin and its neighbours through 27 passes.
    * - ``au_walk``
      - Hold margin of 65 ps, hold buffers up to 60% of the instances
      - Its clock tree starts before the port clock's 100 ps, and its
@@ -1000,10 +1007,13 @@ following settings.
        the repair after global routing sees the clock tree later than the
        extracted layout (see Port clock).
    * - ``au_tag_pipe``
-     - Hold buffers up to 100% of the instances, hold margin of 65 ps
+     - Hold buffers up to 100% of the instances, hold margin of 65 ps, die
+       of 175 µm by 175 µm, pins at least three tracks apart
      - 1,534 endpoints fail hold after clock tree synthesis, and their
        repair to the margin, which the registered outputs need (see Port
-       clock), stopped at 60% of the instances (8,494 buffers).
+       clock), stopped at 60% of the instances (8,494 buffers). At 30%
+       utilization global routing then ended congested, so the die is sized
+       for the 4,271 pins and the buffers, as for the MSHR file.
    * - ``au_evict``
      - Hold buffers up to 40% of the instances, a fixed die of 125 µm by
        125 µm, macros kept 8 µm inside the die edge (``RTLMP_FENCE_LX`` to
@@ -1285,7 +1295,7 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_req_arb``
      - 5,328
      - 1,019
-     - Reached global routing, detailed routing not run
+     - Met with the port clock (second run, pins three tracks apart)
    * - ``au_walk``
      - 5,689
      - 641
@@ -1521,6 +1531,18 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
        buffers, at 100% ended at +72.9% area with hold failing by up to
        428.0 ps
      - Stopped in global routing
+   * - ``au_req_arb``
+     - First, with the pins one track apart
+     - Not measured
+     - 636 (repair count), and 3 more after global routing
+     - No overflow and 48,651 µm, then stopped in detailed routing after
+       27 passes with two spacing violations between the clock pin and
+       its neighbours
+   * - ``au_req_arb``
+     - Second, with the pins three tracks apart
+     - 62.5 to 79.9, 117.0 to 140.2
+     - 537 (repair count), and 33 more after global routing
+     - No overflow and 52,333 µm, then 7 minutes and 3.9 GB
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1615,6 +1637,12 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - Not timed
      - Hold -428.0 after clock tree synthesis
      - Missed hold
+   * - ``au_req_arb``
+     - 7,468 of 7,468
+     - 0
+     - +60.6, +82.6
+     - +502.5, +26.8 (+48.4 with the port clock at the tree's 62.5 ps)
+     - Met
 
 The clock tree columns give the insertion delay of the earliest and the
 latest sink, read from the extracted layout (``au_clock_tree_BC.rpt`` and
