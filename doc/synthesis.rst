@@ -1322,8 +1322,7 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_tag_pipe``
      - 9,780 (2)
      - 4,271
-     - Congested in global routing with a margin of 65 ps and up to 100%
-       hold buffers, not routed
+     - Met with the port clock (third run, on a die of 175 µm)
    * - ``au_evict``
      - 16,443 (24)
      - 3,823
@@ -1543,6 +1542,12 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 62.5 to 79.9, 117.0 to 140.2
      - 537 (repair count), and 33 more after global routing
      - No overflow and 52,333 µm, then 7 minutes and 3.9 GB
+   * - ``au_tag_pipe``
+     - Third, on a die of 175 µm with the pins three tracks apart, up to
+       100% hold buffers with a hold margin of 65 ps
+     - 161.3 to 208.9, 267.4 to 375.7
+     - 6,990 (repair count), and 165 more after global routing
+     - No overflow and 327,465 µm, then 14 minutes and 17.7 GB
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1642,6 +1647,12 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 0
      - +60.6, +82.6
      - +502.5, +26.8 (+48.4 with the port clock at the tree's 62.5 ps)
+     - Met
+   * - ``au_tag_pipe``
+     - 22,520 of 22,520
+     - 0
+     - +94.3, +48.1
+     - +522.8, +21.8
      - Met
 
 The clock tree columns give the insertion delay of the earliest and the
