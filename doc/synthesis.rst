@@ -226,12 +226,19 @@ and the top were synthesized again, in both builds, before both blocks were
 joined and timed. The earlier run, on the design before that change, gave
 +48.6 ps for the large block and +137.0 ps for the small one.
 
-The figures below are of the design before the fence that keeps a granule
-blocked after a flip to device bias (interface specification, Bias flips),
-which changed the flip engine and the home. The whole-block run has not been
-repeated since. Unit runs of the two changed units at the large build's
-size, whose ports are timed against the constraint file's budgets, meet the
-clock (``make synth-large UNIT=au_bias`` and ``UNIT=au_dm_home``).
+The figures below are of the design with the fence that keeps a granule
+blocked after a flip to device bias (interface specification, Bias flips)
+and with the data array's output registers (data array document, Output
+registers). The run synthesized every piece of both builds from the design
+with the fence, and then the data array's two pieces again from the design
+with the output registers. The split inputs of every other piece were the
+same in both designs except for the numbers of automatically named wires, so
+their netlists were kept, and both blocks were joined and timed. The large
+block misses the clock at 12 endpoints (see below).
+
+The unit runs of the two units that the fence changed, at the large build's
+size, are given for reference (``make synth-large UNIT=au_bias`` and
+``UNIT=au_dm_home``).
 
 .. list-table:: Unit runs after the fence (large build)
    :header-rows: 1
@@ -262,35 +269,42 @@ from the flip's range inputs (``block_base_i``), and the output port with
      - Large
      - Small
    * - Cells
-     - 1,587,091, of which 632 macros
-     - 893,959, of which 650 macros
+     - 1,586,106, of which 632 macros
+     - 896,564, of which 650 macros
    * - Area
-     - 1,161,562.2 µm²
-     - 231,816.9 µm²
+     - 1,162,078.9 µm²
+     - 232,536.5 µm²
    * - Macros
      - 256 ``fakeram7_2048x39``, 312 ``fakeregfile_128x64``, 24
        ``fakeregfile_32x46``, 40 ``fakeregfile_64x64``
      - 576 ``fakeram_512x8``, 32 ``fakeregfile_128x64``, 30
        ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
    * - Worst slack, all paths
-     - +52.0 ps, 0 of 263,339 endpoints failing
-     - +137.0 ps, 0 of 144,592 endpoints failing
+     - -11.1 ps, 12 of 265,039 endpoints failing
+     - +137.0 ps, 0 of 146,259 endpoints failing
    * - Worst slack, between registers
-     - +52.0 ps, 0 of 256,549 endpoints failing
-     - +137.0 ps, 0 of 141,229 endpoints failing
+     - -11.1 ps, 12 of 258,249 endpoints failing
+     - +137.0 ps, 0 of 142,896 endpoints failing
    * - Buffers added by ``repair_design``
-     - 151,439 on 537,447 nets
-     - 74,147 on 337,891 nets
+     - 151,274 on 533,410 nets
+     - 74,678 on 337,977 nets
 
-The large block's margin of 52.0 ps is about 2% of the clock period.
-Placement will add the wire delay that these figures leave out (see Timing
-before placement).
+The large block misses 450 MHz by 11.1 ps at 12 endpoints, the data bits
+of the host-path master's AR and AW queues (``u_mem_port/u_host``). Their
+path starts at the home's write queue read pointer
+(``u_dm_home/u_issue.u_write_queue.read_pointer_q``), fans out through the
+queue's read select to the host write's address, and passes through the
+memory ports' same-line compare into the queues. The run before the fence
+met the same path with +79.3 ps. The fence changed the home, and which of
+its changes lengthened the path has not been traced. The small block meets with
++137.0 ps, and the same path has +214.6 ps there. Placement will add the
+wire delay that these figures leave out (see Timing before placement).
 
 The next table gives the endpoints and the worst path of each unit, by the
 unit of the endpoint. ``ports`` stands for the block's output ports. In
 every unit the worst path between registers is also the worst over all
-paths. Each unit's worst path takes the same route in both builds, and the
-register names are those of the large build.
+paths. Each unit's worst path takes the same route in both builds, except
+the MSHR file's, and the register names are those of the large build.
 
 .. list-table:: Endpoints and worst path of each unit (``make synth``)
    :header-rows: 1
@@ -302,14 +316,24 @@ register names are those of the large build.
      - Small: endpoints (failing)
      - Small: slack (ps)
      - Worst path
+   * - ``au_mem_port``
+     - 12,416 (12)
+     - -11.1
+     - 9,511 (0)
+     - +214.6
+     - The home's write queue pointer
+       (``u_dm_home/u_issue.u_write_queue.read_pointer_q``) to the host-path
+       AR queue (``u_mem_port/u_host.u_ar_queue``)
    * - ``au_mshr``
      - 27,452 (0)
-     - +52.0
+     - +47.0
      - 30,262 (0)
      - +251.9
-     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision, the eviction buffer's
-       allocation ready and the MSHR file's allocation to an entry register
-       (``u_mshr/entry_q``)
+     - In the large build, the allocation list's row register
+       (``u_mshr/u_alloc/u_list``) to the run queue (``u_mshr/u_run_queue``).
+       In the small build, ``u_tag_pipe/s3_mshr_q`` through the S3 decision,
+       the eviction buffer's allocation ready and the MSHR file's allocation
+       to an entry register (``u_mshr/entry_q``)
    * - ``au_axi_port``
      - 85,320 (0)
      - +53.1
@@ -318,44 +342,36 @@ register names are those of the large build.
      - ``u_snoop/track_q`` through the arbiter's port ready to the order
        tracker of the reorder buffer (``u_rob.u_slots.u_order.head_q``), in
        port 1 of the large build
-   * - ``au_mem_port``
-     - 12,416 (0)
-     - +79.3
-     - 9,511 (0)
-     - +309.7
-     - The home's write queue pointer
-       (``u_dm_home/u_issue.u_write_queue.read_pointer_q``) to the host-path
-       AR queue (``u_mem_port/u_host.u_ar_queue``)
    * - ``au_walk``
      - 2,259 (0)
      - +123.4
      - 1,129 (0)
      - +293.5
      - ``u_snoop/track_q`` through the arbiter to the walker's step registers
-   * - ``au_req_arb``
-     - 1,948 (0)
-     - +179.5
-     - 1,939 (0)
-     - +326.5
-     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the replay queue
-       (``u_arb/u_replay``)
+   * - ``au_dm_home``
+     - 23,348 (0)
+     - +152.5
+     - 18,179 (0)
+     - +331.2
+     - ``u_snoop/track_q`` through the arbiter to the tracker state
+       (``u_dm_home/state_q``)
    * - ``au_data_array``
-     - 48,641 (0)
-     - +180.8
-     - 29,305 (0)
+     - 50,274 (0)
+     - +171.9
+     - 30,937 (0)
      - +383.8
      - ``u_tag_pipe/s3_mshr_q`` through the S3 decision and the eviction
        buffer's allocation ready to a bank queue slot (``u_queue.storage_q``)
-   * - ``au_dm_home``
-     - 23,283 (0)
-     - +183.6
-     - 18,146 (0)
-     - +297.2
-     - ``u_snoop/track_q`` through the arbiter to the tracker state
-       (``u_dm_home/state_q``)
+   * - ``au_req_arb``
+     - 1,948 (0)
+     - +176.2
+     - 1,939 (0)
+     - +331.3
+     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the replay queue
+       (``u_arb/u_replay``)
    * - ``au_evict``
      - 8,265 (0)
-     - +200.6
+     - +194.4
      - 12,017 (0)
      - +405.6
      - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the eviction
@@ -381,10 +397,10 @@ register names are those of the large build.
      - +625.9
      - ``u_snoop/track_q`` through the arbiter back to the tracker table
    * - ``au_bias``
-     - 2,681 (0)
-     - +789.3
-     - 947 (0)
-     - +954.8
+     - 2,682 (0)
+     - +793.0
+     - 948 (0)
+     - +954.0
      - The register block's window base (``u_regs/dm_base_q``) through the tag
        pipeline's S1 window test to the bias table's read
    * - ``au_host_agent``
@@ -394,25 +410,24 @@ register names are those of the large build.
      - +984.7
      - Within the host agent
    * - ``au_regs``
-     - 1,470 (0)
-     - +1107.1
-     - 1,467 (0)
-     - +1171.1
+     - 1,471 (0)
+     - +1,107.1
+     - 1,468 (0)
+     - +1,171.1
      - Within the error log
    * - ``au_maint``
      - 192 (0)
-     - +1369.3
+     - +1,369.3
      - 192 (0)
-     - +1369.3
+     - +1,369.3
      - Within the maintenance engine
+
 
 Most of these paths start in another unit, at one of three registers. The
 tag pipeline's S3 register of the MSHR lookup (``s3_mshr_q``) starts the S3
 decision, which asks the eviction buffer for an entry and allocates an MSHR
-in the same cycle. The worst paths of the MSHR file, the data array, the
-arbiter and the eviction buffer start there. In the large build the MSHR
-file's worst path spends about 1.1 ns in the S3 decision and enters the MSHR
-file after 1.5 ns. The snoop engine's tracker table (``track_q``) starts the
+in the same cycle. The worst paths of the data array, the arbiter, the
+eviction buffer and, in the small build, the MSHR file start there. The snoop engine's tracker table (``track_q``) starts the
 snoop request to the arbiter, whose pick reaches the ports, the walker, the
 home and the tag pipeline's S1. The home's write queue starts the memory
 port's worst path.
