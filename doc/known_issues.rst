@@ -89,6 +89,19 @@ Targets missed or not measured
        buffers, and the home has not been laid out against the port clock
        (it missed with the ideal one, before the flip fence). Figures and
        settings are in the synthesis guide, Layout results.
+   * - Clock of the large block (``make synth``)
+     - The large block misses 450 MHz at the slow corner before placement by
+       11.1 ps at 12 endpoints, the data bits of the host-path master's AR
+       and AW queues (``u_mem_port/u_host``), on the design with the fence
+       after a flip to device bias and the data array's output registers.
+       The path runs from the home's write queue read pointer through the
+       queue's read select, the host write's address and the memory ports'
+       same-line compare into the queues. It met with +79.3 ps on the design
+       before the fence, and the change of the home that lengthened it has
+       not been traced. A register on the home's host-path request, or a
+       write queue whose head leaves from a register, would take the home's
+       part of the path out of the cycle. Neither has been made. The small
+       block meets with +137.0 ps (see Results in the synthesis guide).
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and
@@ -102,10 +115,10 @@ Targets missed or not measured
        memory's mean latency of 32 cycles and would bound the rate below one
        line per cycle past a mean latency of about 40 cycles (see Throughput
        in the device-memory home document). The large build's home, with
-       twice the trackers, and its memory port, with four times the write
-       table slots for the same-line compare, meet 450 MHz in the
-       whole-block run (``make synth``: +183.6 and +79.3 ps, see Results in
-       the synthesis guide). A stream of one class reaches every tracker
+       twice the trackers, meets 450 MHz in the whole-block run (``make
+       synth``: +152.5 ps), and its memory port, with four times the write
+       table slots for the same-line compare, misses it by 11.1 ps (see
+       Clock of the large block). A stream of one class reaches every tracker
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
@@ -128,34 +141,35 @@ Weaknesses
    * - Weakness
      - Reason
    * - Timing after placement
-     - Both blocks meet 450 MHz at the slow corner before placement on the
-       design as shipped (``make synth``: large +52.0 ps, small +137.0 ps,
-       no endpoint failing, see Results in the synthesis guide). Neither
-       block has been placed whole, so the wire delay that placement adds
-       to the large block's margin of about 2% of the period is not known.
+     - Neither block has been placed whole, so the wire delay that placement
+       adds to the figures of ``make synth`` is not known.
    * - Unit port budgets
      - Unit runs of the large build (``make synth-large UNIT=<module>``)
        miss the constraint file's port budget on three paths: the arbiter
        by -86 ps from ``snoop_op_i`` and ``walk_op_i`` to ``issue_o``, the
        tag pipeline by -234 ps from the S1 window test to ``bias_read_o``,
        and the MSHR file by -123.6 ps from ``merge_id_i`` to the run queue.
-       In the whole-block run the same paths meet against their real
-       drivers, with at least +346.4, +789.3 and +52.0 ps, so only a unit
-       laid out alone against those budgets sees them.
+       In the whole-block run no endpoint of the arbiter, the tag pipeline
+       or the MSHR file fails (worst +176.2, +346.4 and +47.0 ps in the
+       large build), so only a unit laid out alone against those budgets
+       sees them.
    * - Parameter grid
      - On the design before the fence after a flip to device bias, ``make
        grid`` passed all 28 tests on each of the five points outside CI. On
-       this design only the two CI points have run them, in ``make test``
+       the design with the fence and the data array's output registers only
+       the two CI points have run them, in ``make test``
        (see Parameter grid in the verification guide). Only
        seed 1 of each test runs on a point. The directed tests of upgrades,
        streaming, direct accesses, GO-Err, poison, the device-memory tests
        and the corner tests run on the shipped builds only.
    * - Soak of this design
-     - After the fence after a flip to device bias, the small build's soak
-       passed all 300 runs and the large build's ``dm_random_mixed`` and
-       ``maint_random_peer`` all 100 of theirs. The large build's four other
-       soak tests, which do not flip, have not been run on this design (see
-       Soak runs in the verification guide).
+     - With the data array's output registers, the small build's soak passed
+       all 300 runs. The large build's soak has not been run on this design.
+       On the design before the output registers, with the fence after a
+       flip to device bias, the large build's ``dm_random_mixed`` and
+       ``maint_random_peer`` passed all 100 of their runs, and its four other
+       soak tests had not been run (see Soak runs in the verification
+       guide).
    * - Line lost with the late fill compare
      - Explained, and not a fault of the design. With the arbiter's copy of
        the pending fill tag write one cycle late, ``core_reset_snoop`` (small

@@ -462,6 +462,12 @@ this design. CPU seconds per run were 11 to 20 for ``dm_random_mixed`` and
 7 to 13 for ``maint_random_peer`` on the small build, and 44 to 66 and 52
 to 81 on the large one.
 
+The design with the data array's output registers (data array document,
+Output registers) was soaked on the small build with ``make -j3 soak-small``
+beside layouts and other simulations, and all 300 runs passed in 1,291 s
+after a build of 888 s. The large build's soak has not been run on
+this design.
+
 Seeds 29 to 50 of the large build also ran a second time on the design
 before the stall gate, in a separate run beside the soak above, and every
 run that finished passed.
