@@ -1345,8 +1345,8 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_mem_master_host``
      - 19,886 (6)
      - 3,015
-     - Reached global routing with a margin of 65 ps, detailed routing
-       not run
+     - Met with the port clock (from clock tree synthesis with a margin
+       of 65 ps)
    * - ``au_mshr``
      - 19,983
      - 4,080
@@ -1563,6 +1563,11 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 161.3 to 208.9, 267.4 to 375.7
      - 6,990 (repair count), and 165 more after global routing
      - No overflow and 327,465 µm, then 14 minutes and 17.7 GB
+   * - ``au_mem_master_host``
+     - Second, up to 100% hold buffers with a hold margin of 65 ps
+     - 133.1 to 163.8, 229.3 to 272.6
+     - 12,483 (repair count), and 1,613 more after global routing
+     - No overflow and 179,617 µm, then 16 minutes and 11.6 GB
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1668,6 +1673,12 @@ two to four jobs, at a load of 6 to 10. Times are wall times of one step.
      - 0
      - +94.3, +48.1
      - +522.8, +21.8
+     - Met
+   * - ``au_mem_master_host``
+     - 38,071 of 38,071
+     - 0
+     - +161.1, +91.6
+     - +526.5, +29.2
      - Met
 
 The clock tree columns give the insertion delay of the earliest and the
