@@ -1458,7 +1458,12 @@ Each unit was run in two steps on the shared eight-core machine: the flow
 up to global routing on two threads, then ``make pnr-<unit> NUM_CORES=4``
 for detailed routing, the final report and the summary. At most two flows
 ran at a time, and never two detailed routings, beside simulation runs of
-two to four jobs, at a load of 6 to 10. Times are wall times of one step.
+two to four jobs, at a load of 6 to 10. The later runs of the maintenance
+engine, the bias block, the walker, the register block, the arbiter, the tag
+pipeline, the memory masters and the home were made the same way, with
+detailed routing on four threads and from the tag pipeline on seven, beside
+simulations and a whole-block synthesis that ran at a lower priority. Times
+are wall times of one step.
 
 .. list-table:: Unit layouts with the port clock
    :header-rows: 1
