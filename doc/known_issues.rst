@@ -59,36 +59,38 @@ Targets missed or not measured
      - State
    * - Layout (``make pnr``)
      - The layout configuration keeps its line-wide arrays in macros and
-       synthesizes to 263,499 cells, so ``make pnr`` lays out its units one
+       synthesizes to 260,780 cells, so ``make pnr`` lays out its units one
        by one, the data array as one bank and its own logic, and the memory
-       ports as their two masters and their write table. The units are
-       being laid out again with their core ports against the port clock of
-       100 ps latency (synthesis guide, Layout), so that every figure of a
-       release comes from one constraint file. With it seven units meet
-       the requirement: the eviction buffer, the MSHR file (second run),
-       the accelerator port (second run, each line-wide bus on an edge of
-       its own), the write table, the host agent (second run, hold margin
-       65 ps), the snoop engine (second run) and the data bank. The data
-       array's own logic misses in two attempts: after global routing,
-       setup fails by up to 183.2 ps at 863 endpoints (``victim_o``,
-       ``read_return_o``, ``snoop_return_o``). The worst path runs from a
-       bank's ``result_valid_o`` port through the return arbiter's grant
-       and its select buffers, which fan out to the 512 data bits across
-       the 390 µm die, to an output port, and takes 1,072 ps of the 889 ps
-       (40% of a period) that the 30% input and 30% output budgets leave a
-       path from port to port. The returns are combinational from the banks
-       to the array's outputs, so this is a design cause: registering them
-       would give each side of the register 70% of a period, at one more
-       cycle of read hit latency (8 cycles now, 12 allowed). That change
-       has not been made. The walker's second run was stopped in detailed
-       routing. The register block, both memory masters and the arbiter
-       reached global routing, and their detailed routing has not been run.
-       The maintenance engine and the bias block stopped at the hold buffer
-       limit (20% of the instances) in their first runs, the tag pipeline's
-       second run ended congested in global routing with up to 100% hold
-       buffers, and the home has not been laid out against the port clock
-       (it missed with the ideal one, before the flip fence). Figures and
-       settings are in the synthesis guide, Layout results.
+       ports as their two masters and their write table. Every unit is laid
+       out with its core ports against the port clock of 100 ps latency
+       (synthesis guide, Layout), so that every figure of a release comes
+       from one constraint file. With it fifteen units meet the
+       requirement: the eviction buffer, the MSHR file, the accelerator
+       port, the write table, the host agent, the snoop engine, the data
+       bank, the maintenance engine, the bias block, the walker, the
+       register block, the arbiter, the tag pipeline (third run, on a die
+       sized for its pins) and both memory masters. The home was in
+       detailed routing, its first run against the port clock, when these
+       results were recorded, and its result is not known.
+       The data array's own logic misses. In two runs of the design with
+       combinational returns, setup failed after global routing by up to
+       183.2 ps at 863 endpoints (``victim_o``, ``read_return_o``,
+       ``snoop_return_o``), on the path from a bank's ``result_valid_o``
+       port through the return arbiter's grant and the select buffers that
+       fan out to the 512 data bits across the 390 µm die, which takes
+       1,072 ps of the 889 ps (40% of a period) that a path from port to
+       port gets. The design now registers these returns (one more cycle of
+       read hit latency, 9 cycles measured, 12 allowed). In the third run,
+       of that design, the banks' line-wide results end at the new
+       registers, whose clock arrives 328 to 575 ps after the clock pin of
+       the wide die at the fast corner while the port clock gives the bank
+       ports 100 ps, and the hold repair after clock tree synthesis ended
+       at +72.9% of the cell area with hold still failing by up to 428.0 ps
+       (total -502,847 ps). In the block the banks' result registers hang on
+       the same tree as the array's. Laying out the array's logic with the
+       banks beside it as abstracts of the bank's own layout would time
+       these paths between flops of one tree. That flow has not been built.
+       Figures and settings are in the synthesis guide, Layout results.
    * - Clock of the large block (``make synth``)
      - The large block misses 450 MHz at the slow corner before placement by
        11.1 ps at 12 endpoints, the data bits of the host-path master's AR
@@ -122,14 +124,15 @@ Targets missed or not measured
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,438 s
-       with six job slots on eight cores, beside layout steps and two soak
-       jobs: 403 checks passed and none failed, lines 100.0%, branches
-       99.7%, 107 of 107 test plan and 22 of 22 design cover points. Lint,
-       test and elab printed their last closing lines 1,430 s after the
-       start, past the ten minutes for that group. They share their job
-       slots with coverage, formal and the mutants, so that figure is an
-       upper bound, and it was not measured with the group alone.
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 3,381 s
+       with four job slots on eight cores, beside a detailed routing on
+       seven threads, a gate-level build and a soak: 403 checks passed and
+       none failed, lines 100.0%, branches 99.7%, 107 of 107 test plan and
+       23 of 23 design cover points. Lint, test and elab printed their last
+       closing lines 3,356 s after the start, past the ten minutes for that
+       group. They share their job slots with coverage, formal and the
+       mutants, so that figure is an upper bound, and it was not measured
+       with the group alone. A run on an idle machine has not been made.
 
 Weaknesses
 ----------

@@ -1281,10 +1281,11 @@ parasitics.
 Layout results
 --------------
 
-The whole layout configuration synthesizes to 263,499 cells with the
+The whole layout configuration synthesizes to 260,780 cells with the
 flow's area script (``make pnr-synth ABC_AREA=1``, 6 minutes, 3.7 GB), of
 which 120 are macros (48 ``fakeram7_64x25``, 66 ``fakeregfile_32x46``,
-6 ``fakeregfile_64x64``), with 46,743.7 µm² of cell and macro area. Before
+6 ``fakeregfile_64x64``), with 47,106.9 µm² of cell and macro area, on the
+design with the data array's output registers (263,499 cells before them). Before
 the line-wide arrays moved into macros it was 337,008 cells. About 30,000
 cells route here in an hour, so ``make pnr`` lays out the units one by
 one. The cell and pin counts below come from the flow's synthesis of each
@@ -1358,8 +1359,8 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_mem_master_cache``
      - 23,078 (4)
      - 3,656
-     - Reached global routing with a margin of 65 ps, detailed routing
-       not run
+     - Met with the port clock (from clock tree synthesis with a margin
+       of 65 ps)
    * - ``au_axi_port``
      - 31,248 (24)
      - 2,558
@@ -1371,8 +1372,9 @@ that of the earlier runs, which timed the ports against an ideal clock.
    * - ``au_dm_home``
      - 37,998 (12)
      - 4,166
-     - Not yet laid out with the port clock (missed with the ideal one,
-       before the flip fence)
+     - First run against the port clock in detailed routing when these
+       results were recorded, result not known (missed with the ideal
+       one, before the flip fence)
 
 With the line-wide arrays in macros the port fell from 83,558 cells to
 31,192 and the eviction buffer from 43,970 to 16,510, so both are laid out
@@ -1573,6 +1575,17 @@ are wall times of one step.
      - 133.1 to 163.8, 229.3 to 272.6
      - 12,483 (repair count), and 1,613 more after global routing
      - No overflow and 179,617 µm, then 16 minutes and 11.6 GB
+   * - ``au_mem_master_cache``
+     - Second, up to 100% hold buffers with a hold margin of 65 ps
+     - 128.2 to 172.6, 181.7 to 276.8
+     - 13,625 (repair count), and 1,034 more after global routing
+     - No overflow and 248,361 µm, then 23 minutes and 13.6 GB
+   * - ``au_dm_home``
+     - First, at 20% utilization, up to 100% hold buffers
+     - Not measured
+     - 14,951 (repair count), hold met to the margin
+     - No overflow and 419,788 µm in 10 minutes, then in detailed
+       routing at 19.6 GB when these results were recorded
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1684,6 +1697,12 @@ are wall times of one step.
      - 0
      - +161.1, +91.6
      - +526.5, +29.2
+     - Met
+   * - ``au_mem_master_cache``
+     - 42,737 of 42,737
+     - 0
+     - +67.2, +103.9
+     - +510.0, +25.0
      - Met
 
 The clock tree columns give the insertion delay of the earliest and the
@@ -1859,8 +1878,7 @@ that the check can fail.
 The layout configuration passes ``directed_read_write``, ``random_one_port``,
 ``core_reset`` and ``evictions`` (seed 1) in RTL simulation
 (``dv/run_top.sh --build pnr <tests>``), which has no test list of its own.
-The netlist runs ``directed_read_write`` and ``core_reset`` in the same
-number of cycles as the RTL (2,190 and 11,048). The RTL simulation models
+The RTL simulation models
 every RAM wrapper behaviourally, so it does not see where an array is kept.
 The gate-level checks do, because the netlist holds the macros.
 
@@ -1870,23 +1888,20 @@ The gate-level checks do, because the netlist holds the macros.
    * - Check
      - Result
    * - ``make gate-reset``
-     - Passed on the netlist of 263,499 cells of the design as shipped,
-       in which a flip to device bias holds its granule until the home's
-       host-bias accesses have reached memory. The
-       30 control outputs were known on every one of the 400 core cycles
-       after reset. The run without reset saw 12,000 unknown samples (every
-       output on every cycle). The target took 2 min 45 s in all (2.9 GB)
-       on the shared machine. Icarus cannot
-       model the timing checks in the flops' specify blocks and warns about
-       them, which does not affect a simulation without delays.
+     - Passed on the netlist of 260,780 cells of the design with the data
+       array's output registers. The 30 control outputs were known on every
+       one of the 400 core cycles after reset. The run without reset saw
+       12,000 unknown samples (every output on every cycle). The target took
+       3 min 49 s in all on the shared machine. Icarus cannot model the
+       timing checks in the flops' specify blocks and warns about them,
+       which does not affect a simulation without delays.
    * - ``make gate-sim``
-     - Passed ``directed_read_write`` (2,190 cycles, 3,104 bytes checked)
-       and ``core_reset`` (11,048 cycles, 10,377 bytes checked), seed 1, on
-       the same netlist
-       (``make -j2 gate-sim GATE_TESTS="directed_read_write core_reset"``).
-       The build took 1,131 s at ``-O0`` with two job slots on the shared
-       machine (1,247 CPU seconds, 4.0 GB), of which 840 s were Verilator's
-       own single-threaded conversion, and the tests 2 s and 4 s. The
-       cover points bound into ``au_dcoh`` and the corner tests' peek into
-       the data banks read signals inside the design, so both are left out
-       of the gate build.
+     - Passed ``directed_read_write`` (2,247 cycles, 3,104 bytes checked)
+       with ``make gate-sim``, and ``core_reset`` (11,060 cycles, 10,377 bytes checked) with
+       ``dv/run_top.sh --build gate core_reset`` on the same build, seed 1,
+       on the same netlist. The build took 1,098 s at ``-O0`` on the shared
+       machine, and the tests 1 s and 4 s. The netlist of the design before
+       the output registers (263,499 cells) ran the same tests in 2,190 and
+       11,048 cycles, as the RTL did then. The cover points bound into
+       ``au_dcoh`` and the corner tests' peek into the data banks read
+       signals inside the design, so both are left out of the gate build.

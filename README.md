@@ -71,25 +71,25 @@ documents gives everything that is missing or open.
 | Back-invalidate (later work) | Specified (interface specification, Back-invalidate) with its protocol model, the testbench host's side and the reference model's rules, which pass their self-tests. Not built: no RTL, ports or top-level tests exist yet (see the known issues) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock seven units meet the layout requirement, the data array's own logic misses it in two attempts, and nine units have not been laid out to the end (see the known issues). The netlist of the layout configuration (263,499 cells) passes `directed_read_write`, `core_reset` and the reset check |
+| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock fifteen units meet the layout requirement and the data array's own logic misses it in three runs. The home was in detailed routing when these results were recorded, and its result is not known (see the known issues). The netlist of the layout configuration (260,780 cells, with the data array's output registers) passes `directed_read_write`, `core_reset` and the reset check |
 
 ## Release
 
-Release 1.0 is not named yet. Every unit and feature is built, and no test
+Release 1.0 is not named. Every unit and feature is built, and no test
 of the CI lists is a known failure. What a release still needs:
 
-- `make pnr` against the layout port clock on every unit. Seven units meet
-  the layout requirement with it: the eviction buffer, the MSHR file, the
-  accelerator port, the write table, the host agent, the snoop engine and
-  the data bank. The data array's own logic misses it in two attempts
-  (setup on its combinational returns from the banks' ports to its own).
-  The walker, the register block, both memory masters, the arbiter, the
-  maintenance engine, the bias block, the tag pipeline and the home have
-  not yet been laid out to the end against the port clock.
-- `make synth` of both blocks, `make grid` and the large build's soak on
-  the design with the fence after a flip to device bias. The whole-block
-  timing and the grid below were run on the design before it, and the
-  large build's soak only in part on it. The gate-level checks pass on it.
+- The data array's own logic to meet the layout requirement. It misses in
+  three runs: on setup at its combinational returns in two, and, once the
+  design registered them, on hold at the new registers, whose data comes
+  straight from the banks' ports while the wide die's own clock tree is
+  three to six times the port clock's latency. Fifteen other units meet
+  it. The home was in detailed routing when these results were recorded,
+  and its result is not known.
+- The large block to meet 450 MHz in `make synth`. It misses by 11.1 ps on
+  the path from the home's write queue to the host-path memory master's
+  queues. The small block meets it.
+- `make grid` and the large build's soak on the design with the data
+  array's output registers. The small build's soak passes on it.
 
 The known-issues list in the documents gives every open point.
 
@@ -181,7 +181,7 @@ every unit and feature at the smallest sizes its parameters allow) with the
 stock OpenROAD flow on ASAP7, reusing the synthesis flow configuration and
 constraints. It keeps arrays of more than 1,024 bits in macros, so that its
 line-wide arrays sit in macros as in the shipped builds. The configuration
-(263,499 cells) is far past the roughly 30,000 cells that route here in an
+(260,780 cells) is far past the roughly 30,000 cells that route here in an
 hour, so `make pnr` lays out its units one by one, each as the top with
 the same configuration and constraints. In the layout flow a unit's core
 ports are constrained against a virtual clock whose 100 ps latency stands
@@ -212,13 +212,13 @@ after the cache is full, so every fill evicts a victim.
 | Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 33.48 against 50.03 cycles (729 pairs); small: 11.81 against 20.46 cycles (846 pairs) | `perf_snoop_conflict`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | on the design before the fence after a flip to device bias: large block met, +52.0 ps, 0 of 263,339 endpoints failing, 1,587,091 cells, 1,161,562 µm²; small block met, +137.0 ps, 0 of 144,592 endpoints failing, 893,959 cells, 231,817 µm². The two units the fence changed meet in unit runs of the large build: bias block +303.9 ps, home +122.6 ps | `make synth`, `make synth-large UNIT=au_bias`, `make synth-large UNIT=au_dm_home` |
-| Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | met (slow corner setup and hold, fast corner setup and hold, ps): eviction buffer +248.8 +82.9, +609.6 +2.9; MSHR file +230.8 +116.9, +582.3 +5.8; accelerator port +186.1 +81.8, +790.0 +36.9; write table +385.4 +86.0, +659.3 +41.4; host agent +80.2 +114.9, +525.1 +10.2; snoop engine +449.5 +95.7, +659.1 +34.4; data bank +221.3 +79.0, +1,073.8 +34.0, each with every net routed and 0 DRC; data array logic missed in two attempts (setup -183.2 ps after global routing); nine units not yet laid out to the end against the port clock (see the known issues) | `make pnr-<unit>` |
-| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (1,998 of 1,998), branches 99.7% (1,178 of 1,182), 8 exclusions with reasons; 22 of 22 design cover points hit | `make coverage` |
-| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the first two points pass in `make test` and the other five have not been run | `make grid`, `make test` |
-| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, small: 300 of 300 passed; large: `dm_random_mixed` and `maint_random_peer` 100 of 100 passed, the other four tests not run on this design (on the design before the fence, 300 of 300) | `make soak` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | on the design with the fence after a flip to device bias and the data array's output registers: large block missed, -11.1 ps, 12 of 265,039 endpoints failing (home's write queue to the host-path master's AR and AW queues), 1,586,106 cells, 1,162,079 µm²; small block met, +137.0 ps, 0 of 146,259 endpoints failing, 896,564 cells, 232,537 µm² | `make synth` |
+| Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | met (slow corner setup and hold, fast corner setup and hold, ps): eviction buffer +248.8 +82.9, +609.6 +2.9; MSHR file +230.8 +116.9, +582.3 +5.8; accelerator port +186.1 +81.8, +790.0 +36.9; write table +385.4 +86.0, +659.3 +41.4; host agent +80.2 +114.9, +525.1 +10.2; snoop engine +449.5 +95.7, +659.1 +34.4; data bank +221.3 +79.0, +1,073.8 +34.0; maintenance engine +914.3 +96.7, +1,277.2 +52.8; bias block +201.6 +71.9, +578.8 +11.2; walker +600.2 +89.5, +752.9 +36.1; register block +726.2 +85.2, +1,249.0 +38.7; arbiter +60.6 +82.6, +502.5 +26.8; tag pipeline +94.3 +48.1, +522.8 +21.8; host-path memory master +161.1 +91.6, +526.5 +29.2; cache-path memory master +67.2 +103.9, +510.0 +25.0, each with every net routed and 0 DRC; data array logic missed (setup -183.2 ps after global routing in two runs, hold -428.0 ps after clock tree synthesis in a third run with its outputs registered); the home was in detailed routing when these results were recorded, and its result is not known | `make pnr-<unit>` |
+| Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (2,006 of 2,006), branches 99.7% (1,184 of 1,188), 8 exclusions with reasons; 23 of 23 design cover points hit | `make coverage` |
+| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the two CI points pass in `make test` and the other five have not been run | `make grid`, `make test` |
+| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, small: 300 of 300 passed; large: not run on this design (on the design before the data array's output registers, `dm_random_mixed` and `maint_random_peer` 100 of 100) | `make soak` |
 | Directed and random tests of the CI lists with the second caching agent on, seed 1 | no target | large: 121 of 124 passed, small: 119 of 122 passed, three tests on each marked known (see the known issues) | `make peer` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 30 s with two job slots | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
 | Cover points of the test plan | every point hit | 107 of 107 | `make coverage` |
-| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,438 s on a fresh clone with an empty `HOME`, with six job slots beside layout steps and two soak jobs, every check passing (403 passed, 0 failed); lint, test and elab printed their last closing lines after 1,430 s of the shared run, an upper bound, not measured alone | `.ci/run` |
+| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 3,381 s on a fresh clone with an empty `HOME`, with four job slots beside a detailed routing on seven threads, a gate-level build and a soak, every check passing (403 passed, 0 failed); lint, test and elab printed their last closing lines after 3,356 s of the shared run, an upper bound, not measured alone | `.ci/run` |
