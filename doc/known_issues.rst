@@ -167,7 +167,9 @@ Weaknesses
        and the corner tests run on the shipped builds only.
    * - Soak of this design
      - With the data array's output registers, the small build's soak passed
-       all 300 runs. The large build's soak has not been run on this design.
+       all 300 runs. The large build's soak was stopped early, after every
+       test had passed on seeds 1 and 3 to 28 (168 runs), with three runs of
+       seed 2 ended by a signal from outside the test and not run again.
        On the design before the output registers, with the fence after a
        flip to device bias, the large build's ``dm_random_mixed`` and
        ``maint_random_peer`` passed all 100 of their runs, and its four other

@@ -465,8 +465,13 @@ to 81 on the large one.
 The design with the data array's output registers (data array document,
 Output registers) was soaked on the small build with ``make -j3 soak-small``
 beside layouts and other simulations, and all 300 runs passed in 1,291 s
-after a build of 888 s. The large build's soak has not been run on
-this design.
+after a build of 888 s. The large build's soak (``make -j3 soak-large``)
+was started after it and stopped early, when these results were recorded.
+By then every test had run on seeds 1 and 3 to 28, and 168 runs had passed.
+Three runs of seed 2 (``dm_random_mixed``, ``random_all_ports`` and
+``random_snoop_all_ports``) ended with exit status 143, from a signal sent
+to the simulations from outside the test, and were not run again. No run
+failed on its own.
 
 Seeds 29 to 50 of the large build also ran a second time on the design
 before the stall gate, in a separate run beside the soak above, and every

@@ -88,8 +88,9 @@ of the CI lists is a known failure. What a release still needs:
 - The large block to meet 450 MHz in `make synth`. It misses by 11.1 ps on
   the path from the home's write queue to the host-path memory master's
   queues. The small block meets it.
-- `make grid` and the large build's soak on the design with the data
-  array's output registers. The small build's soak passes on it.
+- `make grid` and the whole large build's soak on the design with the data
+  array's output registers. The small build's soak passes on it, and the
+  large build's was stopped early with every finished run passing.
 
 The known-issues list in the documents gives every open point.
 
@@ -216,7 +217,7 @@ after the cache is full, so every fill evicts a victim.
 | Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | met (slow corner setup and hold, fast corner setup and hold, ps): eviction buffer +248.8 +82.9, +609.6 +2.9; MSHR file +230.8 +116.9, +582.3 +5.8; accelerator port +186.1 +81.8, +790.0 +36.9; write table +385.4 +86.0, +659.3 +41.4; host agent +80.2 +114.9, +525.1 +10.2; snoop engine +449.5 +95.7, +659.1 +34.4; data bank +221.3 +79.0, +1,073.8 +34.0; maintenance engine +914.3 +96.7, +1,277.2 +52.8; bias block +201.6 +71.9, +578.8 +11.2; walker +600.2 +89.5, +752.9 +36.1; register block +726.2 +85.2, +1,249.0 +38.7; arbiter +60.6 +82.6, +502.5 +26.8; tag pipeline +94.3 +48.1, +522.8 +21.8; host-path memory master +161.1 +91.6, +526.5 +29.2; cache-path memory master +67.2 +103.9, +510.0 +25.0, each with every net routed and 0 DRC; data array logic missed (setup -183.2 ps after global routing in two runs, hold -428.0 ps after clock tree synthesis in a third run with its outputs registered); the home was in detailed routing when these results were recorded, and its result is not known | `make pnr-<unit>` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (2,006 of 2,006), branches 99.7% (1,184 of 1,188), 8 exclusions with reasons; 23 of 23 design cover points hit | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the two CI points pass in `make test` and the other five have not been run | `make grid`, `make test` |
-| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, small: 300 of 300 passed; large: not run on this design (on the design before the data array's output registers, `dm_random_mixed` and `maint_random_peer` 100 of 100) | `make soak` |
+| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, small: 300 of 300 passed; large: stopped early, 168 runs passed (every test on seeds 1 and 3 to 28), three runs of seed 2 ended by a signal from outside the test and not rerun | `make soak` |
 | Directed and random tests of the CI lists with the second caching agent on, seed 1 | no target | large: 121 of 124 passed, small: 119 of 122 passed, three tests on each marked known (see the known issues) | `make peer` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 30 s with two job slots | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
