@@ -64,14 +64,13 @@ Targets missed or not measured
        ports as their two masters and their write table. Every unit is laid
        out with its core ports against the port clock of 100 ps latency
        (synthesis guide, Layout), so that every figure of a release comes
-       from one constraint file. With it fifteen units meet the
+       from one constraint file. With it sixteen units meet the
        requirement: the eviction buffer, the MSHR file, the accelerator
        port, the write table, the host agent, the snoop engine, the data
        bank, the maintenance engine, the bias block, the walker, the
        register block, the arbiter, the tag pipeline (third run, on a die
-       sized for its pins) and both memory masters. The home was in
-       detailed routing, its first run against the port clock, when these
-       results were recorded, and its result is not known.
+       sized for its pins), both memory masters and the home (first run,
+       at 20% utilization). Every unit but one therefore meets it.
        The data array's own logic misses. In two runs of the design with
        combinational returns, setup failed after global routing by up to
        183.2 ps at 863 endpoints (``victim_o``, ``read_return_o``,

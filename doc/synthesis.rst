@@ -1370,11 +1370,9 @@ that of the earlier runs, which timed the ports against an ideal clock.
      - 2,486
      - Met with the port clock
    * - ``au_dm_home``
-     - 37,998 (12)
+     - 38,280 (12)
      - 4,166
-     - First run against the port clock in detailed routing when these
-       results were recorded, result not known (missed with the ideal
-       one, before the flip fence)
+     - Met with the port clock
 
 With the line-wide arrays in macros the port fell from 83,558 cells to
 31,192 and the eviction buffer from 43,970 to 16,510, so both are laid out
@@ -1453,8 +1451,7 @@ stopped at its limit with hold still failing, 20,531 in the MSHR file and
 congestion, and 29,940 in the home, whose global routing then failed as
 well. The runs below replace the earlier figures of the units laid out
 again. They were made with the port clock (see Port clock) and the settings
-in ``syn/pnr/`` as committed. The units still to be laid out against the
-port clock are marked in the table above.
+in ``syn/pnr/`` as committed. Every unit has now been laid out against the port clock.
 
 Each unit was run in two steps on the shared eight-core machine: the flow
 up to global routing on two threads, then ``make pnr-<unit> NUM_CORES=4``
@@ -1582,10 +1579,10 @@ are wall times of one step.
      - No overflow and 248,361 µm, then 23 minutes and 13.6 GB
    * - ``au_dm_home``
      - First, at 20% utilization, up to 100% hold buffers
-     - Not measured
+     - 158.8 to 238.1, 260.9 to 382.5
      - 14,951 (repair count), hold met to the margin
-     - No overflow and 419,788 µm in 10 minutes, then in detailed
-       routing at 19.6 GB when these results were recorded
+     - No overflow and 419,788 µm in 10 minutes, then 34 minutes and
+       21.6 GB
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1703,6 +1700,12 @@ are wall times of one step.
      - 0
      - +67.2, +103.9
      - +510.0, +25.0
+     - Met
+   * - ``au_dm_home``
+     - 57,661 of 57,661
+     - 0
+     - +114.1, +68.6
+     - +547.6, +31.2
      - Met
 
 The clock tree columns give the insertion delay of the earliest and the
