@@ -69,7 +69,8 @@ Signal         Direction    Description
 ============== ============ =============================================
 ``clk_i``      input        Core clock. Every port except APB is timed by it.
 ``rst_ni``     input        Core reset, active low, asynchronous assertion.
-``pclk_i``     input        APB clock.
+``pclk_i``     input        APB clock, up to 100 MHz, with no phase relation to
+                            ``clk_i``.
 ``presetn_i``  input        APB reset, active low, asynchronous assertion.
 ============== ============ =============================================
 
@@ -88,7 +89,8 @@ be resumed. The testbench resets its peer models with the core.
 
 After ``rst_ni`` is released, a sequencer writes every tag set invalid and
 every bias granule to host bias. This takes ``NumSets`` cycles plus a few
-(2,052 cycles or fewer on the large build). Until it finishes:
+(2,052 cycles or fewer on the large build, 516 on the small one). Until it
+finishes:
 
 * no AXI slave raises AWREADY, WREADY or ARREADY,
 * no credit is returned on any channel the block receives,
@@ -227,7 +229,9 @@ any port, returns that write's data or the data of a later write to the same
 bytes. Writes to one line take effect in one order that every port observes,
 and a read returns for each byte the value of one write in that order that
 was not yet overwritten when the read took effect. Two writes to the same
-bytes that are outstanding at the same time may take effect in either order.
+bytes that are outstanding at the same time may take effect in either order,
+unless they come from one port with the same AXI ID, in which case they take
+effect in AW order.
 
 Protocol channels
 -----------------
@@ -329,6 +333,8 @@ each channel has one credit pool shared by its lanes.
   Snoops).
 * On a two-lane channel, lane 1 is used only in a cycle in which lane 0 is
   used, and the lane 0 message is the older of the two.
+* The block counts credits returned to it from the first cycle after
+  ``rst_ni`` is released.
 
 The block, as a receiver, returns these initial credits after its reset
 sequencer has finished:
@@ -726,7 +732,10 @@ except where Back-invalidate gives a caching MemRd an NDR completion as well
 and a BIConflict its BIConflictAck. A MemRd gets an S2M DRS with the line
 (poisoned when memory or the cache has an uncorrectable error in it), and a
 MemWr, MemWrPtl or MemInv gets an S2M NDR Cmp. A MemRd with no snoop
-(``MemSnpNone``) is treated as SnpCur, and a MemInv changes no data.
+(``MemSnpNone``) is treated as SnpCur, and a MemInv changes no data. A
+MemWr writes the whole line and carries an all-ones mask. A MemWrPtl writes
+the bytes that its mask selects, and it is partial when its mask does not
+cover the whole line.
 
 =========================================== ==============================================================
 Host access                                 Outcome
@@ -1457,8 +1466,10 @@ receive requests to one line in the same cycle and one of them is a write,
 the cache path goes first. The host-path master has a read request path and
 a write request path from the home, and when both offer one line in the same
 cycle the write goes first, so the read is issued after the write's B. A
-write does not wait for an earlier read of its line. A device write-back
-therefore stays ordered before a later host read of the same line.
+write does not wait for an earlier read of its line. The wait for a B holds
+for requests that the master takes after the write. A read that it took
+before the write may reach the memory after the write's AW. A device
+write-back therefore stays ordered before a later host read of the same line.
 
 The cache-path master issues the memory reads of device-bias misses in the
 order the misses were allocated. A read held back behind an outstanding
@@ -1469,7 +1480,7 @@ ends with that B and never depends on other requests.
 
 An SLVERR or DECERR on any beat of a read installs a fill poisoned and makes
 S2M data poisoned, as RUSER does. An SLVERR or DECERR on a write is logged as
-class ``MEMORY`` from the master's source, with the line address and INFO
+class ``MEMORY`` from the master's source, with the line's physical address and INFO
 bit 2 set and BRESP in bits 1:0.
 
 Errors
@@ -1731,7 +1742,9 @@ Offset         Register                  Field    Bits Access Reset Meaning
 The record fields keep their values when ``VALID`` is cleared and are
 replaced by the next event. A counter is write-one-to-clear bit by bit, so
 writing 0xFFFF clears it. Events counted in the cycle of the write are
-added to what the write leaves.
+added to what the write leaves. An event is counted a few cycles after the
+message or memory answer that causes it, with no fixed bound, so an event
+that arrives just before a counter is cleared may be counted after the clear.
 
 =============== ==== ===================================================== ===================================================
 Class           Code Event                                                 INFO
@@ -1741,9 +1754,12 @@ TAG_FATAL       2    Uncorrectable tag error, the way is lost              As fo
 DATA_CORRECTED  3    Correctable data error                                Way (15:12), more than one word (11), word (10:8),
                                                                            syndrome (7:0)
 DATA_UNCORRECT  4    Uncorrectable data error on a read or a partial write As for class 3
-VICTIM_POISONED 5    Uncorrectable data in a victim, sent poisoned         Eviction entry
+VICTIM_POISONED 5    Uncorrectable data in a victim, or a poisoned victim, Eviction entry
+                     sent poisoned
 POISONED_FILL   6    Fill data arrived poisoned                            MSHR
-GO_ERROR        7    GO-Err answered a request                             MSHR, or CQID of an eviction
+GO_ERROR        7    GO-Err answered a miss, an upgrade, a DirtyEvict or a MSHR, or CQID of an eviction
+                     recall. A GO-Err on an ItoMWr, a CleanEvict or a
+                     CleanEvictNoData is not logged.
 PROTOCOL        8    Unexpected or malformed host message                  CQID or UQID, the BI tag of a BIRsp, or the M2S tag
                                                                            of a BIConflict. The address is the entry's line for
                                                                            a GO-WritePullDrop to an ItoMWr entry, the snoop's
