@@ -16,7 +16,7 @@ with an error. It is never dropped.
 Running the models
 ------------------
 
-You run both models, together with the tag pipeline model, with
+You run the protocol models, together with the tag pipeline model, with
 ``make model``, which calls ``dv/murphi/run_models.sh``. The script turns
 every ``.m`` file in ``dv/murphi`` into C with rumur, compiles it with
 ``cc -O2 -mcx16``, and runs it for at most 300 seconds. Build products and
@@ -24,8 +24,12 @@ logs go to ``build/murphi``. The script fails when a model reports an error,
 an invariant or liveness violation, a deadlock, or runs out of time.
 ``make model`` is not part of CI. After the models with their own constants,
 the script runs the back-invalidate model twice more, with software writes
-of the enable bit and with one back-invalidate tracker (the list
-``extra_runs`` in the script).
+of the enable bit and with one back-invalidate tracker, and the
+device-memory model three times with its host operations in the tag
+pipeline (the list ``extra_runs`` in the script). It then runs the
+configurations of the list ``fault_runs``, each of which takes out a fix or
+a rule. Such a run passes only when the model stops with the error that the
+list gives for it.
 
 You run one model alone, with some of its constants changed, as
 ``bash dv/murphi/run_models.sh au_protocol_bi FIX_CMP_BEFORE_ACK=false``. The
@@ -46,20 +50,19 @@ it is unset), and ``MODEL_LIMIT`` the time limit in seconds.
      - 2
      - 1,515,488
      - 7,631,536
-     - 66 s
+     - 56 s
    * - Device memory
      - 2, and 2 of a second granule
      - 6,029,142
      - 29,039,646
-     - 226 s
+     - 199 s
 
-The run times were measured on an 8-core machine that was shared with other
-jobs. Both models end with "No error found", including the liveness check.
-The device-memory figures are of the model with one read tracker, one M2S
-request credit, the second granule's two lines, the narrow preempt and the
-queue of host-bias writes (below), generated with ``rumur --threads 2``
-while other jobs loaded the machine. ``run_models.sh`` lets rumur use every
-core, and that run was not repeated after the write queue was added.
+The figures are those of ``make model`` with ``MODEL_THREADS=2`` on an
+8-core machine that was shared with other jobs. Both models end with "No
+error found", including the liveness check. The device-memory figures are of
+the model with one read tracker, one M2S request credit, the second
+granule's two lines, the narrow preempt and the queue of host-bias writes
+(below).
 
 Host-memory model
 -----------------
@@ -208,6 +211,170 @@ recall, and the granule stays blocked for the accelerator until the last GO
 has arrived. A later flip of the granule to device bias sends no recall
 before the drain has ended, and then recalls every line again.
 
+Host operations in the tag pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the configuration above a host access to a device-bias line is one step.
+With ``HOME_PIPELINE`` set, the model splits it into the steps of the home
+tracker, S3 of the tag pipeline and the host-path master, so that a host read
+and a host write of one line can be outstanding together and be served in
+either order. The granule is in device bias from reset. For each line the
+host keeps at most one MemRd with SnpCur and one MemWr or MemWrPtl
+outstanding (host guarantee 7 allows one write), and it sends either at any
+time. The accelerator reads, fills, writes, writes to memory directly and
+evicts as in device bias above.
+
+A request takes a home tracker as it arrives, and its host operation is then
+decided at S3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - At S3
+     - Afterwards
+   * - MemRd, line in M
+     - The dirty copy supplies the data.
+     - DRS
+   * - MemRd, line in E or I
+     - The read is queued for the host-path master.
+     - The master reads memory, then DRS.
+   * - MemWr or MemWrPtl
+     - The write takes the dirty copy, if there is one, merges the host's
+       bytes into it and invalidates the way. The merged line is queued for
+       the host-path master.
+     - The master writes memory and answers with B, then Cmp.
+
+From its S3 decision a write holds its line until memory's B, and a read
+holds its line until its DRS is sent. Accelerator operations on a held line
+retry, as they do in the RTL. A host operation retries at S3 while a write
+holds its line (``FIX_HELD_LINE_RETRY``). The master takes queued reads and
+writes in any order. A write that it has taken is seen by every read that it
+takes later, as the write table makes it, but a read that the master takes
+ahead of a queued write of the same line reads the old line. You withhold
+every S2M DRS or NDR credit with ``DRS_STARVED`` or ``NDR_STARVED``.
+
+The line value has two bits. Bit 0 stands for byte 0 and bit 1 for the
+other bytes. An accelerator write and a full host write complement both
+bits, and a MemWrPtl, whose mask leaves byte 0 clear, complements bit 1.
+A host write takes effect at its S3 decision. A host read may return every
+value that the line takes from the read's arrival until it takes its data.
+When it arrives while a write of its line is held, it may also return the
+value from before that write, because the two may be served in either
+order. The specification allows that value until the write's Cmp, but once
+the master has taken the write the home can return only the merged line or
+a later one, so the check is stricter there. Any other value stops the run
+("host read returned a stale value").
+Memory's line from before a completed accelerator write differs in byte 0
+from the accelerator's line and from every merge of a MemWrPtl into it, so
+the stale read shows. The other checks of this configuration are:
+
+* the held merged line is the latest value, and the way is invalid;
+* memory holds the latest value of a line that no write holds and the cache
+  does not hold dirty, so no write is lost;
+* every host read and write completes (liveness), every write even with DRS
+  starved, and every read even with NDR starved.
+
+The home follows these rules in this configuration. They keep the outcomes
+that the interface specification gives under M2S requests and S2M responses,
+and the promises of its section Credits:
+
+#. A host operation retries at S3 while another home tracker holds the
+   merged write data of its line. Without the retry, a read that passes S3
+   after the write has invalidated the way misses and can reach memory
+   before the merged write.
+#. A host write does not wait for a host read of its line. A read holds its
+   line until its DRS is sent, so a write that waited for it would wait for
+   DRS credits, and host writes would stop while DRS is starved
+   (``WRITE_WAITS_FOR_READ``). Only a write takes the dirty copy away, so
+   the read needs no such wait.
+#. The hold of a write ends at memory's B, when the write table orders
+   every later read of the line, and not when the Cmp is sent. Otherwise a
+   read of the line would wait for NDR credits, and host reads would stop
+   while NDR is starved (``HOLD_UNTIL_CMP``).
+
+Each command below is ``bash dv/murphi/run_models.sh`` followed by the
+arguments given, and every one is part of ``make model``. The passing runs
+were made with ``MODEL_THREADS=2`` and the fault runs with
+``MODEL_THREADS=1``, which makes their traces repeatable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Arguments
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - Every rule
+     - ``au_protocol_dm HOME_PIPELINE=true``
+     - 370,230
+     - 2,744,868
+     - 17 s
+     - No error found
+   * - DRS starved
+     - ``au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true``
+     - 370,230
+     - 2,675,988
+     - 15 s
+     - No error found
+   * - NDR starved
+     - ``au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true``
+     - 41,041
+     - 265,188
+     - 2 s
+     - No error found
+   * - No retry for a held line
+     - ``au_protocol_dm HOME_PIPELINE=true FIX_HELD_LINE_RETRY=false``
+     - 2,971
+     - 12,439
+     - 0 s
+     - Host read returned a stale value
+   * - Write waits for a read, DRS starved
+     - ``au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true WRITE_WAITS_FOR_READ=true``
+     - 15,078
+     - 74,388
+     - 0 s
+     - Deadlock
+   * - Hold until the Cmp, NDR starved
+     - ``au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true HOLD_UNTIL_CMP=true``
+     - 12,923
+     - 73,889
+     - 1 s
+     - Deadlock
+
+The counterexample without the retry is the top-level failure of a host read
+of a dirty device-bias line. The accelerator writes line A, which is then in
+M. The host sends a MemRd with SnpCur of A and a MemWrPtl of A. The write
+passes S3 first, takes the dirty copy, invalidates the way and waits for the
+host-path master. The read passes S3, misses and is queued, and the master
+takes it ahead of the write, so the DRS carries memory's line from before
+the accelerator's write. With the retry the read passes S3 only after the
+master has taken the write, and it returns the merged line. In both deadlock
+runs the host keeps a read and a write of each line outstanding. With the
+write waiting for a read, each read has taken the dirty copy's data and
+waits for a DRS credit, and each write waits at S3 for the read. With the
+hold until the Cmp, each write has its B and waits for an NDR credit, and
+each read waits at S3 for the write.
+
+This configuration leaves out the following:
+
+* Flips, the second granule, D2H traffic and the peer's caching reads and
+  write-backs. A host write that holds a line during a flip to host bias is
+  not checked. The configuration was not combined with the flips, because
+  the flip model alone takes about 6 million states.
+* Tracker classes, their reserves and the M2S credits. Each request takes
+  its tracker as it arrives, so the model shows that no write waits for a
+  read and no read for an NDR credit, but not that a class gets a tracker.
+* The S2M queues. A read leaves its tracker when its DRS is sent and a write
+  when its Cmp is sent.
+* More than one read of a line outstanding, MemInv, MemRd with no snoop
+  (which the home treats as SnpCur), MemWrPtl masks that cover byte 0, and
+  poison.
+* The cache-path master. Victims and direct accelerator writes reach memory
+  in one step, and the order of the two masters is the memory ports' concern.
+
 Invariants
 ----------
 
@@ -220,14 +387,16 @@ Invariants
      - Invariant over the tag, the MSHR holding its GO, a victim the host
        still counts, and the peer
    * - Data value
-     - Every write stores the complement of the line's latest value, so a
-       lost, doubled or misplaced write always shows. Every read, fill,
-       forwarded snoop, write-back and S2M DRS is compared with the latest
-       value. In the device-memory model a host write becomes the latest
-       value when it is performed in memory, memory must hold the latest
-       value of a line that no agent holds dirty and no message carries,
-       and a host-bias write must find no device copy when the master takes
-       it
+     - Every write stores the complement of the line's latest value (a
+       MemWrPtl complements only the bytes it covers), so a lost, doubled
+       or misplaced write always shows. Every read, fill, forwarded snoop,
+       write-back and S2M DRS is compared with the latest value, and a host
+       read in the tag pipeline with every value it may return. In the
+       device-memory model a host write becomes the latest value when it is
+       performed in memory (at S3 in the tag pipeline), memory must hold the
+       latest value of a line that no agent holds dirty and no message
+       carries, and a host-bias write must find no device copy when the
+       master takes it
    * - One GO per request, one reply per snoop, one S2M per M2S
      - A GO, data, reply or S2M that no tracker waits for is an error, and
        every tracker holds at most one

@@ -44,10 +44,30 @@ const
   -- until every such write has been taken by the memory ports.
   FIX_HOST_WRITE_FENCE : true;
 
+  -- Set true for the home's host operations in the tag pipeline: the host
+  -- keeps a MemRd with SnpCur and a MemWr or MemWrPtl of each line
+  -- outstanding together. The granule is then in device bias from reset,
+  -- and flips, the second granule, D2H traffic and the peer's caching are
+  -- left out.
+  HOME_PIPELINE : false;
+  -- Set false to let a host operation pass S3 while another home tracker
+  -- holds the merged write data of its line.
+  FIX_HELD_LINE_RETRY : true;
+  -- Set true to make a host write retry at S3 also while a host read of its
+  -- line holds the line.
+  WRITE_WAITS_FOR_READ : false;
+  -- Set true to keep a write's hold on its line until its Cmp is sent,
+  -- rather than until memory's B.
+  HOLD_UNTIL_CMP : false;
+  -- Set true to withhold every S2M DRS or NDR credit from the home.
+  DRS_STARVED : false;
+  NDR_STARVED : false;
+
 type
   Line : scalarset(LINE_COUNT);
   OtherLine : scalarset(OTHER_LINES);
-  Value : 0..1;
+  -- Bit 0 stands for byte 0 of the line, bit 1 for the other bytes
+  Value : 0..3;
   RequestIndex : 0..REQUEST_DEPTH-1;
   RequestCount : 0..REQUEST_DEPTH;
   ReadCount : 0..LINE_COUNT+OTHER_LINES;
@@ -78,6 +98,11 @@ type
   M2SPlace : enum { PLACE_HOST, PLACE_BUFFER, PLACE_TRACKER };
   PeerState : enum { PEER_I, PEER_S, PEER_M };
   HomePhase : enum { HOME_IDLE, HOME_MEMORY, HOME_PULL, HOME_DEVICE_OWNS };
+  -- A host read or write of a device-bias line: in its tracker before S3,
+  -- holding its line and waiting for the host-path master, or waiting for
+  -- its S2M credit. A write's line is free again in that last state.
+  HostReadState : enum { READ_NONE, READ_TRACKER, READ_MEMORY, READ_ANSWER };
+  HostWriteState : enum { WRITE_NONE, WRITE_TRACKER, WRITE_MEMORY, WRITE_ANSWER };
   HomeTask : enum { TASK_PEER_READ, TASK_PEER_OWN, TASK_PEER_CURRENT, TASK_PEER_WRITEBACK,
                     TASK_HOST_WRITE, TASK_RD_CURR, TASK_RD_OWN, TASK_RECALL,
                     TASK_ITOM_WR, TASK_DIRTY_EVICT };
@@ -153,6 +178,19 @@ type
     value : Value;
   end;
 
+  -- Values of the line while the read was outstanding and before it took
+  -- its data, every one of which it may return
+  HostRead : record
+    state : HostReadState;
+    allowed : array [Value] of boolean;
+  end;
+
+  HostWrite : record
+    state : HostWriteState;
+    partial : boolean;
+    value : Value;
+  end;
+
 var
   -- device
   tag : array [Line] of Tag;
@@ -187,6 +225,8 @@ var
   -- host
   peer : array [Line] of Peer;
   home : array [Line] of Home;
+  host_read : array [Line] of HostRead;
+  host_write : array [Line] of HostWrite;
 
   latest : array [Line] of Value;
 
@@ -194,7 +234,42 @@ var
 
 function new_value(l : Line) : Value;
 begin
-  return 1 - latest[l];
+  return 3 - latest[l];
+end;
+
+-- A MemWrPtl whose mask leaves byte 0 clear
+function partial_value(value : Value) : Value;
+begin
+  if value >= 2 then
+    return value - 2;
+  else
+    return value + 2;
+  end;
+end;
+
+procedure set_latest(l : Line; value : Value);
+begin
+  latest[l] := value;
+  if host_read[l].state = READ_TRACKER | host_read[l].state = READ_MEMORY then
+    host_read[l].allowed[value] := true;
+  end;
+end;
+
+function write_holds_line(l : Line) : boolean;
+begin
+  return host_write[l].state = WRITE_MEMORY
+         | (HOLD_UNTIL_CMP & host_write[l].state = WRITE_ANSWER);
+end;
+
+function read_holds_line(l : Line) : boolean;
+begin
+  return host_read[l].state = READ_MEMORY | host_read[l].state = READ_ANSWER;
+end;
+
+-- Accelerator operations retry while a home tracker holds their line
+function home_holds_line(l : Line) : boolean;
+begin
+  return write_holds_line(l) | read_holds_line(l);
 end;
 
 function granule_open() : boolean;
@@ -382,14 +457,14 @@ end;
 ruleset l : Line do
 
   rule "device-bias read hit"
-    bias = BIAS_DEVICE & granule_open() & tag[l].state != ST_I
+    bias = BIAS_DEVICE & granule_open() & !home_holds_line(l) & tag[l].state != ST_I
   ==>
   begin
     assert tag[l].value = latest[l] "read returned a stale value";
   end;
 
   rule "device-bias read miss fills"
-    bias = BIAS_DEVICE & granule_open() & tag[l].state = ST_I
+    bias = BIAS_DEVICE & granule_open() & !home_holds_line(l) & tag[l].state = ST_I
   ==>
   begin
     assert dram[l] = latest[l] "fill read a stale value";
@@ -398,7 +473,7 @@ ruleset l : Line do
   end;
 
   rule "device-bias write"
-    bias = BIAS_DEVICE & granule_open()
+    bias = BIAS_DEVICE & granule_open() & !home_holds_line(l)
   ==>
   begin
     if tag[l].state = ST_I then
@@ -406,19 +481,19 @@ ruleset l : Line do
     end;
     tag[l].state := ST_M;
     tag[l].value := new_value(l);
-    latest[l] := tag[l].value;
+    set_latest(l, tag[l].value);
   end;
 
   rule "device-bias direct write"
-    bias = BIAS_DEVICE & granule_open() & tag[l].state = ST_I
+    bias = BIAS_DEVICE & granule_open() & !home_holds_line(l) & tag[l].state = ST_I
   ==>
   begin
     dram[l] := new_value(l);
-    latest[l] := dram[l];
+    set_latest(l, dram[l]);
   end;
 
   rule "device-bias victim"
-    tag[l].state != ST_I & flip != FLIP_TO_HOST
+    tag[l].state != ST_I & flip != FLIP_TO_HOST & !home_holds_line(l)
   ==>
   begin
     if tag[l].state = ST_M then
@@ -502,7 +577,7 @@ ruleset l : Line do
       evict[l].valid := true;
       evict[l].kind := EVICT_DIRTY;
       evict[l].value := new_value(l);
-      latest[l] := evict[l].value;
+      set_latest(l, evict[l].value);
       send_request(l, DIRTY_EVICT, SRC_EVICT);
     end;
     undefine mshr[l];
@@ -617,7 +692,7 @@ ruleset l : Line do
         -- The host bytes merge into the dirty copy, and the whole line goes
         -- to memory through the write table, which orders later fills.
         assert request.kind = WRITE_NEW "host write-back to a device-bias line";
-        latest[l] := request.value;
+        set_latest(l, request.value);
         invalidate_tag(l);
         dram[l] := request.value;
         reply_s2m(l, S2M_NDR, 0);
@@ -639,7 +714,7 @@ ruleset l : Line do
       if request.kind = WRITE_BACK then
         assert request.value = latest[l] "host write-back of a stale value";
       else
-        latest[l] := request.value;
+        set_latest(l, request.value);
       end;
       assert tag[l].state = ST_I "host-bias write reached memory under a device copy";
       dram[l] := request.value;
@@ -791,7 +866,7 @@ begin
 end;
 
 rule "flip to host bias starts"
-  bias = BIAS_DEVICE & engine_idle()
+  !HOME_PIPELINE & bias = BIAS_DEVICE & engine_idle()
 ==>
 begin
   flip := FLIP_TO_HOST;
@@ -914,7 +989,7 @@ ruleset l : Line do
     case TASK_PEER_OWN:
       peer[l].state := PEER_M;
       peer[l].value := new_value(l);
-      latest[l] := peer[l].value;
+      set_latest(l, peer[l].value);
       home_idle(l);
     case TASK_RD_CURR:
       send_go(l, SRC_MSHR, GO, GO_I);
@@ -936,7 +1011,7 @@ ruleset l : Line do
   -- Host CPU traffic to device memory, through M2S only
 
   rule "peer caching read"
-    home[l].phase = HOME_IDLE & peer[l].state = PEER_I
+    !HOME_PIPELINE & home[l].phase = HOME_IDLE & peer[l].state = PEER_I
   ==>
   begin
     send_m2s(l, MEM_RD, SNP_DATA, 0, WRITE_NEW);
@@ -944,7 +1019,7 @@ ruleset l : Line do
   end;
 
   rule "peer read for ownership"
-    home[l].phase = HOME_IDLE & peer[l].state != PEER_M
+    !HOME_PIPELINE & home[l].phase = HOME_IDLE & peer[l].state != PEER_M
   ==>
   begin
     send_m2s(l, MEM_RD, SNP_INV, 0, WRITE_NEW);
@@ -954,7 +1029,7 @@ ruleset l : Line do
   end;
 
   rule "host non-caching read"
-    home[l].phase = HOME_IDLE & peer[l].state = PEER_I
+    !HOME_PIPELINE & home[l].phase = HOME_IDLE & peer[l].state = PEER_I
   ==>
   begin
     send_m2s(l, MEM_RD, SNP_CUR, 0, WRITE_NEW);
@@ -962,7 +1037,7 @@ ruleset l : Line do
   end;
 
   rule "host non-caching write"
-    home[l].phase = HOME_IDLE & peer[l].state = PEER_I
+    !HOME_PIPELINE & home[l].phase = HOME_IDLE & peer[l].state = PEER_I
   ==>
   begin
     send_m2s(l, MEM_WR, SNP_CUR, new_value(l), WRITE_NEW);
@@ -983,9 +1058,139 @@ ruleset l : Line do
 
 end;
 
+-- Host reads and writes of device-bias lines through the tag pipeline. A
+-- tracker is taken as the request arrives, and the tracker classes and
+-- their reserves are left out.
+
+function value_before_write(l : Line) : Value;
+begin
+  if host_write[l].partial then
+    return partial_value(host_write[l].value);
+  else
+    return 3 - host_write[l].value;
+  end;
+end;
+
+procedure read_takes_data(l : Line; value : Value);
+begin
+  assert host_read[l].allowed[value] "host read returned a stale value";
+  undefine host_read[l].allowed;
+  host_read[l].state := READ_ANSWER;
+end;
+
+ruleset l : Line do
+
+  -- A read that arrives while a write of its line is held may be served
+  -- ahead of it. Once the master has taken the write, the home returns the
+  -- merged line or a later one, so the check leaves the older value out.
+  rule "host sends a MemRd with SnpCur"
+    HOME_PIPELINE & host_read[l].state = READ_NONE
+  ==>
+  begin
+    for v : Value do
+      host_read[l].allowed[v] := false;
+    end;
+    host_read[l].allowed[latest[l]] := true;
+    if host_write[l].state = WRITE_MEMORY then
+      host_read[l].allowed[value_before_write(l)] := true;
+    end;
+    host_read[l].state := READ_TRACKER;
+  end;
+
+  ruleset partial : boolean do
+    rule "host sends a MemWr or MemWrPtl"
+      HOME_PIPELINE & host_write[l].state = WRITE_NONE
+    ==>
+    begin
+      host_write[l].state := WRITE_TRACKER;
+      host_write[l].partial := partial;
+    end;
+  end;
+
+  -- A dirty copy supplies the data, and a clean or missing line is read
+  -- from memory.
+  rule "home decides a host read at S3"
+    host_read[l].state = READ_TRACKER
+    & !(FIX_HELD_LINE_RETRY & write_holds_line(l))
+  ==>
+  begin
+    if tag[l].state = ST_M then
+      read_takes_data(l, tag[l].value);
+    else
+      host_read[l].state := READ_MEMORY;
+    end;
+  end;
+
+  -- The write takes the dirty copy and invalidates the way, and its tracker
+  -- holds the merged line until memory's B.
+  rule "home decides a host write at S3"
+    host_write[l].state = WRITE_TRACKER
+    & !(WRITE_WAITS_FOR_READ & read_holds_line(l))
+  ==>
+  var base : Value;
+  begin
+    if tag[l].state = ST_M then
+      base := tag[l].value;
+    else
+      base := dram[l];
+    end;
+    assert base = latest[l] "host write merged into a stale line";
+    alias request : host_write[l] do
+      if request.partial then
+        request.value := partial_value(base);
+      else
+        request.value := new_value(l);
+      end;
+      invalidate_tag(l);
+      set_latest(l, request.value);
+      request.state := WRITE_MEMORY;
+    end;
+  end;
+
+  -- The master keeps a read behind a write of the same line only once the
+  -- write is in its write table, so the two are taken in either order.
+  rule "host-path master takes a host read"
+    host_read[l].state = READ_MEMORY
+  ==>
+  begin
+    read_takes_data(l, dram[l]);
+  end;
+
+  rule "host-path master takes a host write"
+    host_write[l].state = WRITE_MEMORY
+  ==>
+  begin
+    dram[l] := host_write[l].value;
+    undefine host_write[l].value;
+    undefine host_write[l].partial;
+    host_write[l].state := WRITE_ANSWER;
+  end;
+
+  rule "home sends the DRS"
+    host_read[l].state = READ_ANSWER & !DRS_STARVED
+  ==>
+  begin
+    undefine host_read[l];
+    host_read[l].state := READ_NONE;
+  end;
+
+  rule "home sends the Cmp"
+    host_write[l].state = WRITE_ANSWER & !NDR_STARVED
+  ==>
+  begin
+    undefine host_write[l];
+    host_write[l].state := WRITE_NONE;
+  end;
+
+end;
+
 startstate "reset"
 begin
-  bias := BIAS_HOST;
+  if HOME_PIPELINE then
+    bias := BIAS_DEVICE;
+  else
+    bias := BIAS_HOST;
+  end;
   flip := FLIP_NONE;
   software_saw_cancel := false;
   draining := false;
@@ -1012,6 +1217,8 @@ begin
     s2m[l].valid := false;
     peer[l].state := PEER_I;
     home[l].phase := HOME_IDLE;
+    host_read[l].state := READ_NONE;
+    host_write[l].state := WRITE_NONE;
   end;
 end;
 
@@ -1040,8 +1247,14 @@ invariant "memory holds the latest value of a line that no one holds dirty"
   forall l : Line do
     (tag[l].state != ST_M & peer[l].state != PEER_M & !mshr[l].valid & !evict[l].valid
      & !d2h_pull[l].valid & !m2s[l].valid & home[l].phase != HOME_DEVICE_OWNS
-     & home[l].phase != HOME_PULL)
+     & home[l].phase != HOME_PULL & host_write[l].state != WRITE_MEMORY)
     -> dram[l] = latest[l]
+  end;
+
+invariant "held write data is the latest value"
+  forall l : Line do
+    host_write[l].state = WRITE_MEMORY
+    -> host_write[l].value = latest[l] & tag[l].state = ST_I
   end;
 
 liveness "everything outstanding completes"
@@ -1050,4 +1263,10 @@ liveness "everything outstanding completes"
   & forall l : Line do
     !mshr[l].valid & !evict[l].valid & d2h_request[l].count = 0
     & home[l].phase = HOME_IDLE & !m2s[l].valid & !s2m[l].valid
+  end;
+
+liveness "host reads and writes of device-bias lines complete"
+  forall l : Line do
+    (DRS_STARVED | host_read[l].state = READ_NONE)
+    & (NDR_STARVED | host_write[l].state = WRITE_NONE)
   end;

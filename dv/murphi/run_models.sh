@@ -11,6 +11,17 @@ limit="${MODEL_LIMIT:-300}"
 extra_runs=(
   "au_protocol_bi ENABLE_WRITES=true HOST_REQUESTS=1"
   "au_protocol_bi BI_TRACKERS=1"
+  "au_protocol_dm HOME_PIPELINE=true"
+  "au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true"
+  "au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true"
+)
+
+# Configurations that must stop with the error given before the bar, because
+# they take out a fix or a rule that the design depends on
+fault_runs=(
+  "host read returned a stale value|au_protocol_dm HOME_PIPELINE=true FIX_HELD_LINE_RETRY=false"
+  "deadlock|au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true WRITE_WAITS_FOR_READ=true"
+  "deadlock|au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true HOLD_UNTIL_CMP=true"
 )
 
 # Check the tools
@@ -28,6 +39,7 @@ if [ -n "${MODEL_THREADS:-}" ]; then
 fi
 
 failed=0
+expect=""
 
 # Run one model, optionally with constants changed
 run_model() {
@@ -96,11 +108,26 @@ run_model() {
   states="$(grep -E '^[[:space:]]*[0-9]+ states' "$log" | tail -n 1 | sed -e 's/^[[:space:]]*//' -e 's/\.$//')"
 
   # Judge the result, listing the rules of a counterexample
+  local found
+  found="$(grep -m 1 -E '^[[:space:]]*(invariant .* failed|liveness property .* violated|deadlock|Assertion failed)' "$log" | sed 's/^[[:space:]]*//')"
   if [ "$status" -eq 124 ]; then
     echo "   FAIL: timed out after ${limit} s"
     failed=1
+  elif [ -n "$expect" ]; then
+    if grep -q 'No error found' "$log"; then
+      echo "   FAIL: no error found, expected \"$expect\", ${states:-state count missing}"
+      failed=1
+    elif [ -n "$found" ] && [[ "$found" == *"$expect"* ]]; then
+      echo "   $found"
+      grep -E '^Rule ' "$log" | sed -e 's/^Rule /     /' -e 's/ fired\.$//'
+      echo "   PASS: expected error found, ${states:-state count missing}, ${elapsed} s"
+    else
+      echo "   ${found:-no error line}"
+      echo "   FAIL: exit status $status, expected \"$expect\", trace in $log"
+      failed=1
+    fi
   elif [ "$status" -ne 0 ] || ! grep -q 'No error found' "$log"; then
-    grep -m 1 -E '^[[:space:]]*(invariant .* failed|liveness property .* violated|deadlock|Assertion failed)' "$log" | sed 's/^[[:space:]]*/   /'
+    echo "   ${found:-no error line}"
     grep -E '^Rule ' "$log" | sed -e 's/^Rule /     /' -e 's/ fired\.$//'
     echo "   FAIL: exit status $status, ${states:-state count missing}, trace in $log"
     failed=1
@@ -131,6 +158,12 @@ else
     read -r -a words <<< "$run"
     run_model "$here/${words[0]}.m" "${words[@]:1}"
   done
+  for run in "${fault_runs[@]}"; do
+    expect="${run%%|*}"
+    read -r -a words <<< "${run#*|}"
+    run_model "$here/${words[0]}.m" "${words[@]:1}"
+  done
+  expect=""
 fi
 
 if [ "$failed" -ne 0 ]; then
