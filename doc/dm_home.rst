@@ -73,6 +73,8 @@ State            Waits for
 ``FlipWait``     A flip end of its granule, then ``Lookup`` again
 ``Pipe``         Its turn at the host operation register
 ``PipeWait``     The S3 outcome of its host operation
+``LineBusy``     The release of a line held by a host write (after a retry
+                 with ``WaitLine``)
 ``LineWait``     The line after ``OutcomeDone``
 ``Issue``        Its turn at the issue stages
 ``Issued``       The issue stages
@@ -212,7 +214,8 @@ MemWrPtl) to the arbiter's host source, with ``SrcHost``, the line address,
 ``full`` for a whole-line write and its number in ``tracker``. The operation
 is held in a register until ``host_op_ready_i``. The tracker then watches the
 S3 result broadcast for its own ``SrcHost`` result. ``OutcomeRetry`` sends it
-back to ``Pipe``. ``OutcomeDone`` means that S3 has taken the line: for a
+back to ``Pipe``, or to ``LineBusy`` for ``WaitLine`` (see Held lines below).
+``OutcomeDone`` means that S3 has taken the line: for a
 read the cached copy stays as it is, for a write it is invalidated. Exactly
 one ``host_line_t`` follows, no earlier than the next cycle, with ``dirty``
 set and the line when the cached copy was dirty.
@@ -239,6 +242,8 @@ S3 finds                                      Outcome
 A nonzero syndrome in the set                 ``OutcomeRetry``
 An MSHR or an eviction entry of the line      ``OutcomeRetry``, until the fill or the write-back
                                               has finished
+The line held by a host write of another      ``OutcomeRetry`` with ``WaitLine``
+tracker
 A hit in M                                    ``OutcomeDone``. The line is read through the bank's
                                               snoop slot (``OutcomeRetry`` when the slot is busy)
                                               and returned with ``dirty`` set. A write also sets
@@ -248,9 +253,50 @@ A hit in E or S                               ``OutcomeDone`` and the line retur
 A miss                                        ``OutcomeDone`` and the line returned clean
 ============================================= ==================================================
 
+Held lines
+~~~~~~~~~~
+
 From ``OutcomeDone`` until its S2M message is queued, the tracker holds its
 line. ``lookup_hit_o`` answers an S1 lookup for such a line, so accelerator
-operations to it replay. ``in_granule_o`` tells the flip engine whether a
+operations to it replay.
+
+A host write that took a dirty copy holds the only up-to-date line, the
+merge in its line RAM, until memory has answered the write. A later host
+operation of the line would find a miss and read memory's older copy, or
+write its own bytes to memory where the merged line can overwrite them.
+``lookup_write_hit_o`` therefore answers the S1 lookup of a host operation
+(``lookup_tracker_i`` names its tracker) for lines held by host writes of
+other trackers, and S3 retries the operation with ``WaitLine``. Lines held by
+host reads do not count, because a read leaves the cached copy as it was.
+A host write therefore never waits for a read of its line, and while S2M DRS
+is starved host writes are still answered. A read or a write of a line whose
+write waits for NDR waits with it.
+
+The tracker waits in ``LineBusy`` until a tracker of a host write shows its
+line on ``release_valid_o``. The release is registered (one cycle later) and
+wakes every tracker in ``LineBusy``, whatever its line, so the wake needs no
+address compare. A tracker sent back for a line that is still held then
+waits again. A release can come after the operation's S1 lookup and before
+its S3 outcome, so a tracker in ``PipeWait`` notes every release, and an
+outcome with ``WaitLine`` after such a release sends it back to ``Pipe``.
+
+The hold starts in the cycle after the write's ``OutcomeDone``, with the
+write in S4. The set interlock keeps every other operation of the line out
+of S1 until the write has left S4, so the next lookup of the line already
+sees the hold.
+
+.. list-table:: Held line invariants (concurrent assertions)
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``done_clear_of_writes``
+     - No ``OutcomeDone`` arrives for a line that a host write holds.
+   * - ``line_busy_behind_write``
+     - A tracker waits in ``LineBusy`` only while a host write holds a line
+       or in the cycle of a release.
+
+``in_granule_o`` tells the flip engine whether a
 held line lies in the granule it has blocked (``block_valid_i``, with the
 granule's lines given as ``(addr & block_mask_i) == block_base_i``), and the
 engine waits for it to fall before its walk and before it sets host bias. The tracker then
@@ -454,7 +500,7 @@ software flips of idle granules back to device bias), the tag pipeline (random r
 the memory behind the host-path client. Each request is compared with the
 outcome that the interface specification gives for its window position and
 bias: the data of each DRS, the bytes, mask and poison of each memory write,
-one S2M message per request, the conflict answer for held lines, the error
+one S2M message per request, both conflict answers for held lines, the error
 events, the port cancel of every caching read of the flip's range, no
 lookup in the cycle after a hold, no flip request for a granule
 whose flip to device bias runs, that a caching read waiting for a slow flip
@@ -464,6 +510,17 @@ another granule's request that the engine does not take. It checks that
 ``intake_stalled_o`` rises only after the host has had a message in one of
 the home's buffers for 256 cycles, and that it rises in each of the phases
 below, in which a channel or a memory path is withheld.
+
+The tag pipeline stand-in retries a host operation with ``WaitLine`` when a
+host write of another tracker held its line at the operation's accept, and
+in the device-bias and random phases also at random while any host write
+holds a line. A tracker sent back this way must not send its operation again
+before a host write's line has been released. A directed phase holds a host
+write at memory for 300 cycles, sends two reads and a write of the next
+granules behind it, checks that all three wait and that nothing is answered
+for 150 cycles, and then that all complete. Because a flip's walk takes far
+longer than a retry, the bench ends no flip of a granule while a host
+operation of the granule is in the stand-in or waits to be sent again.
 
 The bench also checks ``pending_in_granule_o`` against the cycle before: it
 must be high after a request that went to memory without a host operation

@@ -403,10 +403,10 @@ taken in the few cycles before the home sees the memory stop can hold
 trackers of the other class's reserve until the memory goes on, so the
 other kind of request then runs on fewer trackers, but on one at least. The home has separate read and write request paths to the
 host-path master, so a request that the memory cannot take holds up no
-request of the other kind. A host read of a line whose host write still
-waits for NDR or for the memory can wait with that write, because the memory
-masters keep a read behind an earlier write to the same line until the
-write has been answered.
+request of the other kind. A host read or write of a line whose host write
+still waits for NDR or for the memory can wait with that write (see M2S
+requests and S2M responses). A host write never waits for a host read of
+its line.
 
 Tags
 ~~~~
@@ -756,6 +756,19 @@ Any request outside the window              MemRd: DRS with poison set and zero 
 M2S requests that are outstanding at the same time are served in any order,
 also when they are to the same line. A request waiting for a flip does not
 hold up requests to other granules.
+
+Requests to one device-bias line are served one at a time, and each sees
+every write served before it, the accelerator's writes that have completed
+included. A MemRd served before a MemWr or MemWrPtl of its line returns the
+data that the write finds, and one served after it returns the host's bytes
+merged over that data. A MemWrPtl served after another write of its line is
+merged over the line that write left. Neither the data of a MemRd nor the
+line that a write leaves in memory comes from a copy in memory older than an accelerator write
+that completed before the host request was sent. A host write of a
+device-bias line holds up later host reads and writes of the line from the
+point it is served until memory has answered it and its NDR has been
+queued, so they wait with it while S2M NDR is starved. A MemRd never holds
+up a write of its line.
 
 A device write-back stays ordered before a later host read of the same line,
 even across the two memory masters.

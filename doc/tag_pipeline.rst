@@ -184,6 +184,8 @@ rule that applies:
      - ``OutcomeRetry``, after S4 has written the corrected set
    * - An MSHR or an eviction entry of the line
      - ``OutcomeRetry`` (``WaitMshr``, ``WaitEvict``)
+   * - The line held by a host write of another home tracker
+     - ``OutcomeRetry`` (``WaitLine``)
    * - A hit in M, snoop slot of the bank busy
      - ``OutcomeRetry`` (``WaitBank``)
    * - A hit in M
@@ -193,6 +195,16 @@ rule that applies:
    * - A hit in E, or a miss
      - ``OutcomeDone``. The line is returned clean one cycle later. A write
        invalidates the way.
+
+The home answers the S1 lookup (``home_lookup_addr_o``) with two bits. The
+first, ``home_lookup_hit_i``, covers every line a host access holds and makes
+accelerator operations replay. The second, ``home_lookup_wr_hit_i``, covers
+only lines held by host writes, leaves out the tracker given on
+``home_lookup_id_o`` (the tracker field of the operation in S1), and is used
+only by ``au_home_decide``. A host write that took a dirty line holds the
+merged line until memory has answered it, so a host access that passed it
+would read memory's older copy, or write bytes that the merged line then
+overwrites. Both bits are registered into S2 and S3 like the other lookups.
 
 The tag pipeline returns exactly one ``host_line_t`` for every
 ``OutcomeDone`` of a host access (``host_line_valid_o``). The top level
@@ -308,15 +320,19 @@ granules, decoded by the bench itself, with two thirds of the granules in
 device bias. Directed cases cover the host accesses of the home (a dirty
 line read through the snoop slot and kept, a write that takes it, clean and
 absent lines answered one cycle after the decision, retries behind a miss
-in flight and a busy snoop slot), walk clean and flush of device lines, and
+in flight and a busy snoop slot, a read and a write of a dirty line held by
+a host write, which retry with ``WaitLine`` and leave the line in M, and the
+same accesses going ahead while a host read holds the line), walk clean and flush of device lines, and
 direct accesses to a device-bias line, and a scrub of a clean device-bias
 line, which must leave without an eviction entry. The scrub phase before
 them checks that a scrub of a clean host-memory line takes exactly one
 ``CleanEvictNoData`` entry, and that it leaves the line as it was while no
-entry is free. Under random traffic the bench then
+entry is free. A host access must retry with ``WaitLine`` and without a
+snoop slot read exactly when a host write held its line in S1. Under random
+traffic the bench then
 blocks a granule now and then and ends the block with a flip end, holds
-random lines as the home would and releases them later, and turns idle
-host-bias granules to device bias. It checks that an operation whose bias
+random lines as the home would, half of them as host writes, releases them
+later, and turns idle host-bias granules to device bias. It checks that an operation whose bias
 answer showed its granule blocked, or whose line the home held, replays
 without any request, that a host-bias line is never allocated or cached,
 and that device-bias lines fill, write and leave as ``EvictDevice`` without

@@ -60,11 +60,14 @@ module au_dm_home
     input  logic         host_line_valid_i,
     input  host_line_t   host_line_i,
 
-    // Lines held by host accesses, for the conflict check in S1
-    input  line_addr_t lookup_addr_i,
-    output logic       lookup_hit_o,
-    output logic       release_valid_o,
-    output line_addr_t release_addr_o,
+    // Lines held by host accesses, for the conflict checks in S1. The write
+    // answer leaves out the tracker of the host operation that asks.
+    input  line_addr_t  lookup_addr_i,
+    input  tracker_id_t lookup_tracker_i,
+    output logic        lookup_hit_o,
+    output logic        lookup_write_hit_o,
+    output logic        release_valid_o,
+    output line_addr_t  release_addr_o,
 
     // Lines held inside the granule the flip engine has blocked, and a caching
     // M2S read of the flip's line range crossing the port
@@ -114,6 +117,7 @@ module au_dm_home
   logic [Trackers-1:0] holds_line_d, holds_line_q;
   logic [Trackers-1:0] host_pending_d, host_pending_q;
   logic [Trackers-1:0] end_seen_d, end_seen_q;
+  logic [Trackers-1:0] release_seen_d, release_seen_q;
   mem_tag_t [Trackers-1:0] tag_q;
   line_addr_t [Trackers-1:0] addr_q;
   granule_id_t [Trackers-1:0] granule_q;
@@ -194,6 +198,7 @@ module au_dm_home
   // Release of held lines
   logic release_any;
   index_t release_pick;
+  logic write_release_q;
 
   // Trackers inside the blocked granule
   logic [Trackers-1:0] in_block;
@@ -458,13 +463,28 @@ module au_dm_home
     kind_q[second_tracker] != TrackRead
   };
 
-  // Lines held by host accesses
+  // Lines held by host accesses, and by host writes of other trackers
   always_comb begin
     lookup_hit_o = 1'b0;
+    lookup_write_hit_o = 1'b0;
     for (int index = 0; index < Trackers; index++) begin
       if (holds_line_q[index] && (addr_q[index] == lookup_addr_i)) begin
         lookup_hit_o = 1'b1;
+        if ((kind_q[index] == TrackWrite) && (tracker_id_t'(index) != lookup_tracker_i)) begin
+          lookup_write_hit_o = 1'b1;
+        end
       end
+    end
+  end
+
+  // Register the release of a host write's line. It wakes every tracker that
+  // waits behind a held line, and the register keeps the release pick off
+  // the tracker state paths.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_release_q <= 1'b0;
+    end else begin
+      write_release_q <= release_any && (kind_q[release_pick] == TrackWrite);
     end
   end
 
@@ -509,6 +529,7 @@ module au_dm_home
     holds_line_d = holds_line_q;
     host_pending_d = host_pending_q;
     end_seen_d = end_seen_q;
+    release_seen_d = release_seen_q;
 
     // Start a request without data
     if (req_pop) begin
@@ -596,14 +617,34 @@ module au_dm_home
       state_d[flip_tracker] = TrackFlipWait;
     end
 
-    // Host operation loaded, and its S3 outcome
+    // Host operation loaded
     if (pipe_load) begin
       state_d[pipe_pick] = TrackPipeWait;
+      release_seen_d[pipe_pick] = 1'b0;
     end
+
+    // Wake the trackers behind a held line, and note the release for those
+    // whose operation is in the pipeline, as it may have looked up the line
+    // before the release
+    if (write_release_q) begin
+      for (int index = 0; index < Trackers; index++) begin
+        if (state_q[index] == TrackPipeWait) begin
+          release_seen_d[index] = 1'b1;
+        end
+        if (state_q[index] == TrackLineBusy) begin
+          state_d[index] = TrackPipe;
+        end
+      end
+    end
+
+    // S3 outcome. A line held by another tracker's write waits for a release.
     if (result_mine) begin
       if (result_i.outcome == OutcomeDone) begin
         state_d[result_tracker] = TrackLineWait;
         holds_line_d[result_tracker] = 1'b1;
+      end else if ((result_i.reason == WaitLine) && !release_seen_q[result_tracker] &&
+                   !write_release_q) begin
+        state_d[result_tracker] = TrackLineBusy;
       end else begin
         state_d[result_tracker] = TrackPipe;
       end
@@ -672,10 +713,12 @@ module au_dm_home
       end
       holds_line_q   <= '0;
       host_pending_q <= '0;
+      release_seen_q <= '0;
     end else begin
       state_q <= state_d;
       holds_line_q <= holds_line_d;
       host_pending_q <= host_pending_d;
+      release_seen_q <= release_seen_d;
     end
   end
 
@@ -724,6 +767,17 @@ module au_dm_home
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
 
+  // Trackers whose held line came from a host write, for the checks below
+`ifndef SYNTHESIS
+  logic [Trackers-1:0] holds_write;
+
+  always_comb begin
+    for (int index = 0; index < Trackers; index++) begin
+      holds_write[index] = holds_line_q[index] && (kind_q[index] == TrackWrite);
+    end
+  end
+`endif
+
   // Assertions
   `AU_ASSERT_INIT(
       trackers_fit,
@@ -760,6 +814,10 @@ module au_dm_home
         pending_in_flight,
         host_pending_q[index] |-> (state_q[index] inside {TrackIssue, TrackIssued, TrackMemWait}))
     `AU_ASSERT(pending_not_held, host_pending_q[index] |-> !holds_line_q[index])
+    `AU_ASSERT(line_busy_behind_write,
+               ((state_q[index] == TrackLineBusy) && !write_release_q) |-> (holds_write != '0))
+    `AU_ASSERT(done_clear_of_writes,
+               (result_mine && (result_i.outcome == OutcomeDone) && holds_write[index]) |-> (addr_q[index] != addr_q[result_tracker]))
   end
 
 endmodule

@@ -18,7 +18,8 @@ package au_dm_pkg;
     TrackIssue = 4'd9,
     TrackIssued = 4'd10,
     TrackMemWait = 4'd11,
-    TrackRelease = 4'd12
+    TrackRelease = 4'd12,
+    TrackLineBusy = 4'd13
   } track_state_e;
 
   // Tracker free events per cycle

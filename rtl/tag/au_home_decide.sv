@@ -15,6 +15,7 @@ module au_home_decide
     input pipe_op_t                     op_i,
     input logic                         mshr_hit_i,
     input logic                         evict_hit_i,
+    input logic                         write_held_i,
     input logic                         hit_i,
     input logic     [WayIndexWidth-1:0] hit_way_i,
     input logic                         error_i,
@@ -46,7 +47,8 @@ module au_home_decide
   assign found   = hit_i ? states_i[hit_way_i] : StateI;
   assign dirty   = (found == StateM);
 
-  // Retry while the set has an error, the line is in flight or the slot is busy
+  // Retry while the set has an error, the line is in flight, another host
+  // write holds the merged line or the slot is busy
   always_comb begin
     result_o = '0;
     result_o.op = op_i;
@@ -62,6 +64,9 @@ module au_home_decide
     end else if (evict_hit_i) begin
       result_o.outcome = OutcomeRetry;
       result_o.reason  = WaitEvict;
+    end else if (write_held_i) begin
+      result_o.outcome = OutcomeRetry;
+      result_o.reason  = WaitLine;
     end else if (dirty && !bank_ok) begin
       result_o.outcome = OutcomeRetry;
       result_o.reason  = WaitBank;

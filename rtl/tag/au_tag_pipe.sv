@@ -35,7 +35,9 @@ module au_tag_pipe
     output line_addr_t    replay_lookup_addr_o,
     input  logic          replay_lookup_hit_i,
     output line_addr_t    home_lookup_addr_o,
+    output tracker_id_t   home_lookup_id_o,
     input  logic          home_lookup_hit_i,
+    input  logic          home_lookup_wr_hit_i,
 
     // Bias read in S1, answered in S2
     output logic        bias_read_o,
@@ -147,6 +149,7 @@ module au_tag_pipe
   logic s1_window;
   logic s2_window_q;
   logic s2_home_hit_q;
+  logic s2_home_write_hit_q;
 
   logic s3_valid_q;
   pipe_op_t s3_op_q;
@@ -157,6 +160,7 @@ module au_tag_pipe
   logic s3_device_q;
   logic s3_blocked_q;
   logic s3_home_hit_q;
+  logic s3_home_write_hit_q;
   logic [Ways-1:0] s3_way_window_q;
   logic s3_hit_q;
   way_index_t s3_hit_way_q;
@@ -281,6 +285,7 @@ module au_tag_pipe
   assign evict_lookup_addr_o = s1_op_q.addr;
   assign replay_lookup_addr_o = s1_op_q.addr;
   assign home_lookup_addr_o = s1_op_q.addr;
+  assign home_lookup_id_o = s1_op_q.tracker;
   assign s1_window = au_mem_pkg::in_window(s1_op_q.addr, cfg_i, Cfg.BiasGranules);
   assign bias_read_o = s1_valid_q && s1_window;
   assign bias_granule_o = au_mem_pkg::granule_of(s1_op_q.addr, cfg_i);
@@ -459,6 +464,7 @@ module au_tag_pipe
       .op_i               (s3_op_q),
       .mshr_hit_i         (s3_mshr_q.hit),
       .evict_hit_i        (s3_evict_q.hit),
+      .write_held_i       (s3_home_write_hit_q),
       .hit_i              (s3_hit_q),
       .hit_way_i          (s3_hit_way_q),
       .error_i            (s3_error_q),
@@ -674,6 +680,7 @@ module au_tag_pipe
       s2_replay_hit_q <= 1'b0;
       s2_window_q <= 1'b0;
       s2_home_hit_q <= 1'b0;
+      s2_home_write_hit_q <= 1'b0;
       s3_op_q <= '0;
       s3_mshr_q <= '0;
       s3_evict_q <= '0;
@@ -682,6 +689,7 @@ module au_tag_pipe
       s3_device_q <= 1'b0;
       s3_blocked_q <= 1'b0;
       s3_home_hit_q <= 1'b0;
+      s3_home_write_hit_q <= 1'b0;
       s3_way_window_q <= '0;
       clean_tracker_q <= '0;
       s3_hit_q <= 1'b0;
@@ -703,6 +711,7 @@ module au_tag_pipe
       s2_replay_hit_q <= replay_lookup_hit_i;
       s2_window_q <= s1_window;
       s2_home_hit_q <= home_lookup_hit_i;
+      s2_home_write_hit_q <= home_lookup_wr_hit_i;
       s3_op_q <= s2_op_q;
       s3_mshr_q <= s2_mshr_q;
       s3_evict_q <= s2_evict_q;
@@ -711,6 +720,7 @@ module au_tag_pipe
       s3_device_q <= bias_device_i;
       s3_blocked_q <= bias_blocked_i;
       s3_home_hit_q <= s2_home_hit_q;
+      s3_home_write_hit_q <= s2_home_write_hit_q;
       s3_way_window_q <= way_window;
       clean_tracker_q <= s3_op_q.tracker;
       s3_hit_q <= hit_found;

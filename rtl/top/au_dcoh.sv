@@ -430,7 +430,9 @@ module au_dcoh
   logic                              home_op_ready;
   pipe_op_t                          home_op;
   line_addr_t                        home_lookup_addr;
+  tracker_id_t                       home_lookup_tracker;
   logic                              home_lookup_hit;
+  logic                              home_lookup_write_hit;
   logic                              home_release_valid;
   line_addr_t                        home_release_addr;
   logic                              home_slot_valid;
@@ -577,7 +579,9 @@ module au_dcoh
       .replay_lookup_addr_o(replay_lookup_addr),
       .replay_lookup_hit_i (replay_lookup_hit),
       .home_lookup_addr_o  (home_lookup_addr),
+      .home_lookup_id_o    (home_lookup_tracker),
       .home_lookup_hit_i   (home_lookup_hit),
+      .home_lookup_wr_hit_i(home_lookup_write_hit),
       .bias_read_o         (bias_pipe_read),
       .bias_granule_o      (bias_pipe_granule),
       .bias_device_i       (bias_pipe_device),
@@ -1082,7 +1086,9 @@ module au_dcoh
       .host_line_valid_i    (host_line_valid),
       .host_line_i          (host_line),
       .lookup_addr_i        (home_lookup_addr),
+      .lookup_tracker_i     (home_lookup_tracker),
       .lookup_hit_o         (home_lookup_hit),
+      .lookup_write_hit_o   (home_lookup_write_hit),
       .release_valid_o      (home_release_valid),
       .release_addr_o       (home_release_addr),
       .block_valid_i        (block_valid),

@@ -81,7 +81,9 @@ module tb_au_dm_home;
   logic         host_line_valid = 1'b0;
   host_line_t   host_line = '0;
   line_addr_t   conflict_addr = '0;
+  tracker_id_t  conflict_tracker = '0;
   logic         conflict_hit;
+  logic         conflict_write_hit;
   logic         release_valid;
   line_addr_t   release_addr;
   logic         block_valid = 1'b0;
@@ -146,7 +148,9 @@ module tb_au_dm_home;
       .host_line_valid_i    (host_line_valid),
       .host_line_i          (host_line),
       .lookup_addr_i        (conflict_addr),
+      .lookup_tracker_i     (conflict_tracker),
       .lookup_hit_o         (conflict_hit),
+      .lookup_write_hit_o   (conflict_write_hit),
       .release_valid_o      (release_valid),
       .release_addr_o       (release_addr),
       .block_valid_i        (block_valid),
@@ -178,6 +182,7 @@ module tb_au_dm_home;
   int unsigned latency_max = 30;
   int unsigned flip_time = 40;
   int unsigned retry_pct = 20;
+  int unsigned line_retry_pct = 0;
   int unsigned hold_pct = 5;
   bit          flip_stopped = 1'b0;
   bit          hold_s2m = 1'b0;
@@ -232,6 +237,8 @@ module tb_au_dm_home;
   stored_t memory[longint unsigned];
   stored_t dirty[longint unsigned];
   longint unsigned held[longint unsigned];
+  bit held_write[longint unsigned];
+  int unsigned held_tracker[longint unsigned];
   bit device_bias[int unsigned];
   int unsigned flip_state[int unsigned];
   longint unsigned flip_done_at[int unsigned];
@@ -641,7 +648,8 @@ module tb_au_dm_home;
         bit ended;
         ended = 1'b0;
         foreach (flip_done_at[granule]) begin
-          if (!ended && flip_done_at[granule] <= cycle && !granule_held(granule)) begin
+          if (!ended && flip_done_at[granule] <= cycle && !granule_held(granule) &&
+              !granule_in_pipe(granule)) begin
             if (flip_of(granule) == 1) begin
               flush_granule(granule);
               device_bias[granule] = 1'b0;
@@ -659,15 +667,50 @@ module tb_au_dm_home;
     end
   end
 
-  // Tag pipeline: S3 outcome, then the line
+  // Tag pipeline: S3 outcome, then the line. An operation records at its
+  // accept whether a host write of another tracker held its line, or any line.
   typedef struct {
     int unsigned tracker;
     longint unsigned line;
     bit is_write;
     longint unsigned due;
+    bit line_write_held;
+    bit any_write_held;
+    int unsigned releases_before;
   } pipe_event_t;
   pipe_event_t results[$];
   pipe_event_t lines[$];
+
+  // Releases of lines held by host writes, and the trackers sent back with
+  // WaitLine, with the release count at their operation's accept
+  int unsigned write_releases = 0;
+  int unsigned parked[int unsigned];
+  int unsigned pipe_granule[int unsigned];
+  int unsigned line_retries = 0;
+  int unsigned line_conflicts = 0;
+  int unsigned parked_wakes = 0;
+
+  function automatic bit write_held_line(longint unsigned line, int unsigned tracker);
+    return held.exists(line) && held_write[line] && (held_tracker[line] != tracker) &&
+        (held[line] + 2 <= cycle);
+  endfunction
+
+  function automatic bit any_write_held();
+    foreach (held[line]) begin
+      if (held_write[line] && (held[line] + 2 <= cycle)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A flip's walk takes far longer than a host operation's retry or its wake
+  // behind a held line, so the model ends no flip of a granule while a host
+  // operation of it is in the pipeline or waits to be sent again
+  function automatic bit granule_in_pipe(int unsigned granule);
+    foreach (pipe_granule[tracker]) begin
+      if (pipe_granule[tracker] == granule) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
   int unsigned holds_open = 0;
   int unsigned granule_hits = 0;
   int unsigned port_cancels = 0;
@@ -686,13 +729,19 @@ module tb_au_dm_home;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // The conflict answer reflects lines whose outcome arrived two edges ago
+      // The conflict answers reflect lines whose outcome arrived two edges
+      // ago. The write answer counts host writes of trackers other than the
+      // one that asks.
       if (init_done) begin
         bit expected;
         expected = held.exists(longint'(conflict_addr)) &&
             (held[longint'(conflict_addr)] + 2 <= cycle);
         check(conflict_hit == expected, $sformatf("conflict lookup of line %h answered %0d",
                                                   conflict_addr, conflict_hit));
+        expected = write_held_line(longint'(conflict_addr), int'(conflict_tracker));
+        check(conflict_write_hit == expected, $sformatf(
+              "write conflict lookup of line %h for tracker %0d answered %0d", conflict_addr,
+              conflict_tracker, conflict_write_hit));
       end
 
       // The blocked-granule answer, with the same two-edge delay
@@ -733,9 +782,24 @@ module tb_au_dm_home;
               "host operation source and kind");
         check(is_device(expect_granule(longint'(host_op.addr))),
               $sformatf("host operation for line %h of a host-bias granule", host_op.addr));
-        results.push_back('{tracker: int'(host_op.tracker), line: longint'(host_op.addr),
-                            is_write: host_op.kind == OpHostWrite,
-                            due: cycle + 3 + $urandom_range(4)});
+        // A tracker sent back behind a held line waits for a host write's release
+        if (parked.exists(int'(host_op.tracker))) begin
+          check(write_releases > parked[int'(host_op.tracker)], $sformatf(
+                "tracker %0d sent its operation again with no host write released",
+                host_op.tracker));
+          parked.delete(int'(host_op.tracker));
+          parked_wakes++;
+        end
+        pipe_granule[int'(host_op.tracker)] = expect_granule(longint'(host_op.addr));
+        results.push_back('{
+            tracker: int'(host_op.tracker),
+            line: longint'(host_op.addr),
+            is_write: host_op.kind == OpHostWrite,
+            due: cycle + 3 + $urandom_range(4),
+            line_write_held: write_held_line(longint'(host_op.addr), int'(host_op.tracker)),
+            any_write_held: any_write_held(),
+            releases_before: write_releases
+        });
       end
       host_op_ready <= ($urandom_range(99) < ready_pct);
 
@@ -747,14 +811,30 @@ module tb_au_dm_home;
         result.op.source <= SrcHost;
         result.op.tracker <= tracker_id_t'(event_entry.tracker);
         result.op.addr <= line_addr_t'(event_entry.line);
-        if ($urandom_range(99) < retry_pct) begin
+        // A line held by another tracker's host write always retries, and
+        // other operations are sent back the same way now and then while a
+        // host write holds a line, whose release will wake them
+        if (event_entry.line_write_held ||
+            (event_entry.any_write_held && $urandom_range(99) < line_retry_pct)) begin
           result.outcome <= OutcomeRetry;
+          result.reason <= WaitLine;
+          parked[event_entry.tracker] = event_entry.releases_before;
+          line_retries++;
+          if (event_entry.line_write_held) line_conflicts++;
+          retries++;
+        end else if ($urandom_range(99) < retry_pct) begin
+          result.outcome <= OutcomeRetry;
+          result.reason <= WaitMshr;
           retries++;
         end else begin
           result.outcome <= OutcomeDone;
+          result.reason <= WaitNone;
+          pipe_granule.delete(event_entry.tracker);
           event_entry.due = cycle + 1 + $urandom_range(6);
           lines.push_back(event_entry);
           held[event_entry.line] = cycle;
+          held_write[event_entry.line] = event_entry.is_write;
+          held_tracker[event_entry.line] = event_entry.tracker;
           holds_open++;
         end
       end
@@ -800,16 +880,26 @@ module tb_au_dm_home;
       if (release_valid) begin
         check(held.exists(longint'(release_addr)), $sformatf("release of line %h not held",
                                                               release_addr));
+        if (held_write.exists(longint'(release_addr)) && held_write[longint'(release_addr)]) begin
+          write_releases++;
+        end
         held.delete(longint'(release_addr));
+        held_write.delete(longint'(release_addr));
+        held_tracker.delete(longint'(release_addr));
         holds_open--;
       end
       if (held.size() > 0 && $urandom_range(1) == 0) begin
         longint unsigned keys[$];
+        longint unsigned key;
         keys.delete();
         foreach (held[line]) keys.push_back(line);
-        conflict_addr <= line_addr_t'(keys[$urandom_range(keys.size() - 1)]);
+        key = keys[$urandom_range(keys.size() - 1)];
+        conflict_addr <= line_addr_t'(key);
+        conflict_tracker <= ($urandom_range(1) == 0) ? tracker_id_t'(held_tracker[key]) :
+            tracker_id_t'($urandom_range(Trackers - 1));
       end else begin
         conflict_addr <= line_addr_t'(pool[$urandom_range(pool.size() - 1)]);
+        conflict_tracker <= tracker_id_t'($urandom_range(Trackers - 1));
       end
     end
   end
@@ -1430,6 +1520,10 @@ module tb_au_dm_home;
     results.delete();
     lines.delete();
     held.delete();
+    held_write.delete();
+    held_tracker.delete();
+    parked.delete();
+    pipe_granule.delete();
     holds_open = 0;
     expect_write.delete();
     expect_write_mask.delete();
@@ -1506,13 +1600,49 @@ module tb_au_dm_home;
     // Device bias with dirty lines, flips and retries
     make_device_bias(2, 3);
     refresh_device = 1'b1;
+    line_retry_pct = 50;
     // Few trackers meet the device-bias cases rarely, so they get a longer phase
     run_phase("device bias: SnpCur reads, writes, caching reads that flip",
               (Trackers < 16) ? 12000 : 3000);
     refresh_device = 1'b0;
+    line_retry_pct = 0;
     check(flips_started > 0 && host_ops > 0 && retries > 0 && dirty_supplied > 0,
           $sformatf("%0d flips, %0d host operations, %0d retries, %0d dirty lines supplied",
                     flips_started, host_ops, retries, dirty_supplied));
+
+    // Host operations sent back behind a held line wait for a host write's
+    // release, and every one of them is sent again after it
+    progress("held line: host operations wait for a host write's release");
+    begin
+      int unsigned retries_before;
+      int unsigned waited;
+      make_device_bias(4, 2);
+      write_latency_extra = 300;
+      line_retry_pct = 100;
+      retries_before = line_retries;
+      answered_before = answered_count;
+      directed.push_back(simple(pool[12], 1'b1, 1'b0));
+      waited = 0;
+      while (!any_write_held() && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(any_write_held(), "the host write holds its line");
+      directed.push_back(simple(pool[13], 1'b0, 1'b0));
+      directed.push_back(simple(pool[14], 1'b0, 1'b0));
+      directed.push_back(simple(pool[16], 1'b1, 1'b0));
+      repeat (150) @(posedge clk);
+      check(line_retries - retries_before >= 3 && parked.num() >= 3 &&
+                answered_count == answered_before, $sformatf(
+            "%0d operations sent back behind the host write, %0d waiting, %0d answered",
+            line_retries - retries_before, parked.num(), answered_count - answered_before));
+      drain(5000);
+      write_latency_extra = 0;
+      line_retry_pct = 0;
+    end
+    check(line_retries > 0 && parked_wakes == line_retries && parked.num() == 0, $sformatf(
+          "%0d retries behind a host write, %0d sent again, %0d still waiting", line_retries,
+          parked_wakes, parked.num()));
 
     // A caching read waits for a long flip while other requests flow
     progress("no blocking: a caching read waits for a slow flip");
@@ -1616,8 +1746,10 @@ module tb_au_dm_home;
     ready_pct = 40;
     latency_max = 100;
     refresh_device = 1'b1;
+    line_retry_pct = 50;
     run_phase("random: backpressure, memory errors, all kinds", 3000);
     refresh_device = 1'b0;
+    line_retry_pct = 0;
 
     ready_pct = 80;
     latency_max = 30;
@@ -1641,6 +1773,9 @@ module tb_au_dm_home;
                        sent_count, outside_count, flips_started, flips_cancelled, host_ops));
     progress($sformatf("%0d retries, %0d dirty lines supplied, %0d granules set to device bias",
                        retries, dirty_supplied, device_flips));
+    progress($sformatf("%0d retries behind a host write (%0d on the line itself), %0d sent again",
+                       line_retries, line_conflicts, parked_wakes));
+    check(parked.num() == 0, $sformatf("%0d trackers still wait behind a held line", parked.num()));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "device-memory home unit test failed");
     $finish;

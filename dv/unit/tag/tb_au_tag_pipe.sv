@@ -166,7 +166,9 @@ module tb_au_tag_pipe;
   logic bias_blocked;
   logic flip_end_valid;
   line_addr_t home_lookup_addr;
+  tracker_id_t home_lookup_id;
   logic home_lookup_hit;
+  logic home_lookup_wr_hit;
   logic home_release_valid;
   line_addr_t home_release_addr;
   logic host_op_valid;
@@ -250,7 +252,9 @@ module tb_au_tag_pipe;
       .replay_lookup_addr_o(replay_lookup_addr),
       .replay_lookup_hit_i (replay_lookup_hit),
       .home_lookup_addr_o  (home_lookup_addr),
+      .home_lookup_id_o    (home_lookup_id),
       .home_lookup_hit_i   (home_lookup_hit),
+      .home_lookup_wr_hit_i(home_lookup_wr_hit),
       .bias_read_o         (bias_read),
       .bias_granule_o      (bias_granule),
       .bias_device_i       (bias_device),
@@ -402,8 +406,10 @@ module tb_au_tag_pipe;
     return in_window(addr) && !device_line(addr);
   endfunction
 
-  // Lines held by the stand-in of the device-memory home, with their timers
+  // Lines held by the stand-in of the device-memory home, with their timers,
+  // and those of them held by host writes of another tracker
   int home_held[line_addr_t];
+  bit home_write_held[line_addr_t];
   line_addr_t home_release_pending[$];
   bit home_on = 1'b0;
 
@@ -413,12 +419,14 @@ module tb_au_tag_pipe;
     line_addr_t addr;
     bit         blocked;
     bit         held;
+    bit         write_held;
   } lookup_record_t;
   lookup_record_t s1_record;
   lookup_record_t s2_record;
   lookup_record_t s3_record;
   int granule_replays = 0;
   int home_replays = 0;
+  int host_write_held_retries = 0;
   int device_fills = 0;
   int device_writes = 0;
   int device_victims = 0;
@@ -698,6 +706,7 @@ module tb_au_tag_pipe;
       s1_record.valid = 1'b1;
       s1_record.addr = stage_addr[0];
       s1_record.held = home_held.exists(stage_addr[0]);
+      s1_record.write_held = home_write_held.exists(stage_addr[0]);
       s1_record.blocked = 1'b0;
       check(home_lookup_addr == stage_addr[0], "home lookup with the line in S1");
       if (in_window(stage_addr[0])) begin
@@ -736,10 +745,23 @@ module tb_au_tag_pipe;
       end
     end
 
-    // Host accesses, their snoop slot reads and their lines
+    // Host accesses, their snoop slot reads and their lines. A line held by
+    // another host write makes the access retry without reading or changing it.
     if (result_valid && result.op.source == SrcHost) begin
       home_results.push_back(result);
       home_result_cycles.push_back(cycle);
+      check(s3_record.valid && s3_record.addr == result.op.addr,
+            "home answers belong to the host access in S3");
+      if (s3_record.write_held) begin
+        check(result.outcome == OutcomeRetry && result.reason == WaitLine, $sformatf(
+              "host access to line %h held by a host write retries (outcome %0d why %0d)",
+              result.op.addr, result.outcome, result.reason));
+        check(!array_snoop_valid, "no snoop slot read for a host access behind a host write");
+        host_write_held_retries++;
+      end else begin
+        check(!(result.outcome == OutcomeRetry && result.reason == WaitLine), $sformatf(
+              "host access to line %h waits for a line no host write holds", result.op.addr));
+      end
     end
     if (array_snoop_valid) begin
       slot_read_t read;
@@ -1244,6 +1266,7 @@ module tb_au_tag_pipe;
 
     // Home stand-in: hold random window lines for a while, then release them
     home_lookup_hit = home_held.exists(home_lookup_addr);
+    home_lookup_wr_hit = home_write_held.exists(home_lookup_addr);
     home_release_valid = 1'b0;
     if (home_release_pending.size() > 0) begin
       home_release_valid = 1'b1;
@@ -1254,14 +1277,19 @@ module tb_au_tag_pipe;
       else begin
         home_release_pending.push_back(addr);
         home_held.delete(addr);
+        home_write_held.delete(addr);
       end
     end
     if (home_on && chance(2)) begin
       line_addr_t addr;
       addr = pool[rnd(pool.size())];
-      if (device_line(addr) && !home_held.exists(addr)) home_held[addr] = 10 + rnd(80);
+      if (device_line(addr) && !home_held.exists(addr)) begin
+        home_held[addr] = 10 + rnd(80);
+        if (chance(50)) home_write_held[addr] = 1'b1;
+      end
     end
     home_lookup_hit = home_held.exists(home_lookup_addr);
+    home_lookup_wr_hit = home_write_held.exists(home_lookup_addr);
 
     // Block a granule now and then, and end the block with a flip end pulse.
     // A host-bias granule with nothing in flight may turn to device bias.
@@ -2015,6 +2043,39 @@ module tb_au_tag_pipe;
     host_access(OpHostRead, dirty_line, 11, outcome, lines, line, delay);
     check(outcome.outcome == OutcomeDone && lines == 1 && line.data == golden_data[dirty_line],
           "host read succeeds once the snoop slot is free");
+
+    // Hold the modified line by another tracker's host write: both kinds of
+    // access retry and leave the line as it is
+    home_held[dirty_line] = 1000;
+    home_write_held[dirty_line] = 1'b1;
+    host_access(OpHostRead, dirty_line, 12, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeRetry && outcome.reason == WaitLine && lines == 0,
+          "host read of a line held by a host write retries without a line");
+    host_access(OpHostWrite, dirty_line, 13, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeRetry && outcome.reason == WaitLine && lines == 0,
+          "host write of a line held by a host write retries without a line");
+    way = holding_way(dirty_line);
+    check(way >= 0 && peek_state(set_of(dirty_line), way) == StateM,
+          "a host access behind a host write keeps the modified line");
+
+    // Hold it by a host read instead: a read and then a write go ahead
+    home_write_held.delete(dirty_line);
+    host_access(OpHostRead, dirty_line, 12, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeDone && lines == 1 && line.dirty &&
+              line.data == golden_data[dirty_line],
+          "host read of a line held by a host read is done with the modified data");
+    host_access(OpHostWrite, dirty_line, 13, outcome, lines, line, delay);
+    check(outcome.outcome == OutcomeDone && lines == 1 && line.dirty &&
+              line.data == golden_data[dirty_line],
+          "host write of a line held by a host read takes the modified line");
+    check(holding_way(dirty_line) < 0, "the host write behind a host read invalidates the line");
+    host_data[dirty_line]   = line.data;
+    host_poison[dirty_line] = line.poison;
+    home_held[dirty_line]   = 0;
+    run_cycles(4);
+    check(!home_held.exists(dirty_line), "the stand-in released the held line");
+    check(host_write_held_retries == 2, $sformatf(
+          "%0d host accesses retried behind a host write", host_write_held_retries));
     bank_percent  = 85;
     mshr_percent  = 90;
     evict_percent = 90;
@@ -2172,6 +2233,7 @@ module tb_au_tag_pipe;
     bias_blocked = 1'b0;
     flip_end_valid = 1'b0;
     home_lookup_hit = 1'b0;
+    home_lookup_wr_hit = 1'b0;
     home_release_valid = 1'b0;
     home_release_addr = '0;
     host_op_valid = 1'b0;
