@@ -1619,12 +1619,18 @@ Offset Register      Field       Bits  Access Reset Meaning
                                                     5 (64 KiB to 2 MiB).
 ====== ============= =========== ===== ====== ===== ====================================================
 
-A window that extends past 2\ :sup:`52` ends there. The window holds
-``DM_SIZE.SIZE << (5 - BIAS_GRANULE.SHIFT)`` granules. A write to
+A window that extends past 2\ :sup:`52` ends there, and a granule that
+starts at or above 2\ :sup:`52` is not part of it. The base is a multiple of
+2 MiB, so no granule is cut. With the base address D, the window holds the
+smaller of ``DM_SIZE.SIZE << (5 - BIAS_GRANULE.SHIFT)`` and
+(2\ :sup:`52` - D) >> (16 + ``BIAS_GRANULE.SHIFT``) granules. For example, a base of 2\ :sup:`52` - 4 MiB with ``DM_SIZE`` 4
+and 64 KiB granules gives a window of 64 granules (0 to 63), and a flip or
+query of granule 64 or above is refused (see Bias flips). A write to
 ``DM_SIZE`` or ``BIAS_GRANULE`` is refused when it would set
-``BIAS_GRANULE.SHIFT`` above 5 or make the window hold more granules than
-``BIAS_GRANULES.COUNT``. To grow the window past that count at a small
-granule size, write the larger granule size first.
+``BIAS_GRANULE.SHIFT`` above 5 or make ``DM_SIZE.SIZE << (5 -
+BIAS_GRANULE.SHIFT)`` larger than ``BIAS_GRANULES.COUNT``. To grow the
+window past that count at a small granule size, write the larger granule
+size first.
 
 Bias flips
 ~~~~~~~~~~

@@ -33,7 +33,8 @@ enum dm_kind {
   DM_CPU_EVICT = 4,
   DM_DEVICE = 5,
   DM_BI_CONFLICT = 6,
-  DM_BI_WRITEBACK = 7
+  DM_BI_WRITEBACK = 7,
+  DM_UNUSED = 8
 };
 
 enum dm_phase { PH_WAIT = 0, PH_M2S = 1, PH_GO = 2, PH_PULL = 3, PH_DONE = 4 };
@@ -90,6 +91,9 @@ struct dm_txn {
   /* CPU read sent ahead of a recall's GO, which waits for its answer */
   struct dm_txn *read_ahead;
   struct dm_txn *ahead_of;
+
+  /* CPU access sent at once beside the other accesses of its line, in no line queue */
+  int detached;
 
   /* caching MemRd with back-invalidate on: DRS and Cmp-S or Cmp-E */
   int bi_cmp;
@@ -353,6 +357,16 @@ static void fifo_push(struct fifo *f, struct dm_txn *t) {
     return;
   }
   f->slot[(f->head + f->count) % DM_FIFO] = t;
+  f->count++;
+}
+
+static void fifo_push_front(struct fifo *f, struct dm_txn *t) {
+  if (f->count == DM_FIFO) {
+    dm_error("internal: queue overflow");
+    return;
+  }
+  f->head = (f->head + DM_FIFO - 1) % DM_FIFO;
+  f->slot[f->head] = t;
   f->count++;
 }
 
@@ -966,6 +980,8 @@ static void txn_free(struct dm_txn *t) {
     if (t->cqid >= 0 && dm.cqid_owner[t->cqid] == t) {
       dm.cqid_owner[t->cqid] = NULL;
     }
+  } else if (t->detached) {
+    dm.cpu_txns--;
   } else {
     dm.cpu_txns--;
     if (t->ahead_of) {
@@ -986,8 +1002,9 @@ static void txn_free(struct dm_txn *t) {
   free(t);
 }
 
-/* Send one M2S request for a transaction and wait for its S2M */
-static void m2s_send(struct dm_txn *t, int rwd, int opcode, int snp) {
+/* Queue one M2S request for a transaction, at the head of its channel's queue when front is
+   set, and wait for its S2M */
+static void m2s_queue(struct dm_txn *t, int rwd, int opcode, int snp, int front) {
   unsigned n;
   for (n = 0; n < DM_TAGS; n++) {
     unsigned tag = (dm.tag_next + n) % DM_TAGS;
@@ -1013,8 +1030,14 @@ static void m2s_send(struct dm_txn *t, int rwd, int opcode, int snp) {
   t->m2s_sent = 0;
   t->phase = PH_M2S;
   dm.m2s_out++;
-  fifo_push(rwd ? &dm.rwd_fifo : &dm.req_fifo, t);
+  if (front) {
+    fifo_push_front(rwd ? &dm.rwd_fifo : &dm.req_fifo, t);
+  } else {
+    fifo_push(rwd ? &dm.rwd_fifo : &dm.req_fifo, t);
+  }
 }
+
+static void m2s_send(struct dm_txn *t, int rwd, int opcode, int snp) { m2s_queue(t, rwd, opcode, snp, 0); }
 
 static uint64_t home_delay(void) { return 1 + rng_below((uint64_t)(knob.home_delay > 0 ? knob.home_delay : 1)); }
 
@@ -1426,6 +1449,80 @@ int au_dm_cpu_read_before_go(long long line, int snp) {
   return 1;
 }
 
+/* A CPU access of a line the CPU does not cache, kept out of the line's queue */
+static struct dm_txn *detached_new(int kind, uint64_t line) {
+  struct dm_txn *t = (struct dm_txn *)calloc(1, sizeof(*t));
+  t->kind = kind;
+  t->line = line;
+  t->dl = dm_line_find(line, 1);
+  t->seq = dm.seq++;
+  t->created = dm.now;
+  t->cqid = -1;
+  t->uqid = -1;
+  t->tag = -1;
+  t->ref_ticket = -1;
+  t->detached = 1;
+  dm.cpu_txns++;
+  if (t->dl->cpu != CPU_I) {
+    dm_error("access of line 0x%llx sent beside others while the CPU caches the line",
+             (unsigned long long)line);
+  }
+  return t;
+}
+
+/*
+ * Non-caching MemRd (snp 0 or 2) or MemWr/MemWrPtl sent at once, ahead of the
+ * queued M2S messages of its channel and beside the line's other accesses,
+ * so that a read and a write of one line can cross the port a few cycles
+ * apart. Both may be outstanding together, and the reference model takes
+ * either order.
+ */
+void au_dm_cpu_read_now(long long line, int snp) {
+  struct dm_txn *t;
+  if (snp == AU_MEM_SNP_DATA || snp == AU_MEM_SNP_INV) {
+    dm_error("caching read of line 0x%llx asked to be sent beside other accesses",
+             (unsigned long long)line);
+    return;
+  }
+  t = detached_new(DM_CPU_READ, (uint64_t)line);
+  t->snp = snp;
+  t->phase = PH_M2S;
+  t->ref_ticket = ref_read_begin(t->line);
+  m2s_queue(t, 0, AU_MEM_RD, snp, 1);
+}
+
+void au_dm_cpu_write_now(long long line, long long mask) {
+  struct dm_txn *t = detached_new(DM_CPU_WRITE, (uint64_t)line);
+  random_words(t->words);
+  t->mask = (uint64_t)mask;
+  t->ref_ticket = ref_write_begin(t->line, t->words, t->mask);
+  m2s_queue(t, 1, t->mask == ~0ull ? 0 : 1, AU_MEM_SNP_NONE, 1);
+}
+
+/*
+ * M2S message with an opcode the interface leaves unused. The block must drop
+ * it and send no S2M answer, so its tag stays taken and any answer that names
+ * it is an error. The data of a request with data is random. Returns the tag.
+ */
+int au_dm_m2s_unused(int rwd, int opcode, int snp, long long line, long long mask) {
+  struct dm_txn *t = (struct dm_txn *)calloc(1, sizeof(*t));
+  t->kind = DM_UNUSED;
+  t->line = (uint64_t)line;
+  t->dl = dm_line_find((uint64_t)line, 1);
+  t->seq = dm.seq++;
+  t->created = dm.now;
+  t->cqid = -1;
+  t->uqid = -1;
+  t->tag = -1;
+  t->ref_ticket = -1;
+  t->mask = (uint64_t)mask;
+  random_words(t->words);
+  t->message_next = dm.messages;
+  dm.messages = t;
+  m2s_send(t, rwd, opcode, snp);
+  return t->tag;
+}
+
 /* Write back and drop every line the CPU caches */
 void au_dm_cpu_flush(void) {
   for (unsigned slot = 0; slot < 4096; slot++) {
@@ -1610,6 +1707,10 @@ int au_dm_m2s_req_pop(int *opcode, int *snp, int *tag, long long *line) {
   dm.count_m2s_req++;
   dm_trace("M2S req %s tag 0x%x line 0x%llx", m2s_name(t), t->tag, (unsigned long long)t->line);
 
+  if (t->kind == DM_UNUSED) {
+    return 1;
+  }
+
   /* the ack of a BIConflict must follow the Cmp of a caching read sent ahead of it */
   if (t->kind == DM_BI_CONFLICT) {
     for (struct dm_txn *r = t->dl->cpu_head; r; r = r->next) {
@@ -1677,7 +1778,12 @@ static void s2m_free(struct dm_txn *t) {
 
 static const char *m2s_name(const struct dm_txn *t) {
   static const char *const snoop[4] = {"", " SnpData", " SnpCur", " SnpInv"};
-  static char text[32];
+  static char text[48];
+  if (t->kind == DM_UNUSED) {
+    snprintf(text, sizeof(text), "unused %s opcode %d, snoop type %d",
+             t->m2s_rwd ? "request-with-data" : "request", t->m2s_opcode, t->m2s_snp);
+    return text;
+  }
   if (t->m2s_rwd) {
     return t->m2s_opcode ? "MemWrPtl" : "MemWr";
   }
@@ -1767,6 +1873,11 @@ void au_dm_s2m_ndr(int opcode, int tag) {
   if (!t) {
     return;
   }
+  if (t->kind == DM_UNUSED) {
+    dm_error("S2M NDR opcode %d answers the M2S %s of line 0x%llx (tag 0x%x), which must be "
+             "dropped", opcode, m2s_name(t), (unsigned long long)t->line, tag);
+    return;
+  }
 
   /* back-invalidate messages of the host */
   if (t->kind == DM_BI_CONFLICT) {
@@ -1844,6 +1955,11 @@ void au_dm_s2m_drs(int tag, int poison, const svBitVecVal *data) {
   if (!t) {
     return;
   }
+  if (t->kind == DM_UNUSED) {
+    dm_error("S2M DRS answers the M2S %s of line 0x%llx (tag 0x%x), which must be dropped",
+             m2s_name(t), (unsigned long long)t->line, tag);
+    return;
+  }
   if (t->kind == DM_BI_CONFLICT || t->kind == DM_BI_WRITEBACK) {
     dm_error("S2M DRS answers %s of line 0x%llx (tag 0x%x)", m2s_name(t),
              (unsigned long long)t->line, tag);
@@ -1894,7 +2010,12 @@ void au_dm_s2m_drs(int tag, int poison, const svBitVecVal *data) {
   }
 
   if (t->ref_ticket >= 0) {
-    au_ref_host_read_end(t->ref_ticket, words, poison, (long long)dm.now);
+    int wrong = au_ref_host_read_end(t->ref_ticket, words, poison, (long long)dm.now);
+    if (wrong) {
+      printf("au_dm: %s of line 0x%llx (tag 0x%x) sent at cycle %llu and answered at cycle %llu "
+             "returned %d bytes that no write allows\n", m2s_name(t), (unsigned long long)t->line,
+             tag, (unsigned long long)t->m2s_sent_at, (unsigned long long)dm.now, wrong);
+    }
     t->ref_ticket = -1;
   }
 
@@ -2631,6 +2752,7 @@ long long au_dm_reg_const(const char *name) {
                REG_CONST(AU_BIAS_GRANULE_OFFSET),
                REG_CONST(AU_FLIP_REQ_OFFSET),
                REG_CONST(AU_FLIP_REQ_GRANULE_SHIFT),
+               REG_CONST(AU_FLIP_REQ_GRANULE_MASK),
                REG_CONST(AU_FLIP_REQ_TO_DEVICE_SHIFT),
                REG_CONST(AU_FLIP_REQ_START_SHIFT),
                REG_CONST(AU_FLIP_STATUS_OFFSET),
@@ -2640,6 +2762,7 @@ long long au_dm_reg_const(const char *name) {
                REG_CONST(AU_FLIP_STATUS_LAST_GRANULE_SHIFT),
                REG_CONST(AU_FLIP_STATUS_LAST_GRANULE_MASK),
                REG_CONST(AU_BIAS_QUERY_OFFSET),
+               REG_CONST(AU_BIAS_QUERY_GRANULE_MASK),
                REG_CONST(AU_BIAS_QUERY_VALID_SHIFT),
                REG_CONST(AU_BIAS_QUERY_DEVICE_SHIFT),
                REG_CONST(AU_IRQ_STATUS_OFFSET),

@@ -152,6 +152,21 @@ package au_tb_dm_pkg;
     input longint line_addr,
     input int snp
   );
+  import "DPI-C" function void au_dm_cpu_read_now(
+    input longint line_addr,
+    input int snp
+  );
+  import "DPI-C" function void au_dm_cpu_write_now(
+    input longint line_addr,
+    input longint mask
+  );
+  import "DPI-C" function int au_dm_m2s_unused(
+    input int rwd,
+    input int opcode,
+    input int snp,
+    input longint line_addr,
+    input longint mask
+  );
   import "DPI-C" function void au_dm_cpu_flush();
   import "DPI-C" function int au_dm_cpu_state(input longint line_addr);
   import "DPI-C" function int au_dm_cpu_copies(input longint granule);

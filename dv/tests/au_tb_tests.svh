@@ -948,6 +948,10 @@
           flip_hang_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && dm_host_test_exists(test_name)) begin
+          dm_host_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");

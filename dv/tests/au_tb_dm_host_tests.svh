@@ -1,0 +1,472 @@
+// Host access tests of device memory, included in the harness after the flip tests
+
+`ifndef AU_TB_SELFTEST
+  // M2S crossings and DRS answers by line, for the order tests
+  bit order_monitor_on;
+  longint unsigned order_req_at[longint unsigned];
+  longint unsigned order_rwd_at[longint unsigned];
+  longint unsigned order_drs_at[longint unsigned];
+  longint unsigned order_tag_line[int];
+
+  always @(posedge clk) begin
+    if (rst_n && order_monitor_on) begin
+      if (m2s_req_valid) begin
+        order_req_at[longint'(m2s_req.addr)] = cycle_count;
+        order_tag_line[int'(m2s_req.tag)] = longint'(m2s_req.addr);
+      end
+      if (m2s_rwd_valid) order_rwd_at[longint'(m2s_rwd.addr)] = cycle_count;
+      if (s2m_drs_valid && order_tag_line.exists(int'(s2m_drs.tag))) begin
+        order_drs_at[order_tag_line[int'(s2m_drs.tag)]] = cycle_count;
+        order_tag_line.delete(int'(s2m_drs.tag));
+      end
+    end
+  end
+
+  // D2H requests to lines outside an allowed range, for the window tests
+  bit d2h_watch_on;
+  longint unsigned d2h_allowed_first;
+  longint unsigned d2h_allowed_last;
+  longint unsigned d2h_stray;
+  longint unsigned d2h_stray_line;
+  int d2h_stray_opcode;
+
+  always @(posedge clk) begin
+    if (rst_n && d2h_watch_on) begin
+      for (int lane = 0; lane < ReqLanes; lane++) begin
+        if (d2h_req_valid[lane]) begin
+          automatic longint unsigned line = longint'(d2h_req[lane].addr);
+          if (line < d2h_allowed_first || line > d2h_allowed_last) begin
+            if (d2h_stray == 0) begin
+              d2h_stray_line = line;
+              d2h_stray_opcode = int'(d2h_req[lane].opcode);
+            end
+            d2h_stray++;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic void d2h_allow(longint unsigned first, longint unsigned lines);
+    d2h_allowed_first = first;
+    d2h_allowed_last = first + lines - 1;
+  endfunction
+
+  // Random MemWrPtl mask with byte 0 clear
+  function automatic longint partial_mask();
+    longint unsigned mask = test_rng.next64() & ~64'h1;
+    if (mask == 0 || mask == ~64'h1) mask = 64'h00ff_00ff_00ff_00fe;
+    return longint'(mask);
+  endfunction
+
+  // Wait until a line has crossed the M2S request-with-data port since a cycle
+  task automatic wait_rwd_cross(longint unsigned line, longint unsigned since, int limit,
+                                output bit crossed);
+    longint unsigned start = cycle_count;
+    crossed = 1'b0;
+    while (!crossed && cycle_count - start < longint'(limit)) begin
+      @(posedge clk);
+      crossed = order_rwd_at.exists(line) && order_rwd_at[line] >= since;
+    end
+  endtask
+
+  // Host MemWrPtl of a dirty device-bias line, then MemRd with SnpCur of it, while S2M NDR is
+  // starved and host writes to other lines of the granule back up the home's write path
+  task automatic test_dm_read_behind_write_held();
+    int granule = 21;
+    int rounds = 8;
+    int backlog = 8;
+    longint unsigned targets[$];
+    longint unsigned start;
+    longint unsigned sent;
+    longint unsigned cache_rd;
+    int crossed_count = 0;
+    dm_window();
+    dm_flip(granule, 1'b1);
+    set_backpressure(100, 100);
+    order_monitor_on = 1'b1;
+
+    note("accelerator writes whole lines, which stay dirty in the cache");
+    for (int k = 0; k < rounds; k++) begin
+      targets.push_back(dm_line(granule, 16 * k + 3));
+      write_line(k % Ports, k, targets[k], CacheWriteBack);
+    end
+    wait_quiet("dirty device-bias lines");
+
+    start = cycle_count;
+    u_m2s.set_starve("s2m_ndr", cycle_count, 1_000_000);
+    note("S2M NDR starved");
+    for (int k = 0; k < rounds; k++) begin
+      bit crossed;
+      for (int j = 0; j < backlog; j++) begin
+        longint unsigned other = dm_line(granule, 512 + backlog * k + j);
+        au_dm_cpu_write(longint'(other), j % 2 == 0 ? -1 : partial_mask());
+      end
+      sent = cycle_count;
+      au_dm_cpu_write(longint'(targets[k]), partial_mask());
+      wait_rwd_cross(targets[k], sent, 600, crossed);
+      clocks(2 + int'(test_rng.below(8)));
+      au_dm_cpu_read_now(longint'(targets[k]), DmSnpCur);
+      if (crossed) begin
+        crossed_count++;
+        note($sformatf("round %0d: %0d host writes ahead, MemWrPtl of line %h crossed at %0d, MemRd sent at %0d",
+                       k, backlog * (k + 1), targets[k], order_rwd_at[targets[k]], cycle_count));
+      end else begin
+        note($sformatf("round %0d: %0d host writes ahead, MemWrPtl of line %h not taken, MemRd sent at %0d",
+                       k, backlog * (k + 1), targets[k], cycle_count));
+      end
+      clocks(200);
+    end
+    check(crossed_count >= 2, $sformatf(
+          "only %0d MemWrPtl crossed the port while S2M NDR was starved", crossed_count));
+
+    clocks(1000);
+    u_m2s.set_starve("s2m_ndr", 0, 0);
+    note($sformatf("S2M NDR released after %0d cycles", cycle_count - start));
+    dm_wait_host("host accesses after the release");
+    foreach (targets[k]) begin
+      if (order_drs_at.exists(targets[k])) begin
+        note($sformatf("line %h: DRS at %0d", targets[k], order_drs_at[targets[k]]));
+      end
+    end
+
+    note("the host and the accelerator read the merged lines");
+    cache_rd = dm_count("cache_rd");
+    foreach (targets[k]) au_dm_cpu_read(longint'(targets[k]), k % 2 == 0 ? DmSnpCur : DmSnpNone);
+    dm_wait_host("host reads of the merged lines");
+    foreach (targets[k]) read_line(k % Ports, k, targets[k], CacheWriteBack);
+    wait_quiet("accelerator reads of the merged lines");
+    check(dm_count("cache_rd") - cache_rd >= longint'(rounds),
+          "a host write left the accelerator's copy in the cache");
+    dm_expect_bias(granule, 1'b1);
+    order_monitor_on = 1'b0;
+  endtask
+
+  // Keep the home busy with host reads and writes of other lines until told to stop
+  bit background_on;
+
+  task automatic host_background(longint unsigned first, int lines, int unsigned limit,
+                                 int unsigned read_pct);
+    while (background_on) begin
+      @(posedge clk);
+      if (au_dm_outstanding() < int'(limit)) begin
+        longint unsigned line = first + longint'(test_rng.below(lines));
+        if (au_dm_line_busy(longint'(line)) == 0) begin
+          if (test_rng.percent(read_pct)) au_dm_cpu_read(longint'(line), DmSnpCur);
+          else au_dm_cpu_write(longint'(line), test_rng.percent(50) ? -1 : partial_mask());
+        end
+      end
+    end
+  endtask
+
+  // MemRd and MemWr or MemWrPtl of one dirty device-bias line crossing the M2S port a few
+  // cycles apart, in either order, while other host traffic keeps the home busy
+  task automatic test_dm_read_write_cross();
+    int granule = 22;
+    int busy_granule = 23;
+    int pairs = 384;
+    int batch = 24;
+    int close_pairs = 0;
+    int read_first_pairs = 0;
+    int unsigned read_pct;
+    int unsigned limit;
+    int mode;
+    int gaps[int];
+    longint unsigned targets[$];
+    dm_window();
+    dm_flip(granule, 1'b1);
+    dm_flip(busy_granule, 1'b1);
+    set_backpressure(100, 100);
+    order_monitor_on = 1'b1;
+    for (int k = 0; k < pairs; k++) targets.push_back(dm_line(granule, 2 * k + 1));
+
+    for (int first = 0; first < pairs; first += batch) begin
+      note($sformatf("accelerator writes lines %0d to %0d, which stay dirty", first,
+                     first + batch - 1));
+      for (int k = first; k < first + batch; k++) begin
+        write_line(k % Ports, k % 16, targets[k], CacheWriteBack);
+      end
+      wait_quiet("dirty device-bias lines");
+
+      // Rotate the load: mostly reads, which keep the read trackers busy, an even mix, more
+      // reads than writes, and an even mix against a slow host-path memory
+      mode = (first / batch) % 4;
+      read_pct = mode == 0 ? 85 : mode == 2 ? 70 : 50;
+      limit = mode == 0 ? Cfg.HomeTrackers + Cfg.M2sReqCredits :
+          2 * (Cfg.HomeTrackers + Cfg.M2sReqCredits);
+      u_host_mem.ready_pct = mode == 3 ? 30 : 70;
+      u_host_mem.max_latency = mode == 3 ? 120 : 60;
+      note($sformatf("host reads and writes of other lines keep the home busy, %0d%% reads, host-path memory ready %0d%%",
+                     read_pct, u_host_mem.ready_pct));
+      background_on = 1'b1;
+      fork
+        host_background(dm_line(busy_granule, 0), 512, limit, read_pct);
+      join_none
+      clocks(300);
+
+      for (int k = first; k < first + batch; k++) begin
+        bit read_first = test_rng.percent(75);
+        int gap = 1 + int'(test_rng.below(3));
+        int snoop = test_rng.percent(50) ? DmSnpCur : DmSnpNone;
+        longint mask = test_rng.percent(50) ? -1 : partial_mask();
+        if (read_first) begin
+          au_dm_cpu_read_now(longint'(targets[k]), snoop);
+          clocks(gap);
+          au_dm_cpu_write_now(longint'(targets[k]), mask);
+        end else begin
+          au_dm_cpu_write_now(longint'(targets[k]), mask);
+          clocks(gap);
+          au_dm_cpu_read_now(longint'(targets[k]), snoop);
+        end
+        clocks(20 + int'(test_rng.below(30)));
+      end
+
+      background_on = 1'b0;
+      dm_wait_host("pairs and background of the batch");
+    end
+    u_host_mem.ready_pct = 70;
+    u_host_mem.max_latency = 60;
+
+    // Count the pairs by their crossing order at the port
+    foreach (targets[k]) begin
+      if (order_req_at.exists(targets[k]) && order_rwd_at.exists(targets[k])) begin
+        int gap = int'(longint'(order_rwd_at[targets[k]]) - longint'(order_req_at[targets[k]]));
+        gaps[gap] = gaps.exists(gap) ? gaps[gap] + 1 : 1;
+        if (gap >= -3 && gap <= 3) close_pairs++;
+        if (gap > 0) read_first_pairs++;
+      end
+    end
+    foreach (gaps[gap]) note($sformatf("%0d pairs crossed with the write %0d cycles after the read",
+                                       gaps[gap], gap));
+    check(close_pairs >= pairs / 4, $sformatf(
+          "only %0d of %0d pairs crossed the port within 3 cycles of each other", close_pairs,
+          pairs));
+    check(read_first_pairs >= pairs / 4, $sformatf(
+          "only %0d of %0d reads crossed the port ahead of their write", read_first_pairs, pairs));
+
+    note("the host and the accelerator read the written lines");
+    foreach (targets[k]) au_dm_cpu_read(longint'(targets[k]), DmSnpCur);
+    dm_wait_host("host reads of the written lines");
+    foreach (targets[k]) read_line(k % Ports, k % 16, targets[k], CacheWriteBack);
+    wait_quiet("accelerator reads of the written lines");
+    dm_expect_bias(granule, 1'b1);
+    order_monitor_on = 1'b0;
+  endtask
+
+  // A window that runs past 2^52: granules at or past 2^52 are refused, and a flip of the top
+  // granule below 2^52 recalls only its own lines
+  task automatic test_dm_window_top();
+    longint unsigned top_base = (64'h1 << 46) - (64'h1 << 16);
+    longint unsigned top_lines = 64'h1 << 16;
+    int top_granule = 63;
+    longint unsigned last_line = (64'h1 << 46) - 1;
+    bit [31:0] value;
+    bit [31:0] flip_bits = 32'h1 << dm_reg("AU_IRQ_STATUS_FLIP_DONE_SHIFT") |
+        32'h1 << dm_reg("AU_IRQ_STATUS_FLIP_CANCELLED_SHIFT");
+    bit [31:0] granule_mask = dm_reg("AU_FLIP_REQ_GRANULE_MASK");
+    bit [31:0] to_device = 32'h1 << dm_reg("AU_FLIP_REQ_TO_DEVICE_SHIFT");
+    bit [31:0] start = 32'h1 << dm_reg("AU_FLIP_REQ_START_SHIFT");
+    bit [31:0] query_valid = 32'h1 << dm_reg("AU_BIAS_QUERY_VALID_SHIFT");
+    longint unsigned d2h;
+    longint unsigned recalls;
+    longint unsigned no_data;
+    longint unsigned cache_wr;
+    int refused[2] = '{64, 70};
+    bit device;
+
+    note("window of 8 MiB at 2^52 - 4 MiB, granules of 64 KiB");
+    apb_write(reg_const("IRQ_STATUS"), 32'hffff_ffff);
+    dm_reg_write(dm_reg("AU_BIAS_GRANULE_OFFSET"), 32'h0);
+    dm_reg_write(dm_reg("AU_DM_INTERLEAVE_OFFSET"), 32'h0);
+    dm_reg_write(dm_reg("AU_DM_BASE_LO_OFFSET"), 32'hffc0_0000);
+    dm_reg_write(dm_reg("AU_DM_BASE_HI_OFFSET"), 32'h000f_ffff);
+    dm_reg_write(dm_reg("AU_DM_SIZE_OFFSET"), 32'h4);
+    au_dm_config(top_base, top_lines, 8, 16);
+    d2h_stray = 0;
+    d2h_allow(1, 0);
+    d2h_watch_on = 1'b1;
+    d2h = count_of("d2h_req");
+
+    // Refused flips and queries change no field and start nothing
+    dm_reg_write(dm_reg("AU_FLIP_REQ_OFFSET"), 32'h5);
+    foreach (refused[r]) begin
+      note($sformatf("FLIP_REQ of granule %0d past 2^52", refused[r]));
+      apb_access(1'b1, dm_reg("AU_FLIP_REQ_OFFSET"), start | to_device | 32'(refused[r]));
+      check(apb_error, $sformatf("FLIP_REQ with START of granule %0d was not refused",
+                                 refused[r]));
+      dm_reg_read(dm_reg("AU_FLIP_REQ_OFFSET"), value);
+      check((value & (granule_mask | to_device)) == 32'h5, $sformatf(
+            "FLIP_REQ reads 0x%08h after the refused write, expected granule 5 to host bias",
+            value));
+    end
+    clocks(2000);
+    dm_reg_read(dm_reg("AU_FLIP_STATUS_OFFSET"), value);
+    check((value & 32'h3) == 0, $sformatf("FLIP_STATUS reads 0x%08h after refused flips", value));
+    dm_reg_read(dm_reg("AU_IRQ_STATUS_OFFSET"), value);
+    check((value & flip_bits) == 0, "a flip was reported after refused flip requests");
+    expect_delta("d2h_req", d2h, 0);
+
+    dm_bias_query(top_granule, device);
+    check(!device, "the top granule is in device bias after reset");
+    foreach (refused[r]) begin
+      note($sformatf("BIAS_QUERY of granule %0d past 2^52", refused[r]));
+      apb_access(1'b1, dm_reg("AU_BIAS_QUERY_OFFSET"), 32'(refused[r]));
+      check(apb_error, $sformatf("BIAS_QUERY of granule %0d was not refused", refused[r]));
+      dm_reg_read(dm_reg("AU_BIAS_QUERY_OFFSET"), value);
+      check((value & dm_reg("AU_BIAS_QUERY_GRANULE_MASK")) == 32'(top_granule) && (value & query_valid) != 0, $sformatf(
+            "BIAS_QUERY reads 0x%08h after the refused query, expected granule %0d and VALID",
+            value, top_granule));
+    end
+
+    note("flip of the top granule below 2^52 to device bias");
+    recalls = dm_count("recall");
+    no_data = count_of("rd_own_no_data");
+    d2h_allow(top_base + longint'(top_granule) * DmGranuleLines, DmGranuleLines);
+    dm_flip(top_granule, 1'b1);
+    dm_expect_delta("recall", recalls, DmGranuleLines);
+    expect_delta("rd_own_no_data", no_data, DmGranuleLines);
+    dm_expect_bias(top_granule, 1'b1);
+
+    note("accelerator and host accesses of the last line below 2^52");
+    d2h = count_of("d2h_req");
+    write_line(0, 1, last_line, CacheWriteBack);
+    wait_quiet("write of the last line");
+    read_line(0, 1, last_line, CacheWriteBack);
+    au_dm_cpu_read(longint'(last_line), DmSnpCur);
+    dm_wait_host("host read of the last line");
+    wait_quiet("read of the last line");
+    expect_delta("d2h_req", d2h, 0);
+
+    note("flip of the top granule back to host bias writes the line back");
+    cache_wr = dm_count("cache_wr");
+    d2h_allow(1, 0);
+    dm_flip(top_granule, 1'b0);
+    dm_wait_memory("write-back of the last line");
+    dm_expect_delta("cache_wr", cache_wr, 1);
+    expect_delta("d2h_req", d2h, 0);
+    dm_expect_bias(top_granule, 1'b0);
+
+    d2h_watch_on = 1'b0;
+    check(d2h_stray == 0, $sformatf(
+          "%0d D2H requests named lines outside the flipped granule, the first opcode %0d to line %h",
+          d2h_stray, d2h_stray_opcode, d2h_stray_line));
+  endtask
+
+  // M2S messages with opcodes the interface does not use are dropped and logged
+  task automatic test_dm_unused_opcodes();
+    int host_granule = 24;
+    int device_granule = 25;
+    longint unsigned host_line = dm_line(host_granule, 5);
+    longint unsigned device_line = dm_line(device_granule, 5);
+    longint unsigned lines[2] = '{host_line, device_line};
+    int unsigned protocol = reg_const("CLASS_PROTOCOL");
+    longint unsigned memory;
+    longint unsigned answers;
+    longint unsigned d2h;
+    int first_tag;
+    int sent = 0;
+    bit [31:0] status;
+    bit [31:0] info;
+    bit [31:0] irq_status;
+    dm_window();
+    dm_flip(device_granule, 1'b1);
+    set_backpressure(100, 100);
+    write_line(0, 1, device_line, CacheWriteBack);
+    au_dm_cpu_write(longint'(host_line), -1);
+    wait_quiet("a dirty device-bias line and a written host-bias line");
+    dm_wait_host("host write");
+    error_log_start(protocol);
+
+    memory = dm_count("host_rd") + dm_count("host_wr") + dm_count("cache_rd") + dm_count("cache_wr");
+    answers = dm_count("s2m_ndr") + dm_count("s2m_drs");
+    d2h = count_of("d2h_req");
+
+    note("M2S request with opcode 3 and no snoop to a host-bias line");
+    first_tag = au_dm_m2s_unused(0, 3, DmSnpNone, longint'(host_line), 0);
+    sent++;
+    clocks(100);
+
+    note("the other unused opcodes with every snoop type to both lines");
+    foreach (lines[l]) begin
+      for (int snoop = 0; snoop < 4; snoop++) begin
+        if (l != 0 || snoop != DmSnpNone) begin
+          void'(au_dm_m2s_unused(0, 3, snoop, longint'(lines[l]), 0));
+          sent++;
+        end
+        for (int opcode = 2; opcode < 4; opcode++) begin
+          void'(au_dm_m2s_unused(1, opcode, snoop, longint'(lines[l]),
+                                 snoop % 2 == 0 ? -1 : partial_mask()));
+          sent++;
+        end
+      end
+    end
+    clocks(400);
+
+    note($sformatf("%0d unused messages sent", sent));
+    check(u_m2s.req_credits == Cfg.M2sReqCredits, $sformatf(
+          "the host holds %0d of %0d M2S request credits", u_m2s.req_credits, Cfg.M2sReqCredits));
+    check(u_m2s.rwd_credits == Cfg.M2sRwdCredits, $sformatf(
+          "the host holds %0d of %0d M2S request-with-data credits", u_m2s.rwd_credits,
+          Cfg.M2sRwdCredits));
+    check(dm_count("s2m_ndr") + dm_count("s2m_drs") == answers,
+          "an unused message was answered on S2M");
+    check(dm_count("host_rd") + dm_count("host_wr") + dm_count("cache_rd") + dm_count("cache_wr")
+          == memory, "an unused message reached memory");
+    expect_delta("d2h_req", d2h, 0);
+
+    expect_count(protocol, sent, "protocol errors of the unused messages");
+    apb_read(reg_const("ERR_STATUS"), status);
+    apb_read(reg_const("ERR_INFO"), info);
+    check((status & reg_const("ERR_STATUS_VALID")) != 0, "no error recorded");
+    check(((status >> reg_const("ERR_STATUS_CLASS_SHIFT")) & reg_const("ERR_STATUS_CLASS_MASK")) ==
+          protocol, $sformatf("recorded class %0d, expected PROTOCOL",
+                              (status >> reg_const("ERR_STATUS_CLASS_SHIFT")) & 15));
+    check((status & reg_const("ERR_STATUS_OVERFLOW")) != 0, "overflow flag clear after several events");
+    check((info & 32'hffff) == 32'(first_tag), $sformatf(
+          "recorded INFO 0x%04h, expected the first message's M2S tag 0x%04h", info & 32'hffff,
+          first_tag));
+    note($sformatf("record: source %0d, INFO 0x%04h",
+                   (status >> reg_const("ERR_STATUS_SOURCE_SHIFT")) & 15, info & 32'hffff));
+    apb_read(reg_const("IRQ_STATUS"), irq_status);
+    check(irq_status[protocol], "the PROTOCOL status bit is clear");
+    dm_expect_bias(host_granule, 1'b0);
+    dm_expect_bias(device_granule, 1'b1);
+
+    note("normal host and accelerator traffic on the same lines");
+    foreach (lines[l]) begin
+      au_dm_cpu_read(longint'(lines[l]), DmSnpCur);
+      au_dm_cpu_write(longint'(lines[l]), partial_mask());
+      au_dm_cpu_read(longint'(lines[l]), DmSnpNone);
+      au_dm_cpu_inv_snp(longint'(dm_line(l == 0 ? host_granule : device_granule, 9)), DmSnpCur);
+    end
+    dm_wait_host("host accesses after the unused messages");
+    foreach (lines[l]) read_line(l % Ports, l, lines[l], CacheWriteBack);
+    wait_quiet("accelerator reads after the unused messages");
+    dm_expect_bias(device_granule, 1'b1);
+  endtask
+
+  function automatic bit dm_host_test_exists(string name);
+    case (name)
+      "dm_read_behind_write_held", "dm_read_write_cross", "dm_window_top", "dm_unused_opcodes":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic dm_host_run_test(string name);
+    case (name)
+      "dm_read_behind_write_held": test_dm_read_behind_write_held();
+      "dm_read_write_cross": test_dm_read_write_cross();
+      "dm_window_top": test_dm_window_top();
+      "dm_unused_opcodes": test_dm_unused_opcodes();
+      default: ;
+    endcase
+  endtask
+`else
+  function automatic bit dm_host_test_exists(string name);
+    return 1'b0;
+  endfunction
+
+  task automatic dm_host_run_test(string name);
+  endtask
+`endif
