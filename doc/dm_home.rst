@@ -258,7 +258,12 @@ Held lines
 
 From ``OutcomeDone`` until its S2M message is queued, the tracker holds its
 line. ``lookup_hit_o`` answers an S1 lookup for such a line, so accelerator
-operations to it replay.
+operations to it replay. ``in_granule_o`` tells the flip engine whether a
+held line lies in the granule it has blocked (``block_valid_i``, with the
+granule's lines given as ``(addr & block_mask_i) == block_base_i``), and the
+engine waits for it to fall before its walk and before it sets host bias.
+The tracker then shows the line on ``release_valid_o`` for one cycle (one
+line per cycle).
 
 A host write that took a dirty copy holds the only up-to-date line, the
 merge in its line RAM, until memory has answered the write. A later host
@@ -266,19 +271,19 @@ operation of the line would find a miss and read memory's older copy, or
 write its own bytes to memory where the merged line can overwrite them.
 ``lookup_write_hit_o`` therefore answers the S1 lookup of a host operation
 (``lookup_tracker_i`` names its tracker) for lines held by host writes of
-other trackers, and S3 retries the operation with ``WaitLine``. Lines held by
-host reads do not count, because a read leaves the cached copy as it was.
-A host write therefore never waits for a read of its line, and while S2M DRS
-is starved host writes are still answered. A read or a write of a line whose
-write waits for NDR waits with it.
+other trackers, dirty or not, and S3 retries the operation with
+``WaitLine``. Lines held by host reads do not count, because a read leaves
+the cached copy as it was. A host write therefore never waits for a read of
+its line, and while S2M DRS is starved host writes are still answered. A
+read or a write of a line whose write waits for NDR waits with it.
 
-The tracker waits in ``LineBusy`` until a tracker of a host write shows its
-line on ``release_valid_o``. The release is registered (one cycle later) and
-wakes every tracker in ``LineBusy``, whatever its line, so the wake needs no
-address compare. A tracker sent back for a line that is still held then
-waits again. A release can come after the operation's S1 lookup and before
-its S3 outcome, so a tracker in ``PipeWait`` notes every release, and an
-outcome with ``WaitLine`` after such a release sends it back to ``Pipe``.
+The tracker waits in ``LineBusy`` until a tracker of a host write releases
+its line. The release is registered (one cycle later) and wakes every
+tracker in ``LineBusy``, whatever its line, so the wake needs no address
+compare. A tracker sent back for a line that is still held then waits
+again. A release can come after the operation's S1 lookup and before its S3
+outcome, so a tracker in ``PipeWait`` notes every release, and an outcome
+with ``WaitLine`` after such a release sends it back to ``Pipe``.
 
 The hold starts in the cycle after the write's ``OutcomeDone``, with the
 write in S4. The set interlock keeps every other operation of the line out
@@ -293,14 +298,8 @@ sees the hold.
    * - ``done_clear_of_writes``
      - No ``OutcomeDone`` arrives for a line that a host write holds.
    * - ``line_busy_behind_write``
-     - A tracker waits in ``LineBusy`` only while a host write holds a line
-       or in the cycle of a release.
-
-``in_granule_o`` tells the flip engine whether a
-held line lies in the granule it has blocked (``block_valid_i``, with the
-granule's lines given as ``(addr & block_mask_i) == block_base_i``), and the
-engine waits for it to fall before its walk and before it sets host bias. The tracker then
-shows the line on ``release_valid_o`` for one cycle (one line per cycle).
+     - A tracker waits in ``LineBusy`` only while some host write holds a
+       line, apart from the cycle in which a release wakes it.
 
 Host-bias accesses of the blocked granule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
