@@ -409,10 +409,10 @@ taken in the few cycles before the home sees the memory stop can hold
 trackers of the other class's reserve until the memory goes on, so the
 other kind of request then runs on fewer trackers, but on one at least. The home has separate read and write request paths to the
 host-path master, so a request that the memory cannot take holds up no
-request of the other kind. A host read of a line whose host write still
-waits for NDR or for the memory can wait with that write, because the memory
-masters keep a read behind an earlier write to the same line until the
-write has been answered.
+request of the other kind. A host read or write of a line whose host write
+still waits for NDR or for the memory can wait with that write (see M2S
+requests and S2M responses). A host write never waits for a host read of
+its line.
 
 Tags
 ~~~~
@@ -765,6 +765,19 @@ Any request outside the window              MemRd: DRS with poison set and zero 
 M2S requests that are outstanding at the same time are served in any order,
 also when they are to the same line. A request waiting for a flip does not
 hold up requests to other granules.
+
+Requests to one device-bias line are served one at a time, and each sees
+every write served before it, the accelerator's writes that have completed
+included. A MemRd served before a MemWr or MemWrPtl of its line returns the
+data that the write finds, and one served after it returns the host's bytes
+merged over that data. A MemWrPtl served after another write of its line is
+merged over the line that write left. Neither the data of a MemRd nor the
+line that a write leaves in memory comes from a copy in memory older than an accelerator write
+that completed before the host request was sent. A host write of a
+device-bias line holds up later host reads and writes of the line from the
+point it is served until memory has answered it and its NDR has been
+queued, so they wait with it while S2M NDR is starved. A MemRd never holds
+up a write of its line.
 
 A device write-back stays ordered before a later host read of the same line,
 even across the two memory masters.
@@ -1630,12 +1643,18 @@ Offset Register      Field       Bits  Access Reset Meaning
                                                     5 (64 KiB to 2 MiB).
 ====== ============= =========== ===== ====== ===== ====================================================
 
-A window that extends past 2\ :sup:`52` ends there. The window holds
-``DM_SIZE.SIZE << (5 - BIAS_GRANULE.SHIFT)`` granules. A write to
+A window that extends past 2\ :sup:`52` ends there, and a granule that
+starts at or above 2\ :sup:`52` is not part of it. The base is a multiple of
+2 MiB, so no granule is cut. With the base address D, the window holds the
+smaller of ``DM_SIZE.SIZE << (5 - BIAS_GRANULE.SHIFT)`` and
+(2\ :sup:`52` - D) >> (16 + ``BIAS_GRANULE.SHIFT``) granules. For example, a base of 2\ :sup:`52` - 4 MiB with ``DM_SIZE`` 4
+and 64 KiB granules gives a window of 64 granules (0 to 63), and a flip or
+query of granule 64 or above is refused (see Bias flips). A write to
 ``DM_SIZE`` or ``BIAS_GRANULE`` is refused when it would set
-``BIAS_GRANULE.SHIFT`` above 5 or make the window hold more granules than
-``BIAS_GRANULES.COUNT``. To grow the window past that count at a small
-granule size, write the larger granule size first.
+``BIAS_GRANULE.SHIFT`` above 5 or make ``DM_SIZE.SIZE << (5 -
+BIAS_GRANULE.SHIFT)`` larger than ``BIAS_GRANULES.COUNT``. To grow the
+window past that count at a small granule size, write the larger granule
+size first.
 
 Bias flips
 ~~~~~~~~~~
