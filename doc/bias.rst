@@ -110,6 +110,13 @@ flip. A flip requested by the home always asks for host bias after a lookup
 that found device bias, so its check ends it only when a software flip to
 host bias ended in between.
 
+The check also computes the granule's first line. A granule that begins at
+or above 2\ :sup:`52` holds no line of the window, and its flip ends in the
+same way as one that finds the bias it asks for, without a block, a message
+or a table write. The register block refuses such a granule and the home
+never asks for one, but the engine ends the flip itself because the
+granule's line range would otherwise wrap to line 0.
+
 .. list-table:: Flip states
    :header-rows: 1
 
@@ -117,8 +124,9 @@ host bias ended in between.
      - Work
    * - ``FlipCheck``
      - Holds the home's lookups for a cycle, reads the granule's bias and
-       ends the flip at once when the granule has the bias asked for. The
-       granule is not blocked, busy is set.
+       ends the flip at once when the granule has the bias asked for or
+       begins at or above 2\ :sup:`52`. The granule is not blocked, busy is
+       set.
    * - ``FlipSetup``
      - Computes the granule's first line and line mask from the window base
        and the granule size. The granule is blocked from here on.

@@ -1619,12 +1619,24 @@ Offset Register      Field       Bits  Access Reset Meaning
                                                     5 (64 KiB to 2 MiB).
 ====== ============= =========== ===== ====== ===== ====================================================
 
-A window that extends past 2\ :sup:`52` ends there. The window holds
-``DM_SIZE.SIZE << (5 - BIAS_GRANULE.SHIFT)`` granules. A write to
-``DM_SIZE`` or ``BIAS_GRANULE`` is refused when it would set
-``BIAS_GRANULE.SHIFT`` above 5 or make the window hold more granules than
-``BIAS_GRANULES.COUNT``. To grow the window past that count at a small
-granule size, write the larger granule size first.
+A window that extends past 2\ :sup:`52` ends there. The base is aligned to
+2 MiB and a granule is at most 2 MiB, so every granule lies wholly below
+2\ :sup:`52` or wholly at or above it, and a granule that begins at or above
+2\ :sup:`52` is not part of the window. The window holds the smaller of
+``DM_SIZE.SIZE << (5 - BIAS_GRANULE.SHIFT)`` and
+(2\ :sup:`52` - base) >> (16 + ``SHIFT``) granules. For example, a base
+4 MiB below 2\ :sup:`52` with ``DM_SIZE`` 4 and 64 KiB granules gives a
+window of 64 granules. ``FLIP_REQ`` and ``BIAS_QUERY`` refuse the
+granules from that number on (see Bias flips), so no flip blocks, walks or
+recalls a line at or above 2\ :sup:`52`.
+
+A write to ``DM_SIZE`` or ``BIAS_GRANULE`` is refused when it would set
+``BIAS_GRANULE.SHIFT`` above 5 or make
+``DM_SIZE.SIZE << (5 - BIAS_GRANULE.SHIFT)`` larger than
+``BIAS_GRANULES.COUNT``. This check counts the granules at or above
+2\ :sup:`52` as well, and a write to ``DM_BASE`` is never refused. To grow
+the window past that count at a small granule size, write the larger granule
+size first.
 
 Bias flips
 ~~~~~~~~~~

@@ -69,11 +69,15 @@ Register file
 The core performs one access per cycle in which ``access_valid_q`` is set.
 Reads select the register by word address. Writes merge the bytes whose
 PSTRB bit is set into the current value and then check the merged value.
-The window size and granule registers are refused when the window would
-hold more granules than the bias table. The granule count of the current
-window and the end of the maintenance range are computed from the stored
-registers and kept in flops one cycle behind them, so the checks of a
-command start add no carry chain to the access cycle.
+The window size and granule registers are refused when ``DM_SIZE`` would
+give more granules than the bias table, whatever the base. The granule count
+that flips and queries are checked against is smaller for a window that runs
+past 2\ :sup:`52`. It is formed from the 2 MiB units left below
+2\ :sup:`52` (2\ :sup:`31` minus the base field), the smaller of that and
+``DM_SIZE``, shifted left by ``5 - SHIFT``. This count and the end of the
+maintenance range are computed from the stored registers and kept in flops
+one cycle behind them, so the checks of a command start add no carry chain
+to the access cycle.
 
 A command (flip, bias query, maintenance) is copied into its own output
 register when it is started, so later writes to the fields do not change a

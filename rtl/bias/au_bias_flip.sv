@@ -108,6 +108,7 @@ module au_bias_flip
   logic software_d, software_q;
   granule_id_t granule_d, granule_q;
   line_addr_t base_d, base_q;
+  logic outside_d, outside_q;
   line_addr_t mask_d, mask_q;
   logic walk_sent_d, walk_sent_q;
   logic [DrainWidth-1:0] drain_d, drain_q;
@@ -148,6 +149,7 @@ module au_bias_flip
   logic m2s_cancel;
   logic [GranuleLineShift+7:0] granule_lines;
   logic [LineAddrWidth-1:0] granule_offset;
+  logic [LineAddrWidth:0] granule_start;
 
   // Recall issue and GO return
   logic held;
@@ -195,6 +197,7 @@ module au_bias_flip
   // Granule to line range, the window base being aligned to the largest granule
   assign granule_lines = (LineCountWidth)'(1) << cfg_i.granule;
   assign granule_offset = LineAddrWidth'(granule_q) << (GranuleLineShift + 32'(cfg_i.granule));
+  assign granule_start = {1'b0, cfg_i.dm_base} + {1'b0, granule_offset};
 
   // A miss, an eviction or a host access holds a line of the granule
   assign held = mshr_in_granule_i || evict_in_granule_i || home_in_granule_i;
@@ -284,6 +287,7 @@ module au_bias_flip
     software_d = software_q;
     granule_d = granule_q;
     base_d = base_q;
+    outside_d = outside_q;
     mask_d = mask_q;
     walk_sent_d = walk_sent_q;
     drain_d = drain_q;
@@ -319,13 +323,15 @@ module au_bias_flip
       end
 
       // Hold the home's lookups, read the bias, and end at once when the
-      // granule already has the bias asked for
+      // granule already has the bias asked for. A granule that starts at or
+      // past 2^52 holds no line of the window, so its flip ends the same way.
       FlipCheck: begin
-        base_d = cfg_i.dm_base + granule_offset;
+        base_d = granule_start[LineAddrWidth-1:0];
+        outside_d = granule_start[LineAddrWidth];
         mask_d = ~((LineAddrWidth'(granule_lines) << GranuleLineShift) - 1'b1);
         if (drain_q != '0) begin
           drain_d = drain_q - 1'b1;
-        end else if (check_device_i == to_device_q) begin
+        end else if ((check_device_i == to_device_q) || outside_q) begin
           state_d = FlipEnd;
           same_d  = 1'b1;
         end else begin
@@ -335,7 +341,7 @@ module au_bias_flip
 
       FlipSetup: begin
         state_d = FlipDrain;
-        base_d = cfg_i.dm_base + granule_offset;
+        base_d = granule_start[LineAddrWidth-1:0];
         mask_d = ~((LineAddrWidth'(granule_lines) << GranuleLineShift) - 1'b1);
         drain_d = DrainWidth'(DrainCycles);
         recall_left_d = granule_lines << GranuleLineShift;
@@ -412,6 +418,7 @@ module au_bias_flip
       software_q <= 1'b0;
       granule_q <= '0;
       base_q <= '0;
+      outside_q <= 1'b0;
       mask_q <= '0;
       walk_sent_q <= 1'b0;
       drain_q <= '0;
@@ -436,6 +443,7 @@ module au_bias_flip
       software_q <= software_d;
       granule_q <= granule_d;
       base_q <= base_d;
+      outside_q <= outside_d;
       mask_q <= mask_d;
       walk_sent_q <= walk_sent_d;
       drain_q <= drain_d;
@@ -523,6 +531,7 @@ module au_bias_flip
   `AU_ASSERT(walk_only_to_host, walk_req_valid_o |-> !to_device_q)
   `AU_ASSERT(walk_done_expected, walk_done_i |-> (state_q == FlipWalk) && walk_sent_q)
   `AU_ASSERT(granule_range_legal, (state_q == FlipSetup) |-> (cfg_i.granule <= 3'd5))
+  `AU_ASSERT(granule_below_top, running |-> !outside_q)
   `AU_ASSERT(no_recall_after_cancel, cancel_q |-> !recall_valid_o)
   `AU_ASSERT(
       end_without_recalls,

@@ -63,6 +63,7 @@ module au_regs
   localparam int unsigned DmBaseBits = PaWidth - DmBaseLowBit;
   localparam int unsigned DmBaseLineZeros = DmBaseLowBit - LineOffsetBits;
   localparam logic [WindowGranuleBits-1:0] TableGranules = WindowGranuleBits'(Cfg.BiasGranules);
+  localparam logic [DmBaseBits:0] TopUnit = {1'b1, DmBaseBits'(0)};
 
   // Build description
   localparam reg_data_t IdValue = {BlockId, MapVersion};
@@ -113,6 +114,8 @@ module au_regs
   logic [DmSizeBits-1:0] dm_size_d, dm_size_q;
   logic [InterleaveBits-1:0] interleave_d, interleave_q;
   logic [GranuleShiftBits-1:0] granule_d, granule_q;
+  logic [DmBaseBits:0] units_below_top;
+  logic [DmSizeBits-1:0] window_units;
   logic [WindowGranuleBits-1:0] window_granules_q;
 
   // Bias flips and queries
@@ -163,6 +166,15 @@ module au_regs
     logic [GranuleShiftBits-1:0] distance;
     distance = GranuleShiftBits'(GranuleShiftMax) - shift;
     return WindowGranuleBits'(size) << distance;
+  endfunction
+
+  // Window unit that holds a granule, for the assertions
+  function automatic logic [DmBaseBits:0] unit_of(logic [DmBaseBits-1:0] base,
+                                                  logic [WindowGranuleBits-1:0] granule,
+                                                  logic [GranuleShiftBits-1:0] shift);
+    logic [GranuleShiftBits-1:0] distance;
+    distance = GranuleShiftBits'(GranuleShiftMax) - shift;
+    return {1'b0, base} + (DmBaseBits + 1)'(granule >> distance);
   endfunction
 
   // Register with the bytes of the write merged in
@@ -356,6 +368,11 @@ module au_regs
     irq_set[IrqFlipCancelled] = flip_status_i.cancelled;
   end
 
+  // Window units below 2^52
+  assign units_below_top = TopUnit - {1'b0, dm_base_q};
+  assign window_units = (units_below_top < (DmBaseBits + 1)'(dm_size_q)) ?
+      DmSizeBits'(units_below_top) : dm_size_q;
+
   // Windowed range checks, kept one cycle behind the registers they read
   assign maint_end = {1'b0, maint_base_q} + {1'b0, maint_lines_q};
 
@@ -364,7 +381,7 @@ module au_regs
       window_granules_q <= '0;
       maint_range_ok_q  <= 1'b0;
     end else begin
-      window_granules_q <= granules_of(dm_size_q, granule_q);
+      window_granules_q <= granules_of(window_units, granule_q);
       maint_range_ok_q <= (maint_lines_q != '0) &&
           (!maint_end[LineLinesBits] || (maint_end[LineLinesBits-1:0] == '0));
     end
@@ -681,6 +698,9 @@ module au_regs
   `AU_ASSERT(answer_only_when_asked, bias_answer_valid_i |-> query_pending_q)
   `AU_ASSERT(granule_in_range, granule_q <= GranuleShiftBits'(GranuleShiftMax))
   `AU_ASSERT(window_fits_table, granules_of(dm_size_q, granule_q) <= TableGranules)
+  `AU_ASSERT(window_below_top, (window_granules_q != '0) |-> (unit_of($past(dm_base_q),
+                                                                      window_granules_q - 1'b1,
+                                                                      $past(granule_q)) < TopUnit))
   `AU_ASSERT(maint_command_valid, maint_cmd_valid_o |-> (maint_cmd_o.op != MaintNone))
   `AU_ASSERT(access_after_init, access_valid_q |-> init_done_i)
   `AU_ASSERT(ack_holds_answer, (ack_q && $past(ack_q)) |-> $stable(rsp_q))

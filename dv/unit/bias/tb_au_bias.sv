@@ -226,13 +226,22 @@ module tb_au_bias;
     return longint'(1024) << cfg.granule;
   endfunction
 
+  function automatic longint unsigned granule_start(int unsigned granule);
+    return longint'(cfg.dm_base) + longint'(granule) * granule_lines();
+  endfunction
+
   function automatic line_addr_t granule_base(int unsigned granule);
-    return WindowBase + line_addr_t'(longint'(granule) * granule_lines());
+    return line_addr_t'(granule_start(granule));
   endfunction
 
   function automatic bit in_granule(line_addr_t addr, int unsigned granule);
-    return (addr >= granule_base(granule)) &&
-        (addr < granule_base(granule) + line_addr_t'(granule_lines()));
+    return (longint'(addr) >= granule_start(granule)) &&
+        (longint'(addr) < granule_start(granule) + granule_lines());
+  endfunction
+
+  // A granule that starts at or past 2^52 holds no line of the window
+  function automatic bit granule_outside(int unsigned granule);
+    return granule_start(granule) >= (64'd1 << LineAddrWidth);
   endfunction
 
   // Misses and evictions that hold lines, released at their cycle
@@ -447,7 +456,8 @@ module tb_au_bias;
           check(flip_software ? flip_status.done : !flip_status.done,
                 "flip to the bias held reported done when software asked for it");
           check(!flip_status.cancelled, "flip to the bias held reported cancelled");
-          check(model_device[flip_granule] == flip_to_device, "bias held changed");
+          check(model_device[flip_granule] == flip_to_device || granule_outside(flip_granule),
+                "bias held changed");
           flips_same++;
         end else if (flip_cancel || flip_failed) begin
           check((flip_software && !(report_owed && report_owed_granule == flip_granule)) ?
@@ -583,7 +593,7 @@ module tb_au_bias;
           flip_granule = home_flip_granule;
           flip_start = cycle;
           flip_run_from = cycle + 4;
-          flip_same = model_device[home_flip_granule] == 0;
+          flip_same = model_device[home_flip_granule] == 0 || granule_outside(home_flip_granule);
           flip_cancel = 0;
           flip_failed = 0;
           flip_recalls = 0;
@@ -610,7 +620,8 @@ module tb_au_bias;
         flip_granule = flip_req.granule;
         flip_start = cycle;
         flip_run_from = cycle + 4;
-        flip_same = (model_device[flip_req.granule] == flip_req.to_device);
+        flip_same = (model_device[flip_req.granule] == flip_req.to_device) ||
+            granule_outside(flip_req.granule);
         flip_cancel = 0;
         flip_failed = 0;
         flip_recalls = 0;
@@ -1285,6 +1296,46 @@ module tb_au_bias;
     wait_idle();
     cfg.granule = 3'd0;
     recall_ready_pct = 70;
+
+    // A window 4 MiB below 2^52: granules from 2^52 on end at once, and the
+    // last one below it recalls and walks up to the last line
+    progress("flips of granules at and past 2^52");
+    cfg.dm_base = line_addr_t'((64'd1 << LineAddrWidth) - 64'd65536);
+    cfg.dm_size = 20'd4;
+    background = 1;
+    begin
+      automatic int unsigned same = flips_same;
+      automatic int unsigned done = flips_done;
+      // Ask for the other bias each time, so that only the window ends them
+      software_flip(80, !model_device[80]);
+      wait_idle();
+      software_flip(64, !model_device[64]);
+      wait_idle();
+      software_flip(127, !model_device[127]);
+      wait_idle();
+      check(flips_same == same + 3 && flips_done == done, "flips past 2^52 end at once");
+      software_flip(63, !model_device[63]);
+      wait_idle();
+      software_flip(63, !model_device[63]);
+      wait_idle();
+      check(flips_done == done + 2, "flips of the last granule below 2^52");
+      cfg.granule = 3'd5;
+      recall_ready_pct = 100;
+      software_flip(2, !model_device[2]);
+      wait_idle();
+      software_flip(1, !model_device[1]);
+      wait_idle();
+      software_flip(1, !model_device[1]);
+      wait_idle();
+      check(flips_same == same + 4 && flips_done == done + 4,
+            "2 MiB granule at 2^52 ends at once, the one below it flips");
+      cfg.granule = 3'd0;
+      recall_ready_pct = 70;
+    end
+    background = 0;
+    cfg.dm_base = WindowBase;
+    cfg.dm_size = 20'd1;
+    tick(10);
 
     // Reset in the middle of a flip, then sweep both copies again
     progress("reset during a flip to device");

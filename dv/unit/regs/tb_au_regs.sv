@@ -608,6 +608,138 @@ module tb_au_regs;
     maint_ready = 1'b0;
   endtask
 
+  // Window units of 2 MiB below 2^52
+  localparam longint unsigned TopUnits = 64'h8000_0000;
+
+  // Set the window from its distance to 2^52 in 2 MiB units
+  task automatic set_window(longint unsigned units_left, int unsigned size, int unsigned shift);
+    longint unsigned base_units;
+    base_units = TopUnits - units_left;
+    expect_write(RegDmSize, 32'h0, 1'b0, "empty window");
+    expect_write(RegBiasGranule, 32'(shift), 1'b0, "granule size");
+    expect_write(RegDmBaseLo, 32'(base_units[10:0]) << 21, 1'b0, "DM_BASE_LO");
+    expect_write(RegDmBaseHi, 32'(base_units >> 11), 1'b0, "DM_BASE_HI");
+    expect_write(RegDmSize, 32'(size), 1'b0, "window size");
+  endtask
+
+  // Granules of the window that lie below 2^52
+  function automatic longint unsigned granules_below_top(longint unsigned units_left,
+                                                         int unsigned size, int unsigned shift);
+    longint unsigned held_units;
+    held_units = (longint'(size) < units_left) ? longint'(size) : units_left;
+    return held_units << (5 - shift);
+  endfunction
+
+  // Take the pending flip, and take and answer the pending query
+  task automatic take_flip();
+    @(negedge clk);
+    flip_req_ready = 1'b1;
+    @(negedge clk);
+    flip_req_ready = 1'b0;
+    check(!flip_req_valid, "flip still presented after ready");
+  endtask
+
+  task automatic answer_query();
+    @(negedge clk);
+    query_ready = 1'b1;
+    @(negedge clk);
+    query_ready = 1'b0;
+    answer_valid = 1'b1;
+    @(negedge clk);
+    answer_valid = 1'b0;
+    check(!query_valid, "query still presented after ready");
+  endtask
+
+  // The last granule below 2^52 is accepted and the first past it refused
+  task automatic check_window_end(longint unsigned units_left, int unsigned size,
+                                  int unsigned shift);
+    longint unsigned count;
+    string what;
+    count = granules_below_top(units_left, size, shift);
+    what = $sformatf("%0d units below 2^52, size %0d, shift %0d, %0d granules", units_left, size,
+                     shift, count);
+    set_window(units_left, size, shift);
+    if (count <= 64'hffff) begin
+      expect_write(RegFlipReq, 32'h8001_0000 | 32'(count), 1'b1, {"flip past the end: ", what});
+      check(!flip_req_valid, {"flip past the end presented: ", what});
+      expect_write(RegBiasQuery, 32'(count), 1'b1, {"query past the end: ", what});
+    end
+    expect_write(RegFlipReq, 32'h8001_0000 | 32'(count - 1), 1'b0,
+                 {"flip of the last granule: ", what});
+    check(flip_req_valid && flip_req.granule == granule_id_t'(count - 1) && flip_req.to_device,
+          {"last granule flip not presented: ", what});
+    take_flip();
+    expect_write(RegBiasQuery, 32'(count - 1), 1'b0, {"query of the last granule: ", what});
+    check(query_valid && query_granule == granule_id_t'(count - 1),
+          {"last granule query not presented: ", what});
+    answer_query();
+  endtask
+
+  // A window that extends past 2^52 ends there
+  task automatic test_window_top();
+    logic [31:0] base_lo, base_hi, size, shift, flip_fields;
+    int unsigned max_size;
+    progress("windows that reach 2^52 hold only the granules below it");
+    read_reg(RegDmBaseLo, base_lo);
+    read_reg(RegDmBaseHi, base_hi);
+    read_reg(RegDmSize, size);
+    read_reg(RegBiasGranule, shift);
+    max_size = Cfg.BiasGranules / 32;
+
+    // Base 4 MiB below 2^52, four units, 64 KiB granules: 64 of 128 below
+    set_window(2, 4, 0);
+    read_reg(RegFlipReq, flip_fields);
+    expect_write(RegFlipReq, 32'h8001_0046, 1'b1, "flip of granule 70 past 2^52");
+    expect_read(RegFlipReq, flip_fields, "FLIP_REQ after a refused start");
+    expect_write(RegBiasQuery, 32'h0000_0046, 1'b1, "query of granule 70 past 2^52");
+    expect_write(RegFlipReq, 32'h8000_0040, 1'b1, "flip of granule 64 at 2^52");
+
+    // The size check keeps its DM_SIZE figure however much lies past 2^52
+    expect_write(RegDmSize, 32'(max_size), 1'b0, "largest window at 64 KiB near 2^52");
+    expect_write(RegDmSize, 32'(max_size + 1), 1'b1, "window past the table near 2^52");
+    expect_write(RegBiasGranule, 32'h1, 1'b0, "128 KiB granule near 2^52");
+    expect_write(RegDmSize, 32'(2 * max_size), 1'b0, "largest window at 128 KiB near 2^52");
+    expect_write(RegBiasGranule, 32'h0, 1'b1, "smaller granule with a full table near 2^52");
+
+    // Check ends around 2^52 and around a 2 TiB carry of the base
+    check_window_end(2, 4, 0);
+    check_window_end(2, 4, 5);
+    check_window_end(1, 1, 5);
+    check_window_end(1, 1, 0);
+    check_window_end(1, 3, 2);
+    check_window_end(4, 4, 0);
+    check_window_end(4, 3, 0);
+    check_window_end(4096, 4, 0);
+    check_window_end(64'h10_0001, 5, 0);
+    check_window_end(64'h0f_ffff, 5, 0);
+    check_window_end(3, max_size, 0);
+    check_window_end(300, Cfg.BiasGranules, 5);
+    check_window_end(TopUnits, 7, 1);
+    check_window_end(TopUnits, Cfg.BiasGranules, 5);
+
+    // Check random windows, half of them reaching past 2^52
+    for (int i = 0; i < 24; i++) begin
+      int unsigned rand_shift;
+      int unsigned rand_size;
+      longint unsigned units_left;
+      rand_shift = below(6);
+      rand_size = 1 + below(int'(Cfg.BiasGranules >> (5 - rand_shift)));
+      if (below(2) == 0) begin
+        units_left = 1 + longint'(below(int'(rand_size)));
+      end else begin
+        units_left = 1 + (next64() % TopUnits);
+      end
+      check_window_end(units_left, rand_size, rand_shift);
+    end
+
+    // Restore the window of the earlier tests
+    expect_write(RegDmSize, 32'h0, 1'b0, "empty window");
+    expect_write(RegBiasGranule, shift, 1'b0, "granule size restored");
+    expect_write(RegDmBaseLo, base_lo, 1'b0, "DM_BASE_LO restored");
+    expect_write(RegDmBaseHi, base_hi, 1'b0, "DM_BASE_HI restored");
+    expect_write(RegDmSize, size, 1'b0, "DM_SIZE restored");
+  endtask
+
   // Error log
   task automatic test_error_log();
     err_event_t events[ErrSources];
@@ -855,6 +987,7 @@ module tb_au_regs;
     test_refused();
     test_engines();
     test_walk_stats();
+    test_window_top();
     test_error_log();
     test_apb_reset();
     test_first_cycle_after_apb_reset();
