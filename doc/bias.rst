@@ -384,7 +384,10 @@ stalls (the flip ends cancelled with every slot busy, the other granule
 flips to host bias, pipeline reads of the draining granule are answered
 blocked, and a software flip of it sends no recall until the GOs are
 released and then completes), GO-Err on a recall, a GO for no recall, a
-2 MiB granule, and a core reset during a flip. The bench's model ends a
+2 MiB granule, flips with the window 4 MiB below 2\ :sup:`52` (granules
+that begin at 2\ :sup:`52` and past it end at their check, and the last
+granule below it recalls and walks up to the last line, at 64 KiB and at
+2 MiB), and a core reset during a flip. The bench's model ends a
 cancelled flip with its outstanding recalls as the drain and checks the
 blocked answer against it.
 

@@ -1976,6 +1976,10 @@ specification:
 * PSLVERR on unmapped offsets, on a granule shift above 5, on windows
   larger than the bias table, and on every refused flip, query and
   maintenance start;
+* the last granule below 2\ :sup:`52` accepted and the next one refused by
+  ``FLIP_REQ`` and ``BIAS_QUERY``, on 14 directed and 24 random windows
+  whose ends lie below, at and past 2\ :sup:`52`, with the expected count
+  computed by the bench;
 * command hand-off and payload, busy, done and cancelled reports, the
   query answer, and the interrupt status, enable and ``irq_o``;
 * the walk figures of ``WALK_STATS`` read through, and one clear pulse only
@@ -1998,10 +2002,10 @@ build fails and 1 when a check fails. On seed 1 it gave:
 =================== ================ ======================
 Build               APB half period  Result
 =================== ================ ======================
-large               3,700 ps         906 passed, 0 failed
-large               613 ps           961 passed, 0 failed
-small               3,700 ps         906 passed, 0 failed
-small               613 ps           961 passed, 0 failed
+large               3,700 ps         1,454 passed, 0 failed
+large               613 ps           1,509 passed, 0 failed
+small               3,700 ps         1,457 passed, 0 failed
+small               613 ps           1,512 passed, 0 failed
 =================== ================ ======================
 
 The faster APB clock runs more checks because PREADY is checked in every
