@@ -4,13 +4,19 @@ Walker and maintenance engine
 The walker (``au_walk``) takes a range of lines from one of two clients and
 runs it through the tag pipeline as walk steps. The flip engine is client 0
 and the maintenance engine (``au_maint``) is client 1. Client 0 goes first
-when both wait, and one walk runs at a time.
+when both wait, and one walk runs at a time. A flip that asks for the walker
+while a maintenance walk runs does not wait for it: the maintenance walk is
+parked, the flip walks, and the maintenance walk then resumes (see Parking
+a walk for a flip).
 
 Walks
 -----
 
-A request names the operation (``OpWalkClean`` or ``OpWalkFlush``) and the
-first and last line of the range. When the range has fewer lines than the
+A request names the operation (``OpWalkClean`` or ``OpWalkFlush``), the
+first and last line of the range, and whether the range is blocked
+(``blocked``). The flip engine sets ``blocked`` for the walk of its granule,
+which no new miss can enter while the flip runs, and the maintenance engine
+leaves it clear. The flag is passed to S3 on ``walk_range_o``. When the range has fewer lines than the
 cache has sets, the walker issues one step per line, with the line's address.
 Otherwise it issues one step per set, with the set number in the low address
 bits, and every way of the set is matched against the range on
@@ -55,6 +61,17 @@ Hits, merges into existing MSHRs and operations of other sets go on.
 One set is held at a time. A step that reaches the count while another
 set is held takes the hold when it is free.
 
+A set step of a blocked walk does not wait for every reserved way. The MSHR
+lookup also returns ``granule_ways``, the ways reserved by misses to lines
+of the blocked granule (``block_base``, ``block_mask``), and a set step of a
+blocked walk waits only for those. A way reserved by any other miss is filled
+with a line outside the granule, and the line it displaced has already been
+dropped or handed to the eviction buffer, which the flip waits for after its
+walk (``FlipSettle``). Such a step therefore never waits for a host-memory
+miss, whose fill may wait for the host. The flip starts its walk only when
+no miss holds a line of the granule, and the granule is blocked for new
+misses, so in practice a flip step never waits for an MSHR.
+
 The wait of a step for MSHRs is therefore bounded. Before the hold it is
 at most ``HoldRetries`` retries, each ``RetryGap`` cycles plus one trip
 through the pipeline, and as the retry gap is shared by the ``MaxSteps``
@@ -63,7 +80,8 @@ cycles. Only ``WaitMshr`` results count towards the hold, so a step that is
 also turned back for other resources, such as a full eviction buffer, can
 wait longer before it takes the hold.
 After the hold the step waits only for the fills of the misses that held
-ways of its set, one host round trip, and for an eviction entry.
+ways of its set, one host round trip, and for an eviction entry. The time a
+walk is parked for a flip is not part of a step's wait.
 
 Step figures
 ------------
@@ -76,7 +94,8 @@ retries since the last clear, for the register ``WALK_STATS``
 count, stopped by then, is compared with the longest in the next cycle, so
 the compare does not lengthen the path from the S3 result. The retries are
 counted one cycle after their result. Both figures saturate, and a clear
-keeps what arrives in its own cycle.
+keeps what arrives in its own cycle. A step of a parked walk is timed again
+from its reissue after the walk resumes.
 
 Write-backs
 -----------
@@ -84,10 +103,46 @@ Write-backs
 A walk ends when every step is done and no write-back it caused is left in
 the eviction buffer. S3 reports each line that a walk step hands to the
 eviction buffer on ``wb_valid_i`` and ``wb_addr_i``. The walker keeps these
-addresses in a CAM of ``NumEvicts`` entries and clears an entry when the
-eviction buffer shows the same address on its release output. An address
-cannot be in the eviction buffer twice, so a release of that address belongs
-to the walk.
+addresses in a CAM of ``NumEvicts`` entries, each with the client of its
+walk, and clears an entry when the eviction buffer shows the same address on
+its release output. An address cannot be in the eviction buffer twice, so a
+release of that address belongs to the walk. A walk waits only for entries
+of its own client, so a flip's walk never waits for the write-backs of a
+parked maintenance walk.
+
+Parking a walk for a flip
+-------------------------
+
+A maintenance walk waits for the host in two ways: a step can wait for the
+fills of misses in its set, and a step that writes a host-memory line back
+waits for a free eviction entry, that is for the host's GOs. The flip engine
+must not wait for either, so the walker gives a running maintenance walk up
+as soon as the flip engine asks for a walk.
+
+#. In the cycle after ``req_valid_i[0]`` rises during a maintenance walk,
+   the walker enters ``WalkYield``. It loads no more steps, lets a step
+   already in its step register be taken by the arbiter, and waits for the
+   results of the steps in the pipeline (``in_pipe_q``). The arbiter's walk
+   source and the S3 latency bound this wait to a few cycles.
+#. When no step of the walk is in the pipeline, the walker parks it: it
+   copies the walk's operation, range, cursor, step count and step slots
+   (with their addresses and ``WaitMshr`` counts) into its parked context,
+   empties the retry queue, drops ``walk_hold_o``, and grants the flip in
+   the same cycle (``req_ready_o[0]``). ``busy_o`` stays high.
+#. The flip's walk runs as any other walk. It ends without waiting for the
+   parked walk's write-backs.
+#. In the cycle the flip's walk ends (``done_o[0]``), the parked walk
+   resumes in ``WalkRun`` with its context. Its steps that were not done are
+   issued again first, and new steps follow from the cursor. A step that
+   last waited for a resource is issued again no earlier than ``RetryGap``
+   cycles after that result.
+
+Every step of a parked walk had a result before the park, so none is
+handled twice at once, and a step done before the park is not issued again.
+A maintenance command is delayed by every flip walk that starts while it
+runs, and ends once its own walk does. ``MAINT_STATUS.BUSY`` stays set
+while its walk is parked. Only one walk can be parked, and the flip engine
+never parks its own walk.
 
 S3 decision for walk steps
 --------------------------
@@ -108,7 +163,8 @@ lies in the held set. ``au_walk_decide`` then applies these rules in order:
 #. A tag error in the set sends the step back at once, after S4 has written
    the corrected set.
 #. A line step whose line has an MSHR, and a set step whose set has a way
-   reserved by an MSHR, retry with ``WaitMshr``.
+   reserved by an MSHR, retry with ``WaitMshr``. A set step of a blocked
+   walk counts only ways reserved by misses to the blocked granule.
 #. A line step handles the way that holds its line. A set step handles the
    first unreserved way whose line lies in the range and needs work, and
    retries with ``WaitNone`` while another such way remains.
@@ -186,6 +242,20 @@ eviction traffic with a nearly full eviction buffer, each maintenance
 command by range and for the whole cache, a range that runs past the top of
 the address space, empty commands, both clients at once, and a core reset
 during a walk.
+
+Two walks check the parking of a maintenance walk. In each, a clean command
+runs while the bench's eviction buffer keeps every write-back of the
+maintenance walk and gives it at most ``NumEvicts - 2`` entries, as a host
+that holds its GOs would, so the walk's steps wait for entries. The first
+walk is by set with a flip walk by line, the second by line with a flip walk
+by set, over a range apart from the maintenance range. The bench requires
+the flip to be granted within 64 cycles of its request, the maintenance
+walk to have been parked with no step in the pipeline, and the flip walk to
+end while the held entries are still held. It then releases the entries and
+checks the command like any other, so every step of the resumed walk must
+be done exactly once. The bench follows the walk's context, its hold and
+its step timing across the park. On seed 1 the grant came at most 5 cycles
+after the request.
 
 The bench also checks the step figures after every walk. It times each
 step from the first cycle the walker offers it to its done result, expects

@@ -308,9 +308,16 @@ granules, decoded by the bench itself, with two thirds of the granules in
 device bias. Directed cases cover the host accesses of the home (a dirty
 line read through the snoop slot and kept, a write that takes it, clean and
 absent lines answered one cycle after the decision, retries behind a miss
-in flight and a busy snoop slot), walk clean and flush of device lines, and
-direct accesses to a device-bias line, and a scrub of a clean device-bias
-line, which must leave without an eviction entry. The scrub phase before
+in flight and a busy snoop slot), walk clean and flush of device lines, set
+steps of a blocked walk, direct accesses to a device-bias line, and a scrub
+of a clean device-bias line, which must leave without an eviction entry. A
+set step of a blocked walk over the window must write back and invalidate a
+dirty device line while a miss to a host-memory line, which never ends,
+reserves another way of the set. A set step of an unblocked walk must wait
+for that miss with ``WaitMshr``, and so must a blocked one while a miss to
+a line of its range reserves a third way, until that miss has ended. The
+bench answers ``granule_ways`` with the ways reserved by misses to lines of
+the blocked walk's range. The scrub phase before
 them checks that a scrub of a clean host-memory line takes exactly one
 ``CleanEvictNoData`` entry, and that it leaves the line as it was while no
 entry is free. Under random traffic the bench then

@@ -464,6 +464,7 @@ module au_bias_flip
     walk_req_o.kind = OpWalkFlush;
     walk_req_o.base = base_q;
     walk_req_o.last = base_q | ~mask_q;
+    walk_req_o.blocked = 1'b1;
   end
 
   // Bias check of a software flip

@@ -62,7 +62,8 @@ module au_walk
   typedef enum logic [1:0] {
     WalkIdle,
     WalkSetup,
-    WalkRun
+    WalkRun,
+    WalkYield
   } walk_state_e;
 
   walk_state_e state_d, state_q;
@@ -76,16 +77,37 @@ module au_walk
   logic [RetryWidth-1:0] retry_wait_d, retry_wait_q;
   logic op_valid_d, op_valid_q;
   line_addr_t op_addr_d, op_addr_q;
+  logic [CountWidth-1:0] in_pipe_d, in_pipe_q;
   logic [Clients-1:0] done_d, done_q;
 
   // Client pick
   logic grant_valid;
   logic [ClientWidth-1:0] grant_index;
+  logic grant;
   line_addr_t span;
+
+  // Walk parked for a flip, and its steps that are not done
+  logic preempt;
+  logic park;
+  logic resume;
+  logic parked_d, parked_q;
+  logic [ClientWidth-1:0] parked_client_q;
+  op_kind_e parked_kind_q;
+  walk_range_t parked_range_q;
+  line_addr_t parked_cursor_q;
+  logic [StepWidth-1:0] parked_remaining_q;
+  logic [CountWidth-1:0] parked_steps_q;
+  logic [MaxSteps-1:0] parked_slots_q;
+  line_addr_t [MaxSteps-1:0] parked_addr_q;
+  logic [MaxSteps-1:0][TriesWidth-1:0] parked_tries_q;
+  logic [MaxSteps-1:0] reissue_d, reissue_q;
+  logic reissue_valid;
+  logic [StepIndexWidth-1:0] reissue_index;
 
   // Step issue
   logic op_fire;
   logic load_retry;
+  logic load_reissue;
   logic load_new;
   logic step_result;
   logic step_done;
@@ -117,10 +139,12 @@ module au_walk
   logic [WalkWaitBits-1:0] longest_d, longest_q;
   logic [WalkRetryBits-1:0] retries_d, retries_q;
 
-  // Write-backs in flight
+  // Write-backs in flight, each with the client of its walk
   logic [Entries-1:0] wb_busy_d, wb_busy_q;
   logic [Entries-1:0] wb_released;
+  logic [Entries-1:0] wb_own;
   line_addr_t [Entries-1:0] wb_addr_q;
+  logic [Entries-1:0][ClientWidth-1:0] wb_client_q;
   logic wb_free_valid;
   logic [EntryWidth-1:0] wb_free_index;
   logic walk_end;
@@ -134,9 +158,20 @@ module au_walk
       .index_o  (grant_index)
   );
 
+  // Yield to a waiting flip at once, because the flip may not wait for a
+  // maintenance step that waits for the host. The walk is parked, and the
+  // flip granted, once no step of the walk is in the pipeline. The parked
+  // walk resumes as the flip's walk ends.
+  assign preempt = (state_q == WalkRun) && (client_q != '0) && req_valid_i[0] && !walk_end;
+  assign park = (state_q == WalkYield) && !op_valid_q && (in_pipe_q == '0);
+  assign resume = walk_end && parked_q;
+  assign grant = ((state_q == WalkIdle) && grant_valid) || park;
+
   always_comb begin
     req_ready_o = '0;
-    if (state_q == WalkIdle && grant_valid) begin
+    if (park) begin
+      req_ready_o[0] = 1'b1;
+    end else if (grant) begin
       req_ready_o[grant_index] = 1'b1;
     end
   end
@@ -148,7 +183,7 @@ module au_walk
   ) u_retry (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
+      .flush_i     (park),
       .push_valid_i(step_retry),
       .push_ready_o(retry_push_ready),
       .push_data_i (result_i.op.addr),
@@ -163,12 +198,32 @@ module au_walk
   assign step_done = step_result && (result_i.outcome == OutcomeDone);
   assign step_retry = step_result && (result_i.outcome != OutcomeDone);
 
-  // Refill the step register, a retried step first
+  // Refill the step register, a retried step first, then a step of a
+  // resumed walk, then a new one
   assign op_fire = walk_op_valid_o && walk_op_ready_i;
   assign load_retry = (state_q == WalkRun) && (!op_valid_q || op_fire) && retry_pop_valid &&
                       (retry_wait_q == '0);
+  assign load_reissue = (state_q == WalkRun) && (!op_valid_q || op_fire) && !load_retry &&
+                        reissue_valid && (retry_wait_q == '0);
   assign load_new = (state_q == WalkRun) && (!op_valid_q || op_fire) && !load_retry &&
-                    (remaining_q != '0) && (steps_q < CountWidth'(MaxSteps));
+                    !reissue_valid && (remaining_q != '0) && (steps_q < CountWidth'(MaxSteps));
+
+  au_prio_enc #(
+      .Width(MaxSteps)
+  ) u_reissue_pick (
+      .request_i(reissue_q),
+      .valid_o  (reissue_valid),
+      .index_o  (reissue_index)
+  );
+
+  always_comb begin
+    reissue_d = reissue_q;
+    if (resume) begin
+      reissue_d = parked_slots_q;
+    end else if (load_reissue) begin
+      reissue_d[reissue_index] = 1'b0;
+    end
+  end
 
   assign span = range_q.last - range_q.base;
 
@@ -203,14 +258,23 @@ module au_walk
       slot_busy_d[slot_free_index]  = 1'b1;
       slot_tries_d[slot_free_index] = '0;
     end
+    if (park) begin
+      slot_busy_d = '0;
+    end else if (resume) begin
+      slot_busy_d  = parked_slots_q;
+      slot_tries_d = parked_tries_q;
+    end
   end
 
   // Hold the set of the first step that has waited HoldRetries times for an
-  // MSHR, until that step is done. One set is held at a time.
+  // MSHR, until that step is done or its walk is parked. One set is held at
+  // a time.
   always_comb begin
     hold_d = hold_q;
     hold_addr_d = hold_addr_q;
-    if (hold_take) begin
+    if (park) begin
+      hold_d = 1'b0;
+    end else if (hold_take) begin
       hold_d = 1'b1;
       hold_addr_d = result_i.op.addr;
     end else if (hold_q && step_done && (result_i.op.addr == hold_addr_q)) begin
@@ -228,6 +292,9 @@ module au_walk
     end
     if (load_new) begin
       slot_wait_d[slot_free_index] = '0;
+    end
+    if (load_reissue) begin
+      slot_wait_d[reissue_index] = '0;
     end
   end
 
@@ -254,8 +321,10 @@ module au_walk
   // Match the release of an eviction entry with its write-back slot
   always_comb begin
     wb_released = '0;
+    wb_own = '0;
     for (int unsigned i = 0; i < Entries; i++) begin
       wb_released[i] = release_valid_i && wb_busy_q[i] && (wb_addr_q[i] == release_addr_i);
+      wb_own[i] = wb_busy_q[i] && (wb_client_q[i] == client_q);
     end
   end
 
@@ -277,8 +346,19 @@ module au_walk
     end
   end
 
+  // A walk ends without waiting for the write-backs of a parked walk
   assign walk_end = (state_q == WalkRun) && (remaining_q == '0) && (steps_q == '0) &&
-                    (wb_busy_q == '0) && !wb_valid_i;
+                    (wb_own == '0) && !wb_valid_i;
+
+  // Count the steps between their issue and their result
+  always_comb begin
+    in_pipe_d = in_pipe_q;
+    if (op_fire && !step_result) begin
+      in_pipe_d = in_pipe_q + 1'b1;
+    end else if (!op_fire && step_result) begin
+      in_pipe_d = in_pipe_q - 1'b1;
+    end
+  end
 
   // Walk sequence
   always_comb begin
@@ -293,6 +373,7 @@ module au_walk
     retry_wait_d = retry_wait_q;
     op_valid_d = op_valid_q;
     op_addr_d = op_addr_q;
+    parked_d = parked_q;
     done_d = '0;
 
     if (gap_q != '0) begin
@@ -302,15 +383,45 @@ module au_walk
       retry_wait_d = retry_wait_q - 1'b1;
     end
 
+    // Issue, load and count steps
+    if (op_fire) begin
+      op_valid_d = 1'b0;
+      gap_d = GapWidth'(StepGap - 1);
+    end
+    if (load_retry) begin
+      op_valid_d = 1'b1;
+      op_addr_d  = retry_head;
+    end else if (load_reissue) begin
+      op_valid_d = 1'b1;
+      op_addr_d  = slot_addr_q[reissue_index];
+    end else if (load_new) begin
+      op_valid_d = 1'b1;
+      op_addr_d = cursor_q;
+      cursor_d = cursor_q + 1'b1;
+      remaining_d = remaining_q - 1'b1;
+    end
+    if (load_new && !step_done) begin
+      steps_d = steps_q + 1'b1;
+    end else if (!load_new && step_done) begin
+      steps_d = steps_q - 1'b1;
+    end
+
+    // Hold a step that waits for a resource back, so that it does not spin
+    // in the pipeline. A set step with ways left runs again at once.
+    if (step_retry && (result_i.reason != WaitNone)) begin
+      retry_wait_d = RetryWidth'(RetryGap);
+    end
+
     case (state_q)
       WalkIdle: begin
-        if (grant_valid) begin
+        if (grant) begin
           state_d = WalkSetup;
           client_d = grant_index;
           kind_d = req_i[grant_index].kind;
           range_d.base = req_i[grant_index].base;
           range_d.last = req_i[grant_index].last;
           range_d.by_set = 1'b0;
+          range_d.blocked = req_i[grant_index].blocked;
         end
       end
 
@@ -328,36 +439,35 @@ module au_walk
       end
 
       WalkRun: begin
-        if (op_fire) begin
-          op_valid_d = 1'b0;
-          gap_d = GapWidth'(StepGap - 1);
-        end
-        if (load_retry) begin
-          op_valid_d = 1'b1;
-          op_addr_d  = retry_head;
-        end else if (load_new) begin
-          op_valid_d = 1'b1;
-          op_addr_d = cursor_q;
-          cursor_d = cursor_q + 1'b1;
-          remaining_d = remaining_q - 1'b1;
-        end
-
-        // Count steps from their first load to their done result
-        if (load_new && !step_done) begin
-          steps_d = steps_q + 1'b1;
-        end else if (!load_new && step_done) begin
-          steps_d = steps_q - 1'b1;
-        end
-
-        // Hold a step that waits for a resource back, so that it does not spin
-        // in the pipeline. A set step with ways left runs again at once.
-        if (step_retry && (result_i.reason != WaitNone)) begin
-          retry_wait_d = RetryWidth'(RetryGap);
-        end
-
-        if (walk_end) begin
+        if (resume) begin
+          done_d[client_q] = 1'b1;
+          parked_d = 1'b0;
+          client_d = parked_client_q;
+          kind_d = parked_kind_q;
+          range_d = parked_range_q;
+          cursor_d = parked_cursor_q;
+          remaining_d = parked_remaining_q;
+          steps_d = parked_steps_q;
+        end else if (walk_end) begin
           state_d = WalkIdle;
           done_d[client_q] = 1'b1;
+        end else if (preempt) begin
+          state_d = WalkYield;
+        end
+      end
+
+      // Let the last step leave the pipeline, then give the walker to the flip
+      WalkYield: begin
+        if (park) begin
+          state_d = WalkSetup;
+          parked_d = 1'b1;
+          steps_d = '0;
+          client_d = '0;
+          kind_d = req_i[0].kind;
+          range_d.base = req_i[0].base;
+          range_d.last = req_i[0].last;
+          range_d.by_set = 1'b0;
+          range_d.blocked = req_i[0].blocked;
         end
       end
 
@@ -378,6 +488,7 @@ module au_walk
       retry_wait_q <= '0;
       op_valid_q <= 1'b0;
       op_addr_q <= '0;
+      in_pipe_q <= '0;
       done_q <= '0;
       wb_busy_q <= '0;
       slot_busy_q <= '0;
@@ -389,6 +500,16 @@ module au_walk
       busy_retry_q <= 1'b0;
       longest_q <= '0;
       retries_q <= '0;
+      parked_q <= 1'b0;
+      reissue_q <= '0;
+      parked_client_q <= '0;
+      parked_kind_q <= OpWalkClean;
+      parked_range_q <= '0;
+      parked_cursor_q <= '0;
+      parked_remaining_q <= '0;
+      parked_steps_q <= '0;
+      parked_slots_q <= '0;
+      parked_tries_q <= '0;
     end else begin
       state_q <= state_d;
       client_q <= client_d;
@@ -401,6 +522,7 @@ module au_walk
       retry_wait_q <= retry_wait_d;
       op_valid_q <= op_valid_d;
       op_addr_q <= op_addr_d;
+      in_pipe_q <= in_pipe_d;
       done_q <= done_d;
       wb_busy_q <= wb_busy_d;
       slot_busy_q <= slot_busy_d;
@@ -412,20 +534,43 @@ module au_walk
       busy_retry_q <= step_mshr_retry;
       longest_q <= longest_d;
       retries_q <= retries_d;
+      parked_q <= parked_d;
+      reissue_q <= reissue_d;
+      if (park) begin
+        parked_client_q <= client_q;
+        parked_kind_q <= kind_q;
+        parked_range_q <= range_q;
+        parked_cursor_q <= cursor_q;
+        parked_remaining_q <= remaining_q;
+        parked_steps_q <= steps_q;
+        parked_slots_q <= slot_busy_q;
+        parked_tries_q <= slot_tries_q;
+      end
     end
   end
 
-  // Record the address of every handed-over line
+  // Record the address and client of every handed-over line
   always_ff @(posedge clk_i) begin
     if (wb_valid_i && wb_free_valid) begin
-      wb_addr_q[wb_free_index] <= wb_addr_i;
+      wb_addr_q[wb_free_index]   <= wb_addr_i;
+      wb_client_q[wb_free_index] <= client_q;
     end
   end
 
-  // Record the address of every step
+  // Record the address of every step, and bring back those of a parked walk
   always_ff @(posedge clk_i) begin
-    if (load_new) begin
+    if (resume) begin
+      slot_addr_q <= parked_addr_q;
+    end else if (load_new) begin
       slot_addr_q[slot_free_index] <= cursor_q;
+    end
+  end
+
+  // Keep the step addresses of a parked walk. Its busy slots are the steps
+  // not done, each issued again once the walk resumes.
+  always_ff @(posedge clk_i) begin
+    if (park) begin
+      parked_addr_q <= slot_addr_q;
     end
   end
 
@@ -457,22 +602,36 @@ module au_walk
   `AU_ASSERT(
       request_kind_legal,
       (state_q == WalkIdle && grant_valid) |-> (req_i[grant_index].kind inside {OpWalkClean, OpWalkFlush}))
-  `AU_ASSERT(result_expected, step_result |-> (state_q == WalkRun) && (steps_q != '0))
+  `AU_ASSERT(
+      result_expected,
+      step_result |-> (state_q inside {WalkRun, WalkYield}) && (steps_q != '0) && (in_pipe_q != '0))
   `AU_ASSERT(result_never_replays, step_result |-> (result_i.outcome != OutcomeReplay))
   `AU_ASSERT(retry_has_room, step_retry |-> retry_push_ready)
   `AU_ASSERT(steps_bounded, steps_q <= CountWidth'(MaxSteps))
   `AU_ASSERT(retries_counted, retry_count <= steps_q)
   `AU_ASSERT(wb_has_slot, wb_valid_i |-> wb_free_valid)
-  `AU_ASSERT(wb_only_walking, wb_valid_i |-> (state_q == WalkRun))
-  `AU_ASSERT(range_held_while_running, (state_q == WalkRun) |=> $stable(range_q))
+  `AU_ASSERT(wb_only_walking, wb_valid_i |-> (state_q inside {WalkRun, WalkYield}))
+  `AU_ASSERT(range_held_while_running, ((state_q == WalkRun) && !resume) |=> $stable(range_q))
   `AU_ASSERT(step_has_slot, load_new |-> slot_free_valid)
   `AU_ASSERT(result_has_slot, step_result |-> $onehot(slot_match))
-  `AU_ASSERT(hold_only_walking, hold_q |-> (state_q == WalkRun))
+  `AU_ASSERT(hold_only_walking, hold_q |-> (state_q inside {WalkRun, WalkYield}))
   `AU_ASSERT_ONEHOT0(one_done, done_q)
   `AU_ASSERT_ONEHOT0(one_step_done, done_slots_q)
   `AU_ASSERT(done_slot_stopped, (done_slots_q != '0) |-> ((done_slots_q & slot_busy_q) == '0))
   `AU_ASSERT(idle_slots_not_counting, ((slot_busy_q == '0) && !load_new) |=> $stable(slot_wait_q))
   `AU_ASSERT(longest_only_grows, !stats_clear_i |=> (longest_q >= $past(longest_q)))
+  `AU_ASSERT(in_pipe_bounded, in_pipe_q <= steps_q)
+  `AU_ASSERT(flip_preempts, preempt |=> (state_q == WalkYield))
+  `AU_ASSERT(yield_only_maintenance, (state_q == WalkYield) |-> (client_q != '0) && !parked_q)
+  `AU_ASSERT(park_without_steps_in_pipe,
+             park |-> !op_valid_q && (in_pipe_q == '0) && !step_result && !wb_valid_i)
+  `AU_ASSERT(parked_only_maintenance, parked_q |-> (parked_client_q != '0))
+  `AU_ASSERT(parked_steps_counted, parked_q |-> (parked_steps_q == CountWidth'($countones
+                                   (parked_slots_q))))
+  `AU_ASSERT(flip_runs_while_parked, parked_q |-> (client_q == '0) && (state_q != WalkIdle))
+  `AU_ASSERT(yield_for_waiting_flip, (state_q == WalkYield) |-> req_valid_i[0])
+  `AU_ASSERT(reissue_only_busy, (reissue_q & ~slot_busy_q) == '0)
+  `AU_ASSERT(reissue_only_running, (reissue_q != '0) |-> (state_q inside {WalkRun, WalkYield}))
 
   if (StepGap > 1) begin : g_gap_check
     `AU_ASSERT(gap_after_step, op_fire |=> !walk_op_valid_o)

@@ -57,10 +57,12 @@ module au_walk_decide
 
   logic [Ways-1:0] in_range_d, in_range_q;
   logic by_set_q;
+  logic blocked_q;
   logic set_held_q;
   logic flush;
   logic [SetBits-1:0] set;
   logic [Ways-1:0] reserved;
+  logic [Ways-1:0] granule_reserved;
   logic [Ways-1:0] needs_work;
   logic [Ways-1:0] set_work;
   logic set_found;
@@ -92,10 +94,12 @@ module au_walk_decide
     if (!rst_ni) begin
       in_range_q <= '0;
       by_set_q   <= 1'b0;
+      blocked_q  <= 1'b0;
       set_held_q <= 1'b0;
     end else begin
       in_range_q <= in_range_d;
       by_set_q   <= range_i.by_set;
+      blocked_q  <= range_i.blocked;
       set_held_q <= hold_i && (hold_addr_i[SetBits-1:0] == s2_set_i);
     end
   end
@@ -105,6 +109,7 @@ module au_walk_decide
   assign flush = (op_i.kind == OpWalkFlush);
   assign set = op_i.addr[SetBits-1:0];
   assign reserved = mshr_i.reserved_ways[Ways-1:0];
+  assign granule_reserved = mshr_i.granule_ways[Ways-1:0];
   assign bank_ok = bank_ready_i[op_i.addr[$clog2(Banks)-1:0]];
 
   // Ways that hold a line the walk must handle: modified for a clean, valid
@@ -131,9 +136,14 @@ module au_walk_decide
 
   // A line step handles its own line, a set step the first matching way. A
   // miss in flight on the line, or on any way of the set, makes the step wait.
+  // A set step of a flip waits only for misses to its own granule, because
+  // waiting for a host-memory miss would make the flip wait for the host. The
+  // way of any other miss is filled with a line outside the granule, and the
+  // line it displaces has already been dropped or handed to the eviction
+  // buffer, which the flip waits for after its walk.
   always_comb begin
     if (by_set_q) begin
-      wait_mshr = (reserved != '0);
+      wait_mshr = blocked_q ? (granule_reserved != '0) : (reserved != '0);
       found = set_found;
       way = set_way;
     end else begin

@@ -139,6 +139,7 @@ module au_mshr
   index_t push_index;
   line_addr_t poison_addr;
   logic [Entries-1:0] granule_match;
+  logic [Entries-1:0] lookup_in_block;
   logic in_granule_q;
 
   // Data waiting for the fill path
@@ -203,6 +204,7 @@ module au_mshr
       .rst_ni          (rst_ni),
       .entry_i         (entry_q),
       .lookup_addr_i   (lookup_addr_i),
+      .in_block_i      (lookup_in_block),
       .lookup_o        (lookup_o),
       .alloc_valid_i   (alloc_valid_i),
       .alloc_ready_o   (alloc_ready_o),
@@ -526,6 +528,8 @@ module au_mshr
     assign granule_match[i] = entry_q[i].valid &&
         ((entry_q[i].addr & block_mask_i) == block_base_i);
   end
+
+  assign lookup_in_block = block_valid_i ? granule_match : '0;
 
   // Register the granule check for the flip engine
   always_ff @(posedge clk_i or negedge rst_ni) begin

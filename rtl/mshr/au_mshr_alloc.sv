@@ -18,9 +18,10 @@ module au_mshr_alloc
     // Entries
     input entry_t [Entries-1:0] entry_i,
 
-    // Lookup from S1
-    input  line_addr_t   lookup_addr_i,
-    output mshr_lookup_t lookup_o,
+    // Lookup from S1, and the entries whose line lies in the blocked granule
+    input  line_addr_t                 lookup_addr_i,
+    input  logic         [Entries-1:0] in_block_i,
+    output mshr_lookup_t               lookup_o,
 
     // Allocation from S3, and the registered copy of the next cycle
     input  logic                    alloc_valid_i,
@@ -87,6 +88,7 @@ module au_mshr_alloc
   ) u_lookup (
       .entry_i    (entry_i),
       .mergeable_i(mergeable),
+      .in_block_i (in_block_i),
       .addr_i     (lookup_addr_i),
       .lookup_o   (lookup_o)
   );

@@ -11,6 +11,7 @@ module au_mshr_lookup
 ) (
     input  entry_t       [Entries-1:0] entry_i,
     input  logic         [Entries-1:0] mergeable_i,
+    input  logic         [Entries-1:0] in_block_i,
     input  line_addr_t                 addr_i,
     output mshr_lookup_t               lookup_o
 );
@@ -19,6 +20,7 @@ module au_mshr_lookup
 
   logic      [Entries-1:0] match;
   way_mask_t [Entries-1:0] held_way;
+  way_mask_t [Entries-1:0] block_way;
   mshr_id_t  [Entries-1:0] match_id;
   way_t      [Entries-1:0] match_way;
 
@@ -30,6 +32,7 @@ module au_mshr_lookup
     assign same_set = entry_i[i].valid && entry_i[i].has_way
         && (entry_i[i].addr[SetBits-1:0] == addr_i[SetBits-1:0]);
     assign held_way[i] = same_set ? (way_mask_t'(1) << entry_i[i].way) : '0;
+    assign block_way[i] = in_block_i[i] ? held_way[i] : '0;
     assign match_id[i] = match[i] ? mshr_id_t'(i) : '0;
     assign match_way[i] = match[i] ? entry_i[i].way : '0;
   end
@@ -45,6 +48,7 @@ module au_mshr_lookup
       lookup_o.no_way = lookup_o.no_way | (match[i] && !entry_i[i].has_way);
       lookup_o.way = lookup_o.way | match_way[i];
       lookup_o.reserved_ways = lookup_o.reserved_ways | held_way[i];
+      lookup_o.granule_ways = lookup_o.granule_ways | block_way[i];
     end
     lookup_o.write_merge_ok = lookup_o.can_merge;
   end
@@ -52,5 +56,7 @@ module au_mshr_lookup
   // Assertions
   `AU_ASSERT_INIT(sets_power_of_two, (Cfg.NumSets & (Cfg.NumSets - 1)) == 0)
   `AU_ASSERT_COMB(one_entry_per_line, $isunknown(match) || $onehot0(match))
+  `AU_ASSERT_COMB(granule_ways_reserved, $isunknown(lookup_o)
+                  || ((lookup_o.granule_ways & ~lookup_o.reserved_ways) == '0))
 
 endmodule

@@ -280,6 +280,7 @@ package au_pkg;
     logic      no_way;
     way_t      way;
     way_mask_t reserved_ways;
+    way_mask_t granule_ways;
   } mshr_lookup_t;
 
   typedef struct packed {
@@ -576,11 +577,13 @@ package au_pkg;
   } maint_status_t;
 
   // Range of the running walk, read by S3. A line belongs to the walk when
-  // base <= addr <= last.
+  // base <= addr <= last. A blocked range is the granule of a flip, which no
+  // new miss can enter.
   typedef struct packed {
     line_addr_t base;
     line_addr_t last;
     logic       by_set;
+    logic       blocked;
   } walk_range_t;
 
   // Walk request from the flip engine or the maintenance engine
@@ -588,6 +591,7 @@ package au_pkg;
     op_kind_e   kind;
     line_addr_t base;
     line_addr_t last;
+    logic       blocked;
   } walk_req_t;
 
   // Walk step figures since the last clear, each saturating

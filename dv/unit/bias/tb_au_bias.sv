@@ -689,6 +689,7 @@ module tb_au_bias;
         check(flip_active && !flip_to_device, "walk outside a flip to host");
         check(!flip_walked, "second walk in one flip");
         check(walk_req.kind == OpWalkFlush, "flip walks flush");
+        check(walk_req.blocked, "flip walk marked as a walk of its blocked granule");
         check(walk_req.base == granule_base(flip_granule) &&
               walk_req.last == granule_base(flip_granule) + line_addr_t'(granule_lines() - 1),
               $sformatf("walk range %0h to %0h", walk_req.base, walk_req.last));

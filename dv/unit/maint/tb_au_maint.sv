@@ -163,10 +163,21 @@ module tb_au_maint;
   typedef struct {
     line_addr_t addr;
     bit walk;
+    int unsigned client;
     longint unsigned release_cycle;
   } evict_t;
   evict_t evicts[$];
   int unsigned evict_capacity = Evicts;
+
+  // A host that keeps the GOs of the maintenance walk's write-backs. Its
+  // entries stay in the buffer, and it may take all but the last two, which
+  // the eviction buffer keeps for device-memory writes.
+  localparam longint unsigned Never = 64'h7fff_ffff_ffff_ffff;
+  bit maint_stall = 0;
+
+  function automatic int unsigned stalled_room();
+    return (evict_capacity > 2) ? evict_capacity - 2 : 1;
+  endfunction
 
   // Walk steps between the arbiter and S3
   typedef struct {
@@ -246,14 +257,18 @@ module tb_au_maint;
   function automatic bit act_on_way(int unsigned set, int unsigned way, op_kind_e kind,
                                     output bit wb, output line_addr_t addr);
     evict_t entry;
+    bit stalled;
     wb = 0;
     addr = tag_line[set][way];
+    stalled = maint_stall && (walk_client == 1);
     if (tag_state[set][way] == StateM || !tag_device[set][way]) begin
-      if (evicts.size() >= evict_capacity) return 0;
+      if (evicts.size() >= (stalled ? stalled_room() : evict_capacity)) return 0;
       entry.addr = addr;
       entry.walk = 1;
+      entry.client = walk_client;
       entry.release_cycle = cycle + ((tag_state[set][way] == StateM) ? longint'($urandom_range(
           10, 150)) : longint'($urandom_range(1, 4)));
+      if (stalled) entry.release_cycle = Never;
       evicts.push_back(entry);
       wb = 1;
       if (tag_state[set][way] == StateM) written_back[addr]++;
@@ -410,6 +425,7 @@ module tb_au_maint;
         evict_t entry;
         entry.addr = Region + line_addr_t'($urandom_range(0, RegionLines - 1));
         entry.walk = 0;
+        entry.client = 0;
         entry.release_cycle = cycle + longint'($urandom_range(30, 300));
         evicts.push_back(entry);
       end
@@ -600,10 +616,18 @@ module tb_au_maint;
           end
         end
       end
+      // A parked walk gives its hold up
+      if (walk_parks()) hold_next = 0;
       hold_expected = hold_next;
       hold_expected_addr = hold_next_addr;
     end
   end
+
+  // The flip client is granted while a maintenance walk runs only when the
+  // walker parks that walk, seen at the ports as a grant while busy
+  function automatic bit walk_parks();
+    return req_valid[0] && req_ready[0] && walk_busy;
+  endfunction
 
   function automatic void start_walk(int unsigned client, walk_req_t request);
     check(!walk_active, "walk granted while another runs");
@@ -647,7 +671,8 @@ module tb_au_maint;
     end
     check(unfinished == 0, $sformatf("walk ended with %0d steps not done", unfinished));
     foreach (evicts[i]) begin
-      check(!evicts[i].walk, $sformatf("walk ended before the write-back of %0h", evicts[i].addr));
+      check(!evicts[i].walk || evicts[i].client != client, $sformatf(
+            "walk ended before the write-back of %0h", evicts[i].addr));
     end
     if (walk_by_set) begin
       for (int unsigned set = 0; set < Sets; set++) begin
@@ -771,6 +796,8 @@ module tb_au_maint;
       bench_retries = 0;
       bench_steps_done = 0;
     end else begin
+      // Steps of a parked walk are timed again from their next offer
+      if (walk_parks()) step_offered.delete();
       if (walk_op_valid && !step_offered.exists(walk_op.addr)) begin
         step_offered[walk_op.addr] = cycle;
       end
@@ -835,13 +862,119 @@ module tb_au_maint;
     flip_walk_valid = 1'b0;
   endtask
 
-  // Walk ends first, then grants, which may come in the same cycle
+  // Context of a walk parked for the flip client
+  bit parked = 0;
+  int unsigned parks = 0;
+  int unsigned parked_client;
+  walk_req_t parked_expect;
+  bit parked_by_set;
+  int unsigned parked_line_done[line_addr_t];
+  int unsigned parked_set_done[int unsigned];
+  int unsigned parked_written_back[line_addr_t];
+  int unsigned parked_handed_lines[line_addr_t];
+  int unsigned parked_handed;
+  int unsigned parked_retries;
+  step_phase_e parked_phase[line_addr_t];
+  longint unsigned parked_retry_cycle[line_addr_t];
+  wait_reason_e parked_retry_reason[line_addr_t];
+  longint unsigned parked_issue_cycle[line_addr_t];
+  int unsigned parked_busy_tries[line_addr_t];
+  int unsigned parked_other_tries[line_addr_t];
+  int unsigned parked_held_steps[line_addr_t];
+  bit parked_snap_valid[Sets][Ways];
+  line_addr_t parked_snap_line[Sets][Ways];
+  mesi_e parked_snap_state[Sets][Ways];
+  bit parked_snap_device[Sets][Ways];
+
+  // Park the running walk. No step of it may be in the pipeline, and every
+  // step not done has had a result.
+  function automatic void park_walk();
+    int unsigned in_pipe = 0;
+    check(walk_active && walk_client == 1 && !parked, "flip granted with no walk to park");
+    check(steps.size() == 0, "walk parked with steps in the pipeline");
+    foreach (step_phase[addr]) begin
+      if (step_phase[addr] == StepInPipe) in_pipe++;
+    end
+    check(in_pipe == 0, $sformatf("walk parked with %0d steps awaiting a result", in_pipe));
+    parked = 1;
+    parks++;
+    parked_client = walk_client;
+    parked_expect = walk_expect;
+    parked_by_set = walk_by_set;
+    parked_line_done = line_done;
+    parked_set_done = set_done;
+    parked_written_back = written_back;
+    parked_handed_lines = handed_lines;
+    parked_handed = handed;
+    parked_retries = retries;
+    parked_phase = step_phase;
+    parked_retry_cycle = step_retry_cycle;
+    parked_retry_reason = step_retry_reason;
+    parked_issue_cycle = step_issue_cycle;
+    parked_busy_tries = step_busy_tries;
+    parked_other_tries = step_other_tries;
+    parked_held_steps = held_steps;
+    parked_snap_valid = snap_valid;
+    parked_snap_line = snap_line;
+    parked_snap_state = snap_state;
+    parked_snap_device = snap_device;
+    walk_active = 0;
+  endfunction
+
+  // Bring the parked walk back after the flip client's walk. Lines that the
+  // flip walk handled lie outside the parked range, and their new state is
+  // taken into the parked walk's snapshot.
+  function automatic void resume_walk();
+    walk_req_t flip_range;
+    flip_range = walk_expect;
+    walk_active = 1;
+    walk_client = parked_client;
+    walk_expect = parked_expect;
+    walk_by_set = parked_by_set;
+    line_done = parked_line_done;
+    set_done = parked_set_done;
+    written_back = parked_written_back;
+    handed_lines = parked_handed_lines;
+    handed = parked_handed;
+    retries = parked_retries;
+    step_phase = parked_phase;
+    step_retry_cycle = parked_retry_cycle;
+    step_retry_reason = parked_retry_reason;
+    step_issue_cycle = parked_issue_cycle;
+    step_busy_tries = parked_busy_tries;
+    step_other_tries = parked_other_tries;
+    held_steps = parked_held_steps;
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        snap_valid[set][way]  = parked_snap_valid[set][way];
+        snap_line[set][way]   = parked_snap_line[set][way];
+        snap_state[set][way]  = parked_snap_state[set][way];
+        snap_device[set][way] = parked_snap_device[set][way];
+        if (snap_valid[set][way] && snap_line[set][way] >= flip_range.base &&
+            snap_line[set][way] <= flip_range.last) begin
+          check(!in_walk(snap_line[set][way]), "flip range overlaps the parked walk");
+          snap_valid[set][way]  = tag_valid[set][way];
+          snap_line[set][way]   = tag_line[set][way];
+          snap_state[set][way]  = tag_state[set][way];
+          snap_device[set][way] = tag_device[set][way];
+        end
+      end
+    end
+    parked = 0;
+  endfunction
+
+  // Walk ends first, then grants, which may come in the same cycle. A flip
+  // walk that ends while another walk is parked resumes that walk.
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned c = 0; c < 2; c++) begin
-        if (done[c]) end_walk(c);
+        if (done[c]) begin
+          end_walk(c);
+          if (c == 0 && parked) resume_walk();
+        end
       end
       if (req_valid[0] && req_ready[0]) begin
+        if (walk_parks()) park_walk();
         start_walk(0, req[0]);
         flip_grants++;
       end else if (req_valid[1] && req_ready[1]) begin
@@ -1021,6 +1154,73 @@ module tb_au_maint;
                        longest_to_hold, HoldBound));
   endtask
 
+  // Let the host answer the maintenance walk's write-backs again
+  function automatic void release_stall();
+    maint_stall = 0;
+    foreach (evicts[i]) begin
+      if (evicts[i].release_cycle == Never) begin
+        evicts[i].release_cycle = cycle + longint'($urandom_range(10, 150));
+      end
+    end
+  endfunction
+
+  function automatic int unsigned stalled_entries();
+    int unsigned count = 0;
+    foreach (evicts[i]) begin
+      if (evicts[i].release_cycle == Never) count++;
+    end
+    return count;
+  endfunction
+
+  // A flip walk requested while a maintenance walk waits for eviction
+  // entries that the host holds. The walker must park the maintenance walk
+  // within a few cycles, and the flip walk must end while the host still
+  // holds them. The maintenance command then ends once the host answers.
+  localparam longint unsigned PreemptBound = 64;
+  localparam longint unsigned StalledFlipTimeout = 40_000;
+  longint unsigned longest_preempt = 0;
+
+  task automatic preempted_walk(line_addr_t maint_base, line_addr_t maint_lines,
+                                line_addr_t flip_base, line_addr_t flip_last);
+    longint unsigned start;
+    int unsigned parks_before = parks;
+    int unsigned done_before = maint_done_count;
+    fill_cache();
+    maint_stall = 1;
+    fork
+      maint_command(MaintClean, 0, maint_base, maint_lines);
+    join_none
+
+    // Wait until the maintenance walk has filled its share of the buffer
+    start = cycle;
+    while (stalled_entries() < stalled_room() && cycle - start < WalkTimeout) tick();
+    check(stalled_entries() == stalled_room(), "maintenance walk did not fill its entries");
+    tick(100);
+    check(walk_active && walk_client == 1, "maintenance walk not waiting for entries");
+
+    // Ask for a flip walk
+    start = cycle;
+    flip_client_walk(OpWalkFlush, flip_base, flip_last);
+    check(cycle - start <= PreemptBound, $sformatf(
+          "flip walk granted %0d cycles after its request", cycle - start));
+    if (cycle - start > longest_preempt) longest_preempt = cycle - start;
+    check(parks == parks_before + 1, "maintenance walk not parked for the flip");
+    start = cycle;
+    while (walk_client == 0 && walk_active && cycle - start < StalledFlipTimeout) tick();
+    check(!(walk_client == 0 && walk_active), "flip walk waits for the held entries");
+    check(stalled_entries() == stalled_room(), "held entries released during the flip walk");
+    progress($sformatf("  flip walk ended after %0d cycles with %0d entries held", cycle - start,
+                       stalled_entries()));
+    check(walk_active && walk_client == 1, "maintenance walk not resumed after the flip");
+    check(status.busy && maint_done_count == done_before, "maintenance command ended while held");
+
+    // Let the host answer, and finish the command
+    tick(200);
+    release_stall();
+    wait fork;
+    wait_walk();
+  endtask
+
   initial begin
     progress($sformatf("walker and maintenance unit test: %0d sets, %0d ways, %0d evictions", Sets,
                        Ways, Evicts));
@@ -1091,6 +1291,14 @@ module tb_au_maint;
     join
     wait_walk();
 
+    // A flip walk while a maintenance walk waits for the host
+    progress("flip walk while a maintenance walk by set waits for eviction entries");
+    preempted_walk(Region, line_addr_t'(2 * Sets), Region + line_addr_t'(3 * Sets + 5),
+                   Region + line_addr_t'(3 * Sets + 5 + Sets / 4));
+    progress("flip walk by set while a maintenance walk by line waits for eviction entries");
+    preempted_walk(Region + 40, line_addr_t'(Sets / 2), Region + line_addr_t'(4 * Sets),
+                   Region + line_addr_t'(6 * Sets - 1));
+
     // Busy sets and lines held until their steps are done
     progress("busy sets: set steps held for a stream of misses");
     busy_set_walk();
@@ -1119,6 +1327,7 @@ module tb_au_maint;
     rst_n <= 1'b0;
     tick(2);
     walk_active = 0;
+    parked = 0;
     rst_n <= 1'b1;
     tick(2);
     check(!walk_busy && !status.busy, "idle after reset in a walk");
@@ -1128,6 +1337,8 @@ module tb_au_maint;
 
     progress($sformatf("%0d walks done, step figures checked %0d times", walks_done,
                        stats_checks));
+    progress($sformatf("%0d walks parked for a flip, longest wait for the grant %0d cycles", parks,
+                       longest_preempt));
     progress($sformatf("%0d holds, %0d of them after waiting for another, %0d steps issued again",
                        holds_taken, holds_deferred, step_reissues));
     progress($sformatf("longest wait to a hold taken at once after other retries %0d (%0d retries)",

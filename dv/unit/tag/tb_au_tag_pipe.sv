@@ -519,6 +519,20 @@ module tb_au_tag_pipe;
     return reserved;
   endfunction
 
+  // Ways of a set reserved by misses to lines of a range. A flip walks its
+  // blocked granule, so the range of a blocked walk stands for the granule.
+  function automatic way_mask_t reserved_in_range(int set, line_addr_t base, line_addr_t last);
+    way_mask_t reserved;
+    reserved = '0;
+    for (int id = 0; id < Cfg.NumMshrs; id++) begin
+      if (mshrs[id].valid && mshrs[id].alloc.has_way && set_of(mshrs[id].alloc.addr) == set &&
+          mshrs[id].alloc.addr >= base && mshrs[id].alloc.addr <= last) begin
+        reserved[mshrs[id].alloc.way] = 1'b1;
+      end
+    end
+    return reserved;
+  endfunction
+
   function automatic int mshr_find(line_addr_t addr);
     for (int id = 0; id < Cfg.NumMshrs; id++) begin
       if (mshrs[id].valid && mshrs[id].alloc.addr == addr) return id;
@@ -1180,6 +1194,8 @@ module tb_au_tag_pipe;
       mshr_lookup.write_merge_ok = 1'b1;
     end
     mshr_lookup.reserved_ways = reserved_in_set(set_of(mshr_lookup_addr), -1);
+    mshr_lookup.granule_ways = walk_range.blocked ?
+        reserved_in_range(set_of(mshr_lookup_addr), walk_range.base, walk_range.last) : '0;
 
     id = evict_find(evict_lookup_addr);
     evict_lookup = '0;
@@ -2027,7 +2043,7 @@ module tb_au_tag_pipe;
     int start_evicts;
     int waited;
     start_evicts = evicts_allocated;
-    walk_range = '{base: addr, last: addr, by_set: 1'b0};
+    walk_range = '{base: addr, last: addr, by_set: 1'b0, blocked: 1'b0};
     walk_op = '0;
     walk_op.source = SrcWalk;
     walk_op.kind = kind;
@@ -2089,6 +2105,119 @@ module tb_au_tag_pipe;
     check(holding_way(line) < 0, "walk flush invalidates the modified device line");
     check(host_data[line] == golden_data[line], "flushed device data reaches memory");
     bank_percent  = 85;
+    evict_percent = 90;
+  endtask
+
+  // Run set steps over a range until one is done or waits for a resource
+  task automatic walk_set_steps(op_kind_e kind, walk_range_t range, int set,
+                                output pipe_result_t outcome, output int evictions);
+    int start_evicts;
+    int tries;
+    start_evicts = evicts_allocated;
+    walk_range = range;
+    tries = 0;
+    do begin
+      walk_op = '0;
+      walk_op.source = SrcWalk;
+      walk_op.kind = kind;
+      walk_op.addr = line_addr_t'(set);
+      walk_op_valid = 1'b1;
+      outcome = '0;
+      for (int waited = 0; waited < 40; waited++) begin
+        step();
+        if (s_walk_wb) begin
+          check(s_walk_wb_addr >= range.base && s_walk_wb_addr <= range.last,
+                "set step reports a line of its range");
+        end
+        if (s_result_valid && s_result.op.source == SrcWalk) outcome = s_result;
+      end
+      tries++;
+    end while (outcome.outcome == OutcomeRetry && outcome.reason == WaitNone && tries <= Ways);
+    evictions = evicts_allocated - start_evicts;
+    run_cycles(40);
+  endtask
+
+  // Reserve a way of a set for a miss that never ends, as the MSHR file
+  // would for a miss waiting for the host
+  function automatic int hold_way(line_addr_t addr, int way);
+    for (int id = 0; id < Cfg.NumMshrs; id++) begin
+      if (!mshrs[id].valid) begin
+        mshrs[id].valid = 1'b1;
+        mshrs[id].alloc = '0;
+        mshrs[id].ops.delete();
+        mshrs[id].final_write = 1'b0;
+        mshrs[id].poison = 1'b0;
+        mshrs[id].grant = StateI;
+        mshrs[id].alloc.addr = addr;
+        mshrs[id].alloc.kind = MissRdShared;
+        mshrs[id].alloc.has_way = 1'b1;
+        mshrs[id].alloc.way = way_t'(way);
+        mshrs[id].timer = 1 << 30;
+        return id;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Directed: a set step of a flip passes ways reserved by misses outside its
+  // granule and waits for misses inside it. A maintenance set step waits for
+  // every reserved way.
+  task automatic test_walk_flip_set();
+    line_addr_t line;
+    line_addr_t host_line;
+    line_addr_t window_line;
+    walk_range_t range;
+    pipe_result_t outcome;
+    int evictions;
+    int set;
+    int host_miss;
+    int window_miss;
+    int start_victims;
+    bank_percent = 100;
+    evict_percent = 100;
+    line = pick_device_line(6);
+    set = set_of(line);
+    host_line = (line_addr_t'(1) << 40) | line_addr_t'(set);
+    window_line = line + line_addr_t'(Sets) * 3;
+    if (window_line >= WindowBase + WindowLines) window_line = line - line_addr_t'(Sets) * 3;
+    range = '{base: WindowBase, last: WindowBase + WindowLines - 1, by_set: 1'b1, blocked: 1'b1};
+
+    // A host-memory miss holds a way of the set while the flip walks it
+    port_access(line, 1'b1, PolicyWriteBack);
+    host_miss = hold_way(host_line, (holding_way(line) + 1) % Ways);
+    start_victims = device_victims;
+    walk_set_steps(OpWalkFlush, range, set, outcome, evictions);
+    check(outcome.outcome == OutcomeDone, $sformatf(
+          "flip set step passes a host-memory miss (outcome %0d why %0d)", outcome.outcome,
+          outcome.reason));
+    check(holding_way(line) < 0 && device_victims > start_victims,
+          "flip set step writes back and invalidates the dirty device line");
+    check(host_data[line] == golden_data[line], "flip set step data reaches memory");
+
+    // A maintenance set step waits for the same miss
+    port_access(line, 1'b1, PolicyWriteBack);
+    range.blocked = 1'b0;
+    walk_set_steps(OpWalkFlush, range, set, outcome, evictions);
+    check(outcome.outcome == OutcomeRetry && outcome.reason == WaitMshr && evictions == 0,
+          "maintenance set step waits for a host-memory miss of its set");
+
+    // A miss to a line of the granule makes the flip step wait
+    range.blocked = 1'b1;
+    window_miss = hold_way(window_line, (holding_way(line) + 2) % Ways);
+    walk_set_steps(OpWalkFlush, range, set, outcome, evictions);
+    check(outcome.outcome == OutcomeRetry && outcome.reason == WaitMshr && evictions == 0,
+          "flip set step waits for a miss inside its granule");
+    check(holding_way(line) >= 0, "waiting flip set step leaves the line");
+
+    // The step goes on once that miss has ended
+    mshrs[window_miss].valid = 1'b0;
+    walk_set_steps(OpWalkFlush, range, set, outcome, evictions);
+    check(outcome.outcome == OutcomeDone && holding_way(line) < 0,
+          "flip set step goes on once the granule's miss has ended");
+    mshrs[host_miss].valid = 1'b0;
+    walk_op_valid = 1'b0;
+    walk_range = '0;
+    bank_percent = 85;
     evict_percent = 90;
   endtask
 
@@ -2238,6 +2367,7 @@ module tb_au_tag_pipe;
     window_setup();
     test_home_ops();
     test_walk_device();
+    test_walk_flip_set();
     test_direct_device();
     test_scrub_device();
     check_final_contents();
