@@ -1568,6 +1568,56 @@ cycles later. In the rounds with 0 and 1 writes ahead the line's write has
 entered the memory ports' write table before the flip ends, the flip is
 reported at once, and the fill waits for the write's B.
 
+Flips with the host side stalled
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/au_tb_walk_tests.svh`` send a host MemRd with SnpData
+to a device-bias granule with 32 dirty lines while the block waits for the
+host on other work, and require the read to be answered from the flip to host
+bias that it starts, while the host side is still stalled. The DRS data is
+checked against the reference model. No D2H request to a line of the granule
+may be sent while the read is open, and at least 32 cache-path writes must
+have been issued by the time of the DRS. The host side is then released, and
+every request must complete, the granule must be in host bias with no flip
+running and none reported, and the usual drain and image checks follow.
+
+The interface specification gives no bound on the wait of a host read for
+the flip that it starts. The tests allow 20 cycles for every step of the
+flip's walk and 2,000 cycles more, that is ten times the walk's rate of one
+step every second cycle and one more for each valid line, with room for the
+write-backs and for a maintenance step that holds the walker. A walk steps by
+sets when the granule has at least ``NumSets`` lines, and by lines otherwise.
+
+================================== ====================================================================
+Test                               What it checks
+================================== ====================================================================
+``walk_sets_host_read``            The window's granule is the smallest that has at least ``NumSets``
+                                   lines (2,048 on the large build, 1,024 on the small one), so the
+                                   flip walks by sets. The host grants 8 D2H request credits and then
+                                   takes no request from its buffer, and ``NumMshrs / 2`` write-back
+                                   read misses of host memory, 37 lines apart, wait for the channel in
+                                   sets of the granule. The host read follows 2,000 cycles later and
+                                   must be answered within 42,960 cycles on the large build and 12,240
+                                   on the small one
+``walk_shared_host_read_starved``  The granule has 1,024 lines. A clean of 300 dirty host-memory
+                                   lines runs while the host grants 8 D2H request credits and takes no
+                                   request from its buffer. The host read follows 3,000 cycles after
+                                   the command and must be answered within 22,480 cycles on the large
+                                   build and 12,240 on the small one, with ``MAINT_STATUS.BUSY`` still
+                                   set. After the release the clean must end with ``MAINT_DONE``, one
+                                   DirtyEvict for each of the 300 lines, each line in host memory and
+                                   none held by the device
+``walk_shared_host_read_go_held``  As ``walk_shared_host_read_starved``, with the host holding every
+                                   DirtyEvict of the range until 60,000 cycles after the command
+================================== ====================================================================
+
+On seed 1 of the design as it stands, all three tests fail on both builds,
+with no DRS within the bound. In ``walk_sets_host_read`` the DRS comes 4,239
+cycles after the D2H request channel is released on the large build and
+1,268 on the small one. In both clean tests it comes about 4,100 cycles after
+the release on the large build and 10,500 on the small one, and the clean
+ends 60 to 70 cycles after it, so the flip waits for the whole command.
+
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2777,6 +2827,11 @@ names are ``d2h_req``, ``d2h_rsp``, ``d2h_data``, ``h2d_req``, ``h2d_rsp``,
   returns credits, and a starved send channel sends nothing.
 * ``+delay_<channel>=<percent>`` or ``set_delay(channel, percent)`` stalls
   the channel in that percentage of cycles.
+* ``+credit_cap_<channel>=<credits>`` or ``set_credit_cap(channel,
+  credits)`` limits the credits the block may hold on a receive channel (D2H
+  and S2M). Credits above the limit are kept back and returned once the block
+  holds fewer, and 0 removes the limit. Set at the start of a test, before the
+  initial credits are returned, it makes the host grant only that many.
 
 A test can inject, for the next request to a given line, a GO-Err
 (``au_host_inject_go_err``), a GO whose state does not fit, with the data

@@ -166,6 +166,7 @@ module au_tb_cxl
   longint unsigned starve_start[NumChans];
   longint unsigned starve_cycles[NumChans];
   int unsigned delay_pct[NumChans];
+  int unsigned credit_cap[NumChans];
   longint unsigned cycle;
   int unsigned rng_state;
   int unsigned m2s_enable;
@@ -238,12 +239,14 @@ module au_tb_cxl
       starve_start[c] = 0;
       starve_cycles[c] = 0;
       delay_pct[c] = 0;
+      credit_cap[c] = 0;
       if ($value$plusargs({"starve_", chan_names[c], "=%s"}, text)) begin
         if ($sscanf(text, "%d:%d", starve_start[c], starve_cycles[c]) != 2) begin
           au_host_error({"bad +starve_", chan_names[c], ", expected <start>:<cycles>"});
         end
       end
       void'($value$plusargs({"delay_", chan_names[c], "=%d"}, delay_pct[c]));
+      void'($value$plusargs({"credit_cap_", chan_names[c], "=%d"}, credit_cap[c]));
     end
   end
 
@@ -268,6 +271,17 @@ module au_tb_cxl
   function automatic void set_delay(string name, int unsigned pct);
     int c = chan_index(name);
     if (c >= 0) delay_pct[c] = pct;
+  endfunction
+
+  // Limit the credits the block may hold on a receive channel, zero for no limit. Credits
+  // above the limit are kept back and returned once the block holds fewer.
+  function automatic void set_credit_cap(string name, int unsigned credits);
+    int c = chan_index(name);
+    if (c >= 0) credit_cap[c] = credits;
+  endfunction
+
+  function automatic bit below_cap(chan_e c, int unsigned held);
+    return credit_cap[c] == 0 || held < credit_cap[c];
   endfunction
 
   function automatic longint unsigned cycles();
@@ -463,28 +477,32 @@ module au_tb_cxl
         ready_wait <= ready_wait - 1;
       end else begin
         if (chan_open(ChanD2hReq)) begin
-          for (int lane = 0; lane < ReqLanes && req_due != 0; lane++) begin
+          for (
+              int lane = 0;
+              lane < ReqLanes && req_due != 0 && below_cap(ChanD2hReq, req_out);
+              lane++
+          ) begin
             req_credit[lane] = 1'b1;
             req_due--;
             req_out++;
           end
         end
-        if (chan_open(ChanD2hRsp) && rsp_due != 0) begin
+        if (chan_open(ChanD2hRsp) && rsp_due != 0 && below_cap(ChanD2hRsp, rsp_out)) begin
           d2h_rsp_credit_o <= 1'b1;
           rsp_due--;
           rsp_out++;
         end
-        if (chan_open(ChanD2hData) && data_due != 0) begin
+        if (chan_open(ChanD2hData) && data_due != 0 && below_cap(ChanD2hData, data_out)) begin
           d2h_data_credit_o <= 1'b1;
           data_due--;
           data_out++;
         end
-        if (chan_open(ChanS2mNdr) && ndr_due != 0) begin
+        if (chan_open(ChanS2mNdr) && ndr_due != 0 && below_cap(ChanS2mNdr, ndr_out)) begin
           s2m_ndr_credit_o <= 1'b1;
           ndr_due--;
           ndr_out++;
         end
-        if (chan_open(ChanS2mDrs) && drs_due != 0) begin
+        if (chan_open(ChanS2mDrs) && drs_due != 0 && below_cap(ChanS2mDrs, drs_out)) begin
           s2m_drs_credit_o <= 1'b1;
           drs_due--;
           drs_out++;

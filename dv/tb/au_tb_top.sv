@@ -845,5 +845,6 @@ module au_tb_top
   `include "au_tb_load_tests.svh"
   `include "au_tb_flip_tests.svh"
   `include "au_tb_flip_hang_tests.svh"
+  `include "au_tb_walk_tests.svh"
 
 endmodule

@@ -948,6 +948,10 @@
           flip_hang_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && walk_test_exists(test_name)) begin
+          walk_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");

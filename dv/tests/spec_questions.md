@@ -1,6 +1,6 @@
 # Questions to the specification from verification
 
-Every question below has been answered in the interface specification, except the last one, on the eviction entries that evictions can hold. Failures of tests against the design are listed in the known-issues list of the documents, not here.
+Every question below has been answered in the interface specification, except the last one, on the time a host read waits for the flip to host bias that it starts. Failures of tests against the design are listed in the known-issues list of the documents, not here.
 
 ## Question: CQID reuse while H2D data is still due
 
@@ -143,3 +143,9 @@ Expected: the interface specification, section Builds and parameters, gives the 
 Seen: at most `NumEvicts - 2` DirtyEvicts were outstanding (30 on the large build, 6 on the small one, seeds 1 to 3). The last two misses sent no RdShared, the clean sent none of its write-backs, and the scrub sent no CleanEvictNoData until the host answered the held evictions. The test takes the point at which the block sends no further eviction as the state with no free entry, and checks only that at most `NumEvicts` DirtyEvicts are outstanding. Proposed reading: the specification gives the number of entries that host evictions can hold at once, or names the requests that the other entries are kept for, so that a test can tell when a scrub must find a free entry.
 
 Answered in the interface specification, section Builds and parameters: two entries are kept for write-backs of device-memory lines (`EvictDmReserve`), so at most `NumEvicts - 2` entries hold host-memory lines at once, and victims, write-backs of a clean and scrubs wait, or a scrub is dropped, while that many are outstanding. The test now requires exactly `NumEvicts - 2` held DirtyEvicts at the point where the block sends no further eviction.
+
+## Question: time a host read waits for its flip to host bias
+
+Stimulus: a host MemRd with SnpData reaches a device-bias granule with dirty lines while the block waits for the host on other work: host-memory misses in every set of the granule behind a D2H request channel that the host no longer drains (`walk_sets_host_read`), or a clean of host-memory lines whose DirtyEvicts the host does not take or does not answer (`walk_shared_host_read_starved`, `walk_shared_host_read_go_held`).
+Expected: the interface specification, section Bias flips, says the flip sends no host message, so a host access to a device-bias granule always completes. It gives no bound on the time from the read to its DRS, while section Cache maintenance lets a walk step wait for the misses of its set and lets a maintenance command keep the shared walker while it waits.
+Seen: the tests allow 20 cycles for each step of the flip's walk and 2,000 cycles more (see Flips with the host side stalled in the verification guide). Proposed reading: the specification gives a bound for a flip to host bias in walk steps and write-backs, and states that neither a set step of a flip nor the walker's owner waits for a host message.
