@@ -129,8 +129,8 @@ host bias ended in between.
        also waits until no cancelled flip's recall is outstanding. A
        cancelled flip goes to ``FlipEnd`` after the count.
    * - ``FlipWalk``
-     - Flip to host: asks the walker for a flush walk of the granule and
-       waits for its end.
+     - Flip to host: asks the walker for a flush walk of the granule, marked
+       ``blocked``, and waits for its end.
    * - ``FlipSettle``
      - Flip to host: waits again for the MSHR, eviction and home checks,
        because a miss to another granule may have chosen a victim in this
@@ -152,6 +152,15 @@ drive ``mshr_in_granule_i``, ``evict_in_granule_i`` and
 ``home_in_granule_i``. The home also drives ``home_pending_i``, which is
 high while an access of those lines that it decided as host bias has not
 been taken by the host-path master.
+
+A flip to host bias does not wait for the host. Its walk request is marked
+``blocked``, so a set step of the walk waits only for misses to lines of the
+granule, which cannot be in flight by then, and passes ways reserved by
+host-memory misses. A maintenance walk that holds the walker is parked
+within a few cycles, even while it waits for the host, and the walk's dirty
+lines are written to device memory through eviction entries that the
+cache-path master frees (see the walker document). ``FlipSettle`` then waits only for
+device-memory evictions of the granule.
 
 Fence after a flip to device bias
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -376,7 +385,8 @@ stalls (the flip ends cancelled with every slot busy, the other granule
 flips to host bias, pipeline reads of the draining granule are answered
 blocked, and a software flip of it sends no recall until the GOs are
 released and then completes), GO-Err on a recall, a GO for no recall, a
-2 MiB granule, and a core reset during a flip. The bench's model ends a
+2 MiB granule, and a core reset during a flip. Every walk request must be a
+flush of the granule's lines with ``blocked`` set. The bench's model ends a
 cancelled flip with its outstanding recalls as the drain and checks the
 blocked answer against it.
 

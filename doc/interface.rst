@@ -871,7 +871,8 @@ The steps of a flip, as seen at the ports, are these:
    granule is invalidated. Clean lines are dropped without a message. The
    flip then waits again until no eviction holds a line of the granule,
    because a miss to another granule can choose a victim in this one while
-   the walk runs.
+   the walk runs. Neither the walk nor this wait needs a host message (see
+   Cache maintenance).
 #. A flip to device bias sends one RdOwnNoData for each line of the granule,
    in ascending address order, with a CQID of class recall. At most 64
    recalls are outstanding. The GO of a recall carries no data and its
@@ -1413,14 +1414,44 @@ tried again after 16 cycles. After a step has been turned back four times
 for a miss, new misses that need an MSHR in its set are held back until
 the step has been handled, so the step then waits only for the misses
 already in flight there. Hits, merges into misses in flight and accesses to
-other sets go on. A step therefore waits at most 416 cycles plus one host
-round trip for the fills and one for a free eviction entry. The longest wait
-since software last cleared it is shown in ``WALK_STATS``.
+other sets go on. A step of a command therefore waits at most 416 cycles
+plus one host round trip for the fills and one for a free eviction entry,
+not counting the time the command is parked for a flip (below). The longest
+wait since software last cleared it is shown in ``WALK_STATS``, where a step
+of a parked command is timed again from its next issue.
 
-The maintenance engine and the flip engine share one walker, so one of them
-waits while the other walks. A flip goes first when both are waiting. A
-walk issues at most one pipeline operation every second cycle, so the
-accelerator ports keep at least half of the pipeline.
+The maintenance engine and the flip engine share one walker, and a flip to
+host bias never waits for a command. When a flip asks for the walker while a
+command walks, the command stops issuing steps. Once the pipeline has taken
+its last step and decided every step of the command that it holds, the
+command is parked and the flip's walk starts. The command resumes where it
+stopped in the cycle the flip's walk ends. Its steps that were not yet
+handled are tried again, and the flip's walk does not wait for the command's
+write-backs. A command is therefore delayed by every flip walk that starts
+while it runs, and ``MAINT_STATUS.BUSY`` stays set meanwhile. A walk issues
+at most one pipeline operation every second cycle, so the accelerator ports
+keep at least half of the pipeline.
+
+A flip's walk waits for no host message. Its set steps pass ways reserved by
+misses to lines outside the granule. Such a way is filled with a line
+outside the granule, and the line it held has already been dropped or handed
+to the eviction buffer, which the flip waits for after its walk (Bias flips,
+step 3). A step waits only for a miss to a line of the granule, and none is
+in flight during the walk, because the flip first waits until no miss holds
+a line of the granule and the granule is blocked for new ones. The walk
+makes one step per set, or one per line for a granule with fewer lines than
+``NumSets``, and a set step runs once more for each further line of the
+granule that it finds in its set. It issues a step at most every second
+cycle, with at most four steps in the pipeline, whenever the arbiter has no
+snoop or host access to take first, and the pipeline decides a step three
+cycles after taking it. A step that writes a dirty line back needs an
+eviction entry. Two entries are kept for device-memory lines, and an entry
+holding one is freed by the cache-path master's B for its write. A step that
+finds no free entry, or no free data bank, is tried again 16 cycles later.
+These are the only waits of a flip's walk, so its length is set by the
+number of steps and lines, the snoops and host accesses ahead of it and the
+memory's write latency, whatever the D2H and H2D channels and the host's
+answers do.
 
 Memory masters
 --------------

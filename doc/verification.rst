@@ -1611,12 +1611,25 @@ Test                               What it checks
                                    DirtyEvict of the range until 60,000 cycles after the command
 ================================== ====================================================================
 
-On seed 1 of the design as it stands, all three tests fail on both builds,
-with no DRS within the bound. In ``walk_sets_host_read`` the DRS comes 4,239
-cycles after the D2H request channel is released on the large build and
-1,268 on the small one. In both clean tests it comes about 4,100 cycles after
-the release on the large build and 10,500 on the small one, and the clean
-ends 60 to 70 cycles after it, so the flip waits for the whole command.
+On seed 1, ``walk_sets_host_read`` and ``walk_shared_host_read_starved``
+pass on both builds. The DRS came while the host side was still stalled,
+with no D2H request meanwhile:
+
+================================== ============== ==============
+Test                               Large (cycles) Small (cycles)
+================================== ============== ==============
+``walk_sets_host_read``            4,162          1,172
+``walk_shared_host_read_starved``  2,143          1,127
+``walk_shared_host_read_go_held``  2,143          1,127
+================================== ============== ==============
+
+``walk_shared_host_read_go_held`` fails on both builds after the clean has
+ended. Its DRS and clean are checked and pass, but the end-of-test CPU
+cache flush then stops the test with no progress of the device-memory host
+side for 20,000 cycles. The model measures that time from its last event,
+the DRS, and no host access of device memory is open during the 60,000-cycle
+hold, so the first access after it, the flush, exceeds the limit in its
+first cycle.
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
