@@ -254,7 +254,7 @@ walk to have been parked with no step in the pipeline, and the flip walk to
 end while the held entries are still held. It then releases the entries and
 checks the command like any other, so every step of the resumed walk must
 be done exactly once. The bench follows the walk's context, its hold and
-its step timing across the park. On seed 1 the grant came at most 5 cycles
+its step timing across the park. On seed 1 the grant came at most 6 cycles
 after the request.
 
 The bench also checks the step figures after every walk. It times each
