@@ -1587,6 +1587,10 @@ flip's walk and 2,000 cycles more, that is ten times the walk's rate of one
 step every second cycle and one more for each valid line, with room for the
 write-backs and for a maintenance step that holds the walker. A walk steps by
 sets when the granule has at least ``NumSets`` lines, and by lines otherwise.
+The plusargs ``+walk_misses=N`` and ``+walk_lines=N`` set the number of
+misses and of cleaned lines. With fewer of them you can try the checks that
+follow the read on a design that holds the read behind the misses or the
+clean.
 
 ================================== ====================================================================
 Test                               What it checks
@@ -1617,6 +1621,10 @@ cycles after the D2H request channel is released on the large build and
 1,268 on the small one. In both clean tests it comes about 4,100 cycles after
 the release on the large build and 10,500 on the small one, and the clean
 ends 60 to 70 cycles after it, so the flip waits for the whole command.
+With ``+walk_misses=0`` on the small build, ``walk_sets_host_read`` passes,
+and the DRS comes 1,172 cycles after the read. With ``+walk_lines=4`` the
+clean has no step that waits for an eviction entry, and the read still waits
+until the released clean ends.
 
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -162,6 +162,10 @@
     int unsigned done_after = 0;
     u_cxl.set_credit_cap("d2h_req", WalkRequestCredits);
 
+    // Send fewer misses with +walk_misses, to try the checks that follow the read on a design
+    // that holds it behind the misses
+    void'($value$plusargs("walk_misses=%d", misses));
+
     // Pick a granule at least as large as the cache has sets
     while ((64'd1024 << shift) < NumSets) shift++;
     granule_lines = 64'd1024 << shift;
@@ -250,6 +254,10 @@
     int errors;
     int held = 0;
     if (!hold_go) u_cxl.set_credit_cap("d2h_req", WalkRequestCredits);
+
+    // Clean fewer lines with +walk_lines, to try the checks that follow the read on a design
+    // that holds it behind the clean
+    void'($value$plusargs("walk_lines=%d", host_lines));
     dm_window();
     dm_flip(granule, 1'b1);
     set_backpressure(100, 100);
