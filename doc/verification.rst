@@ -1587,6 +1587,10 @@ flip's walk and 2,000 cycles more, that is ten times the walk's rate of one
 step every second cycle and one more for each valid line, with room for the
 write-backs and for a maintenance step that holds the walker. A walk steps by
 sets when the granule has at least ``NumSets`` lines, and by lines otherwise.
+The plusargs ``+walk_misses=N`` and ``+walk_lines=N`` set the number of
+misses and of cleaned lines. With fewer of them you can try the checks that
+follow the read on a design that holds the read behind the misses or the
+clean.
 
 ================================== ====================================================================
 Test                               What it checks
@@ -1615,22 +1619,7 @@ On seed 1, ``walk_sets_host_read`` and ``walk_shared_host_read_starved``
 pass on both builds. The DRS came while the host side was still stalled,
 with no D2H request meanwhile:
 
-================================== ============== ==============
-Test                               Large (cycles) Small (cycles)
-================================== ============== ==============
-``walk_sets_host_read``            4,162          1,172
-``walk_shared_host_read_starved``  2,143          1,127
-``walk_shared_host_read_go_held``  2,143          1,127
-================================== ============== ==============
-
-``walk_shared_host_read_go_held`` fails on both builds after the clean has
-ended. Its DRS and clean are checked and pass, but the end-of-test CPU
-cache flush then stops the test with no progress of the device-memory host
-side for 20,000 cycles. The model measures that time from its last event,
-the DRS, and no host access of device memory is open during the 60,000-cycle
-hold, so the first access after it, the flush, exceeds the limit in its
-first cycle.
-
+================================== ============== =======
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
