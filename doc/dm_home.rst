@@ -3,7 +3,8 @@ Device-memory home
 
 The device-memory home (``au_dm_home``) is the home agent of the card's
 memory toward the host. It takes M2S requests on both M2S channels, decides
-for each where its line lives, and answers it with exactly one S2M message.
+for each where its line lives, and answers each well-formed one with exactly
+one S2M message.
 Requests wait in trackers, one per outstanding request, so a request that
 waits for a flip holds up no other.
 
@@ -14,8 +15,8 @@ Module              Contents
 =================== ==========================================================
 ``au_dm_home``      Tracker table and its state machine, host operation
                     register, held-line checks, release and error log
-``au_dm_intake``    M2S buffers, credit return, held counts per class, free
-                    tracker search, window test
+``au_dm_intake``    M2S buffers, credit return, drop of malformed messages,
+                    held counts per class, free tracker search, window test
 ``au_dm_lookup``    Bias lookup (with the hold for the flip engine) and flip
                     request registers
 ``au_dm_issue``     Issue arbiter, line RAM, both issue stages, memory request
@@ -38,6 +39,18 @@ heads of both request buffers can go, MemRd and MemInv take turns. A head
 may take a tracker only while its class holds fewer than its share (see
 Tracker classes). Write data goes into the line RAM (``au_ram_1r1w``, one
 line per tracker) and the byte mask stays in flops.
+
+A message whose opcode its channel does not carry (request opcode 3, and
+request with data opcodes 2 and 3) is malformed. The request channel pushes
+it into the MemInv buffer with every other opcode that is not MemRd. At a
+buffer head it takes no tracker and needs no room in its class. It is
+popped, its credit is returned, and its tag and line go to the home's error
+register. A malformed head waits while the error register logs an access
+outside the window in that cycle, and when both buffers hold one, the two
+take turns. Because a MemInv drop and a MemRd move can happen in one cycle,
+the request channel's ``au_credit_rx`` counts up to two freed messages a
+cycle (``Releases`` 2) and returns them one a cycle. The port cancel of a
+flip (``m2s_cancel_o``) ignores a request with opcode 3.
 
 The window test and the granule number are taken at intake from
 ``csr_cfg_t``, with the functions of ``au_mem_pkg``. A request outside the
@@ -330,6 +343,9 @@ the same time in any order.
 A request outside the window is answered from the second stage: a DRS with
 poison and zero data for MemRd, an NDR Cmp for the others. It is logged as a
 ``PROTOCOL`` event (source 6) with the line address and the M2S tag in INFO.
+The same register logs the malformed messages dropped at intake (see
+Intake), and an access outside the window goes first when both come in one
+cycle.
 
 Throughput
 ----------
@@ -460,7 +476,15 @@ lookup in the cycle after a hold, no flip request for a granule
 whose flip to device bias runs, that a caching read waiting for a slow flip
 lets 150 other requests finish, and that caching reads of a granule whose
 flip to device bias runs are answered while the flip request register holds
-another granule's request that the engine does not take. It checks that
+another granule's request that the engine does not take. It sends
+malformed messages (request opcode 3, request with data opcodes 2 and 3,
+every snoop type) to a host-bias line and to a dirty device-bias line inside
+the flip's range, beside accesses outside the window whose error events meet
+the drops. It checks that each is logged once with its tag and line, that
+every credit returns, and that none is answered, looked up, sent to the
+pipeline or to memory, flips a granule or raises the port cancel. A burst of
+malformed writes must be dropped at one a cycle, and the random phase with
+backpressure sends a malformed message on a free channel in 5% of cycles. It checks that
 ``intake_stalled_o`` rises only after the host has had a message in one of
 the home's buffers for 256 cycles, and that it rises in each of the phases
 below, in which a channel or a memory path is withheld.

@@ -367,7 +367,9 @@ MemInv form the NDR class. A BIConflict takes no tracker (see
 Back-invalidate). Behind the M2S request channel the block keeps MemRd and
 MemInv in separate buffers, each as deep as the channel's credits, and both
 share those credits. A MemInv that waits for a tracker therefore
-never holds up a MemRd that arrived after it. A request holds a home tracker
+never holds up a MemRd that arrived after it. A malformed request waits in
+the MemInv buffer and is dropped from its head, so it keeps its credit while
+MemInv requests ahead of it wait. A request holds a home tracker
 from the cycle it leaves its buffer until its S2M message is queued. A class
 may take a tracker while it holds fewer than ``HomeTrackers`` minus the other
 class's reserve. It may go past that share by the credits the block holds
@@ -723,7 +725,8 @@ M2S requests and S2M responses
 
 Every M2S request gets exactly one S2M response with the request's tag,
 except where Back-invalidate gives a caching MemRd an NDR completion as well
-and a BIConflict its BIConflictAck. A MemRd gets an S2M DRS with the line
+and a BIConflict its BIConflictAck, and except for a malformed message,
+which gets none (see Malformed M2S messages below). A MemRd gets an S2M DRS with the line
 (poisoned when memory or the cache has an uncorrectable error in it), and a
 MemWr, MemWrPtl or MemInv gets an S2M NDR Cmp. A MemRd with no snoop
 (``MemSnpNone``) is treated as SnpCur, and a MemInv changes no data.
@@ -759,6 +762,18 @@ hold up requests to other granules.
 
 A device write-back stays ordered before a later host read of the same line,
 even across the two memory masters.
+
+Malformed M2S messages
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each M2S channel carries its own opcodes: MemRd, MemInv and MemBiConflict on
+the M2S request channel, and MemWr and MemWrPtl on the request with data
+channel. Every snoop type is accepted with each of them. A message with
+another opcode is malformed. It is dropped and its credit is returned, and
+it is logged as class ``PROTOCOL`` with its line address and its M2S tag as
+INFO. It gets no S2M response, reaches neither memory master nor the cache,
+and does not start or cancel a flip. The block drops at most one malformed
+message per cycle across both channels.
 
 Bias flips
 ~~~~~~~~~~
@@ -1745,10 +1760,10 @@ VICTIM_POISONED 5    Uncorrectable data in a victim, sent poisoned         Evict
 POISONED_FILL   6    Fill data arrived poisoned                            MSHR
 GO_ERROR        7    GO-Err answered a request                             MSHR, or CQID of an eviction
 PROTOCOL        8    Unexpected or malformed host message                  CQID or UQID, the BI tag of a BIRsp, or the M2S tag
-                                                                           of a BIConflict. The address is the entry's line for
-                                                                           a GO-WritePullDrop to an ItoMWr entry, the snoop's
-                                                                           line for a malformed snoop, the BIConflict's line,
-                                                                           and zero otherwise.
+                                                                           of an M2S message. The address is the entry's line
+                                                                           for a GO-WritePullDrop to an ItoMWr entry, the
+                                                                           snoop's line for a malformed snoop, the M2S
+                                                                           message's line, and zero otherwise.
 MEMORY          9    SLVERR or DECERR on a memory master                   Set by the memory ports
 BI_FAILED       10   A BIRsp of the wrong kind answered a BISnp            BI tag (11:0), BIRsp opcode (13:12), 1 for a flip's
                                                                            BISnp (15). The address is the BISnp's line.

@@ -5,17 +5,19 @@
 module au_credit_rx #(
     parameter int unsigned Credits = 16,
     parameter int unsigned Lanes = 1,
-    localparam int unsigned LaneCountWidth = $clog2(Lanes + 1)
+    parameter int unsigned Releases = Lanes,
+    localparam int unsigned LaneCountWidth = $clog2(Lanes + 1),
+    localparam int unsigned ReleaseWidth = $clog2(Releases + 1)
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      enable_i,
-    input  logic [LaneCountWidth-1:0] release_i,
-    output logic [         Lanes-1:0] credit_return_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    enable_i,
+    input  logic [ReleaseWidth-1:0] release_i,
+    output logic [       Lanes-1:0] credit_return_o
 );
 
   localparam int unsigned OwedWidth = $clog2(Credits + 1);
-  localparam int unsigned SumWidth = $clog2(Credits + Lanes + 1) + 1;
+  localparam int unsigned SumWidth = $clog2(Credits + Releases + 1) + 1;
 
   logic [OwedWidth-1:0] owed_d, owed_q;
   logic [Lanes-1:0] credit_return_d, credit_return_q;
@@ -59,11 +61,11 @@ module au_credit_rx #(
   assign credit_return_o = credit_return_q;
 
   // Assertions
-  `AU_ASSERT_INIT(credits_nonzero, (Credits >= 1) && (Lanes >= 1))
+  `AU_ASSERT_INIT(credits_nonzero, (Credits >= 1) && (Lanes >= 1) && (Releases >= Lanes))
   `AU_ASSERT_KNOWN(inputs_known, {enable_i, release_i})
   `AU_ASSERT(owed_bounded, owed_wide <= SumWidth'(Credits))
   `AU_ASSERT(owed_next_bounded, sum <= SumWidth'(Credits))
-  `AU_ASSERT(release_within_lanes, SumWidth'(release_i) <= SumWidth'(Lanes))
+  `AU_ASSERT(release_within_limit, SumWidth'(release_i) <= SumWidth'(Releases))
   `AU_ASSERT(no_release_before_enable, !started_q |-> (release_i == '0))
   `AU_ASSERT(enable_held, started_q |-> enable_i)
   `AU_ASSERT(owed_returned, (owed_q != '0) |=> (credit_return_q != '0))

@@ -139,6 +139,10 @@ module au_dm_home
   logic [RetireSources-1:0] retire_ndr;
   logic [$clog2(Cfg.TxMaxCredits + 1)-1:0] drs_spare;
   logic [$clog2(Cfg.TxMaxCredits + 1)-1:0] ndr_spare;
+  logic outside_leave;
+  logic drop_valid;
+  mem_tag_t drop_tag;
+  line_addr_t drop_addr;
 
   // Bias lookup and flip requests
   logic lookup_any;
@@ -228,6 +232,7 @@ module au_dm_home
       .retire_ndr_i    (retire_ndr),
       .read_full_i     (read_full),
       .write_full_i    (write_full),
+      .err_free_i      (!outside_leave),
       .drs_spare_i     (drs_spare),
       .ndr_spare_i     (ndr_spare),
       .req_pop_o       (req_pop),
@@ -238,6 +243,9 @@ module au_dm_home
       .rwd_head_o      (rwd_head),
       .rwd_in_window_o (rwd_in_window),
       .rwd_tracker_o   (high_free),
+      .drop_valid_o    (drop_valid),
+      .drop_tag_o      (drop_tag),
+      .drop_addr_o     (drop_addr),
       .stalled_o       (intake_stalled_o)
   );
 
@@ -472,6 +480,7 @@ module au_dm_home
   // device bias there, so that the flip cannot end before the read's lookup.
   // The flip engine takes it only while the range is valid.
   assign m2s_cancel_o = m2s_req_valid_i &&
+                        (m2s_req_i.opcode inside {MemRd, MemInv, MemBiConflict}) &&
                         ((m2s_req_i.snp_type == MemSnpData) || (m2s_req_i.snp_type == MemSnpInv)) &&
                         ((m2s_req_i.addr & block_mask_i) == block_base_i);
 
@@ -704,20 +713,26 @@ module au_dm_home
     end
   end
 
-  // Log an access outside the window as it is answered
+  // Log an access outside the window as it is answered, and otherwise a
+  // dropped message
+  assign outside_leave = second_leave && outside_q[second_tracker];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= second_leave && outside_q[second_tracker];
+      err_valid_q <= outside_leave || drop_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (second_leave) begin
-      err_q.cls  <= ErrProtocol;
+    err_q.cls <= ErrProtocol;
+    if (outside_leave) begin
       err_q.addr <= addr_q[second_tracker];
       err_q.info <= tag_q[second_tracker];
+    end else if (drop_valid) begin
+      err_q.addr <= drop_addr;
+      err_q.info <= drop_tag;
     end
   end
 

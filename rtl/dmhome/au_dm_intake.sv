@@ -43,6 +43,9 @@ module au_dm_intake
     input logic                  read_full_i,
     input logic                  write_full_i,
 
+    // The home's error register is free for a dropped message
+    input logic err_free_i,
+
     // Requests moved into trackers
     output logic                        req_pop_o,
     output m2s_req_t                    req_head_o,
@@ -52,6 +55,11 @@ module au_dm_intake
     output m2s_rwd_t                    rwd_head_o,
     output logic                        rwd_in_window_o,
     output logic     [TrackerWidth-1:0] rwd_tracker_o,
+
+    // Malformed messages dropped from a buffer head
+    output logic       drop_valid_o,
+    output mem_tag_t   drop_tag_o,
+    output line_addr_t drop_addr_o,
 
     // A buffer head has waited StallCycles cycles for a tracker
     output logic stalled_o
@@ -82,6 +90,13 @@ module au_dm_intake
   logic inv_first_q;
   logic rwd_head_valid;
   logic rwd_push_ready;
+  logic inv_head_bad;
+  logic rwd_head_bad;
+  logic inv_drop_want;
+  logic rwd_drop_want;
+  logic inv_drop;
+  logic rwd_drop;
+  logic drop_rwd_first_q;
   logic [Trackers-1:0] free_reversed;
   logic low_free_valid;
   logic high_free_valid;
@@ -135,7 +150,7 @@ module au_dm_intake
       .push_ready_o(inv_push_ready),
       .push_data_i (m2s_req_i),
       .pop_valid_o (inv_head_valid),
-      .pop_ready_i (req_pop_o && pick_inv),
+      .pop_ready_i ((req_pop_o && pick_inv) || inv_drop),
       .pop_data_o  (inv_head),
       .count_o     ()
   );
@@ -151,19 +166,22 @@ module au_dm_intake
       .push_ready_o(rwd_push_ready),
       .push_data_i (m2s_rwd_i),
       .pop_valid_o (rwd_head_valid),
-      .pop_ready_i (rwd_pop_o),
+      .pop_ready_i (rwd_pop_o || rwd_drop),
       .pop_data_o  (rwd_head_o),
       .count_o     ()
   );
 
+  // A drop from the MemInv buffer can meet a MemRd taking a tracker, so the
+  // request channel frees up to two messages in a cycle
   au_credit_rx #(
-      .Credits(Cfg.M2sReqCredits),
-      .Lanes  (1)
+      .Credits (Cfg.M2sReqCredits),
+      .Lanes   (1),
+      .Releases(2)
   ) u_req_credits (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (init_done_i),
-      .release_i      (req_pop_o),
+      .release_i      (2'(req_pop_o) + 2'(inv_drop)),
       .credit_return_o(m2s_req_credit_o)
   );
 
@@ -174,7 +192,7 @@ module au_dm_intake
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (init_done_i),
-      .release_i      (rwd_pop_o),
+      .release_i      (rwd_pop_o || rwd_drop),
       .credit_return_o(m2s_rwd_credit_o)
   );
 
@@ -248,9 +266,30 @@ module au_dm_intake
   assign ndr_room = (share_t'(ndr_held_q) < ndr_share);
   assign ndr_room_two = (share_t'(ndr_held_q) + share_t'(1) < ndr_share);
 
+  // Drop heads with an opcode the channel does not carry. They take no
+  // tracker, and they leave one at a time through the home's error register.
+  assign inv_head_bad = !(inv_head.opcode inside {MemInv, MemBiConflict});
+  assign rwd_head_bad = !(rwd_head_o.opcode inside {MemWr, MemWrPtl});
+  assign inv_drop_want = inv_head_valid && inv_head_bad;
+  assign rwd_drop_want = rwd_head_valid && rwd_head_bad;
+  assign inv_drop = inv_drop_want && err_free_i && (!rwd_drop_want || !drop_rwd_first_q);
+  assign rwd_drop = rwd_drop_want && err_free_i && (!inv_drop_want || drop_rwd_first_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_rwd_first_q <= 1'b0;
+    end else if (inv_drop || rwd_drop) begin
+      drop_rwd_first_q <= inv_drop;
+    end
+  end
+
+  assign drop_valid_o = inv_drop || rwd_drop;
+  assign drop_tag_o = rwd_drop ? rwd_head_o.tag : inv_head.tag;
+  assign drop_addr_o = rwd_drop ? rwd_head_o.addr : inv_head.addr;
+
   // Alternate between MemRd and MemInv when both can go
   assign read_ready = read_head_valid && drs_room;
-  assign inv_ready = inv_head_valid && ndr_room;
+  assign inv_ready = inv_head_valid && !inv_head_bad && ndr_room;
   assign pick_inv = inv_ready && (!read_ready || inv_first_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,8 +304,8 @@ module au_dm_intake
   // and while a MemInv takes the last tracker of the NDR share
   assign req_head_o = pick_inv ? inv_head : read_head;
   assign req_pop_o = (read_ready || inv_ready) && low_free_valid;
-  assign rwd_pop_o = rwd_head_valid && high_free_valid && ndr_room && !ram_busy_i &&
-                     (!req_pop_o || (high_free != low_free)) &&
+  assign rwd_pop_o = rwd_head_valid && !rwd_head_bad && high_free_valid && ndr_room &&
+                     !ram_busy_i && (!req_pop_o || (high_free != low_free)) &&
                      (!(req_pop_o && pick_inv) || ndr_room_two);
   assign req_tracker_o = low_free;
   assign rwd_tracker_o = high_free;
@@ -279,9 +318,9 @@ module au_dm_intake
   // such a wait, because until then the host's reads still reach a lookup.
   assign read_wait_d = (!read_head_valid || (req_pop_o && !pick_inv)) ? '0 :
       (read_wait_q == wait_t'(StallCycles)) ? read_wait_q : read_wait_q + 1'b1;
-  assign inv_wait_d = (!inv_head_valid || (req_pop_o && pick_inv)) ? '0 :
+  assign inv_wait_d = (!inv_head_valid || (req_pop_o && pick_inv) || inv_drop) ? '0 :
       (inv_wait_q == wait_t'(StallCycles)) ? inv_wait_q : inv_wait_q + 1'b1;
-  assign rwd_wait_d = (!rwd_head_valid || rwd_pop_o) ? '0 :
+  assign rwd_wait_d = (!rwd_head_valid || rwd_pop_o || rwd_drop) ? '0 :
       (rwd_wait_q == wait_t'(StallCycles)) ? rwd_wait_q : rwd_wait_q + 1'b1;
   assign stalled_d = (read_wait_d == wait_t'(StallCycles)) ||
                      (inv_wait_d == wait_t'(StallCycles)) ||
@@ -324,5 +363,12 @@ module au_dm_intake
   `AU_ASSERT(stalled_with_head, stalled_q |-> $past
                                 (read_head_valid || inv_head_valid || rwd_head_valid))
   `AU_ASSERT(alloc_distinct, (req_pop_o && rwd_pop_o) |-> (req_tracker_o != rwd_tracker_o))
+  `AU_ASSERT(req_tracker_well_formed,
+             req_pop_o |-> (req_head_o.opcode inside {MemRd, MemInv, MemBiConflict}))
+  `AU_ASSERT(rwd_tracker_well_formed, rwd_pop_o |-> (rwd_head_o.opcode inside {MemWr, MemWrPtl}))
+  `AU_ASSERT(drop_with_room, drop_valid_o |-> err_free_i)
+  `AU_ASSERT(one_drop, !(inv_drop && rwd_drop))
+  `AU_ASSERT(inv_drop_not_taken, inv_drop |-> !(req_pop_o && pick_inv))
+  `AU_ASSERT(rwd_drop_not_taken, rwd_drop |-> !rwd_pop_o)
 
 endmodule

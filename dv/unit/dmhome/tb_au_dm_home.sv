@@ -324,6 +324,38 @@ module tb_au_dm_home;
   bit req_sent = 1'b0;
   bit rwd_sent = 1'b0;
 
+  // M2S messages with an opcode their channel does not carry. The home must
+  // drop each one, return its credit and log it, and answer and perform
+  // nothing for it, so none is kept among the outstanding requests.
+  typedef struct {
+    bit rwd;
+    int unsigned opcode;
+    m2s_snp_type_e snoop;
+    longint unsigned line;
+    line_mask_t mask;
+    longint unsigned sent;
+  } malformed_t;
+  malformed_t bad_req_queue[$];
+  malformed_t bad_rwd_queue[$];
+  malformed_t malformed[int unsigned];
+  int unsigned malformed_pct = 0;
+  int unsigned malformed_sent = 0;
+  int unsigned malformed_logged = 0;
+  int unsigned malformed_reset = 0;
+  int unsigned outside_events = 0;
+  int unsigned lookups = 0;
+
+  function automatic malformed_t random_malformed(bit rwd, longint unsigned line);
+    malformed_t message;
+    message.rwd = rwd;
+    message.opcode = rwd ? $urandom_range(3, 2) : 3;
+    message.snoop = m2s_snp_type_e'($urandom_range(3));
+    message.line = line;
+    message.mask = ($urandom_range(1) == 0) ? '1 : line_mask_t'({$urandom, $urandom});
+    message.sent = 0;
+    return message;
+  endfunction
+
   // Stream lines: reads in granule 28 and writes in granule 30, one after
   // another round the granule
   int unsigned stream_next[2] = '{0, 0};
@@ -442,6 +474,7 @@ module tb_au_dm_home;
         if (!line_busy.exists(request.line) || !line_busy[request.line]) begin
           tag = stream_record(request);
           req_credits--;
+          req_sent = 1'b1;
           m2s_req_valid <= 1'b1;
           m2s_req <= '{opcode: MemRd, snp_type: MemSnpNone, tag: mem_tag_t'(tag),
                        addr: line_addr_t'(request.line)};
@@ -454,10 +487,56 @@ module tb_au_dm_home;
         if (!line_busy.exists(request.line) || !line_busy[request.line]) begin
           tag = stream_record(request);
           rwd_credits--;
+          rwd_sent = 1'b1;
           m2s_rwd_valid <= 1'b1;
           m2s_rwd <= '{opcode: MemWr, snp_type: MemSnpNone, tag: mem_tag_t'(tag),
                        addr: line_addr_t'(request.line), poison: 1'b0, mask: request.mask,
                        data: request.data};
+        end
+      end
+
+      // Malformed messages, queued or random, each on a channel left free
+      for (int channel = 0; channel < 2; channel++) begin
+        bit channel_free;
+        bit have;
+        malformed_t message;
+        channel_free = (channel == 0) ? (!req_sent && req_credits > 0) :
+            (!rwd_sent && rwd_credits > 0);
+        have = 1'b0;
+        if (channel_free && channel == 0 && bad_req_queue.size() > 0) begin
+          message = bad_req_queue.pop_front();
+          have = 1'b1;
+        end else if (channel_free && channel == 1 && bad_rwd_queue.size() > 0) begin
+          message = bad_rwd_queue.pop_front();
+          have = 1'b1;
+        end else if (channel_free && requests_left > 0 && $urandom_range(99) < malformed_pct) begin
+          longint unsigned line;
+          line = pool[$urandom_range(pool.size() - 1)];
+          if (!line_busy.exists(line) || !line_busy[line]) begin
+            message = random_malformed(channel == 1, line);
+            have = 1'b1;
+          end
+        end
+        if (have) begin
+          int unsigned tag;
+          tag = next_tag;
+          next_tag = (next_tag + 1) % 65536;
+          message.sent = cycle;
+          malformed[tag] = message;
+          line_busy[message.line] = 1'b1;
+          malformed_sent++;
+          if (channel == 0) begin
+            req_credits--;
+            m2s_req_valid <= 1'b1;
+            m2s_req <= '{opcode: m2s_req_opcode_e'(message.opcode), snp_type: message.snoop,
+                         tag: mem_tag_t'(tag), addr: line_addr_t'(message.line)};
+          end else begin
+            rwd_credits--;
+            m2s_rwd_valid <= 1'b1;
+            m2s_rwd <= '{opcode: m2s_rwd_opcode_e'(message.opcode), snp_type: message.snoop,
+                         tag: mem_tag_t'(tag), addr: line_addr_t'(message.line), poison: 1'b0,
+                         mask: message.mask, data: random_line()};
+          end
         end
       end
     end
@@ -609,6 +688,7 @@ module tb_au_dm_home;
       answer_flip <= 2'(flip_of(int'(lookup_pipe_granule[0])));
       if (lookup_valid) begin
         check(int'(lookup_granule) < Cfg.BiasGranules, "lookup granule inside the bias table");
+        lookups++;
       end
 
       // Take a flip request
@@ -709,7 +789,7 @@ module tb_au_dm_home;
                                                 block_base, in_granule));
         if (in_granule) granule_hits++;
         // A caching read of the flip's line range at the port
-        expected = m2s_req_valid &&
+        expected = m2s_req_valid && (m2s_req.opcode inside {MemRd, MemInv}) &&
             (m2s_req.snp_type == MemSnpData || m2s_req.snp_type == MemSnpInv) &&
             ((m2s_req.addr & block_mask) == block_base);
         check(m2s_cancel == expected, $sformatf("port cancel for line %h answered %0d", m2s_req.addr,
@@ -727,6 +807,7 @@ module tb_au_dm_home;
       if (host_op_valid && host_op_ready) begin
         int tag;
         tag = find_tag(longint'(host_op.addr));
+        check(tag >= 0, $sformatf("host operation for line %h with no request", host_op.addr));
         if (tag >= 0) outstanding[tag].via_pipe = 1'b1;
         host_ops++;
         check(host_op.source == SrcHost && (host_op.kind == OpHostRead || host_op.kind == OpHostWrite),
@@ -868,6 +949,8 @@ module tb_au_dm_home;
         begin
           int tag;
           tag = find_tag(line);
+          check(tag >= 0 && !outstanding[tag].is_write && !outstanding[tag].is_inv,
+                $sformatf("memory read of line %h with no read outstanding", line));
           if (tag >= 0) begin
             outstanding[tag].taken = 1'b1;
             outstanding[tag].taken_at = cycle;
@@ -1027,24 +1110,36 @@ module tb_au_dm_home;
     class_watch = 1'b1;
   endfunction
 
-  // Error events
+  // Error events: a dropped message with its tag and line, or an access outside the window
   always @(posedge clk) begin
     if (rst_n && err_valid) begin
+      int unsigned tag;
+      tag = int'(err.info);
       error_events++;
-      check(err.cls == ErrProtocol && !expect_inside(longint'(err.addr)),
-            $sformatf("error event for line %h", err.addr));
+      check(err.cls == ErrProtocol, $sformatf("error event class %0d", err.cls));
+      if (malformed.exists(tag) && longint'(err.addr) == malformed[tag].line) begin
+        line_busy[malformed[tag].line] = 1'b0;
+        malformed.delete(tag);
+        malformed_logged++;
+      end else begin
+        check(!expect_inside(longint'(err.addr)), $sformatf(
+              "error event for line %h, tag %0d", err.addr, tag));
+        outside_events++;
+      end
     end
   end
 
   // Wait until every request has been answered
   task automatic drain(int unsigned limit);
     int unsigned waited = 0;
-    while ((requests_left != 0 || directed.size() != 0 || outstanding.num() != 0) &&
+    while ((requests_left != 0 || directed.size() != 0 || outstanding.num() != 0 ||
+            bad_req_queue.size() != 0 || bad_rwd_queue.size() != 0 || malformed.num() != 0) &&
            waited < limit) begin
       @(posedge clk);
       waited++;
     end
-    check(waited < limit, $sformatf("drain: %0d requests unanswered", outstanding.num()));
+    check(waited < limit, $sformatf("drain: %0d requests unanswered, %0d malformed not logged",
+                                    outstanding.num(), malformed.num()));
     foreach (outstanding[tag]) begin
       if (outstanding.num() < 6) begin
         progress($sformatf("  unanswered tag %0d line %h write %0d inside %0d", tag,
@@ -1406,6 +1501,113 @@ module tb_au_dm_home;
           class_held[1]));
   endtask
 
+  // Malformed messages on both channels to a host-bias and a dirty
+  // device-bias line, beside accesses outside the window whose error events
+  // meet the drops. Nothing but the outside accesses may be answered,
+  // looked up, sent to the pipeline or to memory, or flip a granule, and
+  // every credit must come back.
+  task automatic malformed_phase();
+    int unsigned host_granule = 3;
+    int unsigned device_granule = 6;
+    longint unsigned lines[2];
+    int unsigned outside = 16;
+    int unsigned sent_before = malformed_sent;
+    int unsigned logged_before = malformed_logged;
+    int unsigned outside_before = outside_events;
+    int unsigned answered_before = answered_count;
+    int unsigned lookups_before = lookups;
+    int unsigned host_ops_before = host_ops;
+    int unsigned flips_before = flips_started;
+    int unsigned port_cancels_before = port_cancels;
+    longint unsigned takes_before = read_takes + write_takes;
+    longint unsigned first_sent;
+    longint unsigned burst_start;
+    int unsigned burst;
+    int unsigned waited = 0;
+    stored_t device_copy;
+    malformed_t message;
+    check(outstanding.num() == 0 && !is_device(host_granule) && flip_of(host_granule) == 0 &&
+          flip_of(device_granule) == 0, "malformed phase starts idle");
+    make_device_bias(device_granule, 1);
+    lines[0] = BaseLine + (64'(host_granule) << (10 + int'(csr.granule))) + 64'(300);
+    lines[1] = BaseLine + (64'(device_granule) << (10 + int'(csr.granule))) + 64'(300);
+    device_copy = '{data: random_line(), poison: 1'b0};
+    dirty[lines[1]] = device_copy;
+    progress($sformatf("malformed: unused opcodes with every snoop type to lines %h and %h",
+                       lines[0], lines[1]));
+
+    // Every unused opcode with every snoop type to both lines, three times
+    // over, with the block range on the lines' granules so that a caching
+    // snoop type would cancel a flip at the port
+    block_pin = int'(host_granule);
+    for (int round = 0; round < 3; round++) begin
+      foreach (lines[l]) begin
+        for (int snoop = 0; snoop < 4; snoop++) begin
+          message = random_malformed(1'b0, lines[l]);
+          message.snoop = m2s_snp_type_e'(snoop);
+          bad_req_queue.push_back(message);
+          for (int opcode = 2; opcode < 4; opcode++) begin
+            message = random_malformed(1'b1, lines[l]);
+            message.opcode = opcode;
+            message.snoop = m2s_snp_type_e'(snoop);
+            bad_rwd_queue.push_back(message);
+          end
+        end
+      end
+    end
+    for (int k = 0; k < outside; k++) begin
+      directed.push_back(simple(BaseLine - 1 - 64'(k), k % 2 == 1, 1'b0));
+    end
+    first_sent = cycle;
+    repeat (20) @(posedge clk);
+    block_pin = int'(device_granule);
+    while ((bad_req_queue.size() + bad_rwd_queue.size() + malformed.num() +
+            directed.size() + outstanding.num()) != 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    block_pin = -1;
+    check(malformed_logged - logged_before == malformed_sent - sent_before &&
+          malformed_sent - sent_before == 72, $sformatf(
+          "%0d of %0d malformed messages logged with their tag and line",
+          malformed_logged - logged_before, malformed_sent - sent_before));
+    check(outside_events - outside_before == outside && answered_count - answered_before == outside,
+          $sformatf("%0d outside accesses answered and %0d logged, %0d sent",
+                    answered_count - answered_before, outside_events - outside_before, outside));
+    check(lookups == lookups_before && host_ops == host_ops_before &&
+          read_takes + write_takes == takes_before && flips_started == flips_before,
+          $sformatf("malformed messages performed: %0d lookups, %0d host operations, %0d memory requests, %0d flips",
+                    lookups - lookups_before, host_ops - host_ops_before,
+                    read_takes + write_takes - takes_before, flips_started - flips_before));
+    check(port_cancels == port_cancels_before, "a malformed message cancelled a flip at the port");
+    check(req_credits == Cfg.M2sReqCredits && rwd_credits == Cfg.M2sRwdCredits, $sformatf(
+          "the host holds %0d and %0d M2S credits after the drops", req_credits, rwd_credits));
+    check(is_device(device_granule) && dirty.exists(lines[1]) &&
+          dirty[lines[1]].data == device_copy.data, "the device-bias line kept its dirty copy");
+    progress($sformatf("  %0d malformed messages dropped and %0d outside accesses answered in %0d cycles",
+                       malformed_sent - sent_before, outside, cycle - first_sent));
+
+    // Writes alone leave at one a cycle
+    burst = 3 * Cfg.M2sRwdCredits;
+    logged_before = malformed_logged;
+    for (int k = 0; k < burst; k++) bad_rwd_queue.push_back(random_malformed(1'b1, lines[k % 2]));
+    burst_start = cycle;
+    waited = 0;
+    while (malformed_logged - logged_before < burst && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(malformed_logged - logged_before == burst && cycle - burst_start <= burst + 12, $sformatf(
+          "%0d of %0d malformed writes logged in %0d cycles", malformed_logged - logged_before,
+          burst, cycle - burst_start));
+    progress($sformatf("  %0d malformed writes back to back dropped in %0d cycles", burst,
+                       cycle - burst_start));
+    flush_granule(device_granule);
+    device_bias[device_granule] = 1'b0;
+    drain(2000);
+  endtask
+
   // Core reset in mid-traffic: every peer model starts again with the block
   task automatic core_reset_phase();
     int unsigned first_credit;
@@ -1420,6 +1622,10 @@ module tb_au_dm_home;
     directed.delete();
     dropped_count += outstanding.num();
     outstanding.delete();
+    malformed_reset += malformed.num();
+    malformed.delete();
+    bad_req_queue.delete();
+    bad_rwd_queue.delete();
     line_busy.delete();
     req_credits = 0;
     rwd_credits = 0;
@@ -1581,6 +1787,7 @@ module tb_au_dm_home;
     progress($sformatf("%0d flip ends met a lookup of their granule", stale_lookups));
     pending_hold_phase(1'b1);
     pending_hold_phase(1'b0);
+    malformed_phase();
 
     // S2M credits withheld
     progress("credits: S2M credits withheld for 3000 cycles");
@@ -1616,19 +1823,24 @@ module tb_au_dm_home;
     ready_pct = 40;
     latency_max = 100;
     refresh_device = 1'b1;
-    run_phase("random: backpressure, memory errors, all kinds", 3000);
+    malformed_pct = 5;
+    run_phase("random: backpressure, memory errors, malformed messages, all kinds", 3000);
     refresh_device = 1'b0;
 
     ready_pct = 80;
     latency_max = 30;
     error_line = 0;
     core_reset_phase();
+    malformed_pct = 0;
 
     check(answered_count + dropped_count == sent_count, $sformatf(
           "%0d of %0d requests answered, %0d dropped by the reset", answered_count, sent_count,
           dropped_count));
-    check(error_events == outside_count, $sformatf("%0d error events for %0d accesses outside",
-                                                   error_events, outside_count));
+    check(outside_events == outside_count, $sformatf("%0d error events for %0d accesses outside",
+                                                     outside_events, outside_count));
+    check(malformed_logged + malformed_reset == malformed_sent, $sformatf(
+          "%0d of %0d malformed messages logged, %0d dropped by the reset", malformed_logged,
+          malformed_sent, malformed_reset));
     check(holds_open == 0, $sformatf("%0d lines still held", holds_open));
     check(granule_hits > 0, "a held line was found in the blocked granule");
     check(port_cancels > 0, "a caching read of the blocked granule crossed the port");
@@ -1641,6 +1853,8 @@ module tb_au_dm_home;
                        sent_count, outside_count, flips_started, flips_cancelled, host_ops));
     progress($sformatf("%0d retries, %0d dirty lines supplied, %0d granules set to device bias",
                        retries, dirty_supplied, device_flips));
+    progress($sformatf("%0d malformed messages, %0d logged, %0d dropped by the reset",
+                       malformed_sent, malformed_logged, malformed_reset));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "device-memory home unit test failed");
     $finish;
