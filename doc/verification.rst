@@ -1250,6 +1250,69 @@ The four tests gave the same outcome on seeds 2 and 3 of the small build
 written-back line). Each takes under 20 seconds of wall time on either
 build. They are in the lists of both builds.
 
+Host access tests
+~~~~~~~~~~~~~~~~~
+
+The tests in ``dv/tests/au_tb_dm_host_tests.svh`` send host reads and writes
+that meet on one dirty device-bias line, program a window that runs past
+2\ :sup:`52`, and send M2S messages with opcodes that the interface does not
+use. For the first kind, the device-memory model sends a non-caching MemRd, a
+MemWr or a MemWrPtl at the head of its channel's queue and beside the other
+accesses of its line (``au_dm_cpu_read_now``, ``au_dm_cpu_write_now``), so
+that a read and a write of one line can cross the port a few cycles apart.
+Both are given to the reference model, which allows for each byte of the read
+the accelerator's value or the host's, and never memory's value from before
+the accelerator's write. A message with an unused opcode
+(``au_dm_m2s_unused``) keeps its tag, so an S2M answer to it ends the test.
+
+================================= ===================================================================
+Test                              What it checks
+================================= ===================================================================
+``dm_read_behind_write_held``     The accelerator writes eight whole lines of a device-bias granule,
+                                  which stay dirty, and S2M NDR is then starved. In each of eight
+                                  rounds eight more host writes to other lines of the granule
+                                  arrive, then a MemWrPtl of one dirty line with byte 0 clear, and 2
+                                  to 9 cycles after it has crossed the port a MemRd with SnpCur of
+                                  the line. Byte 0 of the read must hold the accelerator's value.
+                                  After the release, host and accelerator reads and the image check
+                                  must find the merged lines
+``dm_read_write_cross``           384 dirty lines of a device-bias granule, each with a MemRd
+                                  (SnpCur or no snoop) and a MemWr or MemWrPtl sent 1 to 3 cycles
+                                  apart, the read first in three pairs of four, while host reads and
+                                  writes of 512 lines of another device-bias granule keep the home
+                                  busy. The load rotates by batch of 24 pairs, with the host
+                                  accesses open held to ``HomeTrackers`` (30% and 15% reads), to
+                                  twice the trackers and M2S request credits (50% reads) and to
+                                  three quarters of the trackers (50% reads). The plusargs
+                                  ``+cross_read_pct`` and ``+cross_limit`` replace both figures for
+                                  every batch. At least a quarter of the pairs must cross within 3
+                                  cycles of each other and a quarter with the read first. The lines
+                                  are read back by the host and the accelerator
+``dm_window_top``                 ``DM_BASE`` 2\ :sup:`52` - 4 MiB, ``DM_SIZE`` 4 and 64 KiB
+                                  granules, so the window holds granules 0 to 63. ``FLIP_REQ`` with
+                                  ``START`` and ``BIAS_QUERY`` of granules 64 and 70 must answer
+                                  PSLVERR and change no field, and no flip may run. A flip of granule
+                                  63 to device bias must send exactly 1,024 RdOwnNoData to its own
+                                  lines. The last line below 2\ :sup:`52` is then written and read by
+                                  the accelerator with no D2H request, read by the host, and written
+                                  back by a flip to host bias. No D2H request may name a line outside
+                                  the flipped granule
+``dm_unused_opcodes``             M2S requests with opcode 3 and requests with data with opcodes 2
+                                  and 3, each with every snoop type, to a host-bias line and a dirty
+                                  device-bias line (24 messages). No S2M answer, every M2S credit
+                                  back at the host after 400 cycles, no memory access, no D2H
+                                  request, ``ERR_COUNT8`` equal to the messages sent, a record of
+                                  class ``PROTOCOL`` with the first message's M2S tag as INFO and
+                                  the overflow flag set, both granules keep their bias, and later
+                                  host and accelerator accesses of the lines are served as usual
+================================= ===================================================================
+
+MemBiConflict (request opcode 2) is not sent by ``dm_unused_opcodes``,
+because it is taken as a MemInv while back-invalidate is not built. The
+error log's class table does not name the INFO and the address of a
+malformed M2S message. The test takes the M2S tag as INFO, as for a request
+outside the window, and does not check the address or the source.
+
 Home tracker classes
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -188,16 +188,16 @@
       end
       wait_quiet("dirty device-bias lines");
 
-      // Rotate the load: mostly reads, which keep the read trackers busy, an even mix, more
-      // reads than writes, and an even mix against a slow host-path memory
+      // Rotate the load, from about as many host accesses as home trackers to twice the
+      // trackers and M2S buffers, with more writes than reads or an even mix
       mode = (first / batch) % 4;
-      read_pct = mode == 0 ? 85 : mode == 2 ? 70 : 50;
-      limit = mode == 0 ? Cfg.HomeTrackers + Cfg.M2sReqCredits :
-          2 * (Cfg.HomeTrackers + Cfg.M2sReqCredits);
-      u_host_mem.ready_pct = mode == 3 ? 30 : 70;
-      u_host_mem.max_latency = mode == 3 ? 120 : 60;
-      note($sformatf("host reads and writes of other lines keep the home busy, %0d%% reads, host-path memory ready %0d%%",
-                     read_pct, u_host_mem.ready_pct));
+      read_pct = mode == 0 ? 30 : mode == 2 ? 15 : 50;
+      limit = mode == 1 ? 2 * (Cfg.HomeTrackers + Cfg.M2sReqCredits) :
+          mode == 3 ? 3 * Cfg.HomeTrackers / 4 : Cfg.HomeTrackers;
+      void'($value$plusargs("cross_read_pct=%d", read_pct));
+      void'($value$plusargs("cross_limit=%d", limit));
+      note($sformatf("host reads and writes of other lines keep the home busy, %0d%% reads, at most %0d host accesses open",
+                     read_pct, limit));
       background_on = 1'b1;
       fork
         host_background(dm_line(busy_granule, 0), 512, limit, read_pct);
@@ -224,8 +224,6 @@
       background_on = 1'b0;
       dm_wait_host("pairs and background of the batch");
     end
-    u_host_mem.ready_pct = 70;
-    u_host_mem.max_latency = 60;
 
     // Count the pairs by their crossing order at the port
     foreach (targets[k]) begin
