@@ -41,7 +41,9 @@ How a harness is built
 ----------------------
 
 Every harness holds reset low in the first cycle and high afterwards, so a
-proof covers every run from reset. Reset under traffic is left to simulation.
+proof covers every run from reset. Reset under traffic is left to simulation,
+except in ``apb_crossing``, where either reset can be asserted alone at any
+time.
 
 A queue is checked with a tracked entry. The harness picks one arbitrary
 push (a free input chooses the cycle), records its data and the number of
@@ -61,6 +63,16 @@ that no entry holds, and asserts that the allocation takes a free entry, that
 no two valid entries hold one line, and that the lookup hits exactly when an
 entry holds the line and names that entry. Each harness keeps the
 assumptions and properties of its own unit.
+
+A property that must hold between clock edges, and bookkeeping that sees
+events of two clocks and an asynchronous reset, need the value of a signal
+at the previous solver step. The slang front end does not take the
+``gclk`` attribute that clocks a flop on every solver step, so the one-bit
+module ``au_fv_step_delay`` is read with ``read_verilog -formal`` and
+delays its input by one step. ``apb_crossing`` uses it to check that the
+front end's decisions hold between ``pclk_i`` edges, and to note for every
+transfer whether it has been performed since its setup and the last core
+reset.
 
 A harness may read state inside the unit by hierarchical name. This is done
 for two reasons: to name an interface rule that the unit states in terms of
@@ -226,14 +238,19 @@ Proofs
      - A23, A24
    * - ``apb_crossing``
      - ``au_regs_apb``, ``au_sync``
-     - With the APB and core clocks free-running at any ratio, every APB
-       transfer makes exactly one core access, the core sees the transfer's
-       write, address, data and strobes, and ``prdata`` and ``pslverr``
-       return the core's answer. The crossing request is low between
-       transfers.
+     - With the APB and core clocks free-running at any ratio and either
+       reset asserted alone at any time, every answered transfer carries
+       the answer of the last core access, and that access saw the
+       transfer's write, address, data and strobes. No transfer is
+       performed twice between two core resets, none after it was
+       answered, and one that an APB reset dropped is not performed after
+       the next core reset. Without a core reset a transfer is therefore
+       performed exactly once. The crossing request is low between
+       transfers. ``answer``, ``issue`` and the front end's next request
+       change only at ``pclk_i`` edges.
      - Unbounded (abc pdr, multiclock)
      - As built
-     - A25, A26
+     - A25, A26, A33
 
 The snoop proof shows that the tracker bookkeeping keeps the host's rule of
 one snoop per line in flight. It does not prove that rule for the host,
@@ -361,6 +378,13 @@ ID.
        answer held stable, and drops it after the request falls.
      - The core half of the handshake is in ``au_regs``, which the proof
        does not include (``ack_holds_answer`` there).
+   * - A33
+     - The two resets are never asserted at the same time, and word
+       address bits 1:0 number the transfers, skipping the number of the
+       access that the front end holds.
+     - The specification gives the outcome of each reset alone. The
+       number ties every core access to its transfer, and the skip keeps
+       a transfer that an APB reset dropped apart from a later one.
    * - A27
      - A GO-Err never meets data for its request, before it or in its
        cycle. Every other GO grants a state that fits the request.
@@ -445,7 +469,7 @@ credit loop, is split into the part each unit holds.
      - ``blocked_answer``, ``flip_runs_before_walk``
    * - ``au_regs_apb``
      - ``ready_after_answer``, ``crossing_payload_stable``,
-       ``request_falls_after_ack``
+       ``request_falls_after_ack``, ``request_follows_front``
 
 Checking the harnesses
 ----------------------
@@ -520,6 +544,21 @@ does not close.
      - ``au_evict``: a released entry is not added back to the free count
      - Fails at a bounded depth of 11 (the free count no longer matches the
        valid entries)
+   * - ``apb_crossing``
+     - ``au_regs_apb``: the crossing flops are cleared at once by the core
+       reset alone
+     - Fails (``issue`` and the front end's next request change between
+       ``pclk_i`` edges)
+   * - ``apb_crossing``
+     - ``au_regs_apb``: the front end keeps its request when it sees a core
+       reset
+     - Fails (a transfer that an APB reset dropped is performed after the
+       next core reset)
+   * - ``apb_crossing``
+     - ``au_regs_apb``: the front end samples ``rst_ni`` instead of the
+       caught core reset
+     - Fails (a transfer that an APB reset dropped is performed after the
+       next core reset)
 
 GO that does not fit its request
 --------------------------------
@@ -556,6 +595,13 @@ follows operations through a model of S1 to S3, not through the tag
 pipeline. Progress is proved only for the credit return and the
 round-robin arbiter.
 
+``apb_crossing`` treats every synchronizer flop as ideal, so a stage that
+resolves a cycle late is not modelled. The third stage of the core reset
+catcher in ``au_regs_apb`` exists for that case, and the proof also passes
+with two. The check that the front end's decisions hold between ``pclk_i``
+edges has no concurrent assertion, because a simulation without delays
+cannot show a change between edges.
+
 ``abc pdr`` did not close ``evict_line``, ``mshr_line``,
 ``mshr_go_mismatch`` or ``axi_order`` within ten minutes each, with the
 harnesses as they were before the invariants of the MSHR file and the order
@@ -566,8 +612,8 @@ Run time
 --------
 
 The proofs were timed on a shared eight-core machine whose load average,
-from other work, was between 7 and 10. ``make -j2 formal`` passed all 14
-proofs in 30 s of wall time and 49 s of user CPU time. Each proof also ran
+from other work, was between 4 and 10. ``make -j2 formal`` passed all 14
+proofs in 32 s of wall time and 63 s of user CPU time. Each proof also ran
 alone, one at a time, with the wall times below, which include the Yosys
 front end.
 
@@ -589,4 +635,4 @@ front end.
    * - ``axi_order``
      - 9 s
    * - ``apb_crossing``
-     - 16 s
+     - 21 s

@@ -1819,14 +1819,17 @@ Reset               What happens to the APB access in progress
                     dropped. The next access waits with PREADY low until
                     that crossing has finished. Register values are
                     kept.
-``rst_ni`` alone    Every register returns to its reset value. An access
-                    that was waiting, or whose answer had not reached
-                    the front end, is held with PREADY low and is
-                    performed once after the reset sequencer has
-                    finished, on the reset values. An access whose
-                    answer reached the front end before the reset is
-                    answered with it, and its effect is lost with the
-                    other register values.
+``rst_ni`` alone    Every register returns to its reset value. The front
+                    end sees the reset two or three ``pclk_i`` cycles
+                    after ``rst_ni`` falls. An access that was waiting,
+                    or whose answer had not reached the front end by
+                    then, is held with PREADY low and is performed once
+                    after the reset sequencer has finished, on the reset
+                    values. An access whose answer reached the front end
+                    first is answered with it, and its effect is lost
+                    with the other register values. An access that an
+                    earlier APB reset dropped is not performed after
+                    the core reset.
 =================== ====================================================
 
 An access in the first ``pclk_i`` cycle after ``presetn_i`` is released is

@@ -45,23 +45,50 @@ traffic is rare, so this is not a limit.
 Resets
 ------
 
-The request flop and the acknowledge synchronizer of the front end are
-reset by the core reset, which reaches the APB domain through a reset
-synchronizer (an ``au_sync`` chain with ``rst_ni`` as its asynchronous
-reset). The APB protocol state, PREADY, PRDATA and PSLVERR are reset by
-``presetn_i``.
+The front end keeps its request in two flops. ``front_req_q`` is the
+request as the front end sees it, and every decision of the front end
+(``issue``, ``answer``, the state, PREADY, PRDATA and PSLVERR) is taken from
+it, from the acknowledge synchronizer and from a copy of the core reset,
+all of which change only at ``pclk_i`` edges. ``req_q`` drives the request
+to the core. It loads the same next value and is also held low while the
+core reset is caught.
+
+=========================== =================================================
+Flop or synchronizer        Reset
+=========================== =================================================
+``u_core_reset_sync``       ``rst_ni``, asynchronous (three stages, the
+                            caught core reset)
+``u_core_reset_edge``       Both resets together (two stages, samples the
+                            caught core reset)
+``u_ack_sync``              Both resets together
+``front_req_q``             Both resets together
+``req_q``                   Caught core reset, asynchronous
+State, PREADY, PSLVERR      ``presetn_i``
+=========================== =================================================
+
+"Both resets together" is the reset ``presetn_i || core_reset_caught_n``,
+which is asserted only while both resets are, as at power-up. It is a
+combination of two resets that are both released on ``pclk_i``, so its
+release meets the recovery check of the flops it clears.
 
 With this split, an APB reset alone cannot cut a request that has been
 raised. The core performs the access once, and the answer is dropped
 because the front end no longer waits for it. After the release, the next
 access waits with PREADY low until the old handshake has ended.
 
-A core reset alone clears the request flop and the acknowledge. A front end
-that was still waiting for an answer raises its request again after the
-reset, with the same payload, and the core performs it once its sequencer
-has finished. The answer registers of the core are not reset, so an answer
-that was already crossing back stays valid and is delivered. The
-interface specification gives both outcomes.
+A core reset alone clears ``req_q`` at once, so the core never sees a
+request from before its reset. The front end sees the reset two or three
+``pclk_i`` edges later, when the copy in ``u_core_reset_edge`` falls, and
+then drops ``front_req_q``. Until then an acknowledge that was already in
+the synchronizer still ends the access with the answer of the core, whose
+answer registers are not reset. Otherwise a front end that was waiting
+raises its request again, with the same payload, once the copy has risen,
+and the core performs it once its sequencer has finished. A request left
+over from an access that an APB reset dropped is not raised again. The
+caught reset is held one stage longer than the copy takes to fall, so
+``req_q`` stays low until ``front_req_q`` has been dropped, even when a
+synchronizer stage resolves a cycle late. The interface specification
+gives the outcomes.
 
 Register file
 -------------

@@ -33,9 +33,12 @@ module au_regs_apb
     FrontAnswer = 2'd2
   } front_state_e;
 
-  logic core_rst_n;
+  logic core_reset_caught_n;
+  logic core_running;
+  logic crossing_rst_n;
   logic ack_sync;
-  logic req_d, req_q;
+  logic front_req_d, front_req_q;
+  logic req_q;
   logic issue;
   logic answer;
   front_state_e state_d, state_q;
@@ -44,51 +47,78 @@ module au_regs_apb
   reg_data_t prdata_q;
   logic pslverr_q;
 
-  // Synchronize the core reset into this domain. The request flop and the
-  // acknowledge synchronizer belong to the core reset, so an APB reset alone
-  // cannot cut a crossing short: the core performs it once and the answer is
-  // dropped.
+  // Catch the core reset at once and release it on pclk_i. It takes one stage
+  // more than the copy below takes to fall, because the request to the core
+  // must stay low until the front end has dropped a request that the reset
+  // cut, even when a synchronizer stage resolves late.
   au_sync #(
-      .Stages    (2),
+      .Stages    (3),
       .Width     (1),
       .ResetValue(1'b0)
   ) u_core_reset_sync (
       .clk_i (pclk_i),
       .rst_ni(rst_ni),
       .data_i(1'b1),
-      .data_o(core_rst_n)
+      .data_o(core_reset_caught_n)
   );
 
+  // Clear the crossing flops at once only while both resets are asserted, as
+  // at power-up. A core reset alone reaches them at pclk_i edges through the
+  // copy below, and an APB reset alone must not cut a crossing.
+  assign crossing_rst_n = presetn_i || core_reset_caught_n;
+
+  // Copy the caught reset onto pclk_i edges
+  au_sync #(
+      .Stages    (2),
+      .Width     (1),
+      .ResetValue(1'b0)
+  ) u_core_reset_edge (
+      .clk_i (pclk_i),
+      .rst_ni(crossing_rst_n),
+      .data_i(core_reset_caught_n),
+      .data_o(core_running)
+  );
+
+  // Synchronize the acknowledge
   au_sync #(
       .Stages    (2),
       .Width     (1),
       .ResetValue(1'b0)
   ) u_ack_sync (
       .clk_i (pclk_i),
-      .rst_ni(core_rst_n),
+      .rst_ni(crossing_rst_n),
       .data_i(ack_i),
       .data_o(ack_sync)
   );
 
   // Start a new access, or raise the request again after a core reset dropped it
-  assign issue = !req_q && !ack_sync &&
+  assign issue = core_running && !front_req_q && !ack_sync &&
       (((state_q == FrontIdle) && psel_i) || (state_q == FrontWait));
-  assign answer = (state_q == FrontWait) && req_q && ack_sync;
+  assign answer = (state_q == FrontWait) && front_req_q && ack_sync;
 
   always_comb begin
-    req_d = req_q;
-    if (ack_sync) begin
-      req_d = 1'b0;
+    front_req_d = front_req_q;
+    if (!core_running || ack_sync) begin
+      front_req_d = 1'b0;
     end else if (issue) begin
-      req_d = 1'b1;
+      front_req_d = 1'b1;
     end
   end
 
-  always_ff @(posedge pclk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
+  always_ff @(posedge pclk_i or negedge crossing_rst_n) begin
+    if (!crossing_rst_n) begin
+      front_req_q <= 1'b0;
+    end else begin
+      front_req_q <= front_req_d;
+    end
+  end
+
+  // Drive the request to the core, held low while the core reset is caught
+  always_ff @(posedge pclk_i or negedge core_reset_caught_n) begin
+    if (!core_reset_caught_n) begin
       req_q <= 1'b0;
     end else begin
-      req_q <= req_d;
+      req_q <= front_req_d;
     end
   end
 
@@ -163,9 +193,11 @@ module au_regs_apb
   // The synchronized core reset is unknown until the first APB clock edge, so
   // the crossing checks are also held off by the core reset itself.
   `AU_ASSERT_CLK(crossing_payload_stable, (req_q && $past(req_q)) |-> $stable(req_data_q), pclk_i,
-                 rst_ni && core_rst_n)
-  `AU_ASSERT_CLK(request_falls_after_ack, (req_q && !req_d) |-> ack_sync, pclk_i,
-                 rst_ni && core_rst_n)
+                 rst_ni && core_reset_caught_n)
+  `AU_ASSERT_CLK(request_falls_after_ack,
+                 (front_req_q && !front_req_d) |-> (ack_sync || !core_running), pclk_i,
+                 presetn_i || core_reset_caught_n)
+  `AU_ASSERT_CLK(request_follows_front, req_q |-> front_req_q, pclk_i, core_reset_caught_n)
   `AU_ASSERT_CLK(state_known, !$isunknown(state_q), pclk_i, presetn_i)
   `AU_ASSERT_CLK(ready_after_answer, pready_o |-> $past(answer), pclk_i, presetn_i)
 

@@ -218,7 +218,7 @@ after the cache is full, so every fill evicts a victim.
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the two CI points pass in `make test` and the other five have not been run | `make grid`, `make test` |
 | Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, small: 300 of 300 passed; large: stopped early, 168 runs passed (every test on seeds 1 and 3 to 28), three runs of seed 2 ended by a signal from outside the test and not rerun | `make soak` |
 | Directed and random tests of the CI lists with the second caching agent on, seed 1 | no target | large: 121 of 124 passed, small: 119 of 122 passed, three tests on each marked known (see the known issues) | `make peer` |
-| Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 30 s with two job slots | `make formal` |
+| Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 32 s with two job slots | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
 | Cover points of the test plan | every point hit | 107 of 107 | `make coverage` |
 | CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 3,381 s on a fresh clone with an empty `HOME`, with four job slots beside a detailed routing on seven threads, a gate-level build and a soak, every check passing (403 passed, 0 failed); lint, test and elab printed their last closing lines after 3,356 s of the shared run, an upper bound, not measured alone | `.ci/run` |
