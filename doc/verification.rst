@@ -1313,25 +1313,6 @@ error log's class table does not name the INFO and the address of a
 malformed M2S message. The test takes the M2S tag as INFO, as for a request
 outside the window, and does not check the address or the source.
 
-The four tests are in the lists of both builds, ``dm_read_write_cross`` on
-seeds 1 and 2, and are marked as known failures, because every one of them
-fails on the design as it stands:
-
-================================= ===================================================================
-Test                              Outcome on both builds
-================================= ===================================================================
-``dm_read_behind_write_held``     A MemRd returns memory's line from before the accelerator's write
-                                  (rounds 3 and 5 on the large build and round 3 on the small build,
-                                  with 32 and 48 host writes ahead)
-``dm_read_write_cross``           Memory's old line is returned by 3 to 13 reads per seed on seeds 1
-                                  to 3
-``dm_window_top``                 ``FLIP_REQ`` and ``BIAS_QUERY`` of granules 64 and 70 are accepted,
-                                  and the flip of granule 64 sends RdOwnNoData for host-memory lines
-                                  near address 0 (789 D2H requests in 2,000 cycles)
-``dm_unused_opcodes``             The first message (opcode 3, no snoop) is answered with S2M NDR
-                                  Cmp 9 cycles after it was sent
-================================= ===================================================================
-
 Home tracker classes
 ~~~~~~~~~~~~~~~~~~~~
 
