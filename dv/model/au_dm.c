@@ -932,6 +932,14 @@ static void merge_words(uint64_t *dst, const uint64_t *src, uint64_t mask) {
   }
 }
 
+/* Start the stall count at the first access opened in an idle model, so that
+   a long idle time before it does not count as a stall */
+static void note_first_open(void) {
+  if (dm.cpu_txns + dm.dev_txns + dm.bi_open == 0) {
+    dm.last_progress = dm.now;
+  }
+}
+
 static struct dm_txn *txn_new(int kind, uint64_t line) {
   struct dm_txn *t = (struct dm_txn *)calloc(1, sizeof(*t));
   t->kind = kind;
@@ -943,6 +951,7 @@ static struct dm_txn *txn_new(int kind, uint64_t line) {
   t->uqid = -1;
   t->tag = -1;
   t->ref_ticket = -1;
+  note_first_open();
   if (kind == DM_DEVICE) {
     dm.dev_txns++;
     if (!t->dl->dev_tail) {
@@ -1462,6 +1471,7 @@ static struct dm_txn *detached_new(int kind, uint64_t line) {
   t->tag = -1;
   t->ref_ticket = -1;
   t->detached = 1;
+  note_first_open();
   dm.cpu_txns++;
   if (t->dl->cpu != CPU_I) {
     dm_error("access of line 0x%llx sent beside others while the CPU caches the line",
@@ -2330,6 +2340,7 @@ void au_dm_s2m_bisnp(int opcode, int tag, long long line_addr) {
   bi->arrived = dm.now;
   bi->answer_at = dm.now + bi_latency();
   dm.bi_owner[tag] = bi;
+  note_first_open();
   dm.bi_open++;
   if (!dl) {
     bi->rsp_opcode = AU_BIRSP_I;
