@@ -15,7 +15,9 @@ reviewer who read the requirements, the plan and the interface
 specification as released, which added cases 24 to 29. Their covering
 tests are planned in the verification guide (Planned back-invalidate tests)
 and do not exist yet, apart from the protocol model and the part of case 26
-that case 23 covers. The table keeps
+that case 23 covers. Cases 30 to 34 were found in the built design by
+top-level tests and by reading the RTL, and fixed without a separate
+review. The table keeps
 each failing case, its severity, the fix now in the design or the
 specification, and the test or run that covers it. A covering test named
 here exists and passes, and a case whose test does not exist yet says so.
@@ -392,3 +394,65 @@ here exists and passes, and a case whose test does not exist yet says so.
      - Planned: ``perf_bi_flip_time`` and ``perf_bi_rate`` on both builds,
        and ``bi_trackers_exhaust`` (accelerator accesses to more host-bias
        lines than there are trackers while a flip to device bias runs).
+   * - 30
+     - An accelerator writes line X of a device-bias granule dirty. The host
+       sends a MemWrPtl and a MemRd with SnpCur of X. The write's host
+       operation takes the dirty copy and its tracker holds the merged line
+       until memory answers. The read's host operation finds a miss and
+       reads memory before the merged write reaches the memory masters, so
+       the DRS carries memory's line from before the accelerator's write.
+     - data corruption
+     - A host operation retries while another tracker's host write holds
+       its line, and waits for that write's release. A host write never
+       waits for a host read, so host writes are still answered while S2M
+       DRS is starved.
+     - Device-memory protocol model (``HOME_PIPELINE`` with
+       ``FIX_HELD_LINE_RETRY``). Tag pipeline and home unit tests. Top-level
+       tests ``dm_read_behind_write_held`` and ``dm_read_write_cross`` on
+       both builds.
+   * - 31
+     - A host MemRd with SnpData of a device-bias granule starts a flip to
+       host bias. Its walk waits for a way of a set that a host-memory miss
+       reserves, or for the walker, which a clean command holds while it
+       waits for eviction entries held by the host. With the D2H request
+       channel stopped, the read is never answered.
+     - hang
+     - A set step of a flip's walk waits only for misses to lines of its
+       granule. A flip asks for the walker, and a command walking parks at a
+       step boundary and resumes after the flip's walk.
+     - Maintenance, tag pipeline and bias unit tests. Top-level tests
+       ``walk_sets_host_read``, ``walk_shared_host_read_starved`` and
+       ``walk_shared_host_read_go_held`` on both builds.
+   * - 32
+     - The window's base is 4 MiB below 2\ :sup:`52` and its size 8 MiB.
+       ``FLIP_REQ`` accepts granule 70, and the flip forms its base in the
+       46-bit line address, so it recalls host-memory lines near address 0
+       that the host then counts as owned by the block.
+     - data corruption
+     - A granule that begins at or above 2\ :sup:`52` is not part of the
+       window. ``FLIP_REQ`` and ``BIAS_QUERY`` refuse it, and the flip engine
+       ends such a granule at its check.
+     - Register and bias unit tests. Top-level test ``dm_window_top`` on
+       both builds.
+   * - 33
+     - An M2S request with opcode 3, or a request with data with opcode 2
+       or 3, is taken as a MemInv or as a write, answered with Cmp, and the
+       write is performed at memory.
+     - major
+     - A message with an opcode that its channel does not carry is dropped
+       from the head of its buffer, its credit returned and a ``PROTOCOL``
+       event logged with its M2S tag.
+     - Home unit test. Top-level test ``dm_unused_opcodes`` on both builds.
+   * - 34
+     - ``rst_ni`` falls between two ``pclk_i`` edges while an APB access
+       waits for its answer. The APB-side flops sample an answer decoded
+       from flops that the core reset clears at once, settle
+       inconsistently, and the access ends with a wrong answer or is
+       performed twice.
+     - data corruption
+     - The APB front end decides only from flops that change at ``pclk_i``
+       edges, with a copy of the core reset synchronized into the APB
+       domain.
+     - Formal proof ``apb_crossing`` with ``rst_ni`` asserted alone between
+       ``pclk_i`` edges, which failed before the fix. Register unit test and
+       the top-level reset tests.

@@ -729,16 +729,16 @@ same addresses with bit 51 set.
 M2S requests and S2M responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every M2S request gets exactly one S2M response with the request's tag,
-except where Back-invalidate gives a caching MemRd an NDR completion as well
-and a BIConflict its BIConflictAck, and except for a malformed message,
-which gets none (see Malformed M2S messages below). A MemRd gets an S2M DRS with the line
+Every M2S request gets exactly one S2M response with the request's tag, except
+where Back-invalidate gives a caching MemRd an NDR completion as well and a
+BIConflict its BIConflictAck, and except for a malformed message, which gets
+none (see Malformed M2S messages below). A MemRd gets an S2M DRS with the line
 (poisoned when memory or the cache has an uncorrectable error in it), and a
 MemWr, MemWrPtl or MemInv gets an S2M NDR Cmp. A MemRd with no snoop
-(``MemSnpNone``) is treated as SnpCur, and a MemInv changes no data. A
-MemWr writes the whole line and carries an all-ones mask. A MemWrPtl writes
-the bytes that its mask selects, and it is partial when its mask does not
-cover the whole line.
+(``MemSnpNone``) is treated as SnpCur, and a MemInv changes no data. A MemWr
+writes the whole line and carries an all-ones mask. A MemWrPtl writes the
+bytes that its mask selects, and it is partial when its mask does not cover
+the whole line.
 
 =========================================== ==============================================================
 Host access                                 Outcome
@@ -769,18 +769,18 @@ M2S requests that are outstanding at the same time are served in any order,
 also when they are to the same line. A request waiting for a flip does not
 hold up requests to other granules.
 
-Requests to one device-bias line are served one at a time, and each sees
-every write served before it, the accelerator's writes that have completed
-included. A MemRd served before a MemWr or MemWrPtl of its line returns the
-data that the write finds, and one served after it returns the host's bytes
-merged over that data. A MemWrPtl served after another write of its line is
-merged over the line that write left. Neither the data of a MemRd nor the
-line that a write leaves in memory comes from a copy in memory older than an accelerator write
-that completed before the host request was sent. A host write of a
+Requests to one device-bias line are served one at a time, and each sees every
+write served before it, the accelerator's writes that have completed included.
+A MemRd served before a MemWr or MemWrPtl of its line returns the data that
+the write finds, and one served after it returns the host's bytes merged over
+that data. A MemWrPtl served after another write of its line is merged over
+the line that write left. Neither the data of a MemRd nor the line that a
+write leaves in memory comes from a copy in memory older than an accelerator
+write that completed before the host request was sent. A host write of a
 device-bias line holds up later host reads and writes of the line from the
-point it is served until memory has answered it and its NDR has been
-queued, so they wait with it while S2M NDR is starved. A MemRd never holds
-up a write of its line.
+point it is served until memory has answered it and its NDR has been queued,
+so they wait with it while S2M NDR is starved. A MemRd never holds up a write
+of its line.
 
 A device write-back stays ordered before a later host read of the same line,
 even across the two memory masters.
@@ -1539,8 +1539,8 @@ ends with that B and never depends on other requests.
 
 An SLVERR or DECERR on any beat of a read installs a fill poisoned and makes
 S2M data poisoned, as RUSER does. An SLVERR or DECERR on a write is logged as
-class ``MEMORY`` from the master's source, with the line's physical address and INFO
-bit 2 set and BRESP in bits 1:0.
+class ``MEMORY`` from the master's source, with the line's physical address
+and INFO bit 2 set and BRESP in bits 1:0.
 
 Errors
 ------
