@@ -251,6 +251,8 @@
     longint unsigned start;
     bit [31:0] status;
     bit [31:0] irq_status;
+    longint unsigned range[$];
+    longint lost;
     int errors;
     int held = 0;
     if (!hold_go) u_cxl.set_credit_cap("d2h_req", WalkRequestCredits);
@@ -271,6 +273,8 @@
     for (int k = 0; k < dirty_lines; k++) begin
       write_line(k % Ports, k % 16, first + longint'(k) * stride, CacheWriteBack, k % 2 == 0);
     end
+    for (int k = 0; k < host_lines; k++) range.push_back(host_base + longint'(k));
+    lost = lost_evictions(range, "dirty_evict");
     for (int k = 0; k < host_lines; k++) write_line(k % Ports, k % 16, host_base + longint'(k));
     wait_quiet("dirty lines");
     writes_before = dm_count("cache_wr");
@@ -329,11 +333,14 @@
     apb_write(reg_const("IRQ_STATUS"), reg_const("IRQ_MAINT_DONE"));
     note($sformatf("clean ended %0d cycles after it was issued", cycle_count - start));
     wait_quiet("write-backs");
-    expect_delta("dirty_evict", evicts_before, longint'(host_lines));
-    errors = image_errors(host_base, host_lines);
+    expect_evictions("dirty_evict", evicts_before, lost, range, longint'(host_lines));
+    host_image_errors(host_base, host_lines, errors);
     check(errors == 0, $sformatf("%0d cleaned lines differ in host memory", errors));
+
+    // A line that a random SnpData of the second agent left clean in S stays in the cache
     for (int k = 0; k < host_lines; k++) begin
-      if (au_host_device_holds(host_base + longint'(k)) != 0) begin
+      if (au_host_device_holds(host_base + longint'(k)) != 0 &&
+          au_host_line_count(host_base + longint'(k), "peer_shared_held") == 0) begin
         au_ref_fail($sformatf(
                     "%s: line %h still held by the device after the clean",
                     test_name,
