@@ -1678,11 +1678,18 @@ Test                               What it checks
                                    DirtyEvict of the range until 60,000 cycles after the command
 ================================== ====================================================================
 
-On seed 1, ``walk_sets_host_read`` and ``walk_shared_host_read_starved``
-pass on both builds. The DRS came while the host side was still stalled,
-with no D2H request meanwhile:
+On seed 1 the three tests pass on both builds. The DRS came while the host
+side was still stalled, with no D2H request meanwhile, this many cycles
+after the read:
 
-================================== ============== =======
+================================== ============== ==============
+Test                               Large          Small
+================================== ============== ==============
+``walk_sets_host_read``            4,162          1,172
+``walk_shared_host_read_starved``  2,143          1,127
+``walk_shared_host_read_go_held``  2,143          1,127
+================================== ============== ==============
+
 Second caching agent in random tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

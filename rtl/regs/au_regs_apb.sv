@@ -191,13 +191,14 @@ module au_regs_apb
   `AU_ASSERT_CLK(apb_ready_in_access, pready_o |-> (psel_i && penable_i), pclk_i, presetn_i)
   `AU_ASSERT_CLK(apb_ready_one_cycle, pready_o |=> !pready_o, pclk_i, presetn_i)
   // The synchronized core reset is unknown until the first APB clock edge, so
-  // the crossing checks are also held off by the core reset itself.
+  // the crossing checks are also held off by the reset inputs themselves.
   `AU_ASSERT_CLK(crossing_payload_stable, (req_q && $past(req_q)) |-> $stable(req_data_q), pclk_i,
                  rst_ni && core_reset_caught_n)
   `AU_ASSERT_CLK(request_falls_after_ack,
                  (front_req_q && !front_req_d) |-> (ack_sync || !core_running), pclk_i,
-                 presetn_i || core_reset_caught_n)
-  `AU_ASSERT_CLK(request_follows_front, req_q |-> front_req_q, pclk_i, core_reset_caught_n)
+                 (presetn_i || core_reset_caught_n) && (presetn_i || rst_ni))
+  `AU_ASSERT_CLK(request_follows_front, req_q |-> front_req_q, pclk_i,
+                 rst_ni && core_reset_caught_n)
   `AU_ASSERT_CLK(state_known, !$isunknown(state_q), pclk_i, presetn_i)
   `AU_ASSERT_CLK(ready_after_answer, pready_o |-> $past(answer), pclk_i, presetn_i)
 
