@@ -157,6 +157,12 @@ A step reaches ``LONGEST_WAIT`` two cycles after its done result.
 Back-invalidate control
 -----------------------
 
+Back-invalidate is specified and not built (see the known issues). The
+register block has neither port below yet, a ``BI_CTRL`` or ``BI_STATUS``
+access is answered with PSLVERR, and ``ErrSources`` is 10. This section and
+the two back-invalidate rows of the table of connections describe the
+design to be built.
+
 The register block keeps only the request. The back-invalidate engine
 (``au_bi``) decides when the mode changes and holds the mode in effect, so
 a write of ``BI_CTRL`` is performed like any other and never waits for the
