@@ -336,7 +336,10 @@ Weaknesses
        on device-memory lines. The device-memory model's second granule
        has two lines without data or tags. Each gets one caching host read,
        sent only while a flip to device bias of the first granule runs, and
-       the second granule's flip to host bias is one step. The
+       the second granule's flip to host bias is one step. Its
+       configuration of the home's host operations (``HOME_PIPELINE``) has
+       one line with one host read and one host write at a time, and leaves
+       out the tracker classes, the S2M queues, flips, MemInv and poison. The
        back-invalidate model has one granule, so it does not show the loop
        through another granule's reads that makes a cancelled flip end
        before its drain, and it runs its configuration with writes of the
@@ -388,6 +391,65 @@ Weaknesses
        took, up to 8 and 7 reserve trackers are taken for at most the memory
        latency. The other kind kept one tracker at least, and every request
        completed once the memory went on.
+   * - Host accesses behind a held host write
+     - A host read or write of a device-bias line waits while a host write
+       of another tracker holds the line, until that write's memory answer
+       and NDR have been queued. While S2M NDR is starved, such a read waits
+       in its tracker, so a host that keeps sending reads of lines held by
+       starved writes can take the DRS class's share of trackers, and reads
+       of other lines then wait for NDR as well. Every release of a host
+       write's line wakes every waiting tracker, so a tracker behind a line
+       that is still held passes through the pipeline again.
+       ``dm_read_write_cross`` reaches the race through load timing. It
+       checks that enough pairs cross within three cycles, not that the
+       window was met, and on the design before the fix seed 1 of the small
+       build did not fail. The home bench forces ``WaitLine`` retries but
+       never holds two of its own requests to one line.
+   * - Host read holding its line while S2M DRS is starved
+     - A host read of a device-bias line holds its line until its DRS is
+       queued. With S2M DRS starved, accelerator operations of that line and
+       a flip to host bias of its granule, which waits for the home's held
+       lines, wait until DRS credits return. Found by reasoning over the
+       device-memory model and not shown by a test.
+   * - Flips and maintenance commands
+     - A flip takes the walker from a running maintenance command, which
+       resumes after the flip's walk, so a steady stream of flips delays a
+       command without a bound. A flip's device write-backs share the two
+       eviction entries kept for device memory with the accelerator's
+       device victims, so the length of its walk depends on that traffic,
+       on snoops and host accesses ahead of its steps and on the memory's
+       write latency, but never on a host message. The interface
+       specification lists these waits and gives no total figure in cycles,
+       so the stalled-host flip tests use a bound of their own (Flips with
+       the host side stalled, in the verification guide).
+       ``WALK_STATS.LONGEST_WAIT`` does not count the time a command is
+       parked.
+   * - Window count after a configuration write
+     - The register block forms the number of granules below 2\ :sup:`52`
+       one core cycle after a write of ``DM_BASE``, ``DM_SIZE`` or
+       ``BIAS_GRANULE``. The APB crossing keeps a ``FLIP_REQ`` or
+       ``BIAS_QUERY`` from arriving that soon, but no check covers it.
+   * - Malformed M2S messages
+     - The home drops at most one malformed message per cycle across both
+       M2S channels, and a drop waits in a cycle in which an access outside
+       the window is logged, so a continuous stream of such accesses holds
+       it back. A MemWr with a partial mask, or a MemWrPtl with a full one,
+       is performed with its mask. A GO whose granted state does not fit its
+       request fails the miss with SLVERR and logs ``PROTOCOL`` (MSHR file
+       document), and a GO-WritePull or GO-WritePullDrop to a recall fails
+       the flip and logs ``GO_ERROR``. The interface specification does not
+       state either case.
+   * - APB crossing proof
+     - ``apb_crossing`` treats every synchronizer flop as ideal, so the
+       third stage of the core reset catcher, kept as margin for a stage
+       that resolves a cycle late, is argued and not proved. The harness
+       copies the core half of the handshake instead of using ``au_regs``,
+       asserts both resets together only at power-up, and assumes that
+       ``presetn_i`` is released on a ``pclk_i`` edge, which the
+       specification does not state. A zero-delay simulation cannot see a
+       change between clock edges, so that check has no concurrent
+       assertion. An APB reset followed by a core reset is covered by the
+       proof only.
    * - Yosys crash in ``make elab``
      - One run crashed in Yosys on the large build (a segmentation fault in
        ``opt_clean``) and passed when repeated. The recipe lifts the stack

@@ -1,6 +1,6 @@
 # Questions to the specification from verification
 
-Every question below has been answered in the interface specification, except the last one, on the time a host read waits for the flip to host bias that it starts. Failures of tests against the design are listed in the known-issues list of the documents, not here.
+Every question below has been answered in the interface specification. The last one, on the time a host read waits for the flip to host bias that it starts, is answered in part. Failures of tests against the design are listed in the known-issues list of the documents, not here.
 
 ## Question: CQID reuse while H2D data is still due
 
@@ -149,3 +149,5 @@ Answered in the interface specification, section Builds and parameters: two entr
 Stimulus: a host MemRd with SnpData reaches a device-bias granule with dirty lines while the block waits for the host on other work: host-memory misses in every set of the granule behind a D2H request channel that the host no longer drains (`walk_sets_host_read`), or a clean of host-memory lines whose DirtyEvicts the host does not take or does not answer (`walk_shared_host_read_starved`, `walk_shared_host_read_go_held`).
 Expected: the interface specification, section Bias flips, says the flip sends no host message, so a host access to a device-bias granule always completes. It gives no bound on the time from the read to its DRS, while section Cache maintenance lets a walk step wait for the misses of its set and lets a maintenance command keep the shared walker while it waits.
 Seen: the tests allow 20 cycles for each step of the flip's walk and 2,000 cycles more (see Flips with the host side stalled in the verification guide). Proposed reading: the specification gives a bound for a flip to host bias in walk steps and write-backs, and states that neither a set step of a flip nor the walker's owner waits for a host message.
+
+Partly answered in the interface specification, section Cache maintenance: a set step of a flip's walk passes ways reserved by misses outside its granule, a flip takes the walker from a maintenance command, which resumes after the flip's walk, and the section lists every wait of a flip's walk, none of which is a host message. It gives no total figure in cycles, so the tests keep their own bound, and the known-issues list says so.
