@@ -120,7 +120,10 @@ The known-issues list in the documents gives every open point.
   reserve for each, so that a starved S2M channel stops only its own class,
   separate memory read and write paths, window decode with two-way channel
   interleave, and two AXI4 memory masters that keep a write ahead of a
-  later access to the same line across both.
+  later access to the same line across both. A host access of a
+  device-bias line waits while another host write holds the line's merged
+  data, and an M2S message with an opcode that its channel does not carry
+  is dropped and logged.
 - Bias flips in both directions. A caching host read cancels a flip to
   device bias of its granule from its bias lookup, a host read waiting for
   the flip engine cancels a flip to device bias of another granule once an
@@ -129,7 +132,9 @@ The known-issues list in the documents gives every open point.
   block. A flip to device bias keeps its granule blocked after the bias
   write until the home's host-bias accesses of the granule have been taken
   by the host-path master. A flip to the bias its granule already has ends
-  at once.
+  at once. A flip's walk waits for no host message. It passes ways that
+  host-memory misses reserve, and it takes the walker from a maintenance
+  command, which resumes after it.
 - A small build for edge cards: 256 KiB, 8 ways, one 256-bit port, 64 MSHRs,
   8 eviction entries, four data banks.
 
