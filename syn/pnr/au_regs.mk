@@ -14,3 +14,8 @@ export HOLD_BUFFER_PERCENT = 100
 # +20.0 ps after global routing, where those of the MSHR file and the host
 # agent failed after routing.
 export HOLD_SLACK_MARGIN = 65
+
+# Keep pins at least three tracks apart, because at one track detailed
+# routing kept a spacing violation between pclk_i and its neighbour on the
+# die edge through its stubborn tile passes, as it did in the arbiter
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
