@@ -762,8 +762,13 @@ module tb_au_dm_home;
   pipe_event_t lines[$];
 
   // Releases of lines held by host writes, and the trackers sent back with
-  // WaitLine, with the release count at their operation's accept
+  // WaitLine, with the release count one cycle before their operation was
+  // first offered. The home notes releases from the cycle it loads the
+  // operation, which can be before the accept.
   int unsigned write_releases = 0;
+  int unsigned releases_prev = 0;
+  int unsigned releases_at_offer = 0;
+  bit offering = 1'b0;
   int unsigned parked[int unsigned];
   int unsigned pipe_granule[int unsigned];
   int unsigned line_retries = 0;
@@ -853,6 +858,10 @@ module tb_au_dm_home;
         block_base <= line_addr_t'(BaseLine + (longint'(granule) << (10 + int'(csr.granule))));
       end
 
+      if (host_op_valid && !offering) begin
+        offering = 1'b1;
+        releases_at_offer = releases_prev;
+      end
       if (host_op_valid && host_op_ready) begin
         int tag;
         tag = find_tag(longint'(host_op.addr));
@@ -879,8 +888,9 @@ module tb_au_dm_home;
             due: cycle + 3 + $urandom_range(4),
             line_write_held: write_held_line(longint'(host_op.addr), int'(host_op.tracker)),
             any_write_held: any_write_held(),
-            releases_before: write_releases
+            releases_before: releases_at_offer
         });
+        offering = 1'b0;
       end
       host_op_ready <= ($urandom_range(99) < ready_pct);
 
@@ -958,6 +968,7 @@ module tb_au_dm_home;
       end
 
       // Lines held by host accesses
+      releases_prev = write_releases;
       if (release_valid) begin
         check(held.exists(longint'(release_addr)), $sformatf("release of line %h not held",
                                                               release_addr));
@@ -1729,6 +1740,7 @@ module tb_au_dm_home;
     held_write.delete();
     held_tracker.delete();
     parked.delete();
+    offering = 1'b0;
     pipe_granule.delete();
     holds_open = 0;
     expect_write.delete();
