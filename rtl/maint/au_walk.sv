@@ -199,14 +199,16 @@ module au_walk
   assign step_retry = step_result && (result_i.outcome != OutcomeDone);
 
   // Refill the step register, a retried step first, then a step of a
-  // resumed walk, then a new one
+  // resumed walk, then a new one. A step is loaded only into an empty
+  // register, so the arbiter's late ready does not reach the cursor and the
+  // step slots. The gap after each step hides the lost cycle.
   assign op_fire = walk_op_valid_o && walk_op_ready_i;
-  assign load_retry = (state_q == WalkRun) && (!op_valid_q || op_fire) && retry_pop_valid &&
+  assign load_retry = (state_q == WalkRun) && !op_valid_q && retry_pop_valid &&
                       (retry_wait_q == '0);
-  assign load_reissue = (state_q == WalkRun) && (!op_valid_q || op_fire) && !load_retry &&
-                        reissue_valid && (retry_wait_q == '0);
-  assign load_new = (state_q == WalkRun) && (!op_valid_q || op_fire) && !load_retry &&
-                    !reissue_valid && (remaining_q != '0) && (steps_q < CountWidth'(MaxSteps));
+  assign load_reissue = (state_q == WalkRun) && !op_valid_q && !load_retry && reissue_valid &&
+                        (retry_wait_q == '0);
+  assign load_new = (state_q == WalkRun) && !op_valid_q && !load_retry && !reissue_valid &&
+                    (remaining_q != '0) && (steps_q < CountWidth'(MaxSteps));
 
   au_prio_enc #(
       .Width(MaxSteps)
