@@ -92,17 +92,19 @@ Targets missed or not measured
        Figures and settings are in the synthesis guide, Layout results.
    * - Clock of the large block (``make synth``)
      - The large block misses 450 MHz at the slow corner before placement by
-       11.1 ps at 12 endpoints, the data bits of the host-path master's AR
-       and AW queues (``u_mem_port/u_host``), on the design with the fence
-       after a flip to device bias and the data array's output registers.
-       The path runs from the home's write queue read pointer through the
-       queue's read select, the host write's address and the memory ports'
-       same-line compare into the queues. It met with +79.3 ps on the design
-       before the fence, and the change of the home that lengthened it has
-       not been traced. A register on the home's host-path request, or a
-       write queue whose head leaves from a register, would take the home's
-       part of the path out of the cycle. Neither has been made. The small
-       block meets with +137.0 ps (see Results in the synthesis guide).
+       40.3 ps at 171 endpoints, bits of the MSHR file's run queue. The path
+       runs from the allocation list's row register through the runner's
+       fill request and the data array's fill ready back into the runner's
+       requeue of an entry, and into the run queue. It met with +47.0 ps
+       before the MSHR lookup gained the ways a flip's walk must wait for,
+       and which part of that change lengthened it has not been traced.
+       Taking the data array's fill ready out of the requeue decision, for
+       example by requeueing from a registered copy of the ready, would
+       take the data array's part of the path out of the cycle. It has not
+       been made. Of the two runs of the design, the first also failed at
+       the walker's cursor (-98.0 ps), which the design then mended. The
+       small block meets with +137.0 ps (see Results in the synthesis
+       guide).
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and
@@ -117,9 +119,8 @@ Targets missed or not measured
        line per cycle past a mean latency of about 40 cycles (see Throughput
        in the device-memory home document). The large build's home, with
        twice the trackers, meets 450 MHz in the whole-block run (``make
-       synth``: +152.5 ps), and its memory port, with four times the write
-       table slots for the same-line compare, misses it by 11.1 ps (see
-       Clock of the large block). A stream of one class reaches every tracker
+       synth``: +130.5 ps), and so does its memory port, with four times the
+       write table slots for the same-line compare (+4.8 ps). A stream of one class reaches every tracker
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time

@@ -208,58 +208,17 @@ that placement will add.
 Results
 -------
 
-Both builds meet 450 MHz at the slow corner before placement. The figures
-below were measured by a ``make synth`` run on the design as shipped
-(``SYNTH_JOBS=3``, ``NUM_CORES=2``), which synthesizes and times the large
-and the small block. ``make synth-large`` and ``make synth-small`` run the
-same steps for one build. Cells and area are those of the synthesized
-netlists with their macros, without the buffers of ``repair_design``.
-
-That run repeated an earlier one after a change to two units. The flip
-engine's preempt for a waiting home request now also waits for the home's
-intake to stall, and the intake gained a wait counter per M2S buffer and a
-registered stalled flag, which the top connects to the bias block. The block
-was elaborated and split again, and every piece whose netlist differed from
-the earlier split only in source locations and generated names kept its
-synthesized netlist from the earlier run. Only ``au_bias``, ``au_dm_home``
-and the top were synthesized again, in both builds, before both blocks were
-joined and timed. The earlier run, on the design before that change, gave
-+48.6 ps for the large block and +137.0 ps for the small one.
-
-The figures below are of the design with the fence that keeps a granule
-blocked after a flip to device bias (interface specification, Bias flips)
-and with the data array's output registers (data array document, Output
-registers). The run synthesized every piece of both builds from the design
-with the fence, and then the data array's two pieces again from the design
-with the output registers. The split inputs of every other piece were the
-same in both designs except for the numbers of automatically named wires, so
-their netlists were kept, and both blocks were joined and timed. The large
-block misses the clock at 12 endpoints (see below).
-
-The unit runs of the two units that the fence changed, at the large build's
-size, are given for reference (``make synth-large UNIT=au_bias`` and
-``UNIT=au_dm_home``).
-
-.. list-table:: Unit runs after the fence (large build)
-   :header-rows: 1
-   :widths: 20 20 30 30
-
-   * - Unit
-     - Cells (macros)
-     - Worst slack, all paths
-     - Worst slack, between registers
-   * - ``au_bias``
-     - 5,707 (16)
-     - +303.9 ps, 0 of 3,014 endpoints failing
-     - +1,036.2 ps, 0 of 2,616 endpoints failing
-   * - ``au_dm_home``
-     - 154,743 (8)
-     - +122.6 ps, 0 of 24,788 endpoints failing
-     - +755.4 ps, 0 of 23,348 endpoints failing
-
-The home's new pending output is registered. Its flop meets with +802.6 ps
-from the flip's range inputs (``block_base_i``), and the output port with
-+1,442.0 ps.
+The small block meets 450 MHz at the slow corner before placement, and the
+large block misses it by 40.3 ps at 171 endpoints of the MSHR file's run
+queue. The figures below were measured by ``make synth`` on the design as
+shipped (``SYNTH_JOBS=2``, ``NUM_CORES=2``), which synthesizes and times the
+large and the small block. ``make synth-large`` and ``make synth-small`` run
+the same steps for one build. Cells and area are those of the synthesized
+netlists with their macros, without the buffers of ``repair_design``. After
+the walker's step register was changed, ``make synth-large`` and ``make
+synth-small`` ran again. They elaborated and split each block anew,
+synthesized only the pieces whose split input had changed (the walker and the
+top), and joined and timed both blocks.
 
 .. list-table:: Whole block (``make synth``)
    :header-rows: 1
@@ -269,42 +228,44 @@ from the flip's range inputs (``block_base_i``), and the output port with
      - Large
      - Small
    * - Cells
-     - 1,586,106, of which 632 macros
-     - 896,564, of which 650 macros
+     - 1,599,016, of which 632 macros
+     - 899,565, of which 650 macros
    * - Area
-     - 1,162,078.9 µm²
-     - 232,536.5 µm²
+     - 1,163,196.2 µm²
+     - 232,999.2 µm²
    * - Macros
      - 256 ``fakeram7_2048x39``, 312 ``fakeregfile_128x64``, 24
        ``fakeregfile_32x46``, 40 ``fakeregfile_64x64``
      - 576 ``fakeram_512x8``, 32 ``fakeregfile_128x64``, 30
        ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
    * - Worst slack, all paths
-     - -11.1 ps, 12 of 265,039 endpoints failing
-     - +137.0 ps, 0 of 146,259 endpoints failing
+     - -40.3 ps, 171 of 265,553 endpoints failing
+     - +137.0 ps, 0 of 146,700 endpoints failing
    * - Worst slack, between registers
-     - -11.1 ps, 12 of 258,249 endpoints failing
-     - +137.0 ps, 0 of 142,896 endpoints failing
+     - -40.3 ps, 171 of 258,763 endpoints failing
+     - +137.0 ps, 0 of 143,337 endpoints failing
    * - Buffers added by ``repair_design``
-     - 151,274 on 533,410 nets
-     - 74,678 on 337,977 nets
+     - 154,649 on 525,870 nets
+     - 74,591 on 339,618 nets
 
-The large block misses 450 MHz by 11.1 ps at 12 endpoints, the data bits
-of the host-path master's AR and AW queues (``u_mem_port/u_host``). Their
-path starts at the home's write queue read pointer
-(``u_dm_home/u_issue.u_write_queue.read_pointer_q``), fans out through the
-queue's read select to the host write's address, and passes through the
-memory ports' same-line compare into the queues. The run before the fence
-met the same path with +79.3 ps. The fence changed the home, and which of
-its changes lengthened the path has not been traced. The small block meets with
-+137.0 ps, and the same path has +214.6 ps there. Placement will add the
-wire delay that these figures leave out (see Timing before placement).
+The large block's failing endpoints are bits of the MSHR file's run queue
+(``u_mshr/u_run_queue``). Their path starts at the allocation list's row
+register (``u_mshr/u_alloc/u_list``), passes through the runner's fill
+request and the data array's fill ready back into the runner, and ends in
+the run queue's push of a requeued entry. The run before the change to the
+MSHR lookup for a flip's walk met the same path with +47.0 ps, and which part
+of that change lengthened it has not been traced. The first run of the
+design as shipped also failed at the walker's cursor by 98.0 ps, on a path
+from the arbiter's ready for a walk step, and the walker now loads a step
+only into an empty step register. The memory port's path from the home's
+write queue, which failed by 11.1 ps before, meets with +4.8 ps. Placement
+will add the wire delay that these figures leave out (see Timing before
+placement).
 
 The next table gives the endpoints and the worst path of each unit, by the
 unit of the endpoint. ``ports`` stands for the block's output ports. In
 every unit the worst path between registers is also the worst over all
-paths. Each unit's worst path takes the same route in both builds, except
-the MSHR file's, and the register names are those of the large build.
+paths. The worst path is that of the large build.
 
 .. list-table:: Endpoints and worst path of each unit (``make synth``)
    :header-rows: 1
@@ -315,127 +276,109 @@ the MSHR file's, and the register names are those of the large build.
      - Large: slack (ps)
      - Small: endpoints (failing)
      - Small: slack (ps)
-     - Worst path
-   * - ``au_mem_port``
-     - 12,416 (12)
-     - -11.1
-     - 9,511 (0)
-     - +214.6
-     - The home's write queue pointer
-       (``u_dm_home/u_issue.u_write_queue.read_pointer_q``) to the host-path
-       AR queue (``u_mem_port/u_host.u_ar_queue``)
+     - Worst path (large build)
    * - ``au_mshr``
-     - 27,452 (0)
-     - +47.0
+     - 27,452 (171)
+     - -40.3
      - 30,262 (0)
-     - +251.9
-     - In the large build, the allocation list's row register
-       (``u_mshr/u_alloc/u_list``) to the run queue (``u_mshr/u_run_queue``).
-       In the small build, ``u_tag_pipe/s3_mshr_q`` through the S3 decision,
-       the eviction buffer's allocation ready and the MSHR file's allocation
-       to an entry register (``u_mshr/entry_q``)
+     - +285.6
+     - ``u_mshr/u_alloc/u_list/g_macro.read_row_q`` to ``u_mshr/u_run_queue/storage_q``
+   * - ``au_mem_port``
+     - 12,416 (0)
+     - +4.8
+     - 9,511 (0)
+     - +192.4
+     - ``u_dm_home/u_issue.u_write_queue.read_pointer_q`` to ``u_mem_port/u_host.u_ar_queue.storage_q``
+   * - ``au_walk``
+     - 2,660 (0)
+     - +40.6
+     - 1,504 (0)
+     - +319.7
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_walk/walk_hold_addr_o``
    * - ``au_axi_port``
      - 85,320 (0)
-     - +53.1
+     - +64.0
      - 13,094 (0)
      - +137.0
-     - ``u_snoop/track_q`` through the arbiter's port ready to the order
-       tracker of the reorder buffer (``u_rob.u_slots.u_order.head_q``), in
-       port 1 of the large build
-   * - ``au_walk``
-     - 2,259 (0)
-     - +123.4
-     - 1,129 (0)
-     - +293.5
-     - ``u_snoop/track_q`` through the arbiter to the walker's step registers
-   * - ``au_dm_home``
-     - 23,348 (0)
-     - +152.5
-     - 18,179 (0)
-     - +331.2
-     - ``u_snoop/track_q`` through the arbiter to the tracker state
-       (``u_dm_home/state_q``)
-   * - ``au_data_array``
-     - 50,274 (0)
-     - +171.9
-     - 30,937 (0)
-     - +383.8
-     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision and the eviction
-       buffer's allocation ready to a bank queue slot (``u_queue.storage_q``)
+     - ``u_snoop/track_q`` to ``g_port.u_port/u_rob.u_slots.u_order.head_q``
    * - ``au_req_arb``
      - 1,948 (0)
-     - +176.2
+     - +77.3
      - 1,939 (0)
-     - +331.3
-     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the replay queue
-       (``u_arb/u_replay``)
+     - +326.4
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_arb/u_replay.older_q``
    * - ``au_evict``
      - 8,265 (0)
-     - +194.4
+     - +115.7
      - 12,017 (0)
-     - +405.6
-     - ``u_tag_pipe/s3_mshr_q`` through the S3 decision to the eviction
-       entries and their write RAM
+     - +443.8
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_evict/entry_q``
+   * - ``au_data_array``
+     - 50,273 (0)
+     - +124.2
+     - 30,937 (0)
+     - +472.1
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_data_array/gen_bank.u_bank/u_queue.storage_q``
+   * - ``au_dm_home``
+     - 23,422 (0)
+     - +130.5
+     - 18,221 (0)
+     - +261.1
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_dm_home/state_q``
    * - ``au_tag_pipe``
-     - 28,944 (0)
-     - +346.4
-     - 8,655 (0)
+     - 28,979 (0)
+     - +232.0
+     - 8,674 (0)
      - +596.6
-     - ``u_snoop/track_q`` through the arbiter's issue to the S1 registers
-       (``u_tag_pipe/s1_op_q``)
-   * - ``ports``
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_tag_pipe/s4_entries_q``
+   * - ports
      - 4,740 (0)
-     - +376.4
+     - +372.5
      - 2,230 (0)
      - +584.0
-     - ``u_mshr/u_send/u_send_queue/head_q`` through the host agent to
-       ``d2h_req_o``
+     - ``u_mshr/u_send/u_send_queue/head_q`` to ``d2h_req_o``
    * - ``au_snoop``
      - 5,446 (0)
      - +425.4
      - 5,446 (0)
      - +625.9
-     - ``u_snoop/track_q`` through the arbiter back to the tracker table
+     - ``u_snoop/track_q`` to ``u_snoop/track_q``
    * - ``au_bias``
-     - 2,682 (0)
-     - +793.0
-     - 948 (0)
-     - +954.0
-     - The register block's window base (``u_regs/dm_base_q``) through the tag
-       pipeline's S1 window test to the bias table's read
+     - 2,683 (0)
+     - +792.9
+     - 949 (0)
+     - +837.3
+     - ``u_regs/dm_base_q`` to ``u_bias/u_table.u_pipe_copy.g_macro.g_row.g_column.g_kind.u_macro``
    * - ``au_host_agent``
      - 10,282 (0)
      - +882.2
      - 10,252 (0)
      - +984.7
-     - Within the host agent
+     - ``u_host_agent/evict_go_o`` to ``u_host_agent/clean_next_busy_q``
    * - ``au_regs``
-     - 1,471 (0)
-     - +1,107.1
-     - 1,468 (0)
-     - +1,171.1
-     - Within the error log
+     - 1,475 (0)
+     - +1138.2
+     - 1,472 (0)
+     - +1060.0
+     - ``u_regs/access_q`` to ``u_regs/u_errlog.count_o``
    * - ``au_maint``
      - 192 (0)
-     - +1,369.3
+     - +1369.3
      - 192 (0)
-     - +1,369.3
-     - Within the maintenance engine
-
+     - +1369.3
+     - ``u_maint/cmd_q`` to ``u_maint/walk_req_o``
 
 Most of these paths start in another unit, at one of three registers. The
 tag pipeline's S3 register of the MSHR lookup (``s3_mshr_q``) starts the S3
 decision, which asks the eviction buffer for an entry and allocates an MSHR
 in the same cycle. The worst paths of the data array, the arbiter, the
-eviction buffer and, in the small build, the MSHR file start there. The snoop engine's tracker table (``track_q``) starts the
+eviction buffer, the walker and the home start there. The snoop engine's tracker table (``track_q``) starts the
 snoop request to the arbiter, whose pick reaches the ports, the walker, the
 home and the tag pipeline's S1. The home's write queue starts the memory
 port's worst path.
 
 The paths that failed in earlier runs (see Earlier runs) meet in the large
-block. The worst endpoint of the MSHR file's run queue has +52.3 ps, on a
-path from the merge list's read register, and the worst endpoint of the
-ports' write response tables has +624.7 ps.
+block, apart from the MSHR file's run queue.
 
 A unit run (``make synth-large UNIT=<module>``) times the unit's ports
 against the budget of the constraint file, so a port path that fails there
@@ -452,12 +395,14 @@ missed their budget in unit runs, and all three meet in the block.
   base.
 - The MSHR file missed by -123.6 ps from ``merge_id_i`` through the merge
   acceptance and stage B's merge count to the run queue. ``merge_id_i`` is
-  driven straight from ``s3_mshr_q``, and in the block no endpoint of the
-  MSHR file has less than +52.0 ps.
+  driven straight from ``s3_mshr_q``, and in the block the worst endpoint of
+  the MSHR file is the run queue's, on the path given above.
 
 The next tables give each piece of the split for one instance, with the
 pieces below it, as the summary's ``module`` lines print them, and how many
-instances the block has. The data array's row includes its banks. Its own
+instances the block has. They are of the run before the changes to the home,
+the tag pipeline, the MSHR file, the walker, the bias block and the register
+block, and the summary of ``make synth`` prints the current figures. The data array's row includes its banks. Its own
 logic has 18,089 cells and 2,025.3 µm² in the large build and 8,579 cells
 and 1,084.3 µm² in the small one. The top, ``au_dcoh``, has 187 cells
 (17.5 µm²) of its own in the large build and 169 (15.9 µm²) in the small one.
@@ -643,9 +588,14 @@ load of 9 to 13. Elaboration took 37 s for the large build and 15 s for the
 small one, and the split a few seconds. The repeated run took 23 minutes
 from its first Yosys job to the last summary.
 
-The table gives the Yosys job of each piece. The rows of ``au_dm_home``,
-``au_bias`` and ``au_dcoh`` are those of the repeated run. Every other row
-is that of the earlier run, whose netlist the repeated run reused.
+The table gives the Yosys job of each piece in the runs before the changes
+to the home, the tag pipeline, the MSHR file, the walker, the bias block and
+the register block. The rows of ``au_dm_home``, ``au_bias`` and ``au_dcoh``
+are those of the repeated run. Every other row is that of the earlier run,
+whose netlist the repeated run reused. On the design as shipped, ``make
+synth`` with two Yosys jobs took 34 minutes for both builds, and the runs of
+``make synth-large`` and ``make synth-small`` after the walker's change took
+27 and 15 minutes, beside layout runs.
 
 .. list-table:: Yosys job of each piece (``make synth``)
    :header-rows: 1
