@@ -1472,25 +1472,25 @@ are wall times of one step.
      - 8,554, and 591 more after global routing
      - No overflow and 272,072 µm in 11 minutes, then not run
    * - ``au_maint``
-     - Second, up to 100% hold buffers with a hold margin of 65 ps
-     - 50.8 to 70.2, 103.0 to 131.2
-     - 1,272 (repair count), and 1 more after global routing
-     - No overflow and 11,389 µm, then 4 minutes and 2.1 GB
+     - On the design as shipped, with the settings in ``syn/pnr/``
+     - 51.6 to 73.5, 104.0 to 134.0
+     - 1,290 (repair count), and 1 more after global routing
+     - No overflow and 11,011 µm, then 5 minutes and 1.7 GB
    * - ``au_bias``
-     - Second, up to 100% hold buffers with a hold margin of 40 ps
-     - 67.4 to 84.5, 121.8 to 147.5
-     - 1,719 (repair count), and 19 more after global routing
-     - No overflow and 45,057 µm, then 26 minutes and 4.0 GB
+     - On the design as shipped, with the settings in ``syn/pnr/``
+     - 64.4 to 78.9, 120.4 to 141.2
+     - 1,751 (repair count), and 11 more after global routing
+     - No overflow and 45,113 µm, then 12 minutes and 3.3 GB
    * - ``au_walk``
-     - Second, up to 60% hold buffers with a hold margin of 65 ps
-     - 65.8 to 78.2, 119.4 to 137.9
-     - 3,092 (repair count), and 19 more after global routing
-     - No overflow and 39,823 µm, then 7 minutes and 3.8 GB
+     - On the design as shipped, with the settings in ``syn/pnr/``
+     - 82.3 to 97.2, 146.1 to 169.3
+     - 3,252 (repair count), and 126 more after global routing
+     - No overflow and 50,897 µm, then 14 minutes and 3.8 GB
    * - ``au_regs``
-     - Second, up to 100% hold buffers with a hold margin of 65 ps
-     - 79.8 to 103.5, 142.4 to 181.9
-     - 5,118 (repair count), and 45 more after global routing
-     - No overflow and 84,232 µm, then 14 minutes and 5.3 GB
+     - Second on the design as shipped, with the pins three tracks apart. The first kept one spacing violation between ``pclk_i`` and its neighbour through sixteen passes and was stopped
+     - 81.8 to 106.2, 146.2 to 184.2
+     - 4,968 (repair count), and 83 more after global routing
+     - No overflow and 87,061 µm, then 23 minutes and 4.8 GB
    * - ``au_data_array`` (own logic)
      - Third, with the outputs registered, up to 40% and then 100% hold
        buffers
@@ -1512,11 +1512,10 @@ are wall times of one step.
      - 537 (repair count), and 33 more after global routing
      - No overflow and 52,333 µm, then 7 minutes and 3.9 GB
    * - ``au_tag_pipe``
-     - Third, on a die of 175 µm with the pins three tracks apart, up to
-       100% hold buffers with a hold margin of 65 ps
-     - 161.3 to 208.9, 267.4 to 375.7
-     - 6,990 (repair count), and 165 more after global routing
-     - No overflow and 327,465 µm, then 14 minutes and 17.7 GB
+     - On the design as shipped, on a die of 175 µm with the pins three tracks apart
+     - 160.1 to 208.5, 266.1 to 375.0
+     - 6,054 (repair count), and 185 more after global routing
+     - No overflow and 324,589 µm, then 12 minutes and 16.9 GB
    * - ``au_mem_master_host``
      - Second, up to 100% hold buffers with a hold margin of 65 ps
      - 133.1 to 163.8, 229.3 to 272.6
@@ -1598,28 +1597,28 @@ are wall times of one step.
      -
      - Missed setup
    * - ``au_maint``
-     - 3,346 of 3,346
+     - 3,367 of 3,367
      - 0
-     - +914.3, +96.7
-     - +1,277.2, +52.8 (+58.5 with the port clock at the tree's 50.8 ps)
+     - +910.0, +97.3
+     - +1,305.2, +52.0 (+56.5 with the port clock at the tree's 51.6 ps)
      - Met
    * - ``au_bias``
-     - 9,442 of 9,442
+     - 9,537 of 9,537
      - 0
-     - +201.6, +71.9
-     - +578.8, +11.2 (+37.1 with the port clock at the tree's 67.4 ps)
+     - +259.5, +85.4
+     - +601.6, +12.6 (+37.2 with the port clock at the tree's 64.4 ps)
      - Met
    * - ``au_walk``
-     - 9,747 of 9,747
+     - 12,518 of 12,518
      - 0
-     - +600.2, +89.5
-     - +752.9, +36.1 (+60.7 with the port clock at the tree's 65.8 ps)
+     - +662.2, +99.8
+     - +781.7, +34.6 (+52.3 with the port clock at the tree's 82.3 ps)
      - Met
    * - ``au_regs``
-     - 16,092 of 16,092
+     - 16,414 of 16,414
      - 0
-     - +726.2, +85.2
-     - +1,249.0, +38.7 (+58.9 with the port clock at the tree's 79.8 ps)
+     - +867.8, +92.3
+     - +1,295.9, +38.6 (+55.5 with the port clock at the tree's 81.8 ps)
      - Met
    * - ``au_data_array`` (own logic, third run)
      - Not routed
@@ -1634,10 +1633,10 @@ are wall times of one step.
      - +502.5, +26.8 (+48.4 with the port clock at the tree's 62.5 ps)
      - Met
    * - ``au_tag_pipe``
-     - 22,520 of 22,520
+     - 21,889 of 21,889
      - 0
-     - +94.3, +48.1
-     - +522.8, +21.8
+     - +89.5, +80.1
+     - +520.1, +22.5
      - Met
    * - ``au_mem_master_host``
      - 38,071 of 38,071
