@@ -1251,9 +1251,9 @@ that of the earlier runs, which timed the ports against an ideal clock.
      - Pins
      - Result
    * - ``au_maint``
-     - 1,687
-     - 200
-     - Met with the port clock (second run)
+     - 1,689
+     - 201
+     - Met with the port clock
    * - ``au_mem_write_table``
      - 2,792
      - 609
@@ -1263,18 +1263,17 @@ that of the earlier runs, which timed the ports against an ideal clock.
      - 1,019
      - Met with the port clock (second run, pins three tracks apart)
    * - ``au_walk``
-     - 5,689
-     - 641
-     - Met with the port clock (second run)
+     - 8,066
+     - 644
+     - Met with the port clock
    * - ``au_bias``
-     - 7,103
-     - 569
-     - Met with the port clock (second run)
+     - 7,164
+     - 572
+     - Met with the port clock
    * - ``au_regs``
-     - 8,765
+     - 9,228
      - 1,027
-     - Met with the port clock (from clock tree synthesis with a margin
-       of 65 ps)
+     - Met with the port clock (second run of the design as shipped, pins three tracks apart)
    * - ``au_snoop``
      - 9,105
      - 1,993
@@ -1286,9 +1285,9 @@ that of the earlier runs, which timed the ports against an ideal clock.
        and hold at the new output registers in a third run of the
        registered design
    * - ``au_tag_pipe``
-     - 9,780 (2)
-     - 4,271
-     - Met with the port clock (third run, on a die of 175 µm)
+     - 9,910 (2)
+     - 4,296
+     - Met with the port clock (on a die of 175 µm)
    * - ``au_evict``
      - 16,443 (24)
      - 3,823
