@@ -1402,6 +1402,16 @@ well. The runs below replace the earlier figures of the units laid out
 again. They were made with the port clock (see Port clock) and the settings
 in ``syn/pnr/`` as committed. Every unit has now been laid out against the port clock.
 
+The home, the tag pipeline, the MSHR file, the walker, the maintenance
+engine, the bias block and the register block changed in the design as
+shipped and were laid out again, and their rows give those runs. The host
+agent's credit receiver gained a parameter whose default leaves its logic as
+it was, and no other unit changed, so their layouts stand. These runs went
+up to global routing on one or two threads, up to three at a time, and then
+through detailed routing one at a time, on two threads for the four small
+units and seven for the others, beside whole-block synthesis, simulation and
+CI runs.
+
 Each unit was run in two steps on the shared eight-core machine: the flow
 up to global routing on two threads, then ``make pnr-<unit> NUM_CORES=4``
 for detailed routing, the final report and the summary. At most two flows
