@@ -159,22 +159,21 @@ Weaknesses
    * - Parameter grid
      - On the design before the fence after a flip to device bias, ``make
        grid`` passed all 28 tests on each of the five points outside CI. On
-       the design with the fence and the data array's output registers only
-       the two CI points have run them, in ``make test``
-       (see Parameter grid in the verification guide). Only
-       seed 1 of each test runs on a point. The directed tests of upgrades,
-       streaming, direct accesses, GO-Err, poison, the device-memory tests
-       and the corner tests run on the shipped builds only.
+       the design as shipped only the two CI points have run them, in ``make
+       test`` (see Parameter grid in the verification guide), because the
+       layouts took the machine's time. Only seed 1 of each test runs on a
+       point. The directed tests of upgrades, streaming, direct accesses,
+       GO-Err, poison, the device-memory tests and the corner tests run on
+       the shipped builds only.
    * - Soak of this design
-     - With the data array's output registers, the small build's soak passed
-       all 300 runs. The large build's soak was stopped early, after every
-       test had passed on seeds 1 and 3 to 28 (168 runs), with three runs of
-       seed 2 ended by a signal from outside the test and not run again.
-       On the design before the output registers, with the fence after a
-       flip to device bias, the large build's ``dm_random_mixed`` and
-       ``maint_random_peer`` passed all 100 of their runs, and its four other
-       soak tests had not been run (see Soak runs in the verification
-       guide).
+     - ``make soak`` has not run on the design as shipped, because the
+       layouts took the machine's time. Before the mends of the home's held
+       line, the flip's walk, the window's top, the M2S opcode check and the
+       APB crossing, with the data array's output registers, the small
+       build's soak passed all 300 runs, and the large build's was stopped
+       early after every test had passed on seeds 1 and 3 to 28 (168 runs),
+       with three runs of seed 2 ended by a signal from outside the test and
+       not run again (see Soak runs in the verification guide).
    * - Line lost with the late fill compare
      - Explained, and not a fault of the design. With the arbiter's copy of
        the pending fill tag write one cycle late, ``core_reset_snoop`` (small

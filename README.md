@@ -64,9 +64,9 @@ documents gives everything that is missing or open.
 | Accelerator port, arbiter, tag pipeline, data array, MSHR file, eviction buffer, host agent | Built; unit tests and top-level tests pass |
 | Snoop engine | Built; unit test, top-level snoop tests and the snoop conflict measurement pass on both builds |
 | Register block: APB4 slave, register map, error log, interrupt | Built; unit test and top-level tests pass on both builds |
-| Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; dirty device-memory lines are written back to memory, and a clean keeps them in E |
+| Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; dirty device-memory lines are written back to memory, and a clean keeps them in E; a flip takes the walker from a command, and the stalled-host flip tests pass on both builds |
 | Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways, and the flip phase and read tracker exhaustion tests pass on both builds |
-| Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic |
+| Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic, and the host access tests (host reads beside host writes of a dirty device-bias line, the window's top at 2^52, unused M2S opcodes) pass on both builds |
 | Protocol models (host memory, device memory, back-invalidate) and tag pipeline model | Built; the host-memory and tag pipeline models end with no error found. The device-memory model, with the host-bias write queue and the fence after a flip to device bias, ends with no error found (6,029,142 states, with `rumur --threads 2`) and shows the write behind the fill without the fence. Its configuration with the home's host operations in the tag pipeline ends with no error found, also with DRS or NDR starved, and shows the stale host read of a dirty device-bias line without the retry for a held line. The back-invalidate model ends with no error found in its three configurations and shows each fault of its design review cases with the fix taken out. `make model` passes as a whole (see Protocol model in the documents) |
 | Back-invalidate (later work) | Specified (interface specification, Back-invalidate) with its protocol model, the testbench host's side and the reference model's rules, which pass their self-tests. Not built: no RTL, ports or top-level tests exist yet (see the known issues) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
@@ -87,9 +87,9 @@ of the CI lists is a known failure. What a release still needs:
 - The large block to meet 450 MHz in `make synth`. It misses by 40.3 ps on
   the path from the MSHR file's allocation list through the data array's
   fill ready to the run queue. The small block meets it.
-- `make grid` and the whole large build's soak on the design with the data
-  array's output registers. The small build's soak passes on it, and the
-  large build's was stopped early with every finished run passing.
+- `make grid` and the soak of both builds on the design as shipped. They
+  last ran before the mends of the home's held line, the flip's walk, the
+  window's top, the M2S opcode check and the APB crossing.
 
 The known-issues list in the documents gives every open point.
 
@@ -220,8 +220,8 @@ after the cache is full, so every fill evicts a victim.
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | large block missed, -40.3 ps, 171 of 265,553 endpoints failing (the MSHR file's allocation list through the data array's fill ready to its run queue), 1,599,016 cells, 1,163,196 µm²; small block met, +137.0 ps, 0 of 146,700 endpoints failing, 899,565 cells, 232,999 µm² | `make synth` |
 | Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | met (slow corner setup and hold, fast corner setup and hold, ps): eviction buffer +248.8 +82.9, +609.6 +2.9; MSHR file +230.8 +116.9, +582.3 +5.8; accelerator port +186.1 +81.8, +790.0 +36.9; write table +385.4 +86.0, +659.3 +41.4; host agent +80.2 +114.9, +525.1 +10.2; snoop engine +449.5 +95.7, +659.1 +34.4; data bank +221.3 +79.0, +1,073.8 +34.0; maintenance engine +914.3 +96.7, +1,277.2 +52.8; bias block +201.6 +71.9, +578.8 +11.2; walker +600.2 +89.5, +752.9 +36.1; register block +726.2 +85.2, +1,249.0 +38.7; arbiter +60.6 +82.6, +502.5 +26.8; tag pipeline +94.3 +48.1, +522.8 +21.8; host-path memory master +161.1 +91.6, +526.5 +29.2; cache-path memory master +67.2 +103.9, +510.0 +25.0; home +114.1 +68.6, +547.6 +31.2, each with every net routed and 0 DRC; data array logic missed (setup -183.2 ps after global routing in two runs, hold -428.0 ps after clock tree synthesis in a third run with its outputs registered) | `make pnr-<unit>` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (2,006 of 2,006), branches 99.7% (1,184 of 1,188), 8 exclusions with reasons; 23 of 23 design cover points hit | `make coverage` |
-| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the two CI points pass in `make test` and the other five have not been run | `make grid`, `make test` |
-| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | on this design, small: 300 of 300 passed; large: stopped early, 168 runs passed (every test on seeds 1 and 3 to 28), three runs of seed 2 ended by a signal from outside the test and not rerun | `make soak` |
+| Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the two CI points pass in `make test` and the other five have not been run, for lack of time beside the layouts | `make grid`, `make test` |
+| Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | not run on this design, for lack of time beside the layouts; on the design before the mends of the home's held line, the flip's walk, the window's top, the M2S opcode check and the APB crossing, small: 300 of 300 passed; large: stopped early, 168 runs passed (every test on seeds 1 and 3 to 28), three runs of seed 2 ended by a signal from outside the test and not rerun | `make soak` |
 | Directed and random tests of the CI lists with the second caching agent on, seed 1 | no target | large: 121 of 124 passed, small: 119 of 122 passed, three tests on each marked known (see the known issues) | `make peer` |
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 32 s with two job slots | `make formal` |
 | Mutants | 30, at most two waived | 27 killed, M11 and M27 waived with reasons, M24 proved equivalent | `make mutants` |
