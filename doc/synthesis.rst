@@ -1849,18 +1849,21 @@ The gate-level checks do, because the netlist holds the macros.
    * - Check
      - Result
    * - ``make gate-reset``
-     - Passed on the netlist of 260,780 cells of the design with the data
-       array's output registers. The 30 control outputs were known on every
-       one of the 400 core cycles after reset. The run without reset saw
-       12,000 unknown samples (every output on every cycle). The target took
-       3 min 49 s in all on the shared machine. Icarus cannot model the
+     - Passed on the netlist of 272,784 cells of the design as shipped. The
+       30 control outputs were known on every one of the 400 core cycles
+       after reset. The run without reset saw 12,000 unknown samples (every
+       output on every cycle). The target took 2 min 53 s on the shared
+       machine, after a synthesis of 6 min 26 s. Icarus cannot model the
        timing checks in the flops' specify blocks and warns about them,
        which does not affect a simulation without delays.
    * - ``make gate-sim``
-     - Passed ``directed_read_write`` (2,247 cycles, 3,104 bytes checked)
-       with ``make gate-sim``, and ``core_reset`` (11,060 cycles, 10,377 bytes checked) with
-       ``dv/run_top.sh --build gate core_reset`` on the same build, seed 1,
-       on the same netlist. The build took 1,098 s at ``-O0`` on the shared
+     - Not run on the netlist of the design as shipped. On the netlist of
+       the design before the mends of the home's held line, the flip's walk,
+       the window's top, the M2S opcode check and the APB crossing (260,780
+       cells), it passed ``directed_read_write`` (2,247 cycles, 3,104 bytes
+       checked) with ``make gate-sim``, and ``core_reset`` (11,060 cycles,
+       10,377 bytes checked) with ``dv/run_top.sh --build gate core_reset``
+       on the same build, seed 1. The build took 1,098 s at ``-O0`` on the shared
        machine, and the tests 1 s and 4 s. The netlist of the design before
        the output registers (263,499 cells) ran the same tests in 2,190 and
        11,048 cycles, as the RTL did then. The cover points bound into

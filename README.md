@@ -71,7 +71,7 @@ documents gives everything that is missing or open.
 | Back-invalidate (later work) | Specified (interface specification, Back-invalidate) with its protocol model, the testbench host's side and the reference model's rules, which pass their self-tests. Not built: no RTL, ports or top-level tests exist yet (see the known issues) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock sixteen units meet the layout requirement and the data array's own logic misses it in three runs (see the known issues). The netlist of the layout configuration (260,780 cells, with the data array's output registers) passes `directed_read_write`, `core_reset` and the reset check |
+| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock sixteen units meet the layout requirement and the data array's own logic misses it in three runs (see the known issues). The netlist of the layout configuration of the design as shipped (272,784 cells) passes the reset check. `make gate-sim` has not run on it; the netlist before the latest mends passed `directed_read_write` and `core_reset` |
 
 ## Release
 
