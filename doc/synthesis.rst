@@ -1319,8 +1319,8 @@ that of the earlier runs, which timed the ports against an ideal clock.
      - 2,486
      - Met with the port clock
    * - ``au_dm_home``
-     - 38,280 (12)
-     - 4,166
+     - 38,560 (12)
+     - 4,176
      - Met with the port clock
 
 With the line-wide arrays in macros the port fell from 83,558 cells to
@@ -1536,11 +1536,10 @@ are wall times of one step.
      - 13,625 (repair count), and 1,034 more after global routing
      - No overflow and 248,361 µm, then 23 minutes and 13.6 GB
    * - ``au_dm_home``
-     - First, at 20% utilization, up to 100% hold buffers
-     - 158.8 to 238.1, 260.9 to 382.5
-     - 14,951 (repair count), hold met to the margin
-     - No overflow and 419,788 µm in 10 minutes, then 34 minutes and
-       21.6 GB
+     - On the design as shipped, at 20% utilization, up to 100% hold buffers
+     - 182.4 to 226.0, 302.9 to 364.2
+     - 19,070 (repair count), and 0 more after global routing
+     - No overflow and 434,740 µm, then 36 minutes and 21.6 GB
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1660,10 +1659,10 @@ are wall times of one step.
      - +510.0, +25.0
      - Met
    * - ``au_dm_home``
-     - 57,661 of 57,661
+     - 62,072 of 62,072
      - 0
-     - +114.1, +68.6
-     - +547.6, +31.2
+     - +165.4, +66.7
+     - +563.4, +31.1
      - Met
 
 The clock tree columns give the insertion delay of the earliest and the
