@@ -124,15 +124,14 @@ Targets missed or not measured
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 3,381 s
-       with four job slots on eight cores, beside a detailed routing on
-       seven threads, a gate-level build and a soak: 403 checks passed and
-       none failed, lines 100.0%, branches 99.7%, 107 of 107 test plan and
-       23 of 23 design cover points. Lint, test and elab printed their last
-       closing lines 3,356 s after the start, past the ten minutes for that
-       group. They share their job slots with coverage, formal and the
-       mutants, so that figure is an upper bound, and it was not measured
-       with the group alone. A run on an idle machine has not been made.
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 970 s with
+       eight job slots on eight cores and no other job running: 419 checks
+       passed and none failed, lines 100.0%, branches 99.7%, 107 of 107 test
+       plan and 23 of 23 design cover points. Lint, test and elab printed
+       their last closing lines 962 s after the start, past the ten minutes
+       for that group. They share their job slots with coverage, formal and
+       the mutants, so that figure is an upper bound, and it was not
+       measured with the group alone.
 
 Weaknesses
 ----------
