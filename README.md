@@ -90,6 +90,8 @@ of the CI lists is a known failure. What a release still needs:
 - `make grid` and the soak of both builds on the design as shipped. They
   last ran before the mends of the home's held line, the flip's walk, the
   window's top, the M2S opcode check and the APB crossing.
+- `make gate-sim` on the netlist of the design as shipped, whose reset
+  check passes.
 
 The known-issues list in the documents gives every open point.
 
@@ -203,7 +205,12 @@ check on its netlist (see Layout in the synthesis document).
 ## Measured results
 
 Measured by the top-level tests named below, against the testbench host
-with the round trip the requirement gives. The read-miss window starts
+with the round trip the requirement gives. The figures of `make measure`
+were taken before the mends of the home's held line, the flip's walk, the
+window's top, the M2S opcode check and the APB crossing, and `make measure`
+has not run since. On the design as shipped, the small build's read-miss
+rate and the large build's two read-miss rates measured in the CI lists
+give the same figures. The read-miss window starts
 after the cache is full, so every fill evicts a victim.
 
 | Figure | Target | Measured | Test and make target |
