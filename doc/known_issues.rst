@@ -68,9 +68,13 @@ Targets missed or not measured
        requirement: the eviction buffer, the MSHR file, the accelerator
        port, the write table, the host agent, the snoop engine, the data
        bank, the maintenance engine, the bias block, the walker, the
-       register block, the arbiter, the tag pipeline (third run, on a die
-       sized for its pins), both memory masters and the home (first run,
-       at 20% utilization). Every unit but one therefore meets it.
+       register block, the arbiter, the tag pipeline (on a die sized for
+       its pins), both memory masters and the home (at 20% utilization).
+       The home, the tag pipeline, the MSHR file, the walker, the
+       maintenance engine, the bias block and the register block were laid
+       out again on the design as shipped and meet it, the register block
+       in its second run with its pins three tracks apart. Every unit but
+       one therefore meets it.
        The data array's own logic misses. In two runs of the design with
        combinational returns, setup failed after global routing by up to
        183.2 ps at 863 endpoints (``victim_o``, ``read_return_o``,

@@ -1298,8 +1298,8 @@ that of the earlier runs, which timed the ports against an ideal clock.
      - Met with the port clock (from clock tree synthesis with a margin
        of 65 ps)
    * - ``au_mshr``
-     - 19,983
-     - 4,080
+     - 19,984
+     - 4,096
      - Met with the port clock
    * - ``au_host_agent``
      - 22,597
@@ -1439,11 +1439,10 @@ are wall times of one step.
      - 8,048 (+11.8% area) for 2,335 endpoints, worst -129.4 ps
      - No overflow and 271,943 µm in 5 minutes, then 27 minutes and 10.1 GB
    * - ``au_mshr``
-     - Second, from clock tree synthesis with a hold margin of 65 ps
-     - 134.1 to 194.2, 222.6 to 301.8
-     - 17,141 (+39.1% area) for 3,724 endpoints, worst -193.8 ps, and 516
-       more after global routing
-     - No overflow and 325,306 µm in 11 minutes, then 43 minutes and 18.6 GB
+     - On the design as shipped, with the settings in ``syn/pnr/``
+     - 135.4 to 196.3, 226.1 to 302.9
+     - 17,179 (repair count), and 546 more after global routing
+     - No overflow and 321,825 µm, then 23 minutes and 19.3 GB
    * - ``au_mem_write_table``
      - First, at 30% utilization with a hold margin of 55 ps
      - 58.1 to 66.7, 113.4 to 128.0
@@ -1557,10 +1556,10 @@ are wall times of one step.
      - +609.6, +2.9
      - Met
    * - ``au_mshr``
-     - 42,578 of 42,578
+     - 42,709 of 42,709
      - 0
-     - +230.8, +116.9
-     - +582.3, +5.8
+     - +134.7, +125.9
+     - +536.4, +8.2
      - Met
    * - ``au_mem_write_table``
      - 6,018 of 6,018
