@@ -1855,13 +1855,10 @@ The gate-level checks do, because the netlist holds the macros.
        timing checks in the flops' specify blocks and warns about them,
        which does not affect a simulation without delays.
    * - ``make gate-sim``
-     - Not run on the netlist of the design as shipped. On the netlist of
-       the design before the mends of the home's held line, the flip's walk,
-       the window's top, the M2S opcode check and the APB crossing (260,780
-       cells), it passed ``directed_read_write`` (2,247 cycles, 3,104 bytes
-       checked) with ``make gate-sim``, and ``core_reset`` (11,060 cycles,
-       10,377 bytes checked) with ``dv/run_top.sh --build gate core_reset``
-       on the same build, seed 1. The build took 1,098 s at ``-O0`` on the shared
+     - Passed ``directed_read_write`` (2,247 cycles) and ``core_reset``
+       (11,060 cycles), seed 1, with ``make gate-sim
+       GATE_TESTS="directed_read_write core_reset"`` on the netlist of
+       272,784 cells of the design as shipped. The build took 1,098 s at ``-O0`` on the shared
        machine, and the tests 1 s and 4 s. The netlist of the design before
        the output registers (263,499 cells) ran the same tests in 2,190 and
        11,048 cycles, as the RTL did then. The cover points bound into

@@ -71,7 +71,7 @@ documents gives everything that is missing or open.
 | Back-invalidate (later work) | Specified (interface specification, Back-invalidate) with its protocol model, the testbench host's side and the reference model's rules, which pass their self-tests. Not built: no RTL, ports or top-level tests exist yet (see the known issues) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock sixteen units meet the layout requirement, seven of them (the home, tag pipeline, MSHR file, walker, maintenance engine, bias block and register block) laid out again on the design as shipped, and the data array's own logic misses it in three runs (see the known issues). The netlist of the layout configuration of the design as shipped (272,784 cells) passes the reset check. `make gate-sim` has not run on it; the netlist before the latest mends passed `directed_read_write` and `core_reset` |
+| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock sixteen units meet the layout requirement, seven of them (the home, tag pipeline, MSHR file, walker, maintenance engine, bias block and register block) laid out again on the design as shipped, and the data array's own logic misses it in three runs (see the known issues). The netlist of the layout configuration of the design as shipped (272,784 cells) passes `directed_read_write`, `core_reset` and the reset check |
 
 ## Release
 
@@ -90,8 +90,6 @@ of the CI lists is a known failure. What a release still needs:
 - `make grid` and the soak of both builds on the design as shipped. They
   last ran before the mends of the home's held line, the flip's walk, the
   window's top, the M2S opcode check and the APB crossing.
-- `make gate-sim` on the netlist of the design as shipped, whose reset
-  check passes.
 
 The known-issues list in the documents gives every open point.
 
