@@ -1858,8 +1858,9 @@ The gate-level checks do, because the netlist holds the macros.
      - Passed ``directed_read_write`` (2,247 cycles) and ``core_reset``
        (11,060 cycles), seed 1, with ``make gate-sim
        GATE_TESTS="directed_read_write core_reset"`` on the netlist of
-       272,784 cells of the design as shipped. The build took 1,098 s at ``-O0`` on the shared
-       machine, and the tests 1 s and 4 s. The netlist of the design before
+       272,784 cells of the design as shipped. The build took 489 s at
+       ``-O0`` with eight job slots on an otherwise idle machine, and the
+       tests 1 s and 4 s. The netlist of the design before
        the output registers (263,499 cells) ran the same tests in 2,190 and
        11,048 cycles, as the RTL did then. The cover points bound into
        ``au_dcoh`` and the corner tests' peek into the data banks read
