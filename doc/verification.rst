@@ -2413,9 +2413,11 @@ entry cannot hide new code.
        every arm taken.
    * - Default arms of the state machines of ``au_bias_flip``,
        ``au_maint`` and ``au_walk``
-     - The state register is reset to a named state and only ever
-       assigned named states, so the default arm cannot run. In
-       ``au_maint`` the four named states use every encoding.
+     - In ``au_bias_flip`` the 4-bit state register has nine named
+       states, is reset to a named state and is only ever assigned named
+       states, so the default arm cannot run. In ``au_maint`` and
+       ``au_walk`` the 2-bit state has four named states, so every
+       encoding has its own arm.
    * - Bank select in ``au_data_array``
      - The single-bank arm of ``(Banks > 1) ? ... : '0``. Every build has
        four or eight banks.
