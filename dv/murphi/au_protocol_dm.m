@@ -59,6 +59,9 @@ const
   -- Set true to keep a write's hold on its line until its Cmp is sent,
   -- rather than until memory's B.
   HOLD_UNTIL_CMP : false;
+  -- Set true to keep a read's hold on its line until its DRS is sent,
+  -- rather than until its data is in hand.
+  READ_HOLD_UNTIL_DRS : false;
   -- Set true to withhold every S2M DRS or NDR credit from the home.
   DRS_STARVED : false;
   NDR_STARVED : false;
@@ -263,7 +266,8 @@ end;
 
 function read_holds_line(l : Line) : boolean;
 begin
-  return host_read[l].state = READ_MEMORY | host_read[l].state = READ_ANSWER;
+  return host_read[l].state = READ_MEMORY
+         | (READ_HOLD_UNTIL_DRS & host_read[l].state = READ_ANSWER);
 end;
 
 -- Accelerator operations retry while a home tracker holds their line

@@ -20,7 +20,7 @@ extra_runs=(
 # they take out a fix or a rule that the design depends on
 fault_runs=(
   "host read returned a stale value|au_protocol_dm HOME_PIPELINE=true FIX_HELD_LINE_RETRY=false"
-  "deadlock|au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true WRITE_WAITS_FOR_READ=true"
+  "deadlock|au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true WRITE_WAITS_FOR_READ=true READ_HOLD_UNTIL_DRS=true"
   "deadlock|au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true HOLD_UNTIL_CMP=true"
 )
 
