@@ -191,17 +191,21 @@ module au_dm_home
   logic drs_ready;
   logic ndr_ready;
   logic rd_rsp_fire;
+  logic rd_rsp_direct;
   logic wr_rsp_fire;
+  logic wr_rsp_direct;
+  logic ram_free;
+  logic answer_to_ram;
   index_t rd_rsp_tracker;
   index_t wr_rsp_tracker;
   logic drs_full_q;
   logic ndr_full_q;
   logic read_stall_q;
-  logic write_stall_q;
 
   // Release of held lines
   logic release_any;
   index_t release_pick;
+  logic release_frees;
   logic write_release_q;
 
   // Trackers inside the blocked granule
@@ -232,7 +236,7 @@ module au_dm_home
       .m2s_rwd_i       (m2s_rwd_i),
       .m2s_rwd_credit_o(m2s_rwd_credit_o),
       .free_i          (free),
-      .ram_busy_i      (host_line_valid_i && host_line_i.dirty),
+      .ram_busy_i      (!ram_free || (mem_rd_rsp_valid_i && !rd_rsp_direct)),
       .retire_valid_i  (retire_valid),
       .retire_ndr_i    (retire_ndr),
       .read_full_i     (read_full),
@@ -257,15 +261,13 @@ module au_dm_home
   // Keep trackers out of the issue stages while their destination is stopped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drs_full_q <= 1'b0;
-      ndr_full_q <= 1'b0;
+      drs_full_q   <= 1'b0;
+      ndr_full_q   <= 1'b0;
       read_stall_q <= 1'b0;
-      write_stall_q <= 1'b0;
     end else begin
-      drs_full_q <= !drs_ready;
-      ndr_full_q <= !ndr_ready;
+      drs_full_q   <= !drs_ready;
+      ndr_full_q   <= !ndr_ready;
       read_stall_q <= mem_rd_rsp_valid_i && !mem_rd_rsp_ready_o;
-      write_stall_q <= mem_wr_rsp_valid_i && !mem_wr_rsp_ready_o;
     end
   end
 
@@ -273,14 +275,16 @@ module au_dm_home
     for (int index = 0; index < Trackers; index++) begin
       case (action_q[index])
         ActionMemRead: issue_held[index] = read_stall_q || read_full;
-        ActionMemWrite: issue_held[index] = write_stall_q || write_full;
+        ActionMemWrite: issue_held[index] = write_full;
         ActionDrsLine, ActionDrsPoison: issue_held[index] = drs_full_q;
         default: issue_held[index] = ndr_full_q;
       endcase
     end
   end
 
-  // Decode the tracker states
+  // Decode the tracker states. A held line is released once its data is
+  // safe: a write's at memory's B, a read's once the line is in the RAM or
+  // its DRS is queued, so a starved S2M channel holds no line.
   always_comb begin
     for (int index = 0; index < Trackers; index++) begin
       free[index] = (state_q[index] == TrackFree);
@@ -288,7 +292,10 @@ module au_dm_home
       want_flip[index] = (state_q[index] == TrackFlip);
       want_pipe[index] = (state_q[index] == TrackPipe);
       want_issue[index] = (state_q[index] == TrackIssue) && !issue_held[index];
-      want_release[index] = (state_q[index] == TrackRelease);
+      want_release[index] = holds_line_q[index] &&
+          ((state_q[index] == TrackRelease) ||
+           ((state_q[index] == TrackIssue) &&
+            (action_q[index] inside {ActionDrsLine, ActionNdr})));
     end
   end
 
@@ -383,6 +390,9 @@ module au_dm_home
       .rwd_data_i        (rwd_head.data),
       .host_line_valid_i (host_line_valid_i),
       .host_line_i       (host_line_i),
+      .answer_write_i    (answer_to_ram),
+      .answer_tracker_i  (rd_rsp_tracker),
+      .answer_data_i     (mem_rd_rsp_i.data),
       .issue_fire_o      (issue_fire),
       .issue_pick_o      (issue_pick),
       .first_valid_o     (first_valid),
@@ -408,9 +418,12 @@ module au_dm_home
       .mem_wr_req_o      (mem_wr_req_o)
   );
 
-  // Queue and send the S2M answers
+  // Queue and send the S2M answers. A read answer that the DRS queue cannot
+  // take goes into the line RAM unless a dirty line return writes it.
   assign rd_rsp_tracker = index_t'(mem_rd_rsp_i.tag);
   assign wr_rsp_tracker = index_t'(mem_wr_rsp_i.tag);
+  assign ram_free = !(host_line_valid_i && host_line_i.dirty);
+  assign answer_to_ram = rd_rsp_fire && !rd_rsp_direct;
 
   au_dm_send #(
       .Cfg(Cfg)
@@ -430,11 +443,14 @@ module au_dm_home
       .mem_rd_rsp_ready_o(mem_rd_rsp_ready_o),
       .mem_rd_rsp_i      (mem_rd_rsp_i),
       .rd_tag_i          (tag_q[rd_rsp_tracker]),
+      .ram_free_i        (ram_free),
       .mem_wr_rsp_valid_i(mem_wr_rsp_valid_i),
       .mem_wr_rsp_ready_o(mem_wr_rsp_ready_o),
       .wr_tag_i          (tag_q[wr_rsp_tracker]),
       .rd_rsp_fire_o     (rd_rsp_fire),
+      .rd_rsp_direct_o   (rd_rsp_direct),
       .wr_rsp_fire_o     (wr_rsp_fire),
+      .wr_rsp_direct_o   (wr_rsp_direct),
       .s2m_ndr_valid_o   (s2m_ndr_valid_o),
       .s2m_ndr_o         (s2m_ndr_o),
       .s2m_ndr_credit_i  (s2m_ndr_credit_i),
@@ -456,12 +472,14 @@ module au_dm_home
 
   assign release_valid_o = release_any;
   assign release_addr_o = addr_q[release_pick];
+  assign release_frees = release_any && (state_q[release_pick] == TrackRelease);
 
-  // Trackers freed this cycle, classed by the S2M channel that answers them
+  // Trackers freed this cycle, classed by the S2M channel that answers them.
+  // A memory answer frees its tracker only when it is queued at once.
   assign retire_valid = {
-    release_any,
-    wr_rsp_fire && !holds_line_q[wr_rsp_tracker],
-    rd_rsp_fire && !holds_line_q[rd_rsp_tracker],
+    release_frees,
+    wr_rsp_fire && wr_rsp_direct && !holds_line_q[wr_rsp_tracker],
+    rd_rsp_fire && rd_rsp_direct && !holds_line_q[rd_rsp_tracker],
     second_leave && !second_mem && !holds_line_q[second_tracker]
   };
   assign retire_ndr = {
@@ -700,18 +718,32 @@ module au_dm_home
       end
     end
 
-    // Memory answers
+    // Memory answers, queued at once or kept for the issue stages
     if (rd_rsp_fire) begin
-      state_d[rd_rsp_tracker] = holds_line_q[rd_rsp_tracker] ? TrackRelease : TrackFree;
+      if (rd_rsp_direct) begin
+        state_d[rd_rsp_tracker] = holds_line_q[rd_rsp_tracker] ? TrackRelease : TrackFree;
+      end else begin
+        state_d[rd_rsp_tracker]  = TrackIssue;
+        action_d[rd_rsp_tracker] = ActionDrsLine;
+        poison_d[rd_rsp_tracker] = mem_rd_rsp_i.poison || mem_rd_rsp_i.error;
+      end
     end
     if (wr_rsp_fire) begin
-      state_d[wr_rsp_tracker] = holds_line_q[wr_rsp_tracker] ? TrackRelease : TrackFree;
+      if (wr_rsp_direct) begin
+        state_d[wr_rsp_tracker] = holds_line_q[wr_rsp_tracker] ? TrackRelease : TrackFree;
+      end else begin
+        state_d[wr_rsp_tracker]  = TrackIssue;
+        action_d[wr_rsp_tracker] = ActionNdr;
+      end
     end
 
-    // Line released
+    // Line released. A tracker in Issue keeps its state and may be picked in
+    // the same cycle.
     if (release_any) begin
-      state_d[release_pick] = TrackFree;
       holds_line_d[release_pick] = 1'b0;
+      if (state_q[release_pick] == TrackRelease) begin
+        state_d[release_pick] = TrackFree;
+      end
     end
   end
 
@@ -833,6 +865,13 @@ module au_dm_home
                ((state_q[index] == TrackLineBusy) && !write_release_q) |-> (holds_write != '0))
     `AU_ASSERT(done_clear_of_writes,
                (result_mine && (result_i.outcome == OutcomeDone) && holds_write[index]) |-> (addr_q[index] != addr_q[result_tracker]))
+    `AU_ASSERT(write_held_to_answer,
+               holds_write[index] |-> ((state_q[index] inside {TrackLineWait, TrackIssued, TrackMemWait, TrackRelease}) || ((state_q[index] == TrackIssue) && (action_q[index] inside {ActionMemWrite, ActionNdr}))))
+    `AU_ASSERT(read_held_to_data,
+               (holds_line_q[index] && (kind_q[index] == TrackRead)) |-> ((state_q[index] inside {TrackLineWait, TrackIssued, TrackMemWait, TrackRelease}) || ((state_q[index] == TrackIssue) && (action_q[index] inside {ActionMemRead, ActionDrsLine}))))
   end
+  `AU_ASSERT(
+      owed_answer_kept,
+      (mem_wr_rsp_valid_i && !wr_rsp_direct) |-> ((state_d[wr_rsp_tracker] == TrackIssue) && (action_d[wr_rsp_tracker] == ActionNdr)))
 
 endmodule

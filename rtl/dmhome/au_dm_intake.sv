@@ -29,7 +29,8 @@ module au_dm_intake
     input  m2s_rwd_t m2s_rwd_i,
     output logic     m2s_rwd_credit_o,
 
-    // Free trackers, and the line RAM's write port taken by a line return
+    // Free trackers, and the line RAM's write port taken by a line return or
+    // a read answer
     input logic [Trackers-1:0] free_i,
     input logic                ram_busy_i,
 
@@ -300,8 +301,8 @@ module au_dm_intake
     end
   end
 
-  // Hold a write while the pipeline's line return uses the RAM write port,
-  // and while a MemInv takes the last tracker of the NDR share
+  // Hold a write while a line return or a read answer uses the RAM write
+  // port, and while a MemInv takes the last tracker of the NDR share
   assign req_head_o = pick_inv ? inv_head : read_head;
   assign req_pop_o = (read_ready || inv_ready) && low_free_valid;
   assign rwd_pop_o = rwd_head_valid && !rwd_head_bad && high_free_valid && ndr_room &&

@@ -22,12 +22,16 @@ module au_dm_issue
     input logic          [Trackers-1:0] full_i,
     input line_mask_t    [Trackers-1:0] mask_i,
 
-    // Line RAM writes: host write data at intake, a dirty line at its return
+    // Line RAM writes: host write data at intake, a dirty line at its
+    // return, and read data from memory that the DRS queue could not take
     input logic                          rwd_pop_i,
     input logic       [TrackerWidth-1:0] rwd_tracker_i,
     input line_data_t                    rwd_data_i,
     input logic                          host_line_valid_i,
     input host_line_t                    host_line_i,
+    input logic                          answer_write_i,
+    input logic       [TrackerWidth-1:0] answer_tracker_i,
+    input line_data_t                    answer_data_i,
 
     // First stage
     output logic                    issue_fire_o,
@@ -226,7 +230,8 @@ module au_dm_issue
   assign read_full_o  = !read_room;
   assign write_full_o = !write_room;
 
-  // Line RAM: write data at intake, the cached line at its return
+  // Line RAM: write data at intake, the cached line at its return, read
+  // data kept for a later DRS
   assign line_tracker = index_t'(host_line_i.tracker);
 
   always_comb begin
@@ -245,6 +250,10 @@ module au_dm_issue
       ram_waddr = line_tracker;
       ram_wdata = host_line_i.data;
       ram_wmask = (kind_i[line_tracker] == TrackWrite) ? merge_mask : '1;
+    end else if (answer_write_i) begin
+      ram_write = 1'b1;
+      ram_waddr = answer_tracker_i;
+      ram_wdata = answer_data_i;
     end else if (rwd_pop_i) begin
       ram_write = 1'b1;
     end
@@ -271,6 +280,8 @@ module au_dm_issue
   `AU_ASSERT_STABLE_VALID(mem_wr_req_held, mem_wr_req_valid_o, mem_wr_req_ready_i, mem_wr_req_o)
   `AU_ASSERT(second_never_waits, second_valid_q |-> (second_leave_o || second_bounce_o))
   `AU_ASSERT(bounce_not_leave, !(second_bounce_o && second_leave_o))
+  `AU_ASSERT(answer_write_alone,
+             answer_write_i |-> !(rwd_pop_i || (host_line_valid_i && host_line_i.dirty)))
   `AU_ASSERT(one_destination, second_valid_q |-> $onehot({second_mem_o, second_drs_o, second_ndr_o}
                                                             ))
 

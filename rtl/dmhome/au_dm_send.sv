@@ -25,16 +25,21 @@ module au_dm_send
     output logic          drs_ready_o,
     output logic          ndr_ready_o,
 
-    // Memory answers, with the tags of their trackers
+    // Memory answers, with the tags of their trackers. An answer that the
+    // S2M queue cannot take stays with its tracker, a read's data in the
+    // line RAM while its write port is free.
     input  logic        mem_rd_rsp_valid_i,
     output logic        mem_rd_rsp_ready_o,
     input  mem_rd_rsp_t mem_rd_rsp_i,
     input  mem_tag_t    rd_tag_i,
+    input  logic        ram_free_i,
     input  logic        mem_wr_rsp_valid_i,
     output logic        mem_wr_rsp_ready_o,
     input  mem_tag_t    wr_tag_i,
     output logic        rd_rsp_fire_o,
+    output logic        rd_rsp_direct_o,
     output logic        wr_rsp_fire_o,
+    output logic        wr_rsp_direct_o,
 
     // S2M channels
     output logic     s2m_ndr_valid_o,
@@ -62,11 +67,15 @@ module au_dm_send
   logic [1:0] drs_count;
   logic [1:0] ndr_count;
 
-  // Let the issue stage go ahead of answers from memory
-  assign mem_rd_rsp_ready_o = drs_ready_o && !(second_valid_i && second_drs_i);
+  // Let the issue stage go ahead of answers from memory. Take every write
+  // answer and every read answer that finds room, so that the host-path
+  // master never holds a B or a read slot for a starved S2M channel.
+  assign rd_rsp_direct_o = drs_ready_o && !(second_valid_i && second_drs_i);
+  assign mem_rd_rsp_ready_o = rd_rsp_direct_o || ram_free_i;
   assign rd_rsp_fire_o = mem_rd_rsp_valid_i && mem_rd_rsp_ready_o;
-  assign mem_wr_rsp_ready_o = ndr_ready_o && !(second_valid_i && second_ndr_i);
-  assign wr_rsp_fire_o = mem_wr_rsp_valid_i && mem_wr_rsp_ready_o;
+  assign wr_rsp_direct_o = ndr_ready_o && !(second_valid_i && second_ndr_i);
+  assign mem_wr_rsp_ready_o = 1'b1;
+  assign wr_rsp_fire_o = mem_wr_rsp_valid_i;
 
   always_comb begin
     drs_push_valid = 1'b0;
@@ -76,7 +85,7 @@ module au_dm_send
       drs_push.tag = second_tag_i;
       drs_push.poison = (second_action_i == ActionDrsPoison) || second_poison_i;
       drs_push.data = (second_action_i == ActionDrsPoison) ? '0 : second_data_i;
-    end else if (rd_rsp_fire_o) begin
+    end else if (rd_rsp_fire_o && rd_rsp_direct_o) begin
       drs_push_valid = 1'b1;
       drs_push.tag = rd_tag_i;
       drs_push.poison = mem_rd_rsp_i.poison || mem_rd_rsp_i.error;
@@ -91,7 +100,7 @@ module au_dm_send
     if (second_valid_i && second_ndr_i && ndr_ready_o) begin
       ndr_push_valid = 1'b1;
       ndr_push.tag   = second_tag_i;
-    end else if (wr_rsp_fire_o) begin
+    end else if (wr_rsp_fire_o && wr_rsp_direct_o) begin
       ndr_push_valid = 1'b1;
       ndr_push.tag   = wr_tag_i;
     end
@@ -169,5 +178,7 @@ module au_dm_send
                                    s2m_ndr_valid_o})
   `AU_ASSERT(drs_push_room, drs_push_valid |-> drs_ready_o)
   `AU_ASSERT(ndr_push_room, ndr_push_valid |-> ndr_ready_o)
+  `AU_ASSERT(write_answer_taken, mem_wr_rsp_ready_o)
+  `AU_ASSERT(read_answer_taken, (mem_rd_rsp_valid_i && ram_free_i) |-> mem_rd_rsp_ready_o)
 
 endmodule
