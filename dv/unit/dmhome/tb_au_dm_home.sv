@@ -192,6 +192,9 @@ module tb_au_dm_home;
   bit          hold_mem_writes = 1'b0;
   bit          stop_mem_reads = 1'b0;
   bit          stop_mem_writes = 1'b0;
+  bit          hold_read_answers = 1'b0;
+  bit          hold_line_returns = 1'b0;
+  bit          same_line_ok = 1'b0;
   int unsigned read_latency_extra = 0;
   int unsigned write_latency_extra = 0;
   bit          stream_reads = 1'b0;
@@ -440,7 +443,7 @@ module tb_au_dm_home;
         bit valid;
         if (directed.size() > 0) begin
           request = directed[0];
-          valid = !(line_busy.exists(request.line) && line_busy[request.line]);
+          valid = same_line_ok || !(line_busy.exists(request.line) && line_busy[request.line]);
         end else begin
           request = make_request(valid);
         end
@@ -801,9 +804,14 @@ module tb_au_dm_home;
   int unsigned port_cancels = 0;
   int unsigned stale_lookups = 0;
 
-  function automatic int find_tag(longint unsigned line);
+  // Find the outstanding request of a line, of any kind, a write (1) or a
+  // read or MemInv (0). A read can be sent to the line of a write whose Cmp
+  // is still owed.
+  function automatic int find_tag(longint unsigned line, int kind = -1);
     foreach (outstanding[tag]) begin
-      if (outstanding[tag].line == line) return int'(tag);
+      if (outstanding[tag].line == line && (kind < 0 || int'(outstanding[tag].is_write) == kind)) begin
+        return int'(tag);
+      end
     end
     return -1;
   endfunction
@@ -931,7 +939,7 @@ module tb_au_dm_home;
       end
 
       host_line_valid <= 1'b0;
-      if (lines.size() > 0 && lines[0].due <= cycle) begin
+      if (!hold_line_returns && lines.size() > 0 && lines[0].due <= cycle) begin
         pipe_event_t event_entry;
         host_line_t value;
         event_entry = lines.pop_front();
@@ -948,7 +956,7 @@ module tb_au_dm_home;
         if (event_entry.is_write) begin
           int tag;
           stored_t merged;
-          tag = find_tag(event_entry.line);
+          tag = find_tag(event_entry.line, 1);
           check(tag >= 0, $sformatf("host write operation for line %h without a write",
                                     event_entry.line));
           if (tag >= 0 && value.dirty) begin
@@ -1015,7 +1023,7 @@ module tb_au_dm_home;
         check(expect_inside(line) && !is_device(expect_granule(line)) ||
               held.exists(line), $sformatf("memory access to line %h", line));
         check(mem_wr_req.write, $sformatf("read of line %h on the write path", line));
-        tag = find_tag(line);
+        tag = find_tag(line, 1);
         if (expect_write.exists(line)) begin
           expected = expect_write[line];
           expected_mask = expect_write_mask[line];
@@ -1049,7 +1057,7 @@ module tb_au_dm_home;
         check(!dirty.exists(line), $sformatf("memory read of line %h with a dirty copy", line));
         begin
           int tag;
-          tag = find_tag(line);
+          tag = find_tag(line, 0);
           check(tag >= 0 && !outstanding[tag].is_write && !outstanding[tag].is_inv,
                 $sformatf("memory read of line %h with no read outstanding", line));
           if (tag >= 0) begin
@@ -1064,8 +1072,8 @@ module tb_au_dm_home;
       mem_wr_req_ready <= !hold_mem_writes && !stop_mem_writes && ($urandom_range(99) < ready_pct);
 
       if (mem_rd_rsp_valid && mem_rd_rsp_ready) mem_rd_rsp_valid <= 1'b0;
-      if ((!mem_rd_rsp_valid || mem_rd_rsp_ready) && !stop_mem_reads && mem_reads.size() > 0 &&
-          mem_reads[0].due <= cycle) begin
+      if ((!mem_rd_rsp_valid || mem_rd_rsp_ready) && !stop_mem_reads && !hold_read_answers &&
+          mem_reads.size() > 0 && mem_reads[0].due <= cycle) begin
         mem_pending_t pending;
         stored_t value;
         pending = mem_reads.pop_front();
@@ -1090,6 +1098,25 @@ module tb_au_dm_home;
         mem_wr_rsp.tag <= pending.request.tag;
         mem_wr_rsp.error <= 1'b0;
       end
+    end
+  end
+
+  // The home takes every write answer at once, and a read answer in every
+  // cycle in which no dirty line return writes its line RAM, whatever the
+  // S2M channels do
+  int unsigned answer_meets = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mem_wr_rsp_valid) begin
+        check(mem_wr_rsp_ready, $sformatf("memory write answer of tracker %0d not taken",
+                                          mem_wr_rsp.tag));
+      end
+      if (mem_rd_rsp_valid && !mem_rd_rsp_ready) begin
+        check(host_line_valid && host_line.dirty, $sformatf(
+              "memory read answer of tracker %0d not taken with the line RAM free", mem_rd_rsp.tag));
+      end
+      if (mem_rd_rsp_valid && host_line_valid && host_line.dirty) answer_meets++;
     end
   end
 
@@ -1148,8 +1175,9 @@ module tb_au_dm_home;
   end
 
   // Trackers held by each class, seen at the ports. A message moved into a
-  // tracker returns its M2S credit two cycles later, and the memory answer of
-  // a host-bias access frees its tracker, so the counts never run ahead.
+  // tracker returns its M2S credit two cycles later, and while S2M credits
+  // flow the memory answer of a host-bias access frees its tracker, so the
+  // counts never run ahead.
   longint unsigned read_moves = 0;
   longint unsigned write_moves = 0;
   longint unsigned read_frees = 0;
@@ -1709,6 +1737,198 @@ module tb_au_dm_home;
     drain(2000);
   endtask
 
+  // Wait until the directed requests have been sent
+  task automatic send_directed(int unsigned limit);
+    int unsigned waited = 0;
+    while (directed.size() > 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(directed.size() == 0, $sformatf("%0d directed requests not sent", directed.size()));
+  endtask
+
+  // Use up the home's credits of one S2M channel and fill its queue with
+  // host-bias requests answered without a tracker left behind
+  task automatic fill_s2m(bit ndr, longint unsigned first_line);
+    int unsigned answered_before = answered_count;
+    int unsigned waited = 0;
+    request_t request;
+    hold_ndr = ndr;
+    hold_drs = !ndr;
+    for (int k = 0; k < S2mCredits + 2; k++) begin
+      request = simple(first_line + 64'(k), 1'b0, 1'b0);
+      request.is_inv = ndr;
+      directed.push_back(request);
+    end
+    while (answered_count - answered_before < S2mCredits && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (50) @(posedge clk);
+    check(answered_count - answered_before == S2mCredits && outstanding.num() == 2, $sformatf(
+          "%0d of %0d answered with %s withheld, %0d waiting", answered_count - answered_before,
+          S2mCredits + 2, ndr ? "NDR" : "DRS", outstanding.num()));
+  endtask
+
+  // Memory answers that meet a full S2M queue. A host write's answer is taken
+  // at once and its Cmp is owed, and its line is released at memory's B, so a
+  // read of the line is answered while NDR is withheld. Read answers go into
+  // the line RAM, one of them in the cycle after it met a dirty line return,
+  // and the lines of device-bias reads are released while DRS is withheld.
+  // The DRS sent later carries the data and poison of each.
+  task automatic answer_kept_phase();
+    int unsigned device_granule = 16;
+    int unsigned host_granule = 18;
+    longint unsigned device_first = BaseLine + (64'(device_granule) << (10 + int'(csr.granule)));
+    longint unsigned host_first = BaseLine + (64'(host_granule) << (10 + int'(csr.granule)));
+    longint unsigned write_line = device_first + 64'(40);
+    longint unsigned dirty_line = device_first + 64'(41);
+    longint unsigned clean_line = device_first + 64'(42);
+    longint unsigned host_line_read = host_first + 64'(100);
+    int write_tag;
+    int read_tag;
+    int tags[3];
+    int unsigned waited;
+    int unsigned meets_before;
+    stored_t dirty_copy;
+    check(outstanding.num() == 0 && !is_device(device_granule) && !is_device(host_granule),
+          "answer phase starts idle");
+    device_bias[device_granule] = 1'b1;
+    dirty[write_line] = '{data: random_line(), poison: 1'b0};
+
+    // A host write meets a full NDR queue at its B
+    progress("owed Cmp: a device-bias write answered by memory while NDR is withheld");
+    fill_s2m(1'b1, host_first);
+    directed.push_back(simple(write_line, 1'b1, 1'b0));
+    directed[0].mask = line_mask_t'({$urandom, $urandom});
+    send_directed(100);
+    write_tag = find_tag(write_line, 1);
+    waited = 0;
+    while (!(write_tag >= 0 && outstanding[write_tag].taken && mem_writes.size() == 0 &&
+             !mem_wr_rsp_valid) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (10) @(posedge clk);
+    check(write_tag >= 0 && outstanding.exists(write_tag) && outstanding[write_tag].via_pipe &&
+          outstanding[write_tag].taken, "the device-bias write reached memory and waits for NDR");
+    check(!held.exists(write_line), "the write's line released at memory's answer");
+    progress($sformatf("  write answered by memory and its line released in %0d cycles", waited));
+
+    // A read of the line goes ahead of the owed Cmp
+    same_line_ok = 1'b1;
+    directed.push_back(simple(write_line, 1'b0, 1'b0));
+    send_directed(100);
+    same_line_ok = 1'b0;
+    read_tag = find_tag(write_line, 0);
+    waited = 0;
+    while (read_tag >= 0 && outstanding.exists(read_tag) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(read_tag >= 0 && !outstanding.exists(read_tag), $sformatf(
+          "read of line %h unanswered behind a write that waits for NDR", write_line));
+    check(outstanding.exists(write_tag), "the write's Cmp waits for NDR");
+    progress($sformatf("  read of the written line answered in %0d cycles with NDR withheld", waited));
+    hold_ndr = 1'b0;
+    drain(5000);
+
+    // Read answers meet a full DRS queue, and one of them a dirty line return
+    progress("kept DRS: reads answered by memory while DRS is withheld");
+    fill_s2m(1'b0, host_first + 64'(20));
+    error_line = clean_line;
+    hold_read_answers = 1'b1;
+    directed.push_back(simple(clean_line, 1'b0, 1'b0));
+    directed.push_back(simple(host_line_read, 1'b0, 1'b0));
+    send_directed(100);
+    waited = 0;
+    while (mem_reads.size() < 2 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(mem_reads.size() == 2, "both reads taken by the memory");
+    hold_line_returns = 1'b1;
+    dirty_copy = '{data: random_line(), poison: 1'b1};
+    dirty[dirty_line] = dirty_copy;
+    directed.push_back(simple(dirty_line, 1'b0, 1'b0));
+    send_directed(100);
+    waited = 0;
+    while (!(lines.size() > 0 && lines[0].due <= cycle) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(lines.size() == 1, "the dirty line return waits");
+
+    // Host writes stream meanwhile, so that the intake wants the RAM's write
+    // port too
+    stream_writes = 1'b1;
+    stream_pct[1] = 100;
+    repeat (10) @(posedge clk);
+    meets_before = answer_meets;
+    hold_read_answers <= 1'b0;
+    hold_line_returns <= 1'b0;
+    repeat (300) @(posedge clk);
+    stream_writes = 1'b0;
+    waited = 0;
+    while (outstanding.num() > 5 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    tags = '{find_tag(clean_line, 0), find_tag(host_line_read, 0), find_tag(dirty_line, 0)};
+    check(answer_meets > meets_before, "a read answer met a dirty line return");
+    check(tags[0] >= 0 && tags[1] >= 0 && tags[2] >= 0 && outstanding.num() == 5,
+          $sformatf("%0d requests wait, the five reads that need DRS expected", outstanding.num()));
+    check(!held.exists(clean_line) && !held.exists(dirty_line),
+          "the lines of the device-bias reads released while DRS is withheld");
+    check(mem_reads.size() == 0 && !mem_rd_rsp_valid, "the home took every read answer");
+    progress($sformatf("  3 reads wait for DRS with their lines released, line returns met: %0d",
+                       answer_meets - meets_before));
+    hold_drs = 1'b0;
+    drain(5000);
+    error_line = 0;
+    flush_granule(device_granule);
+    device_bias[device_granule] = 1'b0;
+  endtask
+
+  // With memory taking no requests, each class takes its whole share again,
+  // and no more than its share and its extra, so no tracker was lost or
+  // counted twice when it was freed
+  task automatic class_share_phase(bit writes);
+    int unsigned kind = writes ? 1 : 0;
+    int unsigned share = writes ? NdrLimit : DrsLimit;
+    int unsigned reserve = writes ? ReadReserve : WriteReserve;
+    int unsigned extra_max = (S2mCredits < reserve - 1) ? S2mCredits : reserve - 1;
+    int unsigned credits = writes ? Cfg.M2sRwdCredits : Cfg.M2sReqCredits;
+    longint unsigned first_line = BaseLine + (64'(24) << (10 + int'(csr.granule))) +
+        64'(writes ? 512 : 0);
+    int unsigned still = 0;
+    int unsigned last_sent = sent_count;
+    string kind_name;
+    if (writes) kind_name = "writes";
+    else kind_name = "reads";
+    progress($sformatf("class share: %s with the memory stopped", kind_name));
+    check(outstanding.num() == 0, "class share phase starts idle");
+    class_start();
+    hold_mem_writes = writes;
+    hold_mem_reads = !writes;
+    for (int k = 0; k < share + extra_max + credits + 4; k++) begin
+      directed.push_back(simple(first_line + 64'(k), writes, 1'b0));
+    end
+    while (still < 300 && directed.size() > 0) begin
+      @(posedge clk);
+      still = (sent_count == last_sent) ? still + 1 : 0;
+      last_sent = sent_count;
+    end
+    directed.delete();
+    check(class_held[kind] >= share && class_held[kind] <= share + extra_max, $sformatf(
+          "%s took %0d trackers, share %0d and extra %0d at most", kind_name, class_held[kind],
+          share, extra_max));
+    progress($sformatf("  %0d trackers taken, share %0d", class_held[kind], share));
+    hold_mem_writes = 1'b0;
+    hold_mem_reads = 1'b0;
+    drain(20000);
+  endtask
+
   // Core reset in mid-traffic: every peer model starts again with the block
   task automatic core_reset_phase();
     int unsigned first_credit;
@@ -1948,6 +2168,9 @@ module tb_au_dm_home;
     late_stop_phase(1'b0, 1'b1);
     late_stop_phase(1'b1, 1'b0);
     late_stop_phase(1'b0, 1'b0);
+    answer_kept_phase();
+    class_share_phase(1'b0);
+    class_share_phase(1'b1);
 
     // Granule limit of the bias table
     progress("window: granules past the bias table");
