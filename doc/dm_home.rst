@@ -189,8 +189,10 @@ Parameter        Value                 Large   Small   Meaning
 The intake keeps one held count per class. A count rises when a buffer moves
 a message of its class into a tracker (two in one cycle for the NDR class),
 and falls by the number of trackers of its class freed in the cycle (by the
-second issue stage, a read answer, a write answer and a line release, at
-most four). The DRS class may take a tracker while it holds fewer than
+second issue stage, a read or write answer queued at once, and a line
+release from ``Release``, at most four). Each tracker is counted once, in
+the cycle it is freed, so a memory answer kept for the issue stages and a
+release from ``Issue`` free nothing. The DRS class may take a tracker while it holds fewer than
 ``Trackers - WriteReserve`` plus its extra, and the NDR class while it holds
 fewer than ``Trackers - ReadReserve`` plus its extra. A class's extra is its
 spare S2M credits (``drs_spare_o``, ``ndr_spare_o`` of ``au_dm_send``, the
@@ -269,14 +271,23 @@ A miss                                        ``OutcomeDone`` and the line retur
 Held lines
 ~~~~~~~~~~
 
-From ``OutcomeDone`` until its S2M message is queued, the tracker holds its
-line. ``lookup_hit_o`` answers an S1 lookup for such a line, so accelerator
-operations to it replay. ``in_granule_o`` tells the flip engine whether a
-held line lies in the granule it has blocked (``block_valid_i``, with the
-granule's lines given as ``(addr & block_mask_i) == block_base_i``), and the
-engine waits for it to fall before its walk and before it sets host bias.
+From ``OutcomeDone`` until its data is safe, the tracker holds its line. A
+write's data is safe once memory has answered it, and a read's once the line
+is in the line RAM (a dirty line return, or a memory answer that the DRS
+queue could not take) or its DRS has been queued. ``lookup_hit_o`` answers an
+S1 lookup for such a line, so accelerator operations to it replay.
+``in_granule_o`` tells the flip engine whether a held line lies in the
+granule it has blocked (``block_valid_i``, with the granule's lines given as
+``(addr & block_mask_i) == block_base_i``), and the engine waits for it to
+fall before its walk and before it sets host bias.
+
 The tracker then shows the line on ``release_valid_o`` for one cycle (one
-line per cycle).
+line per cycle). A tracker whose S2M message has been queued does this from
+``Release`` and is freed. A tracker whose message still waits for the issue
+stages does it from ``Issue`` with a DRS or NDR action and stays there, and
+the issue arbiter may pick it in the same cycle. A starved S2M channel
+therefore holds no line, so neither the flip engine nor a host access of
+the line waits for S2M credits.
 
 A host write that took a dirty copy holds the only up-to-date line, the
 merge in its line RAM, until memory has answered the write. A later host
@@ -287,8 +298,9 @@ write its own bytes to memory where the merged line can overwrite them.
 other trackers, dirty or not, and S3 retries the operation with
 ``WaitLine``. Lines held by host reads do not count, because a read leaves
 the cached copy as it was. A host write therefore never waits for a read of
-its line, and while S2M DRS is starved host writes are still answered. A
-read or a write of a line whose write waits for NDR waits with it.
+its line. A read or a write of a line whose host write waits for memory's
+answer waits with it, and it no longer waits once memory has answered, even
+when the write's Cmp still waits for NDR.
 
 The tracker waits in ``LineBusy`` until a tracker of a host write releases
 its line. The release is registered (one cycle later) and wakes every
@@ -313,6 +325,14 @@ sees the hold.
    * - ``line_busy_behind_write``
      - A tracker waits in ``LineBusy`` only while some host write holds a
        line, apart from the cycle in which a release wakes it.
+   * - ``write_held_to_answer``
+     - A host write holds its line only until memory's answer: in
+       ``LineWait``, ``Issued``, ``MemWait`` or ``Release``, or in ``Issue``
+       with its memory write or its owed Cmp.
+   * - ``read_held_to_data``
+     - A host read holds its line only until its data is in hand: in
+       ``LineWait``, ``Issued``, ``MemWait`` or ``Release``, or in ``Issue``
+       with its memory read or its DRS from the line RAM.
 
 Host-bias accesses of the blocked granule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -360,11 +380,33 @@ write queues feed the host-path master's read client (``MemClientHostRead``)
 and write client (``MemClientHostWrite``), so a request that the memory
 cannot take holds up no request of the other kind. The second stage sees
 only the fill level of each queue, so the master's ready ends at the queues.
-Memory read data goes to the DRS queue directly, with poison set for RUSER,
-SLVERR or DECERR, and a memory write answer queues an NDR Cmp. The second
-stage goes ahead of memory answers when both want a queue. Each S2M queue
-sends while the controller has granted S2M credits, and memory answers back
-up into the host-path master.
+Memory read data goes to the DRS queue directly when the queue has room,
+with poison set for RUSER, SLVERR or DECERR, and a memory write answer queues
+an NDR Cmp in the same way. The second stage goes ahead of memory answers
+when both want a queue. Each S2M queue sends while the controller has granted
+S2M credits. A memory answer that finds its queue full stays with its
+tracker instead of waiting in the host-path master:
+
+============= ========================== ==========================================
+Answer        S2M queue has room         S2M queue full
+============= ========================== ==========================================
+Write (B)     Cmp queued, the tracker    The tracker keeps the Cmp and goes back to
+              goes to ``Release`` or is  ``Issue`` with an NDR action
+              freed
+Read (R)      DRS queued, the tracker    The line is written into the tracker's row
+              goes to ``Release`` or is  of the line RAM and its poison into the
+              freed                      tracker, which goes back to ``Issue`` with
+                                         a DRS action
+============= ========================== ==========================================
+
+The home takes every write answer in the cycle it arrives
+(``mem_wr_rsp_ready_o`` is always high), so the host-path master's write
+table slots are freed at B whatever the NDR channel does. The line RAM has
+one write port, which a dirty line return takes first. A read answer that
+cannot go to the DRS queue therefore waits in a cycle with a dirty line
+return, and the intake moves no write into a tracker in a cycle in which a
+read answer takes the port. The ready terms use the DRS queue's fill level,
+the second stage's registers and the line return only.
 
 A starved S2M channel, or a memory that takes no more of one kind of
 request, stops only the requests that need it:
@@ -374,7 +416,7 @@ request, stops only the requests that need it:
   never waits.
 * The issue arbiter passes over trackers whose destination is stopped: a
   full DRS, NDR, memory read or memory write queue in the previous cycle, or
-  a memory read or write answer that the home could not take. The flags are
+  a memory read answer that the home could not take. The flags are
   registers or queue counts, so the arbiter's inputs stay at flops.
 * The tracker classes keep a reserve for the other kind of request.
 
@@ -404,8 +446,9 @@ held for T cycles, carries at most N / T lines per cycle (Little's law).
 ======================= ===================== ======== ======== ==========================================
 Resource                Parameter             Large    Small    Held from, to
 ======================= ===================== ======== ======== ==========================================
-Home trackers           ``HomeTrackers``      64       32       Intake to the memory answer (or to the
-                                                                S2M queue for an answer without memory)
+Home trackers           ``HomeTrackers``      64       32       Intake to the S2M queue, which a memory
+                                                                answer reaches at once while the queue
+                                                                has room
 M2S request buffer      ``M2sReqCredits``     16       16       Arrival to the move into a tracker
 M2S write buffer        ``M2sRwdCredits``     8        8        Arrival to the move into a tracker
 Host-path read slots    ``MemHostReadSlots``  64       32       The master taking the read to its last
@@ -562,6 +605,24 @@ answered) and the read path (every write answered). With NDR withheld the
 bench also sends MemInv requests, four more than the NDR class's share and
 the home's NDR credits cover, and then three reads per tracker, which must
 all be answered while the MemInv requests wait.
+
+In every cycle the bench checks that a memory write answer is taken, and
+that a read answer is refused only in a cycle with a dirty line return. Two
+directed phases meet a full S2M queue at a memory answer, each with the
+home's credits of that channel used up and two messages in its queue. With
+NDR withheld, a host write of a dirty device-bias line must reach memory,
+have its answer taken and its line released, and a read of the same line
+sent after the release must be answered with the merged line before NDR
+returns. The write's Cmp follows once NDR returns. With DRS withheld, a
+device-bias read of a line with a memory error and a host-bias read wait at
+memory while the dirty line of a third read waits in the tag pipeline
+stand-in. All are let go in one cycle while host writes stream, so that a
+read answer meets the dirty line return and the intake's writes. Every
+answer must be taken, the lines of both device-bias reads must be released
+while DRS is withheld, and each DRS must carry its data and poison once DRS
+returns. Then, with the memory taking no requests of one kind, each class
+must take at least its share and at most its share plus its extra, so that
+no tracker was lost or counted twice when it was freed.
 
 Four more phases stop one memory path in mid-stream while both kinds of
 request flow. The stopped kind's memory answers 150 cycles late, so that its
