@@ -658,59 +658,59 @@ once settled. On seed 1:
    * - large
      - Write
      - Yes
-     - 54 (48)
-     - 7
-     - 6 and 6 of 16
-     - 10
-     - 299 reads
-   * - large
-     - Read
-     - Yes
      - 56 (48)
-     - 9
+     - 8
      - 8 and 8 of 16
      - 8
-     - 241 writes
+     - 245 reads
+   * - large
+     - Read
+     - Yes
+     - 56 (48)
+     - 8
+     - 8 and 8 of 16
+     - 8
+     - 234 writes
    * - large
      - Write
+     - No
+     - 52 (48)
+     - 23
+     - 4 and 0 of 16
+     - 41
+     - 1,114 reads
+   * - large
+     - Read
      - No
      - 53 (48)
-     - 27
-     - 5 and 0 of 16
-     - 37
-     - 1,006 reads
-   * - large
-     - Read
-     - No
-     - 56 (48)
      - 48
-     - 8 and 0 of 16
+     - 5 and 0 of 16
      - 16
-     - 463 writes
+     - 462 writes
    * - small
      - Write
      - Yes
-     - 30 (24)
-     - 0
-     - 6 and 6 of 8
+     - 29 (24)
      - 2
-     - 80 reads
+     - 5 and 5 of 8
+     - 3
+     - 110 reads
    * - small
      - Read
      - Yes
      - 31 (24)
-     - 0
+     - 1
      - 7 and 7 of 8
      - 1
-     - 40 writes
+     - 39 writes
    * - small
      - Write
      - No
      - 31 (24)
-     - 3
+     - 4
      - 7 and 0 of 8
-     - 29
-     - 716 reads
+     - 28
+     - 776 reads
    * - small
      - Read
      - No
@@ -718,15 +718,15 @@ once settled. On seed 1:
      - 24
      - 7 and 0 of 8
      - 8
-     - 235 writes
+     - 242 writes
    * - four trackers
      - Write
      - Yes
-     - 2 (3)
+     - 3 (3)
      - 0
      - 0 and 0 of 1
-     - 2
-     - 76 reads
+     - 1
+     - 47 reads
    * - four trackers
      - Read
      - Yes
@@ -742,7 +742,7 @@ once settled. On seed 1:
      - 1
      - 0 and 0 of 1
      - 3
-     - 110 reads
+     - 107 reads
    * - four trackers
      - Read
      - No
@@ -750,16 +750,16 @@ once settled. On seed 1:
      - 3
      - 0 and 0 of 1
      - 1
-     - 39 writes
+     - 41 writes
 
 With the answers held, the trackers past the share stay taken until the
 memory goes on, and most of them were taken before the stop, on spare S2M
 credits. On the large build enough requests wait in the home to fill the
 memory queue, so the extra is dropped and only the trackers taken before
-that stay past the share. On the small build every request of the stopped
-class had been taken by the memory, so its queue in the home never fills,
-the class keeps the extra it had (6 and 7 trackers of the reserve of 8) and
-the other kind runs on two trackers and on one for as long as the memory
-stays stopped. When the memory still answers what it took, those answers free the
+that stay past the share. On the small build fewer requests of the stopped
+class wait in the home than its memory queue holds, so that queue never
+fills, the class keeps the extra it had (5 and 7 trackers of the reserve of
+8) and the other kind runs on three trackers and on one for as long as the
+memory stays stopped. When the memory still answers what it took, those answers free the
 trackers past the share within the latency of the memory, and the other
 kind then has its reserve at least.
