@@ -384,11 +384,12 @@ Memory read data goes to the DRS queue directly when the queue has room,
 with poison set for RUSER, SLVERR or DECERR, and a memory write answer queues
 an NDR Cmp in the same way. The second stage goes ahead of memory answers
 when both want a queue. Each S2M queue sends while the controller has granted
-S2M credits. A memory answer that finds its queue full stays with its
-tracker instead of waiting in the host-path master:
+S2M credits. A memory answer that its queue cannot take, because the queue
+is full or the second stage pushes in that cycle, stays with its tracker
+instead of waiting in the host-path master:
 
 ============= ========================== ==========================================
-Answer        S2M queue has room         S2M queue full
+Answer        S2M queue takes it         S2M queue cannot take it
 ============= ========================== ==========================================
 Write (B)     Cmp queued, the tracker    The tracker keeps the Cmp and goes back to
               goes to ``Release`` or is  ``Issue`` with an NDR action
