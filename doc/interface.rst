@@ -404,6 +404,13 @@ The block stops returning the M2S credits of a starved class once that class
 holds its share of trackers and its buffer is full, and nothing is lost. The
 requests of the starved class complete after the credits return.
 
+The home takes every answer of the host-path master whatever its S2M queues
+hold. A write's answer frees its write table slot at once, and a tracker
+whose S2M message cannot be queued keeps the message (the read's data in
+the tracker's line buffer) and sends it when the channel has room. A starved
+S2M channel therefore never holds a memory slot, a line held by the home or
+a flip, and the flows that do not use it go on.
+
 The same holds for the memory behind the host-path master. While it takes no
 writes (AW or W held low), host reads are taken and answered, and while it
 takes no reads (AR held low), host writes and MemInv requests are. Requests
@@ -412,9 +419,9 @@ trackers of the other class's reserve until the memory goes on, so the
 other kind of request then runs on fewer trackers, but on one at least. The home has separate read and write request paths to the
 host-path master, so a request that the memory cannot take holds up no
 request of the other kind. A host read or write of a line whose host write
-still waits for NDR or for the memory can wait with that write (see M2S
-requests and S2M responses). A host write never waits for a host read of
-its line.
+still waits for the memory's B waits with that write, but not for the
+write's NDR (see M2S requests and S2M responses). A host write never waits
+for a host read of its line.
 
 Tags
 ~~~~
@@ -778,9 +785,12 @@ the line that write left. Neither the data of a MemRd nor the line that a
 write leaves in memory comes from a copy in memory older than an accelerator
 write that completed before the host request was sent. A host write of a
 device-bias line holds up later host reads and writes of the line from the
-point it is served until memory has answered it and its NDR has been queued,
-so they wait with it while S2M NDR is starved. A MemRd never holds up a write
-of its line.
+point it is served until memory's B for it. Its NDR may be queued later,
+when S2M NDR is starved, and the line is free meanwhile. A MemRd of a
+device-bias line holds its line for accelerator operations from the point it
+is served until its data is in hand (the device's dirty copy, or memory's
+answer), and its DRS may be queued later. A MemRd never holds up a write of
+its line.
 
 A device write-back stays ordered before a later host read of the same line,
 even across the two memory masters.
@@ -903,6 +913,9 @@ The steps of a flip, as seen at the ports, are these:
    been looked up wait from now on.
 #. The flip waits until no miss, eviction, host access of the
    device-memory home or pipeline operation holds a line of the granule.
+   A host access holds its line only until its data is safe (memory's B for
+   a write, the data in hand for a read), and never while it waits for S2M
+   credits, so this wait needs no host message.
 #. A flip to host bias walks the granule. Each dirty line is written to
    device memory through the cache-path master, and every line of the
    granule is invalidated. Clean lines are dropped without a message. The
@@ -931,8 +944,9 @@ The steps of a flip, as seen at the ports, are these:
    home had decided before the write. While the memory accepts at once and
    the S2M channels have credits, that is within one round of the home's
    issue arbiter (``HomeTrackers`` cycles) and a few cycles of queueing. A
-   memory that holds AW or AR, or S2M credits that are withheld so that the
-   memory answers back up into the home, hold the fence for as long.
+   memory that holds AW or AR holds the fence for as long. Withheld S2M
+   credits do not, because the home takes memory's answers whatever its S2M
+   queues hold.
 
 A flip to host bias is reported (``FLIP_STATUS`` and ``FLIP_DONE``) once
 every write-back of the granule has its B from the cache-path master. An
