@@ -47,8 +47,8 @@ const
   -- Set true for the home's host operations in the tag pipeline: the host
   -- keeps a MemRd with SnpCur and a MemWr or MemWrPtl of each line
   -- outstanding together. The granule is then in device bias from reset,
-  -- and flips, the second granule, D2H traffic and the peer's caching are
-  -- left out.
+  -- and the flips of the other configuration, the second granule, D2H
+  -- traffic and the peer's caching are left out.
   HOME_PIPELINE : false;
   -- Set false to let a host operation pass S3 while another home tracker
   -- holds the merged write data of its line.
@@ -65,6 +65,13 @@ const
   -- Set true to withhold every S2M DRS or NDR credit from the home.
   DRS_STARVED : false;
   NDR_STARVED : false;
+  -- With HOME_PIPELINE, set true to let one flip of the granule to host bias
+  -- be requested at any time. Host accesses after it go to memory, and the
+  -- accelerator then stays idle.
+  HOME_FLIP : false;
+  -- Set false to start the walk of that flip while a host access still holds
+  -- a line of the granule.
+  FLIP_WAITS_FOR_HOLDS : true;
 
 type
   Line : scalarset(LINE_COUNT);
@@ -88,8 +95,10 @@ type
   S2MKind : enum { S2M_NDR, S2M_DRS };
   Bias : enum { BIAS_HOST, BIAS_DEVICE };
   -- FLIP_FENCE: device bias is written, and the granule stays blocked until
-  -- the home's host-bias writes of it have reached the memory ports
-  FlipState : enum { FLIP_NONE, FLIP_TO_DEVICE, FLIP_TO_HOST, FLIP_FENCE };
+  -- the home's host-bias writes of it have reached the memory ports.
+  -- FLIP_HOST_WAIT: a flip to host bias has blocked the granule and waits
+  -- for the lines that the home holds.
+  FlipState : enum { FLIP_NONE, FLIP_TO_DEVICE, FLIP_HOST_WAIT, FLIP_TO_HOST, FLIP_FENCE };
   RecallState : enum { RECALL_IDLE, RECALL_SENT, RECALL_DONE };
   -- The home's flip request register, and a caching read of the second
   -- granule: in the M2S request buffer, in a tracker that wants a flip
@@ -101,11 +110,12 @@ type
   M2SPlace : enum { PLACE_HOST, PLACE_BUFFER, PLACE_TRACKER };
   PeerState : enum { PEER_I, PEER_S, PEER_M };
   HomePhase : enum { HOME_IDLE, HOME_MEMORY, HOME_PULL, HOME_DEVICE_OWNS };
-  -- A host read or write of a device-bias line: in its tracker before S3,
-  -- holding its line and waiting for the host-path master, or waiting for
-  -- its S2M credit. A write's line is free again in that last state.
-  HostReadState : enum { READ_NONE, READ_TRACKER, READ_MEMORY, READ_ANSWER };
-  HostWriteState : enum { WRITE_NONE, WRITE_TRACKER, WRITE_MEMORY, WRITE_ANSWER };
+  -- A host read or write: in its tracker before S3, holding its line and
+  -- waiting for the host-path master, or waiting for its S2M credit. The
+  -- line is free again in that last state. READ_HOST and WRITE_HOST wait for
+  -- the master after a host-bias lookup and hold no line.
+  HostReadState : enum { READ_NONE, READ_TRACKER, READ_MEMORY, READ_HOST, READ_ANSWER };
+  HostWriteState : enum { WRITE_NONE, WRITE_TRACKER, WRITE_MEMORY, WRITE_HOST, WRITE_ANSWER };
   HomeTask : enum { TASK_PEER_READ, TASK_PEER_OWN, TASK_PEER_CURRENT, TASK_PEER_WRITEBACK,
                     TASK_HOST_WRITE, TASK_RD_CURR, TASK_RD_OWN, TASK_RECALL,
                     TASK_ITOM_WR, TASK_DIRTY_EVICT };
@@ -253,21 +263,24 @@ end;
 procedure set_latest(l : Line; value : Value);
 begin
   latest[l] := value;
-  if host_read[l].state = READ_TRACKER | host_read[l].state = READ_MEMORY then
+  if host_read[l].state = READ_TRACKER | host_read[l].state = READ_MEMORY
+     | host_read[l].state = READ_HOST then
     host_read[l].allowed[value] := true;
   end;
 end;
 
+-- An access that was decided in device bias has left its hold before the
+-- flip to host bias ends, so an answer that waits in host bias holds nothing.
 function write_holds_line(l : Line) : boolean;
 begin
   return host_write[l].state = WRITE_MEMORY
-         | (HOLD_UNTIL_CMP & host_write[l].state = WRITE_ANSWER);
+         | (HOLD_UNTIL_CMP & bias = BIAS_DEVICE & host_write[l].state = WRITE_ANSWER);
 end;
 
 function read_holds_line(l : Line) : boolean;
 begin
   return host_read[l].state = READ_MEMORY
-         | (READ_HOLD_UNTIL_DRS & host_read[l].state = READ_ANSWER);
+         | (READ_HOLD_UNTIL_DRS & bias = BIAS_DEVICE & host_read[l].state = READ_ANSWER);
 end;
 
 -- Accelerator operations retry while a home tracker holds their line
@@ -509,7 +522,7 @@ ruleset l : Line do
   -- Accelerator, host bias: never cached, reaches the host over D2H
 
   rule "host-bias read sends RdCurr"
-    bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
+    !HOME_PIPELINE & bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
   ==>
   begin
     mshr[l].valid := true;
@@ -520,7 +533,7 @@ ruleset l : Line do
   end;
 
   rule "host-bias full write sends ItoMWr"
-    bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
+    !HOME_PIPELINE & bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
   ==>
   begin
     evict[l].valid := true;
@@ -530,7 +543,7 @@ ruleset l : Line do
   end;
 
   rule "host-bias partial write sends RdOwn"
-    bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
+    !HOME_PIPELINE & bias = BIAS_HOST & granule_open() & !mshr[l].valid & !evict[l].valid
   ==>
   begin
     mshr[l].valid := true;
@@ -833,7 +846,7 @@ begin
 end;
 
 rule "software starts a flip to device bias"
-  bias = BIAS_HOST & engine_idle() & flip_reg = REG_EMPTY
+  !HOME_PIPELINE & bias = BIAS_HOST & engine_idle() & flip_reg = REG_EMPTY
 ==>
 begin
   flip := FLIP_TO_DEVICE;
@@ -871,6 +884,24 @@ end;
 
 rule "flip to host bias starts"
   !HOME_PIPELINE & bias = BIAS_DEVICE & engine_idle()
+==>
+begin
+  flip := FLIP_TO_HOST;
+end;
+
+-- Software's flip request, or a caching MemRd or a MemInv with SnpInv of the
+-- granule, whose own wait for the flip is left out
+rule "flip to host bias is requested"
+  HOME_PIPELINE & HOME_FLIP & bias = BIAS_DEVICE & flip = FLIP_NONE
+==>
+begin
+  flip := FLIP_HOST_WAIT;
+end;
+
+-- Start the walk once no host access holds a line of the granule
+rule "flip to host bias stops waiting for held lines"
+  flip = FLIP_HOST_WAIT
+  & (!FLIP_WAITS_FOR_HOLDS | forall l : Line do !home_holds_line(l) end)
 ==>
 begin
   flip := FLIP_TO_HOST;
@@ -1062,9 +1093,9 @@ ruleset l : Line do
 
 end;
 
--- Host reads and writes of device-bias lines through the tag pipeline. A
--- tracker is taken as the request arrives, and the tracker classes and
--- their reserves are left out.
+-- Host reads and writes through the tag pipeline, and through the bias
+-- lookup alone once the granule has host bias. A tracker is taken as the
+-- request arrives, and the tracker classes and their reserves are left out.
 
 function value_before_write(l : Line) : Value;
 begin
@@ -1114,7 +1145,7 @@ ruleset l : Line do
   -- A dirty copy supplies the data, and a clean or missing line is read
   -- from memory.
   rule "home decides a host read at S3"
-    host_read[l].state = READ_TRACKER
+    host_read[l].state = READ_TRACKER & bias = BIAS_DEVICE & granule_open()
     & !(FIX_HELD_LINE_RETRY & write_holds_line(l))
   ==>
   begin
@@ -1128,7 +1159,7 @@ ruleset l : Line do
   -- The write takes the dirty copy and invalidates the way, and its tracker
   -- holds the merged line until memory's B.
   rule "home decides a host write at S3"
-    host_write[l].state = WRITE_TRACKER
+    host_write[l].state = WRITE_TRACKER & bias = BIAS_DEVICE & granule_open()
     & !(WRITE_WAITS_FOR_READ & read_holds_line(l))
   ==>
   var base : Value;
@@ -1151,10 +1182,26 @@ ruleset l : Line do
     end;
   end;
 
+  -- A host-bias access goes to the master after its bias lookup and meets
+  -- no held line, so the flip must have waited for every hold.
+  rule "home decides a host-bias read"
+    host_read[l].state = READ_TRACKER & bias = BIAS_HOST & granule_open()
+  ==>
+  begin
+    host_read[l].state := READ_HOST;
+  end;
+
+  rule "home decides a host-bias write"
+    host_write[l].state = WRITE_TRACKER & bias = BIAS_HOST & granule_open()
+  ==>
+  begin
+    host_write[l].state := WRITE_HOST;
+  end;
+
   -- The master keeps a read behind a write of the same line only once the
   -- write is in its write table, so the two are taken in either order.
   rule "host-path master takes a host read"
-    host_read[l].state = READ_MEMORY
+    host_read[l].state = READ_MEMORY | host_read[l].state = READ_HOST
   ==>
   begin
     read_takes_data(l, dram[l]);
@@ -1166,6 +1213,22 @@ ruleset l : Line do
   begin
     dram[l] := host_write[l].value;
     undefine host_write[l].value;
+    undefine host_write[l].partial;
+    host_write[l].state := WRITE_ANSWER;
+  end;
+
+  -- A host-bias write merges its bytes at memory.
+  rule "host-path master takes a host-bias write"
+    host_write[l].state = WRITE_HOST
+  ==>
+  begin
+    assert dram[l] = latest[l] "host write merged into a stale line";
+    if host_write[l].partial then
+      dram[l] := partial_value(dram[l]);
+    else
+      dram[l] := new_value(l);
+    end;
+    set_latest(l, dram[l]);
     undefine host_write[l].partial;
     host_write[l].state := WRITE_ANSWER;
   end;
@@ -1269,8 +1332,11 @@ liveness "everything outstanding completes"
     & home[l].phase = HOME_IDLE & !m2s[l].valid & !s2m[l].valid
   end;
 
-liveness "host reads and writes of device-bias lines complete"
+liveness "host reads and writes complete"
   forall l : Line do
     (DRS_STARVED | host_read[l].state = READ_NONE)
     & (NDR_STARVED | host_write[l].state = WRITE_NONE)
   end;
+
+liveness "a flip to host bias completes"
+  !HOME_FLIP | bias = BIAS_HOST & flip = FLIP_NONE;

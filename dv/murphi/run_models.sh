@@ -14,6 +14,9 @@ extra_runs=(
   "au_protocol_dm HOME_PIPELINE=true"
   "au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true"
   "au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true"
+  "au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true"
+  "au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true DRS_STARVED=true"
+  "au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true NDR_STARVED=true"
 )
 
 # Configurations that must stop with the error given before the bar, because
@@ -22,6 +25,9 @@ fault_runs=(
   "host read returned a stale value|au_protocol_dm HOME_PIPELINE=true FIX_HELD_LINE_RETRY=false"
   "deadlock|au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true WRITE_WAITS_FOR_READ=true READ_HOLD_UNTIL_DRS=true"
   "deadlock|au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true HOLD_UNTIL_CMP=true"
+  "host read returned a stale value|au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true FLIP_WAITS_FOR_HOLDS=false"
+  "deadlock|au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true DRS_STARVED=true READ_HOLD_UNTIL_DRS=true"
+  "deadlock|au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true NDR_STARVED=true HOLD_UNTIL_CMP=true"
 )
 
 # Check the tools
