@@ -25,8 +25,9 @@ an invariant or liveness violation, a deadlock, or runs out of time.
 ``make model`` is not part of CI. After the models with their own constants,
 the script runs the back-invalidate model twice more, with software writes
 of the enable bit and with one back-invalidate tracker, and the
-device-memory model three times with its host operations in the tag
-pipeline (the list ``extra_runs`` in the script). It then runs the
+device-memory model six times with its host operations in the tag
+pipeline, three of them with a flip to host bias (the list ``extra_runs`` in
+the script). It then runs the
 configurations of the list ``fault_runs``, each of which takes out a fix or
 a rule. Such a run passes only when the model stops with the error that the
 list gives for it.
@@ -246,18 +247,22 @@ decided at S3:
      - The master writes memory and answers with B, then Cmp.
 
 From its S3 decision a write holds its line until memory's B, and a read
-holds its line until its DRS is sent. Accelerator operations on a held line
-retry, as they do in the RTL. A host operation retries at S3 while a write
-holds its line (``FIX_HELD_LINE_RETRY``). The master takes queued reads and
-writes in any order. A write that it has taken is seen by every read that it
-takes later, as the write table makes it, but a read that the master takes
-ahead of a queued write of the same line reads the old line. You withhold
-every S2M DRS or NDR credit with ``DRS_STARVED`` or ``NDR_STARVED``.
+holds its line until it has its data, from the dirty copy at S3 or from the
+master. With ``HOLD_UNTIL_CMP`` a write keeps its hold until its Cmp is
+sent, and with ``READ_HOLD_UNTIL_DRS`` a read keeps it until its DRS is
+sent. Accelerator operations on a held line retry, as they do in the RTL. A
+host operation retries at S3 while a write holds its line
+(``FIX_HELD_LINE_RETRY``). The master takes queued reads and writes in any
+order. A write that it has taken is seen by every read that it takes later,
+as the write table makes it, but a read that the master takes ahead of a
+queued write of the same line reads the old line. You withhold every S2M DRS
+or NDR credit with ``DRS_STARVED`` or ``NDR_STARVED``.
 
 The line value has two bits. Bit 0 stands for byte 0 and bit 1 for the
 other bytes. An accelerator write and a full host write complement both
 bits, and a MemWrPtl, whose mask leaves byte 0 clear, complements bit 1.
-A host write takes effect at its S3 decision. A host read may return every
+A host write takes effect at its S3 decision, or when the master takes it
+once the granule has host bias. A host read may return every
 value that the line takes from the read's arrival until it takes its data.
 When it arrives while a write of its line is held, it may also return the
 value from before that write, because the two may be served in either
@@ -283,20 +288,55 @@ and the promises of its section Credits:
    merged write data of its line. Without the retry, a read that passes S3
    after the write has invalidated the way misses and can reach memory
    before the merged write.
-#. A host write does not wait for a host read of its line. A read holds its
-   line until its DRS is sent, so a write that waited for it would wait for
-   DRS credits, and host writes would stop while DRS is starved
+#. A host write does not wait for a host read of its line
    (``WRITE_WAITS_FOR_READ``). Only a write takes the dirty copy away, so
-   the read needs no such wait.
+   the read needs no such wait. Had the read kept its hold until its DRS
+   was sent, a write that waited for it would wait for DRS credits, and
+   host writes would stop while DRS is starved.
 #. The hold of a write ends at memory's B, when the write table orders
    every later read of the line, and not when the Cmp is sent. Otherwise a
    read of the line would wait for NDR credits, and host reads would stop
    while NDR is starved (``HOLD_UNTIL_CMP``).
+#. The hold of a read ends once its data is in hand, and not when its DRS
+   is sent. Otherwise a flip to host bias of the granule would wait for DRS
+   credits (``READ_HOLD_UNTIL_DRS``, below).
+
+With ``HOME_FLIP`` also set, one flip of the granule to host bias can be
+requested at any point of the run. The request stands for a write of
+``FLIP_REQ`` by software, or for a caching MemRd or a MemInv with SnpInv of
+the granule. The flip takes the steps that the interface specification gives
+in its section Bias flips:
+
+#. The request blocks the granule. Accelerator operations wait, and host
+   reads and writes that have not yet been decided wait in their trackers.
+#. The flip waits until no host read or write holds a line of the granule.
+   Victims can still be chosen.
+#. The walk writes every dirty line to memory and invalidates every line.
+#. Host bias is written and the granule is unblocked.
+
+After the flip, a waiting or new host access is decided by its bias lookup
+and goes to the host-path master without a line hold, as in the RTL. A
+MemWrPtl merges its bytes at memory when the master takes it. The
+accelerator makes no further access, so nothing is cached again. The walk
+must not start while a host access holds a line (``FLIP_WAITS_FOR_HOLDS``),
+because a host-bias read meets no held line and could reach memory ahead of
+the merged write that the hold protects.
+
+The liveness property "a flip to host bias completes" asks that from every
+state a state can be reached in which the flip has ended and host bias is
+written. It holds before the request, which can still be made, and it fails
+as soon as a requested flip can no longer end. The flip uses neither S2M
+channel, so it is checked with both flowing and with each starved. Reads
+decided after the flip go through the stale-read check. A dirty line that
+the walk failed to write back would stop the run with the invariant on
+memory's value or with "host write merged into a stale line".
 
 Each command below is ``bash dv/murphi/run_models.sh`` followed by the
 arguments given, and every one is part of ``make model``. The passing runs
-were made with ``MODEL_THREADS=2`` and the fault runs with
-``MODEL_THREADS=1``, which makes their traces repeatable.
+were made with ``MODEL_THREADS=2`` (``rumur --threads 2``) and the fault
+runs with ``MODEL_THREADS=1``, which makes their traces repeatable. A run of
+``make model`` with ``MODEL_THREADS=2`` gave the same state counts for the
+passing runs, within a few seconds of these times.
 
 .. list-table::
    :header-rows: 1
@@ -310,37 +350,73 @@ were made with ``MODEL_THREADS=2`` and the fault runs with
    * - Every rule
      - ``au_protocol_dm HOME_PIPELINE=true``
      - 370,230
-     - 2,744,868
-     - 17 s
+     - 2,910,180
+     - 21 s
      - No error found
    * - DRS starved
      - ``au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true``
      - 370,230
-     - 2,675,988
-     - 15 s
+     - 2,841,300
+     - 19 s
      - No error found
    * - NDR starved
      - ``au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true``
      - 41,041
-     - 265,188
-     - 2 s
+     - 299,628
+     - 3 s
+     - No error found
+   * - Flip
+     - ``au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true``
+     - 945,708
+     - 5,450,998
+     - 51 s
+     - No error found
+   * - Flip, DRS starved
+     - ``au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true DRS_STARVED=true``
+     - 945,708
+     - 5,271,166
+     - 46 s
+     - No error found
+   * - Flip, NDR starved
+     - ``au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true NDR_STARVED=true``
+     - 106,070
+     - 554,116
+     - 5 s
      - No error found
    * - No retry for a held line
      - ``au_protocol_dm HOME_PIPELINE=true FIX_HELD_LINE_RETRY=false``
-     - 2,971
-     - 12,439
+     - 2,999
+     - 12,759
      - 0 s
      - Host read returned a stale value
-   * - Write waits for a read, DRS starved
-     - ``au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true WRITE_WAITS_FOR_READ=true``
+   * - Write waits for a read held until its DRS, DRS starved
+     - ``au_protocol_dm HOME_PIPELINE=true DRS_STARVED=true WRITE_WAITS_FOR_READ=true READ_HOLD_UNTIL_DRS=true``
      - 15,078
      - 74,388
-     - 0 s
+     - 1 s
      - Deadlock
    * - Hold until the Cmp, NDR starved
      - ``au_protocol_dm HOME_PIPELINE=true NDR_STARVED=true HOLD_UNTIL_CMP=true``
      - 12,923
-     - 73,889
+     - 79,883
+     - 1 s
+     - Deadlock
+   * - Flip walks past held lines
+     - ``au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true FLIP_WAITS_FOR_HOLDS=false``
+     - 38,445
+     - 163,328
+     - 1 s
+     - Host read returned a stale value
+   * - Flip, read hold until the DRS, DRS starved
+     - ``au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true DRS_STARVED=true READ_HOLD_UNTIL_DRS=true``
+     - 18,335
+     - 74,224
+     - 0 s
+     - Deadlock
+   * - Flip, hold until the Cmp, NDR starved
+     - ``au_protocol_dm HOME_PIPELINE=true HOME_FLIP=true NDR_STARVED=true HOLD_UNTIL_CMP=true``
+     - 19,073
+     - 85,611
      - 1 s
      - Deadlock
 
@@ -358,17 +434,51 @@ waits for a DRS credit, and each write waits at S3 for the read. With the
 hold until the Cmp, each write has its B and waits for an NDR credit, and
 each read waits at S3 for the write.
 
+The three fault runs of the flip end with a stale read after a flip that
+did not wait, or with a requested flip that cannot start its walk. The two
+deadlock runs also violate "a flip to host bias completes" when the
+verifier is generated with ``rumur --deadlock-detection off``, but with the
+check on the search reports the deadlock first.
+
+* Without the wait for held lines, the accelerator writes line A, and the
+  host then sends a MemRd with SnpCur and a MemWrPtl of A. The write passes
+  S3, takes the dirty copy and waits for the master. The flip is requested
+  and finds nothing to walk, so it writes host bias at once. The read is
+  decided as host bias, and the master takes it ahead of the write, so it
+  returns memory's line from before the accelerator's write.
+* With the read's hold kept until its DRS and DRS starved, the accelerator
+  writes line B, the host sends a read and a write of both lines, and the
+  read of B takes the dirty copy's data at S3. The flip is then requested
+  and waits for B, whose read never gets a DRS credit. The other read and
+  both writes wait for the blocked granule.
+* With the write's hold kept until its Cmp and NDR starved, the write of B
+  passes S3, the flip is requested, and the master takes the write. The
+  write never gets an NDR credit, so the flip waits for B, and the other
+  requests wait for the blocked granule.
+
+The switch ``HOME_FLIP`` is kept apart from ``HOME_PIPELINE`` because a flip
+that may be requested in every state turns each deadlock of the runs
+without it into a stuck flip. The runs without the flip still show that
+reads wait for writes, and writes for reads, on their own.
+
 This configuration leaves out the following:
 
-* Flips, the second granule, D2H traffic and the peer's caching reads and
-  write-backs. A host write that holds a line during a flip to host bias is
-  not checked. The configuration was not combined with the flips, because
-  the flip model alone takes about 6 million states.
+* Flips to device bias, a second flip, the second granule, D2H traffic and
+  the peer's caching reads and write-backs. The accelerator makes no access
+  after a flip to host bias, because its host-bias accesses use D2H.
+* The caching MemRd or MemInv that requests the flip. The request is a step
+  of its own, and the requester's wait for the flip and its answer are not
+  modelled.
+* The write table. The walk writes each dirty line to memory in one step,
+  so a write-back that waits for a slot held by a host write whose B the
+  host-path master has not taken is not checked. With ``HOLD_UNTIL_CMP``
+  such a write also holds its line, so the flip already waits for it.
 * Tracker classes, their reserves and the M2S credits. Each request takes
   its tracker as it arrives, so the model shows that no write waits for a
   read and no read for an NDR credit, but not that a class gets a tracker.
 * The S2M queues. A read leaves its tracker when its DRS is sent and a write
-  when its Cmp is sent.
+  when its Cmp is sent. The data that a read keeps after its hold has ended
+  is checked when the read takes it, not when the DRS is sent.
 * More than one read of a line outstanding, MemInv, MemRd with no snoop
   (which the home treats as SnpCur), MemWrPtl masks that cover byte 0, and
   poison.
@@ -393,7 +503,9 @@ Invariants
        write-back and S2M DRS is compared with the latest value, and a host
        read in the tag pipeline with every value it may return. In the
        device-memory model a host write becomes the latest value when it is
-       performed in memory (at S3 in the tag pipeline), memory must hold the
+       performed in memory (at S3 in the tag pipeline for a device-bias
+       line, and when the host-path master takes it for a host-bias line),
+       memory must hold the
        latest value of a line that no agent holds dirty and no message
        carries, and a host-bias write must find no device copy when the
        master takes it
@@ -402,8 +514,10 @@ Invariants
        every tracker holds at most one
    * - Progress
      - Liveness: from every state, a state with no request, snoop, M2S,
-       eviction or flip outstanding can be reached. Rumur's deadlock check
-       is also on
+       eviction or flip outstanding can be reached, and in the tag pipeline
+       runs a state in which every host read and write has completed (except
+       those whose S2M channel is starved) and the flip to host bias has
+       ended. Rumur's deadlock check is also on
    * - Bias
      - The device caches no host-bias line, and no host copy survives a
        completed flip to device bias
