@@ -3050,7 +3050,10 @@ Knob             Default Meaning
 
 The knobs are plusargs of ``au_tb_m2s`` or set with ``au_dm_knob``. Its
 channel names ``s2m_bisnp`` and ``m2s_birsp`` take ``+starve_<channel>``,
-``+delay_<channel>`` and ``set_starve``. A starved ``s2m_bisnp`` takes no
+``+delay_<channel>`` and ``set_starve``. Its S2M channels (``s2m_ndr``, ``s2m_drs`` and
+``s2m_bisnp``) also take ``+credit_cap_<channel>`` and ``set_credit_cap``,
+which limit the credits the block may hold as for ``au_tb_cxl``. While such
+a channel is starved, no credit is returned. A starved ``s2m_bisnp`` takes no
 BISnp from its buffer and returns no BISnp credit, so the block runs out of
 credits. A starved ``m2s_birsp`` holds every BIRsp in the host. A test can
 also inject, for one line:

@@ -93,6 +93,7 @@ module au_tb_m2s
   longint unsigned starve_start[NumChans];
   longint unsigned starve_cycles[NumChans];
   int unsigned delay_pct[NumChans];
+  int unsigned credit_cap[NumChans];
   int unsigned rng_state;
 
   // Credits held for the block's receivers, and the S2M receive side
@@ -126,12 +127,14 @@ module au_tb_m2s
       starve_start[c] = 0;
       starve_cycles[c] = 0;
       delay_pct[c] = 0;
+      credit_cap[c] = 0;
       if ($value$plusargs({"starve_", chan_names[c], "=%s"}, text)) begin
         if ($sscanf(text, "%d:%d", starve_start[c], starve_cycles[c]) != 2) begin
           channel_error({"bad +starve_", chan_names[c], ", expected <start>:<cycles>"});
         end
       end
       void'($value$plusargs({"delay_", chan_names[c], "=%d"}, delay_pct[c]));
+      void'($value$plusargs({"credit_cap_", chan_names[c], "=%d"}, credit_cap[c]));
     end
   end
 
@@ -163,17 +166,35 @@ module au_tb_m2s
     channel_error({"unknown channel ", name});
   endfunction
 
+  // Limit the credits the block may hold on an S2M channel, zero for no limit. Credits above the
+  // limit are kept back and returned once the block holds fewer.
+  function automatic void set_credit_cap(string name, int unsigned credits);
+    for (int c = 0; c < NumChans; c++) begin
+      if (chan_names[c] == name) begin
+        credit_cap[c] = credits;
+        return;
+      end
+    end
+    channel_error({"unknown channel ", name});
+  endfunction
+
+  function automatic bit below_cap(int c, int unsigned held);
+    return credit_cap[c] == 0 || held < credit_cap[c];
+  endfunction
+
   function automatic bit roll(int unsigned pct);
     rng_state = rng_state * 32'd1664525 + 32'd1013904223;
     return ((rng_state >> 8) % 100) < pct;
   endfunction
 
+  function automatic bit starved(int c);
+    longint unsigned now = au_tb_axi_pkg::cycle_count;
+    return starve_cycles[c] != 0 && now >= starve_start[c] && now - starve_start[c] < starve_cycles[c];
+  endfunction
+
   // A channel may move this cycle unless starved or delayed
   function automatic bit chan_open(int c);
-    longint unsigned now = au_tb_axi_pkg::cycle_count;
-    if (starve_cycles[c] != 0 && now >= starve_start[c] && now - starve_start[c] < starve_cycles[c]) begin
-      return 1'b0;
-    end
+    if (starved(c)) return 1'b0;
     if (delay_pct[c] != 0 && roll(delay_pct[c])) return 1'b0;
     return 1'b1;
   endfunction
@@ -265,24 +286,25 @@ module au_tb_m2s
         bisnp_d++;
       end
 
-      // Return S2M credits once ready
+      // Return S2M credits once ready. Credits kept back by a cap are not returned while the
+      // channel is starved, so the block keeps only what it held when the starvation began.
       s2m_ndr_credit_o <= 1'b0;
       s2m_drs_credit_o <= 1'b0;
       s2m_bisnp_credit_o <= 1'b0;
       if (ready_wait != 0) begin
         ready_wait <= ready_wait - 1;
       end else begin
-        if (bisnp_d != 0) begin
+        if (bisnp_d != 0 && below_cap(ChanBisnp, bisnp_o) && !starved(ChanBisnp)) begin
           s2m_bisnp_credit_o <= 1'b1;
           bisnp_d--;
           bisnp_o++;
         end
-        if (ndr_d != 0) begin
+        if (ndr_d != 0 && below_cap(ChanNdr, ndr_o) && !starved(ChanNdr)) begin
           s2m_ndr_credit_o <= 1'b1;
           ndr_d--;
           ndr_o++;
         end
-        if (drs_d != 0) begin
+        if (drs_d != 0 && below_cap(ChanDrs, drs_o) && !starved(ChanDrs)) begin
           s2m_drs_credit_o <= 1'b1;
           drs_d--;
           drs_o++;
