@@ -1313,6 +1313,69 @@ error log's class table does not name the INFO and the address of a
 malformed M2S message. The test takes the M2S tag as INFO, as for a request
 outside the window, and does not check the address or the source.
 
+Starved S2M channel tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below, in ``dv/tests/au_tb_dm_host_tests.svh``, starve one S2M
+channel and check that the host reads, flips, write-backs and MemInv
+requests that do not use it still complete. They program a window of 2 MiB at
+16 GiB (``DM_BASE`` 0x4_0000_0000, ``DM_SIZE`` 1) with 64 KiB granules and
+256-byte interleave. The host first spends the credits of the channel above
+a grant (``set_credit_cap`` of ``au_tb_m2s``) and then takes no message of it
+from its buffer, so that no credit returns. Host writes are sent for a fixed
+time with at most two of them waiting in the host to cross the port, so the
+number that crosses is set by the block. A host read or a MemInv that needs no
+flip must be answered within 2,000 cycles of its request, and one that flips
+its granule within the bound given in Flips with the host side stalled. After the
+release, every request must be answered and the reference model checks the
+data.
+
+================================== =================================================================
+Test                               What it checks
+================================== =================================================================
+``dm_starve_ndr_reads``            Granule 11 in device bias with 16 dirty lines. With 10 NDR credits
+                                   granted, S2M NDR is starved and MemWr or MemWrPtl of lines of the
+                                   granule (half of the first 32 dirty) are sent for 7,000 cycles.
+                                   ``HomeTrackers / 4 + 4`` MemRd (SnpCur or no snoop) of lines of
+                                   writes that wait for their Cmp follow, then for 3,000 cycles a MemRd every
+                                   150 cycles of lines that no write names, of granule 11 and of the
+                                   host-bias granule 12. Each of these must get its DRS while NDR
+                                   is starved. After the release every write must get its Cmp and
+                                   every read its DRS
+``dm_starve_ndr_flip_writeback``   Granule 29 in device bias with 32 dirty lines. With the 16 NDR
+                                   credits of the channel model granted, S2M NDR is starved and host writes of the host-bias
+                                   granule 30 are sent for 6,000 cycles, enough to hold every write
+                                   slot of the small build. 1,000 cycles later a MemRd with SnpData
+                                   of line 0x1000757F must be answered after the 32 write-backs on
+                                   the cache-path master, with no D2H request to the granule. After
+                                   the release every write must get its Cmp and the granule must be
+                                   in host bias with no flip reported
+``dm_starve_ndr_flip_held``        As ``dm_starve_ndr_flip_writeback`` with granule 2, the host
+                                   writes to even lines of granule 2 itself (dirty lines are odd),
+                                   and the MemRd with SnpData of line 0x10000921
+``dm_starve_drs_meminv``           Granule 10 in device bias with 32 dirty lines. With 4 DRS credits
+                                   granted, S2M DRS is starved and ``HomeTrackers / 2`` MemRd of
+                                   lines of the granule (half of them dirty) cross the port. A MemInv
+                                   with SnpCur of line 0x10002BE9 must be answered within 2,000
+                                   cycles. A MemInv with SnpInv of the dirty line 0x10002BE8 must then
+                                   get its NDR while DRS is starved, after the 32 write-backs, with
+                                   ``FLIP_STATUS.BUSY`` clear and the granule in host bias, and 8
+                                   host writes of granule 21 sent meanwhile must get their Cmp.
+                                   After the release every read must get its DRS
+================================== =================================================================
+
+On the design as it stands, seeds 1 and 2 of both builds give the same
+outcome. ``dm_starve_ndr_reads`` fails: 68 writes cross on the large build
+(44 on the small one), and of the MemRd of other lines 14 cross the port and
+none is answered within 2,000 cycles. ``dm_starve_ndr_flip_held`` fails with
+no DRS for its read within 22,480 cycles (12,240 on the small build), and
+``dm_starve_drs_meminv`` with no NDR for its MemInv with SnpInv within the
+same bounds, with ``FLIP_STATUS.BUSY`` set at every read. Each is answered
+once the channel is released. ``dm_starve_ndr_flip_writeback`` passes on
+both builds: with the 16 NDR credits of the channel model, the host-path
+master holds 15 of the 16 write slots of the small build, and the read is
+answered 1,366 cycles after it crossed (2,171 on the large build).
+
 Home tracker classes
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -443,9 +443,510 @@
     dm_expect_bias(device_granule, 1'b1);
   endtask
 
+  // Window of the starvation tests: 2 MiB at 16 GiB, granules of 64 KiB, 256-byte interleave
+  localparam longint unsigned StarveBase = 64'h1000_0000;
+
+  // Memory answers within 60 cycles and the home's issue arbiter takes a request within
+  // HomeTrackers cycles, so a host read or MemInv that needs no flip and no starved channel
+  // is answered well within this many cycles of its request
+  localparam longint unsigned StarveAnswerBound = 2000;
+
+  // Host writes that may wait in the host's queue to cross the M2S port
+  localparam int StarveWritesWaiting = 2;
+
+  // M2S crossings and S2M answers by kind and line
+  localparam int StarveRead = 0;
+  localparam int StarveInv = 1;
+  localparam int StarveWrite = 2;
+
+  bit starve_monitor_on;
+  longint unsigned starve_cross_at[longint unsigned];
+  longint unsigned starve_answer_at[longint unsigned];
+  longint unsigned starve_tag_key[int];
+  int unsigned starve_crossed[3];
+  int unsigned starve_answered[3];
+  longint unsigned starve_host_aw;
+  longint unsigned starve_host_b;
+
+  function automatic longint unsigned starve_key(int kind, longint unsigned line);
+    return (line << 2) | longint'(kind);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && starve_monitor_on) begin
+      if (m2s_req_valid) begin
+        automatic int kind = m2s_req.opcode == MemRd ? StarveRead : StarveInv;
+        automatic longint unsigned key = starve_key(kind, longint'(m2s_req.addr));
+        starve_cross_at[key] = cycle_count;
+        starve_answer_at.delete(key);
+        starve_tag_key[int'(m2s_req.tag)] = key;
+        starve_crossed[kind]++;
+      end
+      if (m2s_rwd_valid) begin
+        automatic longint unsigned key = starve_key(StarveWrite, longint'(m2s_rwd.addr));
+        starve_cross_at[key] = cycle_count;
+        starve_answer_at.delete(key);
+        starve_tag_key[int'(m2s_rwd.tag)] = key;
+        starve_crossed[StarveWrite]++;
+      end
+      if (s2m_drs_valid && starve_tag_key.exists(int'(s2m_drs.tag))) begin
+        automatic longint unsigned key = starve_tag_key[int'(s2m_drs.tag)];
+        starve_answer_at[key] = cycle_count;
+        starve_answered[int'(key & 3)]++;
+        starve_tag_key.delete(int'(s2m_drs.tag));
+      end
+      if (s2m_ndr_valid && starve_tag_key.exists(int'(s2m_ndr.tag))) begin
+        automatic longint unsigned key = starve_tag_key[int'(s2m_ndr.tag)];
+        starve_answer_at[key] = cycle_count;
+        starve_answered[int'(key & 3)]++;
+        starve_tag_key.delete(int'(s2m_ndr.tag));
+      end
+      if (host_bus.awvalid && host_bus.awready) starve_host_aw++;
+      if (host_bus.bvalid && host_bus.bready) starve_host_b++;
+    end
+  end
+
+  function automatic void starve_monitor_start();
+    starve_cross_at.delete();
+    starve_answer_at.delete();
+    starve_tag_key.delete();
+    starve_crossed = '{0, 0, 0};
+    starve_answered = '{0, 0, 0};
+    starve_host_aw = 0;
+    starve_host_b = 0;
+    starve_monitor_on = 1'b1;
+  endfunction
+
+  function automatic bit starve_crossed_line(int kind, longint unsigned line);
+    return starve_cross_at.exists(starve_key(kind, line));
+  endfunction
+
+  function automatic bit starve_answered_line(int kind, longint unsigned line);
+    return starve_answer_at.exists(starve_key(kind, line));
+  endfunction
+
+  // Lines of a list whose request crossed the port, or got its answer
+  function automatic int starve_count_lines(int kind, longint unsigned lines[$], bit answered);
+    int count = 0;
+    foreach (lines[k]) begin
+      if (answered ? starve_answered_line(kind, lines[k]) : starve_crossed_line(kind, lines[k]))
+        count++;
+    end
+    return count;
+  endfunction
+
+  function automatic longint unsigned starve_line(int granule, int index);
+    return StarveBase + longint'(granule) * DmGranuleLines + longint'(index);
+  endfunction
+
+  // Program the window and tell the host models
+  task automatic starve_window();
+    longint unsigned base = StarveBase << 6;
+    dm_reg_write(dm_reg("AU_BIAS_GRANULE_OFFSET"), 32'h0);
+    dm_reg_write(dm_reg("AU_DM_INTERLEAVE_OFFSET"), 32'h0);
+    dm_reg_write(dm_reg("AU_DM_BASE_LO_OFFSET"), 32'(base) & 32'hffe0_0000);
+    dm_reg_write(dm_reg("AU_DM_BASE_HI_OFFSET"), 32'(base >> 32));
+    dm_reg_write(dm_reg("AU_DM_SIZE_OFFSET"), 32'h1);
+    au_dm_config(StarveBase, DmLines, 8, 16);
+    note($sformatf("device-memory window at line %h, %0d granules of %0d lines", StarveBase,
+                   DmLines / DmGranuleLines, DmGranuleLines));
+  endtask
+
+  task automatic starve_flip(int granule);
+    bit cancelled;
+    dm_flip_start(granule, 1'b1);
+    walk_start(starve_line(granule, 0), DmGranuleLines);
+    dm_flip_wait(granule, cancelled);
+    check(!cancelled, $sformatf("flip of granule %0d was cancelled", granule));
+  endtask
+
+  // Write a number of lines of a granule dirty, one every stride lines from an offset
+  task automatic starve_dirty(int granule, int lines, int stride, int offset);
+    note($sformatf("accelerator writes %0d lines of granule %0d, which stay dirty", lines,
+                   granule));
+    for (int k = 0; k < lines; k++) begin
+      write_line(k % Ports, k % 16, starve_line(granule, stride * k + offset), CacheWriteBack,
+                 k % 2 == 0);
+    end
+    wait_quiet("dirty device-bias lines");
+  endtask
+
+  function automatic int unsigned starve_held(string channel);
+    return channel == "s2m_ndr" ? u_m2s.ndr_out : u_m2s.drs_out;
+  endfunction
+
+  // Leave the block holding a number of credits of an S2M channel. Host accesses of a host-bias
+  // granule spend the credits above it, and the host returns no more than that.
+  task automatic starve_grant(string channel, int unsigned credits, int granule);
+    int k = 0;
+    u_m2s.set_credit_cap(channel, credits);
+    while (starve_held(channel) > credits && k < 64) begin
+      if (channel == "s2m_ndr") au_dm_cpu_write(longint'(starve_line(granule, k)), -1);
+      else au_dm_cpu_read(longint'(starve_line(granule, k)), DmSnpCur);
+      k++;
+      dm_wait_host("host access that spends a credit");
+      clocks(8);
+    end
+    check(starve_held(channel) == credits, $sformatf(
+          "the block holds %0d %s credits, expected %0d", starve_held(channel), channel, credits));
+    note($sformatf("the host has granted %0d %s credits", credits, channel));
+  endtask
+
+  // Send host writes of a list of lines for a number of cycles, keeping at most
+  // StarveWritesWaiting of them waiting to cross the port
+  task automatic starve_write_stream(longint unsigned lines[$], longint unsigned cycles,
+                                     output int sent);
+    longint unsigned start = cycle_count;
+    int unsigned crossed_before = starve_crossed[StarveWrite];
+    sent = 0;
+    while (cycle_count - start < cycles) begin
+      if (sent < lines.size() &&
+          sent - int'(starve_crossed[StarveWrite] - crossed_before) < StarveWritesWaiting) begin
+        au_dm_cpu_write(longint'(lines[sent]), sent % 2 == 0 ? -1 : partial_mask());
+        sent++;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Count the writes of a list that crossed the port and got their Cmp
+  task automatic starve_write_summary(longint unsigned lines[$], int sent, string when,
+                                      output longint unsigned crossed_lines[$]);
+    int answered = 0;
+    crossed_lines.delete();
+    for (int k = 0; k < sent; k++) begin
+      if (starve_crossed_line(StarveWrite, lines[k])) begin
+        crossed_lines.push_back(lines[k]);
+        if (starve_answered_line(StarveWrite, lines[k])) answered++;
+      end
+    end
+    note($sformatf(
+         "%s: %0d host writes sent, %0d crossed the port, %0d unanswered, %0d host-path writes without their B",
+         when, sent, crossed_lines.size(), crossed_lines.size() - answered,
+         starve_host_aw - starve_host_b));
+  endtask
+
+  // Every write of a list that crossed the port got its Cmp
+  function automatic void starve_expect_cmps(longint unsigned lines[$]);
+    int missing = 0;
+    longint unsigned first = 0;
+    foreach (lines[k]) begin
+      if (!starve_answered_line(StarveWrite, lines[k])) begin
+        if (missing == 0) first = lines[k];
+        missing++;
+      end
+    end
+    check(missing == 0, $sformatf(
+          "%0d of %0d host writes got no Cmp after S2M NDR was released, the first of line %h",
+          missing, lines.size(), first));
+  endfunction
+
+  task automatic starve_release(string channel, longint unsigned since);
+    u_m2s.set_starve(channel, 0, 0);
+    u_m2s.set_credit_cap(channel, 0);
+    note($sformatf("%s released after %0d cycles", channel, cycle_count - since));
+  endtask
+
+  // Host reads of lines that no waiting write names get their DRS while S2M NDR is starved
+  task automatic test_dm_starve_ndr_reads();
+    int granule = 11;
+    int host_granule = 12;
+    int spare_granule = 20;
+    int named_reads = int'(Cfg.HomeTrackers) / 4 + 4;
+    longint unsigned write_cycles = 7000;
+    longint unsigned stream_cycles = 3000;
+    longint unsigned stream_gap = 150;
+    longint unsigned watchdog_before = watchdog_cycles;
+    longint unsigned write_lines[$];
+    longint unsigned crossed_lines[$];
+    longint unsigned named_lines[$];
+    longint unsigned probe_lines[$];
+    longint unsigned probe_asked[$];
+    longint unsigned start;
+    longint unsigned first_late = 0;
+    int sent;
+    int late = 0;
+    int crossed = 0;
+    int named_answered = 0;
+    starve_window();
+    starve_flip(granule);
+    set_backpressure(100, 100);
+    starve_monitor_start();
+    starve_dirty(granule, 16, 8, 2);
+
+    // Starve S2M NDR with a few credits in hand
+    starve_grant("s2m_ndr", 10, spare_granule);
+    watchdog_cycles = watchdog_before + 60000;
+    start = cycle_count;
+    u_m2s.set_starve("s2m_ndr", cycle_count, 64'd1 << 40);
+    note("the host takes no S2M NDR from now on");
+
+    // Write lines of the granule, half of them dirty in the cache
+    for (int k = 0; k < 256; k++) write_lines.push_back(starve_line(granule, 4 * k + 2));
+    starve_write_stream(write_lines, write_cycles, sent);
+    starve_write_summary(write_lines, sent, "after the writes", crossed_lines);
+
+    // Read lines of writes that still wait for their Cmp
+    foreach (crossed_lines[k]) begin
+      if (named_lines.size() < named_reads && !starve_answered_line(StarveWrite, crossed_lines[k]))
+        named_lines.push_back(crossed_lines[k]);
+    end
+    check(named_lines.size() == named_reads, $sformatf(
+          "only %0d host writes wait for their Cmp, expected at least %0d", named_lines.size(),
+          named_reads));
+    note($sformatf("%0d MemRd of lines of the waiting writes", named_lines.size()));
+    foreach (named_lines[k]) begin
+      au_dm_cpu_read_now(longint'(named_lines[k]), k % 2 == 0 ? DmSnpCur : DmSnpNone);
+      clocks(1);
+    end
+    clocks(500);
+
+    // Read lines that no write names, in this granule and a host-bias one
+    note($sformatf("a MemRd every %0d cycles of lines that no host write names, for %0d cycles",
+                   stream_gap, stream_cycles));
+    for (int k = 0; k * stream_gap < stream_cycles; k++) begin
+      longint unsigned line = k % 2 == 0 ? starve_line(granule, 4 * (k / 2) + 1) :
+          starve_line(host_granule, k / 2);
+      au_dm_cpu_read(longint'(line), k % 4 < 2 ? DmSnpCur : DmSnpNone);
+      probe_lines.push_back(line);
+      probe_asked.push_back(cycle_count);
+      clocks(int'(stream_gap));
+    end
+    while (cycle_count - probe_asked[probe_asked.size() - 1] <= StarveAnswerBound) begin
+      @(posedge clk);
+    end
+
+    // Every read of the stream was answered within the bound
+    foreach (probe_lines[k]) begin
+      bit ok = starve_answered_line(StarveRead, probe_lines[k]) &&
+          starve_answer_at[starve_key(StarveRead, probe_lines[k])] - probe_asked[k] <=
+          StarveAnswerBound;
+      if (starve_crossed_line(StarveRead, probe_lines[k])) crossed++;
+      if (!ok) begin
+        if (late == 0) first_late = probe_lines[k];
+        late++;
+      end
+    end
+    foreach (named_lines[k]) begin
+      if (starve_answered_line(StarveRead, named_lines[k])) named_answered++;
+    end
+    note($sformatf("%0d MemRd of other lines sent, %0d crossed the port, %0d answered late or not at all; %0d of %0d MemRd of written lines answered",
+                   probe_lines.size(), crossed, late, named_answered, named_lines.size()));
+    check(late == 0, $sformatf(
+          "%0d of %0d MemRd of lines that no waiting write names got no DRS within %0d cycles while S2M NDR was starved, the first of line %h",
+          late, probe_lines.size(), StarveAnswerBound, first_late));
+    starve_write_summary(write_lines, sent, "before the release", crossed_lines);
+
+    // Let NDR flow again, then every access completes
+    starve_release("s2m_ndr", start);
+    dm_wait_host("host accesses after the release");
+    starve_write_summary(write_lines, sent, "after the release", crossed_lines);
+    check(crossed_lines.size() == sent, $sformatf("%0d of %0d host writes did not cross the port",
+                                                  sent - crossed_lines.size(), sent));
+    starve_expect_cmps(crossed_lines);
+    foreach (named_lines[k]) begin
+      check(starve_answered_line(StarveRead, named_lines[k]), $sformatf(
+            "MemRd of written line %h got no DRS", named_lines[k]));
+    end
+    foreach (probe_lines[k]) begin
+      check(starve_answered_line(StarveRead, probe_lines[k]), $sformatf(
+            "MemRd of line %h got no DRS", probe_lines[k]));
+    end
+    watchdog_cycles = watchdog_before;
+    dm_expect_bias(granule, 1'b1);
+    starve_monitor_on = 1'b0;
+  endtask
+
+  // A caching host read of a device-bias granule is answered while S2M NDR is starved and host
+  // writes, of a host-bias granule (own_granule 0) or of other lines of the same granule
+  // (own_granule 1), wait for their Cmp
+  task automatic test_dm_starve_ndr_flip(bit own_granule);
+    int granule = own_granule ? 2 : 29;
+    int write_granule = own_granule ? 2 : 30;
+    int spare_granule = 20;
+    int dirty_offset = own_granule ? 1 : 31;
+    int target_index = own_granule ? 'h121 : 'h37f;
+    int dirty_lines = 32;
+    longint unsigned write_cycles = 6000;
+    longint unsigned first = starve_line(granule, 0);
+    longint unsigned target = starve_line(granule, target_index);
+    longint unsigned bound = walk_read_bound(DmGranuleLines);
+    longint unsigned watchdog_before = watchdog_cycles;
+    longint unsigned write_lines[$];
+    longint unsigned crossed_lines[$];
+    longint unsigned writes_before;
+    longint unsigned start;
+    int sent;
+    starve_window();
+    starve_flip(granule);
+    set_backpressure(100, 100);
+    starve_monitor_start();
+    starve_dirty(granule, dirty_lines, int'(DmGranuleLines) / dirty_lines, dirty_offset);
+    writes_before = dm_count("cache_wr");
+
+    // Starve S2M NDR with every credit of the channel model in hand
+    starve_grant("s2m_ndr", 16, spare_granule);
+    watchdog_cycles = watchdog_before + bound + 60000;
+    start = cycle_count;
+    u_m2s.set_starve("s2m_ndr", cycle_count, 64'd1 << 40);
+    note("the host takes no S2M NDR from now on");
+
+    // Write lines that hold the home's write path
+    for (int k = 0; k < 512; k++) begin
+      write_lines.push_back(own_granule ? starve_line(write_granule, 2 * k) :
+                                          starve_line(write_granule, k));
+    end
+    note($sformatf("host writes of granule %0d for %0d cycles, %0d write slots", write_granule,
+                   write_cycles, Cfg.MemWriteSlots));
+    starve_write_stream(write_lines, write_cycles, sent);
+    starve_write_summary(write_lines, sent, "after the writes", crossed_lines);
+    clocks(1000);
+
+    // Read the granule, which flips it to host bias
+    note($sformatf("walk of %0d steps, bound %0d cycles", walk_steps(DmGranuleLines), bound));
+    walk_send_read(target, first, DmGranuleLines);
+    walk_expect_answer(bound, writes_before, dirty_lines);
+    starve_write_summary(write_lines, sent, "at the end of the wait", crossed_lines);
+
+    // Let NDR flow again, then every write gets its Cmp
+    starve_release("s2m_ndr", start);
+    walk_late_answer("after the release");
+    walk_probe_on = 1'b0;
+    dm_wait_host("host writes after the release");
+    starve_write_summary(write_lines, sent, "after the release", crossed_lines);
+    check(crossed_lines.size() == sent, $sformatf("%0d of %0d host writes did not cross the port",
+                                                  sent - crossed_lines.size(), sent));
+    starve_expect_cmps(crossed_lines);
+    walk_expect_flip_end(granule);
+    watchdog_cycles = watchdog_before;
+    starve_monitor_on = 1'b0;
+  endtask
+
+  // A MemInv with SnpInv of a device-bias granule is answered while S2M DRS is starved and
+  // host reads of the granule wait for their DRS
+  task automatic test_dm_starve_drs_meminv();
+    int granule = 10;
+    int write_granule = 21;
+    int spare_granule = 22;
+    int dirty_lines = 32;
+    int reads = int'(Cfg.HomeTrackers) / 2;
+    int writes = 8;
+    longint unsigned inv_cur = starve_line(granule, 'h3e9);
+    longint unsigned inv_flip = starve_line(granule, 'h3e8);
+    longint unsigned bound = walk_read_bound(DmGranuleLines);
+    longint unsigned watchdog_before = watchdog_cycles;
+    longint unsigned read_lines[$];
+    longint unsigned write_lines[$];
+    longint unsigned writes_before;
+    longint unsigned start;
+    longint unsigned asked;
+    bit [31:0] flip;
+    bit [31:0] busy_bit = 32'h1 << dm_reg("AU_FLIP_STATUS_BUSY_SHIFT");
+    int busy_reads = 0;
+    int status_reads = 0;
+    int writes_answered = 0;
+    int reads_answered = 0;
+    starve_window();
+    starve_flip(granule);
+    set_backpressure(100, 100);
+    starve_monitor_start();
+    starve_dirty(granule, dirty_lines, int'(DmGranuleLines) / dirty_lines, 8);
+    writes_before = dm_count("cache_wr");
+
+    // Starve S2M DRS with a few credits in hand
+    starve_grant("s2m_drs", 4, spare_granule);
+    watchdog_cycles = watchdog_before + bound + 60000;
+    start = cycle_count;
+    u_m2s.set_starve("s2m_drs", cycle_count, 64'd1 << 40);
+    note("the host takes no S2M DRS from now on");
+
+    // Read lines of the granule, dirty and clean ones
+    note($sformatf("%0d MemRd of lines of granule %0d", reads, granule));
+    for (int k = 0; k < reads; k++) begin
+      longint unsigned line = starve_line(granule, k % 2 == 0 ? 32 * k + 8 : 32 * k + 4);
+      read_lines.push_back(line);
+      au_dm_cpu_read(longint'(line), k % 4 < 2 ? DmSnpCur : DmSnpNone);
+      clocks(32);
+    end
+    asked = cycle_count;
+    while (starve_count_lines(StarveRead, read_lines, 1'b0) < reads &&
+           cycle_count - asked < StarveAnswerBound) begin
+      @(posedge clk);
+    end
+    check(starve_count_lines(StarveRead, read_lines, 1'b0) == reads, $sformatf(
+          "%0d of %0d MemRd crossed the port", starve_count_lines(StarveRead, read_lines, 1'b0),
+          reads));
+    note($sformatf("%0d MemRd crossed the port, %0d DRS sent into the host's buffer",
+                   starve_count_lines(StarveRead, read_lines, 1'b0),
+                   starve_count_lines(StarveRead, read_lines, 1'b1)));
+
+    // MemInv without a caching snoop, answered at once
+    au_dm_cpu_inv_snp(longint'(inv_cur), DmSnpCur);
+    asked = cycle_count;
+    while (!starve_answered_line(StarveInv, inv_cur) && cycle_count - asked < StarveAnswerBound) begin
+      @(posedge clk);
+    end
+    check(starve_answered_line(StarveInv, inv_cur), $sformatf(
+          "no S2M NDR for MemInv SnpCur of line %h within %0d cycles", inv_cur,
+          StarveAnswerBound));
+    if (starve_answered_line(StarveInv, inv_cur)) begin
+      note($sformatf("MemInv SnpCur of line %h answered after %0d cycles", inv_cur,
+                     starve_answer_at[starve_key(StarveInv, inv_cur)] - asked));
+    end
+
+    // MemInv with SnpInv, which flips the granule, and host writes of another granule meanwhile
+    note($sformatf("MemInv SnpInv of line %h, walk of %0d steps, bound %0d cycles", inv_flip,
+                   walk_steps(DmGranuleLines), bound));
+    au_dm_cpu_inv_snp(longint'(inv_flip), DmSnpInv);
+    asked = cycle_count;
+    for (int k = 0; k < writes; k++) begin
+      write_lines.push_back(starve_line(write_granule, k));
+      au_dm_cpu_write(longint'(write_lines[k]), k % 2 == 0 ? -1 : partial_mask());
+    end
+    while (!starve_answered_line(StarveInv, inv_flip) && cycle_count - asked < bound) begin
+      clocks(200);
+      dm_reg_read(dm_reg("AU_FLIP_STATUS_OFFSET"), flip);
+      status_reads++;
+      if ((flip & busy_bit) != 0) busy_reads++;
+    end
+    writes_answered = starve_count_lines(StarveWrite, write_lines, 1'b1);
+    note($sformatf("%0d of %0d host writes of granule %0d answered, FLIP_STATUS.BUSY set at %0d of %0d reads",
+                   writes_answered, writes, write_granule, busy_reads, status_reads));
+    check(writes_answered == writes, $sformatf(
+          "%0d of %0d host writes of granule %0d got no Cmp while S2M DRS was starved",
+          writes - writes_answered, writes, write_granule));
+    check(starve_answered_line(StarveInv, inv_flip), $sformatf(
+          "no S2M NDR for MemInv SnpInv of line %h within %0d cycles while S2M DRS was starved",
+          inv_flip, bound));
+    if (starve_answered_line(StarveInv, inv_flip)) begin
+      note($sformatf("MemInv SnpInv of line %h answered after %0d cycles, %0d cache-path writes",
+                     inv_flip, starve_answer_at[starve_key(StarveInv, inv_flip)] - asked,
+                     dm_count("cache_wr") - writes_before));
+      check(dm_count("cache_wr") - writes_before >= longint'(dirty_lines), $sformatf(
+            "%0d cache-path writes before the Cmp, expected the %0d dirty lines of the granule",
+            dm_count("cache_wr") - writes_before, dirty_lines));
+      clocks(16);
+      walk_expect_flip_end(granule);
+    end
+
+    // Let DRS flow again, then every read gets its data
+    starve_release("s2m_drs", start);
+    dm_wait_host("host accesses after the release");
+    reads_answered = starve_count_lines(StarveRead, read_lines, 1'b1);
+    check(reads_answered == reads, $sformatf("%0d of %0d MemRd got no DRS after the release",
+                                             reads - reads_answered, reads));
+    check(starve_answered_line(StarveInv, inv_flip), $sformatf(
+          "no S2M NDR for MemInv SnpInv of line %h after the release", inv_flip));
+    walk_expect_flip_end(granule);
+    watchdog_cycles = watchdog_before;
+    starve_monitor_on = 1'b0;
+  endtask
+
   function automatic bit dm_host_test_exists(string name);
     case (name)
-      "dm_read_behind_write_held", "dm_read_write_cross", "dm_window_top", "dm_unused_opcodes":
+      "dm_read_behind_write_held", "dm_read_write_cross", "dm_window_top", "dm_unused_opcodes",
+          "dm_starve_ndr_reads", "dm_starve_ndr_flip_writeback", "dm_starve_ndr_flip_held",
+          "dm_starve_drs_meminv":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -457,6 +958,10 @@
       "dm_read_write_cross": test_dm_read_write_cross();
       "dm_window_top": test_dm_window_top();
       "dm_unused_opcodes": test_dm_unused_opcodes();
+      "dm_starve_ndr_reads": test_dm_starve_ndr_reads();
+      "dm_starve_ndr_flip_writeback": test_dm_starve_ndr_flip(1'b0);
+      "dm_starve_ndr_flip_held": test_dm_starve_ndr_flip(1'b1);
+      "dm_starve_drs_meminv": test_dm_starve_drs_meminv();
       default: ;
     endcase
   endtask
