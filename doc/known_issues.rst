@@ -258,10 +258,10 @@ Weaknesses
        blocked after the bias write until the home's host-bias accesses of
        the granule have been taken by the host-path master (interface
        specification, Bias flips), and the test passes on both builds. The
-       fence waits for the memory to accept those accesses, and also while
-       the host withholds S2M credits, because the memory's answers then
-       back up into the home. The device-memory protocol model shows the
-       fault without the fence and none with it.
+       fence waits for the memory to accept those accesses. It does not
+       wait while the host withholds S2M credits, because the home takes
+       memory's answers whatever its S2M queues hold. The device-memory protocol model shows the fault without
+       the fence and none with it.
    * - Scrub of a clean line without an eviction entry
      - A clean host-memory line with an uncorrectable word leaves with a
        CleanEvictNoData (interface specification, Errors). When no eviction
@@ -342,7 +342,10 @@ Weaknesses
        the second granule's flip to host bias is one step. Its
        configuration of the home's host operations (``HOME_PIPELINE``) has
        one line with one host read and one host write at a time, and leaves
-       out the tracker classes, the S2M queues, flips, MemInv and poison. The
+       out the tracker classes, the S2M queues, the memory masters' write
+       table, MemInv and poison. Its runs with ``HOME_FLIP`` add one flip to
+       host bias, with no flip to device bias and no accelerator operation
+       after the flip. The
        back-invalidate model has one granule, so it does not show the loop
        through another granule's reads that makes a cancelled flip end
        before its drain, and it runs its configuration with writes of the
@@ -386,34 +389,44 @@ Weaknesses
        the device-memory home document). When the memory also holds its
        answers, the trackers that the class held past its share stay taken
        until the memory goes on. With the write path and with the read path
-       stopped, they were 6 and 8 of the other class's 16 reserve trackers
-       on the large build, and 6 and 7 of 8 on the small one, where
-       the memory had taken every request of the class, so the queue never
+       stopped, they were 8 and 8 of the other class's 16 reserve trackers
+       on the large build, and 5 and 7 of 8 on the small one, where the
+       memory had taken every request of the class, so the queue never
        filled and the extra was never dropped. The other kind then runs on
-       two trackers and on one there. When the memory still answers what it
-       took, up to 8 and 7 reserve trackers are taken for at most the memory
-       latency. The other kind kept one tracker at least, and every request
-       completed once the memory went on.
+       eight trackers, and on three and one there. When the memory still
+       answers what it took, up to 4 and 5 reserve trackers of 16 are taken
+       on the large build and 7 and 7 of 8 on the small one, for at most the
+       memory latency. The other kind kept one tracker at least, and every
+       request completed once the memory went on (home unit bench, seed 1).
    * - Host accesses behind a held host write
      - A host read or write of a device-bias line waits while a host write
-       of another tracker holds the line, until that write's memory answer
-       and NDR have been queued. While S2M NDR is starved, such a read waits
-       in its tracker, so a host that keeps sending reads of lines held by
-       starved writes can take the DRS class's share of trackers, and reads
-       of other lines then wait for NDR as well. Every release of a host
-       write's line wakes every waiting tracker, so a tracker behind a line
-       that is still held passes through the pipeline again.
-       ``dm_read_write_cross`` reaches the race through load timing. It
-       checks that enough pairs cross within three cycles, not that the
-       window was met, and on the design before the fix seed 1 of the small
-       build did not fail. The home bench forces ``WaitLine`` retries but
-       never holds two of its own requests to one line.
-   * - Host read holding its line while S2M DRS is starved
-     - A host read of a device-bias line holds its line until its DRS is
-       queued. With S2M DRS starved, accelerator operations of that line and
-       a flip to host bias of its granule, which waits for the home's held
-       lines, wait until DRS credits return. Found by reasoning over the
-       device-memory model and not shown by a test.
+       of another tracker holds the line, until memory's B for that write.
+       A host that keeps sending reads of lines held by writes that a slow
+       memory has not answered can take the DRS class's share of trackers
+       for as long as the memory takes. Every release of a host write's line
+       wakes every waiting tracker, so a tracker behind a line that is still
+       held passes through the pipeline again. ``dm_read_write_cross``
+       reaches the race through load timing. It checks that enough pairs
+       cross within three cycles, not that the window was met, and on the
+       design before the fix seed 1 of the small build did not fail.
+   * - Held lines and memory answers while an S2M channel is starved
+     - Fixed. The home took memory's write answers only while its NDR queue
+       had room and read answers only while its DRS queue had room, and a
+       tracker held its line until its S2M message was queued. With S2M NDR
+       starved, host reads behind held writes took the DRS class's trackers
+       (``dm_starve_ndr_reads``), and a flip to host bias waited for the
+       lines of the waiting writes (``dm_starve_ndr_flip_held``). With S2M
+       DRS starved, a MemInv with SnpInv waited for the lines of the waiting
+       reads (``dm_starve_drs_meminv``). These three failed on both builds
+       before the fix. The home now takes every write answer and every read
+       answer that finds room in its DRS queue or its line RAM, keeps the
+       owed message in the tracker, and releases a line once its data is
+       safe (interface specification, M2S requests and S2M responses). The
+       tests pass on both builds, and the device-memory protocol model's
+       runs with a flip to host bias show the flip stuck with the old
+       release points and none with the new ones. A read answer that meets
+       a full DRS queue takes three or four cycles more through the line
+       RAM and the issue stages than one queued at once.
    * - Flips and maintenance commands
      - A flip takes the walker from a running maintenance command, which
        resumes after the flip's walk, so a steady stream of flips delays a
