@@ -169,6 +169,10 @@ module au_mshr
   logic data_fill_fire;
   run_event_t run_event;
   index_t run_event_index;
+  logic delivered_valid_q;
+  index_t delivered_index_q;
+  logic requeue_valid_q;
+  index_t requeue_index_q;
   logic runner_write_done_valid;
   write_done_t runner_write_done;
   logic runner_write_busy;
@@ -315,6 +319,24 @@ module au_mshr
       .data_fill_fire_i  (data_fill_fire)
   );
 
+  // Queue a data delivery with its GO in, and a runner requeue, one cycle
+  // late. Both are decided by the fill path's ready, which the data array
+  // derives from the request, and that path does not fit in front of the
+  // run queue's push in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delivered_valid_q <= 1'b0;
+      delivered_index_q <= '0;
+      requeue_valid_q   <= 1'b0;
+      requeue_index_q   <= '0;
+    end else begin
+      delivered_valid_q <= pop_fire && pop_go;
+      delivered_index_q <= pop_index;
+      requeue_valid_q   <= run_event.valid && run_event.requeue;
+      requeue_index_q   <= run_event_index;
+    end
+  end
+
   // Runner queue: entries with GO and data in, or with operations left
   au_mshr_id_queue #(
       .Depth  (Entries),
@@ -323,10 +345,8 @@ module au_mshr
   ) u_run_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .push_valid_i({
-        memory_grant, run_event.valid && run_event.requeue, pop_fire && pop_go, go_push
-      }),
-      .push_id_i({memory_index, run_event_index, pop_index, go_index}),
+      .push_valid_i({memory_grant, requeue_valid_q, delivered_valid_q, go_push}),
+      .push_id_i({memory_index, requeue_index_q, delivered_index_q, go_index}),
       .pop_valid_o(run_valid),
       .pop_ready_i(run_pop),
       .pop_id_o(run_head),
@@ -625,6 +645,10 @@ module au_mshr
   `AU_ASSERT(data_of_live_entry,
              pop_valid |-> (pop_entry.valid && pop_entry.data && !pop_entry.filled))
   `AU_ASSERT(no_fill_of_failed_entry, data_fill_fire |-> !(pop_entry.error || pop_go_failed))
+  `AU_ASSERT(late_pushes_distinct,
+             !(delivered_valid_q && requeue_valid_q && (delivered_index_q == requeue_index_q)))
+  `AU_ASSERT(requeued_not_running,
+             requeue_valid_q |-> !(run_event.valid && (run_event_index == requeue_index_q)))
   `AU_ASSERT(device_alloc_plain,
              (alloc_fire && alloc_i.device) |-> !(alloc_i.upgrade || alloc_i.to_evict))
 
@@ -658,6 +682,22 @@ module au_mshr
   `AU_ASSERT(alloc_new_line, alloc_fire |-> !alloc_line_held)
   `AU_ASSERT(alloc_free_way, alloc_fire |-> !alloc_way_reserved)
   `AU_ASSERT(alloc_to_free_entry, alloc_fire |-> !entry_q[alloc_index].valid)
+
+  // An id queued a cycle late belongs to an entry that is ready to run
+  entry_t delivered_entry;
+  entry_t requeued_entry;
+  logic   delivered_ready;
+  logic   requeued_open;
+
+  assign delivered_entry = entry_q[delivered_index_q];
+  assign requeued_entry = entry_q[requeue_index_q];
+  assign delivered_ready = delivered_entry.valid && delivered_entry.go && delivered_entry.data &&
+      !delivered_entry.closing;
+  assign requeued_open = requeued_entry.valid && requeued_entry.go && !requeued_entry.closing &&
+      !requeued_entry.step;
+
+  `AU_ASSERT(delivered_entry_ready, delivered_valid_q |-> delivered_ready)
+  `AU_ASSERT(requeued_entry_open, requeue_valid_q |-> requeued_open)
 `endif
 
 endmodule
