@@ -191,6 +191,8 @@ module mshr_line_fv
   logic [Entries-1:0] in_stage_b;
   logic [Entries-1:0] in_stage_c;
   logic [Entries-1:0] in_stage_t;
+  logic [Entries-1:0] in_requeue;
+  logic [Entries-1:0] in_delivered;
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       in_free[entry] = slot_hits(free_slots, 32'(u_mshr.u_alloc.u_free_list.read_pointer_q),
@@ -216,8 +218,13 @@ module mshr_line_fv
       in_stage_b[entry] = u_mshr.u_runner.b_valid_q && (u_mshr.u_runner.b_id_q == index_t'(entry));
       in_stage_c[entry] = u_mshr.u_runner.c_valid_q && (u_mshr.u_runner.c_id_q == index_t'(entry));
       in_stage_t[entry] = u_mshr.u_finish.t_valid_q && (u_mshr.u_finish.t_id_q == index_t'(entry));
+      in_requeue[entry] = u_mshr.requeue_valid_q &&
+          (u_mshr.requeue_index_q == index_t'(entry));
+      in_delivered[entry] = u_mshr.delivered_valid_q &&
+          (u_mshr.delivered_index_q == index_t'(entry));
       places[entry] = 32'(in_queue_register[entry]) + in_send[entry] + in_memory[entry] +
-          in_run[entry] + 32'(in_stage_b[entry]) + 32'(in_stage_c[entry]) + in_finish[entry] +
+          32'(in_delivered[entry]) + 32'(in_requeue[entry]) + in_run[entry] +
+          32'(in_stage_b[entry]) + 32'(in_stage_c[entry]) + in_finish[entry] +
           32'(in_stage_t[entry]);
     end
   end
@@ -303,7 +310,8 @@ module mshr_line_fv
             assert (u_mshr.entry_q[entry].device == u_mshr.u_alloc.queue_device_q);
           end
           if (in_memory[entry] != 0) assert (u_mshr.entry_q[entry].device);
-          if ((in_run[entry] != 0) || in_stage_b[entry] || in_stage_c[entry]) begin
+          if (in_delivered[entry] || in_requeue[entry] || (in_run[entry] != 0) ||
+              in_stage_b[entry] || in_stage_c[entry]) begin
             assert (u_mshr.entry_q[entry].go);
             assert (!u_mshr.entry_q[entry].closing && !u_mshr.entry_q[entry].step);
           end
