@@ -54,7 +54,9 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
    * - Run queue
      - Ids whose GO and data have both arrived (or GO alone for RdOwnNoData,
        or a GO-Err), and ids with operations left. It takes a GO per lane, a
-       data delivery and a runner requeue in the same cycle.
+       data delivery and a runner requeue in the same cycle. The data
+       delivery and the requeue arrive from registers, one cycle after the
+       fill path took their request.
    * - Runner
      - ``au_mshr_runner``, three stages and the fill path arbitration. A
        reads the entry's next operation from the merge list and the entry's
@@ -68,10 +70,10 @@ each queue holds ``NumMshrs`` ids, so no queue can overflow.
 Modules
 -------
 
-``au_mshr`` holds the entry flops and their update, the run queue and its
-copy ``u_run_info``, the registered side outputs and the checks that span
-the stages. Each stage is a module of its own, connected to the others
-through ``au_mshr``.
+``au_mshr`` holds the entry flops and their update, the run queue with its
+delivery and requeue registers and its copy ``u_run_info``, the registered
+side outputs and the checks that span the stages. Each stage is a module of
+its own, connected to the others through ``au_mshr``.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +184,22 @@ the count agrees with the pointers.
 A GO never queues the entry whose data leaves the data FIFO in the same
 cycle, because such an entry has data that has not filled its way, and the
 data delivery queues it instead (``go_push_not_with_pop``). The GO pushes
-therefore do not depend on the fill path. These changes keep the MSHR
-file's behaviour at its ports cycle for cycle.
+therefore do not depend on the fill path. The one-hot selects, the
+placement of the pushes and this rule keep the MSHR file's behaviour at its
+ports cycle for cycle.
+
+The data delivery and the runner's requeue do depend on the fill path,
+because a delivery leaves the data FIFO and an answer completes stage B or
+C only when ``fill_ready_i`` is high, and the data array derives that ready
+from the request. Both are therefore pushed from registers in the next
+cycle (``delivered_valid_q`` and ``requeue_valid_q``), so the run queue's
+push starts at flops and the GO inputs. Such an entry reaches stage A one
+cycle later than a push in the same cycle would bring it. An id in one of
+these registers is in no queue or stage, and its entry has its GO and is
+not closing (``delivered_entry_ready``, ``requeued_entry_open``). The two
+registers never hold the same id (``late_pushes_distinct``), and the runner
+makes no event for an id waiting in the requeue register
+(``requeued_not_running``).
 
 Normal operation
 ----------------
@@ -194,7 +210,8 @@ set when the primary is a read, so the read is answered by the same request.
 After the GO, the entry passes once through the runner, which finds nothing
 left to do, and then through the tag stage, which writes the granted state
 (or M when a write was applied) with the poison bit of the fill. An entry
-frees about six cycles after its last message when the fill path and the tag
+frees about seven cycles after its data when the GO came first, and one
+cycle sooner after a GO that comes last, when the fill path and the tag
 write port are free.
 
 Merged operations run in arrival order once GO and data are in. A read is a
@@ -202,7 +219,9 @@ Merged operations run in arrival order once GO and data are in. A read is a
 ``FillWrite`` with the buffer's data and mask, and is answered on
 ``write_done_o`` in the cycle after the fill path takes it. Each entry has at
 most one operation in the runner at a time, so its operations reach the fill
-path in order. Different entries interleave.
+path in order. An entry with operations left is queued again from the
+requeue register, so stage B takes one entry's operations at most once every
+three cycles. Different entries interleave and fill the cycles between.
 
 An entry without a way sends the data elsewhere: RdCurr forwards it to the
 primary read with ``FillForward``, and a partial streaming write hands it to
