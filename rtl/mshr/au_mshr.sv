@@ -439,19 +439,6 @@ module au_mshr
     always_comb begin
       entry_d[i] = entry_q[i];
 
-      if (alloc_fire && (alloc_index == index_t'(i))) begin
-        entry_d[i] = '0;
-        entry_d[i].valid = 1'b1;
-        entry_d[i].addr = alloc_i.addr;
-        entry_d[i].kind = alloc_i.kind;
-        entry_d[i].has_way = alloc_i.has_way;
-        entry_d[i].way = alloc_i.way;
-        entry_d[i].to_evict = alloc_i.to_evict;
-        entry_d[i].state = alloc_i.upgrade ? StateS : StateI;
-        entry_d[i].installed = alloc_i.upgrade;
-        entry_d[i].device = alloc_i.device;
-      end
-
       if (merge_fire && (merge_index == index_t'(i))) begin
         entry_d[i].merges = entry_q[i].merges + 1'b1;
       end
@@ -530,6 +517,21 @@ module au_mshr
         entry_d[i].go = 1'b0;
         entry_d[i].data = 1'b0;
         entry_d[i].filled = 1'b0;
+      end
+
+      // Allocate last, because the allocation is decided late in S3. No other
+      // update can meet an entry that is free.
+      if (alloc_fire && (alloc_index == index_t'(i))) begin
+        entry_d[i] = '0;
+        entry_d[i].valid = 1'b1;
+        entry_d[i].addr = alloc_i.addr;
+        entry_d[i].kind = alloc_i.kind;
+        entry_d[i].has_way = alloc_i.has_way;
+        entry_d[i].way = alloc_i.way;
+        entry_d[i].to_evict = alloc_i.to_evict;
+        entry_d[i].state = alloc_i.upgrade ? StateS : StateI;
+        entry_d[i].installed = alloc_i.upgrade;
+        entry_d[i].device = alloc_i.device;
       end
 
       if (free_fire && (tag_id == index_t'(i))) begin
@@ -682,6 +684,18 @@ module au_mshr
   `AU_ASSERT(alloc_new_line, alloc_fire |-> !alloc_line_held)
   `AU_ASSERT(alloc_free_way, alloc_fire |-> !alloc_way_reserved)
   `AU_ASSERT(alloc_to_free_entry, alloc_fire |-> !entry_q[alloc_index].valid)
+
+  // An allocation meets no other update of its entry, so it may come last
+  logic alloc_met;
+
+  assign alloc_met = (send_fire && (request_index == alloc_index)) ||
+      ((memory_load || memory_grant) && (memory_index == alloc_index)) ||
+      (memory_fire && (memory_rsp_index == alloc_index)) ||
+      (pop_fire && (pop_index == alloc_index)) ||
+      (run_event.valid && (run_event_index == alloc_index)) ||
+      ((t_step_done || free_fire) && (tag_id == alloc_index));
+
+  `AU_ASSERT(alloc_alone, alloc_fire |-> !alloc_met)
 
   // An id queued a cycle late belongs to an entry that is ready to run
   entry_t delivered_entry;
