@@ -201,6 +201,12 @@ registers never hold the same id (``late_pushes_distinct``), and the runner
 makes no event for an id waiting in the requeue register
 (``requeued_not_running``).
 
+An entry's update applies the allocation after every other update, because
+the tag pipeline's S3 decision arrives late in the cycle. The allocation
+then passes one select on its way to the entry flops. No other update can
+meet the entry that is allocated, because that entry is free
+(``alloc_alone``), so the order does not change the result.
+
 Normal operation
 ----------------
 
