@@ -1342,17 +1342,22 @@ Test                               What it checks
                                    host-bias granule 12. Each of these must get its DRS while NDR
                                    is starved. After the release every write must get its Cmp and
                                    every read its DRS
-``dm_starve_ndr_flip_writeback``   Granule 29 in device bias with 32 dirty lines. With the 16 NDR
-                                   credits of the channel model granted, S2M NDR is starved and host writes of the host-bias
-                                   granule 30 are sent for 6,000 cycles, enough to hold every write
-                                   slot of the small build. 1,000 cycles later a MemRd with SnpData
-                                   of line 0x1000757F must be answered after the 32 write-backs on
-                                   the cache-path master, with no D2H request to the granule. After
-                                   the release every write must get its Cmp and the granule must be
-                                   in host bias with no flip reported
-``dm_starve_ndr_flip_held``        As ``dm_starve_ndr_flip_writeback`` with granule 2, the host
-                                   writes to even lines of granule 2 itself (dirty lines are odd),
-                                   and the MemRd with SnpData of line 0x10000921
+``dm_starve_ndr_flip_writeback``   Granule 29 in device bias with 32 dirty lines. The host grants
+                                   25 NDR credits (``set_grant``) and the host-path memory takes
+                                   every AW and W at once (``ready_pct`` 100). S2M NDR is then
+                                   starved and host writes of the host-bias granule 30 are sent
+                                   for 6,000 cycles. 1,000 cycles later a MemRd with SnpData of
+                                   line 0x1000757F is sent. When it crosses the port, at least
+                                   ``MemWriteSlots`` host writes must wait for their Cmp on the
+                                   small build. The read must be answered after the 32
+                                   write-backs on the cache-path master, with no D2H request to
+                                   the granule. After the release every write must get its Cmp and
+                                   the granule must be in host bias with no flip reported
+``dm_starve_ndr_flip_held``        As ``dm_starve_ndr_flip_writeback`` with granule 2, the 16 NDR
+                                   credits of the channel model, the host writes to even lines of
+                                   granule 2 itself (dirty lines are odd), and the MemRd with
+                                   SnpData of line 0x10000921. The count of waiting writes is
+                                   reported but not checked
 ``dm_starve_drs_meminv``           Granule 10 in device bias with 32 dirty lines. With 4 DRS credits
                                    granted, S2M DRS is starved and ``HomeTrackers / 2`` MemRd of
                                    lines of the granule (half of them dirty) cross the port. A MemInv
@@ -1371,10 +1376,23 @@ none is answered within 2,000 cycles. ``dm_starve_ndr_flip_held`` fails with
 no DRS for its read within 22,480 cycles (12,240 on the small build), and
 ``dm_starve_drs_meminv`` with no NDR for its MemInv with SnpInv within the
 same bounds, with ``FLIP_STATUS.BUSY`` set at every read. Each is answered
-once the channel is released. ``dm_starve_ndr_flip_writeback`` passes on
-both builds: with the 16 NDR credits of the channel model, the host-path
-master holds 15 of the 16 write slots of the small build, and the read is
-answered 1,366 cycles after it crossed (2,171 on the large build).
+once the channel is released.
+
+The case that ``dm_starve_ndr_flip_writeback`` checks is reached on the
+small build only, whose 16 write slots are fewer than the host writes that
+the NDR class can keep waiting for their Cmp. On the large build the class
+holds at most 63 trackers (``HomeTrackers`` minus the DRS reserve, plus that
+reserve minus one), and the write table has 64 slots, so the large run
+reports the waiting writes (58) without checking them and checks the read's
+answer, the write-backs and the Cmps. On the design before the home took
+every answer of the host-path master, the small build failed on seeds 1 and
+2 with no DRS for the read within 12,240 cycles. At the MemRd 34 host writes
+waited for their Cmp and 16 host-path writes for their B, and no write
+reached the cache-path master until the release. With the default 70% ready
+of the host-path memory, only 13 host-path writes waited for their B and the
+read was answered. On the current design both builds pass on seeds 1 and 2,
+and the read is answered 1,185 cycles after it crossed (2,160 on the large
+build) with no host-path write waiting for its B.
 
 Home tracker classes
 ~~~~~~~~~~~~~~~~~~~~
@@ -3113,13 +3131,19 @@ Knob             Default Meaning
 
 The knobs are plusargs of ``au_tb_m2s`` or set with ``au_dm_knob``. Its
 channel names ``s2m_bisnp`` and ``m2s_birsp`` take ``+starve_<channel>``,
-``+delay_<channel>`` and ``set_starve``. Its S2M channels (``s2m_ndr``, ``s2m_drs`` and
-``s2m_bisnp``) also take ``+credit_cap_<channel>`` and ``set_credit_cap``,
-which limit the credits the block may hold as for ``au_tb_cxl``. While such
-a channel is starved, no credit is returned. A starved ``s2m_bisnp`` takes no
-BISnp from its buffer and returns no BISnp credit, so the block runs out of
-credits. A starved ``m2s_birsp`` holds every BIRsp in the host. A test can
-also inject, for one line:
+``+delay_<channel>`` and ``set_starve``. Its S2M channels (``s2m_ndr``,
+``s2m_drs`` and ``s2m_bisnp``) also take ``+credit_cap_<channel>`` and
+``set_credit_cap``, which limit the credits the block may hold as for
+``au_tb_cxl``. Their initial grants are the parameters ``S2mNdrCredits``,
+``S2mDrsCredits`` and ``S2mBisnpCredits`` (16 each). You change one with
+``+grant_<channel>=<credits>`` or ``set_grant(channel, credits)``. The grant
+is taken as the core leaves reset and the first credit is returned four
+cycles later, so a test must call ``set_grant`` before its first clock edge.
+A grant may not exceed ``TxMaxCredits``, and ``s2m_bisnp`` needs one credit
+at least. While such a channel is starved, no credit is returned. A starved
+``s2m_bisnp`` takes no BISnp from its buffer and returns no BISnp credit, so
+the block runs out of credits. A starved ``m2s_birsp`` holds every BIRsp in
+the host. A test can also inject, for one line:
 
 ===================================== ==============================================
 Function                              Effect

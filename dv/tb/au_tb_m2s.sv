@@ -94,6 +94,7 @@ module au_tb_m2s
   longint unsigned starve_cycles[NumChans];
   int unsigned delay_pct[NumChans];
   int unsigned credit_cap[NumChans];
+  int unsigned grant[NumChans];
   int unsigned rng_state;
 
   // Credits held for the block's receivers, and the S2M receive side
@@ -128,6 +129,7 @@ module au_tb_m2s
       starve_cycles[c] = 0;
       delay_pct[c] = 0;
       credit_cap[c] = 0;
+      grant[c] = 0;
       if ($value$plusargs({"starve_", chan_names[c], "=%s"}, text)) begin
         if ($sscanf(text, "%d:%d", starve_start[c], starve_cycles[c]) != 2) begin
           channel_error({"bad +starve_", chan_names[c], ", expected <start>:<cycles>"});
@@ -135,6 +137,17 @@ module au_tb_m2s
       end
       void'($value$plusargs({"delay_", chan_names[c], "=%d"}, delay_pct[c]));
       void'($value$plusargs({"credit_cap_", chan_names[c], "=%d"}, credit_cap[c]));
+    end
+
+    // Take the initial S2M grants from the parameters unless a plusarg names them
+    grant[ChanNdr]   = S2mNdrCredits;
+    grant[ChanDrs]   = S2mDrsCredits;
+    grant[ChanBisnp] = S2mBisnpCredits;
+    for (int c = ChanNdr; c <= ChanBisnp; c++) begin
+      if ($value$plusargs({"grant_", chan_names[c], "=%d"}, value)) begin
+        check_grant(c, longint'(value));
+        grant[c] = 32'(value);
+      end
     end
   end
 
@@ -172,6 +185,34 @@ module au_tb_m2s
     for (int c = 0; c < NumChans; c++) begin
       if (chan_names[c] == name) begin
         credit_cap[c] = credits;
+        return;
+      end
+    end
+    channel_error({"unknown channel ", name});
+  endfunction
+
+  // A grant must fit the block's credit counters, and BISnp needs one credit at least
+  function automatic void check_grant(int c, longint credits);
+    longint least = c == ChanBisnp ? 1 : 0;
+    if (c < ChanNdr || c > ChanBisnp) begin
+      channel_error({"no initial grant on channel ", chan_names[c]});
+    end else if (credits < least || credits > longint'(Cfg.TxMaxCredits)) begin
+      channel_error($sformatf("grant of %0d %s credits outside %0d to %0d", credits,
+                              chan_names[c], least, Cfg.TxMaxCredits));
+    end
+  endfunction
+
+  // Set the credits granted at the start on an S2M channel. The grant is taken when the core
+  // leaves reset and may still be changed until the first credit is returned, so a test calls
+  // this before its first clock edge.
+  function automatic void set_grant(string name, int unsigned credits);
+    for (int c = 0; c < NumChans; c++) begin
+      if (chan_names[c] == name) begin
+        check_grant(c, longint'(credits));
+        if (rst_ni === 1'b1 && ready_wait == 0) begin
+          channel_error({"grant of ", name, " set after the initial credits were returned"});
+        end
+        grant[c] = credits;
         return;
       end
     end
@@ -219,9 +260,9 @@ module au_tb_m2s
       ndr_out <= 0;
       drs_out <= 0;
       bisnp_out <= 0;
-      ndr_due <= S2mNdrCredits;
-      drs_due <= S2mDrsCredits;
-      bisnp_due <= S2mBisnpCredits;
+      ndr_due <= grant[ChanNdr];
+      drs_due <= grant[ChanDrs];
+      bisnp_due <= grant[ChanBisnp];
       ready_wait <= CreditStartDelay;
       au_dm_reset();
     end else begin
@@ -293,6 +334,9 @@ module au_tb_m2s
       s2m_bisnp_credit_o <= 1'b0;
       if (ready_wait != 0) begin
         ready_wait <= ready_wait - 1;
+        ndr_d = grant[ChanNdr];
+        drs_d = grant[ChanDrs];
+        bisnp_d = grant[ChanBisnp];
       end else begin
         if (bisnp_d != 0 && below_cap(ChanBisnp, bisnp_o) && !starved(ChanBisnp)) begin
           s2m_bisnp_credit_o <= 1'b1;

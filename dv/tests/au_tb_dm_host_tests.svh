@@ -454,6 +454,9 @@
   // Host writes that may wait in the host's queue to cross the M2S port
   localparam int StarveWritesWaiting = 2;
 
+  // S2M NDR credits the host grants in the test of a flip's write-backs
+  localparam int unsigned StarveWritebackGrant = 25;
+
   // M2S crossings and S2M answers by kind and line
   localparam int StarveRead = 0;
   localparam int StarveInv = 1;
@@ -626,6 +629,17 @@
          starve_host_aw - starve_host_b));
   endtask
 
+  // Writes of a list that crossed the port and still wait for their Cmp
+  function automatic int starve_writes_open(longint unsigned lines[$], int sent);
+    int open_writes = 0;
+    for (int k = 0; k < sent; k++) begin
+      if (starve_crossed_line(StarveWrite, lines[k]) &&
+          !starve_answered_line(StarveWrite, lines[k]))
+        open_writes++;
+    end
+    return open_writes;
+  endfunction
+
   // Every write of a list that crossed the port got its Cmp
   function automatic void starve_expect_cmps(longint unsigned lines[$]);
     int missing = 0;
@@ -765,7 +779,8 @@
     int write_granule = own_granule ? 2 : 30;
     int spare_granule = 20;
     int dirty_offset = own_granule ? 1 : 31;
-    int target_index = own_granule ? 'h121 : 'h37f;
+    int target_index = own_granule ? 'h121 : 'h17f;
+    int unsigned grant = own_granule ? 16 : StarveWritebackGrant;
     int dirty_lines = 32;
     longint unsigned write_cycles = 6000;
     longint unsigned first = starve_line(granule, 0);
@@ -777,6 +792,15 @@
     longint unsigned writes_before;
     longint unsigned start;
     int sent;
+    int open_writes;
+
+    // Raise the initial NDR grant before the first credit is returned, and let the host-path
+    // memory take every AW and W at once. At the default 70% ready the host-path master has
+    // fewer writes open than the write table has slots.
+    if (!own_granule) begin
+      u_m2s.set_grant("s2m_ndr", grant);
+      u_host_mem.ready_pct = 100;
+    end
     starve_window();
     starve_flip(granule);
     set_backpressure(100, 100);
@@ -784,8 +808,8 @@
     starve_dirty(granule, dirty_lines, int'(DmGranuleLines) / dirty_lines, dirty_offset);
     writes_before = dm_count("cache_wr");
 
-    // Starve S2M NDR with every credit of the channel model in hand
-    starve_grant("s2m_ndr", 16, spare_granule);
+    // Starve S2M NDR with every credit the host granted in hand
+    starve_grant("s2m_ndr", grant, spare_granule);
     watchdog_cycles = watchdog_before + bound + 60000;
     start = cycle_count;
     u_m2s.set_starve("s2m_ndr", cycle_count, 64'd1 << 40);
@@ -805,7 +829,19 @@
     // Read the granule, which flips it to host bias
     note($sformatf("walk of %0d steps, bound %0d cycles", walk_steps(DmGranuleLines), bound));
     walk_send_read(target, first, DmGranuleLines);
+    starve_write_summary(write_lines, sent, "at the MemRd", crossed_lines);
+
+    // Check that the open host writes could hold every write slot, on the small build only
+    // because the large build's write table has more slots than the NDR class has trackers
+    open_writes = starve_writes_open(write_lines, sent);
+    if (!own_granule && SmallBuild) begin
+      check(open_writes >= int'(Cfg.MemWriteSlots), $sformatf(
+            "%0d host writes wait for their Cmp at the MemRd, fewer than the %0d write slots",
+            open_writes, Cfg.MemWriteSlots));
+    end
     walk_expect_answer(bound, writes_before, dirty_lines);
+    note($sformatf("%0d cache-path writes since the granule was written dirty",
+                   dm_count("cache_wr") - writes_before));
     starve_write_summary(write_lines, sent, "at the end of the wait", crossed_lines);
 
     // Let NDR flow again, then every write gets its Cmp
