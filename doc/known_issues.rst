@@ -414,11 +414,16 @@ Weaknesses
        had room and read answers only while its DRS queue had room, and a
        tracker held its line until its S2M message was queued. With S2M NDR
        starved, host reads behind held writes took the DRS class's trackers
-       (``dm_starve_ndr_reads``), and a flip to host bias waited for the
-       lines of the waiting writes (``dm_starve_ndr_flip_held``). With S2M
+       (``dm_starve_ndr_reads``), a flip to host bias waited for the lines
+       of the waiting writes (``dm_starve_ndr_flip_held``), and on the small
+       build host-path writes whose B waited behind the NDR queue held every
+       write table slot, so a flip's write-backs found none
+       (``dm_starve_ndr_flip_writeback``). With S2M
        DRS starved, a MemInv with SnpInv waited for the lines of the waiting
-       reads (``dm_starve_drs_meminv``). These three failed on both builds
-       before the fix. The home now takes every write answer and every read
+       reads (``dm_starve_drs_meminv``). These failed on seeds 1 and 2
+       before the fix, the write-back test on the small build and with the
+       host-path memory taking every write at once, the others on both
+       builds. The home now takes every write answer and every read
        answer that finds room in its DRS queue or its line RAM, keeps the
        owed message in the tracker, and releases a line once its data is
        safe (interface specification, M2S requests and S2M responses). The

@@ -1369,14 +1369,16 @@ Test                               What it checks
                                    After the release every read must get its DRS
 ================================== =================================================================
 
-On the design as it stands, seeds 1 and 2 of both builds give the same
-outcome. ``dm_starve_ndr_reads`` fails: 68 writes cross on the large build
-(44 on the small one), and of the MemRd of other lines 14 cross the port and
-none is answered within 2,000 cycles. ``dm_starve_ndr_flip_held`` fails with
-no DRS for its read within 22,480 cycles (12,240 on the small build), and
-``dm_starve_drs_meminv`` with no NDR for its MemInv with SnpInv within the
-same bounds, with ``FLIP_STATUS.BUSY`` set at every read. Each is answered
-once the channel is released.
+On the design before the home took every memory answer, seeds 1 and 2 of
+both builds gave the same outcome. ``dm_starve_ndr_reads`` failed: 68 writes
+crossed on the large build (44 on the small one), and of the MemRd of other
+lines 14 crossed the port and none was answered within 2,000 cycles.
+``dm_starve_ndr_flip_held`` failed with no DRS for its read within 22,480
+cycles (12,240 on the small build), and ``dm_starve_drs_meminv`` with no NDR
+for its MemInv with SnpInv within the same bounds, with
+``FLIP_STATUS.BUSY`` set at every read. Each was answered once the channel
+was released. On the current design all three pass on seeds 1 and 2 of both
+builds.
 
 The case that ``dm_starve_ndr_flip_writeback`` checks is reached on the
 small build only, whose 16 write slots are fewer than the host writes that
