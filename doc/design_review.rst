@@ -456,3 +456,30 @@ here exists and passes, and a case whose test does not exist yet says so.
      - Formal proof ``apb_crossing`` with ``rst_ni`` asserted alone between
        ``pclk_i`` edges, which failed before the fix. Register unit test and
        the top-level reset tests.
+   * - 35
+     - S2M NDR is starved while the host keeps host writes of a device-bias
+       granule outstanding. Each write's tracker holds its line until its
+       Cmp is queued, and memory's B waits in the host-path master for the
+       home's NDR queue, so the write table fills with host-path writes.
+       Host reads behind the held lines take the DRS class's trackers, a flip
+       to host bias waits for the held lines, and the flip's write-backs
+       find no write table slot.
+     - hang
+     - The home takes every write answer and keeps an owed Cmp in the
+       tracker, and releases a write's line at memory's B.
+     - Device-memory protocol model (``HOME_PIPELINE`` with ``HOME_FLIP``
+       and ``NDR_STARVED``). Home unit test. Top-level tests
+       ``dm_starve_ndr_reads``, ``dm_starve_ndr_flip_held`` and
+       ``dm_starve_ndr_flip_writeback`` on both builds.
+   * - 36
+     - S2M DRS is starved while host reads of a device-bias granule are
+       outstanding. Each read's tracker holds its line until its DRS is
+       queued, so a MemInv with SnpInv of the granule starts a flip to host
+       bias that waits for those lines and is never answered.
+     - hang
+     - The home takes a read answer into the tracker's line RAM when the
+       DRS queue has no room, and releases a read's line once its data is
+       in hand.
+     - Device-memory protocol model (``HOME_PIPELINE`` with ``HOME_FLIP``
+       and ``DRS_STARVED``). Home unit test. Top-level test
+       ``dm_starve_drs_meminv`` on both builds.

@@ -409,29 +409,12 @@ Weaknesses
        reaches the race through load timing. It checks that enough pairs
        cross within three cycles, not that the window was met, and on the
        design before the fix seed 1 of the small build did not fail.
-   * - Held lines and memory answers while an S2M channel is starved
-     - Fixed. The home took memory's write answers only while its NDR queue
-       had room and read answers only while its DRS queue had room, and a
-       tracker held its line until its S2M message was queued. With S2M NDR
-       starved, host reads behind held writes took the DRS class's trackers
-       (``dm_starve_ndr_reads``), a flip to host bias waited for the lines
-       of the waiting writes (``dm_starve_ndr_flip_held``), and on the small
-       build host-path writes whose B waited behind the NDR queue held every
-       write table slot, so a flip's write-backs found none
-       (``dm_starve_ndr_flip_writeback``). With S2M
-       DRS starved, a MemInv with SnpInv waited for the lines of the waiting
-       reads (``dm_starve_drs_meminv``). These failed on seeds 1 and 2
-       before the fix, the write-back test on the small build and with the
-       host-path memory taking every write at once, the others on both
-       builds. The home now takes every write answer and every read
-       answer that finds room in its DRS queue or its line RAM, keeps the
-       owed message in the tracker, and releases a line once its data is
-       safe (interface specification, M2S requests and S2M responses). The
-       tests pass on both builds, and the device-memory protocol model's
-       runs with a flip to host bias show the flip stuck with the old
-       release points and none with the new ones. A read answer that meets
-       a full DRS queue takes three or four cycles more through the line
-       RAM and the issue stages than one queued at once.
+   * - Read answer behind a full DRS queue
+     - A memory read answer that finds the home's DRS queue full, or meets
+       a DRS of the issue stages in the same cycle, goes into the tracker's
+       line RAM and leaves through the issue stages, three or four cycles
+       later than one queued at once (see Issue stages and responses in the
+       device-memory home document).
    * - Flips and maintenance commands
      - A flip takes the walker from a running maintenance command, which
        resumes after the flip's walk, so a steady stream of flips delays a
