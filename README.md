@@ -67,7 +67,7 @@ documents gives everything that is missing or open.
 | Walker and maintenance engine | Built; unit test and top-level maintenance tests pass; dirty device-memory lines are written back to memory, and a clean keeps them in E; a flip takes the walker from a command, and the stalled-host flip tests pass on both builds |
 | Bias table and flip engine | Built; unit test passes; connected at the top level, flips run both ways, and the flip phase and read tracker exhaustion tests pass on both builds |
 | Device-memory home, memory ports | Built; unit tests pass; at the top level both masters carry their clients' traffic, and the host access tests (host reads beside host writes of a dirty device-bias line, the window's top at 2^52, unused M2S opcodes) pass on both builds |
-| Protocol models (host memory, device memory, back-invalidate) and tag pipeline model | Built; the host-memory and tag pipeline models end with no error found. The device-memory model, with the host-bias write queue and the fence after a flip to device bias, ends with no error found (6,029,142 states, with `rumur --threads 2`) and shows the write behind the fill without the fence. Its configuration with the home's host operations in the tag pipeline ends with no error found, also with DRS or NDR starved, and shows the stale host read of a dirty device-bias line without the retry for a held line. The back-invalidate model ends with no error found in its three configurations and shows each fault of its design review cases with the fix taken out. `make model` passes as a whole (see Protocol model in the documents) |
+| Protocol models (host memory, device memory, back-invalidate) and tag pipeline model | Built; the host-memory and tag pipeline models end with no error found. The device-memory model, with the host-bias write queue and the fence after a flip to device bias, ends with no error found (6,029,142 states, with `rumur --threads 2`) and shows the write behind the fill without the fence. Its configuration with the home's host operations in the tag pipeline ends with no error found, also with DRS or NDR starved, and shows the stale host read of a dirty device-bias line without the retry for a held line. With a flip to host bias added (`HOME_FLIP`), the flip completes while either S2M channel is starved, and never completes when a held line is kept until its S2M message is sent. The back-invalidate model ends with no error found in its three configurations and shows each fault of its design review cases with the fix taken out. `make model` passes as a whole (see Protocol model in the documents) |
 | Back-invalidate (later work) | Specified (interface specification, Back-invalidate) with its protocol model, the testbench host's side and the reference model's rules, which pass their self-tests. Not built: no RTL, ports or top-level tests exist yet (see the known issues) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
