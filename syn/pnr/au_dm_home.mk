@@ -19,3 +19,8 @@ export AU_DPL_MAX_DISPLACEMENT = 100 100
 # 4.8 million. Detailed routing then works on it, and the layout summary
 # still fails any net it leaves unrouted or any violation it leaves.
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
+
+# Place pins three tracks apart, as for the arbiter and the register block,
+# because at one track detailed routing left two spacing violations on M5
+# between clk_i and its neighbours at the die's edge
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
