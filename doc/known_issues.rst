@@ -96,19 +96,23 @@ Targets missed or not measured
        Figures and settings are in the synthesis guide, Layout results.
    * - Clock of the large block (``make synth``)
      - The large block misses 450 MHz at the slow corner before placement by
-       40.3 ps at 171 endpoints, bits of the MSHR file's run queue. The path
-       runs from the allocation list's row register through the runner's
-       fill request and the data array's fill ready back into the runner's
-       requeue of an entry, and into the run queue. It met with +47.0 ps
-       before the MSHR lookup gained the ways a flip's walk must wait for,
-       and which part of that change lengthened it has not been traced.
-       Taking the data array's fill ready out of the requeue decision, for
-       example by requeueing from a registered copy of the ready, would
-       take the data array's part of the path out of the cycle. It has not
-       been made. Of the two runs of the design, the first also failed at
-       the walker's cursor (-98.0 ps), which the design then mended. The
-       small block meets with +137.0 ps (see Results in the synthesis
-       guide).
+       59.9 ps at 1,182 endpoints. All but six are reached from the tag
+       pipeline's S3 register of the MSHR lookup (``s3_mshr_q``), through the
+       eviction buffer's answer to the S3 decision, into the walker's hold
+       address (-59.9 ps), the MSHR file's entry allocation (-49.5 ps), the
+       home's tracker state (-16.4 ps) and the arbiter's replay queue
+       (-2.2 ps). Six bits of an accelerator port's reorder order table miss
+       by up to 5.7 ps from the snoop engine's tracker table. The earlier
+       figure, 40.3 ps at 171 endpoints of the MSHR file's run queue, was
+       mended (that path now meets with +334.8 ps), and with a second change
+       to the MSHR entry update these were the two attempts at this clock.
+       The endpoints that ``s3_mshr_q`` reaches lost 80 to 150 ps against
+       the run after the walker's change, and which part of the MSHR file's
+       or the home's change caused it has not been traced. Registering the
+       eviction buffer's answer to the S3 decision, or a copy of
+       ``s3_mshr_q`` for each consumer, would shorten these paths. Neither
+       has been made. The small block meets with +133.8 ps (see Results in
+       the synthesis guide).
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and
@@ -155,10 +159,12 @@ Weaknesses
        by -86 ps from ``snoop_op_i`` and ``walk_op_i`` to ``issue_o``, the
        tag pipeline by -234 ps from the S1 window test to ``bias_read_o``,
        and the MSHR file by -123.6 ps from ``merge_id_i`` to the run queue.
-       In the whole-block run no endpoint of the arbiter, the tag pipeline
-       or the MSHR file fails (worst +176.2, +346.4 and +47.0 ps in the
-       large build), so only a unit laid out alone against those budgets
-       sees them.
+       In the whole-block run these three port paths meet (the tag
+       pipeline's S1 +330.5 ps, the bias block +810.7 ps, the MSHR file's
+       run queue +334.8 ps in the large build), so only a unit laid out alone
+       against those budgets sees them. The arbiter and the MSHR file fail
+       in the block on other paths, from ``s3_mshr_q`` (see Clock of the
+       large block).
    * - Parameter grid
      - On the design before the fence after a flip to device bias, ``make
        grid`` passed all 28 tests on each of the five points outside CI. On

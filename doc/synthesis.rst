@@ -209,16 +209,13 @@ Results
 -------
 
 The small block meets 450 MHz at the slow corner before placement, and the
-large block misses it by 40.3 ps at 171 endpoints of the MSHR file's run
-queue. The figures below were measured by ``make synth`` on the design as
-shipped (``SYNTH_JOBS=2``, ``NUM_CORES=2``), which synthesizes and times the
-large and the small block. ``make synth-large`` and ``make synth-small`` run
-the same steps for one build. Cells and area are those of the synthesized
-netlists with their macros, without the buffers of ``repair_design``. After
-the walker's step register was changed, ``make synth-large`` and ``make
-synth-small`` ran again. They elaborated and split each block anew,
-synthesized only the pieces whose split input had changed (the walker and the
-top), and joined and timed both blocks.
+large block misses it by 59.9 ps at 1,182 endpoints, all but six of them on
+paths from the tag pipeline's S3 register of the MSHR lookup. The figures
+below were measured by ``make synth`` on the design as shipped
+(``SYNTH_JOBS=2``, ``NUM_CORES=2``), which synthesizes and times the large
+and the small block. ``make synth-large`` and ``make synth-small`` run the
+same steps for one build. Cells and area are those of the synthesized
+netlists with their macros, without the buffers of ``repair_design``.
 
 .. list-table:: Whole block (``make synth``)
    :header-rows: 1
@@ -228,39 +225,49 @@ top), and joined and timed both blocks.
      - Large
      - Small
    * - Cells
-     - 1,599,016, of which 632 macros
-     - 899,565, of which 650 macros
+     - 1,601,178, of which 632 macros
+     - 900,054, of which 650 macros
    * - Area
-     - 1,163,196.2 µm²
-     - 232,999.2 µm²
+     - 1,163,409.0 µm²
+     - 233,302.5 µm²
    * - Macros
      - 256 ``fakeram7_2048x39``, 312 ``fakeregfile_128x64``, 24
        ``fakeregfile_32x46``, 40 ``fakeregfile_64x64``
      - 576 ``fakeram_512x8``, 32 ``fakeregfile_128x64``, 30
        ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
    * - Worst slack, all paths
-     - -40.3 ps, 171 of 265,553 endpoints failing
-     - +137.0 ps, 0 of 146,700 endpoints failing
+     - -59.9 ps, 1,182 of 265,570 endpoints failing
+     - +133.8 ps, 0 of 146,713 endpoints failing
    * - Worst slack, between registers
-     - -40.3 ps, 171 of 258,763 endpoints failing
-     - +137.0 ps, 0 of 143,337 endpoints failing
+     - -59.9 ps, 1,182 of 258,780 endpoints failing
+     - +133.8 ps, 0 of 143,350 endpoints failing
    * - Buffers added by ``repair_design``
-     - 154,649 on 525,870 nets
-     - 74,591 on 339,618 nets
+     - 155,501 on 529,278 nets
+     - 74,175 on 343,203 nets
 
-The large block's failing endpoints are bits of the MSHR file's run queue
-(``u_mshr/u_run_queue``). Their path starts at the allocation list's row
-register (``u_mshr/u_alloc/u_list``), passes through the runner's fill
-request and the data array's fill ready back into the runner, and ends in
-the run queue's push of a requeued entry. The run before the change to the
-MSHR lookup for a flip's walk met the same path with +47.0 ps, and which part
-of that change lengthened it has not been traced. The first run of the
-design as shipped also failed at the walker's cursor by 98.0 ps, on a path
-from the arbiter's ready for a walk step, and the walker now loads a step
-only into an empty step register. The memory port's path from the home's
-write queue, which failed by 11.1 ps before, meets with +4.8 ps. Placement
-will add the wire delay that these figures leave out (see Timing before
-placement).
+All but six failing endpoints of the large block are reached from the tag
+pipeline's S3 register of the MSHR lookup (``u_tag_pipe/s3_mshr_q``). The S3
+decision asks the eviction buffer for an entry, and its answer comes back
+through the tag pipeline into the walker's hold address, the MSHR file's
+entry allocation, the home's tracker state and the arbiter's replay queue.
+The other six are bits of an accelerator port's reorder order table, which
+miss by up to 5.7 ps from the snoop engine's tracker table. The path of the earlier figure, from the MSHR
+file's allocation list through the data array's fill ready into the run
+queue, now meets (+334.8 ps at the run queue), because the run queue takes a data delivery
+and a requeue from registers a cycle later (see the MSHR file document).
+That change and a second one, which applies an allocation after every other
+update of an MSHR entry, were the two attempts at the large block's clock.
+The worst endpoints that ``s3_mshr_q`` reaches in the tag pipeline, the
+data array, the eviction buffer, the arbiter, the walker and the home have
+lost 80 to 150 ps against the run after the walker's change, in which the
+same walker, tag pipeline and eviction buffer met (walker +40.6 ps). Which
+part of the MSHR file's or the home's change slowed the shared S3 decision
+has not been traced. Two elaborations of the same sources gave the same
+RTLIL, so the figure does not vary from run to run. A way to reach 450 MHz
+is to register the eviction buffer's answer to the S3 decision, or to give
+each consumer of the S3 decision its own copy of ``s3_mshr_q``, neither of
+which has been made. Placement will add the wire delay that these
+figures leave out (see Timing before placement).
 
 The next table gives the endpoints and the worst path of each unit, by the
 unit of the endpoint. ``ports`` stands for the block's output ports. In
@@ -277,87 +284,87 @@ paths. The worst path is that of the large build.
      - Small: endpoints (failing)
      - Small: slack (ps)
      - Worst path (large build)
-   * - ``au_mshr``
-     - 27,452 (171)
-     - -40.3
-     - 30,262 (0)
-     - +285.6
-     - ``u_mshr/u_alloc/u_list/g_macro.read_row_q`` to ``u_mshr/u_run_queue/storage_q``
-   * - ``au_mem_port``
-     - 12,416 (0)
-     - +4.8
-     - 9,511 (0)
-     - +192.4
-     - ``u_dm_home/u_issue.u_write_queue.read_pointer_q`` to ``u_mem_port/u_host.u_ar_queue.storage_q``
    * - ``au_walk``
-     - 2,660 (0)
-     - +40.6
+     - 2,660 (43)
+     - -59.9
      - 1,504 (0)
-     - +319.7
+     - +350.3
      - ``u_tag_pipe/s3_mshr_q`` to ``u_walk/walk_hold_addr_o``
+   * - ``au_mshr``
+     - 27,470 (1,074)
+     - -49.5
+     - 30,276 (0)
+     - +311.8
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_mshr/entry_q``
+   * - ``au_dm_home``
+     - 23,421 (5)
+     - -16.4
+     - 18,220 (0)
+     - +216.3
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_dm_home/state_q``
    * - ``au_axi_port``
-     - 85,320 (0)
-     - +64.0
+     - 85,320 (6)
+     - -5.7
      - 13,094 (0)
-     - +137.0
+     - +133.8
      - ``u_snoop/track_q`` to ``g_port.u_port/u_rob.u_slots.u_order.head_q``
    * - ``au_req_arb``
-     - 1,948 (0)
-     - +77.3
+     - 1,948 (54)
+     - -2.2
      - 1,939 (0)
-     - +326.4
+     - +367.1
      - ``u_tag_pipe/s3_mshr_q`` to ``u_arb/u_replay.older_q``
-   * - ``au_evict``
-     - 8,265 (0)
-     - +115.7
-     - 12,017 (0)
-     - +443.8
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_evict/entry_q``
    * - ``au_data_array``
      - 50,273 (0)
-     - +124.2
+     - +8.4
      - 30,937 (0)
-     - +472.1
+     - +475.7
      - ``u_tag_pipe/s3_mshr_q`` to ``u_data_array/gen_bank.u_bank/u_queue.storage_q``
-   * - ``au_dm_home``
-     - 23,422 (0)
-     - +130.5
-     - 18,221 (0)
-     - +261.1
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_dm_home/state_q``
+   * - ``au_evict``
+     - 8,265 (0)
+     - +13.5
+     - 12,017 (0)
+     - +437.2
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_evict/entry_q``
+   * - ``au_mem_port``
+     - 12,416 (0)
+     - +46.1
+     - 9,511 (0)
+     - +190.1
+     - ``u_dm_home/u_issue.u_write_queue.read_pointer_q`` to ``u_mem_port/u_host.u_ar_queue.storage_q``
    * - ``au_tag_pipe``
      - 28,979 (0)
-     - +232.0
+     - +115.7
      - 8,674 (0)
      - +596.6
      - ``u_tag_pipe/s3_mshr_q`` to ``u_tag_pipe/s4_entries_q``
    * - ports
      - 4,740 (0)
-     - +372.5
+     - +368.9
      - 2,230 (0)
-     - +584.0
+     - +621.4
      - ``u_mshr/u_send/u_send_queue/head_q`` to ``d2h_req_o``
    * - ``au_snoop``
      - 5,446 (0)
-     - +425.4
+     - +412.9
      - 5,446 (0)
      - +625.9
      - ``u_snoop/track_q`` to ``u_snoop/track_q``
    * - ``au_bias``
      - 2,683 (0)
-     - +792.9
+     - +810.7
      - 949 (0)
-     - +837.3
-     - ``u_regs/dm_base_q`` to ``u_bias/u_table.u_pipe_copy.g_macro.g_row.g_column.g_kind.u_macro``
+     - +806.8
+     - ``u_regs/dm_base_q`` to ``u_bias/u_table.u_pipe_copy.g_macro.g_row.g_column.g_kind.u_macro/ren_in``
    * - ``au_host_agent``
      - 10,282 (0)
-     - +882.2
+     - +881.9
      - 10,252 (0)
-     - +984.7
+     - +984.9
      - ``u_host_agent/evict_go_o`` to ``u_host_agent/clean_next_busy_q``
    * - ``au_regs``
      - 1,475 (0)
-     - +1138.2
+     - +1116.3
      - 1,472 (0)
      - +1060.0
      - ``u_regs/access_q`` to ``u_regs/u_errlog.count_o``
@@ -372,13 +379,14 @@ Most of these paths start in another unit, at one of three registers. The
 tag pipeline's S3 register of the MSHR lookup (``s3_mshr_q``) starts the S3
 decision, which asks the eviction buffer for an entry and allocates an MSHR
 in the same cycle. The worst paths of the data array, the arbiter, the
-eviction buffer, the walker and the home start there. The snoop engine's tracker table (``track_q``) starts the
-snoop request to the arbiter, whose pick reaches the ports, the walker, the
-home and the tag pipeline's S1. The home's write queue starts the memory
+eviction buffer, the walker, the MSHR file, the tag pipeline and the home
+start there. The snoop engine's tracker table (``track_q``) starts the snoop
+request to the arbiter, whose pick reaches the accelerator ports and the
+tag pipeline's S1. The home's write queue starts the memory
 port's worst path.
 
 The paths that failed in earlier runs (see Earlier runs) meet in the large
-block, apart from the MSHR file's run queue.
+block, apart from the paths from ``s3_mshr_q`` above.
 
 A unit run (``make synth-large UNIT=<module>``) times the unit's ports
 against the budget of the constraint file, so a port path that fails there
@@ -388,15 +396,15 @@ missed their budget in unit runs, and all three meet in the block.
 
 - The arbiter missed by -86 ps from ``snoop_op_i`` and ``walk_op_i`` to
   ``issue_o``. In the block ``issue_o`` ends in the tag pipeline's S1, where
-  no endpoint has less than +346.4 ps (+596.6 ps in the small build).
+  no endpoint has less than +330.5 ps (+602.5 ps in the small build).
 - The tag pipeline missed by -234 ps from the S1 window test to
   ``bias_read_o``. In the block no path into the bias block has less than
-  +789.3 ps (+954.8 ps), and the worst starts at the register block's window
+  +810.7 ps (+806.8 ps), and the worst starts at the register block's window
   base.
 - The MSHR file missed by -123.6 ps from ``merge_id_i`` through the merge
   acceptance and stage B's merge count to the run queue. ``merge_id_i`` is
   driven straight from ``s3_mshr_q``, and in the block the worst endpoint of
-  the MSHR file is the run queue's, on the path given above.
+  the MSHR file is an entry's allocation, on the S3 path given above.
 
 The next tables give each piece of the split for one instance, with the
 pieces below it, as the summary's ``module`` lines print them, and how many
@@ -797,6 +805,12 @@ The table gives each failing path with the change that removed it.
      - A line completion is registered at the port input, and the write
        response table counts it a cycle later (see Latency and throughput
        in the accelerator ports guide).
+   * - From the MSHR file's allocation list row register through the
+       runner's fill request and the data array's fill ready into the run
+       queue's push of a requeued entry
+     - Large, -40.3 ps with 171
+     - The run queue takes a data delivery and a requeue from registers a
+       cycle later (see the MSHR file guide).
 
 Unit runs of the large build found one more path. The arbiter's compare
 with the pending fill tag write missed the port budget by -341 ps. The MSHR

@@ -84,12 +84,14 @@ of the CI lists is a known failure. What a release still needs:
   straight from the banks' ports while the wide die's own clock tree is
   three to six times the port clock's latency. The sixteen other units
   meet it.
-- The large block to meet 450 MHz in `make synth`. It misses by 40.3 ps on
-  the path from the MSHR file's allocation list through the data array's
-  fill ready to the run queue. The small block meets it.
+- The large block to meet 450 MHz in `make synth`. It misses by 59.9 ps,
+  on paths from the tag pipeline's S3 register of the MSHR lookup through
+  the eviction buffer's answer into the walker, the MSHR file, the home and
+  the arbiter. The small block meets it.
 - `make grid` and the soak of both builds on the design as shipped. They
   last ran before the mends of the home's held line, the flip's walk, the
-  window's top, the M2S opcode check and the APB crossing.
+  window's top, the M2S opcode check, the APB crossing and the home's
+  memory answers under a starved S2M channel.
 
 The known-issues list in the documents gives every open point.
 
@@ -222,7 +224,7 @@ after the cache is full, so every fill evicts a victim.
 | Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 33.48 against 50.03 cycles (729 pairs); small: 11.81 against 20.46 cycles (846 pairs) | `perf_snoop_conflict`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
-| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | large block missed, -40.3 ps, 171 of 265,553 endpoints failing (the MSHR file's allocation list through the data array's fill ready to its run queue), 1,599,016 cells, 1,163,196 µm²; small block met, +137.0 ps, 0 of 146,700 endpoints failing, 899,565 cells, 232,999 µm² | `make synth` |
+| Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | large block missed, -59.9 ps, 1,182 of 265,570 endpoints failing (the tag pipeline's S3 register of the MSHR lookup through the eviction buffer's answer into the walker, MSHR file, home and arbiter), 1,601,178 cells, 1,163,409 µm²; small block met, +133.8 ps, 0 of 146,713 endpoints failing, 900,054 cells, 233,303 µm² | `make synth` |
 | Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | met (slow corner setup and hold, fast corner setup and hold, ps): eviction buffer +248.8 +82.9, +609.6 +2.9; MSHR file +134.7 +125.9, +536.4 +8.2; accelerator port +186.1 +81.8, +790.0 +36.9; write table +385.4 +86.0, +659.3 +41.4; host agent +80.2 +114.9, +525.1 +10.2; snoop engine +449.5 +95.7, +659.1 +34.4; data bank +221.3 +79.0, +1,073.8 +34.0; maintenance engine +910.0 +97.3, +1,305.2 +52.0; bias block +259.5 +85.4, +601.6 +12.6; walker +662.2 +99.8, +781.7 +34.6; register block +867.8 +92.3, +1,295.9 +38.6; arbiter +60.6 +82.6, +502.5 +26.8; tag pipeline +89.5 +80.1, +520.1 +22.5; host-path memory master +161.1 +91.6, +526.5 +29.2; cache-path memory master +67.2 +103.9, +510.0 +25.0; home +165.4 +66.7, +563.4 +31.1, each with every net routed and 0 DRC, the MSHR file, maintenance engine, bias block, walker, register block, tag pipeline and home laid out again on the design as shipped; data array logic missed (setup -183.2 ps after global routing in two runs, hold -428.0 ps after clock tree synthesis in a third run with its outputs registered) | `make pnr-<unit>` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (2,076 of 2,076), branches 99.7% (1,222 of 1,226), 8 exclusions with reasons; 23 of 23 design cover points hit | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the two CI points pass in `make test` and the other five have not been run, for lack of time beside the layouts | `make grid`, `make test` |
