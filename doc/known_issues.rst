@@ -126,17 +126,19 @@ Targets missed or not measured
        memory's mean latency of 32 cycles and would bound the rate below one
        line per cycle past a mean latency of about 40 cycles (see Throughput
        in the device-memory home document). The large build's home, with
-       twice the trackers, meets 450 MHz in the whole-block run (``make
-       synth``: +130.5 ps), and so does its memory port, with four times the
-       write table slots for the same-line compare (+4.8 ps). A stream of one class reaches every tracker
+       twice the trackers, misses 450 MHz in the whole-block run by 16.4 ps
+       on a path from the S3 decision (see Clock of the large block), and
+       its memory port, with four times the write table slots for the
+       same-line compare, meets it (``make synth``: +46.1 ps). A stream of one class reaches every tracker
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 970 s with
-       eight job slots on eight cores and no other job running: 419 checks
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 893 s with
+       eight job slots on eight cores, beside a layout's detailed routing,
+       another layout's global routing and whole-block synthesis: 436 checks
        passed and none failed, lines 100.0%, branches 99.7%, 107 of 107 test
        plan and 23 of 23 design cover points. Lint, test and elab printed
-       their last closing lines 962 s after the start, past the ten minutes
+       their last closing lines 881 s after the start, past the ten minutes
        for that group. They share their job slots with coverage, formal and
        the mutants, so that figure is an upper bound, and it was not
        measured with the group alone.

@@ -236,7 +236,11 @@ write, and M24 was proved equivalent again.
 
 M07 first survived and was killed by a new case in the port bench. M11
 survived both the MSHR bench and a new case in it, and is waived with the
-reason given in the table. M24 survives the bias bench because the default
+reason given in the table. Since the MSHR file's run queue takes a data
+delivery and a requeue a cycle late, the tiny MSHR bench fails with M11 on
+its check that a failed GO met its data waiting for the fill path at least
+once. M11 is therefore reported killed, but by a count of cases and not by
+a functional check, so its waiver stays in the table. M24 survives the bias bench because the default
 it changes is overwritten field by field, and ``dv/mutants/prove.sh M24``
 proves it equivalent. M27 reads past the end of an array, which no
 simulation can tell apart, and its equivalence proof fails only because
@@ -317,7 +321,7 @@ be waived.
      - ``au_mshr_runner.sv`` 322
      - datapath
      - ``and-or``
-     - waived: only adds a cycle, see its reason in the table
+     - killed by check (waived in the table, see below)
    * - M12
      - tag
      - ``au_tag_init.sv`` 34
