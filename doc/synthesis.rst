@@ -1011,14 +1011,17 @@ following settings.
      - Hold buffers up to 100% of the instances, core utilization of 20%,
        placement density of 0.45, detailed placement distance of 100 µm,
        global routing that passes a remaining overflow on to detailed
-       routing (``-allow_congestion`` in ``GLOBAL_ROUTE_ARGS``)
+       routing (``-allow_congestion`` in ``GLOBAL_ROUTE_ARGS``), pins at
+       least three tracks apart
      - About 4,000 endpoints fail hold after clock tree synthesis, by up to
        364 ps, and the repair stopped at the default 20% with 58% of the
        total negative slack left. With the raised limit it takes about
        30,000 buffers, which detailed placement could not place at 30% and
        0.55. At the lower density and the longer distance every cell is
        placed, and global routing then left an overflow of 21 tracks (see
-       Layout results).
+       Layout results). With the pins one track apart, detailed routing
+       left two spacing violations on M5 between ``clk_i`` and its
+       neighbours at the die's edge.
    * - ``au_host_agent``
      - Die of 155 µm by 155 µm, pins at least three tracks apart, hold
        buffers up to 100% of the instances
@@ -1245,11 +1248,11 @@ parasitics.
 Layout results
 --------------
 
-The whole layout configuration synthesizes to 260,780 cells with the
-flow's area script (``make pnr-synth ABC_AREA=1``, 6 minutes, 3.7 GB), of
-which 120 are macros (48 ``fakeram7_64x25``, 66 ``fakeregfile_32x46``,
-6 ``fakeregfile_64x64``), with 47,106.9 µm² of cell and macro area, on the
-design with the data array's output registers (263,499 cells before them). Before
+The whole layout configuration of the design as shipped synthesizes to
+267,487 cells with the flow's area script (``make pnr-synth ABC_AREA=1``,
+about 6 minutes and 3.7 GB), of which 120 are macros (48
+``fakeram7_64x25``, 66 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``),
+with 47,751.2 µm² of cell and macro area. Before
 the line-wide arrays moved into macros it was 337,008 cells. About 30,000
 cells route here in an hour, so ``make pnr`` lays out the units one by
 one. The cell and pin counts below come from the flow's synthesis of each
@@ -1312,9 +1315,11 @@ that of the earlier runs, which timed the ports against an ideal clock.
      - Met with the port clock (from clock tree synthesis with a margin
        of 65 ps)
    * - ``au_mshr``
-     - 19,984
+     - 20,075
      - 4,096
-     - Met with the port clock
+     - Missed on the design as shipped: global routing ended with an
+       overflow in two runs (see below). The design before the run queue's
+       late pushes met with the port clock
    * - ``au_host_agent``
      - 22,597
      - 3,224
@@ -1333,9 +1338,10 @@ that of the earlier runs, which timed the ports against an ideal clock.
      - 2,486
      - Met with the port clock
    * - ``au_dm_home``
-     - 38,560 (12)
+     - 39,089 (12)
      - 4,176
-     - Met with the port clock
+     - Met with the port clock (second run of the design as shipped, pins
+       three tracks apart)
 
 With the line-wide arrays in macros the port fell from 83,558 cells to
 31,192 and the eviction buffer from 43,970 to 16,510, so both are laid out
@@ -1418,9 +1424,12 @@ in ``syn/pnr/`` as committed. Every unit has now been laid out against the port 
 
 The home, the tag pipeline, the MSHR file, the walker, the maintenance
 engine, the bias block and the register block changed in the design as
-shipped and were laid out again, and their rows give those runs. The host
-agent's credit receiver gained a parameter whose default leaves its logic as
-it was, and no other unit changed, so their layouts stand. These runs went
+shipped and were laid out again, and their rows give those runs. The home
+and the MSHR file changed once more, with the home's memory answers and the
+run queue's late pushes, and their last rows are of that design. The home
+meets, and the MSHR file did not get past global routing (see below). The
+memory masters and the write table did not change, so their layouts stand,
+as do those of the units that did not change. These runs went
 up to global routing on one or two threads, up to three at a time, and then
 through detailed routing one at a time, on two threads for the four small
 units and seven for the others, beside whole-block synthesis, simulation and
@@ -1453,10 +1462,26 @@ are wall times of one step.
      - 8,048 (+11.8% area) for 2,335 endpoints, worst -129.4 ps
      - No overflow and 271,943 µm in 5 minutes, then 27 minutes and 10.1 GB
    * - ``au_mshr``
-     - On the design as shipped, with the settings in ``syn/pnr/``
+     - On the design before the run queue's late pushes, with the settings
+       in ``syn/pnr/``
      - 135.4 to 196.3, 226.1 to 302.9
      - 17,179 (repair count), and 546 more after global routing
      - No overflow and 321,825 µm, then 23 minutes and 19.3 GB
+   * - ``au_mshr``
+     - First on the design as shipped, with the settings in ``syn/pnr/``
+     - Not measured
+     - Not measured
+     - Overflow of 270 tracks (at most 10 on one edge of a cell) and
+       342,095 µm. Not routed in detail
+   * - ``au_mshr``
+     - Second on the design as shipped, on a die of 176 µm with the
+       overflow handed on to detailed routing and no repair after global
+       routing
+     - Not measured
+     - Not measured
+     - Overflow of 141 tracks (at most 6), which the flow's incremental
+       global routing after power recovery then refused. Not routed in
+       detail
    * - ``au_mem_write_table``
      - First, at 30% utilization with a hold margin of 55 ps
      - 58.1 to 66.7, 113.4 to 128.0
@@ -1549,10 +1574,18 @@ are wall times of one step.
      - 13,625 (repair count), and 1,034 more after global routing
      - No overflow and 248,361 µm, then 23 minutes and 13.6 GB
    * - ``au_dm_home``
-     - On the design as shipped, at 20% utilization, up to 100% hold buffers
-     - 182.4 to 226.0, 302.9 to 364.2
-     - 19,070 (repair count), and 0 more after global routing
-     - No overflow and 434,740 µm, then 36 minutes and 21.6 GB
+     - First on the design as shipped, at 20% utilization, up to 100% hold
+       buffers
+     - 145.6 to 227.6, 231.7 to 377.5
+     - Not recorded
+     - Then 2 spacing violations left by detailed routing (``clk_i``
+       beside ``host_line_i`` on M5)
+   * - ``au_dm_home``
+     - Second on the design as shipped, with the pins three tracks apart
+     - 151.1 to 244.4, 240.1 to 391.5
+     - 18,796 (repair count) for 3,391 endpoints
+     - No overflow and 548,261 µm, then 57 minutes and 23.3 GB (4
+       threads, beside other runs, with swap)
 
 .. list-table:: Layout results with the port clock
    :header-rows: 1
@@ -1570,11 +1603,14 @@ are wall times of one step.
      - +609.6, +2.9
      - Met
    * - ``au_mshr``
-     - 42,709 of 42,709
-     - 0
-     - +134.7, +125.9
-     - +536.4, +8.2
-     - Met
+     - Not routed
+     - Not measured
+     - Not measured
+     - Not measured
+     - Missed (global routing overflow in two runs of the design as
+       shipped). The design before the run queue's late pushes met with
+       42,709 of 42,709 nets, 0 DRC, +134.7 and +125.9 ps at the slow
+       corner and +536.4 and +8.2 ps at the fast one
    * - ``au_mem_write_table``
      - 6,018 of 6,018
      - 0
@@ -1672,10 +1708,10 @@ are wall times of one step.
      - +510.0, +25.0
      - Met
    * - ``au_dm_home``
-     - 62,072 of 62,072
+     - 62,788 of 62,788
      - 0
-     - +165.4, +66.7
-     - +563.4, +31.1
+     - +78.1, +69.8
+     - +499.8, +31.4
      - Met
 
 The clock tree columns give the insertion delay of the earliest and the
@@ -1707,6 +1743,22 @@ clock arrives at 134.6 ps in the extracted layout, and the repair after
 global routing had put the same path at +32.6 ps. The second run, from
 clock tree synthesis with a margin of 65 ps (``au_mshr.mk``), needed twice
 the hold buffers and met.
+
+On the design as shipped the MSHR file did not get past global routing.
+Its first run, with the settings of the earlier layout on a die of 170 µm,
+ended global routing with an overflow of 270 tracks in all, at most ten at
+one place, in the corner where the line-wide data inputs and the fill
+output (``wbuf_data_i``, ``mem_rsp_i``, ``fill_o``) have their pins. With
+the overflow handed on to detailed routing (``-allow_congestion``), the
+incremental global routing after the timing repair had not ended after 70
+minutes and was stopped. The second run, on a die of 176 µm, had an
+overflow of 141 tracks, at most six at one place, in the same corner. With
+the overflow handed on and the repair after global routing skipped, the
+flow's incremental global routing after power recovery, which does not
+take ``-allow_congestion``, stopped on the overflow. The settings in
+``syn/pnr/au_mshr.mk`` are those of the earlier layout, which met. A die
+with the data pins spread over two edges, as in the accelerator port, is
+the next step, and it has not been tried.
 
 The host agent's second run, the snoop engine's second and the data bank's
 first met the requirement (``make pnr-au_host_agent``,
@@ -1861,20 +1913,18 @@ The gate-level checks do, because the netlist holds the macros.
    * - Check
      - Result
    * - ``make gate-reset``
-     - Passed on the netlist of 272,784 cells of the design as shipped. The
+     - Passed on the netlist of 267,487 cells of the design as shipped. The
        30 control outputs were known on every one of the 400 core cycles
        after reset. The run without reset saw 12,000 unknown samples (every
-       output on every cycle). The target took 2 min 53 s on the shared
-       machine, after a synthesis of 6 min 26 s. Icarus cannot model the
+       output on every cycle). Icarus cannot model the
        timing checks in the flops' specify blocks and warns about them,
        which does not affect a simulation without delays.
    * - ``make gate-sim``
-     - Passed ``directed_read_write`` (2,247 cycles) and ``core_reset``
-       (11,060 cycles), seed 1, with ``make gate-sim
+     - Passed ``directed_read_write`` (2,250 cycles) and ``core_reset``
+       (11,057 cycles), seed 1, with ``make gate-sim
        GATE_TESTS="directed_read_write core_reset"`` on the netlist of
-       272,784 cells of the design as shipped. The build took 489 s at
-       ``-O0`` with eight job slots on an otherwise idle machine, and the
-       tests 1 s and 4 s. The netlist of the design before
+       267,487 cells of the design as shipped. The build took 523 s at
+       ``-O0`` on the shared machine, beside a layout's detailed routing. The netlist of the design before
        the output registers (263,499 cells) ran the same tests in 2,190 and
        11,048 cycles, as the RTL did then. The cover points bound into
        ``au_dcoh`` and the corner tests' peek into the data banks read

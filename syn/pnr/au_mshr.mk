@@ -22,10 +22,3 @@ export HOLD_BUFFER_PERCENT = 80
 # which must hold 100 ps of port clock latency and 111 ps of output delay,
 # still failed by up to 11.7 ps after routing.
 export HOLD_SLACK_MARGIN = 65
-
-# Let global routing hand an overflow of a few tracks on to detailed routing,
-# as for the home, because after the run queue's late pushes were added it
-# ended with an overflow of 18 tracks of 4.3 million near the pins. The
-# layout summary still fails any net that detailed routing leaves unrouted or
-# any violation it leaves.
-export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
