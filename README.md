@@ -210,18 +210,19 @@ Measured by the top-level tests named below, against the testbench host
 with the round trip the requirement gives. The figures of `make measure`
 were taken before the mends of the home's held line, the flip's walk, the
 window's top, the M2S opcode check and the APB crossing, and `make measure`
-has not run since. On the design as shipped, the small build's read-miss
-rate and the large build's two read-miss rates measured in the CI lists
-give the same figures. The read-miss window starts
+has not run since. On the design as shipped, the read-miss rates measured in
+the CI lists are 0.982 and 0.980 lines per cycle for the large build's four
+ports and one port and 0.498 for the small build, because the MSHR file's
+run queue now takes a requeue a cycle later. The read-miss window starts
 after the cache is full, so every fill evicts a victim.
 
 | Figure | Target | Measured | Test and make target |
 |---|---|---|---|
-| Large build, random read misses, four ports, 180-cycle round trip | 0.90 lines per cycle | 0.985 | `perf_read_miss_all_ports`, `make measure` |
-| Large build, random read misses, one port | 0.90 lines per cycle | 0.983 | `perf_read_miss_one_port`, `make measure` |
-| Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.499 | `perf_read_miss_one_port` (small), `make test` |
+| Large build, random read misses, four ports, 180-cycle round trip | 0.90 lines per cycle | 0.982 | `perf_read_miss_all_ports`, `make test` |
+| Large build, random read misses, one port | 0.90 lines per cycle | 0.980 | `perf_read_miss_one_port`, `make test` |
+| Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.498 | `perf_read_miss_one_port` (small), `make test` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 9 | `perf_read_hit_latency`, `make measure` |
-| Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 11, mean 7.00 (1,923 snoops); small: worst 12, mean 7.02 (1,964 snoops) | `perf_snoop_latency`, `make measure` |
+| Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 12, mean 7.01 (1,965 snoops); small: worst 12, mean 7.04 (2,027 snoops) | `perf_snoop_latency`, `make test` |
 | Snoop meeting a miss waiting for its GO, or an eviction entry, under full port load with every H2D request credit in use, H2D request to D2H response | 26 and 465 cycles (large), 26 and 417 (small) | large: worst 22, mean 8.24 (5,620 snoops) and worst 24, mean 10.43 (1,611 snoops); small: worst 20, mean 7.82 (5,641 snoops) and worst 27, mean 10.14 (1,800 snoops); every credit in use in 12,000 and 11,912 of 12,000 cycles | `perf_snoop_conflict`, `make measure` |
 | Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 33.48 against 50.03 cycles (729 pairs); small: 11.81 against 20.46 cycles (846 pairs) | `perf_snoop_conflict`, `make measure` |
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
