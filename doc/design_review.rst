@@ -140,7 +140,7 @@ here exists and passes, and a case whose test does not exist yet says so.
      - major
      - Clean victims read no data, and each bank queue takes a pipeline
        request and a fill request in the same cycle.
-     - ``perf_read_miss_all_ports``: 0.985 lines per cycle with every fill
+     - ``perf_read_miss_all_ports``: 0.982 lines per cycle with every fill
        evicting a victim.
    * - 12
      - Line L is host-bias device memory. The accelerator writes 8 bytes of
