@@ -22,3 +22,6 @@ export HOLD_BUFFER_PERCENT = 80
 # which must hold 100 ps of port clock latency and 111 ps of output delay,
 # still failed by up to 11.7 ps after routing.
 export HOLD_SLACK_MARGIN = 65
+
+# Spread the line-wide buses over the four edges (see the file)
+export IO_CONSTRAINTS = $(AU_ROOT)/syn/pnr/au_mshr_pins.tcl
