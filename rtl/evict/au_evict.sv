@@ -19,11 +19,12 @@ module au_evict
     input  line_addr_t    lookup_addr_i,
     output evict_lookup_t lookup_o,
 
-    // Allocation from S3
+    // Allocation from S3, and the claims of walk steps that wait for an entry
     input  logic         alloc_valid_i,
-    output logic         alloc_ready_o,
+    output evict_ready_t alloc_ready_o,
     output evict_id_t    alloc_id_o,
     input  evict_alloc_t alloc_i,
+    input  walk_claims_t claims_i,
 
     // Snoops that hit an entry, from S3
     input  logic                        snoop_valid_i,
@@ -76,6 +77,7 @@ module au_evict
 
   localparam int unsigned IdWidth = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned CountWidth = $clog2(Entries + 1);
+  localparam int unsigned OpenWidth = CountWidth + $clog2(WalkSteps + 1);
   localparam int unsigned ErrInputs = RspLanes + 1;
 
   typedef logic [IdWidth-1:0] index_t;
@@ -90,6 +92,8 @@ module au_evict
   // Allocation
   logic alloc_fire;
   logic alloc_writes_data;
+  logic [OpenWidth-1:0] claim_count;
+  logic [OpenWidth-1:0] open_count;
   logic free_valid;
   index_t free_index;
   evict_kind_e alloc_kind;
@@ -227,13 +231,27 @@ module au_evict
                                                                            alloc_i.kind;
   assign alloc_writes_data = !alloc_i.data_from_array && (alloc_i.kind != EvictCleanNoData);
 
-  // The write-data RAM takes a pending merge first. The last entries are
-  // kept for device-memory writes, so a flip never waits behind host evictions.
-  assign alloc_ready_o = ((alloc_i.kind == EvictDevice) ? (free_count_q != '0) :
-                          (free_count_q > CountWidth'(Cfg.EvictDmReserve))) &&
-                         !(merge_valid_q && alloc_writes_data);
+  // Answer every kind of allocation from registers, so that S3 picks its
+  // answer without a path through this unit. The last entries are kept for
+  // device-memory lines, so a flip never waits behind host evictions, and
+  // entries are kept from allocations without a claim until every claim of
+  // a waiting walk step is served. The write-data RAM takes a pending merge
+  // first.
+  assign claim_count = OpenWidth'($countones(claims_i));
+  assign open_count = (OpenWidth'(free_count_q) > claim_count) ?
+      (OpenWidth'(free_count_q) - claim_count) : '0;
+
+  always_comb begin
+    alloc_ready_o.claimed_host = free_count_q > CountWidth'(Cfg.EvictDmReserve);
+    alloc_ready_o.claimed_device = free_count_q != '0;
+    alloc_ready_o.host = open_count > OpenWidth'(Cfg.EvictDmReserve);
+    alloc_ready_o.host_data = alloc_ready_o.host && !merge_valid_q;
+    alloc_ready_o.device = open_count != '0;
+    alloc_ready_o.device_data = alloc_ready_o.device && !merge_valid_q;
+  end
+
   assign alloc_id_o = evict_id_t'(free_index);
-  assign alloc_fire = alloc_valid_i && alloc_ready_o;
+  assign alloc_fire = alloc_valid_i;
 
   // Merge stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -767,6 +785,8 @@ module au_evict
                                    go_valid_i, data_ready_i})
   `AU_ASSERT_ONEHOT0(lookup_one_entry, lookup_match_all)
   `AU_ASSERT(alloc_has_free, alloc_fire |-> free_valid)
+  `AU_ASSERT(alloc_keeps_reserve, (alloc_fire && (alloc_i.kind != EvictDevice)) |-> (free_count_q >
+                                  CountWidth'(Cfg.EvictDmReserve)))
   `AU_ASSERT(alloc_new_line, alloc_fire |-> !(|alloc_match_all))
   `AU_ASSERT(
       device_data_source,

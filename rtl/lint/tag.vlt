@@ -16,3 +16,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tag/au_tag_decide.sv" -match "*'evict_i'
 // leaves the other half of its outputs open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tag/au_tag_decide.sv" -match "*'state_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/tag/au_tag_pipe.sv" -match "*'victim_*"
+
+// A walk step carries no write data, so it reads only the claimed and plain
+// answers of the eviction buffer
+lint_off -rule UNUSEDSIGNAL -file "*rtl/maint/au_walk_decide.sv" -match "*'evict_alloc_ready_i'*"

@@ -7,7 +7,7 @@ module au_walk
 #(
     parameter au_cfg_t Cfg = AuCfgDefault,
     parameter int unsigned Clients = 2,
-    parameter int unsigned MaxSteps = 4,
+    parameter int unsigned MaxSteps = WalkSteps,
     parameter int unsigned StepGap = 2,
     parameter int unsigned RetryGap = 16,
     parameter int unsigned HoldRetries = 4,
@@ -32,6 +32,9 @@ module au_walk
     // Set in which S3 holds new MSHR allocations for a step that waits
     output logic       walk_hold_o,
     output line_addr_t walk_hold_addr_o,
+
+    // Steps that claim an eviction entry, by the slot their operations carry
+    output walk_claims_t walk_claims_o,
 
     // S3 result broadcast
     input logic         result_valid_i,
@@ -77,6 +80,7 @@ module au_walk
   logic [RetryWidth-1:0] retry_wait_d, retry_wait_q;
   logic op_valid_d, op_valid_q;
   line_addr_t op_addr_d, op_addr_q;
+  logic [StepIndexWidth-1:0] op_step_d, op_step_q;
   logic [CountWidth-1:0] in_pipe_d, in_pipe_q;
   logic [Clients-1:0] done_d, done_q;
 
@@ -116,7 +120,7 @@ module au_walk
   // Retry queue
   logic retry_push_ready;
   logic retry_pop_valid;
-  line_addr_t retry_head;
+  logic [StepIndexWidth-1:0] retry_head;
   logic [CountWidth-1:0] retry_count;
 
   // Steps in flight and their MSHR retries
@@ -126,6 +130,9 @@ module au_walk
   logic slot_free_valid;
   logic [StepIndexWidth-1:0] slot_free_index;
   logic [MaxSteps-1:0] slot_match;
+  logic result_slot_valid;
+  logic [StepIndexWidth-1:0] result_slot;
+  logic [MaxSteps-1:0] claim_d, claim_q;
   logic step_mshr_retry;
   logic hold_take;
   logic hold_d, hold_q;
@@ -176,9 +183,9 @@ module au_walk
     end
   end
 
-  // Retry queue of steps that S3 sent back
+  // Retry queue of the slots of steps that S3 sent back
   au_fifo #(
-      .T    (line_addr_t),
+      .T    (logic [StepIndexWidth-1:0]),
       .Depth(MaxSteps)
   ) u_retry (
       .clk_i       (clk_i),
@@ -186,7 +193,7 @@ module au_walk
       .flush_i     (park),
       .push_valid_i(step_retry),
       .push_ready_o(retry_push_ready),
-      .push_data_i (result_i.op.addr),
+      .push_data_i (result_slot),
       .pop_valid_o (retry_pop_valid),
       .pop_ready_i (load_retry),
       .pop_data_o  (retry_head),
@@ -239,6 +246,33 @@ module au_walk
   );
 
   assign step_mshr_retry = step_retry && (result_i.reason == WaitMshr);
+
+  au_prio_enc #(
+      .Width(MaxSteps)
+  ) u_result_slot (
+      .request_i(slot_match),
+      .valid_o  (result_slot_valid),
+      .index_o  (result_slot)
+  );
+
+  // A step turned back for an eviction entry claims one. It keeps the claim
+  // while it waits for an MSHR or a bank, and gives it up with its next
+  // result of any other kind, once it has taken an entry or is done.
+  always_comb begin
+    claim_d = claim_q;
+    for (int unsigned i = 0; i < MaxSteps; i++) begin
+      if (step_result && slot_match[i]) begin
+        if (step_retry && (result_i.reason == WaitEvict)) begin
+          claim_d[i] = 1'b1;
+        end else if (!step_retry || !(result_i.reason inside {WaitMshr, WaitBank})) begin
+          claim_d[i] = 1'b0;
+        end
+      end
+    end
+    if (park) begin
+      claim_d = '0;
+    end
+  end
 
   always_comb begin
     slot_busy_d = slot_busy_q;
@@ -375,6 +409,7 @@ module au_walk
     retry_wait_d = retry_wait_q;
     op_valid_d = op_valid_q;
     op_addr_d = op_addr_q;
+    op_step_d = op_step_q;
     parked_d = parked_q;
     done_d = '0;
 
@@ -392,13 +427,16 @@ module au_walk
     end
     if (load_retry) begin
       op_valid_d = 1'b1;
-      op_addr_d  = retry_head;
+      op_addr_d  = slot_addr_q[retry_head];
+      op_step_d  = retry_head;
     end else if (load_reissue) begin
       op_valid_d = 1'b1;
       op_addr_d  = slot_addr_q[reissue_index];
+      op_step_d  = reissue_index;
     end else if (load_new) begin
       op_valid_d = 1'b1;
       op_addr_d = cursor_q;
+      op_step_d = slot_free_index;
       cursor_d = cursor_q + 1'b1;
       remaining_d = remaining_q - 1'b1;
     end
@@ -490,6 +528,8 @@ module au_walk
       retry_wait_q <= '0;
       op_valid_q <= 1'b0;
       op_addr_q <= '0;
+      op_step_q <= '0;
+      claim_q <= '0;
       in_pipe_q <= '0;
       done_q <= '0;
       wb_busy_q <= '0;
@@ -524,6 +564,8 @@ module au_walk
       retry_wait_q <= retry_wait_d;
       op_valid_q <= op_valid_d;
       op_addr_q <= op_addr_d;
+      op_step_q <= op_step_d;
+      claim_q <= claim_d;
       in_pipe_q <= in_pipe_d;
       done_q <= done_d;
       wb_busy_q <= wb_busy_d;
@@ -583,12 +625,14 @@ module au_walk
     walk_op_o.kind = kind_q;
     walk_op_o.policy = PolicyWriteBack;
     walk_op_o.addr = op_addr_q;
+    walk_op_o.slot = slot_t'(op_step_q);
   end
 
   assign walk_op_valid_o = op_valid_q && (gap_q == '0);
   assign walk_range_o = range_q;
   assign walk_hold_o = hold_q;
   assign walk_hold_addr_o = hold_addr_q;
+  assign walk_claims_o = walk_claims_t'(claim_q);
   assign done_o = done_q;
   assign busy_o = (state_q != WalkIdle);
   assign stats_o = '{busy_retries: retries_q, longest_wait: longest_q};
@@ -597,6 +641,7 @@ module au_walk
   `AU_ASSERT_INIT(
       walk_sizes,
       (Sets >= 2) && (MaxSteps >= 1) && (StepGap >= 1) && (Entries >= 1) && (HoldRetries >= 1))
+  `AU_ASSERT_INIT(walk_claims_fit, (MaxSteps <= WalkSteps) && (MaxSteps <= (1 << SlotWidth)))
   `AU_ASSERT_KNOWN(known_outputs, {walk_op_valid_o, req_ready_o, done_o, busy_o})
   `AU_ASSERT_STABLE_VALID(walk_op_stable, walk_op_valid_o, walk_op_ready_i, walk_op_o)
   `AU_ASSERT(walk_kind_legal,
@@ -616,6 +661,9 @@ module au_walk
   `AU_ASSERT(range_held_while_running, ((state_q == WalkRun) && !resume) |=> $stable(range_q))
   `AU_ASSERT(step_has_slot, load_new |-> slot_free_valid)
   `AU_ASSERT(result_has_slot, step_result |-> $onehot(slot_match))
+  `AU_ASSERT(result_slot_carried,
+             step_result |-> result_slot_valid && (result_i.op.slot == slot_t'(result_slot)))
+  `AU_ASSERT(claims_only_busy, (claim_q & ~slot_busy_q) == '0)
   `AU_ASSERT(hold_only_walking, hold_q |-> (state_q inside {WalkRun, WalkYield}))
   `AU_ASSERT_ONEHOT0(one_done, done_q)
   `AU_ASSERT_ONEHOT0(one_step_done, done_slots_q)

@@ -25,6 +25,10 @@ module au_walk_decide
     input  line_addr_t hold_addr_i,
     output logic       set_held_o,
 
+    // Claims of steps that wait for an eviction entry, and the step in S2
+    input walk_claims_t claims_i,
+    input slot_t        s2_slot_i,
+
     // Walk step in S3 and what S1 and S2 found
     input logic                                          valid_i,
     input pipe_op_t                                      op_i,
@@ -38,7 +42,7 @@ module au_walk_decide
     input logic         [         Ways-1:0]              way_window_i,
 
     // Resources answered in this cycle
-    input logic                  evict_alloc_ready_i,
+    input evict_ready_t          evict_alloc_ready_i,
     input evict_id_t             evict_alloc_id_i,
     input logic      [Banks-1:0] bank_ready_i,
 
@@ -59,6 +63,7 @@ module au_walk_decide
   logic by_set_q;
   logic blocked_q;
   logic set_held_q;
+  logic claimed_d, claimed_q;
   logic flush;
   logic [SetBits-1:0] set;
   logic [Ways-1:0] reserved;
@@ -76,6 +81,7 @@ module au_walk_decide
   line_addr_t line;
   logic wait_mshr;
   logic reads_data;
+  logic evict_ready;
   logic bank_ok;
   logic resources_ok;
   logic act;
@@ -90,17 +96,30 @@ module au_walk_decide
     end
   end
 
+  // Read the claim of the step in S2. A step's claim changes only with its
+  // own result, so it cannot change while the step is in the pipeline.
+  always_comb begin
+    claimed_d = 1'b0;
+    for (int step = 0; step < WalkSteps; step++) begin
+      if (s2_slot_i == slot_t'(step)) begin
+        claimed_d = claims_i[step];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_range_q <= '0;
       by_set_q   <= 1'b0;
       blocked_q  <= 1'b0;
       set_held_q <= 1'b0;
+      claimed_q  <= 1'b0;
     end else begin
       in_range_q <= in_range_d;
       by_set_q   <= range_i.by_set;
       blocked_q  <= range_i.blocked;
       set_held_q <= hold_i && (hold_addr_i[SetBits-1:0] == s2_set_i);
+      claimed_q  <= claimed_d;
     end
   end
 
@@ -162,7 +181,17 @@ module au_walk_decide
   // memory, and a clean one is dropped without a message.
   assign leaves = !device || (state == StateM);
   assign reads_data = (state == StateM) || ((state == StateE) && !device);
-  assign resources_ok = (!leaves || evict_alloc_ready_i) && (!reads_data || bank_ok);
+  // A step with a claim may take an entry kept from the others. A walk step
+  // never carries write data.
+  always_comb begin
+    if (claimed_q) begin
+      evict_ready = device ? evict_alloc_ready_i.claimed_device : evict_alloc_ready_i.claimed_host;
+    end else begin
+      evict_ready = device ? evict_alloc_ready_i.device : evict_alloc_ready_i.host;
+    end
+  end
+
+  assign resources_ok = (!leaves || evict_ready) && (!reads_data || bank_ok);
   assign act = valid_i && !error_i && !wait_mshr && found && resources_ok;
 
   // Hand the line to the eviction buffer and invalidate the way. A clean
@@ -203,7 +232,7 @@ module au_walk_decide
     end else if (wait_mshr) begin
       result_o.outcome = OutcomeRetry;
       result_o.reason  = WaitMshr;
-    end else if (found && leaves && !evict_alloc_ready_i) begin
+    end else if (found && leaves && !evict_ready) begin
       result_o.outcome = OutcomeRetry;
       result_o.reason  = WaitEvict;
     end else if (found && !resources_ok) begin

@@ -343,6 +343,34 @@ package au_pkg;
     logic       cancel;
   } evict_merge_t;
 
+  // Walk steps in flight at once, one claim bit each. A step turned back
+  // for an eviction entry claims one, and entries are kept from every other
+  // allocation until each claim is served.
+  localparam int unsigned WalkSteps = 4;
+  typedef logic [WalkSteps-1:0] walk_claims_t;
+
+  // Eviction entries open to an allocation, by who asks and what it needs.
+  // Every bit comes from registers of the eviction buffer and the walker.
+  typedef struct packed {
+    logic claimed_host;
+    logic claimed_device;
+    logic host;
+    logic host_data;
+    logic device;
+    logic device_data;
+  } evict_ready_t;
+
+  // Pick the answer for an allocation without a claim
+  function automatic logic evict_open(evict_ready_t ready, evict_kind_e kind,
+                                      logic data_from_array);
+    logic writes_data;
+    writes_data = !data_from_array && (kind != EvictCleanNoData);
+    if (kind == EvictDevice) begin
+      return writes_data ? ready.device_data : ready.device;
+    end
+    return writes_data ? ready.host_data : ready.host;
+  endfunction
+
   // Data array requests
   typedef enum logic [1:0] {
     ArrayRead   = 2'd0,

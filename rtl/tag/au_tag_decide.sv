@@ -44,7 +44,7 @@ module au_tag_decide
     // Resources answered in this cycle
     input logic                  mshr_alloc_ready_i,
     input logic                  merge_accept_i,
-    input logic                  evict_alloc_ready_i,
+    input evict_ready_t          evict_alloc_ready_i,
     input evict_id_t             evict_alloc_id_i,
     input logic      [Banks-1:0] bank_ready_i,
 
@@ -363,7 +363,9 @@ module au_tag_decide
     missing_reason = WaitNone;
     if (need_mshr && (!mshr_alloc_ready_i || set_held_i)) begin
       missing_reason = WaitMshr;
-    end else if (need_evict && !evict_alloc_ready_i) begin
+    end else if (need_evict && !evict_open(
+            evict_alloc_ready_i, plan_evict.kind, plan_evict.data_from_array
+        )) begin
       missing_reason = WaitEvict;
     end else if (need_bank && !bank_ok) begin
       missing_reason = WaitBank;

@@ -67,7 +67,7 @@ module au_tag_pipe
 
     // Eviction buffer
     output logic         evict_alloc_valid_o,
-    input  logic         evict_alloc_ready_i,
+    input  evict_ready_t evict_alloc_ready_i,
     input  evict_id_t    evict_alloc_id_i,
     output evict_alloc_t evict_alloc_o,
 
@@ -99,8 +99,9 @@ module au_tag_pipe
 
     // Walk steps: the range of the running walk and the lines they hand over
     input  walk_range_t walk_range_i,
-    input  logic        walk_hold_i,
-    input  line_addr_t  walk_hold_addr_i,
+    input  logic         walk_hold_i,
+    input  line_addr_t   walk_hold_addr_i,
+    input  walk_claims_t walk_claims_i,
     output logic        walk_wb_valid_o,
     output line_addr_t  walk_wb_addr_o,
 
@@ -429,6 +430,8 @@ module au_tag_pipe
       .hold_i             (walk_hold_i),
       .hold_addr_i        (walk_hold_addr_i),
       .set_held_o         (walk_set_held),
+      .claims_i           (walk_claims_i),
+      .s2_slot_i          (s2_op_q.slot),
       .valid_i            (walk_s3),
       .op_i               (s3_op_q),
       .mshr_i             (s3_mshr_q),

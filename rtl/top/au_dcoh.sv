@@ -280,7 +280,7 @@ module au_dcoh
   line_addr_t                        evict_lookup_addr;
   evict_lookup_t                     evict_lookup;
   logic                              evict_alloc_valid;
-  logic                              evict_alloc_ready;
+  evict_ready_t                      evict_alloc_ready;
   evict_id_t                         evict_alloc_id;
   evict_alloc_t                      evict_alloc;
   logic                              evict_merge_valid;
@@ -413,6 +413,7 @@ module au_dcoh
   walk_range_t                       walk_range;
   logic                              walk_hold;
   line_addr_t                        walk_hold_addr;
+  walk_claims_t                      walk_claims;
   logic                              walk_wb_valid;
   line_addr_t                        walk_wb_addr;
   walk_stats_t                       walk_stats;
@@ -626,6 +627,7 @@ module au_dcoh
       .walk_range_i        (walk_range),
       .walk_hold_i         (walk_hold),
       .walk_hold_addr_i    (walk_hold_addr),
+      .walk_claims_i       (walk_claims),
       .walk_wb_valid_o     (walk_wb_valid),
       .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid[0]),
@@ -741,6 +743,7 @@ module au_dcoh
       .alloc_ready_o           (evict_alloc_ready),
       .alloc_id_o              (evict_alloc_id),
       .alloc_i                 (evict_alloc),
+      .claims_i                (walk_claims),
       .snoop_valid_i           (evict_snoop_valid || (stage_snoop_valid && evict_snoop_ready)),
       .snoop_ready_o           (evict_snoop_ready),
       .snoop_i                 (stage_snoop_valid ? stage_snoop : evict_snoop),
@@ -1036,6 +1039,7 @@ module au_dcoh
       .walk_range_o    (walk_range),
       .walk_hold_o     (walk_hold),
       .walk_hold_addr_o(walk_hold_addr),
+      .walk_claims_o   (walk_claims),
       .result_valid_i  (result_valid),
       .result_i        (result),
       .wb_valid_i      (walk_wb_valid),
