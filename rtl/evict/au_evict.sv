@@ -242,8 +242,11 @@ module au_evict
       (OpenWidth'(free_count_q) - claim_count) : '0;
 
   always_comb begin
-    alloc_ready_o.claimed_host = free_count_q > CountWidth'(Cfg.EvictDmReserve);
-    alloc_ready_o.claimed_device = free_count_q != '0;
+    for (int rank = 0; rank < WalkSteps; rank++) begin
+      alloc_ready_o.claimed_host[rank] = OpenWidth'(free_count_q) >
+          OpenWidth'(Cfg.EvictDmReserve + rank);
+      alloc_ready_o.claimed_device[rank] = OpenWidth'(free_count_q) > OpenWidth'(rank);
+    end
     alloc_ready_o.host = open_count > OpenWidth'(Cfg.EvictDmReserve);
     alloc_ready_o.host_data = alloc_ready_o.host && !merge_valid_q;
     alloc_ready_o.device = open_count != '0;

@@ -33,8 +33,10 @@ module au_walk
     output logic       walk_hold_o,
     output line_addr_t walk_hold_addr_o,
 
-    // Steps that claim an eviction entry, by the slot their operations carry
+    // Steps that claim an eviction entry, by the slot their operations
+    // carry, and the number of older claims of each
     output walk_claims_t walk_claims_o,
+    output walk_ranks_t  walk_ranks_o,
 
     // S3 result broadcast
     input logic         result_valid_i,
@@ -133,6 +135,7 @@ module au_walk
   logic result_slot_valid;
   logic [StepIndexWidth-1:0] result_slot;
   logic [MaxSteps-1:0] claim_d, claim_q;
+  logic [MaxSteps-1:0][MaxSteps-1:0] older_d, older_q;
   logic step_mshr_retry;
   logic hold_take;
   logic hold_d, hold_q;
@@ -257,20 +260,30 @@ module au_walk
 
   // A step turned back for an eviction entry claims one. It keeps the claim
   // while it waits for an MSHR or a bank, and gives it up with its next
-  // result of any other kind, once it has taken an entry or is done.
+  // result of any other kind, once it has taken an entry or is done. A new
+  // claim ranks behind every claim held when it is made.
   always_comb begin
     claim_d = claim_q;
+    older_d = older_q;
     for (int unsigned i = 0; i < MaxSteps; i++) begin
       if (step_result && slot_match[i]) begin
         if (step_retry && (result_i.reason == WaitEvict)) begin
           claim_d[i] = 1'b1;
+          if (!claim_q[i]) begin
+            older_d[i] = claim_q;
+          end
         end else if (!step_retry || !(result_i.reason inside {WaitMshr, WaitBank})) begin
           claim_d[i] = 1'b0;
+          older_d[i] = '0;
+          for (int unsigned j = 0; j < MaxSteps; j++) begin
+            older_d[j][i] = 1'b0;
+          end
         end
       end
     end
     if (park) begin
       claim_d = '0;
+      older_d = '0;
     end
   end
 
@@ -530,6 +543,7 @@ module au_walk
       op_addr_q <= '0;
       op_step_q <= '0;
       claim_q <= '0;
+      older_q <= '0;
       in_pipe_q <= '0;
       done_q <= '0;
       wb_busy_q <= '0;
@@ -566,6 +580,7 @@ module au_walk
       op_addr_q <= op_addr_d;
       op_step_q <= op_step_d;
       claim_q <= claim_d;
+      older_q <= older_d;
       in_pipe_q <= in_pipe_d;
       done_q <= done_d;
       wb_busy_q <= wb_busy_d;
@@ -633,9 +648,33 @@ module au_walk
   assign walk_hold_o = hold_q;
   assign walk_hold_addr_o = hold_addr_q;
   assign walk_claims_o = walk_claims_t'(claim_q);
+
+  always_comb begin
+    walk_ranks_o = '0;
+    for (int unsigned i = 0; i < MaxSteps; i++) begin
+      walk_ranks_o[i] = WalkRankBits'($countones(older_q[i]));
+    end
+  end
   assign done_o = done_q;
   assign busy_o = (state_q != WalkIdle);
   assign stats_o = '{busy_retries: retries_q, longest_wait: longest_q};
+
+  // Claims are totally ordered: of two claims exactly one is the older
+  logic claim_order_ok;
+
+  always_comb begin
+    claim_order_ok = 1'b1;
+    for (int unsigned i = 0; i < MaxSteps; i++) begin
+      if (((older_q[i] & ~claim_q) != '0) || (!claim_q[i] && (older_q[i] != '0))) begin
+        claim_order_ok = 1'b0;
+      end
+      for (int unsigned j = 0; j < MaxSteps; j++) begin
+        if (claim_q[i] && claim_q[j] && (i != j) && (older_q[i][j] == older_q[j][i])) begin
+          claim_order_ok = 1'b0;
+        end
+      end
+    end
+  end
 
   // Assertions
   `AU_ASSERT_INIT(
@@ -664,6 +703,7 @@ module au_walk
   `AU_ASSERT(result_slot_carried,
              step_result |-> result_slot_valid && (result_i.op.slot == slot_t'(result_slot)))
   `AU_ASSERT(claims_only_busy, (claim_q & ~slot_busy_q) == '0)
+  `AU_ASSERT(claims_in_order, claim_order_ok)
   `AU_ASSERT(hold_only_walking, hold_q |-> (state_q inside {WalkRun, WalkYield}))
   `AU_ASSERT_ONEHOT0(one_done, done_q)
   `AU_ASSERT_ONEHOT0(one_step_done, done_slots_q)

@@ -27,6 +27,7 @@ module au_walk_decide
 
     // Claims of steps that wait for an eviction entry, and the step in S2
     input walk_claims_t claims_i,
+    input walk_ranks_t  ranks_i,
     input slot_t        s2_slot_i,
 
     // Walk step in S3 and what S1 and S2 found
@@ -64,6 +65,7 @@ module au_walk_decide
   logic blocked_q;
   logic set_held_q;
   logic claimed_d, claimed_q;
+  logic [WalkRankBits-1:0] rank_d, rank_q;
   logic flush;
   logic [SetBits-1:0] set;
   logic [Ways-1:0] reserved;
@@ -100,9 +102,11 @@ module au_walk_decide
   // own result, so it cannot change while the step is in the pipeline.
   always_comb begin
     claimed_d = 1'b0;
+    rank_d = '0;
     for (int step = 0; step < WalkSteps; step++) begin
       if (s2_slot_i == slot_t'(step)) begin
         claimed_d = claims_i[step];
+        rank_d = ranks_i[step];
       end
     end
   end
@@ -114,12 +118,14 @@ module au_walk_decide
       blocked_q  <= 1'b0;
       set_held_q <= 1'b0;
       claimed_q  <= 1'b0;
+      rank_q     <= '0;
     end else begin
       in_range_q <= in_range_d;
       by_set_q   <= range_i.by_set;
       blocked_q  <= range_i.blocked;
       set_held_q <= hold_i && (hold_addr_i[SetBits-1:0] == s2_set_i);
       claimed_q  <= claimed_d;
+      rank_q     <= rank_d;
     end
   end
 
@@ -181,11 +187,12 @@ module au_walk_decide
   // memory, and a clean one is dropped without a message.
   assign leaves = !device || (state == StateM);
   assign reads_data = (state == StateM) || ((state == StateE) && !device);
-  // A step with a claim may take an entry kept from the others. A walk step
-  // never carries write data.
+  // A step with a claim may take an entry kept from the others, once the
+  // older claims are served. A walk step never carries write data.
   always_comb begin
     if (claimed_q) begin
-      evict_ready = device ? evict_alloc_ready_i.claimed_device : evict_alloc_ready_i.claimed_host;
+      evict_ready = device ? evict_alloc_ready_i.claimed_device[rank_q] :
+          evict_alloc_ready_i.claimed_host[rank_q];
     end else begin
       evict_ready = device ? evict_alloc_ready_i.device : evict_alloc_ready_i.host;
     end

@@ -344,16 +344,20 @@ package au_pkg;
   } evict_merge_t;
 
   // Walk steps in flight at once, one claim bit each. A step turned back
-  // for an eviction entry claims one, and entries are kept from every other
-  // allocation until each claim is served.
+  // for an eviction entry claims one, entries are kept from every other
+  // allocation until each claim is served, and claims are served oldest
+  // first: a claim ranks behind every older claim.
   localparam int unsigned WalkSteps = 4;
+  localparam int unsigned WalkRankBits = $clog2(WalkSteps);
   typedef logic [WalkSteps-1:0] walk_claims_t;
+  typedef logic [WalkSteps-1:0][WalkRankBits-1:0] walk_ranks_t;
 
   // Eviction entries open to an allocation, by who asks and what it needs.
-  // Every bit comes from registers of the eviction buffer and the walker.
+  // A claim of rank k is answered by bit k of the claimed fields. Every bit
+  // comes from registers of the eviction buffer and the walker.
   typedef struct packed {
-    logic claimed_host;
-    logic claimed_device;
+    logic [WalkSteps-1:0] claimed_host;
+    logic [WalkSteps-1:0] claimed_device;
     logic host;
     logic host_data;
     logic device;

@@ -102,6 +102,7 @@ module au_tag_pipe
     input  logic         walk_hold_i,
     input  line_addr_t   walk_hold_addr_i,
     input  walk_claims_t walk_claims_i,
+    input  walk_ranks_t  walk_ranks_i,
     output logic        walk_wb_valid_o,
     output line_addr_t  walk_wb_addr_o,
 
@@ -431,6 +432,7 @@ module au_tag_pipe
       .hold_addr_i        (walk_hold_addr_i),
       .set_held_o         (walk_set_held),
       .claims_i           (walk_claims_i),
+      .ranks_i            (walk_ranks_i),
       .s2_slot_i          (s2_op_q.slot),
       .valid_i            (walk_s3),
       .op_i               (s3_op_q),

@@ -414,6 +414,7 @@ module au_dcoh
   logic                              walk_hold;
   line_addr_t                        walk_hold_addr;
   walk_claims_t                      walk_claims;
+  walk_ranks_t                       walk_ranks;
   logic                              walk_wb_valid;
   line_addr_t                        walk_wb_addr;
   walk_stats_t                       walk_stats;
@@ -628,6 +629,7 @@ module au_dcoh
       .walk_hold_i         (walk_hold),
       .walk_hold_addr_i    (walk_hold_addr),
       .walk_claims_i       (walk_claims),
+      .walk_ranks_i        (walk_ranks),
       .walk_wb_valid_o     (walk_wb_valid),
       .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid[0]),
@@ -1040,6 +1042,7 @@ module au_dcoh
       .walk_hold_o     (walk_hold),
       .walk_hold_addr_o(walk_hold_addr),
       .walk_claims_o   (walk_claims),
+      .walk_ranks_o    (walk_ranks),
       .result_valid_i  (result_valid),
       .result_i        (result),
       .wb_valid_i      (walk_wb_valid),
