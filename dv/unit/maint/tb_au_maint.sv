@@ -96,6 +96,7 @@ module tb_au_maint;
   walk_stats_t               stats;
   logic                      walk_hold;
   line_addr_t                walk_hold_addr;
+  walk_claims_t              walk_claims;
 
   assign req_valid = {maint_walk_valid, flip_walk_valid};
   assign req = {maint_walk, flip_walk};
@@ -117,6 +118,7 @@ module tb_au_maint;
       .walk_range_o   (walk_range),
       .walk_hold_o    (walk_hold),
       .walk_hold_addr_o(walk_hold_addr),
+      .walk_claims_o  (walk_claims),
       .result_valid_i (result_valid),
       .result_i       (result),
       .wb_valid_i     (wb_valid),
@@ -165,9 +167,131 @@ module tb_au_maint;
     bit walk;
     int unsigned client;
     longint unsigned release_cycle;
+    int unsigned id;
   } evict_t;
   evict_t evicts[$];
   int unsigned evict_capacity = Evicts;
+  int unsigned evict_ids = 0;
+
+  // The buffer reads the claims of the walker's steps. A claimed step may
+  // take any free entry, and every other allocation only an entry that the
+  // claims leave open. Clearing honor_claims makes the stand-in ignore them,
+  // to show what the claims buy.
+  bit honor_claims = 1;
+
+  function automatic int unsigned claim_count();
+    return honor_claims ? $countones(walk_claims) : 0;
+  endfunction
+
+  function automatic bit entry_open(int unsigned room, bit claimed);
+    int unsigned free = (evicts.size() < room) ? room - evicts.size() : 0;
+    return claimed ? (free != 0) : (free > claim_count());
+  endfunction
+
+  function automatic void add_entry(line_addr_t addr, bit walk, int unsigned client,
+                                    longint unsigned release_cycle);
+    evict_t entry;
+    entry.addr = addr;
+    entry.walk = walk;
+    entry.client = client;
+    entry.release_cycle = release_cycle;
+    entry.id = evict_ids++;
+    evicts.push_back(entry);
+  endfunction
+
+  // A stand-in accelerator whose write-back misses take every open entry in
+  // each cycle in which no walk step is in S3. Its lines lie far from the
+  // region, so that no release of its entries matches a walk's write-back.
+  localparam line_addr_t AccelRegion = line_addr_t'(64'h5_6780_0000 >> LineOffsetBits);
+  bit accel_load = 0;
+  int unsigned accel_entries = 0;
+  bit walk_in_s3 = 0;
+
+  // Eviction waits of the loaded walk, from a step's first WaitEvict to the
+  // result that takes an entry. While steps claim, freed entries go to them
+  // only. Unless a step that claimed later takes one first, a step takes one
+  // at its first try after every entry that was in use at its first
+  // WaitEvict has been released. With fewer entries than MaxSteps, the steps
+  // that claimed before it can take all of those, and it then also waits for
+  // the entries they take. The retry queue holds at most MaxSteps steps and
+  // lets one go RetryGap cycles after each result, and a trip through the
+  // pipeline takes up to 10 cycles, so that try comes at most
+  // MaxSteps * (RetryGap + 10) (104) cycles after the last release. Steps
+  // that also waited for an MSHR are left out.
+  localparam longint unsigned EvictBound = MaxSteps * (RetryGap + 10);
+  bit evict_watch = 0;
+  longint unsigned evict_freed[int unsigned];
+  longint unsigned evict_wait_start[line_addr_t];
+  int unsigned evict_wait_entries[line_addr_t][$];
+  line_addr_t evict_wait_ahead[line_addr_t][$];
+  bit evict_wait_mshr[line_addr_t];
+  int unsigned evict_waits = 0;
+  int unsigned evict_late = 0;
+  longint unsigned evict_longest = 0;
+  longint unsigned evict_past_release = 0;
+
+  // Step of each claim, from the claims model
+  line_addr_t claim_owner[MaxSteps];
+
+  function automatic void watch_evict_wait(line_addr_t addr, outcome_e outcome,
+                                           wait_reason_e reason, bit wb);
+    longint unsigned released;
+    longint unsigned waited;
+    bit held;
+    if (outcome == OutcomeRetry && reason == WaitMshr) evict_wait_mshr[addr] = 1;
+
+    // Note the entries in use and the claims at the first WaitEvict
+    if (outcome == OutcomeRetry && reason == WaitEvict && !evict_wait_start.exists(addr)) begin
+      evict_wait_start[addr] = cycle;
+      evict_wait_entries[addr] = {};
+      evict_wait_ahead[addr] = {};
+      foreach (evicts[i]) evict_wait_entries[addr].push_back(evicts[i].id);
+      for (int unsigned slot = 0; slot < MaxSteps; slot++) begin
+        if (walk_claims[slot]) evict_wait_ahead[addr].push_back(claim_owner[slot]);
+      end
+    end
+    if (!wb) return;
+
+    // Add an entry taken by a step that claimed first to the entries that
+    // the steps behind it wait for, when there are fewer than MaxSteps
+    if (evict_capacity < MaxSteps) begin
+      foreach (evict_wait_ahead[other]) begin
+        foreach (evict_wait_ahead[other][i]) begin
+          if (evict_wait_ahead[other][i] == addr && other != addr) begin
+            evict_wait_entries[other].push_back(evicts[evicts.size()-1].id);
+          end
+        end
+      end
+    end
+    if (!evict_wait_start.exists(addr)) return;
+
+    // Compare the wait with the release of the last of them
+    released = 0;
+    held = 0;
+    foreach (evict_wait_entries[addr][i]) begin
+      automatic int unsigned id = evict_wait_entries[addr][i];
+      if (!evict_freed.exists(id)) begin
+        held = 1;
+      end else if (evict_freed[id] > released) begin
+        released = evict_freed[id];
+      end
+    end
+    waited = cycle - evict_wait_start[addr];
+    if (!evict_wait_mshr.exists(addr)) begin
+      evict_waits++;
+      if (waited > evict_longest) evict_longest = waited;
+      if (!held && cycle - released > evict_past_release) evict_past_release = cycle - released;
+      if (!held && cycle > released + EvictBound) evict_late++;
+      if (honor_claims) begin
+        check(held || cycle <= released + EvictBound, $sformatf(
+              "step %0h took an eviction entry %0d cycles after its first WaitEvict, %0d after %s",
+              addr, waited, cycle - released, "the release of the entries it waited for"));
+      end
+    end
+    evict_wait_start.delete(addr);
+    evict_wait_entries.delete(addr);
+    evict_wait_ahead.delete(addr);
+  endfunction
 
   // A host that keeps the GOs of the maintenance walk's write-backs. Its
   // entries stay in the buffer, and it may take all but the last two, which
@@ -210,6 +334,7 @@ module tb_au_maint;
   bit force_busy = 0;
   int unsigned miss_pct = 0;
   int unsigned evict_noise_pct = 0;
+  int unsigned bank_busy_pct = 0;
 
   // Sets kept busy by a stream of misses on their two top ways, and the
   // misses the held set turned away
@@ -252,24 +377,28 @@ module tb_au_maint;
     return (kind == OpWalkFlush) || (tag_state[set][way] == StateM);
   endfunction
 
-  // Apply the walk to one way, the way S3 does. Returns 0 when the eviction
-  // buffer has no room.
-  function automatic bit act_on_way(int unsigned set, int unsigned way, op_kind_e kind,
-                                    output bit wb, output line_addr_t addr);
-    evict_t entry;
+  // Apply the walk to one way, the way S3 does. Returns WaitEvict when the
+  // eviction buffer has no entry open to the step, WaitBank when the bank
+  // cannot take the victim read of a modified line, and WaitNone once done.
+  function automatic wait_reason_e act_on_way(int unsigned set, int unsigned way, op_kind_e kind,
+                                              bit claimed, output bit wb, output line_addr_t addr);
+    longint unsigned release_cycle;
     bit stalled;
     wb = 0;
     addr = tag_line[set][way];
     stalled = maint_stall && (walk_client == 1);
     if (tag_state[set][way] == StateM || !tag_device[set][way]) begin
-      if (evicts.size() >= (stalled ? stalled_room() : evict_capacity)) return 0;
-      entry.addr = addr;
-      entry.walk = 1;
-      entry.client = walk_client;
-      entry.release_cycle = cycle + ((tag_state[set][way] == StateM) ? longint'($urandom_range(
+      if (!entry_open(stalled ? stalled_room() : evict_capacity, claimed)) return WaitEvict;
+    end
+    if (tag_state[set][way] == StateM && bank_busy_pct != 0 &&
+        $urandom_range(0, 99) < bank_busy_pct) begin
+      return WaitBank;
+    end
+    if (tag_state[set][way] == StateM || !tag_device[set][way]) begin
+      release_cycle = cycle + ((tag_state[set][way] == StateM) ? longint'($urandom_range(
           10, 150)) : longint'($urandom_range(1, 4)));
-      if (stalled) entry.release_cycle = Never;
-      evicts.push_back(entry);
+      if (stalled) release_cycle = Never;
+      add_entry(addr, 1, walk_client, release_cycle);
       wb = 1;
       if (tag_state[set][way] == StateM) written_back[addr]++;
     end
@@ -279,16 +408,18 @@ module tb_au_maint;
       tag_valid[set][way] = 0;
       tag_state[set][way] = StateI;
     end
-    return 1;
+    return WaitNone;
   endfunction
 
   // Decide one walk step in its S3 cycle
   task automatic decide(input pipe_op_t op, output outcome_e outcome, output wait_reason_e reason,
                         output bit wb, output line_addr_t addr);
+    bit claimed;
     wb = 0;
     addr = '0;
     outcome = OutcomeDone;
     reason = WaitNone;
+    claimed = honor_claims && (int'(op.slot) < MaxSteps) && walk_claims[op.slot];
     if (force_busy) begin
       outcome = OutcomeRetry;
       reason  = WaitMshr;
@@ -304,10 +435,8 @@ module tb_au_maint;
       for (int unsigned way = 0; way < Ways; way++) begin
         if (tag_valid[set][way] && tag_line[set][way] == op.addr &&
             needs_action(set, way, op.kind)) begin
-          if (!act_on_way(set, way, op.kind, wb, addr)) begin
-            outcome = OutcomeRetry;
-            reason  = WaitEvict;
-          end
+          reason = act_on_way(set, way, op.kind, claimed, wb, addr);
+          if (reason != WaitNone) outcome = OutcomeRetry;
           return;
         end
       end
@@ -328,12 +457,8 @@ module tb_au_maint;
         end
       end
       if (matching != 0) begin
-        if (!act_on_way(set, first, op.kind, wb, addr)) begin
-          outcome = OutcomeRetry;
-          reason  = WaitEvict;
-        end else if (matching > 1) begin
-          outcome = OutcomeRetry;
-        end
+        reason = act_on_way(set, first, op.kind, claimed, wb, addr);
+        if (reason != WaitNone || matching > 1) outcome = OutcomeRetry;
       end
     end
   endtask
@@ -351,9 +476,11 @@ module tb_au_maint;
     end else begin
       walk_op_ready <= ($urandom_range(0, 99) < op_ready_pct);
 
-      // S3 of the step issued three cycles ago
+      // S3 of the step issued three cycles ago. The result carries the
+      // operation as issued, its step slot included.
       result_valid <= 1'b0;
       wb_valid <= 1'b0;
+      walk_in_s3 = 0;
       if (steps.size() != 0 && steps[0].s3_cycle == cycle) begin
         pipe_result_t decision;
         bit wb;
@@ -361,6 +488,8 @@ module tb_au_maint;
         outcome_e outcome;
         wait_reason_e reason;
         decide(steps[0].op, outcome, reason, wb, addr);
+        if (evict_watch) watch_evict_wait(steps[0].op.addr, outcome, reason, wb);
+        walk_in_s3 = 1;
         decision = '0;
         decision.op = steps[0].op;
         decision.outcome = outcome;
@@ -383,12 +512,23 @@ module tb_au_maint;
         void'(steps.pop_front());
       end
 
-      // Release one due eviction entry per cycle
+      // Take every open entry for accelerator misses while S3 is free
+      if (accel_load && !walk_in_s3) begin
+        while (entry_open(evict_capacity, 0)) begin
+          add_entry(AccelRegion + line_addr_t'(accel_entries), 0, 0,
+                    cycle + longint'($urandom_range(30, 300)));
+          accel_entries++;
+        end
+      end
+
+      // Release one due eviction entry per cycle. A freed entry can be taken
+      // from the next cycle on.
       release_valid <= 1'b0;
       foreach (evicts[i]) begin
         if (evicts[i].release_cycle <= cycle) begin
           release_valid <= 1'b1;
           release_addr  <= evicts[i].addr;
+          if (evict_watch) evict_freed[evicts[i].id] = cycle;
           evicts.delete(i);
           break;
         end
@@ -421,13 +561,10 @@ module tb_au_maint;
 
       // Other traffic: new misses outside the walk, and eviction entries
       if ($urandom_range(0, 99) < miss_pct) new_miss(0);
-      if ($urandom_range(0, 99) < evict_noise_pct && evicts.size() < evict_capacity) begin
-        evict_t entry;
-        entry.addr = Region + line_addr_t'($urandom_range(0, RegionLines - 1));
-        entry.walk = 0;
-        entry.client = 0;
-        entry.release_cycle = cycle + longint'($urandom_range(30, 300));
-        evicts.push_back(entry);
+      if ($urandom_range(0, 99) < evict_noise_pct && entry_open(evict_capacity, 0)) begin
+        line_addr_t addr;
+        addr = Region + line_addr_t'($urandom_range(0, RegionLines - 1));
+        add_entry(addr, 0, 0, cycle + longint'($urandom_range(30, 300)));
       end
     end
   end
@@ -528,11 +665,25 @@ module tb_au_maint;
   longint unsigned longest_mixed_to_hold = 0;
   int unsigned longest_mixed_tries = 0;
 
+  // Step slots of the walk, and the claims of the walker document: a claim
+  // is set by a WaitEvict result of its slot's step, kept by WaitMshr and
+  // WaitBank results, cleared by any other result, and every claim is
+  // cleared when the walk is parked
+  int unsigned step_slot[line_addr_t];
+  walk_claims_t claims_expected = '0;
+  bit claims_differed = 0;
+  int unsigned claims_made = 0;
+  int unsigned claims_kept = 0;
+  int unsigned claims_most = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_expected = 0;
       hold_differed = 0;
+      claims_expected = '0;
+      claims_differed = 0;
       step_phase.delete();
+      step_slot.delete();
       step_issue_cycle.delete();
       step_busy_tries.delete();
       step_other_tries.delete();
@@ -540,8 +691,21 @@ module tb_au_maint;
       bit hold_next;
       line_addr_t hold_next_addr;
       line_addr_t addr;
+      walk_claims_t claims_next;
+      int unsigned slot;
+      bit claims_agree;
       hold_next = hold_expected;
       hold_next_addr = hold_expected_addr;
+      claims_next = claims_expected;
+
+      // Compare the claims in the same way
+      claims_agree = (walk_claims == claims_expected);
+      if (claims_agree || !claims_differed) begin
+        check(claims_agree, $sformatf("walker claims %b, expected %b", walk_claims,
+                                      claims_expected));
+      end
+      claims_differed = !claims_agree;
+      if ($countones(walk_claims) > claims_most) claims_most = $countones(walk_claims);
 
       // Compare the hold with the model of the previous edge, and report a
       // difference once until they agree again
@@ -558,6 +722,29 @@ module tb_au_maint;
       if (walk_op_valid && walk_op_ready) begin
         addr = walk_op.addr;
         if (!step_issue_cycle.exists(addr)) step_issue_cycle[addr] = cycle;
+
+        // A step keeps its slot, and no two steps in flight share one
+        check(int'(walk_op.slot) < MaxSteps, $sformatf("step %0h in slot %0d", addr, walk_op.slot));
+        if (step_slot.exists(addr)) begin
+          check(int'(walk_op.slot) == step_slot[addr], $sformatf(
+                "step %0h issued again in slot %0d, it had slot %0d", addr, walk_op.slot,
+                step_slot[addr]));
+        end else begin
+          line_addr_t sharing;
+          bit shared;
+          sharing = '0;
+          shared = 0;
+          foreach (step_slot[other]) begin
+            if (step_slot[other] == int'(walk_op.slot) && step_phase.exists(other) &&
+                step_phase[other] != StepDone) begin
+              shared = 1;
+              sharing = other;
+            end
+          end
+          check(!shared, $sformatf("step %0h takes slot %0d of step %0h, which is in flight", addr,
+                                   walk_op.slot, sharing));
+          step_slot[addr] = walk_op.slot;
+        end
         if (step_phase.exists(addr)) begin
           check(step_phase[addr] == StepRetry, $sformatf("step %0h issued again while %s", addr,
                                                          (step_phase[addr] == StepDone) ?
@@ -577,6 +764,17 @@ module tb_au_maint;
         addr = result.op.addr;
         check(step_phase.exists(addr) && step_phase[addr] == StepInPipe, $sformatf(
               "result of step %0h, which is not in the pipeline", addr));
+        slot = step_slot.exists(addr) ? step_slot[addr] : 0;
+        if (result.outcome != OutcomeDone && result.reason == WaitEvict) begin
+          if (!claims_next[slot]) claims_made++;
+          claims_next[slot] = 1'b1;
+          claim_owner[slot] = addr;
+        end else if (result.outcome == OutcomeDone ||
+                     !(result.reason inside {WaitMshr, WaitBank})) begin
+          claims_next[slot] = 1'b0;
+        end else if (claims_next[slot]) begin
+          claims_kept++;
+        end
         if (result.outcome == OutcomeDone) begin
           step_phase[addr] = StepDone;
           if (hold_expected && hold_expected_addr == addr) hold_next = 0;
@@ -616,10 +814,14 @@ module tb_au_maint;
           end
         end
       end
-      // A parked walk gives its hold up
-      if (walk_parks()) hold_next = 0;
+      // A parked walk gives its hold and its claims up
+      if (walk_parks()) begin
+        hold_next   = 0;
+        claims_next = '0;
+      end
       hold_expected = hold_next;
       hold_expected_addr = hold_next_addr;
+      claims_expected = claims_next;
     end
   end
 
@@ -640,6 +842,7 @@ module tb_au_maint;
     written_back.delete();
     handed_lines.delete();
     step_phase.delete();
+    step_slot.delete();
     step_issue_cycle.delete();
     step_busy_tries.delete();
     step_other_tries.delete();
@@ -875,6 +1078,7 @@ module tb_au_maint;
   int unsigned parked_handed;
   int unsigned parked_retries;
   step_phase_e parked_phase[line_addr_t];
+  int unsigned parked_slot[line_addr_t];
   longint unsigned parked_retry_cycle[line_addr_t];
   wait_reason_e parked_retry_reason[line_addr_t];
   longint unsigned parked_issue_cycle[line_addr_t];
@@ -908,6 +1112,7 @@ module tb_au_maint;
     parked_handed = handed;
     parked_retries = retries;
     parked_phase = step_phase;
+    parked_slot = step_slot;
     parked_retry_cycle = step_retry_cycle;
     parked_retry_reason = step_retry_reason;
     parked_issue_cycle = step_issue_cycle;
@@ -938,6 +1143,7 @@ module tb_au_maint;
     handed = parked_handed;
     retries = parked_retries;
     step_phase = parked_phase;
+    step_slot = parked_slot;
     step_retry_cycle = parked_retry_cycle;
     step_retry_reason = parked_retry_reason;
     step_issue_cycle = parked_issue_cycle;
@@ -1221,6 +1427,75 @@ module tb_au_maint;
     wait_walk();
   endtask
 
+  // A clean of dirty lines, one line step each, while the accelerator takes
+  // every entry the claims leave open. With claims every step must take its
+  // entry within EvictBound cycles of the release of the entries in use at
+  // its first WaitEvict. With the stand-in ignoring claims at least one step
+  // must wait longer, which shows that the check can fail.
+  localparam int unsigned LoadedLines = (Sets >= 128) ? 96 : 48;
+
+  task automatic loaded_walk(bit claims, output longint unsigned longest,
+                             output longint unsigned past_release);
+    line_addr_t base = Region + line_addr_t'(Sets / 8);
+    int unsigned made_before = claims_made;
+    fill_cache();
+    for (int unsigned k = 0; k < LoadedLines; k++) begin
+      line_addr_t addr = base + line_addr_t'(k);
+      int unsigned set = set_of(addr);
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (tag_line[set][way] == addr) tag_valid[set][way] = 0;
+      end
+      tag_valid[set][0] = 1;
+      tag_line[set][0] = addr;
+      tag_state[set][0] = StateM;
+      tag_device[set][0] = 0;
+    end
+
+    // Let the accelerator fill the buffer, then clean the lines
+    honor_claims = claims;
+    evict_watch = 1;
+    evict_freed.delete();
+    evict_wait_start.delete();
+    evict_wait_entries.delete();
+    evict_wait_ahead.delete();
+    evict_wait_mshr.delete();
+    evict_waits = 0;
+    evict_late = 0;
+    evict_longest = 0;
+    evict_past_release = 0;
+    claims_most = 0;
+    accel_load = 1;
+    tick(4);
+    check(evicts.size() == evict_capacity, "the accelerator left entries free");
+    maint_command(MaintClean, 0, base, line_addr_t'(LoadedLines));
+    wait_walk();
+    accel_load = 0;
+    evict_watch = 0;
+    honor_claims = 1;
+    check(evict_wait_start.size() == 0, "steps still wait for an eviction entry");
+    check(evict_waits >= MaxSteps, $sformatf("only %0d steps waited for an eviction entry",
+                                             evict_waits));
+    if (claims) begin
+      check(claims_made > made_before, "no step claimed an entry");
+    end else begin
+      check(evict_late != 0, $sformatf("no step waited past %0d cycles without claims",
+                                       EvictBound));
+    end
+    progress($sformatf(
+             "  %0d steps waited for an entry, longest %0d cycles, %0d after the release %s",
+             evict_waits, evict_longest, evict_past_release, "of the entries they waited for"));
+    progress($sformatf("  %0d past the bound of %0d cycles, %0d claims made, at most %0d at once",
+                       evict_late, EvictBound, claims_made - made_before, claims_most));
+    longest = evict_longest;
+    past_release = evict_past_release;
+
+    // Let the accelerator's entries leave
+    while (evicts.size() != 0) tick();
+  endtask
+
+  longint unsigned loaded_longest[2];
+  longint unsigned loaded_past[2];
+
   initial begin
     progress($sformatf("walker and maintenance unit test: %0d sets, %0d ways, %0d evictions", Sets,
                        Ways, Evicts));
@@ -1240,6 +1515,7 @@ module tb_au_maint;
     evict_capacity = (Evicts > 4) ? 4 : Evicts;
     evict_noise_pct = 20;
     miss_pct = 10;
+    bank_busy_pct = 10;
     for (int unsigned i = 0; i < 30; i++) new_miss(1);
     flip_client_walk(OpWalkFlush, Region + 100, Region + 100 + line_addr_t'(Sets / 2));
     wait_walk();
@@ -1249,6 +1525,10 @@ module tb_au_maint;
     evict_capacity = Evicts;
     evict_noise_pct = 0;
     miss_pct = 0;
+    bank_busy_pct = 0;
+    progress($sformatf("  %0d claims made, %0d kept through MSHR or bank waits", claims_made,
+                       claims_kept));
+    check(claims_kept != 0, "no claim was kept through an MSHR or bank wait");
 
     // Maintenance commands of each kind
     progress("clean by range");
@@ -1335,6 +1615,12 @@ module tb_au_maint;
     flip_client_walk(OpWalkClean, Region + 9, Region + 9 + line_addr_t'(Sets / 2));
     wait_walk();
 
+    // Eviction entries for a walk under a stream of write-back misses
+    progress("clean under accelerator write-backs, with claims");
+    loaded_walk(1, loaded_longest[1], loaded_past[1]);
+    progress("clean under accelerator write-backs, stand-in ignoring claims");
+    loaded_walk(0, loaded_longest[0], loaded_past[0]);
+
     progress($sformatf("%0d walks done, step figures checked %0d times", walks_done,
                        stats_checks));
     progress($sformatf("%0d walks parked for a flip, longest wait for the grant %0d cycles", parks,
@@ -1343,6 +1629,11 @@ module tb_au_maint;
                        holds_taken, holds_deferred, step_reissues));
     progress($sformatf("longest wait to a hold taken at once after other retries %0d (%0d retries)",
                        longest_mixed_to_hold, longest_mixed_tries));
+    progress($sformatf("%0d claims made, %0d kept through MSHR or bank waits", claims_made,
+                       claims_kept));
+    progress($sformatf("longest eviction wait %0d cycles with claims, %0d without (%0d and %0d %s)",
+                       loaded_longest[1], loaded_longest[0], loaded_past[1], loaded_past[0],
+                       "after the release of the entries waited for"));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "walker and maintenance unit test failed");
     $finish;
