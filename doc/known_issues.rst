@@ -48,6 +48,19 @@ phase tests in the verification guide, and ``dm_random_mixed`` seed 7 since
 the testbench's device-memory model accepts a cancel by a caching read of
 another granule that waits for a flip to host bias.
 
+The walker and maintenance unit bench fails on its grid point (64 sets,
+4 ways, 3 eviction entries). In its clean under accelerator write-backs
+(walker and maintenance engine document, Tests), one or two steps on each of
+seeds 1 to 5 took an eviction entry 109 to 297 cycles after the release of
+the entries they waited for, past the 104 cycles of Busy sets. Claimed walk
+steps take free entries in the order they reach S3, which is the order of
+the walker's retry queue, so a step that claimed later can take an entry
+before one that claimed earlier. With 3 entries for 4 steps this happens in
+every run. The large and small builds stayed within the bound on seeds 1 to
+5, but the same order allows a longer wait there too, and the interface
+specification's wait of one host round trip for a free eviction entry rests
+on that bound.
+
 Targets missed or not measured
 ------------------------------
 

@@ -76,9 +76,31 @@ The wait of a step for MSHRs is therefore bounded. Before the hold it is
 at most ``HoldRetries`` retries, each ``RetryGap`` cycles plus one trip
 through the pipeline, and as the retry gap is shared by the ``MaxSteps``
 steps in flight, at most ``HoldRetries * MaxSteps * (RetryGap + 10)`` (416)
-cycles. Only ``WaitMshr`` results count towards the hold, so a step that is
-also turned back for other resources, such as a full eviction buffer, can
-wait longer before it takes the hold.
+cycles. Only ``WaitMshr`` results count towards the hold.
+
+A step turned back for an eviction entry (``WaitEvict``) claims one. Every
+step operation carries its step slot in ``walk_op_o.slot``, which S3 returns
+in its result, and the walker shows one claim bit per slot on
+``walk_claims_o``. A claim is set by a ``WaitEvict`` result of its step,
+kept through ``WaitMshr`` and ``WaitBank`` results and cleared by any other
+result, and a park for a flip clears every claim. While k steps claim, the
+eviction buffer keeps k of its free entries from every allocation without a
+claim (accelerator misses, direct writes, scrubs and walk steps without a
+claim), and a claimed step may take any free entry. A host-memory line,
+claimed or not, still needs more than ``EvictDmReserve`` entries free.
+Entries freed after a claim therefore go to claimed steps, which take them
+in the order they reach S3. That is the order of the retry queue, not the
+order of the claims. As long as no step that claimed later takes an entry
+first, a step takes one at its first try after every entry in use at its
+first ``WaitEvict`` has been released. That try comes at most one retry of
+every step in flight later, so the wait for an entry is bounded by the
+release of those entries plus ``MaxSteps * (RetryGap + 10)`` (104) cycles.
+The bound needs at least ``MaxSteps`` entries open to the line (above the
+reserve for a host-memory line). With fewer, the steps that claimed first
+can take every entry in use at the claim, and the step then also waits for
+the release of the entries they took. A later claim that passes an earlier
+one can make a step wait longer than the bound (see the known issues).
+
 After the hold the step waits only for the fills of the misses that held
 ways of its set, one host round trip, and for an eviction entry. The time a
 walk is parked for a flip is not part of a step's wait.
@@ -227,8 +249,8 @@ stand-in for the tag pipeline decides each step three cycles after the
 arbiter takes it, with rules like those above (except that a clean keeps a
 device-memory line in E and an E line reads no data), over a cache model filled with lines
 in random states, and models MSHRs that reserve ways and an eviction buffer
-that releases its entries after random delays. While ``walk_hold_o`` is
-raised, the stand-in opens no miss in the held set. At the end of every walk
+that releases its entries after random delays and follows the walker's
+claims (see below). While ``walk_hold_o`` is raised, the stand-in opens no miss in the held set. At the end of every walk
 the bench checks that every line or set step was done exactly once and none
 is left waiting for its retry, that no write-back of the walk is still in
 the eviction buffer, that every line of the range is clean (or gone after a
@@ -254,7 +276,7 @@ walk to have been parked with no step in the pipeline, and the flip walk to
 end while the held entries are still held. It then releases the entries and
 checks the command like any other, so every step of the resumed walk must
 be done exactly once. The bench follows the walk's context, its hold and
-its step timing across the park. On seed 1 the grant came at most 6 cycles
+its step timing across the park. On seed 1 the grant came at most 7 cycles
 after the request.
 
 The bench also checks the step figures after every walk. It times each
@@ -309,37 +331,97 @@ with the ``WaitMshr`` results. On seed 1 the two walks gave:
      - 4
      - 2
      - 24
-     - 115
+     - 83
    * - large
      - Line steps
      - 3
      - 2
-     - 130
-     - 80
+     - 126
+     - 87
    * - small
      - Set steps
      - 4
      - 2
-     - 25
-     - 91
+     - 24
+     - 89
    * - small
      - Line steps
      - 3
      - 2
-     - 125
-     - 93
+     - 127
+     - 88
    * - grid point
      - Set steps
      - 4
      - 2
-     - 20
-     - 87
+     - 25
+     - 100
    * - grid point
      - Line steps
      - 3
      - 2
      - 129
-     - 84
+     - 88
+
+The stand-in returns each step's operation as issued, its slot included,
+which the walker's assertion ``result_slot_carried`` checks. In every walk
+the bench requires each step to be issued in a slot below ``MaxSteps``, no
+two steps in flight to share a slot, and a step issued again after a retry
+or a park to keep its slot. It predicts ``walk_claims_o`` from Busy sets and
+compares it in every cycle, as it does the hold. The stand-in's eviction
+buffer lets a claimed step take any free entry, and a step without a claim
+or any other allocation only an entry that the claims leave open. It keeps
+no device-memory reserve. In the walks under traffic it also turns back one
+in ten steps that would read a modified line with ``WaitBank``, and at
+least one claim must be kept through a ``WaitMshr`` or ``WaitBank`` result.
+
+A last pair of walks checks the bound for an eviction entry. A stand-in
+accelerator takes every entry that the claims leave open, in each cycle in
+which no walk step is in S3, and frees each one 30 to 300 cycles later.
+Meanwhile the maintenance engine cleans 96 dirty host-memory lines (48 on
+the grid point) with one line step each, in a buffer of ``NumEvicts``
+entries. Every step turned back only for eviction entries must take one
+within 104 cycles of the release of the entries in use at its first
+``WaitEvict``. On the grid point, whose 3 entries are fewer than
+``MaxSteps``, the entries taken meanwhile by the steps that held claims then
+are added to those. The same walk then runs with the stand-in ignoring the
+claims, and at least one step must wait past that bound, which shows that
+the check can fail. On seed 1 the walks gave these waits, counted from a
+step's first ``WaitEvict`` to the result that takes an entry:
+
+.. list-table:: Eviction waits of the unit bench, seed 1
+   :header-rows: 1
+
+   * - Configuration
+     - Steps that waited, with claims
+     - Longest wait, with claims (cycles)
+     - Past the bound, with claims
+     - Longest wait, claims ignored (cycles)
+     - Past the bound, claims ignored
+   * - large
+     - 81
+     - 60
+     - 0
+     - 1,080
+     - 13 of 72
+   * - small
+     - 96
+     - 172
+     - 0
+     - 3,994
+     - 68 of 94
+   * - grid point
+     - 48
+     - 387
+     - 2
+     - 13,648
+     - 38 of 48
+
+On the large and small builds every step took its entry before the last of
+the entries in use at its first ``WaitEvict`` had been released. On the grid
+point the check fails. Two steps took their entries 129 and 281 cycles after
+the release of the entries they waited for, because steps that claimed
+later reached S3 first and took the freed entries (see the known issues).
 
 Three top-level tests issue commands through the registers.
 ``maint_clean_range`` cleans a range of dirty lines and checks with the host
