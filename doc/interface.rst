@@ -52,7 +52,8 @@ device-memory lines (``EvictDmReserve``), so that a flip never waits behind
 host evictions. At most ``NumEvicts - 2`` entries therefore hold host-memory
 lines at once: victims, write-backs of a clean and scrubs of clean lines
 all wait, or a scrub is dropped (see Errors), while that many host-memory
-evictions are outstanding.
+evictions are outstanding. Entries claimed by waiting maintenance steps are
+kept from them as well (see Cache maintenance).
 
 The set of a line is given by the low ``log2(NumSets)`` bits of its line
 address (address bits 6 and up), so lines ``NumSets`` lines apart share a
@@ -1465,11 +1466,33 @@ tried again after 16 cycles. After a step has been turned back four times
 for a miss, new misses that need an MSHR in its set are held back until
 the step has been handled, so the step then waits only for the misses
 already in flight there. Hits, merges into misses in flight and accesses to
-other sets go on. A step of a command therefore waits at most 416 cycles
-plus one host round trip for the fills and one for a free eviction entry,
-not counting the time the command is parked for a flip (below). The longest
-wait since software last cleared it is shown in ``WALK_STATS``, where a step
-of a parked command is timed again from its next issue.
+other sets go on.
+
+A step that finds no free eviction entry for its line claims one and is
+tried again after 16 cycles. It keeps the claim while it waits for a miss or
+a data bank, until it has handed a line to the buffer or is done. While steps
+hold claims, the buffer keeps as many free entries as there are claims from
+every allocation without one (accelerator misses, streaming and
+device-memory-direct writes, scrubs and steps that have not claimed), so
+entries freed after a claim go to the steps that claimed them, the oldest
+claim first. A claimed
+step therefore takes an entry once the entries that were in use when it
+claimed have been freed, one write-back (a host round trip and the line's
+data for a host-memory line, the memory's write answer for a device-memory
+line), at its next retry. Steps are retried one at a time, each 16 cycles
+after the last retry's result, so with four steps in flight a step is tried
+again at most 104 cycles after an event it waits for.
+
+A step of a command therefore waits at most 416 cycles, plus one host round
+trip for the fills and one write-back for a free eviction entry, each
+followed by at most 104 cycles to its next retry, not counting the time the
+command is parked for a flip (below). A step that meets no miss waits only
+for the write-back and its retry. A set step waits as long again for each
+further line of its set that it hands to the buffer. The bound needs at
+least four eviction entries beyond the two kept for device-memory lines, as
+both builds have. The longest wait since software last cleared it is shown
+in ``WALK_STATS``, where a step of a parked command is timed again from its
+next issue.
 
 The maintenance engine and the flip engine share one walker, and a flip to
 host bias never waits for a command. When a flip asks for the walker while a
@@ -1498,7 +1521,8 @@ snoop or host access to take first, and the pipeline decides a step three
 cycles after taking it. A step that writes a dirty line back needs an
 eviction entry. Two entries are kept for device-memory lines, and an entry
 holding one is freed by the cache-path master's B for its write. A step that
-finds no free entry, or no free data bank, is tried again 16 cycles later.
+finds no free entry, or no free data bank, is tried again 16 cycles later,
+and a step that found no entry claims one as a command's step does.
 These are the only waits of a flip's walk, so its length is set by the
 number of steps and lines, the snoops and host accesses ahead of it and the
 memory's write latency, whatever the D2H and H2D channels and the host's
