@@ -71,9 +71,10 @@ module tb_au_evict_host;
   line_addr_t                   lookup_addr = '0;
   evict_lookup_t                lookup;
   logic                         alloc_valid = 1'b0;
-  logic                         alloc_ready;
+  evict_ready_t                 alloc_ready;
   evict_id_t                    alloc_id;
   evict_alloc_t                 alloc = '0;
+  walk_claims_t                 claims = '0;
   logic                         victim_valid = 1'b0;
   victim_data_t                 victim = '0;
   logic                         merge_valid = 1'b0;
@@ -176,6 +177,7 @@ module tb_au_evict_host;
       .alloc_ready_o       (alloc_ready),
       .alloc_id_o          (alloc_id),
       .alloc_i             (alloc),
+      .claims_i            (claims),
       .victim_valid_i      (victim_valid),
       .victim_i            (victim),
       .merge_valid_i       (merge_valid),
@@ -426,7 +428,82 @@ module tb_au_evict_host;
       if (evict_req_valid) evict_req_offered++;
       if (RspLanes > 1 && &h2d_rsp_valid) both_response_lanes++;
       if (victim_valid && merge_valid) victim_beside_merge++;
-      if (alloc_valid && !alloc_ready) alloc_refused++;
+    end
+  end
+
+  // Pick the answer bit that allows an allocation. A claimed walk step
+  // never carries write data, so it does not wait for the merge stage.
+  bit alloc_claimed = 1'b0;
+
+  function automatic bit alloc_allowed(evict_ready_t ready, evict_alloc_t request, bit claimed);
+    if (claimed) begin
+      return (request.kind == EvictDevice) ? ready.claimed_device : ready.claimed_host;
+    end
+    return evict_open(ready, request.kind, request.data_from_array);
+  endfunction
+
+  // Model of the allocation answer, from the free entries and the merge
+  // stage as the bench sees them at the ports. An allocation takes its entry
+  // at the edge that ends its cycle, a release output shows an entry freed at
+  // the edge that began it, and a merge input fills the merge stage for the
+  // next cycle.
+  int unsigned model_free = Evicts;
+  bit model_merge_stage = 1'b0;
+  bit alloc_sent_before = 1'b0;
+  bit merge_sent_before = 1'b0;
+  localparam string AnswerNames[6] = '{
+      "device data",
+      "device",
+      "host data",
+      "host",
+      "claimed device",
+      "claimed host"
+  };
+  int unsigned answer_seen_high[6];
+  int unsigned answer_seen_low[6];
+  int unsigned claims_held_host_off = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      model_free = Evicts;
+      model_merge_stage = 1'b0;
+      alloc_sent_before = 1'b0;
+      merge_sent_before = 1'b0;
+    end else begin
+      int unsigned  open;
+      evict_ready_t expected;
+      if (alloc_sent_before) model_free--;
+      if (release_valid) model_free++;
+      model_merge_stage = merge_sent_before;
+      open = (model_free > $countones(claims)) ? model_free - $countones(claims) : 0;
+      expected.claimed_host = model_free > Cfg.EvictDmReserve;
+      expected.claimed_device = model_free != 0;
+      expected.host = open > Cfg.EvictDmReserve;
+      expected.host_data = expected.host && !model_merge_stage;
+      expected.device = open != 0;
+      expected.device_data = expected.device && !model_merge_stage;
+      check(alloc_ready == expected, $sformatf(
+            {
+              "allocation answer %b, expected %b (claimed host, claimed device, host, host data,",
+              " device, device data) with %0d free, claims %b, merge stage %0b"
+            },
+            alloc_ready,
+            expected,
+            model_free,
+            claims,
+            model_merge_stage
+            ));
+      for (int b = 0; b < 6; b++) begin
+        if (alloc_ready[b]) answer_seen_high[b]++;
+        else answer_seen_low[b]++;
+      end
+      if (alloc_ready.claimed_host && !alloc_ready.host) claims_held_host_off++;
+      if (alloc_valid) begin
+        check(alloc_allowed(alloc_ready, alloc, alloc_claimed),
+              "bench sent an allocation that the answer does not allow");
+      end
+      alloc_sent_before = alloc_valid;
+      merge_sent_before = merge_valid;
     end
   end
 
@@ -447,7 +524,7 @@ module tb_au_evict_host;
       if (lookup.hit && shadow_id.exists(lookup_addr)) begin
         check(lookup.id == shadow_id[lookup_addr], "lookup returns the wrong entry");
       end
-      if (alloc_valid && alloc_ready) begin
+      if (alloc_valid) begin
         check(!shadow_id.exists(alloc.addr), $sformatf("line %0h allocated twice", alloc.addr));
         foreach (shadow_id[line]) begin
           check(shadow_id[line] != alloc_id, "entry id allocated twice");
@@ -578,20 +655,27 @@ module tb_au_evict_host;
     return value;
   endfunction
 
-  // Allocate an entry as the tag pipeline does
-  task automatic do_alloc(evict_alloc_t request, output evict_id_t id);
+  // Allocate an entry as the tag pipeline does: send it only in a cycle
+  // whose answer allows its kind, marked as a claimed walk step or not
+  task automatic do_alloc(evict_alloc_t request, output evict_id_t id, input bit claimed = 1'b0);
     int waited = 0;
-    alloc_valid = 1'b1;
+    bit allowed;
     alloc = request;
-    @(negedge clk);
-    while (!alloc_ready && waited < Timeout) begin
-      @(negedge clk);
+    alloc_claimed = claimed;
+    forever begin
+      allowed = alloc_allowed(alloc_ready, request, claimed);
+      if (allowed || waited >= Timeout) break;
+      alloc_refused++;
+      next_cycle();
       waited++;
     end
-    check(alloc_ready, "allocation never accepted");
+    check(allowed, "allocation never allowed");
+    alloc_valid = allowed;
+    @(negedge clk);
     id = alloc_id;
     next_cycle();
-    alloc_valid = 1'b0;
+    alloc_valid   = 1'b0;
+    alloc_claimed = 1'b0;
   endtask
 
   function automatic evict_alloc_t make_alloc(evict_kind_e kind, line_addr_t addr,
@@ -775,6 +859,17 @@ module tb_au_evict_host;
     test_device_reserve();
     test_device_granule();
     test_recalls();
+    test_claims();
+
+    // Every answer bit must have been seen both ways, or its check proved little
+    for (int b = 0; b < 6; b++) begin
+      check(answer_seen_high[b] > 0 && answer_seen_low[b] > 0, $sformatf(
+            "answer bit %s seen high in %0d cycles and low in %0d",
+            AnswerNames[b],
+            answer_seen_high[b],
+            answer_seen_low[b]
+            ));
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failed");

@@ -948,14 +948,14 @@ task automatic test_reserve();
     request[n] = make_alloc(EvictDirty, random_addr(), 1'b1);
     do_alloc(request[n], ids[n]);
   end
-  alloc_valid = 1'b1;
   alloc = make_alloc(EvictDirty, random_addr(), 1'b1);
   repeat (5) begin
     @(negedge clk);
-    check(!alloc_ready, "allocation accepted into the device-memory reserve");
+    check(!alloc_ready.host, "host allocation allowed into the device-memory reserve");
+    check(!alloc_ready.claimed_host, "claimed host allocation allowed into the reserve");
+    check(alloc_ready.device, "device allocation refused with the reserve free");
   end
   next_cycle();
-  alloc_valid = 1'b0;
   for (int n = limit - 1; n >= 0; n--) send_victim(ids[n], 1'b0, random_line());
   req_credit_budget = limit;
   wait_req(limit, "full buffer");
@@ -1115,6 +1115,25 @@ task automatic random_drivers();
         break;
       end
     end
+
+    // Bring a waiting victim or merge forward beside a due one now and
+    // then, so that the two writes meet in one cycle on a small buffer too
+    if (victim_valid != merge_valid && $urandom_range(1) == 0) begin
+      if (!merge_valid && merge_plans.size() > 0) begin
+        merge_valid = 1'b1;
+        merge.id = merge_plans[0].id;
+        merge.poison = merge_plans[0].poison;
+        merge.cancel = merge_plans[0].cancel;
+        merge.data = merge_plans[0].data;
+        merge_plans.delete(0);
+      end else if (!victim_valid && victim_plans.size() > 0) begin
+        victim_valid = 1'b1;
+        victim.id = victim_plans[0].id;
+        victim.uncorrectable = victim_plans[0].poison;
+        victim.data = victim_plans[0].data;
+        victim_plans.delete(0);
+      end
+    end
     hold_req = ($urandom_range(15) == 0) ? !hold_req : hold_req;
     hold_data = ($urandom_range(15) == 0) ? !hold_data : hold_data;
     mshr_data_ready = ($urandom_range(3) != 0);
@@ -1248,6 +1267,39 @@ task automatic random_mshr_sink();
   end
 endtask
 
+// Claims of walk steps that wait for an entry. A step claims mostly after it
+// was turned back, in a cycle without a host answer, and seldom at any other
+// time, so that the answer is seen with claims beside many free entries too.
+// A claim is served by a claimed allocation of the main loop, or ends
+// without one.
+walk_claims_t claims_held = '0;
+walk_claims_t claims_served = '0;
+int unsigned claimed_allocs = 0;
+
+// Change the claims at the clock edge, as the walker's register does, so
+// that an allocation decided after the edge sees them settled
+task automatic random_claims();
+  while (random_running) begin
+    walk_claims_t next;
+    @(posedge clk);
+    next = claims & ~claims_served;
+    claims_held = claims_held & ~claims_served;
+    claims_served = '0;
+    if ((!alloc_ready.host && $urandom_range(7) == 0) || $urandom_range(127) == 0) begin
+      next[$urandom_range(WalkSteps-1)] = 1'b1;
+    end
+    if ($urandom_range(7) == 0) begin
+      int step = $urandom_range(WalkSteps - 1);
+      if (!claims_held[step]) next[step] = 1'b0;
+    end
+    claims = next;
+  end
+  @(posedge clk);
+  claims = '0;
+  claims_held = '0;
+  claims_served = '0;
+endtask
+
 task automatic test_random(int count);
   progress($sformatf("random traffic: %0d evictions, starved channels, random GO order", count));
   cfg_clean_evict = 1'b1;
@@ -1260,6 +1312,7 @@ task automatic test_random(int count);
     random_drivers();
     random_checker();
     random_mshr_sink();
+    random_claims();
     begin
       random_mshr(count / 4);
       mshr_finished = 1'b1;
@@ -1270,13 +1323,29 @@ task automatic test_random(int count);
     evict_id_t id;
     record_t entry;
     delivery_t delivery;
+    walk_claims_t unserved;
+    bit claimed = 1'b0;
+    int step = 0;
+    int coin = $urandom_range(1);
     int pick = $urandom_range(99);
     evict_kind_e kind = (pick < 30) ? EvictCleanNoData : (pick < 45) ? EvictClean :
                         (pick < 70) ? EvictDirty : (pick < 85) ? EvictItoMWr : EvictWriteOut;
     if (n == count / 2) cfg_clean_evict = 1'b0;
     request = make_alloc(kind, random_addr(), kind == EvictClean || kind == EvictDirty);
     request.slot = slot_t'(n);
-    do_alloc(request, id);
+
+    // Serve a waiting claim with an allocation that carries no write data
+    unserved = claims & ~claims_held;
+    if (kind inside {EvictCleanNoData, EvictClean, EvictDirty} && unserved != '0 && coin == 0) begin
+      do step = $urandom_range(WalkSteps - 1); while (!unserved[step]);
+      claims_held[step] = 1'b1;
+      claimed = 1'b1;
+    end
+    do_alloc(request, id, claimed);
+    if (claimed) begin
+      claims_served[step] = 1'b1;
+      claimed_allocs++;
+    end
     entry.valid = 1'b1;
     entry.cancelled = 1'b0;
     entry.go_seen = 1'b0;
@@ -1347,6 +1416,12 @@ task automatic test_random(int count);
   check(ReqLanes == 1 || both_request_lanes > 0, "random traffic never used both request lanes");
   check(RspLanes == 1 || both_response_lanes > 0, "random traffic never used both response lanes");
   check(victim_beside_merge > 0, "random traffic never sent a victim beside a merge");
+  progress($sformatf(
+           "random traffic: %0d claimed allocations, host held off by claims in %0d cycles",
+           claimed_allocs,
+           claims_held_host_off
+           ));
+  check(claimed_allocs > 0, "random traffic never served a claim");
   auto_credit = 1'b0;
   cfg_clean_evict = 1'b0;
 endtask
@@ -1621,14 +1696,13 @@ task automatic test_device_reserve();
     device_request[n] = make_alloc(EvictDevice, random_addr(), 1'b1);
     do_alloc(device_request[n], device_ids[n]);
   end
-  alloc_valid = 1'b1;
   alloc = make_alloc(EvictDevice, random_addr(), 1'b1);
   repeat (5) begin
     @(negedge clk);
-    check(!alloc_ready, "device write accepted into a full buffer");
+    check(!alloc_ready.device, "device write allowed into a full buffer");
+    check(!alloc_ready.claimed_device, "claimed device write allowed into a full buffer");
   end
   next_cycle();
-  alloc_valid   = 1'b0;
 
   // Drain the device writes, then the host evictions
   mem_req_ready = 1'b1;
@@ -1796,4 +1870,108 @@ task automatic test_recalls();
   req_log.delete();
   expect_credits_spent("recalls");
   expect_quiet("recalls");
+endtask
+
+// Clear the lowest claim that is set
+task automatic serve_claim();
+  for (int step = 0; step < WalkSteps; step++) begin
+    if (claims[step]) begin
+      claims[step] = 1'b0;
+      return;
+    end
+  end
+endtask
+
+task automatic test_claims();
+  int reserve = Cfg.EvictDmReserve;
+  int fill = int'(Evicts) - reserve - 2;
+  evict_alloc_t host_request[$];
+  evict_id_t host_ids[$];
+  evict_alloc_t device_request[$];
+  evict_id_t device_ids[$];
+  evict_alloc_t request;
+  evict_id_t id;
+  req_seen_t seen;
+  progress("claims of walk steps keep the last two entries above the reserve");
+  check(fill >= 0 && reserve <= WalkSteps, $sformatf(
+        "claim test needs at least %0d entries and at most %0d reserved", reserve + 2, WalkSteps));
+  if (fill < 0 || reserve > WalkSteps) return;
+
+  // Fill up to the reserve and two entries
+  for (int n = 0; n < fill; n++) begin
+    request = make_alloc(EvictDirty, random_addr(), 1'b1);
+    do_alloc(request, id);
+    host_request.push_back(request);
+    host_ids.push_back(id);
+  end
+
+  // Two steps claim the two entries left to host lines
+  claims = walk_claims_t'(4'b0101);
+  next_cycle();
+  check(!alloc_ready.host && !alloc_ready.host_data, "host allocation allowed beside two claims");
+  check(alloc_ready.claimed_host, "claimed host allocation refused with two entries left");
+
+  // Serve the claims one at a time
+  for (int served = 0; served < 2; served++) begin
+    request = make_alloc(EvictDirty, random_addr(), 1'b1);
+    do_alloc(request, id, 1'b1);
+    host_request.push_back(request);
+    host_ids.push_back(id);
+    serve_claim();
+    next_cycle();
+    check(!alloc_ready.host, $sformatf("host answer after %0d claims served", served + 1));
+    check(alloc_ready.claimed_host == (served == 0), $sformatf(
+          "claimed host answer after %0d claims served", served + 1));
+    check(alloc_ready.device && alloc_ready.claimed_device, "device answer lost to host claims");
+  end
+
+  // Steps that flush device lines claim the reserve itself
+  progress($sformatf(
+           "claims of walk steps take the %0d reserved entries from device writes", reserve));
+  for (int step = 0; step < reserve; step++) claims[step] = 1'b1;
+  next_cycle();
+  check(!alloc_ready.device && !alloc_ready.device_data, "device write allowed beside the claims");
+  check(alloc_ready.claimed_device, "claimed device write refused with the reserve free");
+  for (int served = 0; served < reserve; served++) begin
+    request = make_alloc(EvictDevice, random_addr(), 1'b1);
+    do_alloc(request, id, 1'b1);
+    device_request.push_back(request);
+    device_ids.push_back(id);
+    serve_claim();
+    next_cycle();
+    check(!alloc_ready.device, $sformatf("device answer after %0d claims served", served + 1));
+    check(alloc_ready.claimed_device == (served < reserve - 1), $sformatf(
+          "claimed device answer after %0d claims served", served + 1));
+  end
+  check(claims == '0, "claims left after every claimed allocation");
+
+  // Drain with one claim held: the device writes first, then the host lines
+  claims[WalkSteps-1] = 1'b1;
+  mem_req_ready = 1'b1;
+  for (int n = 0; n < reserve; n++) begin
+    line_data_t line = random_line();
+    send_victim(device_ids[n], 1'b0, line);
+    take_mem(device_request[n], device_ids[n], line, '1, 1'b0, "claimed device write");
+    send_mem_rsp(device_ids[n], 1'b0);
+    take_release(device_request[n].addr, "claimed device write");
+  end
+  next_cycle();
+  check(alloc_ready.device == (reserve > 1) && !alloc_ready.host && !alloc_ready.claimed_host,
+        "answer with the reserve free and one claim");
+  for (int n = 0; n < host_ids.size(); n++) send_victim(host_ids[n], 1'b0, random_line());
+  req_credit_budget = host_ids.size();
+  wait_req(host_ids.size(), "claimed host lines");
+  while (req_log.size() > 0) begin
+    seen = req_log.pop_front();
+    send_rsp(go_message(H2dGoWritePullDrop, seen.req.cqid, '0, StateI));
+  end
+  wait_release(host_ids.size(), "claimed host lines");
+  release_log.delete();
+  next_cycle();
+  check(alloc_ready.host == (int'(Evicts) - 1 > reserve) && alloc_ready.claimed_host,
+        "answer with every entry free and one claim");
+  claims = '0;
+  next_cycle();
+  expect_credits_spent("claims");
+  expect_quiet("claims");
 endtask
