@@ -214,9 +214,12 @@ Proofs
      - An allocation takes an entry that is not valid, no two valid entries
        hold one line, the S1 lookup hits exactly when an entry holds the line
        and names that entry, and the free count matches the valid entries.
+       An allocation that the buffer's answer allows finds a free entry,
+       leaves the device-memory reserve to device lines, and never meets a
+       merge at the write-data RAM.
      - k-induction, depth 1
-     - 3 entries, 1 reserved for device memory, 1 lane
-     - A28, A29
+     - 3 entries, 1 reserved for device memory, 1 lane, 4 walk step claims
+     - A28, A29, A34
    * - ``evict_memory_order``
      - ``au_evict_memory``
      - An entry's device-memory write is read from the RAM once, only while
@@ -397,13 +400,19 @@ ID.
      - As A21 (``alloc_new_line`` and ``device_data_source``).
    * - A29
      - Victim data, MSHR fill data, GOs and memory responses reach only an
-       entry that waits for them, a merge never meets an allocation that
-       writes data, and S3 hands over a snoop only when the buffer is ready
-       and only of a snoop kind.
+       entry that waits for them, and S3 hands over a snoop only when the
+       buffer is ready and only of a snoop kind.
      - The unit asserts each rule (``victim_to_waiting_entry``,
-       ``merge_to_write_out``, ``merge_not_before_alloc``,
-       ``go_to_waiting_entry``, ``snoop_only_when_ready``,
-       ``snoop_kind_legal``, ``memory_write_to_busy_entry``).
+       ``merge_to_write_out``, ``go_to_waiting_entry``,
+       ``snoop_only_when_ready``, ``snoop_kind_legal``,
+       ``memory_write_to_busy_entry``).
+   * - A34
+     - S3 sends an allocation only in a cycle whose answer allows its kind:
+       ``claimed_host`` or ``claimed_device`` for a walk step that holds a
+       claim, which carries no write data, and ``evict_open`` for every
+       other allocation. The claims themselves are free.
+     - The decide stages pick the answer bit (``au_walk_decide`` for walk
+       steps, ``au_tag_decide`` for every other allocation).
    * - A30
      - An entry stays due until its write is taken, and is not due again
        before its response.
@@ -463,6 +472,7 @@ credit loop, is split into the part each unit holds.
      - ``alloc_new_line``, ``alloc_to_free_entry``, ``one_entry_per_line``
    * - ``au_evict``, ``au_evict_memory``
      - ``lookup_one_entry``, ``alloc_new_line``, ``alloc_has_free``,
+       ``alloc_keeps_reserve``, ``merge_not_before_alloc``,
        ``free_count_matches``, ``read_due_entry``, ``capture_has_room``,
        ``mem_req_stable``
    * - ``au_bias``
@@ -537,13 +547,22 @@ does not close.
      - Fails at a bounded depth of 11 (a data delivery is held for an entry
        without its GO)
    * - ``evict_line``
-     - ``au_evict``: a device-memory allocation is taken while no entry is
+     - ``au_evict``: the claimed device answer is given while no entry is
        free
-     - Fails at a bounded depth of 11 (an allocation takes a valid entry)
+     - Fails at a bounded depth of 11 (an allocation finds no free entry)
    * - ``evict_line``
      - ``au_evict``: a released entry is not added back to the free count
      - Fails at a bounded depth of 11 (the free count no longer matches the
        valid entries)
+   * - ``evict_line``
+     - ``au_evict``: the claimed host answer is given while only the
+       reserve is free
+     - Fails at a bounded depth of 11 (a host-memory allocation takes a
+       reserved entry)
+   * - ``evict_line``
+     - ``au_evict``: the host data answer ignores the merge stage
+     - Fails at a bounded depth of 11 (an allocation with write data meets
+       a merge)
    * - ``apb_crossing``
      - ``au_regs_apb``: the crossing flops are cleared at once by the core
        reset alone

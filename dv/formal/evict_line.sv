@@ -10,7 +10,9 @@ module evict_line_fv
     input logic cfg_clean_evict_i,
     input line_addr_t lookup_addr_i,
     input logic alloc_valid_i,
+    input logic alloc_claimed_i,
     input evict_alloc_t alloc_i,
+    input walk_claims_t claims_i,
     input logic snoop_valid_i,
     input evict_snoop_t snoop_i,
     input logic victim_valid_i,
@@ -41,7 +43,7 @@ module evict_line_fv
   localparam int unsigned Entries = Cfg.NumEvicts;
 
   evict_lookup_t lookup_o;
-  logic alloc_ready_o;
+  evict_ready_t alloc_ready_o;
   evict_id_t alloc_id_o;
   logic snoop_ready_o;
   logic snoop_answer_valid_o;
@@ -75,6 +77,21 @@ module evict_line_fv
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb assume (rst_ni == !first_q);
 
+  // S3 allocates only when the answer for its kind allows, from claimed_*
+  // for a claimed walk step, which never carries write data, and from
+  // evict_open for every other allocation
+  logic alloc_allowed;
+  assign alloc_allowed = alloc_claimed_i ?
+      ((alloc_i.kind == EvictDevice) ? alloc_ready_o.claimed_device : alloc_ready_o.claimed_host) :
+      evict_open(alloc_ready_o, alloc_i.kind, alloc_i.data_from_array);
+
+  always_comb begin
+    if (rst_ni && alloc_valid_i) begin
+      assume (alloc_allowed);
+      if (alloc_claimed_i) assume (alloc_i.data_from_array || alloc_i.kind == EvictCleanNoData);
+    end
+  end
+
   // One entry per line, and S3 allocates only a line that no entry holds
   au_fv_line_table #(
       .Entries(Entries),
@@ -84,7 +101,7 @@ module evict_line_fv
       .valid_i      (u_evict.valid_q),
       .addr_i       (u_evict.addr_q),
       .alloc_valid_i(alloc_valid_i),
-      .alloc_ready_i(alloc_ready_o),
+      .alloc_ready_i(alloc_allowed),
       .alloc_addr_i (alloc_i.addr),
       .alloc_index_i(u_evict.free_index),
       .lookup_addr_i(lookup_addr_i),
@@ -94,9 +111,6 @@ module evict_line_fv
 
   // The data array, the MSHR file, the host and memory answer only an entry
   // that waits for them, and S3 hands over only snoops that hit, one at a time
-  logic alloc_fire;
-  assign alloc_fire = alloc_valid_i && alloc_ready_o;
-
   logic victim_waiting;
   logic merge_waiting;
   assign victim_waiting = u_evict.valid_q[u_evict.victim_index] &&
@@ -119,7 +133,6 @@ module evict_line_fv
         assume (merge_i.id < Entries);
         assume (merge_waiting);
       end
-      if (u_evict.merge_valid_q) assume (!(alloc_fire && u_evict.alloc_writes_data));
       if (go_valid_i[0]) begin
         assume (go_i[0].id < Entries);
         assume (u_evict.valid_q[go_i[0].id[1:0]] && u_evict.entry_q[go_i[0].id[1:0]].req_sent);
@@ -136,9 +149,18 @@ module evict_line_fv
     end
   end
 
-  // Properties
+  // Properties: an allocation that the answer allows finds a free entry,
+  // leaves the reserve to device lines and never meets a merge on the
+  // write-data RAM
   always_comb begin
-    if (rst_ni) assert (u_evict.free_count_q == Entries - $countones(u_evict.valid_q));
+    if (rst_ni) begin
+      assert (u_evict.free_count_q == Entries - $countones(u_evict.valid_q));
+      if (alloc_valid_i) begin
+        assert (u_evict.free_valid);
+        if (alloc_i.kind != EvictDevice) assert (u_evict.free_count_q > Cfg.EvictDmReserve);
+        if (u_evict.merge_valid_q) assert (!u_evict.alloc_writes_data);
+      end
+    end
   end
 
 endmodule
