@@ -85,13 +85,13 @@ endmodule
 module au_cover_evict
   import au_pkg::*;
 (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        snoop_valid_i,
-    input logic        snoop_match_i,
-    input op_kind_e    snoop_kind_i,
-    input evict_kind_e entry_kind_i,
-    input logic        alloc_ready_i
+    input logic         clk_i,
+    input logic         rst_ni,
+    input logic         snoop_valid_i,
+    input logic         snoop_match_i,
+    input op_kind_e     snoop_kind_i,
+    input evict_kind_e  entry_kind_i,
+    input evict_ready_t alloc_ready_i
 );
 
   logic data;
@@ -127,8 +127,9 @@ module au_cover_evict
   snp_cur_itomwr_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
       cur && entry_kind_i == EvictItoMWr);
 
+  // Full for host lines: not even a claimed walk step may take an entry
   evict_buffer_full_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      !alloc_ready_i);
+      !alloc_ready_i.claimed_host);
 
 endmodule
 
