@@ -1412,7 +1412,19 @@ module tb_au_tag_pipe;
     if (busy) return;
     way = rnd(Ways);
     if (reserved_in_set(set, -1) [way]) return;
-    is_double = chance(30) && (peek_state(set, way) != StateM);
+    // A double error loses its line, so it goes to a way that is not modified
+    is_double = chance(30);
+    for (int offset = 0; offset < Ways && is_double; offset++) begin
+      if (peek_state(
+              set, (way + offset) % Ways
+          ) != StateM && !reserved_in_set(
+              set, -1
+          ) [(way+offset)%Ways]) begin
+        way = (way + offset) % Ways;
+        break;
+      end
+      if (offset == Ways - 1) is_double = 1'b0;
+    end
     bit_a = rnd(TagWordBits);
     bit_b = (bit_a + 1 + rnd(TagWordBits - 1)) % TagWordBits;
     flip = '0;
@@ -1570,6 +1582,21 @@ module tb_au_tag_pipe;
           "final contents: %0d lines differ from the reference", mismatches));
   endtask
 
+  // Give directed operations some cycles, and more while any is still in
+  // flight, so that a slow one never shares its slot with the next. A late
+  // one also gets the time for its fill tag write.
+  task automatic finish_ops(int cycles, string what);
+    int waited;
+    run_cycles(cycles);
+    waited = 0;
+    while ((outstanding > 0 || port_valid_any()) && waited < 500) begin
+      step();
+      waited++;
+    end
+    check(outstanding == 0 && !port_valid_any(), $sformatf("%s completes", what));
+    if (waited > 0) run_cycles(20);
+  endtask
+
   task automatic drain(string phase);
     int waited;
     traffic_on = 1'b0;
@@ -1673,8 +1700,7 @@ module tb_au_tag_pipe;
     op.policy = PolicyWriteBack;
     op.slot = '0;
     single_op(op, '0, '0);
-    run_cycles(120);
-    check(outstanding == 0, "directed read miss completes");
+    finish_ops(120, "directed read miss");
     single_op(op, '0, '0);
     issue_cycle   = -1;
     request_cycle = -1;
@@ -1711,7 +1737,7 @@ module tb_au_tag_pipe;
     op.policy = PolicyWriteBack;
     op.slot = '0;
     single_op(op, random_line(), '1);
-    run_cycles(120);
+    finish_ops(120, "scrub test: write of a line");
     way = -1;
     for (int index = 0; index < Ways; index++) begin
       if (peek_state(set, index) == StateM && peek_addr(set, index) == addr) way = index;
@@ -1736,18 +1762,18 @@ module tb_au_tag_pipe;
     op.write = 1'b0;
     op.full = 1'b0;
     single_op(op, '0, '0);
-    run_cycles(20);
-    check(outstanding == 0, "read of a scrubbed line completes");
+    finish_ops(20, "read of a scrubbed line");
 
-    // A partial write keeps the poison, a full write clears it
+    // A partial write keeps the poison, a full write clears it. Each waits
+    // for the one before, as both use the same write slot.
     op.write = 1'b1;
     op.full  = 1'b0;
     single_op(op, random_line(), 64'h0000_0000_0000_00ff);
-    run_cycles(20);
+    finish_ops(20, "partial write of a scrubbed line");
     check(peek_poison(set, way), "partial write keeps the poison bit");
     op.full = 1'b1;
     single_op(op, random_line(), '1);
-    run_cycles(20);
+    finish_ops(20, "full write of a scrubbed line");
     check(!peek_poison(set, way) && peek_state(set, way) == StateM,
           "full write clears the poison bit");
 
@@ -1772,7 +1798,7 @@ module tb_au_tag_pipe;
     op.addr  = clean_addr;
     touch_line(clean_addr);
     single_op(op, '0, '0);
-    run_cycles(120);
+    finish_ops(120, "scrub test: read of a clean line");
     way = -1;
     for (int index = 0; index < Ways; index++) begin
       if (peek_state(
@@ -1936,8 +1962,7 @@ module tb_au_tag_pipe;
     op.slot = 2;
     touch_line(addr);
     single_op(op, random_line(), write ? '1 : '0);
-    run_cycles(150);
-    check(outstanding == 0, $sformatf("directed access to line %h completes", addr));
+    finish_ops(150, $sformatf("directed access to line %h", addr));
   endtask
 
   // Run one host access of the home and collect its outcome and line
