@@ -144,7 +144,7 @@ module tb_au_tag_pipe;
   mshr_op_t mshr_merge;
   logic mshr_merge_accept;
   logic evict_alloc_valid;
-  logic evict_alloc_ready;
+  evict_ready_t evict_alloc_ready;
   evict_id_t evict_alloc_id;
   evict_alloc_t evict_alloc;
   logic array_req_valid;
@@ -178,6 +178,7 @@ module tb_au_tag_pipe;
   logic walk_op_ready;
   pipe_op_t walk_op;
   walk_range_t walk_range;
+  walk_claims_t walk_claims;
   logic walk_wb_valid;
   line_addr_t walk_wb_addr;
   logic array_snoop_valid;
@@ -299,6 +300,7 @@ module tb_au_tag_pipe;
       .walk_range_i        (walk_range),
       .walk_hold_i         (1'b0),
       .walk_hold_addr_i    ('0),
+      .walk_claims_i       (walk_claims),
       .walk_wb_valid_o     (walk_wb_valid),
       .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid),
@@ -415,12 +417,33 @@ module tb_au_tag_pipe;
 
   // Bias and home answers of the operation in S2, checked at its S3 result
   typedef struct {
-    bit         valid;
-    line_addr_t addr;
-    bit         blocked;
-    bit         held;
-    bit         write_held;
+    bit           valid;
+    line_addr_t   addr;
+    bit           blocked;
+    bit           held;
+    bit           write_held;
+    pipe_op_t     op;
+    mshr_lookup_t mshr;
+    bit           injected;
+    walk_range_t  range;
+    bit           claimed;
   } lookup_record_t;
+
+  function automatic lookup_record_t empty_record();
+    lookup_record_t record;
+    record.valid = 1'b0;
+    record.addr = '0;
+    record.blocked = 1'b0;
+    record.held = 1'b0;
+    record.write_held = 1'b0;
+    record.op = '0;
+    record.mshr = '0;
+    record.injected = 1'b0;
+    record.range = '0;
+    record.claimed = 1'b0;
+    return record;
+  endfunction
+
   lookup_record_t s1_record;
   lookup_record_t s2_record;
   lookup_record_t s3_record;
@@ -562,6 +585,56 @@ module tb_au_tag_pipe;
     return -1;
   endfunction
 
+  function automatic int evict_free_count();
+    int free;
+    free = 0;
+    for (int id = 0; id < Cfg.NumEvicts; id++) if (!evicts[id].valid) free++;
+    return free;
+  endfunction
+
+  // Answer that an allocation without a claim must use: one that writes
+  // data needs a data answer, a device-memory line a device answer
+  function automatic bit open_for(evict_ready_t ready, evict_kind_e kind, bit data_from_array);
+    bit writes_data;
+    writes_data = !data_from_array && (kind != EvictCleanNoData);
+    if (kind == EvictDevice) return writes_data ? ready.device_data : ready.device;
+    return writes_data ? ready.host_data : ready.host;
+  endfunction
+
+  // Answer that a walk step must use, by the claim its slot held in S2
+  function automatic bit open_for_walk(evict_ready_t ready, bit claimed, bit device);
+    if (claimed) return device ? ready.claimed_device : ready.claimed_host;
+    return device ? ready.device : ready.host;
+  endfunction
+
+  // Entries held as if they waited long for the host, so that a directed
+  // test sets the number of free entries. Their lines lie outside the pool.
+  localparam line_addr_t HeldBase = line_addr_t'(1) << 41;
+  int held_evicts[$];
+
+  task automatic hold_evicts(int keep_free);
+    int free;
+    free = evict_free_count();
+    for (int id = 0; id < Cfg.NumEvicts; id++) begin
+      if (!evicts[id].valid && free > keep_free) begin
+        evicts[id].valid = 1'b1;
+        evicts[id].alloc = '0;
+        evicts[id].alloc.kind = EvictCleanNoData;
+        evicts[id].alloc.addr = HeldBase + line_addr_t'(id);
+        evicts[id].timer = 1 << 30;
+        evicts[id].has_data = 1'b0;
+        evicts[id].poison = 1'b0;
+        held_evicts.push_back(id);
+        free--;
+      end
+    end
+  endtask
+
+  task automatic release_held_evicts();
+    foreach (held_evicts[index]) evicts[held_evicts[index]].timer = 0;
+    held_evicts = {};
+  endtask
+
   // Peek at the tag array through its RAM model
   function automatic logic [TagWordBits-1:0] tag_word(int set, int way);
     return u_tag_pipe.u_state.u_tag_ram.memory_q[set][way*TagWordBits+:TagWordBits];
@@ -605,6 +678,7 @@ module tb_au_tag_pipe;
   mshr_id_t s_merge_id;
   mshr_op_t s_merge;
   bit s_evict_fire;
+  evict_ready_t s_evict_ready;
   evict_alloc_t s_evict;
   evict_id_t s_evict_id;
   bit s_array_fire;
@@ -638,6 +712,25 @@ module tb_au_tag_pipe;
   int replays_seen = 0;
   int replay_reason_count[8];
 
+  // Walk steps of the maintenance stand-in, the claims of their slots, and
+  // the merge flag of the eviction buffer
+  bit walk_traffic = 1'b0;
+  int walk_percent = 4;
+  int claim_redraw_percent = 3;
+  int claim_percent = 30;
+  int part_percent = 90;
+  walk_claims_t claims_directed = '0;
+  bit walk_slot_busy[WalkSteps];
+  bit evict_merge_next = 1'b0;
+  bit evict_merge_pending = 1'b0;
+  evict_ready_t last_walk_ready;
+  int walk_steps_issued = 0;
+  int walk_steps_done = 0;
+  int walk_evict_waits = 0;
+  int walk_claimed_takes = 0;
+  int walk_claimed_only_waits = 0;
+  int accel_claimed_only_waits = 0;
+
   // Optional trace of one set
   int trace_set = -1;
 
@@ -645,7 +738,127 @@ module tb_au_tag_pipe;
     if (trace_set >= 0) $display("[%0d] %s", cycle, what);
   endtask
 
+  // Reference of a walk step's decision in S3, from the set as the bench
+  // holds it, the lookups it answered in S1, and the answers it drives now.
+  // No operation writes the set while the step is in S1 to S3.
+  task automatic check_walk_decision(lookup_record_t record);
+    int set;
+    way_mask_t reserved;
+    bit flush;
+    bit wait_mshr;
+    bit found;
+    bit others;
+    int way;
+    mesi_e state;
+    bit device;
+    bit leaves;
+    bit reads;
+    bit answer;
+    bit bank_ok;
+    bit act;
+    outcome_e outcome;
+    wait_reason_e reason;
+    evict_kind_e kind;
+    set = set_of(record.op.addr);
+    reserved = record.mshr.reserved_ways;
+    flush = (record.op.kind == OpWalkFlush);
+    found = 1'b0;
+    others = 1'b0;
+    way = 0;
+
+    // Find the way: the line's own for a line step, the first one of the
+    // range that needs work for a set step
+    if (record.range.by_set) begin
+      wait_mshr = record.range.blocked ? (record.mshr.granule_ways[Ways-1:0] != '0) :
+          (reserved[Ways-1:0] != '0);
+      for (int index = 0; index < Ways; index++) begin
+        if (!reserved[index] && peek_state(
+                set, index
+            ) != StateI && (flush || peek_state(
+                set, index
+            ) == StateM) && peek_addr(
+                set, index
+            ) >= record.range.base && peek_addr(
+                set, index
+            ) <= record.range.last) begin
+          if (found) others = 1'b1;
+          else begin
+            found = 1'b1;
+            way   = index;
+          end
+        end
+      end
+    end else begin
+      wait_mshr = record.mshr.hit;
+      for (int index = 0; index < Ways; index++) begin
+        if (!reserved[index] && peek_state(
+                set, index
+            ) != StateI && peek_addr(
+                set, index
+            ) == record.op.addr) begin
+          found = flush || peek_state(set, index) == StateM;
+          way   = index;
+        end
+      end
+    end
+
+    // Dirty lines and host lines leave, dirty and E host lines with their data
+    state = peek_state(set, way);
+    device = in_window(peek_addr(set, way));
+    leaves = !device || (state == StateM);
+    reads = (state == StateM) || ((state == StateE) && !device);
+    answer = open_for_walk(evict_alloc_ready, record.claimed, device);
+    bank_ok = array_bank_ready[int'(record.op.addr)%Banks];
+    act = 1'b0;
+    outcome = OutcomeRetry;
+    reason = WaitNone;
+    if (wait_mshr) begin
+      reason = WaitMshr;
+    end else if (found && leaves && !answer) begin
+      reason = WaitEvict;
+    end else if (found && reads && !bank_ok) begin
+      reason = WaitBank;
+    end else begin
+      act = found;
+      if (!(record.range.by_set && others)) outcome = OutcomeDone;
+    end
+    kind = device ? EvictDevice : (state == StateM) ? EvictDirty :
+        (state == StateE) ? EvictClean : EvictCleanNoData;
+
+    check(result.outcome == outcome && result.reason == reason, $sformatf(
+          "walk step %0d of line %h slot %0d claimed %0b answer %b: outcome %0d why %0d, expected %0d why %0d",
+          record.op.kind,
+          record.op.addr,
+          record.op.slot,
+          record.claimed,
+          evict_alloc_ready,
+          result.outcome,
+          result.reason,
+          outcome,
+          reason
+          ));
+    check(evict_alloc_valid == (act && leaves) && walk_wb_valid == (act && leaves), $sformatf(
+          "walk step of line %h hands over its line exactly when it acts", record.op.addr));
+    check(array_req_valid == (act && reads), $sformatf(
+          "walk step of line %h reads its data exactly when it acts", record.op.addr));
+    if (evict_alloc_valid && act && leaves) begin
+      check(evict_alloc.addr == peek_addr(set, way
+            ) && evict_alloc.kind == kind && evict_alloc.data_from_array == reads, $sformatf(
+            "walk step hands over line %h as kind %0d", evict_alloc.addr, evict_alloc.kind));
+    end
+    if (reason == WaitEvict) walk_evict_waits++;
+    if (reason == WaitEvict && (device ? evict_alloc_ready.claimed_device :
+        evict_alloc_ready.claimed_host)) begin
+      walk_claimed_only_waits++;
+    end
+    if (outcome == OutcomeDone) walk_steps_done++;
+  endtask
+
   task automatic sample ();
+    bit issue_prev_valid;
+    pipe_op_t issue_prev;
+    issue_prev_valid = s_issue_valid;
+    issue_prev = s_issue;
     for (int p = 0; p < Ports; p++) begin
       s_port_fire[p] = port_op_valid[p] && port_op_ready[p];
       s_port_op[p]   = port_op[p];
@@ -655,7 +868,8 @@ module tb_au_tag_pipe;
     s_merge_fire = mshr_merge_valid && mshr_merge_accept;
     s_merge_id = mshr_merge_id;
     s_merge = mshr_merge;
-    s_evict_fire = evict_alloc_valid && evict_alloc_ready;
+    s_evict_fire = evict_alloc_valid;
+    s_evict_ready = evict_alloc_ready;
     s_evict = evict_alloc;
     s_evict_id = evict_alloc_id;
     s_array_fire = array_req_valid;
@@ -695,7 +909,7 @@ module tb_au_tag_pipe;
               mshr_alloc.way,
               mshr_alloc.upgrade
               ));
-      if (evict_alloc_valid && evict_alloc_ready && set_of(evict_alloc.addr) == trace_set)
+      if (evict_alloc_valid && set_of(evict_alloc.addr) == trace_set)
         trace($sformatf("  evict alloc %h kind %0d", evict_alloc.addr, evict_alloc.kind));
       if (array_req_valid && set_of(array_req.addr) == trace_set)
         trace($sformatf("  array %0d %h way %0d", array_req.kind, array_req.addr, array_req.way));
@@ -714,6 +928,10 @@ module tb_au_tag_pipe;
     s3_record = s2_record;
     s2_record = s1_record;
     s1_record.valid = 1'b0;
+    if (s2_record.valid) begin
+      s2_record.range   = walk_range;
+      s2_record.claimed = (int'(s2_record.op.slot) < WalkSteps) && walk_claims[s2_record.op.slot];
+    end
     check(bias_read == (stage_valid[0] && in_window(stage_addr[0])),
           "bias read for every operation in S1 inside the window");
     if (stage_valid[0]) begin
@@ -722,6 +940,11 @@ module tb_au_tag_pipe;
       s1_record.held = home_held.exists(stage_addr[0]);
       s1_record.write_held = home_write_held.exists(stage_addr[0]);
       s1_record.blocked = 1'b0;
+      s1_record.op = issue_prev;
+      s1_record.mshr = mshr_lookup;
+      s1_record.injected = inject_pending.exists(set_of(stage_addr[0]));
+      check(issue_prev_valid && issue_prev.addr == stage_addr[0],
+            "S1 holds the operation issued last");
       check(home_lookup_addr == stage_addr[0], "home lookup with the line in S1");
       if (in_window(stage_addr[0])) begin
         check(int'(bias_granule) == granule_of(stage_addr[0]), $sformatf(
@@ -757,6 +980,52 @@ module tb_au_tag_pipe;
                 !mshr_merge_valid,
             "no request for an operation on a held line");
       end
+    end
+
+    // Check each eviction allocation against the answer it must use: the
+    // claimed or plain one of a walk step, by its claim in S2, and the answer
+    // for the kind and data source of any other allocation
+    if (result_valid && s3_record.valid) begin
+      check(s3_record.op.addr == result.op.addr && s3_record.op.source == result.op.source,
+            "result belongs to the operation in S3");
+    end
+    if (evict_alloc_valid) begin
+      bit allowed;
+      check(result_valid, "eviction allocation without an operation in S3");
+      if (result.op.source == SrcWalk) begin
+        allowed =
+            open_for_walk(evict_alloc_ready, s3_record.claimed, evict_alloc.kind == EvictDevice);
+        check(evict_alloc.data_from_array || evict_alloc.kind == EvictCleanNoData,
+              "walk step allocates without write data");
+        if (s3_record.claimed) walk_claimed_takes++;
+      end else begin
+        allowed = open_for(evict_alloc_ready, evict_alloc.kind, evict_alloc.data_from_array);
+      end
+      check(allowed, $sformatf(
+            "allocation of line %h (source %0d kind %0d data from array %0b) refused by answer %b",
+            evict_alloc.addr,
+            result.op.source,
+            evict_alloc.kind,
+            evict_alloc.data_from_array,
+            evict_alloc_ready
+            ));
+    end
+    if (result_valid && result.op.source != SrcWalk && result.reason == WaitEvict) begin
+      check(!open_for(evict_alloc_ready, evict_alloc.kind, evict_alloc.data_from_array), $sformatf(
+            "line %h waits for an entry that answer %b offers to kind %0d",
+            result.op.addr,
+            evict_alloc_ready,
+            evict_alloc.kind
+            ));
+      if ((evict_alloc.kind == EvictDevice) ? evict_alloc_ready.claimed_device :
+          evict_alloc_ready.claimed_host) begin
+        accel_claimed_only_waits++;
+      end
+    end
+    if (result_valid && result.op.source == SrcWalk) begin
+      check(int'(result.op.slot) < WalkSteps, $sformatf("walk step in slot %0d", result.op.slot));
+      last_walk_ready = evict_alloc_ready;
+      if (s3_record.valid && !s3_record.injected) check_walk_decision(s3_record);
     end
 
     // Host accesses, their snoop slot reads and their lines. A line held by
@@ -907,7 +1176,8 @@ module tb_au_tag_pipe;
         int id;
         id = int'(ret.evict);
         check(
-            evicts[id].valid && !evicts[id].has_data && (evicts[id].alloc.kind == EvictDirty ||
+            evicts[id].valid && !evicts[id].has_data &&
+              (evicts[id].alloc.kind inside {EvictDirty, EvictClean} ||
               (evicts[id].alloc.kind == EvictDevice && evicts[id].alloc.data_from_array)),
             "victim data for an entry that expects none");
         evicts[id].has_data = 1'b1;
@@ -1072,7 +1342,16 @@ module tb_au_tag_pipe;
     if (s_scrub_fire) scrub_valid = 1'b0;
     if (s_snoop_fire) snoop_op_valid = 1'b0;
     if (s_host_fire) host_op_valid = 1'b0;
-    if (s_walk_fire) walk_op_valid = 1'b0;
+    if (s_walk_fire) begin
+      check(int'(walk_op.slot) < WalkSteps && !walk_slot_busy[walk_op.slot], $sformatf(
+            "walk step issued in slot %0d, which is out of range or in flight", walk_op.slot));
+      if (int'(walk_op.slot) < WalkSteps) walk_slot_busy[walk_op.slot] = 1'b1;
+      walk_steps_issued++;
+      walk_op_valid = 1'b0;
+    end
+    if (s_result_valid && s_result.op.source == SrcWalk && int'(s_result.op.slot) < WalkSteps) begin
+      walk_slot_busy[s_result.op.slot] = 1'b0;
+    end
 
     // Snoop slot lines leave in order, held while the pipeline refuses them
     if (s_slot_fire) void'(slot_reads.pop_front());
@@ -1126,6 +1405,7 @@ module tb_au_tag_pipe;
       evicts[evict].has_data = 1'b1;
       evicts[evict].data = data;
       evicts[evict].poison = host_poison[addr];
+      evict_merge_next = 1'b1;
       complete_write(op.port, op.slot, 1'b0, "write-out MSHR");
       mshrs[id].valid = 1'b0;
       mshr_release_pending.push_back(mshrs[id].alloc.addr);
@@ -1151,6 +1431,16 @@ module tb_au_tag_pipe;
         if (evicts[id].has_data) begin
           host_data[alloc.addr] = evicts[id].data;
           host_poison[alloc.addr] = evicts[id].poison;
+          evicts[id].valid = 1'b0;
+          evict_release_pending.push_back(evicts[id].alloc.addr);
+        end
+      end
+      EvictClean: begin
+        if (evicts[id].has_data) begin
+          check(
+              evicts[id].poison == host_poison[alloc.addr] &&
+                    (evicts[id].poison || evicts[id].data == host_data[alloc.addr]),
+              $sformatf("CleanEvict of line %h carries the data of memory", alloc.addr));
           evicts[id].valid = 1'b0;
           evict_release_pending.push_back(evicts[id].alloc.addr);
         end
@@ -1197,12 +1487,15 @@ module tb_au_tag_pipe;
   task automatic drive();
     int free_mshrs;
     int free_evicts;
+    int open_evicts;
+    bit evict_open_now;
     int id;
 
-    // Port operations
+    // Port operations and walk steps
     for (int p = 0; p < Ports; p++) begin
       if (traffic_on && !port_op_valid[p] && chance(issue_percent)) new_op(p);
     end
+    if (traffic_on && walk_traffic && !walk_op_valid && chance(walk_percent)) new_walk_step();
 
     // MSHR lookup, answered from the entries as they stand
     mshr_lookup = '0;
@@ -1243,7 +1536,44 @@ module tb_au_tag_pipe;
         evict_alloc_id = evict_id_t'(index);
       end
     end
-    evict_alloc_ready = (free_evicts > 0) && chance(evict_percent);
+
+    // Claims of the walk slots. A slot with a step in flight keeps its claim,
+    // as the walker changes it only with that step's result. Under walk
+    // traffic an idle slot draws a claim now and then, for a step waiting in
+    // the walker, and otherwise it takes the claim a directed test sets.
+    for (int step = 0; step < WalkSteps; step++) begin
+      if (!walk_slot_busy[step]) begin
+        if (!walk_traffic) walk_claims[step] = claims_directed[step];
+        else if (chance(claim_redraw_percent)) walk_claims[step] = chance(claim_percent);
+      end
+    end
+
+    // Answer as the eviction buffer does: a claimed step sees every free
+    // entry, any other allocation only those that no claim holds, a host-memory
+    // line leaves the reserve, and a pending merge holds off allocations with
+    // data. The whole answer is refused now and then, and under walk traffic
+    // each part is also refused on its own.
+    evict_merge_pending = evict_merge_next;
+    evict_merge_next = 1'b0;
+    open_evicts = free_evicts - $countones(walk_claims);
+    if (open_evicts < 0) open_evicts = 0;
+    evict_open_now = (free_evicts > 0) && chance(evict_percent);
+    evict_alloc_ready.claimed_host = (free_evicts > Cfg.EvictDmReserve) && evict_open_now;
+    evict_alloc_ready.claimed_device = (free_evicts > 0) && evict_open_now;
+    evict_alloc_ready.host = (open_evicts > Cfg.EvictDmReserve) && evict_open_now;
+    evict_alloc_ready.host_data = evict_alloc_ready.host && !evict_merge_pending;
+    evict_alloc_ready.device = (open_evicts > 0) && evict_open_now;
+    evict_alloc_ready.device_data = evict_alloc_ready.device && !evict_merge_pending;
+    if (walk_traffic) begin
+      evict_alloc_ready &= evict_ready_t'({
+        chance(part_percent),
+        chance(part_percent),
+        chance(part_percent),
+        chance(part_percent),
+        chance(part_percent),
+        chance(part_percent)
+      });
+    end
     for (int bank = 0; bank < Banks; bank++) array_bank_ready[bank] = chance(bank_percent);
 
     // Fill tag write
@@ -1394,6 +1724,24 @@ module tb_au_tag_pipe;
     port_op_valid[p] = 1'b1;
   endtask
 
+  // Draw a line step of a clean or a flush in an idle walk slot
+  task automatic new_walk_step();
+    int slot;
+    int start;
+    slot  = -1;
+    start = rnd(WalkSteps);
+    for (int index = 0; index < WalkSteps; index++) begin
+      if (slot < 0 && !walk_slot_busy[(start+index)%WalkSteps]) slot = (start + index) % WalkSteps;
+    end
+    if (slot < 0) return;
+    walk_op = '0;
+    walk_op.source = SrcWalk;
+    walk_op.kind = chance(50) ? OpWalkClean : OpWalkFlush;
+    walk_op.addr = pool[rnd(pool.size())];
+    walk_op.slot = slot_t'(slot);
+    walk_op_valid = 1'b1;
+  endtask
+
   // Flip one or two bits of a way in a hot set that no operation holds
   task automatic inject_error();
     int set;
@@ -1514,7 +1862,26 @@ module tb_au_tag_pipe;
           )].alloc.to_evict) begin
         holders++;
       end
-      if (evict_find(addr) >= 0) holders++;
+      // A walk clean keeps a device-bias line in E while its entry writes the
+      // same data to memory, so the two count as one holder
+      if (evict_find(addr) >= 0) begin
+        evict_alloc_t entry;
+        bit clean_copy;
+        entry = evicts[evict_find(addr)].alloc;
+        clean_copy = 1'b0;
+        for (int way = 0; way < Ways; way++) begin
+          if (peek_state(
+                  set, way
+              ) == StateE && peek_addr(
+                  set, way
+              ) == addr && !reserved_in_set(
+                  set, -1
+              ) [way]) begin
+            clean_copy = 1'b1;
+          end
+        end
+        if (!(clean_copy && entry.kind == EvictDevice && entry.data_from_array)) holders++;
+      end
       if (host_bias_line(addr)) begin
         for (int way = 0; way < Ways; way++) begin
           if (peek_state(
@@ -1633,6 +2000,11 @@ module tb_au_tag_pipe;
         );
     end
   endtask
+
+  function automatic bit walk_busy_any();
+    foreach (walk_slot_busy[step]) if (walk_slot_busy[step]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic bit port_valid_any();
     for (int p = 0; p < Ports; p++) if (port_op_valid[p]) return 1'b1;
@@ -2124,8 +2496,8 @@ module tb_au_tag_pipe;
   endtask
 
   // Run one walk step to its result
-  task automatic walk_step(op_kind_e kind, line_addr_t addr, output pipe_result_t outcome,
-                           output int evictions, output int reports);
+  task automatic walk_step(op_kind_e kind, line_addr_t addr, int slot,
+                           output pipe_result_t outcome, output int evictions, output int reports);
     int start_evicts;
     int waited;
     start_evicts = evicts_allocated;
@@ -2134,6 +2506,7 @@ module tb_au_tag_pipe;
     walk_op.source = SrcWalk;
     walk_op.kind = kind;
     walk_op.addr = addr;
+    walk_op.slot = slot_t'(slot);
     walk_op_valid = 1'b1;
     reports = 0;
     outcome = '0;
@@ -2166,7 +2539,7 @@ module tb_au_tag_pipe;
     // Clean keeps a written-back device line in E
     port_access(line, 1'b1, PolicyWriteBack);
     start_victims = device_victims;
-    walk_step(OpWalkClean, line, outcome, evictions, reports);
+    walk_step(OpWalkClean, line, 0, outcome, evictions, reports);
     check(outcome.outcome == OutcomeDone, "walk clean of a modified device line is done");
     check(evictions == 1 && device_victims == start_victims + 1 && reports == 1,
           "walk clean writes the device line back once and reports it");
@@ -2175,7 +2548,7 @@ module tb_au_tag_pipe;
     check(host_data[line] == golden_data[line], "device write-back reaches memory");
 
     // Flush drops a clean device line without a message
-    walk_step(OpWalkFlush, line, outcome, evictions, reports);
+    walk_step(OpWalkFlush, line, 1, outcome, evictions, reports);
     check(outcome.outcome == OutcomeDone && evictions == 0 && reports == 0,
           "walk flush drops a clean device line silently");
     check(holding_way(line) < 0, "walk flush invalidates the clean device line");
@@ -2183,7 +2556,7 @@ module tb_au_tag_pipe;
     // Flush writes a modified device line back and invalidates it
     port_access(line, 1'b1, PolicyWriteBack);
     start_victims = device_victims;
-    walk_step(OpWalkFlush, line, outcome, evictions, reports);
+    walk_step(OpWalkFlush, line, WalkSteps - 1, outcome, evictions, reports);
     check(
         outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
             device_victims == start_victims + 1,
@@ -2207,6 +2580,7 @@ module tb_au_tag_pipe;
       walk_op.source = SrcWalk;
       walk_op.kind = kind;
       walk_op.addr = line_addr_t'(set);
+      walk_op.slot = slot_t'(tries % WalkSteps);
       walk_op_valid = 1'b1;
       outcome = '0;
       for (int waited = 0; waited < 40; waited++) begin
@@ -2325,6 +2699,187 @@ module tb_au_tag_pipe;
           "direct read reads memory without allocating");
   endtask
 
+  // Set the eviction answer to claimed steps only: one entry more than the
+  // reserve free, and as many claimed slots, from slot 0 up. The pipeline
+  // must be idle.
+  task automatic claimed_answer_only();
+    walk_claims_t claims;
+    evict_ready_t expected;
+    release_held_evicts();
+    run_cycles(60);
+    check(evict_free_count() == Cfg.NumEvicts,
+          "every eviction entry is free before the claims test");
+    hold_evicts(Cfg.EvictDmReserve + 1);
+    claims = '0;
+    for (int step = 0; step <= Cfg.EvictDmReserve; step++) claims[step] = 1'b1;
+    claims_directed = claims;
+    run_cycles(2);
+    expected = '0;
+    expected.claimed_host = 1'b1;
+    expected.claimed_device = 1'b1;
+    check(evict_alloc_ready == expected, $sformatf(
+          "claims leave only the claimed answers (answer %b)", evict_alloc_ready));
+  endtask
+
+  // Directed: a walk step with a claim takes an entry that one without a
+  // claim is refused, for a host line and for a device-bias line
+  task automatic test_claims_walk();
+    line_addr_t host_line;
+    line_addr_t device_line;
+    pipe_result_t outcome;
+    int evictions;
+    int reports;
+    int claimed_slot;
+    int free_slot;
+    int way;
+    bank_percent = 100;
+    evict_percent = 100;
+    claimed_slot = 0;
+    free_slot = Cfg.EvictDmReserve + 1;
+    host_line = pool[0];
+    device_line = pick_device_line(2);
+
+    // Host line: claimed_host is open and host is not
+    port_access(host_line, 1'b1, PolicyWriteBack);
+    way = holding_way(host_line);
+    check(way >= 0 && peek_state(set_of(host_line), way) == StateM,
+          "claims test: host line modified");
+    claimed_answer_only();
+    walk_step(OpWalkClean, host_line, free_slot, outcome, evictions, reports);
+    check(last_walk_ready.claimed_host && !last_walk_ready.host,
+          "unclaimed host step meets claimed_host without host");
+    check(
+        outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0 &&
+              reports == 0,
+        $sformatf(
+        "walk step without a claim is turned back for an entry (outcome %0d why %0d, %0d evictions)",
+        outcome.outcome,
+        outcome.reason,
+        evictions
+        ));
+    check(holding_way(host_line) == way && peek_state(set_of(host_line), way) == StateM,
+          "refused walk step leaves the host line");
+    walk_step(OpWalkClean, host_line, claimed_slot, outcome, evictions, reports);
+    check(last_walk_ready.claimed_host && !last_walk_ready.host,
+          "claimed host step meets claimed_host without host");
+    check(
+        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
+              last_evict.kind == EvictDirty && last_evict.addr == host_line,
+        $sformatf(
+        "walk step with a claim takes the entry (outcome %0d why %0d, %0d evictions)",
+        outcome.outcome,
+        outcome.reason,
+        evictions
+        ));
+    check(holding_way(host_line) < 0, "claimed walk clean invalidates the host line");
+
+    // Device-bias line: claimed_device is open and device is not
+    claims_directed = '0;
+    release_held_evicts();
+    port_access(device_line, 1'b1, PolicyWriteBack);
+    way = holding_way(device_line);
+    check(way >= 0 && peek_state(set_of(device_line), way) == StateM,
+          "claims test: device line modified");
+    claimed_answer_only();
+    walk_step(OpWalkFlush, device_line, free_slot, outcome, evictions, reports);
+    check(outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0,
+          "device walk step without a claim is turned back for an entry");
+    check(holding_way(device_line) == way, "refused walk step leaves the device line");
+    walk_step(OpWalkFlush, device_line, claimed_slot, outcome, evictions, reports);
+    check(
+        outcome.outcome == OutcomeDone && evictions == 1 && last_evict.kind == EvictDevice &&
+            last_evict.addr == device_line,
+        "device walk step with a claim takes the entry");
+    check(holding_way(device_line) < 0, "claimed walk flush invalidates the device line");
+
+    claims_directed = '0;
+    release_held_evicts();
+    run_cycles(60);
+    check(
+        host_data[host_line] == golden_data[host_line] &&
+              host_data[device_line] == golden_data[device_line],
+        "lines written back by claimed steps reach memory");
+    bank_percent  = 85;
+    evict_percent = 90;
+  endtask
+
+  // Directed: an accelerator miss whose victim is dirty is refused while
+  // only claimed steps are answered, and goes on once the claims end
+  task automatic test_claims_accel();
+    line_addr_t lines[$];
+    line_addr_t miss_line;
+    line_op_t op;
+    pipe_result_t outcome;
+    bit seen;
+    bit allocated;
+    bit evicted;
+    evict_ready_t ready;
+    int set;
+    int start_evicts;
+    int start_dirty;
+    bank_percent = 100;
+    evict_percent = 100;
+    mshr_percent = 100;
+    set = HotSets + 3;
+
+    // Fill a set of its own with modified lines
+    for (int index = 0; index <= Ways; index++) lines.push_back(make_addr(2000 + index, set));
+    for (int index = 0; index < Ways; index++) port_access(lines[index], 1'b1, PolicyWriteBack);
+    for (int way = 0; way < Ways; way++) begin
+      check(peek_state(set, way) == StateM, $sformatf(
+            "claims test: way %0d of set %0d modified", way, set));
+    end
+
+    // The miss waits for an entry that only claimed steps may take
+    miss_line = lines[Ways];
+    claimed_answer_only();
+    start_evicts = evicts_allocated;
+    start_dirty  = dirty_evicts;
+    touch_line(miss_line);
+    op = '0;
+    op.addr = miss_line;
+    op.policy = PolicyWriteBack;
+    op.slot = 4;
+    single_op(op, '0, '0);
+    seen = 1'b0;
+    allocated = 1'b0;
+    evicted = 1'b0;
+    for (int waited = 0; waited < 40; waited++) begin
+      step();
+      if (s_alloc_fire) allocated = 1'b1;
+      if (s_evict_fire) evicted = 1'b1;
+      if (!seen && s_result_valid && s_result.op.addr == miss_line) begin
+        seen = 1'b1;
+        outcome = s_result;
+        ready = s_evict_ready;
+      end
+    end
+    check(seen && outcome.outcome == OutcomeReplay && outcome.reason == WaitEvict, $sformatf(
+          "miss with a dirty victim is turned back for an entry (outcome %0d why %0d)",
+          outcome.outcome,
+          outcome.reason
+          ));
+    check(
+        ready.claimed_host && ready.claimed_device && !ready.host && !ready.host_data &&
+              !ready.device && !ready.device_data,
+        $sformatf("refused miss met only the claimed answers (answer %b)", ready));
+    check(!allocated && !evicted, "refused miss sends no MSHR or eviction allocation");
+    run_cycles(100);
+    check(evicts_allocated == start_evicts && outstanding == 1 && mshr_find(miss_line) < 0,
+          "miss keeps waiting while every free entry is claimed");
+
+    // Ending the claims lets it go on
+    claims_directed = '0;
+    release_held_evicts();
+    run_cycles(300);
+    check(outstanding == 0 && holding_way(miss_line) >= 0 && dirty_evicts == start_dirty + 1,
+          "miss goes on with one dirty eviction once the claims end");
+    foreach (lines[index]) pool.push_back(lines[index]);
+    bank_percent  = 85;
+    evict_percent = 90;
+    mshr_percent  = 90;
+  endtask
+
   task automatic random_phase(string name, int cycles);
     int start_accepted;
     start_accepted = accepted;
@@ -2369,7 +2924,7 @@ module tb_au_tag_pipe;
     evict_lookup = '0;
     mshr_alloc_ready = 1'b0;
     mshr_merge_accept = 1'b0;
-    evict_alloc_ready = 1'b0;
+    evict_alloc_ready = '0;
     evict_alloc_id = '0;
     array_bank_ready = '0;
     tag_write_valid = 1'b0;
@@ -2395,12 +2950,13 @@ module tb_au_tag_pipe;
     walk_op_valid = 1'b0;
     walk_op = '0;
     walk_range = '0;
+    walk_claims = '0;
     home_slot_valid = 1'b0;
     home_slot = '0;
     slot_ready = '1;
-    s1_record = '{default: '0};
-    s2_record = '{default: '0};
-    s3_record = '{default: '0};
+    s1_record = empty_record();
+    s2_record = empty_record();
+    s3_record = empty_record();
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -2458,12 +3014,16 @@ module tb_au_tag_pipe;
     test_direct_device();
     test_scrub_device();
     check_final_contents();
-    $display("phase: device memory under traffic");
+    $display("phase: device memory under traffic, with walk steps");
     home_on = 1'b1;
+    walk_range = '{base: '0, last: '1, by_set: 1'b0, blocked: 1'b0};
+    walk_traffic = 1'b1;
     random_phase("device memory", RandomCycles);
+    walk_traffic = 1'b0;
     home_on = 1'b0;
-    while (blocked_granule >= 0 || home_held.size() > 0) step();
+    while (blocked_granule >= 0 || home_held.size() > 0 || walk_op_valid || walk_busy_any()) step();
     drain("device memory tail");
+    walk_range = '0;
     check_final_contents();
     check_tags("device memory end");
     $display(
@@ -2473,6 +3033,24 @@ module tb_au_tag_pipe;
           "device-memory traffic reached fills, writes, victims and host-bias misses");
     check(replay_reason_count[WaitGranule] > 0 && blocks_ended > 0,
           "operations waited for blocked granules");
+    $display(
+        "summary: walk steps: %0d issued, %0d done, %0d turned back for an entry (%0d while a claim would have been answered), %0d entries taken with a claim",
+        walk_steps_issued, walk_steps_done, walk_evict_waits, walk_claimed_only_waits,
+        walk_claimed_takes);
+    check(
+        walk_steps_done > 0 && walk_evict_waits > 0 && walk_claimed_only_waits > 0 &&
+              walk_claimed_takes > 0,
+        "walk traffic reached done steps, refusals for an entry and claimed allocations");
+
+    $display("phase: eviction claims, directed");
+    test_claims_walk();
+    test_claims_accel();
+    check_final_contents();
+    check_tags("claims end");
+    $display(
+        "summary: %0d accelerator refusals for an entry while a claim would have been answered",
+        accel_claimed_only_waits);
+    check(accel_claimed_only_waits > 0, "accelerator allocations met claimed-only answers");
 
     $display("summary: %0d operations (%0d reads, %0d writes), %0d MSHRs, %0d merges, %0d upgrades",
              accepted, reads_done, writes_done, mshrs_allocated, merges_accepted, upgrades);
