@@ -23,17 +23,64 @@ by the fill data of a write-out merge. Because each RAM has one writer at a
 time, victim data and merge data never have to wait, and neither port needs a
 ready. A merge is registered for one cycle and then written with the inverted
 byte mask as bit enables, so the written bytes are kept and the fill supplies
-the rest. In the cycle in which a merge is written, an allocation that carries
-data is refused.
+the rest. In the cycle in which a merge is written, the buffer's answer lets
+no allocation that carries data in.
 
 A free entry is found with a priority encoder over the free flags, and its
-number is offered on ``alloc_id_o`` in the same cycle. For every kind but
-``EvictDevice``, ``alloc_ready_o`` is high while more than
-``Cfg.EvictDmReserve`` entries are free. An ``EvictDevice`` allocation is
-taken while any entry is free, so the last entries stay free for
-device-memory writes and a flip never waits behind host evictions.
-``alloc_ready_o`` therefore depends on ``alloc_i.kind``, which the tag
-pipeline drives whether or not it allocates.
+number is offered on ``alloc_id_o`` in the same cycle. The buffer takes
+every allocation that S3 sends. Instead of a ready, it answers on
+``alloc_ready_o`` (``evict_ready_t``) which allocations may go in, and S3
+sends only one that its answer allows. Every field comes from registers
+only: the free count, the merge stage and the walker's claim flops on
+``claims_i``. S3 therefore picks its answer without a path through the
+buffer, and the answer does not depend on ``alloc_i``.
+
+The last ``Cfg.EvictDmReserve`` entries are kept for device-memory lines,
+so a flip never waits behind host evictions. A walk step that was turned
+back for an eviction entry holds a claim (Walker and maintenance engine,
+Busy sets), and entries are kept from every allocation without a claim
+until each claim is served. Claims are served oldest first. The walker
+gives each claim a rank k, the number of older claims, and a claim of rank
+k may take an entry only while more than k are open to it, so each older
+claim still finds one. The buffer does not see the ranks. It answers every
+rank at once, and only the count of claims (the bits set in ``claims_i``)
+enters the other fields.
+
+With F entries free, C claims, R = ``Cfg.EvictDmReserve`` and O = F - C
+entries open (0 when C is larger than F), the fields are high as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 33 45
+
+   * - Field
+     - High when
+     - Answers
+   * - ``claimed_host[k]``
+     - F > R + k
+     - A walk step of rank k that holds a claim, for a host-memory line
+   * - ``claimed_device[k]``
+     - F > k
+     - A walk step of rank k that holds a claim, for a device-memory line
+   * - ``host``
+     - O > R
+     - Any other allocation of a host-memory line without write data
+   * - ``host_data``
+     - ``host``, and no merge in the merge stage
+     - An ItoMWr or a partial write-out
+   * - ``device``
+     - O > 0
+     - Any other ``EvictDevice`` allocation whose data comes from the array
+   * - ``device_data``
+     - ``device``, and no merge in the merge stage
+     - A device-memory-direct or streaming write, which carries its data
+
+An allocation carries write data when ``data_from_array`` is low and its
+kind is not ``EvictCleanNoData``. A walk step never does. ``evict_open`` in
+``au_pkg`` picks the field for an allocation without a claim. The buffer
+asserts that an allocation finds a free entry (``alloc_has_free``), that a
+host-memory line leaves the reserve (``alloc_keeps_reserve``) and that no
+allocation with write data meets a merge (``merge_not_before_alloc``).
 
 The buffer answers the S1 lookup combinationally with ``hit`` and the entry
 number. A line is found from the cycle after its allocation until the cycle
@@ -300,11 +347,14 @@ script exits with 2 when a build fails and 1 when a test fails.
        D2H data starved while requests and releases flow; snoop responses
        starved while eviction data flows; snoop data ahead of eviction data
    * - Reserve
-     - Allocation stops at ``NumEvicts - EvictDmReserve`` entries
+     - Host-memory allocations, claimed or not, stop at
+       ``NumEvicts - EvictDmReserve`` entries, while device-memory ones go on
    * - Random
      - 400 evictions of every kind with random GO kinds, order and delay,
        random victim and merge delay, cancelled write-outs, MSHR requests beside them, and D2H
-       request and data credits withheld at random
+       request and data credits withheld at random. Claims are raised and
+       dropped at random, and evictions without write data serve them as
+       claimed allocations of a rank drawn below the count of claims.
    * - Reset
      - Core reset in mid-traffic, an allocation in the first cycle after it,
        credits and CleanEvictNoData numbering restarted
@@ -318,7 +368,7 @@ script exits with 2 when a build fails and 1 when a test fails.
        response and with its error, and two writes answered out of order
    * - Device reserve
      - ``EvictDevice`` allocations take the reserved entries, and none is
-       taken when every entry is busy
+       allowed, claimed or not, when every entry is busy
    * - Granule check
      - ``in_granule_o`` for the blocked granule, another granule, no block,
        an entry whose write is outstanding and a released entry
@@ -327,7 +377,22 @@ script exits with 2 when a build fails and 1 when a test fails.
        GO-Errs reach the flip engine on their lane without a log, a duplicate
        on lane 1 is dropped and logged, every response is credited, and MSHR
        requests and recalls alternate (on both lanes of the large build)
+   * - Claims
+     - With two claims and two entries above the reserve, ``host`` is low,
+       bits 0 and 1 of ``claimed_host`` are set and bits 2 and 3 clear.
+       Claimed allocations of rank 1 and then rank 0 take the two entries,
+       and the bits fall from the top. As many claims as reserved entries
+       hold off device writes without a claim, and claimed device writes
+       take the reserve from the highest rank down while ``claimed_device``
+       falls bit by bit. The answer with the reserve free and with every
+       entry free, each beside one claim
 
 The bench also checks on every cycle that no D2H message is sent without a
 credit, that lane 1 is used only beside lane 0, and that the lookup matches a
-shadow copy of the lines held.
+shadow copy of the lines held. It checks every bit of the allocation answer
+on every cycle against its own count of free entries, the claims it drives
+and the merge it sent a cycle earlier, and that it sends each allocation only
+on the answer for its kind, claim and rank. At the end, every answer bit
+must have been seen both high and low, except a ``claimed_host`` bit of a
+rank that the size cannot reach (ranks 2 and 3 with 4 entries), which must
+never have been high.

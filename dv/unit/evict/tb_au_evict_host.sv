@@ -432,14 +432,25 @@ module tb_au_evict_host;
   end
 
   // Pick the answer bit that allows an allocation. A claimed walk step
-  // never carries write data, so it does not wait for the merge stage.
+  // never carries write data, so it does not wait for the merge stage, and
+  // a claim of rank k (k older claims) takes bit k of its claimed field.
   bit alloc_claimed = 1'b0;
+  int alloc_rank = 0;
+  int alloc_rank_sent = 0;
 
-  function automatic bit alloc_allowed(evict_ready_t ready, evict_alloc_t request, bit claimed);
+  function automatic bit alloc_allowed(evict_ready_t ready, evict_alloc_t request, bit claimed,
+                                       int rank);
     if (claimed) begin
-      return (request.kind == EvictDevice) ? ready.claimed_device : ready.claimed_host;
+      return (request.kind == EvictDevice) ? ready.claimed_device[rank] : ready.claimed_host[rank];
     end
     return evict_open(ready, request.kind, request.data_from_array);
+  endfunction
+
+  // Set rank bit k while more than k entries are left
+  function automatic walk_claims_t rank_mask(int left);
+    walk_claims_t mask = '0;
+    for (int rank = 0; rank < WalkSteps; rank++) mask[rank] = left > rank;
+    return mask;
   endfunction
 
   // Model of the allocation answer, from the free entries and the merge
@@ -447,21 +458,38 @@ module tb_au_evict_host;
   // at the edge that ends its cycle, a release output shows an entry freed at
   // the edge that began it, and a merge input fills the merge stage for the
   // next cycle.
+  localparam int unsigned AnswerBits = $bits(evict_ready_t);
   int unsigned model_free = Evicts;
   bit model_merge_stage = 1'b0;
   bit alloc_sent_before = 1'b0;
   bit merge_sent_before = 1'b0;
-  localparam string AnswerNames[6] = '{
-      "device data",
-      "device",
-      "host data",
-      "host",
-      "claimed device",
-      "claimed host"
-  };
-  int unsigned answer_seen_high[6];
-  int unsigned answer_seen_low[6];
+  int unsigned answer_seen_high[AnswerBits];
+  int unsigned answer_seen_low[AnswerBits];
   int unsigned claims_held_host_off = 0;
+
+  // Name an answer bit, and tell whether this size can raise it at all
+  function automatic string answer_name(int bit_index);
+    evict_ready_t probe = '0;
+    probe[bit_index] = 1'b1;
+    for (int rank = 0; rank < WalkSteps; rank++) begin
+      if (probe.claimed_host[rank]) return $sformatf("claimed host [%0d]", rank);
+      if (probe.claimed_device[rank]) return $sformatf("claimed device [%0d]", rank);
+    end
+    if (probe.host) return "host";
+    if (probe.host_data) return "host data";
+    if (probe.device) return "device";
+    return "device data";
+  endfunction
+
+  function automatic bit answer_can_rise(int bit_index);
+    evict_ready_t probe = '0;
+    probe[bit_index] = 1'b1;
+    for (int rank = 0; rank < WalkSteps; rank++) begin
+      if (probe.claimed_host[rank]) return Evicts > Cfg.EvictDmReserve + rank;
+      if (probe.claimed_device[rank]) return Evicts > rank;
+    end
+    return 1'b1;
+  endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -476,31 +504,45 @@ module tb_au_evict_host;
       if (release_valid) model_free++;
       model_merge_stage = merge_sent_before;
       open = (model_free > $countones(claims)) ? model_free - $countones(claims) : 0;
-      expected.claimed_host = model_free > Cfg.EvictDmReserve;
-      expected.claimed_device = model_free != 0;
+      expected.claimed_host = rank_mask(int'(model_free) - int'(Cfg.EvictDmReserve));
+      expected.claimed_device = rank_mask(model_free);
       expected.host = open > Cfg.EvictDmReserve;
       expected.host_data = expected.host && !model_merge_stage;
       expected.device = open != 0;
       expected.device_data = expected.device && !model_merge_stage;
       check(alloc_ready == expected, $sformatf(
             {
-              "allocation answer %b, expected %b (claimed host, claimed device, host, host data,",
-              " device, device data) with %0d free, claims %b, merge stage %0b"
+              "allocation answer: claimed host %b, claimed device %b, host %b, host data %b,",
+              " device %b, device data %b; expected %b, %b, %b, %b, %b, %b with %0d free,",
+              " claims %b, merge stage %0b"
             },
-            alloc_ready,
-            expected,
+            alloc_ready.claimed_host,
+            alloc_ready.claimed_device,
+            alloc_ready.host,
+            alloc_ready.host_data,
+            alloc_ready.device,
+            alloc_ready.device_data,
+            expected.claimed_host,
+            expected.claimed_device,
+            expected.host,
+            expected.host_data,
+            expected.device,
+            expected.device_data,
             model_free,
             claims,
             model_merge_stage
             ));
-      for (int b = 0; b < 6; b++) begin
+      for (int b = 0; b < AnswerBits; b++) begin
         if (alloc_ready[b]) answer_seen_high[b]++;
         else answer_seen_low[b]++;
       end
-      if (alloc_ready.claimed_host && !alloc_ready.host) claims_held_host_off++;
+      if (alloc_ready.claimed_host[0] && !alloc_ready.host) claims_held_host_off++;
       if (alloc_valid) begin
-        check(alloc_allowed(alloc_ready, alloc, alloc_claimed),
-              "bench sent an allocation that the answer does not allow");
+        check(alloc_allowed(alloc_ready, alloc, alloc_claimed, alloc_rank), $sformatf(
+              "bench sent an allocation that the answer does not allow (claimed %0b, rank %0d)",
+              alloc_claimed,
+              alloc_rank
+              ));
       end
       alloc_sent_before = alloc_valid;
       merge_sent_before = merge_valid;
@@ -656,14 +698,22 @@ module tb_au_evict_host;
   endfunction
 
   // Allocate an entry as the tag pipeline does: send it only in a cycle
-  // whose answer allows its kind, marked as a claimed walk step or not
-  task automatic do_alloc(evict_alloc_t request, output evict_id_t id, input bit claimed = 1'b0);
+  // whose answer allows its kind, marked as a claimed walk step of a given
+  // rank or not. With random_rank, a claimed step takes a new rank below
+  // the count of claims in every cycle it waits, as the walker's ranks move
+  // while older claims are served and dropped.
+  task automatic do_alloc(evict_alloc_t request, output evict_id_t id, input bit claimed = 1'b0,
+                          input int rank = 0, input bit random_rank = 1'b0);
     int waited = 0;
     bit allowed;
     alloc = request;
     alloc_claimed = claimed;
     forever begin
-      allowed = alloc_allowed(alloc_ready, request, claimed);
+      if (claimed && random_rank) begin
+        rank = $urandom_range((claims == '0) ? 0 : $countones(claims) - 1);
+      end
+      alloc_rank = rank;
+      allowed = alloc_allowed(alloc_ready, request, claimed, rank);
       if (allowed || waited >= Timeout) break;
       alloc_refused++;
       next_cycle();
@@ -671,11 +721,13 @@ module tb_au_evict_host;
     end
     check(allowed, "allocation never allowed");
     alloc_valid = allowed;
+    alloc_rank_sent = rank;
     @(negedge clk);
     id = alloc_id;
     next_cycle();
     alloc_valid   = 1'b0;
     alloc_claimed = 1'b0;
+    alloc_rank    = 0;
   endtask
 
   function automatic evict_alloc_t make_alloc(evict_kind_e kind, line_addr_t addr,
@@ -861,14 +913,26 @@ module tb_au_evict_host;
     test_recalls();
     test_claims();
 
-    // Every answer bit must have been seen both ways, or its check proved little
-    for (int b = 0; b < 6; b++) begin
-      check(answer_seen_high[b] > 0 && answer_seen_low[b] > 0, $sformatf(
-            "answer bit %s seen high in %0d cycles and low in %0d",
-            AnswerNames[b],
-            answer_seen_high[b],
-            answer_seen_low[b]
-            ));
+    // Every answer bit must have been seen both ways, or its check proved
+    // little. A claimed host bit of a rank above the entries left over the
+    // reserve can never rise on this size and must stay low.
+    for (int b = 0; b < AnswerBits; b++) begin
+      string name = answer_name(b);
+      if (answer_can_rise(b)) begin
+        check(answer_seen_high[b] > 0 && answer_seen_low[b] > 0, $sformatf(
+              "answer bit %s seen high in %0d cycles and low in %0d",
+              name,
+              answer_seen_high[b],
+              answer_seen_low[b]
+              ));
+      end else begin
+        check(answer_seen_high[b] == 0, $sformatf(
+              "answer bit %s seen high in %0d cycles with only %0d entries",
+              name,
+              answer_seen_high[b],
+              Evicts
+              ));
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -952,7 +952,7 @@ task automatic test_reserve();
   repeat (5) begin
     @(negedge clk);
     check(!alloc_ready.host, "host allocation allowed into the device-memory reserve");
-    check(!alloc_ready.claimed_host, "claimed host allocation allowed into the reserve");
+    check(alloc_ready.claimed_host == '0, "claimed host allocation allowed into the reserve");
     check(alloc_ready.device, "device allocation refused with the reserve free");
   end
   next_cycle();
@@ -1275,6 +1275,7 @@ endtask
 walk_claims_t claims_held = '0;
 walk_claims_t claims_served = '0;
 int unsigned claimed_allocs = 0;
+int unsigned claimed_by_rank[WalkSteps];
 
 // Change the claims at the clock edge, as the walker's register does, so
 // that an allocation decided after the edge sees them settled
@@ -1334,17 +1335,19 @@ task automatic test_random(int count);
     request = make_alloc(kind, random_addr(), kind == EvictClean || kind == EvictDirty);
     request.slot = slot_t'(n);
 
-    // Serve a waiting claim with an allocation that carries no write data
+    // Serve a waiting claim with an allocation that carries no write data,
+    // at a rank drawn below the count of claims
     unserved = claims & ~claims_held;
     if (kind inside {EvictCleanNoData, EvictClean, EvictDirty} && unserved != '0 && coin == 0) begin
       do step = $urandom_range(WalkSteps - 1); while (!unserved[step]);
       claims_held[step] = 1'b1;
       claimed = 1'b1;
     end
-    do_alloc(request, id, claimed);
+    do_alloc(request, id, claimed, 0, claimed);
     if (claimed) begin
       claims_served[step] = 1'b1;
       claimed_allocs++;
+      claimed_by_rank[alloc_rank_sent]++;
     end
     entry.valid = 1'b1;
     entry.cancelled = 1'b0;
@@ -1416,11 +1419,19 @@ task automatic test_random(int count);
   check(ReqLanes == 1 || both_request_lanes > 0, "random traffic never used both request lanes");
   check(RspLanes == 1 || both_response_lanes > 0, "random traffic never used both response lanes");
   check(victim_beside_merge > 0, "random traffic never sent a victim beside a merge");
-  progress($sformatf(
-           "random traffic: %0d claimed allocations, host held off by claims in %0d cycles",
-           claimed_allocs,
-           claims_held_host_off
-           ));
+  begin
+    string by_rank = "";
+    for (int rank = 0; rank < WalkSteps; rank++) begin
+      if (rank > 0) by_rank = {by_rank, ", "};
+      by_rank = {by_rank, $sformatf("%0d", claimed_by_rank[rank])};
+    end
+    progress($sformatf(
+             "random traffic: %0d claimed allocations (%s by rank), host held off in %0d cycles",
+             claimed_allocs,
+             by_rank,
+             claims_held_host_off
+             ));
+  end
   check(claimed_allocs > 0, "random traffic never served a claim");
   auto_credit = 1'b0;
   cfg_clean_evict = 1'b0;
@@ -1700,7 +1711,7 @@ task automatic test_device_reserve();
   repeat (5) begin
     @(negedge clk);
     check(!alloc_ready.device, "device write allowed into a full buffer");
-    check(!alloc_ready.claimed_device, "claimed device write allowed into a full buffer");
+    check(alloc_ready.claimed_device == '0, "claimed device write allowed into a full buffer");
   end
   next_cycle();
 
@@ -1872,9 +1883,10 @@ task automatic test_recalls();
   expect_quiet("recalls");
 endtask
 
-// Clear the lowest claim that is set
-task automatic serve_claim();
-  for (int step = 0; step < WalkSteps; step++) begin
+// Clear the youngest claim. The claims of the claims test are made in step
+// order, so the highest step that claims is the youngest.
+task automatic serve_youngest_claim();
+  for (int step = WalkSteps - 1; step >= 0; step--) begin
     if (claims[step]) begin
       claims[step] = 1'b0;
       return;
@@ -1905,24 +1917,31 @@ task automatic test_claims();
     host_ids.push_back(id);
   end
 
-  // Two steps claim the two entries left to host lines
+  // Two steps claim the two entries left to host lines, so ranks 0 and 1
+  // may take one each and ranks 2 and 3 none
   claims = walk_claims_t'(4'b0101);
   next_cycle();
   check(!alloc_ready.host && !alloc_ready.host_data, "host allocation allowed beside two claims");
-  check(alloc_ready.claimed_host, "claimed host allocation refused with two entries left");
+  check(alloc_ready.claimed_host == walk_claims_t'(4'b0011), $sformatf(
+        "claimed host answer %b with two entries above the reserve", alloc_ready.claimed_host));
+  check(alloc_ready.claimed_device == rank_mask(reserve + 2), $sformatf(
+        "claimed device answer %b with %0d entries free", alloc_ready.claimed_device, reserve + 2));
 
-  // Serve the claims one at a time
+  // Serve the younger claim at rank 1, then the older one at rank 0. Each
+  // entry taken clears the highest claimed bit still set.
   for (int served = 0; served < 2; served++) begin
     request = make_alloc(EvictDirty, random_addr(), 1'b1);
-    do_alloc(request, id, 1'b1);
+    do_alloc(request, id, 1'b1, 1 - served);
     host_request.push_back(request);
     host_ids.push_back(id);
-    serve_claim();
+    serve_youngest_claim();
     next_cycle();
     check(!alloc_ready.host, $sformatf("host answer after %0d claims served", served + 1));
-    check(alloc_ready.claimed_host == (served == 0), $sformatf(
-          "claimed host answer after %0d claims served", served + 1));
-    check(alloc_ready.device && alloc_ready.claimed_device, "device answer lost to host claims");
+    check(alloc_ready.claimed_host == rank_mask(1 - served), $sformatf(
+          "claimed host answer %b after %0d claims served", alloc_ready.claimed_host, served + 1));
+    check(alloc_ready.device, "device answer lost to host claims");
+    check(alloc_ready.claimed_device == rank_mask(reserve + 1 - served), $sformatf(
+          "claimed device answer %b after %0d served", alloc_ready.claimed_device, served + 1));
   end
 
   // Steps that flush device lines claim the reserve itself
@@ -1931,17 +1950,21 @@ task automatic test_claims();
   for (int step = 0; step < reserve; step++) claims[step] = 1'b1;
   next_cycle();
   check(!alloc_ready.device && !alloc_ready.device_data, "device write allowed beside the claims");
-  check(alloc_ready.claimed_device, "claimed device write refused with the reserve free");
+  check(alloc_ready.claimed_device == rank_mask(reserve), $sformatf(
+        "claimed device answer %b with the reserve free", alloc_ready.claimed_device));
+  check(alloc_ready.claimed_host == '0, "claimed host answer with only the reserve free");
+
+  // Serve them youngest first, each at its rank
   for (int served = 0; served < reserve; served++) begin
     request = make_alloc(EvictDevice, random_addr(), 1'b1);
-    do_alloc(request, id, 1'b1);
+    do_alloc(request, id, 1'b1, reserve - 1 - served);
     device_request.push_back(request);
     device_ids.push_back(id);
-    serve_claim();
+    serve_youngest_claim();
     next_cycle();
     check(!alloc_ready.device, $sformatf("device answer after %0d claims served", served + 1));
-    check(alloc_ready.claimed_device == (served < reserve - 1), $sformatf(
-          "claimed device answer after %0d claims served", served + 1));
+    check(alloc_ready.claimed_device == rank_mask(reserve - 1 - served), $sformatf(
+          "claimed device answer %b after %0d served", alloc_ready.claimed_device, served + 1));
   end
   check(claims == '0, "claims left after every claimed allocation");
 
@@ -1956,8 +1979,10 @@ task automatic test_claims();
     take_release(device_request[n].addr, "claimed device write");
   end
   next_cycle();
-  check(alloc_ready.device == (reserve > 1) && !alloc_ready.host && !alloc_ready.claimed_host,
+  check(alloc_ready.device == (reserve > 1) && !alloc_ready.host,
         "answer with the reserve free and one claim");
+  check(alloc_ready.claimed_host == '0 && alloc_ready.claimed_device == rank_mask(reserve),
+        "claimed answer with the reserve free and one claim");
   for (int n = 0; n < host_ids.size(); n++) send_victim(host_ids[n], 1'b0, random_line());
   req_credit_budget = host_ids.size();
   wait_req(host_ids.size(), "claimed host lines");
@@ -1968,8 +1993,10 @@ task automatic test_claims();
   wait_release(host_ids.size(), "claimed host lines");
   release_log.delete();
   next_cycle();
-  check(alloc_ready.host == (int'(Evicts) - 1 > reserve) && alloc_ready.claimed_host,
+  check(alloc_ready.host == (int'(Evicts) - 1 > reserve),
         "answer with every entry free and one claim");
+  check(alloc_ready.claimed_host == rank_mask(int'(Evicts) - reserve),
+        "claimed host answer with every entry free and one claim");
   claims = '0;
   next_cycle();
   expect_credits_spent("claims");
