@@ -216,9 +216,13 @@ Proofs
        and names that entry, and the free count matches the valid entries.
        An allocation that the buffer's answer allows finds a free entry,
        leaves the device-memory reserve to device lines, and never meets a
-       merge at the write-data RAM.
+       merge at the write-data RAM. A claimed allocation of rank k leaves k
+       entries to the older claims, and an allocation without a claim
+       leaves one to every claim, each on top of the reserve for a
+       host-memory line.
      - k-induction, depth 1
      - 3 entries, 1 reserved for device memory, 1 lane, 4 walk step claims
+       of ranks 0 to 3
      - A28, A29, A34
    * - ``evict_memory_order``
      - ``au_evict_memory``
@@ -408,11 +412,13 @@ ID.
        ``memory_write_to_busy_entry``).
    * - A34
      - S3 sends an allocation only in a cycle whose answer allows its kind:
-       ``claimed_host`` or ``claimed_device`` for a walk step that holds a
-       claim, which carries no write data, and ``evict_open`` for every
-       other allocation. The claims themselves are free.
+       bit k of ``claimed_host`` or ``claimed_device`` for a walk step that
+       holds a claim of rank k, which carries no write data, and
+       ``evict_open`` for every other allocation. The claims and the rank
+       are free.
      - The decide stages pick the answer bit (``au_walk_decide`` for walk
-       steps, ``au_tag_decide`` for every other allocation).
+       steps, with the rank of the step's claim, ``au_tag_decide`` for
+       every other allocation).
    * - A30
      - An entry stays due until its write is taken, and is not due again
        before its response.
@@ -481,6 +487,12 @@ credit loop, is split into the part each unit holds.
      - ``ready_after_answer``, ``crossing_payload_stable``,
        ``request_falls_after_ack``, ``request_follows_front``
 
+The property of ``evict_line`` that an allocation leaves entries to the
+claims ahead of it has no concurrent assertion yet. ``au_evict`` sees
+neither the rank nor whether an allocation holds a claim. In simulation,
+the eviction buffer's unit test checks every bit of the answer on every
+cycle instead.
+
 Checking the harnesses
 ----------------------
 
@@ -547,22 +559,36 @@ does not close.
      - Fails at a bounded depth of 11 (a data delivery is held for an entry
        without its GO)
    * - ``evict_line``
-     - ``au_evict``: the claimed device answer is given while no entry is
-       free
-     - Fails at a bounded depth of 11 (an allocation finds no free entry)
+     - ``au_evict``: ``claimed_device[k]`` is given with k entries free
+     - Fails at a bounded depth of 11 (a claimed allocation takes the entry
+       left to an older claim). Without the property of the claims, it fails on
+       an allocation that finds no free entry.
    * - ``evict_line``
      - ``au_evict``: a released entry is not added back to the free count
      - Fails at a bounded depth of 11 (the free count no longer matches the
        valid entries)
    * - ``evict_line``
-     - ``au_evict``: the claimed host answer is given while only the
-       reserve is free
-     - Fails at a bounded depth of 11 (a host-memory allocation takes a
-       reserved entry)
+     - ``au_evict``: ``claimed_host[k]`` is given with the reserve and k
+       entries free
+     - Fails at a bounded depth of 11 (a claimed allocation takes the entry
+       left to an older claim). Without the property of the claims, it fails on
+       a host-memory allocation that takes a reserved entry.
    * - ``evict_line``
      - ``au_evict``: the host data answer ignores the merge stage
      - Fails at a bounded depth of 11 (an allocation with write data meets
        a merge)
+   * - ``evict_line``
+     - ``au_evict``: ``claimed_host[k]`` ignores the rank
+     - Fails at a bounded depth of 11 (a claimed allocation takes the entry
+       left to an older claim)
+   * - ``evict_line``
+     - ``au_evict``: ``claimed_device[k]`` ignores the rank
+     - Fails at a bounded depth of 11 (a claimed allocation takes the entry
+       left to an older claim)
+   * - ``evict_line``
+     - ``au_evict``: the host answer ignores the claims
+     - Fails at a bounded depth of 11 (an allocation without a claim takes
+       an entry left to a claim)
    * - ``apb_crossing``
      - ``au_regs_apb``: the crossing flops are cleared at once by the core
        reset alone

@@ -11,6 +11,7 @@ module evict_line_fv
     input line_addr_t lookup_addr_i,
     input logic alloc_valid_i,
     input logic alloc_claimed_i,
+    input logic [WalkRankBits-1:0] alloc_rank_i,
     input evict_alloc_t alloc_i,
     input walk_claims_t claims_i,
     input logic snoop_valid_i,
@@ -77,12 +78,13 @@ module evict_line_fv
   always_ff @(posedge clk_i) first_q <= 1'b0;
   always_comb assume (rst_ni == !first_q);
 
-  // S3 allocates only when the answer for its kind allows, from claimed_*
-  // for a claimed walk step, which never carries write data, and from
-  // evict_open for every other allocation
+  // S3 allocates only when the answer for its kind allows, from bit k of
+  // claimed_* for a claimed walk step of rank k, which never carries write
+  // data, and from evict_open for every other allocation. The rank is free.
   logic alloc_allowed;
   assign alloc_allowed = alloc_claimed_i ?
-      ((alloc_i.kind == EvictDevice) ? alloc_ready_o.claimed_device : alloc_ready_o.claimed_host) :
+      ((alloc_i.kind == EvictDevice) ? alloc_ready_o.claimed_device[alloc_rank_i] :
+                                       alloc_ready_o.claimed_host[alloc_rank_i]) :
       evict_open(alloc_ready_o, alloc_i.kind, alloc_i.data_from_array);
 
   always_comb begin
@@ -149,15 +151,23 @@ module evict_line_fv
     end
   end
 
+  // Entries an allocation must leave to the claims ahead of it: k for a
+  // claim of rank k, every claim for an allocation without one
+  int unsigned claims_ahead;
+  int unsigned reserve_kept;
+  assign claims_ahead = alloc_claimed_i ? int'(alloc_rank_i) : $countones(claims_i);
+  assign reserve_kept = (alloc_i.kind == EvictDevice) ? 0 : Cfg.EvictDmReserve;
+
   // Properties: an allocation that the answer allows finds a free entry,
-  // leaves the reserve to device lines and never meets a merge on the
-  // write-data RAM
+  // leaves the reserve to device lines and an entry to every claim ahead of
+  // it, and never meets a merge on the write-data RAM
   always_comb begin
     if (rst_ni) begin
       assert (u_evict.free_count_q == Entries - $countones(u_evict.valid_q));
       if (alloc_valid_i) begin
         assert (u_evict.free_valid);
         if (alloc_i.kind != EvictDevice) assert (u_evict.free_count_q > Cfg.EvictDmReserve);
+        assert (u_evict.free_count_q > reserve_kept + claims_ahead);
         if (u_evict.merge_valid_q) assert (!u_evict.alloc_writes_data);
       end
     end
