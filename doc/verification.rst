@@ -2554,7 +2554,8 @@ from the merged data file.
        an upgrade allocated in place
      - ``au_mshr``
    * - ``evict_buffer_full_c``
-     - Every eviction entry taken
+     - No host-memory allocation may go in, claimed or not, because at most
+       ``EvictDmReserve`` eviction entries are free (``claimed_host[0]`` low)
      - ``au_evict``
    * - ``replay_queue_full_c``, ``granule_wait_woken_by_flip_end_c``
      - Every replay slot taken, and an operation blocked on its granule

@@ -127,9 +127,9 @@ module au_cover_evict
   snp_cur_itomwr_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
       cur && entry_kind_i == EvictItoMWr);
 
-  // Full for host lines: not even a claimed walk step may take an entry
+  // Full for host lines, claimed or not
   evict_buffer_full_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      !alloc_ready_i.claimed_host);
+      !alloc_ready_i.claimed_host[0]);
 
 endmodule
 
