@@ -488,10 +488,14 @@ credit loop, is split into the part each unit holds.
        ``request_falls_after_ack``, ``request_follows_front``
 
 The property of ``evict_line`` that an allocation leaves entries to the
-claims ahead of it has no concurrent assertion yet. ``au_evict`` sees
-neither the rank nor whether an allocation holds a claim. In simulation,
-the eviction buffer's unit test checks every bit of the answer on every
-cycle instead.
+claims ahead of it is written in the RTL as two halves, because
+``au_evict`` sees neither the rank nor whether an allocation holds a claim.
+``au_evict`` checks that each bit of its answer leaves what it promises
+(``open_host_leaves_claims``, ``open_device_leaves_claims``,
+``claimed_host_leaves_older``, ``claimed_device_leaves_older``), and the
+S3 decisions check that an allocation goes only on the bit of its claim and
+rank (``claimed_step_in_rank`` and ``unclaimed_step_open`` in
+``au_walk_decide``, ``decide_evict_open`` in ``au_tag_pipe``).
 
 Checking the harnesses
 ----------------------

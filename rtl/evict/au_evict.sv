@@ -788,6 +788,18 @@ module au_evict
                                    go_valid_i, data_ready_i})
   `AU_ASSERT_ONEHOT0(lookup_one_entry, lookup_match_all)
   `AU_ASSERT(alloc_has_free, alloc_fire |-> free_valid)
+  `AU_ASSERT(open_host_leaves_claims, alloc_ready_o.host |-> (OpenWidth'(free_count_q) > OpenWidth'(
+             Cfg.EvictDmReserve) + claim_count))
+  `AU_ASSERT(open_device_leaves_claims,
+             alloc_ready_o.device |-> (OpenWidth'(free_count_q) > claim_count))
+
+  for (genvar rank = 0; rank < WalkSteps; rank++) begin : g_rank_checks
+    `AU_ASSERT(claimed_host_leaves_older,
+               alloc_ready_o.claimed_host[rank] |-> (free_count_q > CountWidth'(Cfg.EvictDmReserve + rank)))
+    `AU_ASSERT(claimed_device_leaves_older,
+               alloc_ready_o.claimed_device[rank] |-> (free_count_q > CountWidth'(rank)))
+  end
+
   `AU_ASSERT(alloc_keeps_reserve, (alloc_fire && (alloc_i.kind != EvictDevice)) |-> (free_count_q >
                                   CountWidth'(Cfg.EvictDmReserve)))
   `AU_ASSERT(alloc_new_line, alloc_fire |-> !(|alloc_match_all))

@@ -253,5 +253,9 @@ module au_walk_decide
   // Assertions. The checks on the decision are clocked in the tag pipeline,
   // so that they hold off while the stage registers are in reset.
   `AU_ASSERT_INIT(walk_banks_power_of_two, (Banks >= 1) && ((Banks & (Banks - 1)) == 0))
+  `AU_ASSERT(claimed_step_in_rank, (evict_alloc_valid_o && claimed_q) |-> (device ?
+             evict_alloc_ready_i.claimed_device[rank_q] : evict_alloc_ready_i.claimed_host[rank_q]))
+  `AU_ASSERT(unclaimed_step_open, (evict_alloc_valid_o && !claimed_q) |-> (device ?
+             evict_alloc_ready_i.device : evict_alloc_ready_i.host))
 
 endmodule

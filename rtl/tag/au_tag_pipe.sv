@@ -842,6 +842,8 @@ module au_tag_pipe
       window_line_no_host_eviction,
       (evict_alloc_valid_o && (evict_alloc_o.kind inside {EvictCleanNoData, EvictClean, EvictDirty})) |-> !au_mem_pkg::in_window(
       evict_alloc_o.addr, cfg_i, Cfg.BiasGranules))
+  `AU_ASSERT(decide_evict_open, decide_evict_valid |-> evict_open(
+             evict_alloc_ready_i, decide_evict.kind, decide_evict.data_from_array))
   `AU_ASSERT(
       walk_decides_alone,
       walk_s3 |-> !decide_tag_write && !snoop_tag_write && !decide_evict_valid && !decide_array_valid)
