@@ -25,6 +25,7 @@ module au_evict
     output evict_id_t    alloc_id_o,
     input  evict_alloc_t alloc_i,
     input  walk_claims_t claims_i,
+    input  logic         claims_device_i,
 
     // Snoops that hit an entry, from S3
     input  logic                        snoop_valid_i,
@@ -94,6 +95,7 @@ module au_evict
   logic alloc_writes_data;
   logic [OpenWidth-1:0] claim_count;
   logic [OpenWidth-1:0] open_count;
+  logic [OpenWidth-1:0] device_keep;
   logic free_valid;
   index_t free_index;
   evict_kind_e alloc_kind;
@@ -241,6 +243,12 @@ module au_evict
   assign open_count = (OpenWidth'(free_count_q) > claim_count) ?
       (OpenWidth'(free_count_q) - claim_count) : '0;
 
+  // A command's claims may be for host-memory lines, which need the reserve
+  // left, so a device-memory line without a claim leaves it to them. The
+  // claims of a flip's walk are all for device-memory lines.
+  assign device_keep = ((claim_count != '0) && !claims_device_i) ?
+      OpenWidth'(Cfg.EvictDmReserve) : '0;
+
   always_comb begin
     for (int rank = 0; rank < WalkSteps; rank++) begin
       alloc_ready_o.claimed_host[rank] = OpenWidth'(free_count_q) >
@@ -249,7 +257,7 @@ module au_evict
     end
     alloc_ready_o.host = open_count > OpenWidth'(Cfg.EvictDmReserve);
     alloc_ready_o.host_data = alloc_ready_o.host && !merge_valid_q;
-    alloc_ready_o.device = open_count != '0;
+    alloc_ready_o.device = open_count > device_keep;
     alloc_ready_o.device_data = alloc_ready_o.device && !merge_valid_q;
   end
 
@@ -791,7 +799,7 @@ module au_evict
   `AU_ASSERT(open_host_leaves_claims, alloc_ready_o.host |-> (OpenWidth'(free_count_q) > OpenWidth'(
              Cfg.EvictDmReserve) + claim_count))
   `AU_ASSERT(open_device_leaves_claims,
-             alloc_ready_o.device |-> (OpenWidth'(free_count_q) > claim_count))
+             alloc_ready_o.device |-> (OpenWidth'(free_count_q) > claim_count + device_keep))
 
   for (genvar rank = 0; rank < WalkSteps; rank++) begin : g_rank_checks
     `AU_ASSERT(claimed_host_leaves_older,

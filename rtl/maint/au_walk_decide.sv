@@ -188,10 +188,13 @@ module au_walk_decide
   assign leaves = !device || (state == StateM);
   assign reads_data = (state == StateM) || ((state == StateE) && !device);
   // A step with a claim may take an entry kept from the others, once the
-  // older claims are served. A walk step never carries write data.
+  // older claims are served. A command's step leaves the device-memory
+  // reserve whatever its line, because an older claim may be for a
+  // host-memory line, and only a flip's walk takes the reserve. A walk step
+  // never carries write data.
   always_comb begin
     if (claimed_q) begin
-      evict_ready = device ? evict_alloc_ready_i.claimed_device[rank_q] :
+      evict_ready = (device && blocked_q) ? evict_alloc_ready_i.claimed_device[rank_q] :
           evict_alloc_ready_i.claimed_host[rank_q];
     end else begin
       evict_ready = device ? evict_alloc_ready_i.device : evict_alloc_ready_i.host;
@@ -253,7 +256,7 @@ module au_walk_decide
   // Assertions. The checks on the decision are clocked in the tag pipeline,
   // so that they hold off while the stage registers are in reset.
   `AU_ASSERT_INIT(walk_banks_power_of_two, (Banks >= 1) && ((Banks & (Banks - 1)) == 0))
-  `AU_ASSERT(claimed_step_in_rank, (evict_alloc_valid_o && claimed_q) |-> (device ?
+  `AU_ASSERT(claimed_step_in_rank, (evict_alloc_valid_o && claimed_q) |-> ((device && blocked_q) ?
              evict_alloc_ready_i.claimed_device[rank_q] : evict_alloc_ready_i.claimed_host[rank_q]))
   `AU_ASSERT(unclaimed_step_open, (evict_alloc_valid_o && !claimed_q) |-> (device ?
              evict_alloc_ready_i.device : evict_alloc_ready_i.host))

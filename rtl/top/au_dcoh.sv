@@ -746,6 +746,7 @@ module au_dcoh
       .alloc_id_o              (evict_alloc_id),
       .alloc_i                 (evict_alloc),
       .claims_i                (walk_claims),
+      .claims_device_i         (walk_range.blocked),
       .snoop_valid_i           (evict_snoop_valid || (stage_snoop_valid && evict_snoop_ready)),
       .snoop_ready_o           (evict_snoop_ready),
       .snoop_i                 (stage_snoop_valid ? stage_snoop : evict_snoop),
