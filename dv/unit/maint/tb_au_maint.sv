@@ -97,6 +97,7 @@ module tb_au_maint;
   logic                      walk_hold;
   line_addr_t                walk_hold_addr;
   walk_claims_t              walk_claims;
+  walk_ranks_t               walk_ranks;
 
   assign req_valid = {maint_walk_valid, flip_walk_valid};
   assign req = {maint_walk, flip_walk};
@@ -119,6 +120,7 @@ module tb_au_maint;
       .walk_hold_o    (walk_hold),
       .walk_hold_addr_o(walk_hold_addr),
       .walk_claims_o  (walk_claims),
+      .walk_ranks_o   (walk_ranks),
       .result_valid_i (result_valid),
       .result_i       (result),
       .wb_valid_i     (wb_valid),
@@ -167,25 +169,27 @@ module tb_au_maint;
     bit walk;
     int unsigned client;
     longint unsigned release_cycle;
-    int unsigned id;
   } evict_t;
   evict_t evicts[$];
   int unsigned evict_capacity = Evicts;
-  int unsigned evict_ids = 0;
 
-  // The buffer reads the claims of the walker's steps. A claimed step may
-  // take any free entry, and every other allocation only an entry that the
-  // claims leave open. Clearing honor_claims makes the stand-in ignore them,
-  // to show what the claims buy.
+  // The buffer reads the claims of the walker's steps and their ranks. A
+  // claimed step of rank k may take an entry while more than k are free, so
+  // that the k older claims are left theirs, and every other allocation only
+  // an entry that the claims leave open. Clearing honor_claims makes the
+  // stand-in ignore claims and ranks, to show what they buy.
   bit honor_claims = 1;
 
   function automatic int unsigned claim_count();
     return honor_claims ? $countones(walk_claims) : 0;
   endfunction
 
-  function automatic bit entry_open(int unsigned room, bit claimed);
-    int unsigned free = (evicts.size() < room) ? room - evicts.size() : 0;
-    return claimed ? (free != 0) : (free > claim_count());
+  function automatic int unsigned free_entries(int unsigned room);
+    return (evicts.size() < room) ? room - evicts.size() : 0;
+  endfunction
+
+  function automatic bit entry_open(int unsigned room, bit claimed, int unsigned rank = 0);
+    return claimed ? (free_entries(room) > rank) : (free_entries(room) > claim_count());
   endfunction
 
   function automatic void add_entry(line_addr_t addr, bit walk, int unsigned client,
@@ -195,7 +199,6 @@ module tb_au_maint;
     entry.walk = walk;
     entry.client = client;
     entry.release_cycle = release_cycle;
-    entry.id = evict_ids++;
     evicts.push_back(entry);
   endfunction
 
@@ -208,89 +211,117 @@ module tb_au_maint;
   bit walk_in_s3 = 0;
 
   // Eviction waits of the loaded walk, from a step's first WaitEvict to the
-  // result that takes an entry. While steps claim, freed entries go to them
-  // only. Unless a step that claimed later takes one first, a step takes one
-  // at its first try after every entry that was in use at its first
-  // WaitEvict has been released. With fewer entries than MaxSteps, the steps
-  // that claimed before it can take all of those, and it then also waits for
-  // the entries they take. The retry queue holds at most MaxSteps steps and
-  // lets one go RetryGap cycles after each result, and a trip through the
-  // pipeline takes up to 10 cycles, so that try comes at most
-  // MaxSteps * (RetryGap + 10) (104) cycles after the last release. Steps
-  // that also waited for an MSHR are left out.
+  // result that takes an entry. A step that finds f entries free while k
+  // steps claim gets a claim of rank k, and may take an entry once more than
+  // k are free. An allocation without a claim needs more free entries than
+  // there are claims, and a younger claim more than its own rank, so either
+  // leaves the step more free entries than its rank. An older claim takes
+  // one entry and moves the step up one. More entries than its rank are
+  // therefore free from the (k + 1 - f)-th release after the WaitEvict until
+  // the step takes one, and never before. With at least MaxSteps entries
+  // that release comes no later than that of the entries in use at the
+  // WaitEvict. With fewer, k + 1 - NumEvicts of the releases are of entries
+  // that older claims took meanwhile (one on the grid point). No try after
+  // that release may turn the step back, and none before it may give it an
+  // entry. The retry queue holds at most MaxSteps steps and lets one go
+  // RetryGap cycles after each result, and a trip through the pipeline takes
+  // up to 10 cycles, so the step takes its entry within
+  // MaxSteps * (RetryGap + 10) (104) cycles of that release. Steps that also
+  // waited for an MSHR are left out, and no claim of the walk may end
+  // without an entry.
   localparam longint unsigned EvictBound = MaxSteps * (RetryGap + 10);
   bit evict_watch = 0;
-  longint unsigned evict_freed[int unsigned];
   longint unsigned evict_wait_start[line_addr_t];
-  int unsigned evict_wait_entries[line_addr_t][$];
-  line_addr_t evict_wait_ahead[line_addr_t][$];
+  int unsigned evict_wait_need[line_addr_t];
+  int unsigned evict_wait_seen[line_addr_t];
+  longint unsigned evict_wait_due[line_addr_t];
+  bit evict_wait_beyond[line_addr_t];
   bit evict_wait_mshr[line_addr_t];
   int unsigned evict_waits = 0;
+  int unsigned evict_mshr_waits = 0;
   int unsigned evict_late = 0;
+  int unsigned evict_turned = 0;
+  int unsigned evict_early = 0;
+  int unsigned evict_beyond = 0;
+  int unsigned claims_dropped = 0;
   longint unsigned evict_longest = 0;
-  longint unsigned evict_past_release = 0;
+  longint unsigned evict_past_due = 0;
 
-  // Step of each claim, from the claims model
-  line_addr_t claim_owner[MaxSteps];
-
-  function automatic void watch_evict_wait(line_addr_t addr, outcome_e outcome,
-                                           wait_reason_e reason, bit wb);
-    longint unsigned released;
-    longint unsigned waited;
-    bit held;
-    if (outcome == OutcomeRetry && reason == WaitMshr) evict_wait_mshr[addr] = 1;
-
-    // Note the entries in use and the claims at the first WaitEvict
-    if (outcome == OutcomeRetry && reason == WaitEvict && !evict_wait_start.exists(addr)) begin
-      evict_wait_start[addr] = cycle;
-      evict_wait_entries[addr] = {};
-      evict_wait_ahead[addr] = {};
-      foreach (evicts[i]) evict_wait_entries[addr].push_back(evicts[i].id);
-      for (int unsigned slot = 0; slot < MaxSteps; slot++) begin
-        if (walk_claims[slot]) evict_wait_ahead[addr].push_back(claim_owner[slot]);
+  // Count a release for every waiting step, and note when a step is due
+  function automatic void note_release();
+    foreach (evict_wait_start[addr]) begin
+      if (evict_wait_seen[addr] < evict_wait_need[addr]) begin
+        evict_wait_seen[addr]++;
+        if (evict_wait_seen[addr] == evict_wait_need[addr]) evict_wait_due[addr] = cycle;
       end
     end
-    if (!wb) return;
+  endfunction
 
-    // Add an entry taken by a step that claimed first to the entries that
-    // the steps behind it wait for, when there are fewer than MaxSteps
-    if (evict_capacity < MaxSteps) begin
-      foreach (evict_wait_ahead[other]) begin
-        foreach (evict_wait_ahead[other][i]) begin
-          if (evict_wait_ahead[other][i] == addr && other != addr) begin
-            evict_wait_entries[other].push_back(evicts[evicts.size()-1].id);
-          end
-        end
-      end
+  function automatic void watch_evict_wait(line_addr_t addr, outcome_e outcome,
+                                           wait_reason_e reason, bit wb, int unsigned room);
+    longint unsigned waited;
+    bit due;
+    if (outcome == OutcomeRetry && reason == WaitMshr) evict_wait_mshr[addr] = 1;
+    due = evict_wait_due.exists(addr) && cycle > evict_wait_due[addr];
+
+    // Note the older claims and the free entries at the first WaitEvict
+    if (outcome == OutcomeRetry && reason == WaitEvict && !evict_wait_start.exists(addr)) begin
+      int unsigned older = $countones(walk_claims);
+      int unsigned free = free_entries(room);
+      evict_wait_start[addr] = cycle;
+      evict_wait_need[addr] = (older + 1 > free) ? older + 1 - free : 0;
+      evict_wait_seen[addr] = 0;
+      evict_wait_beyond[addr] = (older + 1 > room);
+      if (evict_wait_need[addr] == 0) evict_wait_due[addr] = cycle;
+      return;
     end
     if (!evict_wait_start.exists(addr)) return;
 
-    // Compare the wait with the release of the last of them
-    released = 0;
-    held = 0;
-    foreach (evict_wait_entries[addr][i]) begin
-      automatic int unsigned id = evict_wait_entries[addr][i];
-      if (!evict_freed.exists(id)) begin
-        held = 1;
-      end else if (evict_freed[id] > released) begin
-        released = evict_freed[id];
-      end
-    end
-    waited = cycle - evict_wait_start[addr];
-    if (!evict_wait_mshr.exists(addr)) begin
-      evict_waits++;
-      if (waited > evict_longest) evict_longest = waited;
-      if (!held && cycle - released > evict_past_release) evict_past_release = cycle - released;
-      if (!held && cycle > released + EvictBound) evict_late++;
+    // Turned back once the releases are in
+    if (outcome == OutcomeRetry && reason == WaitEvict && !evict_wait_mshr.exists(addr)) begin
+      if (due) evict_turned++;
       if (honor_claims) begin
-        check(held || cycle <= released + EvictBound, $sformatf(
-              "step %0h took an eviction entry %0d cycles after its first WaitEvict, %0d after %s",
-              addr, waited, cycle - released, "the release of the entries it waited for"));
+        check(!due, $sformatf("step %0h turned back for an eviction entry %0d cycles after %s",
+                              addr, cycle - evict_wait_due[addr], "the releases it waited for"));
       end
+      return;
+    end
+    if (!wb) return;
+
+    // Took its entry: not before the releases, and within the bound after
+    waited = cycle - evict_wait_start[addr];
+    if (evict_wait_mshr.exists(addr)) begin
+      evict_mshr_waits++;
+    end else begin
+      check_evict_wait(addr, waited, due);
     end
     evict_wait_start.delete(addr);
-    evict_wait_entries.delete(addr);
-    evict_wait_ahead.delete(addr);
+    evict_wait_need.delete(addr);
+    evict_wait_seen.delete(addr);
+    evict_wait_due.delete(addr);
+    evict_wait_beyond.delete(addr);
+  endfunction
+
+  function automatic void check_evict_wait(line_addr_t addr, longint unsigned waited, bit due);
+    evict_waits++;
+    if (evict_wait_beyond[addr]) evict_beyond++;
+    if (waited > evict_longest) evict_longest = waited;
+    if (!due) begin
+      evict_early++;
+    end else begin
+      if (cycle - evict_wait_due[addr] > evict_past_due) begin
+        evict_past_due = cycle - evict_wait_due[addr];
+      end
+      if (cycle > evict_wait_due[addr] + EvictBound) evict_late++;
+    end
+    if (honor_claims) begin
+      check(due, $sformatf("step %0h took an eviction entry after %0d of the %0d releases %s", addr,
+                           evict_wait_seen[addr], evict_wait_need[addr],
+                           "its older claims leave it"));
+      check(!due || cycle <= evict_wait_due[addr] + EvictBound, $sformatf(
+            "step %0h took an eviction entry %0d cycles after its first WaitEvict, %0d after %s",
+            addr, waited, cycle - evict_wait_due[addr], "the releases it waited for"));
+    end
   endfunction
 
   // A host that keeps the GOs of the maintenance walk's write-backs. Its
@@ -381,14 +412,15 @@ module tb_au_maint;
   // eviction buffer has no entry open to the step, WaitBank when the bank
   // cannot take the victim read of a modified line, and WaitNone once done.
   function automatic wait_reason_e act_on_way(int unsigned set, int unsigned way, op_kind_e kind,
-                                              bit claimed, output bit wb, output line_addr_t addr);
+                                              bit claimed, int unsigned rank, output bit wb,
+                                              output line_addr_t addr);
     longint unsigned release_cycle;
     bit stalled;
     wb = 0;
     addr = tag_line[set][way];
     stalled = maint_stall && (walk_client == 1);
     if (tag_state[set][way] == StateM || !tag_device[set][way]) begin
-      if (!entry_open(stalled ? stalled_room() : evict_capacity, claimed)) return WaitEvict;
+      if (!entry_open(stalled ? stalled_room() : evict_capacity, claimed, rank)) return WaitEvict;
     end
     if (tag_state[set][way] == StateM && bank_busy_pct != 0 &&
         $urandom_range(0, 99) < bank_busy_pct) begin
@@ -415,11 +447,13 @@ module tb_au_maint;
   task automatic decide(input pipe_op_t op, output outcome_e outcome, output wait_reason_e reason,
                         output bit wb, output line_addr_t addr);
     bit claimed;
+    int unsigned rank;
     wb = 0;
     addr = '0;
     outcome = OutcomeDone;
     reason = WaitNone;
     claimed = honor_claims && (int'(op.slot) < MaxSteps) && walk_claims[op.slot];
+    rank = claimed ? int'(walk_ranks[op.slot]) : 0;
     if (force_busy) begin
       outcome = OutcomeRetry;
       reason  = WaitMshr;
@@ -435,7 +469,7 @@ module tb_au_maint;
       for (int unsigned way = 0; way < Ways; way++) begin
         if (tag_valid[set][way] && tag_line[set][way] == op.addr &&
             needs_action(set, way, op.kind)) begin
-          reason = act_on_way(set, way, op.kind, claimed, wb, addr);
+          reason = act_on_way(set, way, op.kind, claimed, rank, wb, addr);
           if (reason != WaitNone) outcome = OutcomeRetry;
           return;
         end
@@ -457,7 +491,7 @@ module tb_au_maint;
         end
       end
       if (matching != 0) begin
-        reason = act_on_way(set, first, op.kind, claimed, wb, addr);
+        reason = act_on_way(set, first, op.kind, claimed, rank, wb, addr);
         if (reason != WaitNone || matching > 1) outcome = OutcomeRetry;
       end
     end
@@ -488,7 +522,7 @@ module tb_au_maint;
         outcome_e outcome;
         wait_reason_e reason;
         decide(steps[0].op, outcome, reason, wb, addr);
-        if (evict_watch) watch_evict_wait(steps[0].op.addr, outcome, reason, wb);
+        if (evict_watch) watch_evict_wait(steps[0].op.addr, outcome, reason, wb, evict_capacity);
         walk_in_s3 = 1;
         decision = '0;
         decision.op = steps[0].op;
@@ -528,7 +562,7 @@ module tb_au_maint;
         if (evicts[i].release_cycle <= cycle) begin
           release_valid <= 1'b1;
           release_addr  <= evicts[i].addr;
-          if (evict_watch) evict_freed[evicts[i].id] = cycle;
+          if (evict_watch) note_release();
           evicts.delete(i);
           break;
         end
@@ -676,12 +710,41 @@ module tb_au_maint;
   int unsigned claims_kept = 0;
   int unsigned claims_most = 0;
 
+  // Slots of the claims, oldest first. A new claim ranks behind every claim
+  // held when it is made, a kept claim keeps its place, and a cleared claim
+  // leaves the order, so the younger ones move up. A slot's rank is its
+  // place, and zero without a claim.
+  int unsigned claim_order[$];
+  walk_ranks_t ranks_expected = '0;
+  bit ranks_differed = 0;
+  int unsigned rank_most = 0;
+  int unsigned claims_moved_up = 0;
+
+  function automatic string ranks_text(walk_ranks_t ranks);
+    string text = "";
+    for (int unsigned i = 0; i < MaxSteps; i++) text = {text, $sformatf(" %0d", ranks[i])};
+    return text;
+  endfunction
+
+  function automatic void drop_claim(int unsigned slot);
+    foreach (claim_order[i]) begin
+      if (claim_order[i] == slot) begin
+        if (i + 1 < claim_order.size()) claims_moved_up++;
+        claim_order.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_expected = 0;
       hold_differed = 0;
       claims_expected = '0;
       claims_differed = 0;
+      claim_order.delete();
+      ranks_expected = '0;
+      ranks_differed = 0;
       step_phase.delete();
       step_slot.delete();
       step_issue_cycle.delete();
@@ -694,6 +757,7 @@ module tb_au_maint;
       walk_claims_t claims_next;
       int unsigned slot;
       bit claims_agree;
+      bit ranks_agree;
       hold_next = hold_expected;
       hold_next_addr = hold_expected_addr;
       claims_next = claims_expected;
@@ -706,6 +770,20 @@ module tb_au_maint;
       end
       claims_differed = !claims_agree;
       if ($countones(walk_claims) > claims_most) claims_most = $countones(walk_claims);
+
+      // Compare the ranks in the same way
+      ranks_agree = (walk_ranks == ranks_expected);
+      if (ranks_agree || !ranks_differed) begin
+        check(ranks_agree, $sformatf("walker ranks by slot%s, expected%s (claims %b)",
+                                     ranks_text(walk_ranks), ranks_text(ranks_expected),
+                                     claims_expected));
+      end
+      ranks_differed = !ranks_agree;
+      for (int unsigned i = 0; i < MaxSteps; i++) begin
+        if (claims_expected[i] && int'(ranks_expected[i]) > rank_most) begin
+          rank_most = ranks_expected[i];
+        end
+      end
 
       // Compare the hold with the model of the previous edge, and report a
       // difference once until they agree again
@@ -766,11 +844,17 @@ module tb_au_maint;
               "result of step %0h, which is not in the pipeline", addr));
         slot = step_slot.exists(addr) ? step_slot[addr] : 0;
         if (result.outcome != OutcomeDone && result.reason == WaitEvict) begin
-          if (!claims_next[slot]) claims_made++;
+          if (!claims_next[slot]) begin
+            claims_made++;
+            claim_order.push_back(slot);
+          end
           claims_next[slot] = 1'b1;
-          claim_owner[slot] = addr;
         end else if (result.outcome == OutcomeDone ||
                      !(result.reason inside {WaitMshr, WaitBank})) begin
+          if (claims_next[slot]) begin
+            drop_claim(slot);
+            if (evict_watch && !wb_valid) claims_dropped++;
+          end
           claims_next[slot] = 1'b0;
         end else if (claims_next[slot]) begin
           claims_kept++;
@@ -818,10 +902,13 @@ module tb_au_maint;
       if (walk_parks()) begin
         hold_next   = 0;
         claims_next = '0;
+        claim_order.delete();
       end
       hold_expected = hold_next;
       hold_expected_addr = hold_next_addr;
       claims_expected = claims_next;
+      ranks_expected = '0;
+      foreach (claim_order[i]) ranks_expected[claim_order[i]] = WalkRankBits'(i);
     end
   end
 
@@ -1429,9 +1516,10 @@ module tb_au_maint;
 
   // A clean of dirty lines, one line step each, while the accelerator takes
   // every entry the claims leave open. With claims every step must take its
-  // entry within EvictBound cycles of the release of the entries in use at
-  // its first WaitEvict. With the stand-in ignoring claims at least one step
-  // must wait longer, which shows that the check can fail.
+  // entry at its first try after the releases its older claims leave it,
+  // and within EvictBound cycles of them. With the stand-in ignoring claims
+  // and ranks at least one step must wait longer, which shows that the check
+  // can fail.
   localparam int unsigned LoadedLines = (Sets >= 128) ? 96 : 48;
 
   task automatic loaded_walk(bit claims, output longint unsigned longest,
@@ -1454,15 +1542,21 @@ module tb_au_maint;
     // Let the accelerator fill the buffer, then clean the lines
     honor_claims = claims;
     evict_watch = 1;
-    evict_freed.delete();
     evict_wait_start.delete();
-    evict_wait_entries.delete();
-    evict_wait_ahead.delete();
+    evict_wait_need.delete();
+    evict_wait_seen.delete();
+    evict_wait_due.delete();
+    evict_wait_beyond.delete();
     evict_wait_mshr.delete();
     evict_waits = 0;
+    evict_mshr_waits = 0;
     evict_late = 0;
+    evict_turned = 0;
+    evict_early = 0;
+    evict_beyond = 0;
+    claims_dropped = 0;
     evict_longest = 0;
-    evict_past_release = 0;
+    evict_past_due = 0;
     claims_most = 0;
     accel_load = 1;
     tick(4);
@@ -1475,19 +1569,29 @@ module tb_au_maint;
     check(evict_wait_start.size() == 0, "steps still wait for an eviction entry");
     check(evict_waits >= MaxSteps, $sformatf("only %0d steps waited for an eviction entry",
                                              evict_waits));
+    check(claims_dropped == 0, $sformatf("%0d claims ended without an entry", claims_dropped));
     if (claims) begin
       check(claims_made > made_before, "no step claimed an entry");
+      if (evict_capacity < MaxSteps) begin
+        check(evict_beyond != 0, "no step waited for an entry taken by an older claim");
+      end
     end else begin
       check(evict_late != 0, $sformatf("no step waited past %0d cycles without claims",
                                        EvictBound));
     end
     progress($sformatf(
-             "  %0d steps waited for an entry, longest %0d cycles, %0d after the release %s",
-             evict_waits, evict_longest, evict_past_release, "of the entries they waited for"));
-    progress($sformatf("  %0d past the bound of %0d cycles, %0d claims made, at most %0d at once",
-                       evict_late, EvictBound, claims_made - made_before, claims_most));
+             "  %0d steps waited for an entry, longest %0d cycles, %0d after the releases %s",
+             evict_waits, evict_longest, evict_past_due, "they waited for"));
+    progress($sformatf(
+             "  %0d of them waited for an entry taken by an older claim, %0d left out for MSHRs",
+             evict_beyond, evict_mshr_waits));
+    progress($sformatf("  %0d past the bound of %0d cycles, %0d turned back after %s, %0d %s",
+                       evict_late, EvictBound, evict_turned, "the releases", evict_early,
+                       "took an entry before them"));
+    progress($sformatf("  %0d claims made, at most %0d at once", claims_made - made_before,
+                       claims_most));
     longest = evict_longest;
-    past_release = evict_past_release;
+    past_release = evict_past_due;
 
     // Let the accelerator's entries leave
     while (evicts.size() != 0) tick();
@@ -1631,9 +1735,12 @@ module tb_au_maint;
                        longest_mixed_to_hold, longest_mixed_tries));
     progress($sformatf("%0d claims made, %0d kept through MSHR or bank waits", claims_made,
                        claims_kept));
+    progress($sformatf("highest rank %0d, %0d claims moved up by an older one leaving", rank_most,
+                       claims_moved_up));
+    check(rank_most == MaxSteps - 1, $sformatf("no claim ranked %0d", MaxSteps - 1));
     progress($sformatf("longest eviction wait %0d cycles with claims, %0d without (%0d and %0d %s)",
                        loaded_longest[1], loaded_longest[0], loaded_past[1], loaded_past[0],
-                       "after the release of the entries waited for"));
+                       "after the releases waited for"));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "walker and maintenance unit test failed");
     $finish;
