@@ -48,19 +48,6 @@ phase tests in the verification guide, and ``dm_random_mixed`` seed 7 since
 the testbench's device-memory model accepts a cancel by a caching read of
 another granule that waits for a flip to host bias.
 
-The walker and maintenance unit bench fails on its grid point (64 sets,
-4 ways, 3 eviction entries). In its clean under accelerator write-backs
-(walker and maintenance engine document, Tests), one or two steps on each of
-seeds 1 to 5 took an eviction entry 109 to 297 cycles after the release of
-the entries they waited for, past the 104 cycles of Busy sets. Claimed walk
-steps take free entries in the order they reach S3, which is the order of
-the walker's retry queue, so a step that claimed later can take an entry
-before one that claimed earlier. With 3 entries for 4 steps this happens in
-every run. The large and small builds stayed within the bound on seeds 1 to
-5, but the same order allows a longer wait there too, and the interface
-specification's wait of one host round trip for a free eviction entry rests
-on that bound.
-
 Targets missed or not measured
 ------------------------------
 
@@ -254,6 +241,22 @@ Weaknesses
        withheld S2M channel or a slow memory, still lets a waiting read
        cancel a flip, and a hung flip is cancelled 256 cycles after the
        stall begins.
+   * - Host-memory claims behind device-memory allocations
+     - Found by reading the eviction buffer and S3, and not run. A walk
+       step's claim keeps only as many free entries as there are claims
+       from allocations without one, while a claimed host-memory step of
+       rank r needs more than ``EvictDmReserve + r`` free. An allocation
+       for a device-memory line (a dirty device-memory victim or a
+       device-bias direct write) needs only more free entries than there
+       are claims. A stream of them, such as direct writes from every
+       port, can take every entry freed before more than
+       ``EvictDmReserve + r`` are free, so a clean of dirty host-memory
+       lines can wait for as long as the stream lasts. The bound of the
+       interface specification (Cache maintenance) and of the walker and
+       maintenance engine document (Busy sets) then does not hold for
+       host-memory lines. The unit bench's stand-in buffer keeps no
+       reserve, so it cannot show this, and the case has not been run at
+       the top level.
    * - Cancel window of the device-memory model
      - The model accepts a cancel by a caching read of another granule only
        when that read, waiting for a flip to host bias, was unanswered in a

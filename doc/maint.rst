@@ -83,23 +83,40 @@ step operation carries its step slot in ``walk_op_o.slot``, which S3 returns
 in its result, and the walker shows one claim bit per slot on
 ``walk_claims_o``. A claim is set by a ``WaitEvict`` result of its step,
 kept through ``WaitMshr`` and ``WaitBank`` results and cleared by any other
-result, and a park for a flip clears every claim. While k steps claim, the
-eviction buffer keeps k of its free entries from every allocation without a
-claim (accelerator misses, direct writes, scrubs and walk steps without a
-claim), and a claimed step may take any free entry. A host-memory line,
-claimed or not, still needs more than ``EvictDmReserve`` entries free.
-Entries freed after a claim therefore go to claimed steps, which take them
-in the order they reach S3. That is the order of the retry queue, not the
-order of the claims. As long as no step that claimed later takes an entry
-first, a step takes one at its first try after every entry in use at its
-first ``WaitEvict`` has been released. That try comes at most one retry of
-every step in flight later, so the wait for an entry is bounded by the
-release of those entries plus ``MaxSteps * (RetryGap + 10)`` (104) cycles.
-The bound needs at least ``MaxSteps`` entries open to the line (above the
-reserve for a host-memory line). With fewer, the steps that claimed first
-can take every entry in use at the claim, and the step then also waits for
-the release of the entries they took. A later claim that passes an earlier
-one can make a step wait longer than the bound (see the known issues).
+result, and a park for a flip clears every claim. Claims are served oldest
+first. A new claim ranks behind every claim held when it is made, a kept
+claim keeps its place, and a cleared claim leaves the order, so every
+younger claim moves up one. ``walk_ranks_o`` gives for each slot the number
+of claims older than its own (0 for a slot without a claim), and the
+assertion ``claims_in_order`` checks that the order is total. While k steps
+claim, the eviction buffer keeps k of its free entries from every
+allocation without a claim (accelerator misses, direct writes, scrubs and
+walk steps without a claim). A claimed step of rank r may take an entry
+only while more than R + r entries are free, where R is ``EvictDmReserve``
+for a host-memory line and 0 for a device-memory line, so the r older
+claims are left their entries.
+
+Suppose a step finds F entries free at its first ``WaitEvict`` while k
+steps claim, so that its claim ranks k. An allocation without a claim, or a
+younger claim, takes an entry only if the step is still left more than
+R + k free entries, and an older claim that takes an entry moves the step
+up one. The step therefore takes an entry at its first try after the
+(k + 1 + R - F)-th release of an entry since that ``WaitEvict``, and cannot
+take one before it. With at least ``MaxSteps`` entries beyond R, that
+release comes no later than the release of the ``NumEvicts`` - F entries in
+use at the ``WaitEvict``. With fewer, the older claims each take one of the
+entries released, and k + 1 + R - ``NumEvicts`` of the releases the step
+waits for are of entries that older claims took after its claim. The try
+comes at most one retry of every step in flight after that release, so the
+wait for an entry is bounded by the release plus
+``MaxSteps * (RetryGap + 10)`` (104) cycles.
+
+The bound holds for a device-memory line. For a host-memory line it holds
+only while no device-memory line is handed to the buffer, because an
+allocation for a device-memory line may use the entries kept for such
+lines. It needs only more free entries than there are claims, or than its
+own rank if it has a claim, so it can take an entry that an older
+host-memory claim waits for (see the known issues).
 
 After the hold the step waits only for the fills of the misses that held
 ways of its set, one host round trip, and for an eviction entry. The time a
@@ -276,7 +293,7 @@ walk to have been parked with no step in the pipeline, and the flip walk to
 end while the held entries are still held. It then releases the entries and
 checks the command like any other, so every step of the resumed walk must
 be done exactly once. The bench follows the walk's context, its hold and
-its step timing across the park. On seed 1 the grant came at most 7 cycles
+its step timing across the park. On seed 1 the grant came at most 8 cycles
 after the request.
 
 The bench also checks the step figures after every walk. It times each
@@ -330,48 +347,50 @@ with the ``WaitMshr`` results. On seed 1 the two walks gave:
      - Set steps
      - 4
      - 2
-     - 24
-     - 83
+     - 23
+     - 94
    * - large
      - Line steps
      - 3
      - 2
-     - 126
-     - 87
+     - 127
+     - 82
    * - small
      - Set steps
      - 4
      - 2
-     - 24
+     - 21
      - 89
    * - small
      - Line steps
      - 3
      - 2
-     - 127
-     - 88
+     - 126
+     - 83
    * - grid point
      - Set steps
      - 4
      - 2
-     - 25
-     - 100
+     - 21
+     - 86
    * - grid point
      - Line steps
      - 3
      - 2
-     - 129
-     - 88
+     - 127
+     - 80
 
 The stand-in returns each step's operation as issued, its slot included,
 which the walker's assertion ``result_slot_carried`` checks. In every walk
 the bench requires each step to be issued in a slot below ``MaxSteps``, no
 two steps in flight to share a slot, and a step issued again after a retry
-or a park to keep its slot. It predicts ``walk_claims_o`` from Busy sets and
-compares it in every cycle, as it does the hold. The stand-in's eviction
-buffer lets a claimed step take any free entry, and a step without a claim
-or any other allocation only an entry that the claims leave open. It keeps
-no device-memory reserve. In the walks under traffic it also turns back one
+or a park to keep its slot. It predicts ``walk_claims_o`` and
+``walk_ranks_o`` from Busy sets and compares them in every cycle, as it does
+the hold, and some claim must reach rank 3. The stand-in's eviction buffer
+lets a claimed step of rank r take an entry while more than r are free, as
+S3 does, and a step without a claim or any other allocation only an entry
+that the claims leave open. It keeps no device-memory reserve, so R is 0 in
+the bound of Busy sets. In the walks under traffic it also turns back one
 in ten steps that would read a modified line with ``WaitBank``, and at
 least one claim must be kept through a ``WaitMshr`` or ``WaitBank`` result.
 
@@ -380,48 +399,56 @@ accelerator takes every entry that the claims leave open, in each cycle in
 which no walk step is in S3, and frees each one 30 to 300 cycles later.
 Meanwhile the maintenance engine cleans 96 dirty host-memory lines (48 on
 the grid point) with one line step each, in a buffer of ``NumEvicts``
-entries. Every step turned back only for eviction entries must take one
-within 104 cycles of the release of the entries in use at its first
-``WaitEvict``. On the grid point, whose 3 entries are fewer than
-``MaxSteps``, the entries taken meanwhile by the steps that held claims then
-are added to those. The same walk then runs with the stand-in ignoring the
-claims, and at least one step must wait past that bound, which shows that
-the check can fail. On seed 1 the walks gave these waits, counted from a
-step's first ``WaitEvict`` to the result that takes an entry:
+entries. For every step turned back only for eviction entries, the bench
+notes the claims held (k) and the free entries (F) at its first
+``WaitEvict`` and counts the releases after it up to the (k + 1 - F)-th,
+from which on Busy sets lets the step take an entry. No try
+of the step after that release may turn it back, none before it may give
+it an entry, and the step must take its entry within 104 cycles of it. No
+claim of the walk may end without an entry. On the grid point, whose 3
+entries are fewer than ``MaxSteps``, a step that claims behind three others
+also waits for one entry taken by an older claim, and at least one step
+must do so. The same walk then runs with the stand-in ignoring claims and
+ranks, and at least one step must wait past the bound, which shows that
+the check can fail. The grid point also fails when the stand-in keeps the
+claims but ignores the ranks, so that claims are served in the order they
+reach S3: on seed 1 steps took entries before the releases due to them and
+were turned back after them. Seeds 1 to 5 gave these waits, counted
+from a step's first ``WaitEvict`` to the result that takes an entry:
 
-.. list-table:: Eviction waits of the unit bench, seed 1
+.. list-table:: Eviction waits of the unit bench, seeds 1 to 5
    :header-rows: 1
 
    * - Configuration
-     - Steps that waited, with claims
+     - Steps that waited per seed, with claims
      - Longest wait, with claims (cycles)
-     - Past the bound, with claims
+     - Longest after the due release, with claims (cycles)
      - Longest wait, claims ignored (cycles)
-     - Past the bound, claims ignored
+     - Past the bound per seed, claims ignored
    * - large
-     - 81
-     - 60
-     - 0
-     - 1,080
-     - 13 of 72
+     - 83 to 90
+     - 91
+     - 41
+     - 1,141
+     - 33 to 49
    * - small
-     - 96
-     - 172
-     - 0
-     - 3,994
-     - 68 of 94
+     - 95 or 96
+     - 118
+     - 48
+     - 4,456
+     - 72 to 80
    * - grid point
      - 48
-     - 387
-     - 2
-     - 13,648
-     - 38 of 48
+     - 241
+     - 53
+     - 11,056
+     - 38 to 45
 
-On the large and small builds every step took its entry before the last of
-the entries in use at its first ``WaitEvict`` had been released. On the grid
-point the check fails. Two steps took their entries 129 and 281 cycles after
-the release of the entries they waited for, because steps that claimed
-later reached S3 first and took the freed entries (see the known issues).
+With claims no step was turned back after its due release or took an
+entry before it. On the large and small builds no step needed more
+releases than the entries in use at its first ``WaitEvict``. On the grid
+point 29 to 36 of the 48 steps of each seed also waited for an entry taken
+by an older claim.
 
 Three top-level tests issue commands through the registers.
 ``maint_clean_range`` cleans a range of dirty lines and checks with the host
