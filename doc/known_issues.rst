@@ -241,22 +241,6 @@ Weaknesses
        withheld S2M channel or a slow memory, still lets a waiting read
        cancel a flip, and a hung flip is cancelled 256 cycles after the
        stall begins.
-   * - Host-memory claims behind device-memory allocations
-     - Found by reading the eviction buffer and S3, and not run. A walk
-       step's claim keeps only as many free entries as there are claims
-       from allocations without one, while a claimed host-memory step of
-       rank r needs more than ``EvictDmReserve + r`` free. An allocation
-       for a device-memory line (a dirty device-memory victim or a
-       device-bias direct write) needs only more free entries than there
-       are claims. A stream of them, such as direct writes from every
-       port, can take every entry freed before more than
-       ``EvictDmReserve + r`` are free, so a clean of dirty host-memory
-       lines can wait for as long as the stream lasts. The bound of the
-       interface specification (Cache maintenance) and of the walker and
-       maintenance engine document (Busy sets) then does not hold for
-       host-memory lines. The unit bench's stand-in buffer keeps no
-       reserve, so it cannot show this, and the case has not been run at
-       the top level.
    * - Cancel window of the device-memory model
      - The model accepts a cancel by a caching read of another granule only
        when that read, waiting for a flip to host bias, was unanswered in a

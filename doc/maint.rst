@@ -92,9 +92,14 @@ assertion ``claims_in_order`` checks that the order is total. While k steps
 claim, the eviction buffer keeps k of its free entries from every
 allocation without a claim (accelerator misses, direct writes, scrubs and
 walk steps without a claim). A claimed step of rank r may take an entry
-only while more than R + r entries are free, where R is ``EvictDmReserve``
-for a host-memory line and 0 for a device-memory line, so the r older
-claims are left their entries.
+only while more than R + r entries are free, so the r older claims are left
+their entries. R is ``EvictDmReserve`` for every step of a command, and 0
+only for a device-memory line of a flip's walk, whose claims are all for
+such lines. While a command's steps claim, an allocation of a
+device-memory line without a claim also leaves the reserve (the eviction
+buffer's ``claims_device_i``, the walk range's ``blocked`` bit, tells the
+two walks apart), so no allocation takes an entry that an older
+host-memory claim waits for.
 
 Suppose a step finds F entries free at its first ``WaitEvict`` while k
 steps claim, so that its claim ranks k. An allocation without a claim, or a
@@ -110,13 +115,6 @@ waits for are of entries that older claims took after its claim. The try
 comes at most one retry of every step in flight after that release, so the
 wait for an entry is bounded by the release plus
 ``MaxSteps * (RetryGap + 10)`` (104) cycles.
-
-The bound holds for a device-memory line. For a host-memory line it holds
-only while no device-memory line is handed to the buffer, because an
-allocation for a device-memory line may use the entries kept for such
-lines. It needs only more free entries than there are claims, or than its
-own rank if it has a claim, so it can take an entry that an older
-host-memory claim waits for (see the known issues).
 
 After the hold the step waits only for the fills of the misses that held
 ways of its set, one host round trip, and for an eviction entry. The time a
