@@ -179,6 +179,7 @@ module tb_au_tag_pipe;
   pipe_op_t walk_op;
   walk_range_t walk_range;
   walk_claims_t walk_claims;
+  walk_ranks_t walk_ranks;
   logic walk_wb_valid;
   line_addr_t walk_wb_addr;
   logic array_snoop_valid;
@@ -301,6 +302,7 @@ module tb_au_tag_pipe;
       .walk_hold_i         (1'b0),
       .walk_hold_addr_i    ('0),
       .walk_claims_i       (walk_claims),
+      .walk_ranks_i        (walk_ranks),
       .walk_wb_valid_o     (walk_wb_valid),
       .walk_wb_addr_o      (walk_wb_addr),
       .write_done_valid_o  (write_done_valid),
@@ -427,6 +429,7 @@ module tb_au_tag_pipe;
     bit           injected;
     walk_range_t  range;
     bit           claimed;
+    int           rank;
   } lookup_record_t;
 
   function automatic lookup_record_t empty_record();
@@ -441,6 +444,7 @@ module tb_au_tag_pipe;
     record.injected = 1'b0;
     record.range = '0;
     record.claimed = 1'b0;
+    record.rank = 0;
     return record;
   endfunction
 
@@ -601,9 +605,10 @@ module tb_au_tag_pipe;
     return writes_data ? ready.host_data : ready.host;
   endfunction
 
-  // Answer that a walk step must use, by the claim its slot held in S2
-  function automatic bit open_for_walk(evict_ready_t ready, bit claimed, bit device);
-    if (claimed) return device ? ready.claimed_device : ready.claimed_host;
+  // Answer that a walk step must use, by the claim and rank its slot held
+  // in S2
+  function automatic bit open_for_walk(evict_ready_t ready, bit claimed, int rank, bit device);
+    if (claimed) return device ? ready.claimed_device[rank] : ready.claimed_host[rank];
     return device ? ready.device : ready.host;
   endfunction
 
@@ -712,14 +717,15 @@ module tb_au_tag_pipe;
   int replays_seen = 0;
   int replay_reason_count[8];
 
-  // Walk steps of the maintenance stand-in, the claims of their slots, and
-  // the merge flag of the eviction buffer
+  // Walk steps of the maintenance stand-in, the claims of their slots with
+  // the claimed slots oldest first, and the merge flag of the eviction buffer
   bit walk_traffic = 1'b0;
   int walk_percent = 4;
   int claim_redraw_percent = 3;
   int claim_percent = 30;
   int part_percent = 90;
   walk_claims_t claims_directed = '0;
+  int claim_order[$];
   bit walk_slot_busy[WalkSteps];
   bit evict_merge_next = 1'b0;
   bit evict_merge_pending = 1'b0;
@@ -728,7 +734,9 @@ module tb_au_tag_pipe;
   int walk_steps_done = 0;
   int walk_evict_waits = 0;
   int walk_claimed_takes = 0;
+  int walk_younger_takes = 0;
   int walk_claimed_only_waits = 0;
+  int walk_younger_waits = 0;
   int accel_claimed_only_waits = 0;
 
   // Optional trace of one set
@@ -807,7 +815,7 @@ module tb_au_tag_pipe;
     device = in_window(peek_addr(set, way));
     leaves = !device || (state == StateM);
     reads = (state == StateM) || ((state == StateE) && !device);
-    answer = open_for_walk(evict_alloc_ready, record.claimed, device);
+    answer = open_for_walk(evict_alloc_ready, record.claimed, record.rank, device);
     bank_ok = array_bank_ready[int'(record.op.addr)%Banks];
     act = 1'b0;
     outcome = OutcomeRetry;
@@ -826,11 +834,12 @@ module tb_au_tag_pipe;
         (state == StateE) ? EvictClean : EvictCleanNoData;
 
     check(result.outcome == outcome && result.reason == reason, $sformatf(
-          "walk step %0d of line %h slot %0d claimed %0b answer %b: outcome %0d why %0d, expected %0d why %0d",
+          "walk step %0d of line %h slot %0d claimed %0b rank %0d answer %b: outcome %0d why %0d, expected %0d why %0d",
           record.op.kind,
           record.op.addr,
           record.op.slot,
           record.claimed,
+          record.rank,
           evict_alloc_ready,
           result.outcome,
           result.reason,
@@ -847,9 +856,10 @@ module tb_au_tag_pipe;
             "walk step hands over line %h as kind %0d", evict_alloc.addr, evict_alloc.kind));
     end
     if (reason == WaitEvict) walk_evict_waits++;
-    if (reason == WaitEvict && (device ? evict_alloc_ready.claimed_device :
-        evict_alloc_ready.claimed_host)) begin
+    if (reason == WaitEvict && (device ? evict_alloc_ready.claimed_device[0] :
+        evict_alloc_ready.claimed_host[0])) begin
       walk_claimed_only_waits++;
+      if (record.claimed && record.rank > 0) walk_younger_waits++;
     end
     if (outcome == OutcomeDone) walk_steps_done++;
   endtask
@@ -929,8 +939,9 @@ module tb_au_tag_pipe;
     s2_record = s1_record;
     s1_record.valid = 1'b0;
     if (s2_record.valid) begin
-      s2_record.range   = walk_range;
+      s2_record.range = walk_range;
       s2_record.claimed = (int'(s2_record.op.slot) < WalkSteps) && walk_claims[s2_record.op.slot];
+      s2_record.rank = s2_record.claimed ? int'(walk_ranks[s2_record.op.slot]) : 0;
     end
     check(bias_read == (stage_valid[0] && in_window(stage_addr[0])),
           "bias read for every operation in S1 inside the window");
@@ -993,11 +1004,12 @@ module tb_au_tag_pipe;
       bit allowed;
       check(result_valid, "eviction allocation without an operation in S3");
       if (result.op.source == SrcWalk) begin
-        allowed =
-            open_for_walk(evict_alloc_ready, s3_record.claimed, evict_alloc.kind == EvictDevice);
+        allowed = open_for_walk(evict_alloc_ready, s3_record.claimed, s3_record.rank,
+                                evict_alloc.kind == EvictDevice);
         check(evict_alloc.data_from_array || evict_alloc.kind == EvictCleanNoData,
               "walk step allocates without write data");
         if (s3_record.claimed) walk_claimed_takes++;
+        if (s3_record.claimed && s3_record.rank > 0) walk_younger_takes++;
       end else begin
         allowed = open_for(evict_alloc_ready, evict_alloc.kind, evict_alloc.data_from_array);
       end
@@ -1017,8 +1029,8 @@ module tb_au_tag_pipe;
             evict_alloc_ready,
             evict_alloc.kind
             ));
-      if ((evict_alloc.kind == EvictDevice) ? evict_alloc_ready.claimed_device :
-          evict_alloc_ready.claimed_host) begin
+      if ((evict_alloc.kind == EvictDevice) ? evict_alloc_ready.claimed_device[0] :
+          evict_alloc_ready.claimed_host[0]) begin
         accel_claimed_only_waits++;
       end
     end
@@ -1548,31 +1560,45 @@ module tb_au_tag_pipe;
       end
     end
 
-    // Answer as the eviction buffer does: a claimed step sees every free
-    // entry, any other allocation only those that no claim holds, a host-memory
-    // line leaves the reserve, and a pending merge holds off allocations with
-    // data. The whole answer is refused now and then, and under walk traffic
-    // each part is also refused on its own.
+    // Rank the claims as the walker does: a new claim behind every held
+    // one, and the younger claims one place up when a claim ends. A slot
+    // with a step in flight keeps its claim, so its rank can only move up.
+    for (int index = claim_order.size() - 1; index >= 0; index--) begin
+      if (!walk_claims[claim_order[index]]) claim_order.delete(index);
+    end
+    for (int step = 0; step < WalkSteps; step++) begin
+      bit ranked;
+      ranked = 1'b0;
+      foreach (claim_order[index]) if (claim_order[index] == step) ranked = 1'b1;
+      if (walk_claims[step] && !ranked) claim_order.push_back(step);
+    end
+    walk_ranks = '0;
+    foreach (claim_order[index]) walk_ranks[claim_order[index]] = WalkRankBits'(index);
+
+    // Answer as the eviction buffer does: a claim of rank k sees every free
+    // entry but the k that the older claims are owed, any other allocation
+    // only those that no claim holds, a host-memory line leaves the reserve,
+    // and a pending merge holds off allocations with data. The whole answer
+    // is refused now and then, and under walk traffic each bit is also
+    // refused on its own.
     evict_merge_pending = evict_merge_next;
     evict_merge_next = 1'b0;
     open_evicts = free_evicts - $countones(walk_claims);
     if (open_evicts < 0) open_evicts = 0;
     evict_open_now = (free_evicts > 0) && chance(evict_percent);
-    evict_alloc_ready.claimed_host = (free_evicts > Cfg.EvictDmReserve) && evict_open_now;
-    evict_alloc_ready.claimed_device = (free_evicts > 0) && evict_open_now;
+    for (int rank = 0; rank < WalkSteps; rank++) begin
+      evict_alloc_ready.claimed_host[rank] =
+          (free_evicts > Cfg.EvictDmReserve + rank) && evict_open_now;
+      evict_alloc_ready.claimed_device[rank] = (free_evicts > rank) && evict_open_now;
+    end
     evict_alloc_ready.host = (open_evicts > Cfg.EvictDmReserve) && evict_open_now;
     evict_alloc_ready.host_data = evict_alloc_ready.host && !evict_merge_pending;
     evict_alloc_ready.device = (open_evicts > 0) && evict_open_now;
     evict_alloc_ready.device_data = evict_alloc_ready.device && !evict_merge_pending;
     if (walk_traffic) begin
-      evict_alloc_ready &= evict_ready_t'({
-        chance(part_percent),
-        chance(part_percent),
-        chance(part_percent),
-        chance(part_percent),
-        chance(part_percent),
-        chance(part_percent)
-      });
+      for (int index = 0; index < $bits(evict_ready_t); index++) begin
+        if (!chance(part_percent)) evict_alloc_ready[index] = 1'b0;
+      end
     end
     for (int bank = 0; bank < Banks; bank++) array_bank_ready[bank] = chance(bank_percent);
 
@@ -2700,23 +2726,31 @@ module tb_au_tag_pipe;
   endtask
 
   // Set the eviction answer to claimed steps only: one entry more than the
-  // reserve free, and as many claimed slots, from slot 0 up. The pipeline
-  // must be idle.
-  task automatic claimed_answer_only();
-    walk_claims_t claims;
+  // reserve free, and at least as many claims, made one per cycle in the
+  // order given, so that the first slot ranks oldest. Only the oldest claim
+  // is answered for a host line. The pipeline must be idle.
+  task automatic claimed_answer_only(int order[$]);
     evict_ready_t expected;
     release_held_evicts();
     run_cycles(60);
     check(evict_free_count() == Cfg.NumEvicts,
           "every eviction entry is free before the claims test");
+    check(order.size() > Cfg.EvictDmReserve && order.size() <= WalkSteps,
+          "claims test: enough claims to hold every free entry");
     hold_evicts(Cfg.EvictDmReserve + 1);
-    claims = '0;
-    for (int step = 0; step <= Cfg.EvictDmReserve; step++) claims[step] = 1'b1;
-    claims_directed = claims;
+    claims_directed = '0;
+    foreach (order[index]) begin
+      claims_directed[order[index]] = 1'b1;
+      step();
+    end
     run_cycles(2);
+    foreach (order[index]) begin
+      check(walk_claims[order[index]] && int'(walk_ranks[order[index]]) == index, $sformatf(
+            "claims test: slot %0d claims with rank %0d", order[index], index));
+    end
     expected = '0;
-    expected.claimed_host = 1'b1;
-    expected.claimed_device = 1'b1;
+    expected.claimed_host[0] = 1'b1;
+    for (int rank = 0; rank <= Cfg.EvictDmReserve; rank++) expected.claimed_device[rank] = 1'b1;
     check(evict_alloc_ready == expected, $sformatf(
           "claims leave only the claimed answers (answer %b)", evict_alloc_ready));
   endtask
@@ -2731,12 +2765,14 @@ module tb_au_tag_pipe;
     int reports;
     int claimed_slot;
     int free_slot;
+    int order[$];
     int way;
     bank_percent = 100;
     evict_percent = 100;
     claimed_slot = 0;
     free_slot = Cfg.EvictDmReserve + 1;
-    host_line = pool[0];
+    for (int step = 0; step <= Cfg.EvictDmReserve; step++) order.push_back(step);
+    host_line   = pool[0];
     device_line = pick_device_line(2);
 
     // Host line: claimed_host is open and host is not
@@ -2744,9 +2780,9 @@ module tb_au_tag_pipe;
     way = holding_way(host_line);
     check(way >= 0 && peek_state(set_of(host_line), way) == StateM,
           "claims test: host line modified");
-    claimed_answer_only();
+    claimed_answer_only(order);
     walk_step(OpWalkClean, host_line, free_slot, outcome, evictions, reports);
-    check(last_walk_ready.claimed_host && !last_walk_ready.host,
+    check(last_walk_ready.claimed_host[0] && !last_walk_ready.host,
           "unclaimed host step meets claimed_host without host");
     check(
         outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0 &&
@@ -2760,7 +2796,7 @@ module tb_au_tag_pipe;
     check(holding_way(host_line) == way && peek_state(set_of(host_line), way) == StateM,
           "refused walk step leaves the host line");
     walk_step(OpWalkClean, host_line, claimed_slot, outcome, evictions, reports);
-    check(last_walk_ready.claimed_host && !last_walk_ready.host,
+    check(last_walk_ready.claimed_host[0] && !last_walk_ready.host,
           "claimed host step meets claimed_host without host");
     check(
         outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
@@ -2780,7 +2816,7 @@ module tb_au_tag_pipe;
     way = holding_way(device_line);
     check(way >= 0 && peek_state(set_of(device_line), way) == StateM,
           "claims test: device line modified");
-    claimed_answer_only();
+    claimed_answer_only(order);
     walk_step(OpWalkFlush, device_line, free_slot, outcome, evictions, reports);
     check(outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0,
           "device walk step without a claim is turned back for an entry");
@@ -2803,6 +2839,122 @@ module tb_au_tag_pipe;
     evict_percent = 90;
   endtask
 
+  // Directed: claims are served oldest first. With one entry more than the
+  // reserve free, a host step of the second claim is turned back while the
+  // oldest claim is answered, the step of the oldest takes the entry, and
+  // the second claim takes the next entry once it has moved up. The oldest
+  // claim is made in the higher slot, so that ranks and slots differ.
+  task automatic test_claims_rank();
+    line_addr_t older_line;
+    line_addr_t younger_line;
+    pipe_result_t outcome;
+    int evictions;
+    int reports;
+    int older_slot;
+    int younger_slot;
+    int order[$];
+    int older_way;
+    int way;
+    int waited;
+    bank_percent = 100;
+    evict_percent = 100;
+    older_slot = 2;
+    younger_slot = 1;
+    order = {older_slot, younger_slot};
+    for (int step = WalkSteps - 1; step >= 0; step--) begin
+      if (order.size() <= Cfg.EvictDmReserve && step != older_slot && step != younger_slot) begin
+        order.push_back(step);
+      end
+    end
+    older_line   = pool[0];
+    younger_line = pool[TagsPerSet];
+
+    // Modify a host line in each hot set
+    port_access(older_line, 1'b1, PolicyWriteBack);
+    port_access(younger_line, 1'b1, PolicyWriteBack);
+    older_way = holding_way(older_line);
+    way = holding_way(younger_line);
+    check(older_way >= 0 && way >= 0, "rank test: both host lines cached");
+    check(peek_state(set_of(older_line), older_way) == StateM, "rank test: first line modified");
+    check(peek_state(set_of(younger_line), way) == StateM, "rank test: second line modified");
+    claimed_answer_only(order);
+
+    // Turn back the step of rank 1
+    walk_step(OpWalkClean, younger_line, younger_slot, outcome, evictions, reports);
+    check(
+        last_walk_ready.claimed_host[0] && !last_walk_ready.claimed_host[1] &&
+              !last_walk_ready.host,
+        $sformatf("step of rank 1 meets claimed_host[0] alone (answer %b)", last_walk_ready));
+    check(
+        outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0 &&
+              reports == 0,
+        $sformatf(
+        "step of rank 1 is turned back for an entry (outcome %0d why %0d, %0d evictions)",
+        outcome.outcome,
+        outcome.reason,
+        evictions
+        ));
+    check(holding_way(younger_line) == way && peek_state(set_of(younger_line), way) == StateM,
+          "refused step of rank 1 leaves its line");
+
+    // Let the step of rank 0 take the entry
+    walk_step(OpWalkClean, older_line, older_slot, outcome, evictions, reports);
+    check(
+        last_walk_ready.claimed_host[0] && !last_walk_ready.claimed_host[1] &&
+              !last_walk_ready.host,
+        $sformatf("step of rank 0 meets claimed_host[0] alone (answer %b)", last_walk_ready));
+    check(
+        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
+              last_evict.kind == EvictDirty && last_evict.addr == older_line,
+        $sformatf(
+        "step of rank 0 takes the entry (outcome %0d why %0d, %0d evictions)",
+        outcome.outcome,
+        outcome.reason,
+        evictions
+        ));
+    check(holding_way(older_line) < 0, "step of rank 0 invalidates its line");
+
+    // End the oldest claim and wait for its entry to free
+    claims_directed[older_slot] = 1'b0;
+    waited = 0;
+    while (evict_free_count() <= Cfg.EvictDmReserve && waited < 200) begin
+      step();
+      waited++;
+    end
+    run_cycles(2);
+    check(evict_free_count() == Cfg.EvictDmReserve + 1,
+          "rank test: the entry of the oldest claim is free again");
+    check(
+        walk_claims[younger_slot] && walk_ranks[younger_slot] == '0 &&
+              !walk_claims[older_slot] && walk_ranks[older_slot] == '0,
+        "second claim moves up to rank 0 when the oldest ends");
+
+    // Let the claim that moved up take the entry
+    walk_step(OpWalkClean, younger_line, younger_slot, outcome, evictions, reports);
+    check(last_walk_ready.claimed_host[0] && !last_walk_ready.host, $sformatf(
+          "claim moved up meets claimed_host[0] without host (answer %b)", last_walk_ready));
+    check(
+        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
+              last_evict.kind == EvictDirty && last_evict.addr == younger_line,
+        $sformatf(
+        "claim moved up takes the entry (outcome %0d why %0d, %0d evictions)",
+        outcome.outcome,
+        outcome.reason,
+        evictions
+        ));
+    check(holding_way(younger_line) < 0, "claim moved up invalidates its line");
+
+    claims_directed = '0;
+    release_held_evicts();
+    run_cycles(60);
+    check(
+        host_data[older_line] == golden_data[older_line] &&
+              host_data[younger_line] == golden_data[younger_line],
+        "lines written back in claim order reach memory");
+    bank_percent  = 85;
+    evict_percent = 90;
+  endtask
+
   // Directed: an accelerator miss whose victim is dirty is refused while
   // only claimed steps are answered, and goes on once the claims end
   task automatic test_claims_accel();
@@ -2817,10 +2969,12 @@ module tb_au_tag_pipe;
     int set;
     int start_evicts;
     int start_dirty;
+    int order[$];
     bank_percent = 100;
     evict_percent = 100;
     mshr_percent = 100;
     set = HotSets + 3;
+    for (int step = 0; step <= Cfg.EvictDmReserve; step++) order.push_back(step);
 
     // Fill a set of its own with modified lines
     for (int index = 0; index <= Ways; index++) lines.push_back(make_addr(2000 + index, set));
@@ -2832,7 +2986,7 @@ module tb_au_tag_pipe;
 
     // The miss waits for an entry that only claimed steps may take
     miss_line = lines[Ways];
-    claimed_answer_only();
+    claimed_answer_only(order);
     start_evicts = evicts_allocated;
     start_dirty  = dirty_evicts;
     touch_line(miss_line);
@@ -2860,7 +3014,7 @@ module tb_au_tag_pipe;
           outcome.reason
           ));
     check(
-        ready.claimed_host && ready.claimed_device && !ready.host && !ready.host_data &&
+        ready.claimed_host[0] && ready.claimed_device[0] && !ready.host && !ready.host_data &&
               !ready.device && !ready.device_data,
         $sformatf("refused miss met only the claimed answers (answer %b)", ready));
     check(!allocated && !evicted, "refused miss sends no MSHR or eviction allocation");
@@ -2951,6 +3105,7 @@ module tb_au_tag_pipe;
     walk_op = '0;
     walk_range = '0;
     walk_claims = '0;
+    walk_ranks = '0;
     home_slot_valid = 1'b0;
     home_slot = '0;
     slot_ready = '1;
@@ -3034,9 +3189,9 @@ module tb_au_tag_pipe;
     check(replay_reason_count[WaitGranule] > 0 && blocks_ended > 0,
           "operations waited for blocked granules");
     $display(
-        "summary: walk steps: %0d issued, %0d done, %0d turned back for an entry (%0d while a claim would have been answered), %0d entries taken with a claim",
+        "summary: walk steps: %0d issued, %0d done, %0d turned back for an entry (%0d while the oldest claim would have been answered, %0d of them behind an older claim), %0d entries taken with a claim (%0d behind an older claim)",
         walk_steps_issued, walk_steps_done, walk_evict_waits, walk_claimed_only_waits,
-        walk_claimed_takes);
+        walk_younger_waits, walk_claimed_takes, walk_younger_takes);
     check(
         walk_steps_done > 0 && walk_evict_waits > 0 && walk_claimed_only_waits > 0 &&
               walk_claimed_takes > 0,
@@ -3044,6 +3199,7 @@ module tb_au_tag_pipe;
 
     $display("phase: eviction claims, directed");
     test_claims_walk();
+    test_claims_rank();
     test_claims_accel();
     check_final_contents();
     check_tags("claims end");
