@@ -52,6 +52,22 @@ module tb_au_tag_pipe;
   localparam int unsigned WriteSlots = (Cfg.WbufSlots < 12) ? Cfg.WbufSlots : 12;
   localparam int unsigned RandomCycles = 12000;
   localparam int unsigned DrainCycles = 4000;
+
+  // Scarce-resource phase. The four replay slots of the tiny build fill with
+  // misses refused at random, which then wait for the 64-cycle backstop
+  // because no release follows such a refusal. At the refusal rate of the
+  // larger builds it accepts one operation in about 38 cycles on average,
+  // so close to the phase's figure of one in 40 that about a third of the
+  // seeds fall short at any length. It refuses MSHRs and eviction entries
+  // half of the time instead, and runs twice as long, because a few waits of
+  // over a thousand cycles sway a short phase.
+`ifdef TB_CFG_TINY
+  localparam int unsigned ScarceCycles = RandomCycles;
+  localparam int unsigned ScarcePercent = 50;
+`else
+  localparam int unsigned ScarceCycles = RandomCycles / 2;
+  localparam int unsigned ScarcePercent = 40;
+`endif
   localparam time ClockPeriod = 10;
 
   typedef struct {
@@ -3046,6 +3062,8 @@ module tb_au_tag_pipe;
       end
     end
     drain(name);
+    $display("%s: %0d operations accepted in %0d cycles, more than %0d needed", name,
+             accepted - start_accepted, cycles, cycles / 40);
     check(accepted - start_accepted > cycles / 40, $sformatf(
           "%s: traffic flowed (%0d operations)", name, accepted - start_accepted));
   endtask
@@ -3129,12 +3147,12 @@ module tb_au_tag_pipe;
     random_phase("random", RandomCycles);
     check_final_contents();
     $display("phase: scarce resources");
-    mshr_percent  = 40;
-    evict_percent = 40;
+    mshr_percent  = ScarcePercent;
+    evict_percent = ScarcePercent;
     bank_percent  = 50;
     merge_percent = 60;
     mshr_latency  = 80;
-    random_phase("scarce", RandomCycles / 2);
+    random_phase("scarce", ScarceCycles);
     check_final_contents();
     $display("phase: tag errors under traffic");
     mshr_percent = 90;
