@@ -31,9 +31,10 @@ number is offered on ``alloc_id_o`` in the same cycle. The buffer takes
 every allocation that S3 sends. Instead of a ready, it answers on
 ``alloc_ready_o`` (``evict_ready_t``) which allocations may go in, and S3
 sends only one that its answer allows. Every field comes from registers
-only: the free count, the merge stage and the walker's claim flops on
-``claims_i``. S3 therefore picks its answer without a path through the
-buffer, and the answer does not depend on ``alloc_i``.
+only: the free count, the merge stage, the walker's claim flops on
+``claims_i`` and the ``blocked`` flag of its range on ``claims_device_i``.
+S3 therefore picks its answer without a path through the buffer, and the
+answer does not depend on ``alloc_i``.
 
 The last ``Cfg.EvictDmReserve`` entries are kept for device-memory lines,
 so a flip never waits behind host evictions. A walk step that was turned
@@ -46,8 +47,19 @@ claim still finds one. The buffer does not see the ranks. It answers every
 rank at once, and only the count of claims (the bits set in ``claims_i``)
 enters the other fields.
 
-With F entries free, C claims, R = ``Cfg.EvictDmReserve`` and O = F - C
-entries open (0 when C is larger than F), the fields are high as follows.
+The claims of a maintenance command's walk may be for host-memory lines,
+which need more than ``EvictDmReserve`` entries free. While such a walk
+holds a claim, a device-memory allocation without a claim must therefore
+leave the reserve to the claims too, or a stream of device-memory writes
+could hold a host-memory claim off for as long as it lasts. The walk of a flip flushes
+device-memory lines only, and its claims leave the reserve open.
+``claims_device_i`` is high while the walker runs a flip's walk. A park for
+a flip clears every claim as the flag rises, and a flip's walk ends with no
+claim held, so no claim is held across a change of the flag.
+
+With F entries free, C claims, R = ``Cfg.EvictDmReserve``, O = F - C
+entries open (0 when C is larger than F) and K = R while C > 0 and
+``claims_device_i`` is low (0 otherwise), the fields are high as follows.
 
 .. list-table::
    :header-rows: 1
@@ -58,10 +70,11 @@ entries open (0 when C is larger than F), the fields are high as follows.
      - Answers
    * - ``claimed_host[k]``
      - F > R + k
-     - A walk step of rank k that holds a claim, for a host-memory line
+     - A walk step of rank k that holds a claim, except a step of a flip's
+       walk
    * - ``claimed_device[k]``
      - F > k
-     - A walk step of rank k that holds a claim, for a device-memory line
+     - A step of rank k of a flip's walk that holds a claim
    * - ``host``
      - O > R
      - Any other allocation of a host-memory line without write data
@@ -69,7 +82,7 @@ entries open (0 when C is larger than F), the fields are high as follows.
      - ``host``, and no merge in the merge stage
      - An ItoMWr or a partial write-out
    * - ``device``
-     - O > 0
+     - O > K
      - Any other ``EvictDevice`` allocation whose data comes from the array
    * - ``device_data``
      - ``device``, and no merge in the merge stage
@@ -355,6 +368,10 @@ script exits with 2 when a build fails and 1 when a test fails.
        request and data credits withheld at random. Claims are raised and
        dropped at random, and evictions without write data serve them as
        claimed allocations of a rank drawn below the count of claims.
+       ``claims_device_i`` rises at random with every claim cleared, as at
+       a park, and falls at random while no claim is held. The device
+       answer must be seen held off by a command's claims, and claims must
+       be seen beside ``claims_device_i``
    * - Reset
      - Core reset in mid-traffic, an allocation in the first cycle after it,
        credits and CleanEvictNoData numbering restarted
@@ -381,18 +398,26 @@ script exits with 2 when a build fails and 1 when a test fails.
      - With two claims and two entries above the reserve, ``host`` is low,
        bits 0 and 1 of ``claimed_host`` are set and bits 2 and 3 clear.
        Claimed allocations of rank 1 and then rank 0 take the two entries,
-       and the bits fall from the top. As many claims as reserved entries
-       hold off device writes without a claim, and claimed device writes
-       take the reserve from the highest rank down while ``claimed_device``
-       falls bit by bit. The answer with the reserve free and with every
-       entry free, each beside one claim
+       and the bits fall from the top. ``device`` stays low until the last
+       of the two claims is served. As many claims of a flip's walk as
+       reserved entries hold off device writes without a claim, and claimed
+       device writes take the reserve from the highest rank down while
+       ``claimed_device`` falls bit by bit. The answer with the reserve free
+       and with every entry free, each beside one claim of a flip's walk
+   * - Device claims
+     - With one claim of a command and two entries above the reserve, a
+       device write without a claim may go in, and then, with one entry
+       above the reserve, ``device`` and ``device_data`` are low while
+       ``claimed_host[0]`` is high. With the claim of a flip instead,
+       ``device`` is high with the same entries free, and device writes
+       without a claim take every entry but the one the claim keeps
 
 The bench also checks on every cycle that no D2H message is sent without a
 credit, that lane 1 is used only beside lane 0, and that the lookup matches a
 shadow copy of the lines held. It checks every bit of the allocation answer
-on every cycle against its own count of free entries, the claims it drives
-and the merge it sent a cycle earlier, and that it sends each allocation only
-on the answer for its kind, claim and rank. At the end, every answer bit
-must have been seen both high and low, except a ``claimed_host`` bit of a
-rank that the size cannot reach (ranks 2 and 3 with 4 entries), which must
-never have been high.
+on every cycle against its own count of free entries, the claims and
+``claims_device_i`` it drives and the merge it sent a cycle earlier, and
+that it sends each allocation only on the answer for its kind, claim and
+rank. At the end, every answer bit must have been seen both high and low,
+except a ``claimed_host`` bit of a rank that the size cannot reach (ranks 2
+and 3 with 4 entries), which must never have been high.

@@ -75,6 +75,7 @@ module tb_au_evict_host;
   evict_id_t                    alloc_id;
   evict_alloc_t                 alloc = '0;
   walk_claims_t                 claims = '0;
+  logic                         claims_device = 1'b0;
   logic                         victim_valid = 1'b0;
   victim_data_t                 victim = '0;
   logic                         merge_valid = 1'b0;
@@ -178,6 +179,7 @@ module tb_au_evict_host;
       .alloc_id_o          (alloc_id),
       .alloc_i             (alloc),
       .claims_i            (claims),
+      .claims_device_i     (claims_device),
       .victim_valid_i      (victim_valid),
       .victim_i            (victim),
       .merge_valid_i       (merge_valid),
@@ -434,6 +436,8 @@ module tb_au_evict_host;
   // Pick the answer bit that allows an allocation. A claimed walk step
   // never carries write data, so it does not wait for the merge stage, and
   // a claim of rank k (k older claims) takes bit k of its claimed field.
+  // Only a flip's walk, whose claims are all for device-memory lines, uses
+  // the claimed device field.
   bit alloc_claimed = 1'b0;
   int alloc_rank = 0;
   int alloc_rank_sent = 0;
@@ -441,7 +445,8 @@ module tb_au_evict_host;
   function automatic bit alloc_allowed(evict_ready_t ready, evict_alloc_t request, bit claimed,
                                        int rank);
     if (claimed) begin
-      return (request.kind == EvictDevice) ? ready.claimed_device[rank] : ready.claimed_host[rank];
+      return (request.kind == EvictDevice && claims_device) ? ready.claimed_device[rank] :
+          ready.claimed_host[rank];
     end
     return evict_open(ready, request.kind, request.data_from_array);
   endfunction
@@ -453,8 +458,10 @@ module tb_au_evict_host;
     return mask;
   endfunction
 
-  // Model of the allocation answer, from the free entries and the merge
-  // stage as the bench sees them at the ports. An allocation takes its entry
+  // Model of the allocation answer, from the free entries, the claims and
+  // the merge stage as the bench sees them at the ports. While a command's
+  // walk claims, a device-memory allocation without a claim also leaves the
+  // reserve to the claims. An allocation takes its entry
   // at the edge that ends its cycle, a release output shows an entry freed at
   // the edge that began it, and a merge input fills the merge stage for the
   // next cycle.
@@ -466,6 +473,8 @@ module tb_au_evict_host;
   int unsigned answer_seen_high[AnswerBits];
   int unsigned answer_seen_low[AnswerBits];
   int unsigned claims_held_host_off = 0;
+  int unsigned claims_held_device_off = 0;
+  int unsigned flip_claims_held = 0;
 
   // Name an answer bit, and tell whether this size can raise it at all
   function automatic string answer_name(int bit_index);
@@ -499,22 +508,24 @@ module tb_au_evict_host;
       merge_sent_before = 1'b0;
     end else begin
       int unsigned  open;
+      int unsigned  device_keep;
       evict_ready_t expected;
       if (alloc_sent_before) model_free--;
       if (release_valid) model_free++;
       model_merge_stage = merge_sent_before;
       open = (model_free > $countones(claims)) ? model_free - $countones(claims) : 0;
+      device_keep = (claims != '0 && !claims_device) ? Cfg.EvictDmReserve : 0;
       expected.claimed_host = rank_mask(int'(model_free) - int'(Cfg.EvictDmReserve));
       expected.claimed_device = rank_mask(model_free);
       expected.host = open > Cfg.EvictDmReserve;
       expected.host_data = expected.host && !model_merge_stage;
-      expected.device = open != 0;
+      expected.device = open > device_keep;
       expected.device_data = expected.device && !model_merge_stage;
       check(alloc_ready == expected, $sformatf(
             {
               "allocation answer: claimed host %b, claimed device %b, host %b, host data %b,",
               " device %b, device data %b; expected %b, %b, %b, %b, %b, %b with %0d free,",
-              " claims %b, merge stage %0b"
+              " claims %b, flip claims %0b, merge stage %0b"
             },
             alloc_ready.claimed_host,
             alloc_ready.claimed_device,
@@ -530,6 +541,7 @@ module tb_au_evict_host;
             expected.device_data,
             model_free,
             claims,
+            claims_device,
             model_merge_stage
             ));
       for (int b = 0; b < AnswerBits; b++) begin
@@ -537,6 +549,8 @@ module tb_au_evict_host;
         else answer_seen_low[b]++;
       end
       if (alloc_ready.claimed_host[0] && !alloc_ready.host) claims_held_host_off++;
+      if (open != 0 && !alloc_ready.device) claims_held_device_off++;
+      if (claims != '0 && claims_device) flip_claims_held++;
       if (alloc_valid) begin
         check(alloc_allowed(alloc_ready, alloc, alloc_claimed, alloc_rank), $sformatf(
               "bench sent an allocation that the answer does not allow (claimed %0b, rank %0d)",
@@ -912,6 +926,7 @@ module tb_au_evict_host;
     test_device_granule();
     test_recalls();
     test_claims();
+    test_claims_device();
 
     // Every answer bit must have been seen both ways, or its check proved
     // little. A claimed host bit of a rank above the entries left over the

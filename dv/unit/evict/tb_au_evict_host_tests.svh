@@ -1271,7 +1271,13 @@ endtask
 // was turned back, in a cycle without a host answer, and seldom at any other
 // time, so that the answer is seen with claims beside many free entries too.
 // A claim is served by a claimed allocation of the main loop, or ends
-// without one.
+// without one. The flip flag follows the walker's range: a park for a flip
+// clears every claim as the flag rises, and the flag falls only while no
+// claim is held, as at the end of the flip's walk. Flips start only in the
+// second half, so that a command's claims fill the first half alone, and
+// the steps of a flip claim more often, so that the large build, which
+// seldom runs short of entries, sees flip claims too.
+bit flips_allowed = 1'b0;
 walk_claims_t claims_held = '0;
 walk_claims_t claims_served = '0;
 int unsigned claimed_allocs = 0;
@@ -1286,17 +1292,28 @@ task automatic random_claims();
     next = claims & ~claims_served;
     claims_held = claims_held & ~claims_served;
     claims_served = '0;
-    if ((!alloc_ready.host && $urandom_range(7) == 0) || $urandom_range(127) == 0) begin
+    if ((!alloc_ready.host && $urandom_range(7) == 0) || $urandom_range(127) == 0 ||
+        (claims_device && $urandom_range(15) == 0)) begin
       next[$urandom_range(WalkSteps-1)] = 1'b1;
     end
     if ($urandom_range(7) == 0) begin
       int step = $urandom_range(WalkSteps - 1);
       if (!claims_held[step]) next[step] = 1'b0;
     end
+
+    // Change the flip flag only at an edge after which no claim is held
+    if (flips_allowed && !claims_device && claims_held == '0 && $urandom_range(63) == 0) begin
+      next = '0;
+      claims_device = 1'b1;
+    end else if (claims_device && next == '0 && $urandom_range(31) == 0) begin
+      claims_device = 1'b0;
+    end
     claims = next;
   end
   @(posedge clk);
   claims = '0;
+  claims_device = 1'b0;
+  flips_allowed = 1'b0;
   claims_held = '0;
   claims_served = '0;
 endtask
@@ -1331,7 +1348,10 @@ task automatic test_random(int count);
     int pick = $urandom_range(99);
     evict_kind_e kind = (pick < 30) ? EvictCleanNoData : (pick < 45) ? EvictClean :
                         (pick < 70) ? EvictDirty : (pick < 85) ? EvictItoMWr : EvictWriteOut;
-    if (n == count / 2) cfg_clean_evict = 1'b0;
+    if (n == count / 2) begin
+      cfg_clean_evict = 1'b0;
+      flips_allowed   = 1'b1;
+    end
     request = make_alloc(kind, random_addr(), kind == EvictClean || kind == EvictDirty);
     request.slot = slot_t'(n);
 
@@ -1426,13 +1446,23 @@ task automatic test_random(int count);
       by_rank = {by_rank, $sformatf("%0d", claimed_by_rank[rank])};
     end
     progress($sformatf(
-             "random traffic: %0d claimed allocations (%s by rank), host held off in %0d cycles",
+             {
+               "random traffic: %0d claimed allocations (%s by rank), host held off in %0d cycles,",
+               " device held off in %0d, flip claims held in %0d"
+             },
              claimed_allocs,
              by_rank,
-             claims_held_host_off
+             claims_held_host_off,
+             claims_held_device_off,
+             flip_claims_held
              ));
   end
   check(claimed_allocs > 0, "random traffic never served a claim");
+  // The large build seldom runs short of entries in this traffic, so there
+  // only the directed test holds the device answer off for claims
+  check(Evicts > 16 || claims_held_device_off > 0,
+        "random traffic never held a device answer off for claims");
+  check(flip_claims_held > 0, "random traffic never held flip claims");
   auto_credit = 1'b0;
   cfg_clean_evict = 1'b0;
 endtask
@@ -1926,9 +1956,12 @@ task automatic test_claims();
         "claimed host answer %b with two entries above the reserve", alloc_ready.claimed_host));
   check(alloc_ready.claimed_device == rank_mask(reserve + 2), $sformatf(
         "claimed device answer %b with %0d entries free", alloc_ready.claimed_device, reserve + 2));
+  check(!alloc_ready.device && !alloc_ready.device_data,
+        "device write without a claim allowed into an entry that two host claims need");
 
   // Serve the younger claim at rank 1, then the older one at rank 0. Each
-  // entry taken clears the highest claimed bit still set.
+  // entry taken clears the highest claimed bit still set. The device answer
+  // comes back only with the last claim served.
   for (int served = 0; served < 2; served++) begin
     request = make_alloc(EvictDirty, random_addr(), 1'b1);
     do_alloc(request, id, 1'b1, 1 - served);
@@ -1939,14 +1972,16 @@ task automatic test_claims();
     check(!alloc_ready.host, $sformatf("host answer after %0d claims served", served + 1));
     check(alloc_ready.claimed_host == rank_mask(1 - served), $sformatf(
           "claimed host answer %b after %0d claims served", alloc_ready.claimed_host, served + 1));
-    check(alloc_ready.device, "device answer lost to host claims");
+    check(alloc_ready.device == (served == 1), $sformatf(
+          "device answer %0b after %0d host claims served", alloc_ready.device, served + 1));
     check(alloc_ready.claimed_device == rank_mask(reserve + 1 - served), $sformatf(
           "claimed device answer %b after %0d served", alloc_ready.claimed_device, served + 1));
   end
 
-  // Steps that flush device lines claim the reserve itself
+  // Steps of a flip's walk claim the reserve itself
   progress($sformatf(
-           "claims of walk steps take the %0d reserved entries from device writes", reserve));
+           "claims of a flip's walk take the %0d reserved entries from device writes", reserve));
+  claims_device = 1'b1;
   for (int step = 0; step < reserve; step++) claims[step] = 1'b1;
   next_cycle();
   check(!alloc_ready.device && !alloc_ready.device_data, "device write allowed beside the claims");
@@ -1999,6 +2034,123 @@ task automatic test_claims();
         "claimed host answer with every entry free and one claim");
   claims = '0;
   next_cycle();
+  claims_device = 1'b0;
+  next_cycle();
   expect_credits_spent("claims");
   expect_quiet("claims");
+endtask
+
+// Free the device writes and the host evictions of a directed test
+task automatic drain_lines(evict_alloc_t host_request[$], evict_id_t host_ids[$],
+                           evict_alloc_t device_request[$], evict_id_t device_ids[$],
+                           string what);
+  req_seen_t seen;
+  mem_req_ready = 1'b1;
+  for (int n = 0; n < device_ids.size(); n++) begin
+    line_data_t line = random_line();
+    send_victim(device_ids[n], 1'b0, line);
+    take_mem(device_request[n], device_ids[n], line, '1, 1'b0, what);
+    send_mem_rsp(device_ids[n], 1'b0);
+    take_release(device_request[n].addr, what);
+  end
+  for (int n = 0; n < host_ids.size(); n++) send_victim(host_ids[n], 1'b0, random_line());
+  req_credit_budget = host_ids.size();
+  wait_req(host_ids.size(), what);
+  while (req_log.size() > 0) begin
+    seen = req_log.pop_front();
+    send_rsp(go_message(H2dGoWritePullDrop, seen.req.cqid, '0, StateI));
+  end
+  wait_release(host_ids.size(), what);
+  release_log.delete();
+  mem_req_ready = 1'b0;
+endtask
+
+// A command's claims may be for host-memory lines, which need more than the
+// reserve free, so a device write without a claim must leave the reserve to
+// them. A flip's claims are all for device-memory lines and leave it open.
+task automatic test_claims_device();
+  int reserve = Cfg.EvictDmReserve;
+  int fill = int'(Evicts) - reserve - 2;
+  evict_alloc_t host_request[$];
+  evict_id_t host_ids[$];
+  evict_alloc_t device_request[$];
+  evict_id_t device_ids[$];
+  evict_alloc_t request;
+  evict_id_t id;
+  progress("device writes without a claim leave the reserve to a command's claim");
+  check(fill >= 0 && reserve >= 1, $sformatf(
+        "device claim test needs at least %0d entries and a reserve", reserve + 2));
+  if (fill < 0 || reserve < 1) return;
+
+  // Fill up to the reserve and two entries
+  for (int n = 0; n < fill; n++) begin
+    request = make_alloc(EvictDirty, random_addr(), 1'b1);
+    do_alloc(request, id);
+    host_request.push_back(request);
+    host_ids.push_back(id);
+  end
+
+  // One command claim with two entries above the reserve free leaves one
+  // entry to a device write
+  claims = walk_claims_t'(4'b0010);
+  next_cycle();
+  check(alloc_ready.device && alloc_ready.device_data && alloc_ready.claimed_host[0], $sformatf(
+        "device %0b, device data %0b, claimed host [0] %0b with %0d free and one command claim",
+        alloc_ready.device, alloc_ready.device_data, alloc_ready.claimed_host[0], reserve + 2));
+  request = make_alloc(EvictDevice, random_addr(), 1'b1);
+  do_alloc(request, id);
+  device_request.push_back(request);
+  device_ids.push_back(id);
+
+  // With one entry above the reserve, it is the claim's
+  next_cycle();
+  check(!alloc_ready.device && !alloc_ready.device_data, $sformatf(
+        "device write without a claim allowed with %0d free and one command claim", reserve + 1));
+  check(alloc_ready.claimed_host[0] && !alloc_ready.claimed_host[1] && !alloc_ready.host,
+        $sformatf("claimed host answer %b, host %0b with %0d free and one command claim",
+                  alloc_ready.claimed_host, alloc_ready.host, reserve + 1));
+  check(alloc_ready.claimed_device == rank_mask(reserve + 1), $sformatf(
+        "claimed device answer %b with %0d free", alloc_ready.claimed_device, reserve + 1));
+
+  // Without the claim the reserve is open again
+  claims = '0;
+  next_cycle();
+  check(alloc_ready.device && alloc_ready.device_data,
+        "device write refused with the reserve free and no claim");
+
+  // A flip's claim leaves the reserve open to device writes without a claim
+  progress("device writes without a claim use the reserve beside a flip's claim");
+  claims_device = 1'b1;
+  claims = walk_claims_t'(4'b0010);
+  next_cycle();
+  check(alloc_ready.device && alloc_ready.device_data && alloc_ready.claimed_host[0], $sformatf(
+        "device %0b, device data %0b, claimed host [0] %0b with %0d free and one flip claim",
+        alloc_ready.device, alloc_ready.device_data, alloc_ready.claimed_host[0], reserve + 1));
+
+  // Device writes take every entry but the one the claim keeps
+  for (int n = 0; n < reserve; n++) begin
+    request = make_alloc(EvictDevice, random_addr(), 1'b1);
+    do_alloc(request, id);
+    device_request.push_back(request);
+    device_ids.push_back(id);
+  end
+  next_cycle();
+  check(!alloc_ready.device && alloc_ready.claimed_device == walk_claims_t'(4'b0001), $sformatf(
+        "device %0b, claimed device %b with one entry free and one flip claim",
+        alloc_ready.device, alloc_ready.claimed_device));
+  check(alloc_ready.claimed_host == '0, "claimed host answer with one entry free");
+
+  // Serve the claim and drain
+  request = make_alloc(EvictDevice, random_addr(), 1'b1);
+  do_alloc(request, id, 1'b1, 0);
+  device_request.push_back(request);
+  device_ids.push_back(id);
+  claims = '0;
+  next_cycle();
+  claims_device = 1'b0;
+  check(alloc_ready.claimed_device == '0 && !alloc_ready.device, "answer with every entry busy");
+  drain_lines(host_request, host_ids, device_request, device_ids, "device writes beside claims");
+  next_cycle();
+  expect_credits_spent("device claims");
+  expect_quiet("device claims");
 endtask
