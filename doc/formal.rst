@@ -219,10 +219,12 @@ Proofs
        merge at the write-data RAM. A claimed allocation of rank k leaves k
        entries to the older claims, and an allocation without a claim
        leaves one to every claim, each on top of the reserve for a
-       host-memory line.
+       host-memory line. A device-memory line leaves the reserve as well
+       when it is a claimed step of a command's walk, or has no claim while
+       a command's walk holds one.
      - k-induction, depth 1
      - 3 entries, 1 reserved for device memory, 1 lane, 4 walk step claims
-       of ranks 0 to 3
+       of ranks 0 to 3, claims of a command's or a flip's walk
      - A28, A29, A34
    * - ``evict_memory_order``
      - ``au_evict_memory``
@@ -412,10 +414,12 @@ ID.
        ``memory_write_to_busy_entry``).
    * - A34
      - S3 sends an allocation only in a cycle whose answer allows its kind:
-       bit k of ``claimed_host`` or ``claimed_device`` for a walk step that
-       holds a claim of rank k, which carries no write data, and
-       ``evict_open`` for every other allocation. The claims and the rank
-       are free.
+       bit k of ``claimed_device`` for a step of a flip's walk
+       (``claims_device_i`` high) that holds a claim of rank k for a
+       device-memory line, bit k of ``claimed_host`` for any other walk step
+       that holds a claim of rank k, neither of which carries write data,
+       and ``evict_open`` for every other allocation. The claims, the rank
+       and ``claims_device_i`` are free.
      - The decide stages pick the answer bit (``au_walk_decide`` for walk
        steps, with the rank of the step's claim, ``au_tag_decide`` for
        every other allocation).
@@ -492,10 +496,11 @@ claims ahead of it is written in the RTL as two halves, because
 ``au_evict`` sees neither the rank nor whether an allocation holds a claim.
 ``au_evict`` checks that each bit of its answer leaves what it promises
 (``open_host_leaves_claims``, ``open_device_leaves_claims``,
-``claimed_host_leaves_older``, ``claimed_device_leaves_older``), and the
-S3 decisions check that an allocation goes only on the bit of its claim and
-rank (``claimed_step_in_rank`` and ``unclaimed_step_open`` in
-``au_walk_decide``, ``decide_evict_open`` in ``au_tag_pipe``).
+``claimed_host_leaves_older``, ``claimed_device_leaves_older``), where
+``open_device_leaves_claims`` includes the reserve kept for a command's
+claims, and the S3 decisions check that an allocation goes only on the bit
+of its claim and rank (``claimed_step_in_rank`` and ``unclaimed_step_open``
+in ``au_walk_decide``, ``decide_evict_open`` in ``au_tag_pipe``).
 
 Checking the harnesses
 ----------------------
@@ -593,6 +598,17 @@ does not close.
      - ``au_evict``: the host answer ignores the claims
      - Fails at a bounded depth of 11 (an allocation without a claim takes
        an entry left to a claim)
+   * - ``evict_line``
+     - ``au_evict``: the device answer ignores the reserve kept for a
+       command's claims
+     - Fails at a bounded depth of 11 (a device-memory allocation without
+       a claim takes the reserve beside a command's claim). The harness
+       without the reserve for a command's claims passes on this copy.
+   * - ``evict_line``
+     - ``au_evict``: the device answer keeps the reserve for a flip's
+       claims instead of a command's
+     - Fails at a bounded depth of 11 (a device-memory allocation without
+       a claim takes the reserve beside a command's claim)
    * - ``apb_crossing``
      - ``au_regs_apb``: the crossing flops are cleared at once by the core
        reset alone

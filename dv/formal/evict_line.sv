@@ -14,6 +14,7 @@ module evict_line_fv
     input logic [WalkRankBits-1:0] alloc_rank_i,
     input evict_alloc_t alloc_i,
     input walk_claims_t claims_i,
+    input logic claims_device_i,
     input logic snoop_valid_i,
     input evict_snoop_t snoop_i,
     input logic victim_valid_i,
@@ -80,11 +81,14 @@ module evict_line_fv
 
   // S3 allocates only when the answer for its kind allows, from bit k of
   // claimed_* for a claimed walk step of rank k, which never carries write
-  // data, and from evict_open for every other allocation. The rank is free.
+  // data, and from evict_open for every other allocation. Only a step of a
+  // flip's walk (claims_device_i) takes claimed_device. The rank and the
+  // flip flag are free.
   logic alloc_allowed;
   assign alloc_allowed = alloc_claimed_i ?
-      ((alloc_i.kind == EvictDevice) ? alloc_ready_o.claimed_device[alloc_rank_i] :
-                                       alloc_ready_o.claimed_host[alloc_rank_i]) :
+      ((alloc_i.kind == EvictDevice && claims_device_i) ?
+           alloc_ready_o.claimed_device[alloc_rank_i] :
+           alloc_ready_o.claimed_host[alloc_rank_i]) :
       evict_open(alloc_ready_o, alloc_i.kind, alloc_i.data_from_array);
 
   always_comb begin
@@ -152,15 +156,22 @@ module evict_line_fv
   end
 
   // Entries an allocation must leave to the claims ahead of it: k for a
-  // claim of rank k, every claim for an allocation without one
+  // claim of rank k, every claim for an allocation without one. A
+  // device-memory line uses the reserve only as a step of a flip's walk,
+  // or without a claim while no command's claim is held, because a
+  // command's claims may be for host-memory lines.
   int unsigned claims_ahead;
   int unsigned reserve_kept;
+  logic device_uses_reserve;
   assign claims_ahead = alloc_claimed_i ? int'(alloc_rank_i) : $countones(claims_i);
-  assign reserve_kept = (alloc_i.kind == EvictDevice) ? 0 : Cfg.EvictDmReserve;
+  assign device_uses_reserve = claims_device_i || (!alloc_claimed_i && (claims_i == '0));
+  assign reserve_kept = (alloc_i.kind == EvictDevice && device_uses_reserve) ? 0 :
+      Cfg.EvictDmReserve;
 
   // Properties: an allocation that the answer allows finds a free entry,
-  // leaves the reserve to device lines and an entry to every claim ahead of
-  // it, and never meets a merge on the write-data RAM
+  // leaves the reserve to device lines and to a command's claims, leaves an
+  // entry to every claim ahead of it, and never meets a merge on the
+  // write-data RAM
   always_comb begin
     if (rst_ni) begin
       assert (u_evict.free_count_q == Entries - $countones(u_evict.valid_q));
