@@ -704,6 +704,7 @@ module au_walk
              step_result |-> result_slot_valid && (result_i.op.slot == slot_t'(result_slot)))
   `AU_ASSERT(claims_only_busy, (claim_q & ~slot_busy_q) == '0)
   `AU_ASSERT(claims_in_order, claim_order_ok)
+  `AU_ASSERT(claims_of_one_walk, !$stable(range_q.blocked) |-> (claim_q == '0))
   `AU_ASSERT(hold_only_walking, hold_q |-> (state_q inside {WalkRun, WalkYield}))
   `AU_ASSERT_ONEHOT0(one_done, done_q)
   `AU_ASSERT_ONEHOT0(one_step_done, done_slots_q)
