@@ -1475,9 +1475,10 @@ hold claims, the buffer keeps as many free entries as there are claims from
 every allocation without one (accelerator misses, streaming and
 device-memory-direct writes, scrubs and steps that have not claimed), so
 entries freed after a claim go to the steps that claimed them, the oldest
-claim first. While a command's steps claim, the two entries kept for
-device-memory lines are left to them as well, because a host-memory line
-may not take them. A claimed
+claim first. While a command's steps claim, an allocation of a
+device-memory line without a claim also leaves free the two entries kept
+for device-memory lines, because a claimed host-memory line cannot take
+those and would otherwise wait behind it. A claimed
 step therefore takes an entry once the entries that were in use when it
 claimed have been freed, one write-back (a host round trip and the line's
 data for a host-memory line, the memory's write answer for a device-memory
