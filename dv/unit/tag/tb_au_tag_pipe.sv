@@ -426,6 +426,18 @@ module tb_au_tag_pipe;
     return in_window(addr) && !device_line(addr);
   endfunction
 
+  // Walk ranges: a command over every line, and a flip's blocked granule
+  localparam walk_range_t CommandRange = '{base: '0, last: '1, by_set: 1'b0, blocked: 1'b0};
+
+  function automatic walk_range_t granule_range(int granule);
+    walk_range_t range;
+    range.base = WindowBase + line_addr_t'(granule) * line_addr_t'(GranuleLines);
+    range.last = range.base + line_addr_t'(GranuleLines - 1);
+    range.by_set = 1'b0;
+    range.blocked = 1'b1;
+    return range;
+  endfunction
+
   // Lines held by the stand-in of the device-memory home, with their timers,
   // and those of them held by host writes of another tracker
   int home_held[line_addr_t];
@@ -622,10 +634,18 @@ module tb_au_tag_pipe;
   endfunction
 
   // Answer that a walk step must use, by the claim and rank its slot held
-  // in S2
-  function automatic bit open_for_walk(evict_ready_t ready, bit claimed, int rank, bit device);
-    if (claimed) return device ? ready.claimed_device[rank] : ready.claimed_host[rank];
+  // in S2 and the blocked bit of its range. A command's claimed step uses
+  // claimed_host even for a device-memory line, because an older claim may
+  // be for a host-memory line. Only a flip's walk uses claimed_device.
+  function automatic bit open_for_walk(evict_ready_t ready, bit claimed, int rank, bit device,
+                                       bit blocked);
+    if (claimed) return (device && blocked) ? ready.claimed_device[rank] : ready.claimed_host[rank];
     return device ? ready.device : ready.host;
+  endfunction
+
+  // Claimed answer of the oldest claim for a step of this line and walk
+  function automatic bit oldest_claim_open(evict_ready_t ready, bit device, bit blocked);
+    return (device && blocked) ? ready.claimed_device[0] : ready.claimed_host[0];
   endfunction
 
   // Entries held as if they waited long for the host, so that a directed
@@ -734,8 +754,13 @@ module tb_au_tag_pipe;
   int replay_reason_count[8];
 
   // Walk steps of the maintenance stand-in, the claims of their slots with
-  // the claimed slots oldest first, and the merge flag of the eviction buffer
+  // the claimed slots oldest first, the flip that walks its blocked granule,
+  // the merge flag of the eviction buffer and the answer bits that a
+  // directed case refuses
   bit walk_traffic = 1'b0;
+  bit flip_walk = 1'b0;
+  int flip_walks = 0;
+  int flip_steps = 0;
   int walk_percent = 4;
   int claim_redraw_percent = 3;
   int claim_percent = 30;
@@ -745,6 +770,7 @@ module tb_au_tag_pipe;
   bit walk_slot_busy[WalkSteps];
   bit evict_merge_next = 1'b0;
   bit evict_merge_pending = 1'b0;
+  evict_ready_t evict_refused = '0;
   evict_ready_t last_walk_ready;
   int walk_steps_issued = 0;
   int walk_steps_done = 0;
@@ -753,6 +779,8 @@ module tb_au_tag_pipe;
   int walk_younger_takes = 0;
   int walk_claimed_only_waits = 0;
   int walk_younger_waits = 0;
+  int walk_command_reserve_waits = 0;
+  int walk_flip_reserve_takes = 0;
   int accel_claimed_only_waits = 0;
 
   // Optional trace of one set
@@ -778,6 +806,7 @@ module tb_au_tag_pipe;
     bit leaves;
     bit reads;
     bit answer;
+    bit oldest_open;
     bit bank_ok;
     bit act;
     outcome_e outcome;
@@ -831,7 +860,8 @@ module tb_au_tag_pipe;
     device = in_window(peek_addr(set, way));
     leaves = !device || (state == StateM);
     reads = (state == StateM) || ((state == StateE) && !device);
-    answer = open_for_walk(evict_alloc_ready, record.claimed, record.rank, device);
+    answer =
+        open_for_walk(evict_alloc_ready, record.claimed, record.rank, device, record.range.blocked);
     bank_ok = array_bank_ready[int'(record.op.addr)%Banks];
     act = 1'b0;
     outcome = OutcomeRetry;
@@ -850,12 +880,13 @@ module tb_au_tag_pipe;
         (state == StateE) ? EvictClean : EvictCleanNoData;
 
     check(result.outcome == outcome && result.reason == reason, $sformatf(
-          "walk step %0d of line %h slot %0d claimed %0b rank %0d answer %b: outcome %0d why %0d, expected %0d why %0d",
+          "walk step %0d of line %h slot %0d claimed %0b rank %0d blocked %0b answer %b: outcome %0d why %0d, expected %0d why %0d",
           record.op.kind,
           record.op.addr,
           record.op.slot,
           record.claimed,
           record.rank,
+          record.range.blocked,
           evict_alloc_ready,
           result.outcome,
           result.reason,
@@ -872,8 +903,16 @@ module tb_au_tag_pipe;
             "walk step hands over line %h as kind %0d", evict_alloc.addr, evict_alloc.kind));
     end
     if (reason == WaitEvict) walk_evict_waits++;
-    if (reason == WaitEvict && (device ? evict_alloc_ready.claimed_device[0] :
-        evict_alloc_ready.claimed_host[0])) begin
+    if (record.claimed && device && !record.range.blocked && reason == WaitEvict &&
+        evict_alloc_ready.claimed_device[record.rank]) begin
+      walk_command_reserve_waits++;
+    end
+    if (record.claimed && device && record.range.blocked && act && leaves &&
+        !evict_alloc_ready.claimed_host[record.rank]) begin
+      walk_flip_reserve_takes++;
+    end
+    oldest_open = oldest_claim_open(evict_alloc_ready, device, record.range.blocked);
+    if (reason == WaitEvict && oldest_open) begin
       walk_claimed_only_waits++;
       if (record.claimed && record.rank > 0) walk_younger_waits++;
     end
@@ -1020,8 +1059,13 @@ module tb_au_tag_pipe;
       bit allowed;
       check(result_valid, "eviction allocation without an operation in S3");
       if (result.op.source == SrcWalk) begin
-        allowed = open_for_walk(evict_alloc_ready, s3_record.claimed, s3_record.rank,
-                                evict_alloc.kind == EvictDevice);
+        allowed = open_for_walk(
+            evict_alloc_ready,
+            s3_record.claimed,
+            s3_record.rank,
+            evict_alloc.kind == EvictDevice,
+            s3_record.range.blocked
+        );
         check(evict_alloc.data_from_array || evict_alloc.kind == EvictCleanNoData,
               "walk step allocates without write data");
         if (s3_record.claimed) walk_claimed_takes++;
@@ -1516,8 +1560,64 @@ module tb_au_tag_pipe;
     int free_mshrs;
     int free_evicts;
     int open_evicts;
+    int device_keep;
     bit evict_open_now;
     int id;
+
+    // Block a granule now and then, and end the block with a flip end pulse.
+    // A host-bias granule with nothing in flight may turn to device bias.
+    // Under walk traffic the flip walks its granule as a blocked range. It
+    // starts only while the walker is idle, as a park clears every claim, and
+    // ends once its last step is done, when the command's range returns.
+    flip_end_valid = 1'b0;
+    if (home_on && blocked_granule < 0 && !(walk_traffic && walk_active()) && chance(1)) begin
+      line_addr_t addr;
+      addr = pool[rnd(pool.size())];
+      if (in_window(addr)) begin
+        blocked_granule = granule_of(addr);
+        block_timer = 100 + rnd(300);
+        if (walk_traffic) begin
+          flip_walk   = 1'b1;
+          walk_range  = granule_range(blocked_granule);
+          walk_claims = '0;
+          flip_walks++;
+        end
+      end
+    end else if (blocked_granule >= 0) begin
+      if (block_timer > 0) block_timer--;
+      else if (!(flip_walk && walk_active())) begin
+        bit busy;
+        busy = 1'b0;
+        foreach (mshrs[index]) begin
+          if (mshrs[index].valid && in_window(
+                  mshrs[index].alloc.addr
+              ) && granule_of(
+                  mshrs[index].alloc.addr
+              ) == blocked_granule)
+            busy = 1'b1;
+        end
+        foreach (evicts[index]) begin
+          if (evicts[index].valid && in_window(
+                  evicts[index].alloc.addr
+              ) && granule_of(
+                  evicts[index].alloc.addr
+              ) == blocked_granule)
+            busy = 1'b1;
+        end
+        if (!busy && !granule_device[blocked_granule] && chance(50)) begin
+          granule_device[blocked_granule] = 1'b1;
+          bias_flips++;
+        end
+        blocked_granule = -1;
+        flip_end_valid  = 1'b1;
+        blocks_ended++;
+        if (flip_walk) begin
+          flip_walk   = 1'b0;
+          walk_range  = CommandRange;
+          walk_claims = '0;
+        end
+      end
+    end
 
     // Port operations and walk steps
     for (int p = 0; p < Ports; p++) begin
@@ -1594,13 +1694,16 @@ module tb_au_tag_pipe;
     // Answer as the eviction buffer does: a claim of rank k sees every free
     // entry but the k that the older claims are owed, any other allocation
     // only those that no claim holds, a host-memory line leaves the reserve,
-    // and a pending merge holds off allocations with data. The whole answer
-    // is refused now and then, and under walk traffic each bit is also
-    // refused on its own.
+    // and a pending merge holds off allocations with data. While a command's
+    // steps claim, a device-memory line without a claim also leaves the
+    // reserve, which an older host-memory claim may wait for. The whole
+    // answer is refused now and then, and under walk traffic each bit is
+    // also refused on its own.
     evict_merge_pending = evict_merge_next;
     evict_merge_next = 1'b0;
     open_evicts = free_evicts - $countones(walk_claims);
     if (open_evicts < 0) open_evicts = 0;
+    device_keep = (walk_claims != '0 && !walk_range.blocked) ? Cfg.EvictDmReserve : 0;
     evict_open_now = (free_evicts > 0) && chance(evict_percent);
     for (int rank = 0; rank < WalkSteps; rank++) begin
       evict_alloc_ready.claimed_host[rank] =
@@ -1609,13 +1712,14 @@ module tb_au_tag_pipe;
     end
     evict_alloc_ready.host = (open_evicts > Cfg.EvictDmReserve) && evict_open_now;
     evict_alloc_ready.host_data = evict_alloc_ready.host && !evict_merge_pending;
-    evict_alloc_ready.device = (open_evicts > 0) && evict_open_now;
+    evict_alloc_ready.device = (open_evicts > device_keep) && evict_open_now;
     evict_alloc_ready.device_data = evict_alloc_ready.device && !evict_merge_pending;
     if (walk_traffic) begin
       for (int index = 0; index < $bits(evict_ready_t); index++) begin
         if (!chance(part_percent)) evict_alloc_ready[index] = 1'b0;
       end
     end
+    evict_alloc_ready &= ~evict_refused;
     for (int bank = 0; bank < Banks; bank++) array_bank_ready[bank] = chance(bank_percent);
 
     // Fill tag write
@@ -1678,47 +1782,6 @@ module tb_au_tag_pipe;
     end
     home_lookup_hit = home_held.exists(home_lookup_addr);
     home_lookup_wr_hit = home_write_held.exists(home_lookup_addr);
-
-    // Block a granule now and then, and end the block with a flip end pulse.
-    // A host-bias granule with nothing in flight may turn to device bias.
-    flip_end_valid  = 1'b0;
-    if (home_on && blocked_granule < 0 && chance(1)) begin
-      line_addr_t addr;
-      addr = pool[rnd(pool.size())];
-      if (in_window(addr)) begin
-        blocked_granule = granule_of(addr);
-        block_timer = 100 + rnd(300);
-      end
-    end else if (blocked_granule >= 0) begin
-      if (block_timer > 0) block_timer--;
-      else begin
-        bit busy;
-        busy = 1'b0;
-        foreach (mshrs[index]) begin
-          if (mshrs[index].valid && in_window(
-                  mshrs[index].alloc.addr
-              ) && granule_of(
-                  mshrs[index].alloc.addr
-              ) == blocked_granule)
-            busy = 1'b1;
-        end
-        foreach (evicts[index]) begin
-          if (evicts[index].valid && in_window(
-                  evicts[index].alloc.addr
-              ) && granule_of(
-                  evicts[index].alloc.addr
-              ) == blocked_granule)
-            busy = 1'b1;
-        end
-        if (!busy && !granule_device[blocked_granule] && chance(50)) begin
-          granule_device[blocked_granule] = 1'b1;
-          bias_flips++;
-        end
-        blocked_granule = -1;
-        flip_end_valid  = 1'b1;
-        blocks_ended++;
-      end
-    end
   endtask
 
   // Draw a new accelerator operation
@@ -1766,10 +1829,13 @@ module tb_au_tag_pipe;
     port_op_valid[p] = 1'b1;
   endtask
 
-  // Draw a line step of a clean or a flush in an idle walk slot
+  // Draw a line step in an idle walk slot: a clean or a flush of any line
+  // for a command, a flush of a line of the blocked granule for a flip. A
+  // flip whose block has run out issues no more steps.
   task automatic new_walk_step();
     int slot;
     int start;
+    line_addr_t lines[$];
     slot  = -1;
     start = rnd(WalkSteps);
     for (int index = 0; index < WalkSteps; index++) begin
@@ -1778,9 +1844,21 @@ module tb_au_tag_pipe;
     if (slot < 0) return;
     walk_op = '0;
     walk_op.source = SrcWalk;
-    walk_op.kind = chance(50) ? OpWalkClean : OpWalkFlush;
-    walk_op.addr = pool[rnd(pool.size())];
     walk_op.slot = slot_t'(slot);
+    if (flip_walk) begin
+      if (block_timer == 0) return;
+      foreach (pool[index]) begin
+        if (in_window(pool[index]) && granule_of(pool[index]) == blocked_granule) begin
+          lines.push_back(pool[index]);
+        end
+      end
+      walk_op.kind = OpWalkFlush;
+      walk_op.addr = lines[rnd(lines.size())];
+      flip_steps++;
+    end else begin
+      walk_op.kind = chance(50) ? OpWalkClean : OpWalkFlush;
+      walk_op.addr = pool[rnd(pool.size())];
+    end
     walk_op_valid = 1'b1;
   endtask
 
@@ -2046,6 +2124,10 @@ module tb_au_tag_pipe;
   function automatic bit walk_busy_any();
     foreach (walk_slot_busy[step]) if (walk_slot_busy[step]) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic bit walk_active();
+    return walk_op_valid || walk_busy_any();
   endfunction
 
   function automatic bit port_valid_any();
@@ -2537,13 +2619,15 @@ module tb_au_tag_pipe;
     merge_percent = 90;
   endtask
 
-  // Run one walk step to its result
-  task automatic walk_step(op_kind_e kind, line_addr_t addr, int slot,
-                           output pipe_result_t outcome, output int evictions, output int reports);
+  // Run one walk step to its result, of a command over the line or of a
+  // flip over the line's granule
+  task automatic walk_step(op_kind_e kind, line_addr_t addr, int slot, output pipe_result_t outcome,
+                           output int evictions, output int reports, input bit flip = 1'b0);
     int start_evicts;
     int waited;
     start_evicts = evicts_allocated;
-    walk_range = '{base: addr, last: addr, by_set: 1'b0, blocked: 1'b0};
+    walk_range = flip ?
+        granule_range(granule_of(addr)) : '{base: addr, last: addr, by_set: 1'b0, blocked: 1'b0};
     walk_op = '0;
     walk_op.source = SrcWalk;
     walk_op.kind = kind;
@@ -2971,6 +3055,98 @@ module tb_au_tag_pipe;
     evict_percent = 90;
   endtask
 
+  // Directed: a command's claimed step of a dirty device-memory line leaves
+  // the reserve, because an older claim may be for a host-memory line, and
+  // the same step of a flip's walk takes it. The reserve is free and as many
+  // claims hold it, so only claimed_device is answered. Without a reserve
+  // both claimed answers are alike, so the case refuses claimed_host[0] on
+  // its own, as the random answer does now and then.
+  task automatic test_claims_flip();
+    line_addr_t line;
+    pipe_result_t outcome;
+    int evictions;
+    int reports;
+    int free;
+    int slot;
+    int order[$];
+    int way;
+    evict_ready_t expected;
+    bank_percent = 100;
+    evict_percent = 100;
+    free = (Cfg.EvictDmReserve > 0) ? Cfg.EvictDmReserve : 1;
+    slot = WalkSteps - 1;
+    order.push_back(slot);
+    for (int step = 0; order.size() < free; step++) order.push_back(step);
+    line = pick_device_line(1);
+
+    // Modify the line and claim every free entry
+    port_access(line, 1'b1, PolicyWriteBack);
+    way = holding_way(line);
+    check(way >= 0 && peek_state(set_of(line), way) == StateM, "flip claims test: line modified");
+    release_held_evicts();
+    run_cycles(60);
+    check(evict_free_count() == Cfg.NumEvicts,
+          "every eviction entry is free before the flip claims test");
+    hold_evicts(free);
+    if (Cfg.EvictDmReserve == 0) evict_refused.claimed_host[0] = 1'b1;
+    claims_directed = '0;
+    foreach (order[index]) begin
+      claims_directed[order[index]] = 1'b1;
+      step();
+    end
+    run_cycles(2);
+    check(walk_claims[slot] && walk_ranks[slot] == '0, "flip claims test: step claims rank 0");
+    expected = '0;
+    for (int rank = 0; rank < free; rank++) expected.claimed_device[rank] = 1'b1;
+    check(evict_alloc_ready == expected, $sformatf(
+          "reserve claimed: only claimed_device is answered (answer %b)", evict_alloc_ready));
+
+    // Turn back the command's step
+    walk_step(OpWalkFlush, line, slot, outcome, evictions, reports);
+    check(last_walk_ready.claimed_device[0] && !last_walk_ready.claimed_host[0], $sformatf(
+          "command step meets claimed_device[0] alone (answer %b)", last_walk_ready));
+    check(
+        outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0 &&
+              reports == 0,
+        $sformatf(
+        "claimed command step of a device-memory line leaves the reserve (outcome %0d why %0d, %0d evictions)",
+        outcome.outcome,
+        outcome.reason,
+        evictions
+        ));
+    check(holding_way(line) == way && peek_state(set_of(line), way) == StateM,
+          "refused command step leaves the device-memory line");
+
+    // Let the same step of a flip take the entry, with its granule blocked
+    blocked_granule = granule_of(line);
+    block_timer = 1 << 30;
+    walk_step(OpWalkFlush, line, slot, outcome, evictions, reports, 1'b1);
+    check(last_walk_ready.claimed_device[0] && !last_walk_ready.claimed_host[0], $sformatf(
+          "flip step meets claimed_device[0] alone (answer %b)", last_walk_ready));
+    check(
+        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
+              last_evict.kind == EvictDevice && last_evict.addr == line,
+        $sformatf(
+        "claimed flip step takes the reserve (outcome %0d why %0d, %0d evictions)",
+        outcome.outcome,
+        outcome.reason,
+        evictions
+        ));
+    check(holding_way(line) < 0, "claimed flip step invalidates the device-memory line");
+
+    // End the flip and the claims
+    claims_directed = '0;
+    evict_refused   = '0;
+    release_held_evicts();
+    block_timer = 0;
+    while (blocked_granule >= 0) step();
+    walk_range = '0;
+    run_cycles(60);
+    check(host_data[line] == golden_data[line], "line flushed by the flip reaches memory");
+    bank_percent  = 85;
+    evict_percent = 90;
+  endtask
+
   // Directed: an accelerator miss whose victim is dirty is refused while
   // only claimed steps are answered, and goes on once the claims end
   task automatic test_claims_accel();
@@ -3189,7 +3365,7 @@ module tb_au_tag_pipe;
     check_final_contents();
     $display("phase: device memory under traffic, with walk steps");
     home_on = 1'b1;
-    walk_range = '{base: '0, last: '1, by_set: 1'b0, blocked: 1'b0};
+    walk_range = CommandRange;
     walk_traffic = 1'b1;
     random_phase("device memory", RandomCycles);
     walk_traffic = 1'b0;
@@ -3214,10 +3390,15 @@ module tb_au_tag_pipe;
         walk_steps_done > 0 && walk_evict_waits > 0 && walk_claimed_only_waits > 0 &&
               walk_claimed_takes > 0,
         "walk traffic reached done steps, refusals for an entry and claimed allocations");
+    $display(
+        "summary: %0d flip walks of %0d steps; claimed device-memory steps: %0d of commands turned back while claimed_device was open, %0d of flips took an entry while claimed_host was closed",
+        flip_walks, flip_steps, walk_command_reserve_waits, walk_flip_reserve_takes);
+    check(flip_walks > 0 && flip_steps > 0, "flips walked their granules under traffic");
 
     $display("phase: eviction claims, directed");
     test_claims_walk();
     test_claims_rank();
+    test_claims_flip();
     test_claims_accel();
     check_final_contents();
     check_tags("claims end");
