@@ -315,6 +315,19 @@ device-memory home, and keeps its own reference of every line. It checks
 each read's data, each write's completion, the tag array against its tables
 and the final contents of every line.
 
+Random traffic runs in phases, and each phase must accept more than one
+operation per 40 cycles. It prints its count against that figure. The
+scarce-resource phase refuses MSHRs and eviction entries at random, keeps
+each data bank busy half of the time and lets a miss take up to 84 cycles.
+The large and small builds refuse 60% of the allocations for 6000 cycles.
+The tiny point refuses half of them and runs for 12000 cycles. Its four
+replay entries fill with misses that were refused at random, and because no
+release follows such a refusal, they wait for the 64-cycle backstop tick. At
+a refusal rate of 60% the tiny point accepts about one operation in 38
+cycles, so about a third of the seeds fall short of the figure however long
+the phase runs. The longer phase is needed because a few waits of over a
+thousand cycles sway a short one.
+
 The device-memory phases turn on a window of one 2 MiB unit with 64 KiB
 granules, decoded by the bench itself, with two thirds of the granules in
 device bias. Directed cases cover the host accesses of the home (a dirty
@@ -346,3 +359,68 @@ and that device-bias lines fill, write and leave as ``EvictDevice`` without
 a host request. The bench never flips a granule to host bias, because that
 needs the flush walk of the real flip engine. That flow runs only in the
 top-level tests.
+
+Claims
+~~~~~~
+
+The eviction answer (``evict_alloc_ready_i``) comes from the bench's own
+model of the eviction buffer. The model follows the rules of Eviction buffer
+and host agent (Eviction buffer), from its free entries, the claims it
+drives on ``walk_claims_i`` and the blocked bit of ``walk_range_i``. While
+claims are held and the range is not blocked, ``device`` also leaves the
+reserve. The bench keeps its claimed slots oldest first and drives
+``walk_ranks_i`` from that order. A slot with a step in the pipeline keeps
+its claim, so its rank can only move up.
+
+In the device-memory phase under traffic, walk line steps are added to the
+accelerator traffic, and each idle slot sets or clears its claim now and
+then. Each bit of the answer is also refused on its own. The steps belong
+to a command over every line (range not blocked), except while a granule is
+blocked. The block then starts a flip's walk over the granule with the
+blocked bit set, and its steps flush lines of that granule only. A flip's
+walk starts only while the walker is idle, clears every claim as a park
+does, and ends the block once its last step is done.
+
+For each walk step in S3 the bench works out the decision from the set as
+it holds it and from the answer bit the step must use, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Answer used
+   * - Claim of rank k, device-memory line of a flip's walk
+     - ``claimed_device[k]``
+   * - Claim of rank k, any other line (a device-memory line of a command
+       included)
+     - ``claimed_host[k]``
+   * - No claim
+     - ``device`` or ``host``, by the line
+
+Every eviction allocation in S3 is checked against the bit it must use. An
+accelerator operation that replays with ``WaitEvict`` must meet an answer
+that refuses its kind. The summary counts the steps that the blocked bit
+decided: claimed steps of a command refused while ``claimed_device`` was
+high, and claimed steps of a flip that took an entry while ``claimed_host``
+was low.
+
+The directed claims cases hold eviction entries to set the free count
+exactly, and make each claim one cycle after the one before, so that the
+order of the ranks is known:
+
+* With one entry more than the reserve free and as many claims, a step
+  without a claim is refused with ``WaitEvict`` and a claimed step takes the
+  entry, once for a host-memory line and once for a device-memory line.
+* A step of rank 1 is refused while only rank 0 is answered, the step of
+  rank 0 takes the entry, and the second claim takes the next free entry
+  once it has moved up to rank 0. The older claim is made in the higher
+  slot, so that ranks and slots differ.
+* With the reserve free and held by as many claims, only ``claimed_device``
+  is answered. A command's claimed step of a dirty device-memory line must
+  return with ``WaitEvict`` and leave the line, and the same step of a
+  flip's walk, with its granule blocked, must take the entry as
+  ``EvictDevice``. The tiny point has no reserve, so both claimed answers are
+  the same there, and the case refuses ``claimed_host[0]`` itself, as the
+  random answer does now and then.
+* An accelerator miss with a dirty victim replays with ``WaitEvict`` while
+  only the claimed answers are high, and goes on once the claims end.
