@@ -330,11 +330,14 @@ Weaknesses
        operations of the held set is seen only at the top level, where
        ``walk_busy_set`` checks the longest step wait and the busy-set
        retries in ``WALK_STATS`` but does not count the steps of the walk.
-       The bound of Busy sets holds only for a step turned back for MSHRs
-       alone. Retries for other reasons (an eviction entry, or another way
-       of the set) come between the counted ones, and in the bench's walk
-       under miss and eviction traffic on the large build one step took the
-       hold 883 cycles after its first issue, after 22 such retries.
+       Retries for an eviction entry come between the counted ones and
+       delay the hold, each wait bounded by the step's claim (Busy sets),
+       and the interface specification's bound adds that wait. Claims are
+       checked against the walker's ports and a stand-in buffer without the
+       device-memory reserve in the walker bench, for the answer each S3
+       decision uses in the tag pipeline bench, and at the top level only
+       through ``WALK_STATS`` by ``maint_evict_wait`` and
+       ``maint_evict_wait_hot``, which do not time each step.
    * - Error injection at the top level
      - Data and tag errors are made only through the testbench backdoor into
        the RAM models, which relies on the data array's row layout and on
