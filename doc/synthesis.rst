@@ -1482,6 +1482,13 @@ are wall times of one step.
      - Overflow of 141 tracks (at most 6), which the flow's incremental
        global routing after power recovery then refused. Not routed in
        detail
+   * - ``au_mshr``
+     - Third on the design as shipped, with the settings in ``syn/pnr/``
+       and its line-wide buses spread over the four edges
+     - 129.7 to 180.8, 218.6 to 287.9
+     - 9,943 for 3,344 endpoints, and 698 more after global routing
+     - No overflow and 386,889 µm in 21 minutes, then 78 minutes and
+       17.7 GB
    * - ``au_mem_write_table``
      - First, at 30% utilization with a hold margin of 55 ps
      - 58.1 to 66.7, 113.4 to 128.0
@@ -1603,14 +1610,12 @@ are wall times of one step.
      - +609.6, +2.9
      - Met
    * - ``au_mshr``
-     - Not routed
-     - Not measured
-     - Not measured
-     - Not measured
-     - Missed (global routing overflow in two runs of the design as
-       shipped). The design before the run queue's late pushes met with
-       42,709 of 42,709 nets, 0 DRC, +134.7 and +125.9 ps at the slow
-       corner and +536.4 and +8.2 ps at the fast one
+     - 35,949 of 35,949
+     - 0
+     - +64.4, +112.4
+     - +492.3, +12.2
+     - Met (third run of the design as shipped, with its line-wide buses
+       spread over the four edges)
    * - ``au_mem_write_table``
      - 6,018 of 6,018
      - 0
@@ -1755,10 +1760,18 @@ minutes and was stopped. The second run, on a die of 176 µm, had an
 overflow of 141 tracks, at most six at one place, in the same corner. With
 the overflow handed on and the repair after global routing skipped, the
 flow's incremental global routing after power recovery, which does not
-take ``-allow_congestion``, stopped on the overflow. The settings in
-``syn/pnr/au_mshr.mk`` are those of the earlier layout, which met. A die
-with the data pins spread over two edges, as in the accelerator port, is
-the next step, and it has not been tried.
+take ``-allow_congestion``, stopped on the overflow. The third run kept the
+settings of the earlier layout and gave each line-wide bus an interval of
+an edge (``syn/pnr/au_mshr_pins.tcl``): the data and memory answer inputs
+on the left, the write buffer data and the eviction merge on the top, the
+fill on the right and the memory requests on the bottom, at most 1,100 of
+their pins on one edge. A first try with both the memory requests and the
+eviction merge on the bottom edge asked for 288 pins in an interval with
+room for 287 and stopped in pin placement. Clock tree synthesis repaired
+hold with 9,943 buffers for 3,344 endpoints, global routing had no overflow
+(386,889 µm), and detailed routing took 78 minutes and 17.7 GB beside
+whole-block synthesis runs, to no violation. The layout met the
+requirement.
 
 The host agent's second run, the snoop engine's second and the data bank's
 first met the requirement (``make pnr-au_host_agent``,
