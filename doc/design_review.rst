@@ -15,7 +15,7 @@ reviewer who read the requirements, the plan and the interface
 specification as released, which added cases 24 to 29. Their covering
 tests are planned in the verification guide (Planned back-invalidate tests)
 and do not exist yet, apart from the protocol model and the part of case 26
-that case 23 covers. Cases 30 to 34 were found in the built design by
+that case 23 covers. Cases 30 to 37 were found in the built design by
 top-level tests and by reading the RTL, and fixed without a separate
 review. The table keeps
 each failing case, its severity, the fix now in the design or the
@@ -483,3 +483,17 @@ here exists and passes, and a case whose test does not exist yet says so.
      - Device-memory protocol model (``HOME_PIPELINE`` with ``HOME_FLIP``
        and ``DRS_STARVED``). Home unit test. Top-level test
        ``dm_starve_drs_meminv`` on both builds.
+   * - 37
+     - A clean of dirty lines runs while a port streams write-back misses
+       that evict dirty victims. A step that finds no free eviction entry
+       is tried again 16 cycles later, and by then the misses arriving in
+       S3 have taken every entry freed meanwhile. One step of the small
+       build waited 754 cycles at a host round trip of 60 cycles, past the
+       bound of the interface specification.
+     - starvation
+     - A step turned back for an eviction entry claims one. Claims are
+       served oldest first, every allocation without a claim leaves the
+       claimed entries, and while a command's steps claim, device-memory
+       allocations without a claim also leave the reserve.
+     - Walker, eviction buffer and tag pipeline unit tests. Top-level tests
+       ``maint_evict_wait`` and ``maint_evict_wait_hot`` on both builds.

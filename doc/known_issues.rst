@@ -437,7 +437,9 @@ Weaknesses
        resumes after the flip's walk, so a steady stream of flips delays a
        command without a bound. A flip's device write-backs share the two
        eviction entries kept for device memory with the accelerator's
-       device victims, so the length of its walk depends on that traffic,
+       device victims until a step of the flip claims one (interface
+       specification, Cache maintenance), so the length of its walk depends
+       on that traffic,
        on snoops and host accesses ahead of its steps and on the memory's
        write latency, but never on a host message. The interface
        specification lists these waits and gives no total figure in cycles,
