@@ -798,6 +798,17 @@ Test                             What it checks
 ``walk_busy_set``                Whole-cache clean while every port sends misses to one set;
                                  ``WALK_STATS``, read over APB, must show retries for a busy set
                                  and a longest step wait within the bound of the busy-set hold
+``maint_evict_wait``             With the host answering in 60 cycles, port 0 streams write-back
+                                 writes (90% full lines, 64 outstanding) over eight times the
+                                 cache, so nearly every miss evicts a dirty victim. A clean of
+                                 ``NumSets / 2`` dirty lines, one per set, runs once, every fourth
+                                 line is written again, and a second clean is measured:
+                                 ``LONGEST_WAIT`` of ``WALK_STATS`` must be at most 416 cycles
+                                 plus twice the round trip and 50 cycles (636)
+``maint_evict_wait_hot``         A clean of ``NumSets - 1`` dirty lines while port 0 reads and
+                                 writes 4 x ``NumWays`` lines of each of four sets, among them
+                                 the range's line of that set (60-cycle host, 64 outstanding);
+                                 ``LONGEST_WAIT`` must be at most 636 cycles
 ``snoop_evict_busy``             SnpInv to four DirtyEvicts are held at the host, ahead of the
                                  evictions, on a starved H2D request channel. With D2H data
                                  starved, a clean of a second group then pulls one line more than

@@ -847,5 +847,6 @@ module au_tb_top
   `include "au_tb_flip_hang_tests.svh"
   `include "au_tb_dm_host_tests.svh"
   `include "au_tb_walk_tests.svh"
+  `include "au_tb_maint_wait_tests.svh"
 
 endmodule

@@ -956,6 +956,10 @@
           walk_run_test(test_name);
           found = 1'b1;
         end
+        if (!found && maint_wait_test_exists(test_name)) begin
+          maint_wait_run_test(test_name);
+          found = 1'b1;
+        end
         if (!found) begin
           $display("TEST %s FAILED: unknown test", test_name);
           $fatal(1, "unknown test");
