@@ -232,7 +232,8 @@ write paths and the lookup cancel, and M24, M25 and M33 when the flip
 preempt began to wait for a stalled home intake. M24 was proved equivalent
 again on its moved line. M24, M25 and M33 moved once more when a flip to
 device bias began to wait for the home's host-bias accesses after its bias
-write, and M24 was proved equivalent again.
+write, and M24 was proved equivalent again. M17, M18 and M26 moved when walk
+steps began to claim eviction entries.
 
 M07 first survived and was killed by a new case in the port bench. M11
 survived both the MSHR bench and a new case in it, and is waived with the
