@@ -1,10 +1,11 @@
 # Eviction buffer as the top
 
-# Allow hold buffers up to 40% of the instances, because after clock tree
-# synthesis 2,335 input paths fail hold by up to 129 ps, most of them into
-# the data inputs of the victim macros, and their repair takes 8,048
-# buffers, more than the default 20%
-export HOLD_BUFFER_PERCENT = 40
+# Allow hold buffers up to 60% of the instances, because after clock tree
+# synthesis about 2,500 input paths fail hold, most of them into the data
+# inputs of the victim and write-data macros, and their repair took 8,048
+# buffers on an earlier design and stopped at the 40% limit (9,302 buffers)
+# on this one
+export HOLD_BUFFER_PERCENT = 60
 
 # Fix the die at the size that 30% utilization gave, and keep the macros
 # 8 µm inside its edge. With the macros placed against the edge, global
