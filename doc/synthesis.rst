@@ -209,11 +209,11 @@ Results
 -------
 
 The small block meets 450 MHz at the slow corner before placement, and the
-large block misses it by 59.9 ps at 1,182 endpoints, all but six of them on
-paths from the tag pipeline's S3 register of the MSHR lookup. The figures
-below were measured by ``make synth`` on the design as shipped
-(``SYNTH_JOBS=2``, ``NUM_CORES=2``), which synthesizes and times the large
-and the small block. ``make synth-large`` and ``make synth-small`` run the
+large block misses it by 5.7 ps at six endpoints, on a path from the snoop
+engine's tracker table into an accelerator port. The figures below were
+measured by ``make synth`` on the design as shipped (``SYNTH_JOBS=3``,
+``NUM_CORES=2``), which synthesizes and times the large and the small
+block. ``make synth-large`` and ``make synth-small`` run the
 same steps for one build. Cells and area are those of the synthesized
 netlists with their macros, without the buffers of ``repair_design``.
 
@@ -225,49 +225,59 @@ netlists with their macros, without the buffers of ``repair_design``.
      - Large
      - Small
    * - Cells
-     - 1,601,178, of which 632 macros
-     - 900,054, of which 650 macros
+     - 1,600,323, of which 632 macros
+     - 914,344, of which 650 macros
    * - Area
-     - 1,163,409.0 µm²
-     - 233,302.5 µm²
+     - 1,163,350.2 µm²
+     - 234,183.1 µm²
    * - Macros
      - 256 ``fakeram7_2048x39``, 312 ``fakeregfile_128x64``, 24
        ``fakeregfile_32x46``, 40 ``fakeregfile_64x64``
      - 576 ``fakeram_512x8``, 32 ``fakeregfile_128x64``, 30
        ``fakeregfile_32x46``, 12 ``fakeregfile_64x64``
    * - Worst slack, all paths
-     - -59.9 ps, 1,182 of 265,570 endpoints failing
-     - +133.8 ps, 0 of 146,713 endpoints failing
+     - -5.7 ps, 6 of 265,419 endpoints failing
+     - +133.8 ps, 0 of 146,562 endpoints failing
    * - Worst slack, between registers
-     - -59.9 ps, 1,182 of 258,780 endpoints failing
-     - +133.8 ps, 0 of 143,350 endpoints failing
+     - -5.7 ps, 6 of 258,629 endpoints failing
+     - +133.8 ps, 0 of 143,199 endpoints failing
    * - Buffers added by ``repair_design``
-     - 155,501 on 529,278 nets
-     - 74,175 on 343,203 nets
+     - 155,960 on 528,235 nets
+     - 79,685 on 351,946 nets
 
-All but six failing endpoints of the large block are reached from the tag
-pipeline's S3 register of the MSHR lookup (``u_tag_pipe/s3_mshr_q``). The S3
-decision asks the eviction buffer for an entry, and its answer comes back
-through the tag pipeline into the walker's hold address, the MSHR file's
-entry allocation, the home's tracker state and the arbiter's replay queue.
-The other six are bits of an accelerator port's reorder order table, which
-miss by up to 5.7 ps from the snoop engine's tracker table. The path of the earlier figure, from the MSHR
-file's allocation list through the data array's fill ready into the run
-queue, now meets (+334.8 ps at the run queue), because the run queue takes a data delivery
-and a requeue from registers a cycle later (see the MSHR file document).
-That change and a second one, which applies an allocation after every other
-update of an MSHR entry, were the two attempts at the large block's clock.
-The worst endpoints that ``s3_mshr_q`` reaches in the tag pipeline, the
-data array, the eviction buffer, the arbiter, the walker and the home have
-lost 80 to 150 ps against the run after the walker's change, in which the
-same walker, tag pipeline and eviction buffer met (walker +40.6 ps). Which
-part of the MSHR file's or the home's change slowed the shared S3 decision
-has not been traced. Two elaborations of the same sources gave the same
-RTLIL, so the figure does not vary from run to run. A way to reach 450 MHz
-is to register the eviction buffer's answer to the S3 decision, or to give
-each consumer of the S3 decision its own copy of ``s3_mshr_q``, neither of
-which has been made. Placement will add the wire delay that these
-figures leave out (see Timing before placement).
+The six failing endpoints of the large block are bits of an accelerator
+port's reorder order table, which miss by up to 5.7 ps from the snoop
+engine's tracker table. The snoop engine picks a ready tracker and drives
+its address to the arbiter, whose set-busy compare decides whether the
+snoop goes first, so the pick reaches every port's grant and the order
+table that the grant updates. None of these units changed, and the same
+path met by 64.0 ps in an earlier run, so its slack moves with the mapping
+of the units around it. Registering the snoop engine's issue candidate
+would take it off the path. It has not been made, and the miss stands in
+the known issues.
+
+The S3 decision no longer sends the eviction buffer's answer through the
+buffer's own logic. The buffer answers every kind of allocation from its
+registers (``evict_ready_t``) and S3 picks the answer for its allocation,
+so the paths from the tag pipeline's S3 register of the MSHR lookup
+(``u_tag_pipe/s3_mshr_q``), which missed by up to 59.9 ps in the run
+before, now meet by 215.7 ps or more in the MSHR file and 471.3 ps in the
+walker. The run before had lost 80 to 150 ps on these paths against an
+earlier run, although neither the tag pipeline nor the eviction buffer had
+changed between the two. Synthesis of the two designs before and after the
+home's memory answers and the MSHR file's run queue registers, and of the
+design after the MSHR entry change, shows where. The walker's worst path
+ran the same 1,143 ps through the tag pipeline in each run. The eviction
+buffer's answer then took 157 ps in the first and 314 ps in the second
+(slack +40.6 and -119.4 ps), through four more buffers and gates, and the
+MSHR entry change brought the block back to -59.9 ps. The RTLIL of the
+eviction buffer cut out of the two elaborations differed only in the
+numbering of its process multiplexers, which changed with the other units,
+and ABC mapped the answer differently. The answer from registers takes this
+variation off the S3 paths.
+
+Placement will add the wire delay that these figures leave out (see Timing
+before placement).
 
 The next table gives the endpoints and the worst path of each unit, by the
 unit of the endpoint. ``ports`` stands for the block's output ports. In
@@ -284,60 +294,42 @@ paths. The worst path is that of the large build.
      - Small: endpoints (failing)
      - Small: slack (ps)
      - Worst path (large build)
-   * - ``au_walk``
-     - 2,660 (43)
-     - -59.9
-     - 1,504 (0)
-     - +350.3
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_walk/walk_hold_addr_o``
-   * - ``au_mshr``
-     - 27,470 (1,074)
-     - -49.5
-     - 30,276 (0)
-     - +311.8
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_mshr/entry_q``
-   * - ``au_dm_home``
-     - 23,421 (5)
-     - -16.4
-     - 18,220 (0)
-     - +216.3
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_dm_home/state_q``
    * - ``au_axi_port``
      - 85,320 (6)
      - -5.7
      - 13,094 (0)
      - +133.8
      - ``u_snoop/track_q`` to ``g_port.u_port/u_rob.u_slots.u_order.head_q``
-   * - ``au_req_arb``
-     - 1,948 (54)
-     - -2.2
-     - 1,939 (0)
-     - +367.1
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_arb/u_replay.older_q``
-   * - ``au_data_array``
-     - 50,273 (0)
-     - +8.4
-     - 30,937 (0)
-     - +475.7
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_data_array/gen_bank.u_bank/u_queue.storage_q``
-   * - ``au_evict``
-     - 8,265 (0)
-     - +13.5
-     - 12,017 (0)
-     - +437.2
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_evict/entry_q``
    * - ``au_mem_port``
      - 12,416 (0)
-     - +46.1
+     - +45.9
      - 9,511 (0)
      - +190.1
      - ``u_dm_home/u_issue.u_write_queue.read_pointer_q`` to ``u_mem_port/u_host.u_ar_queue.storage_q``
+   * - ``au_dm_home``
+     - 23,421 (0)
+     - +74.5
+     - 18,220 (0)
+     - +216.3
+     - ``u_snoop/track_q`` to ``u_dm_home/state_q``
+   * - ``au_mshr``
+     - 27,470 (0)
+     - +215.7
+     - 30,276 (0)
+     - +311.8
+     - ``u_mshr/u_data/head_select_q`` to ``u_mshr/u_finish/u_finish_queue/tail_q``
+   * - ``au_req_arb``
+     - 1,948 (0)
+     - +239.3
+     - 1,939 (0)
+     - +420.5
+     - ``u_snoop/track_q`` to ``u_arb/u_replay.seen_line_q``
    * - ``au_tag_pipe``
-     - 28,979 (0)
-     - +115.7
-     - 8,674 (0)
+     - 28,982 (0)
+     - +330.5
+     - 8,677 (0)
      - +596.6
-     - ``u_tag_pipe/s3_mshr_q`` to ``u_tag_pipe/s4_entries_q``
+     - ``u_snoop/track_q`` to ``u_tag_pipe/s1_op_q``
    * - ports
      - 4,740 (0)
      - +368.9
@@ -350,17 +342,35 @@ paths. The worst path is that of the large build.
      - 5,446 (0)
      - +625.9
      - ``u_snoop/track_q`` to ``u_snoop/track_q``
+   * - ``au_data_array``
+     - 50,273 (0)
+     - +462.4
+     - 30,937 (0)
+     - +659.0
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_data_array/gen_bank.u_bank/u_queue.storage_q``
+   * - ``au_walk``
+     - 2,506 (0)
+     - +471.3
+     - 1,350 (0)
+     - +610.1
+     - ``u_snoop/track_q`` to ``u_walk/in_pipe_q``
+   * - ``au_evict``
+     - 8,265 (0)
+     - +477.3
+     - 12,017 (0)
+     - +442.9
+     - ``u_tag_pipe/s3_mshr_q`` to ``u_evict/valid_q``
    * - ``au_bias``
      - 2,683 (0)
-     - +810.7
+     - +581.2
      - 949 (0)
-     - +806.8
+     - +823.1
      - ``u_regs/dm_base_q`` to ``u_bias/u_table.u_pipe_copy.g_macro.g_row.g_column.g_kind.u_macro/ren_in``
    * - ``au_host_agent``
      - 10,282 (0)
      - +881.9
      - 10,252 (0)
-     - +984.9
+     - +988.0
      - ``u_host_agent/evict_go_o`` to ``u_host_agent/clean_next_busy_q``
    * - ``au_regs``
      - 1,475 (0)
@@ -376,17 +386,12 @@ paths. The worst path is that of the large build.
      - ``u_maint/cmd_q`` to ``u_maint/walk_req_o``
 
 Most of these paths start in another unit, at one of three registers. The
-tag pipeline's S3 register of the MSHR lookup (``s3_mshr_q``) starts the S3
-decision, which asks the eviction buffer for an entry and allocates an MSHR
-in the same cycle. The worst paths of the data array, the arbiter, the
-eviction buffer, the walker, the MSHR file, the tag pipeline and the home
-start there. The snoop engine's tracker table (``track_q``) starts the snoop
-request to the arbiter, whose pick reaches the accelerator ports and the
-tag pipeline's S1. The home's write queue starts the memory
-port's worst path.
-
-The paths that failed in earlier runs (see Earlier runs) meet in the large
-block, apart from the paths from ``s3_mshr_q`` above.
+snoop engine's tracker table (``track_q``) starts the snoop request to the
+arbiter, whose pick reaches the accelerator ports, the tag pipeline's S1,
+the replay queue, the walker's step count and the home. The tag pipeline's
+S3 register of the MSHR lookup (``s3_mshr_q``) starts the S3 decision,
+which reaches the data array and the eviction buffer. The home's write
+queue starts the memory port's worst path.
 
 A unit run (``make synth-large UNIT=<module>``) times the unit's ports
 against the budget of the constraint file, so a port path that fails there
@@ -396,15 +401,15 @@ missed their budget in unit runs, and all three meet in the block.
 
 - The arbiter missed by -86 ps from ``snoop_op_i`` and ``walk_op_i`` to
   ``issue_o``. In the block ``issue_o`` ends in the tag pipeline's S1, where
-  no endpoint has less than +330.5 ps (+602.5 ps in the small build).
+  no endpoint has less than +330.5 ps (+596.6 ps in the small build).
 - The tag pipeline missed by -234 ps from the S1 window test to
   ``bias_read_o``. In the block no path into the bias block has less than
-  +810.7 ps (+806.8 ps), and the worst starts at the register block's window
+  +581.2 ps (+823.1 ps), and the worst starts at the register block's window
   base.
 - The MSHR file missed by -123.6 ps from ``merge_id_i`` through the merge
   acceptance and stage B's merge count to the run queue. ``merge_id_i`` is
-  driven straight from ``s3_mshr_q``, and in the block the worst endpoint of
-  the MSHR file is an entry's allocation, on the S3 path given above.
+  driven straight from ``s3_mshr_q``, and in the block no endpoint of the
+  MSHR file has less than +215.7 ps (+311.8 ps).
 
 The next tables give each piece of the split for one instance, with the
 pieces below it, as the summary's ``module`` lines print them, and how many
@@ -811,6 +816,14 @@ The table gives each failing path with the change that removed it.
      - Large, -40.3 ps with 171
      - The run queue takes a data delivery and a requeue from registers a
        cycle later (see the MSHR file guide).
+   * - From ``s3_mshr_q`` through the S3 decision and the eviction buffer's
+       answer into the walker's hold address, the MSHR file's entry
+       allocation, the home's tracker state and the arbiter's replay queue
+     - Large, -119.4 ps with 19,821, then -59.9 ps with 1,182 once an MSHR
+       allocation was applied last in the entry update
+     - The eviction buffer answers every kind of allocation from its
+       registers, and S3 picks the answer for its own allocation (see
+       Eviction buffer in the eviction buffer and host agent guide).
 
 Unit runs of the large build found one more path. The arbiter's compare
 with the pending fill tag write missed the port budget by -341 ps. The MSHR
