@@ -102,23 +102,19 @@ Targets missed or not measured
        Figures and settings are in the synthesis guide, Layout results.
    * - Clock of the large block (``make synth``)
      - The large block misses 450 MHz at the slow corner before placement by
-       59.9 ps at 1,182 endpoints. All but six are reached from the tag
-       pipeline's S3 register of the MSHR lookup (``s3_mshr_q``), through the
-       eviction buffer's answer to the S3 decision, into the walker's hold
-       address (-59.9 ps), the MSHR file's entry allocation (-49.5 ps), the
-       home's tracker state (-16.4 ps) and the arbiter's replay queue
-       (-2.2 ps). Six bits of an accelerator port's reorder order table miss
-       by up to 5.7 ps from the snoop engine's tracker table. The earlier
-       figure, 40.3 ps at 171 endpoints of the MSHR file's run queue, was
-       mended (that path now meets with +334.8 ps), and with a second change
-       to the MSHR entry update these were the two attempts at this clock.
-       The endpoints that ``s3_mshr_q`` reaches lost 80 to 150 ps against
-       the run after the walker's change, and which part of the MSHR file's
-       or the home's change caused it has not been traced. Registering the
-       eviction buffer's answer to the S3 decision, or a copy of
-       ``s3_mshr_q`` for each consumer, would shorten these paths. Neither
-       has been made. The small block meets with +133.8 ps (see Results in
-       the synthesis guide).
+       5.7 ps at six endpoints, bits of an accelerator port's reorder order
+       table reached from the snoop engine's tracker table. The snoop
+       engine's pick of a ready tracker drives its address to the
+       arbiter's set-busy compare, whose outcome decides every port's grant
+       and so the order table's update. These units did not change, and the
+       same path met by 64.0 ps in an earlier run, so its slack moves with
+       the mapping of the units around it. Registering the snoop engine's
+       issue candidate, at one cycle more of snoop latency, would take it
+       off the path. It has not been made. The paths from the S3 decision
+       that missed by up to 59.9 ps before now meet, because the eviction
+       buffer answers from its registers. After the two attempts at this
+       clock before, that change was the third. The small block meets with
+       +133.8 ps (see Results in the synthesis guide).
    * - M2S rate of the large build
      - ``perf_m2s_rate`` (``make measure``) reaches 0.459 and 0.447 lines
        per cycle for reads and 0.602 and 0.593 for writes of host-bias and
