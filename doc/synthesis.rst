@@ -1550,9 +1550,9 @@ are wall times of one step.
      - No overflow and 45,113 µm, then 12 minutes and 3.3 GB
    * - ``au_walk``
      - On the design as shipped, with the settings in ``syn/pnr/``
-     - 82.3 to 97.2, 146.1 to 169.3
-     - 3,252 (repair count), and 126 more after global routing
-     - No overflow and 50,897 µm, then 14 minutes and 3.8 GB
+     - 81.3 to 94.6, 144.2 to 164.9
+     - 2,932 for 1,300 endpoints, and 72 more after global routing
+     - No overflow and 50,068 µm, then 24 minutes and 4.3 GB
    * - ``au_regs``
      - Second on the design as shipped, with the pins three tracks apart. The first kept one spacing violation between ``pclk_i`` and its neighbour through sixteen passes and was stopped
      - 81.8 to 106.2, 146.2 to 184.2
@@ -1580,9 +1580,9 @@ are wall times of one step.
      - No overflow and 52,333 µm, then 7 minutes and 3.9 GB
    * - ``au_tag_pipe``
      - On the design as shipped, on a die of 175 µm with the pins three tracks apart
-     - 160.1 to 208.5, 266.1 to 375.0
-     - 6,054 (repair count), and 185 more after global routing
-     - No overflow and 324,589 µm, then 12 minutes and 16.9 GB
+     - 164.2 to 219.5, 269.6 to 375.1
+     - 7,177 for 1,572 endpoints, and 196 more after global routing
+     - No overflow and 372,646 µm, then 36 minutes and 17.0 GB
    * - ``au_mem_master_host``
      - Second, up to 100% hold buffers with a hold margin of 65 ps
      - 133.1 to 163.8, 229.3 to 272.6
@@ -1684,10 +1684,10 @@ are wall times of one step.
      - +601.6, +12.6 (+37.2 with the port clock at the tree's 64.4 ps)
      - Met
    * - ``au_walk``
-     - 12,518 of 12,518
+     - 11,764 of 11,764
      - 0
-     - +662.2, +99.8
-     - +781.7, +34.6 (+52.3 with the port clock at the tree's 82.3 ps)
+     - +578.1, +100.7
+     - +762.5, +34.7 (+53.4 with the port clock at the tree's 81.3 ps)
      - Met
    * - ``au_regs``
      - 16,414 of 16,414
@@ -1708,10 +1708,10 @@ are wall times of one step.
      - +502.5, +26.8 (+48.4 with the port clock at the tree's 62.5 ps)
      - Met
    * - ``au_tag_pipe``
-     - 21,889 of 21,889
+     - 22,935 of 22,935
      - 0
-     - +89.5, +80.1
-     - +520.1, +22.5
+     - +60.3, +76.4
+     - +502.4, +21.3
      - Met
    * - ``au_mem_master_host``
      - 38,071 of 38,071
