@@ -7,14 +7,16 @@
 # on this one
 export HOLD_BUFFER_PERCENT = 60
 
-# Fix the die at the size that 30% utilization gave, and keep the macros
-# 8 µm inside its edge. With the macros placed against the edge, global
-# routing overflowed by 35 tracks in the strips between them and the pins,
-# on the bottom edge and on the right edge beside a victim macro.
+# Fix the die and keep the macros 8 µm inside its edge. With the macros
+# placed against the edge, global routing overflowed by 35 tracks in the
+# strips between them and the pins, on the bottom edge and on the right
+# edge beside a victim macro. On the die of 125 µm that 30% utilization
+# gave, the 9,410 hold buffers of the design with eviction claims left an
+# overflow of 128 tracks, so the die is 132 µm.
 export CORE_UTILIZATION =
-export DIE_AREA         = 0 0 125 125
-export CORE_AREA        = 1 1 124 124
+export DIE_AREA         = 0 0 132 132
+export CORE_AREA        = 1 1 131 131
 export RTLMP_FENCE_LX   = 8
 export RTLMP_FENCE_LY   = 8
-export RTLMP_FENCE_UX   = 117
-export RTLMP_FENCE_UY   = 117
+export RTLMP_FENCE_UX   = 124
+export RTLMP_FENCE_UY   = 124
