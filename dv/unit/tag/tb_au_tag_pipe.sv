@@ -426,6 +426,10 @@ module tb_au_tag_pipe;
     return in_window(addr) && !device_line(addr);
   endfunction
 
+  function automatic bit in_blocked_granule(line_addr_t addr);
+    return in_window(addr) && granule_of(addr) == blocked_granule;
+  endfunction
+
   // Walk ranges: a command over every line, and a flip's blocked granule
   localparam walk_range_t CommandRange = '{base: '0, last: '1, by_set: 1'b0, blocked: 1'b0};
 
@@ -1589,20 +1593,10 @@ module tb_au_tag_pipe;
         bit busy;
         busy = 1'b0;
         foreach (mshrs[index]) begin
-          if (mshrs[index].valid && in_window(
-                  mshrs[index].alloc.addr
-              ) && granule_of(
-                  mshrs[index].alloc.addr
-              ) == blocked_granule)
-            busy = 1'b1;
+          if (mshrs[index].valid && in_blocked_granule(mshrs[index].alloc.addr)) busy = 1'b1;
         end
         foreach (evicts[index]) begin
-          if (evicts[index].valid && in_window(
-                  evicts[index].alloc.addr
-              ) && granule_of(
-                  evicts[index].alloc.addr
-              ) == blocked_granule)
-            busy = 1'b1;
+          if (evicts[index].valid && in_blocked_granule(evicts[index].alloc.addr)) busy = 1'b1;
         end
         if (!busy && !granule_device[blocked_granule] && chance(50)) begin
           granule_device[blocked_granule] = 1'b1;
@@ -1848,9 +1842,7 @@ module tb_au_tag_pipe;
     if (flip_walk) begin
       if (block_timer == 0) return;
       foreach (pool[index]) begin
-        if (in_window(pool[index]) && granule_of(pool[index]) == blocked_granule) begin
-          lines.push_back(pool[index]);
-        end
+        if (in_blocked_granule(pool[index])) lines.push_back(pool[index]);
       end
       walk_op.kind = OpWalkFlush;
       walk_op.addr = lines[rnd(lines.size())];
@@ -2825,19 +2817,25 @@ module tb_au_tag_pipe;
           "direct read reads memory without allocating");
   endtask
 
-  // Set the eviction answer to claimed steps only: one entry more than the
-  // reserve free, and at least as many claims, made one per cycle in the
-  // order given, so that the first slot ranks oldest. Only the oldest claim
-  // is answered for a host line. The pipeline must be idle.
-  task automatic claimed_answer_only(int order[$]);
-    evict_ready_t expected;
+  // Modify a line by an accelerator write and check that it is cached in M
+  task automatic modify_line(line_addr_t addr, output int way, input string what);
+    port_access(addr, 1'b1, PolicyWriteBack);
+    way = holding_way(addr);
+    check(way >= 0, $sformatf("%s cached", what));
+    check(way >= 0 && peek_state(set_of(addr), way) == StateM, $sformatf("%s modified", what));
+  endtask
+
+  // Free every eviction entry, hold all but keep_free of them, refuse the
+  // answers given, and make the claims one per cycle in the order given, so
+  // that the first slot ranks oldest. The pipeline must be idle.
+  task automatic hold_and_claim(int keep_free, int order[$], string what,
+                                evict_ready_t refused = '0);
     release_held_evicts();
     run_cycles(60);
-    check(evict_free_count() == Cfg.NumEvicts,
-          "every eviction entry is free before the claims test");
-    check(order.size() > Cfg.EvictDmReserve && order.size() <= WalkSteps,
-          "claims test: enough claims to hold every free entry");
-    hold_evicts(Cfg.EvictDmReserve + 1);
+    check(evict_free_count() == Cfg.NumEvicts, $sformatf(
+          "every eviction entry is free before the %s", what));
+    hold_evicts(keep_free);
+    evict_refused   = refused;
     claims_directed = '0;
     foreach (order[index]) begin
       claims_directed[order[index]] = 1'b1;
@@ -2846,8 +2844,18 @@ module tb_au_tag_pipe;
     run_cycles(2);
     foreach (order[index]) begin
       check(walk_claims[order[index]] && int'(walk_ranks[order[index]]) == index, $sformatf(
-            "claims test: slot %0d claims with rank %0d", order[index], index));
+            "%s: slot %0d claims with rank %0d", what, order[index], index));
     end
+  endtask
+
+  // Set the eviction answer to claimed steps only: one entry more than the
+  // reserve free, and at least as many claims. Only the oldest claim is
+  // answered for a host line.
+  task automatic claimed_answer_only(int order[$]);
+    evict_ready_t expected;
+    check(order.size() > Cfg.EvictDmReserve && order.size() <= WalkSteps,
+          "claims test: enough claims to hold every free entry");
+    hold_and_claim(Cfg.EvictDmReserve + 1, order, "claims test");
     expected = '0;
     expected.claimed_host[0] = 1'b1;
     for (int rank = 0; rank <= Cfg.EvictDmReserve; rank++) expected.claimed_device[rank] = 1'b1;
@@ -2855,14 +2863,76 @@ module tb_au_tag_pipe;
           "claims leave only the claimed answers (answer %b)", evict_alloc_ready));
   endtask
 
+  // Clear the directed claims and refusals, and let the held entries go
+  task automatic release_claims();
+    claims_directed = '0;
+    evict_refused   = '0;
+    release_held_evicts();
+  endtask
+
+  // Run a walk step that must be turned back for an entry, and check that it
+  // left its modified line where it was
+  task automatic walk_step_refused(op_kind_e kind, line_addr_t addr, int slot, int way,
+                                   string refused, string left);
+    pipe_result_t outcome;
+    int evictions;
+    int reports;
+    walk_step(kind, addr, slot, outcome, evictions, reports);
+    check(
+        outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0 &&
+              reports == 0,
+        $sformatf(
+        "%s (outcome %0d why %0d, %0d evictions)",
+        refused,
+        outcome.outcome,
+        outcome.reason,
+        evictions
+        ));
+    check(holding_way(addr) == way && peek_state(set_of(addr), way) == StateM, left);
+  endtask
+
+  // Run a walk step that must take an entry, and check that it wrote its
+  // line back once as the kind given and invalidated it
+  task automatic walk_step_taken(op_kind_e kind, line_addr_t addr, int slot,
+                                 evict_kind_e evict_kind, string taken, string invalidated,
+                                 bit flip = 1'b0);
+    pipe_result_t outcome;
+    int evictions;
+    int reports;
+    walk_step(kind, addr, slot, outcome, evictions, reports, flip);
+    check(
+        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
+              last_evict.kind == evict_kind && last_evict.addr == addr,
+        $sformatf(
+        "%s (outcome %0d why %0d, %0d evictions)", taken, outcome.outcome, outcome.reason, evictions
+        ));
+    check(holding_way(addr) < 0, invalidated);
+  endtask
+
+  // End a directed claims case: release the claims and held entries, end
+  // the flip's block when asked, check that the lines given reached memory,
+  // and restore the traffic percentages
+  task automatic end_claims_case(line_addr_t lines[$], string message, bit end_flip = 1'b0);
+    bit written;
+    release_claims();
+    if (end_flip) begin
+      block_timer = 0;
+      while (blocked_granule >= 0) step();
+      walk_range = '0;
+    end
+    run_cycles(60);
+    written = 1'b1;
+    foreach (lines[index]) if (host_data[lines[index]] != golden_data[lines[index]]) written = 1'b0;
+    check(written, message);
+    bank_percent  = 85;
+    evict_percent = 90;
+  endtask
+
   // Directed: a walk step with a claim takes an entry that one without a
   // claim is refused, for a host line and for a device-bias line
   task automatic test_claims_walk();
     line_addr_t host_line;
     line_addr_t device_line;
-    pipe_result_t outcome;
-    int evictions;
-    int reports;
     int claimed_slot;
     int free_slot;
     int order[$];
@@ -2876,67 +2946,31 @@ module tb_au_tag_pipe;
     device_line = pick_device_line(2);
 
     // Host line: claimed_host is open and host is not
-    port_access(host_line, 1'b1, PolicyWriteBack);
-    way = holding_way(host_line);
-    check(way >= 0 && peek_state(set_of(host_line), way) == StateM,
-          "claims test: host line modified");
+    modify_line(host_line, way, "claims test: host line");
     claimed_answer_only(order);
-    walk_step(OpWalkClean, host_line, free_slot, outcome, evictions, reports);
+    walk_step_refused(OpWalkClean, host_line, free_slot, way,
+                      "walk step without a claim is turned back for an entry",
+                      "refused walk step leaves the host line");
     check(last_walk_ready.claimed_host[0] && !last_walk_ready.host,
           "unclaimed host step meets claimed_host without host");
-    check(
-        outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0 &&
-              reports == 0,
-        $sformatf(
-        "walk step without a claim is turned back for an entry (outcome %0d why %0d, %0d evictions)",
-        outcome.outcome,
-        outcome.reason,
-        evictions
-        ));
-    check(holding_way(host_line) == way && peek_state(set_of(host_line), way) == StateM,
-          "refused walk step leaves the host line");
-    walk_step(OpWalkClean, host_line, claimed_slot, outcome, evictions, reports);
+    walk_step_taken(OpWalkClean, host_line, claimed_slot, EvictDirty,
+                    "walk step with a claim takes the entry",
+                    "claimed walk clean invalidates the host line");
     check(last_walk_ready.claimed_host[0] && !last_walk_ready.host,
           "claimed host step meets claimed_host without host");
-    check(
-        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
-              last_evict.kind == EvictDirty && last_evict.addr == host_line,
-        $sformatf(
-        "walk step with a claim takes the entry (outcome %0d why %0d, %0d evictions)",
-        outcome.outcome,
-        outcome.reason,
-        evictions
-        ));
-    check(holding_way(host_line) < 0, "claimed walk clean invalidates the host line");
 
     // Device-bias line: claimed_device is open and device is not
-    claims_directed = '0;
-    release_held_evicts();
-    port_access(device_line, 1'b1, PolicyWriteBack);
-    way = holding_way(device_line);
-    check(way >= 0 && peek_state(set_of(device_line), way) == StateM,
-          "claims test: device line modified");
+    release_claims();
+    modify_line(device_line, way, "claims test: device line");
     claimed_answer_only(order);
-    walk_step(OpWalkFlush, device_line, free_slot, outcome, evictions, reports);
-    check(outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0,
-          "device walk step without a claim is turned back for an entry");
-    check(holding_way(device_line) == way, "refused walk step leaves the device line");
-    walk_step(OpWalkFlush, device_line, claimed_slot, outcome, evictions, reports);
-    check(
-        outcome.outcome == OutcomeDone && evictions == 1 && last_evict.kind == EvictDevice &&
-            last_evict.addr == device_line,
-        "device walk step with a claim takes the entry");
-    check(holding_way(device_line) < 0, "claimed walk flush invalidates the device line");
+    walk_step_refused(OpWalkFlush, device_line, free_slot, way,
+                      "device walk step without a claim is turned back for an entry",
+                      "refused walk step leaves the device line");
+    walk_step_taken(OpWalkFlush, device_line, claimed_slot, EvictDevice,
+                    "device walk step with a claim takes the entry",
+                    "claimed walk flush invalidates the device line");
 
-    claims_directed = '0;
-    release_held_evicts();
-    run_cycles(60);
-    check(
-        host_data[host_line] == golden_data[host_line] &&
-              host_data[device_line] == golden_data[device_line],
-        "lines written back by claimed steps reach memory");
-    bank_percent  = 85;
-    evict_percent = 90;
+    end_claims_case({host_line, device_line}, "lines written back by claimed steps reach memory");
   endtask
 
   // Directed: claims are served oldest first. With one entry more than the
@@ -2947,9 +2981,6 @@ module tb_au_tag_pipe;
   task automatic test_claims_rank();
     line_addr_t older_line;
     line_addr_t younger_line;
-    pipe_result_t outcome;
-    int evictions;
-    int reports;
     int older_slot;
     int younger_slot;
     int order[$];
@@ -2970,49 +3001,26 @@ module tb_au_tag_pipe;
     younger_line = pool[TagsPerSet];
 
     // Modify a host line in each hot set
-    port_access(older_line, 1'b1, PolicyWriteBack);
-    port_access(younger_line, 1'b1, PolicyWriteBack);
-    older_way = holding_way(older_line);
-    way = holding_way(younger_line);
-    check(older_way >= 0 && way >= 0, "rank test: both host lines cached");
-    check(peek_state(set_of(older_line), older_way) == StateM, "rank test: first line modified");
-    check(peek_state(set_of(younger_line), way) == StateM, "rank test: second line modified");
+    modify_line(older_line, older_way, "rank test: first line");
+    modify_line(younger_line, way, "rank test: second line");
     claimed_answer_only(order);
 
     // Turn back the step of rank 1
-    walk_step(OpWalkClean, younger_line, younger_slot, outcome, evictions, reports);
+    walk_step_refused(OpWalkClean, younger_line, younger_slot, way,
+                      "step of rank 1 is turned back for an entry",
+                      "refused step of rank 1 leaves its line");
     check(
         last_walk_ready.claimed_host[0] && !last_walk_ready.claimed_host[1] &&
               !last_walk_ready.host,
         $sformatf("step of rank 1 meets claimed_host[0] alone (answer %b)", last_walk_ready));
-    check(
-        outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0 &&
-              reports == 0,
-        $sformatf(
-        "step of rank 1 is turned back for an entry (outcome %0d why %0d, %0d evictions)",
-        outcome.outcome,
-        outcome.reason,
-        evictions
-        ));
-    check(holding_way(younger_line) == way && peek_state(set_of(younger_line), way) == StateM,
-          "refused step of rank 1 leaves its line");
 
     // Let the step of rank 0 take the entry
-    walk_step(OpWalkClean, older_line, older_slot, outcome, evictions, reports);
+    walk_step_taken(OpWalkClean, older_line, older_slot, EvictDirty,
+                    "step of rank 0 takes the entry", "step of rank 0 invalidates its line");
     check(
         last_walk_ready.claimed_host[0] && !last_walk_ready.claimed_host[1] &&
               !last_walk_ready.host,
         $sformatf("step of rank 0 meets claimed_host[0] alone (answer %b)", last_walk_ready));
-    check(
-        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
-              last_evict.kind == EvictDirty && last_evict.addr == older_line,
-        $sformatf(
-        "step of rank 0 takes the entry (outcome %0d why %0d, %0d evictions)",
-        outcome.outcome,
-        outcome.reason,
-        evictions
-        ));
-    check(holding_way(older_line) < 0, "step of rank 0 invalidates its line");
 
     // End the oldest claim and wait for its entry to free
     claims_directed[older_slot] = 1'b0;
@@ -3030,29 +3038,12 @@ module tb_au_tag_pipe;
         "second claim moves up to rank 0 when the oldest ends");
 
     // Let the claim that moved up take the entry
-    walk_step(OpWalkClean, younger_line, younger_slot, outcome, evictions, reports);
+    walk_step_taken(OpWalkClean, younger_line, younger_slot, EvictDirty,
+                    "claim moved up takes the entry", "claim moved up invalidates its line");
     check(last_walk_ready.claimed_host[0] && !last_walk_ready.host, $sformatf(
           "claim moved up meets claimed_host[0] without host (answer %b)", last_walk_ready));
-    check(
-        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
-              last_evict.kind == EvictDirty && last_evict.addr == younger_line,
-        $sformatf(
-        "claim moved up takes the entry (outcome %0d why %0d, %0d evictions)",
-        outcome.outcome,
-        outcome.reason,
-        evictions
-        ));
-    check(holding_way(younger_line) < 0, "claim moved up invalidates its line");
 
-    claims_directed = '0;
-    release_held_evicts();
-    run_cycles(60);
-    check(
-        host_data[older_line] == golden_data[older_line] &&
-              host_data[younger_line] == golden_data[younger_line],
-        "lines written back in claim order reach memory");
-    bank_percent  = 85;
-    evict_percent = 90;
+    end_claims_case({older_line, younger_line}, "lines written back in claim order reach memory");
   endtask
 
   // Directed: a command's claimed step of a dirty device-memory line leaves
@@ -3063,13 +3054,11 @@ module tb_au_tag_pipe;
   // its own, as the random answer does now and then.
   task automatic test_claims_flip();
     line_addr_t line;
-    pipe_result_t outcome;
-    int evictions;
-    int reports;
     int free;
     int slot;
     int order[$];
     int way;
+    evict_ready_t refused;
     evict_ready_t expected;
     bank_percent = 100;
     evict_percent = 100;
@@ -3077,74 +3066,35 @@ module tb_au_tag_pipe;
     slot = WalkSteps - 1;
     order.push_back(slot);
     for (int step = 0; order.size() < free; step++) order.push_back(step);
+    refused = '0;
+    if (Cfg.EvictDmReserve == 0) refused.claimed_host[0] = 1'b1;
     line = pick_device_line(1);
 
     // Modify the line and claim every free entry
-    port_access(line, 1'b1, PolicyWriteBack);
-    way = holding_way(line);
-    check(way >= 0 && peek_state(set_of(line), way) == StateM, "flip claims test: line modified");
-    release_held_evicts();
-    run_cycles(60);
-    check(evict_free_count() == Cfg.NumEvicts,
-          "every eviction entry is free before the flip claims test");
-    hold_evicts(free);
-    if (Cfg.EvictDmReserve == 0) evict_refused.claimed_host[0] = 1'b1;
-    claims_directed = '0;
-    foreach (order[index]) begin
-      claims_directed[order[index]] = 1'b1;
-      step();
-    end
-    run_cycles(2);
-    check(walk_claims[slot] && walk_ranks[slot] == '0, "flip claims test: step claims rank 0");
+    modify_line(line, way, "flip claims test: line");
+    hold_and_claim(free, order, "flip claims test", refused);
     expected = '0;
     for (int rank = 0; rank < free; rank++) expected.claimed_device[rank] = 1'b1;
     check(evict_alloc_ready == expected, $sformatf(
           "reserve claimed: only claimed_device is answered (answer %b)", evict_alloc_ready));
 
     // Turn back the command's step
-    walk_step(OpWalkFlush, line, slot, outcome, evictions, reports);
+    walk_step_refused(OpWalkFlush, line, slot, way,
+                      "claimed command step of a device-memory line leaves the reserve",
+                      "refused command step leaves the device-memory line");
     check(last_walk_ready.claimed_device[0] && !last_walk_ready.claimed_host[0], $sformatf(
           "command step meets claimed_device[0] alone (answer %b)", last_walk_ready));
-    check(
-        outcome.outcome == OutcomeRetry && outcome.reason == WaitEvict && evictions == 0 &&
-              reports == 0,
-        $sformatf(
-        "claimed command step of a device-memory line leaves the reserve (outcome %0d why %0d, %0d evictions)",
-        outcome.outcome,
-        outcome.reason,
-        evictions
-        ));
-    check(holding_way(line) == way && peek_state(set_of(line), way) == StateM,
-          "refused command step leaves the device-memory line");
 
     // Let the same step of a flip take the entry, with its granule blocked
     blocked_granule = granule_of(line);
     block_timer = 1 << 30;
-    walk_step(OpWalkFlush, line, slot, outcome, evictions, reports, 1'b1);
+    walk_step_taken(OpWalkFlush, line, slot, EvictDevice, "claimed flip step takes the reserve",
+                    "claimed flip step invalidates the device-memory line", 1'b1);
     check(last_walk_ready.claimed_device[0] && !last_walk_ready.claimed_host[0], $sformatf(
           "flip step meets claimed_device[0] alone (answer %b)", last_walk_ready));
-    check(
-        outcome.outcome == OutcomeDone && evictions == 1 && reports == 1 &&
-              last_evict.kind == EvictDevice && last_evict.addr == line,
-        $sformatf(
-        "claimed flip step takes the reserve (outcome %0d why %0d, %0d evictions)",
-        outcome.outcome,
-        outcome.reason,
-        evictions
-        ));
-    check(holding_way(line) < 0, "claimed flip step invalidates the device-memory line");
 
     // End the flip and the claims
-    claims_directed = '0;
-    evict_refused   = '0;
-    release_held_evicts();
-    block_timer = 0;
-    while (blocked_granule >= 0) step();
-    walk_range = '0;
-    run_cycles(60);
-    check(host_data[line] == golden_data[line], "line flushed by the flip reaches memory");
-    bank_percent  = 85;
-    evict_percent = 90;
+    end_claims_case({line}, "line flushed by the flip reaches memory", 1'b1);
   endtask
 
   // Directed: an accelerator miss whose victim is dirty is refused while
@@ -3215,8 +3165,7 @@ module tb_au_tag_pipe;
           "miss keeps waiting while every free entry is claimed");
 
     // Ending the claims lets it go on
-    claims_directed = '0;
-    release_held_evicts();
+    release_claims();
     run_cycles(300);
     check(outstanding == 0 && holding_way(miss_line) >= 0 && dirty_evicts == start_dirty + 1,
           "miss goes on with one dirty eviction once the claims end");
