@@ -796,8 +796,9 @@ module au_evict
                                    go_valid_i, data_ready_i})
   `AU_ASSERT_ONEHOT0(lookup_one_entry, lookup_match_all)
   `AU_ASSERT(alloc_has_free, alloc_fire |-> free_valid)
-  `AU_ASSERT(open_host_leaves_claims, alloc_ready_o.host |-> (OpenWidth'(free_count_q) > OpenWidth'(
-             Cfg.EvictDmReserve) + claim_count))
+  `AU_ASSERT(
+      open_host_leaves_claims,
+      alloc_ready_o.host |-> (OpenWidth'(free_count_q) > OpenWidth'(Cfg.EvictDmReserve) + claim_count))
   `AU_ASSERT(open_device_leaves_claims,
              alloc_ready_o.device |-> (OpenWidth'(free_count_q) > claim_count + device_keep))
 
@@ -808,8 +809,9 @@ module au_evict
                alloc_ready_o.claimed_device[rank] |-> (free_count_q > CountWidth'(rank)))
   end
 
-  `AU_ASSERT(alloc_keeps_reserve, (alloc_fire && (alloc_i.kind != EvictDevice)) |-> (free_count_q >
-                                  CountWidth'(Cfg.EvictDmReserve)))
+  `AU_ASSERT(
+      alloc_keeps_reserve,
+      (alloc_fire && (alloc_i.kind != EvictDevice)) |-> (free_count_q > CountWidth'(Cfg.EvictDmReserve)))
   `AU_ASSERT(alloc_new_line, alloc_fire |-> !(|alloc_match_all))
   `AU_ASSERT(
       device_data_source,

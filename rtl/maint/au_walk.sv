@@ -648,16 +648,17 @@ module au_walk
   assign walk_hold_o = hold_q;
   assign walk_hold_addr_o = hold_addr_q;
   assign walk_claims_o = walk_claims_t'(claim_q);
+  assign done_o = done_q;
+  assign busy_o = (state_q != WalkIdle);
+  assign stats_o = '{busy_retries: retries_q, longest_wait: longest_q};
 
+  // Rank each claim by the claims older than it
   always_comb begin
     walk_ranks_o = '0;
     for (int unsigned i = 0; i < MaxSteps; i++) begin
       walk_ranks_o[i] = WalkRankBits'($countones(older_q[i]));
     end
   end
-  assign done_o = done_q;
-  assign busy_o = (state_q != WalkIdle);
-  assign stats_o = '{busy_retries: retries_q, longest_wait: longest_q};
 
   // Claims are totally ordered: of two claims exactly one is the older
   logic claim_order_ok;

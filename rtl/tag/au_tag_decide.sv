@@ -42,11 +42,11 @@ module au_tag_decide
     input logic            home_hit_i,
 
     // Resources answered in this cycle
-    input logic                  mshr_alloc_ready_i,
-    input logic                  merge_accept_i,
-    input evict_ready_t          evict_alloc_ready_i,
-    input evict_id_t             evict_alloc_id_i,
-    input logic      [Banks-1:0] bank_ready_i,
+    input logic                     mshr_alloc_ready_i,
+    input logic                     merge_accept_i,
+    input evict_ready_t             evict_alloc_ready_i,
+    input evict_id_t                evict_alloc_id_i,
+    input logic         [Banks-1:0] bank_ready_i,
 
     // Decision
     output logic         result_valid_o,

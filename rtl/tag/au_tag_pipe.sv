@@ -98,13 +98,13 @@ module au_tag_pipe
     output au_dm_pkg::host_line_t host_line_o,
 
     // Walk steps: the range of the running walk and the lines they hand over
-    input  walk_range_t walk_range_i,
+    input  walk_range_t  walk_range_i,
     input  logic         walk_hold_i,
     input  line_addr_t   walk_hold_addr_i,
     input  walk_claims_t walk_claims_i,
     input  walk_ranks_t  walk_ranks_i,
-    output logic        walk_wb_valid_o,
-    output line_addr_t  walk_wb_addr_o,
+    output logic         walk_wb_valid_o,
+    output line_addr_t   walk_wb_addr_o,
 
     // Write hit completions
     output logic        write_done_valid_o,
@@ -842,8 +842,9 @@ module au_tag_pipe
       window_line_no_host_eviction,
       (evict_alloc_valid_o && (evict_alloc_o.kind inside {EvictCleanNoData, EvictClean, EvictDirty})) |-> !au_mem_pkg::in_window(
       evict_alloc_o.addr, cfg_i, Cfg.BiasGranules))
-  `AU_ASSERT(decide_evict_open, decide_evict_valid |-> evict_open(
-             evict_alloc_ready_i, decide_evict.kind, decide_evict.data_from_array))
+  `AU_ASSERT(decide_evict_open, decide_evict_valid |-> evict_open(evict_alloc_ready_i,
+                                                                  decide_evict.kind,
+                                                                  decide_evict.data_from_array))
   `AU_ASSERT(
       walk_decides_alone,
       walk_s3 |-> !decide_tag_write && !snoop_tag_write && !decide_evict_valid && !decide_array_valid)
