@@ -20,3 +20,9 @@ export RTLMP_FENCE_LX   = 8
 export RTLMP_FENCE_LY   = 8
 export RTLMP_FENCE_UX   = 124
 export RTLMP_FENCE_UY   = 124
+
+# Let global routing hand an overflow of a few tracks on to detailed
+# routing, because on the die of 132 µm it ended with an overflow of 6
+# tracks of 2.3 million. Detailed routing then works on it, and the layout
+# summary still fails any net it leaves unrouted or any violation it leaves.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion

@@ -220,7 +220,7 @@ after the cache is full, so every fill evicts a victim.
 | Large build, random read misses, one port | 0.90 lines per cycle | 0.980 | `perf_read_miss_one_port`, `make test` |
 | Small build, random read misses, 112-cycle round trip | 0.45 lines per cycle | 0.498 | `perf_read_miss_one_port` (small), `make test` |
 | Unloaded read hit, AR to first R beat | 12 cycles | 9 | `perf_read_hit_latency`, `make measure` |
-| Longest maintenance step wait, clean under a stream of write-back misses that evict dirty victims, or beside misses to four hot sets, 60-cycle host round trip | 636 cycles (416 plus twice the round trip and 50 cycles for each fill and write-back) | small: 70, 71 and 61 cycles (stream, seeds 1 to 3), 91, 85 and 85 (hot sets); large: see the verification guide | `maint_evict_wait`, `maint_evict_wait_hot`, `make test` |
+| Longest maintenance step wait, clean under a stream of write-back misses that evict dirty victims, or beside misses to four hot sets, 60-cycle host round trip | 636 cycles (416 plus twice the round trip and 50 cycles for each fill and write-back) | small: 70, 71 and 61 cycles (stream, seeds 1 to 3), 91, 85 and 85 (hot sets, seeds 1 to 3), against 729, 792 and 1,248 and 854, 1,127 and 1,106 on the design before the eviction claims; large: 8 and 4 (stream, seeds 1 and 2), 36 (hot sets) | `maint_evict_wait`, `maint_evict_wait_hot`, `make test` |
 | Snoop without conflict under full port load, H2D request to D2H response | 24 cycles | large: worst 12, mean 7.01 (1,965 snoops); small: worst 12, mean 7.04 (2,027 snoops) | `perf_snoop_latency`, `make test` |
 | Snoop meeting a miss waiting for its GO, or an eviction entry, under full port load with every H2D request credit in use, H2D request to D2H response | 26 and 465 cycles (large), 26 and 417 (small) | large: worst 22, mean 8.24 (5,620 snoops) and worst 24, mean 10.43 (1,611 snoops); small: worst 20, mean 7.82 (5,641 snoops) and worst 27, mean 10.14 (1,800 snoops); every credit in use in 12,000 and 11,912 of 12,000 cycles | `perf_snoop_conflict`, `make measure` |
 | Read hit to another line of a snooped set, against the same read of an unsnooped set, less 5 cycles per snoop of the set meeting a miss and 15 per snoop meeting an eviction entry | not later (checked on the mean of timed pairs, see the verification guide) | large: 33.48 against 50.03 cycles (729 pairs); small: 11.81 against 20.46 cycles (846 pairs) | `perf_snoop_conflict`, `make measure` |
