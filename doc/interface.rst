@@ -1470,21 +1470,21 @@ other sets go on.
 
 A step that finds no free eviction entry for its line claims one and is
 tried again after 16 cycles. It keeps the claim while it waits for a miss or
-a data bank, until it has handed a line to the buffer or is done. While steps
-hold claims, the buffer keeps as many free entries as there are claims from
-every allocation without one (accelerator misses, streaming and
+a data bank, until it has handed a line to the buffer or is done. While
+steps hold claims, the buffer keeps as many free entries as there are claims
+from every allocation without one (accelerator misses, streaming and
 device-memory-direct writes, scrubs and steps that have not claimed), so
 entries freed after a claim go to the steps that claimed them, the oldest
-claim first. While a command's steps claim, an allocation of a
-device-memory line without a claim also leaves free the two entries kept
-for device-memory lines, because a claimed host-memory line cannot take
-those and would otherwise wait behind it. A claimed
-step therefore takes an entry once the entries that were in use when it
-claimed have been freed, one write-back (a host round trip and the line's
-data for a host-memory line, the memory's write answer for a device-memory
-line), at its next retry. Steps are retried one at a time, each 16 cycles
-after the last retry's result, so with four steps in flight a step is tried
-again at most 104 cycles after an event it waits for.
+claim first. While a command's steps claim, an allocation of a device-memory
+line without a claim also leaves free the two entries kept for device-memory
+lines, because a claimed host-memory line cannot take those and would
+otherwise wait behind it. A claimed step therefore takes an entry once the
+entries that were in use when it claimed have been freed, one write-back (a
+host round trip and the line's data for a host-memory line, the memory's
+write answer for a device-memory line), at its next retry. Steps are retried
+one at a time, each 16 cycles after the last retry's result, so with four
+steps in flight a step is tried again at most 104 cycles after an event it
+waits for.
 
 A step of a command therefore waits at most 416 cycles, plus one host round
 trip for the fills and one write-back for a free eviction entry, each
