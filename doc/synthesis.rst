@@ -1262,10 +1262,10 @@ Layout results
 --------------
 
 The whole layout configuration of the design as shipped synthesizes to
-267,487 cells with the flow's area script (``make pnr-synth ABC_AREA=1``,
-about 6 minutes and 3.7 GB), of which 120 are macros (48
+265,775 cells with the flow's area script (``make pnr-synth ABC_AREA=1``,
+about 7 minutes and 3.9 GB), of which 120 are macros (48
 ``fakeram7_64x25``, 66 ``fakeregfile_32x46``, 6 ``fakeregfile_64x64``),
-with 47,751.2 µm² of cell and macro area. Before
+with 47,719.3 µm² of cell and macro area. Before
 the line-wide arrays moved into macros it was 337,008 cells. About 30,000
 cells route here in an hour, so ``make pnr`` lays out the units one by
 one. The cell and pin counts below come from the flow's synthesis of each
@@ -1939,18 +1939,18 @@ The gate-level checks do, because the netlist holds the macros.
    * - Check
      - Result
    * - ``make gate-reset``
-     - Passed on the netlist of 267,487 cells of the design as shipped. The
+     - Passed on the netlist of 265,775 cells of the design as shipped. The
        30 control outputs were known on every one of the 400 core cycles
        after reset. The run without reset saw 12,000 unknown samples (every
        output on every cycle). Icarus cannot model the
        timing checks in the flops' specify blocks and warns about them,
        which does not affect a simulation without delays.
    * - ``make gate-sim``
-     - Passed ``directed_read_write`` (2,250 cycles) and ``core_reset``
-       (11,057 cycles), seed 1, with ``make gate-sim
+     - Passed ``directed_read_write`` (2,247 cycles) and ``core_reset``
+       (11,297 cycles), seed 1, with ``make gate-sim
        GATE_TESTS="directed_read_write core_reset"`` on the netlist of
-       267,487 cells of the design as shipped. The build took 523 s at
-       ``-O0`` on the shared machine, beside a layout's detailed routing. The netlist of the design before
+       265,775 cells of the design as shipped. The build took 2,070 s at
+       ``-O0`` on the shared machine, beside a CI run and a layout. The netlist of the design before
        the output registers (263,499 cells) ran the same tests in 2,190 and
        11,048 cycles, as the RTL did then. The cover points bound into
        ``au_dcoh`` and the corner tests' peek into the data banks read

@@ -188,7 +188,7 @@ every unit and feature at the smallest sizes its parameters allow) with the
 stock OpenROAD flow on ASAP7, reusing the synthesis flow configuration and
 constraints. It keeps arrays of more than 1,024 bits in macros, so that its
 line-wide arrays sit in macros as in the shipped builds. The configuration
-(267,487 cells) is far past the roughly 30,000 cells that route here in an
+(265,775 cells) is far past the roughly 30,000 cells that route here in an
 hour, so `make pnr` lays out its units one by one, each as the top with
 the same configuration and constraints. In the layout flow a unit's core
 ports are constrained against a virtual clock whose 100 ps latency stands
