@@ -135,15 +135,15 @@ Targets missed or not measured
        only while the host returns S2M credits fast enough for it to go past
        its share (see Tracker classes in the device-memory home document).
    * - CI time
-     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 893 s with
-       eight job slots on eight cores, beside a layout's detailed routing,
-       another layout's global routing and whole-block synthesis: 436 checks
-       passed and none failed, lines 100.0%, branches 99.7%, 107 of 107 test
-       plan and 23 of 23 design cover points. Lint, test and elab printed
-       their last closing lines 881 s after the start, past the ten minutes
-       for that group. They share their job slots with coverage, formal and
-       the mutants, so that figure is an upper bound, and it was not
-       measured with the group alone.
+     - ``.ci/run`` on a fresh clone with an empty ``HOME`` took 1,371 s
+       with eight job slots on eight cores, beside a layout's global
+       routing and a gate-level build: 442 checks passed and none failed,
+       lines 100.0%, branches 99.7%, 107 of 107 test plan and 23 of 23
+       design cover points. Lint, test and elab printed their last closing
+       lines 1,358 s after the start, past the ten minutes for that group,
+       and the whole run is within the half hour. The group shares its job
+       slots with coverage, formal and the mutants, so that figure is an
+       upper bound, and it was not measured with the group alone.
 
 Weaknesses
 ----------
