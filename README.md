@@ -235,4 +235,4 @@ after the cache is full, so every fill evicts a victim.
 | Formal proofs at small sizes | every proof decided | 14 of 14 passed, every one unbounded (induction or PDR), in 32 s with two job slots | `make formal` |
 | Mutants | 30, at most two waived | 28 killed (M11, waived in the table, is now killed by a count of cases in the MSHR bench rather than by a functional check), M27 waived with its reason, M24 proved equivalent | `make mutants` |
 | Cover points of the test plan | every point hit | 107 of 107 | `make coverage` |
-| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,371 s on a fresh clone with an empty `HOME` and eight job slots, every check passing (442 passed, 0 failed), with a layout's global routing and a gate-level build running beside it; lint, test and elab printed their last closing lines after 1,358 s of the shared run, which is past both aims and an upper bound, not measured alone | `.ci/run` |
+| CI time on eight cores | 10 minutes (lint, test, elab), 30 minutes (all) | whole run 1,371 s on a fresh clone with an empty `HOME` and eight job slots, every check passing (442 passed, 0 failed), with a layout's global routing and a gate-level build running beside it; lint, test and elab printed their last closing lines after 1,358 s of the shared run, which is past the ten minutes and an upper bound, not measured alone | `.ci/run` |
