@@ -804,7 +804,8 @@ Test                             What it checks
                                  ``NumSets / 2`` dirty lines, one per set, runs once, every fourth
                                  line is written again, and a second clean is measured:
                                  ``LONGEST_WAIT`` of ``WALK_STATS`` must be at most 416 cycles
-                                 plus twice the round trip and 50 cycles (636)
+                                 plus the round trip and 50 cycles for each fill and write-back
+                                 (636), as ``walk_busy_set`` allows
 ``maint_evict_wait_hot``         A clean of ``NumSets - 1`` dirty lines while port 0 reads and
                                  writes 4 x ``NumWays`` lines of each of four sets, among them
                                  the range's line of that set (60-cycle host, 64 outstanding);
