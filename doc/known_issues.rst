@@ -59,29 +59,22 @@ Targets missed or not measured
      - State
    * - Layout (``make pnr``)
      - The layout configuration keeps its line-wide arrays in macros and
-       synthesizes to 267,487 cells, so ``make pnr`` lays out its units one
+       synthesizes to 265,775 cells, so ``make pnr`` lays out its units one
        by one, the data array as one bank and its own logic, and the memory
        ports as their two masters and their write table. Every unit is laid
        out with its core ports against the port clock of 100 ps latency
        (synthesis guide, Layout), so that every figure of a release comes
-       from one constraint file. With it fifteen units meet the
-       requirement: the eviction buffer, the accelerator port, the write
-       table, the host agent, the snoop engine, the data bank, the
-       maintenance engine, the bias block, the walker, the register block,
-       the arbiter, the tag pipeline (on a die sized for its pins), both
-       memory masters and the home (at 20% utilization). The home, the tag
-       pipeline, the walker, the maintenance engine, the bias block and the
-       register block were laid out again on the design as shipped and meet
-       it, the home and the register block in their second runs with their
-       pins three tracks apart. The memory masters and the write table did
-       not change with the home's memory answers, so their layouts stand.
-       The MSHR file misses on the design as shipped. In two runs, on dies
-       of 170 and 176 µm, global routing ended with an overflow of 270 and
-       141 tracks in the corner where its line-wide data pins sit, and the
-       flow's incremental global routing would not pass it on to detailed
-       routing. The design before the run queue's late pushes met on the
-       170 µm die. Spreading the data pins over two edges has not been
-       tried. The data array's own logic misses as well. In two runs of the design with
+       from one constraint file. With it sixteen units meet the
+       requirement: the eviction buffer, the MSHR file, the accelerator
+       port, the write table, the host agent, the snoop engine, the data
+       bank, the maintenance engine, the bias block, the walker, the
+       register block, the arbiter, the tag pipeline (on a die sized for
+       its pins), both memory masters and the home (at 20% utilization).
+       The eviction buffer, the MSHR file, the tag pipeline and the walker
+       were laid out again on the design as shipped, the MSHR file with its
+       line-wide buses spread over the four edges and the eviction buffer
+       on a larger die. The other units did not change with the eviction
+       claims, so their layouts stand. The data array's own logic misses as well. In two runs of the design with
        combinational returns, setup failed after global routing by up to
        183.2 ps at 863 endpoints (``victim_o``, ``read_return_o``,
        ``snoop_return_o``), on the path from a bank's ``result_valid_o``

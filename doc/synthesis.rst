@@ -1474,6 +1474,27 @@ are wall times of one step.
      - 118.9 to 173.7, 190.3 to 282.9
      - 8,048 (+11.8% area) for 2,335 endpoints, worst -129.4 ps
      - No overflow and 271,943 µm in 5 minutes, then 27 minutes and 10.1 GB
+   * - ``au_evict``
+     - First on the design as shipped, with up to 40% hold buffers on the
+       die of 125 µm
+     - Not measured
+     - Stopped at the 40% limit (9,302 buffers)
+     - Not run
+   * - ``au_evict``
+     - Second on the design as shipped, with up to 60% hold buffers on the
+       die of 125 µm
+     - Not measured
+     - 9,410
+     - Overflow of 128 tracks (at most 3 on one edge of a cell). Not
+       routed in detail
+   * - ``au_evict``
+     - Third on the design as shipped, with the settings in ``syn/pnr/``:
+       a die of 132 µm, and global routing handing its overflow of 6
+       tracks on to detailed routing
+     - 118.3 to 183.0, 190.6 to 298.0
+     - 9,305 for 2,350 endpoints
+     - Overflow of 6 tracks and 331,229 µm in 17 minutes, then 23 minutes
+       and 13.1 GB to no violation
    * - ``au_mshr``
      - On the design before the run queue's late pushes, with the settings
        in ``syn/pnr/``
@@ -1617,11 +1638,11 @@ are wall times of one step.
      - Fast corner setup, hold (ps)
      - Result
    * - ``au_evict``
-     - 31,436 of 31,436
+     - 32,966 of 32,966
      - 0
-     - +248.8, +82.9
-     - +609.6, +2.9
-     - Met
+     - +258.7, +81.8
+     - +604.9, +6.6
+     - Met (third run of the design as shipped)
    * - ``au_mshr``
      - 35,949 of 35,949
      - 0

@@ -71,7 +71,7 @@ documents gives everything that is missing or open.
 | Back-invalidate (later work) | Specified (interface specification, Back-invalidate) with its protocol model, the testbench host's side and the reference model's rules, which pass their self-tests. Not built: no RTL, ports or top-level tests exist yet (see the known issues) |
 | Top-level testbench: C host home agent with a second caching agent, reference model over DPI, channel models, AXI masters, memory slaves and the host's M2S side | Built; every test of the large and small lists and the CI grid points passes |
 | Coverage and formal proofs | Built and run in CI (`make coverage`, `make formal`) |
-| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock fifteen units meet the layout requirement, six of them (the home, tag pipeline, walker, maintenance engine, bias block and register block) laid out again on the design as shipped. The MSHR file misses it on the design as shipped (global routing overflow in two runs), and the data array's own logic in three runs (see the known issues). The netlist of the layout configuration of the design as shipped (267,487 cells) passes `directed_read_write`, `core_reset` and the reset check |
+| Layout flow and gate-level checks | Built (`make pnr`, `make pnr-tree-<unit>`, `make gate-sim`, `make gate-reset`). Against the layout port clock sixteen units meet the layout requirement, four of them (the eviction buffer, MSHR file, tag pipeline and walker) laid out again on the design as shipped. The data array's own logic misses it in three runs (see the known issues). The netlist of the layout configuration of the design as shipped (265,775 cells) passes `directed_read_write`, `core_reset` and the reset check |
 
 ## Release
 
@@ -227,7 +227,7 @@ after the cache is full, so every fill evicts a victim.
 | Small build, M2S MemRd with SnpCur and full-line MemWr to clean lines of a host-bias and a device-bias granule, memory latency 4 to 60 cycles | No target (link: 1 line per cycle) | reads 0.422 (host bias), 0.416 (device bias); writes 0.342 (host bias), 0.335 (device bias), set by the testbench memory slave's 16 reads and 70% ready (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Large build, the same M2S streams | No target (link: 1 line per cycle) | reads 0.459 (host bias), 0.447 (device bias); writes 0.602 (host bias), 0.593 (device bias), set by the testbench memory slave's 16 reads and 70% ready; with the slave opened (`PLUSARGS="+mem_host_ready_pct=100 +mem_host_max_reads=64"`) reads 0.999 and 0.999, writes 0.999 and 0.998, set by the link's one M2S message per cycle (see Throughput in the device-memory home document) | `perf_m2s_rate`, `make measure` |
 | Clock on ASAP7, slow corner, before placement, whole block | 450 MHz | large block missed, -5.7 ps, 6 of 265,419 endpoints failing (the snoop engine's tracker table through the arbiter's grant into an accelerator port's order table), 1,600,323 cells, 1,163,350 µm²; small block met, +133.8 ps, 0 of 146,562 endpoints failing, 914,344 cells, 234,183 µm² | `make synth` |
-| Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | met (slow corner setup and hold, fast corner setup and hold, ps): eviction buffer +248.8 +82.9, +609.6 +2.9; accelerator port +186.1 +81.8, +790.0 +36.9; write table +385.4 +86.0, +659.3 +41.4; host agent +80.2 +114.9, +525.1 +10.2; snoop engine +449.5 +95.7, +659.1 +34.4; data bank +221.3 +79.0, +1,073.8 +34.0; maintenance engine +910.0 +97.3, +1,305.2 +52.0; bias block +259.5 +85.4, +601.6 +12.6; walker +662.2 +99.8, +781.7 +34.6; register block +867.8 +92.3, +1,295.9 +38.6; arbiter +60.6 +82.6, +502.5 +26.8; tag pipeline +89.5 +80.1, +520.1 +22.5; host-path memory master +161.1 +91.6, +526.5 +29.2; cache-path memory master +67.2 +103.9, +510.0 +25.0; home +78.1 +69.8, +499.8 +31.4, each with every net routed and 0 DRC, the maintenance engine, bias block, walker, register block, tag pipeline and home laid out again on the design as shipped; MSHR file missed on the design as shipped (global routing overflow of 270 and 141 tracks in two runs; the design before its run queue's late pushes met with +134.7 +125.9, +536.4 +8.2); data array logic missed (setup -183.2 ps after global routing in two runs, hold -428.0 ps after clock tree synthesis in a third run with its outputs registered) | `make pnr-<unit>` |
+| Layout at both corners, every net routed, no DRC, no negative slack, against the layout port clock | pass | met (slow corner setup and hold, fast corner setup and hold, ps): eviction buffer +258.7 +81.8, +604.9 +6.6; MSHR file +64.4 +112.4, +492.3 +12.2; accelerator port +186.1 +81.8, +790.0 +36.9; write table +385.4 +86.0, +659.3 +41.4; host agent +80.2 +114.9, +525.1 +10.2; snoop engine +449.5 +95.7, +659.1 +34.4; data bank +221.3 +79.0, +1,073.8 +34.0; maintenance engine +910.0 +97.3, +1,305.2 +52.0; bias block +259.5 +85.4, +601.6 +12.6; walker +578.1 +100.7, +762.5 +34.7; register block +867.8 +92.3, +1,295.9 +38.6; arbiter +60.6 +82.6, +502.5 +26.8; tag pipeline +60.3 +76.4, +502.4 +21.3; host-path memory master +161.1 +91.6, +526.5 +29.2; cache-path memory master +67.2 +103.9, +510.0 +25.0; home +78.1 +69.8, +499.8 +31.4, each with every net routed and 0 DRC, the eviction buffer, MSHR file, tag pipeline and walker laid out again on the design as shipped; data array logic missed (setup -183.2 ps after global routing in two runs, hold -428.0 ps after clock tree synthesis in a third run with its outputs registered) | `make pnr-<unit>` |
 | Line and branch coverage of the RTL, merged over the top-level tests of both builds and the CI grid points and the unit benches | 90% each | lines 100.0% (2,116 of 2,116), branches 99.7% (1,254 of 1,258), 8 exclusions with reasons; 23 of 23 design cover points hit | `make coverage` |
 | Parameter grid: 4 to 16 ways, 8 to 192 MSHRs, one to four ports, 256- and 512-bit data | the regression passes at every point | on the design before the fence, 28 of 28 grid tests passed on each of the 7 points of `make grid`; on this design the two CI points pass in `make test` and the other five have not been run, for lack of time beside the layouts | `make grid`, `make test` |
 | Soak: random tests with the second caching agent, the random device-memory test and `maint_random_peer`, 50 seeds per build at ten times the CI length | every run passes | not run on this design, for lack of time beside the layouts; on the design before the mends of the home's held line, the flip's walk, the window's top, the M2S opcode check and the APB crossing, small: 300 of 300 passed; large: stopped early, 168 runs passed (every test on seeds 1 and 3 to 28), three runs of seed 2 ended by a signal from outside the test and not rerun | `make soak` |
